@@ -1,0 +1,250 @@
+Microarchitecture
+=================
+
+The predictor writes one fetch block a cycle into the fetch target queue
+(FTQ). Fetch reads the FTQ in order, translates and reads the I-cache,
+aligns and predecodes the window, decodes up to six instructions a cycle and
+writes the micro-op queue, which feeds the eight rename lanes. Resolutions,
+retirements and flushes come back into the FTQ and the recovery unit, which
+restart the predictor and train every table in commit order.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - module
+     - job
+   * - ``clw_ifu``
+     - top level, wiring only
+   * - ``clw_npc``
+     - next-PC mux, redirect priority, micro-BTB
+   * - ``clw_bp``
+     - predictor pipeline s0 to s2, override, global and path history,
+       folded histories, checkpoints
+   * - ``clw_btb``
+     - 4,096-entry block BTB
+   * - ``clw_tage``
+     - base table (tagged tables not built yet)
+   * - ``clw_ras``
+     - return stack with committed copy and per-block checkpoints
+   * - ``clw_ftq``
+     - 48-entry fetch target queue
+   * - ``clw_recover``
+     - redirect and flush arbitration, restart of the predictor
+   * - ``clw_itlb``
+     - 48-entry ITLB and L2 TLB port
+   * - ``clw_icache``
+     - fetch pipeline f0 and f1, 32 KiB I-cache, fill buffers, AXI4 master
+   * - ``clw_predecode``
+     - aligner, straddle, RVC expansion, control-transfer scan, early
+       redirect
+   * - ``clw_decode``
+     - six decoders, cracking and fusion
+   * - ``clw_uopq``
+     - 64-entry micro-op queue and rename lanes
+
+The statistical corrector, loop predictor, indirect predictor, micro-op cache
+and prefetch buffers are not built yet.
+
+Links between units
+-------------------
+
+Signal names follow ``source_destination_meaning`` with a stage suffix.
+``rec`` is ``clw_recover``, ``pd`` is ``clw_predecode``, ``dec`` is
+``clw_decode``, ``ifu`` means every unit that listens.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 14 14 22
+
+   * - signal
+     - type
+     - from
+     - to
+     - meaning
+   * - ``bp_ftq_alloc_s0``
+     - ``clw_ftq_alloc_t``
+     - predictor
+     - ``clw_ftq``
+     - allocate the entry at the allocation pointer, with the history
+       checkpoint before the block
+   * - ``ftq_bp_alloc_idx``
+     - ``clw_ftq_idx_t``
+     - ``clw_ftq``
+     - predictor
+     - index the s0 block receives
+   * - ``ftq_bp_full``
+     - 1
+     - ``clw_ftq``
+     - predictor
+     - no free entry, s0 holds
+   * - ``bp_ftq_pred_s2``
+     - ``clw_ftq_pred_t``
+     - predictor
+     - ``clw_ftq``
+     - final prediction of the s2 block, and the drop of younger entries on
+       an override
+   * - ``bp_ras_op_s2``
+     - ``clw_ras_op_t``
+     - predictor
+     - ``clw_ras``
+     - push or pop of the s2 block
+   * - ``ras_bp_top``
+     - ``clw_pc_t``
+     - ``clw_ras``
+     - predictor
+     - speculative top, including the op of the previous cycle
+   * - ``ftq_bp_update_valid``, ``ftq_bp_update``, ``bp_ftq_update_ready``
+     - ``clw_bp_update_t``
+     - ``clw_ftq``
+     - predictor
+     - one committed block, in order, for training
+   * - ``ftq_bp_commit``
+     - ``clw_bp_commit_t``
+     - ``clw_ftq``
+     - predictor
+     - committed block, advances the committed history, never stalls
+   * - ``rec_bp_restart``
+     - ``clw_bp_restart_t``
+     - ``clw_recover``
+     - predictor
+     - restart s0 at ``pc`` in the next cycle with the given history
+   * - ``rec_bp_hold``
+     - 1
+     - ``clw_recover``
+     - predictor
+     - s0 allocates nothing while set
+   * - ``ftq_fetch_valid``, ``ftq_fetch_block``, ``fetch_ftq_ready``
+     - ``clw_ftq_fetch_t``
+     - ``clw_ftq``
+     - ``clw_icache``
+     - next predicted block at the fetch pointer
+   * - ``icache_pd_valid``, ``icache_pd_block``, ``pd_icache_ready``
+     - ``clw_fetch_block_t``
+     - ``clw_icache``
+     - ``clw_predecode``
+     - fetched window with its block and faults
+   * - ``pd_rec_early``
+     - ``clw_early_redirect_t``
+     - ``clw_predecode``
+     - ``clw_recover``
+     - early redirect request
+   * - ``dec_uopq_valid``, ``dec_uopq_uop``, ``uopq_dec_ready``
+     - ``logic [8]``, ``clw_uop_t [8]``
+     - ``clw_decode``
+     - ``clw_uopq``
+     - up to 8 micro-ops a cycle, packed from lane 0
+   * - ``rec_ifu_kill``
+     - 1
+     - ``clw_recover``
+     - fetch units
+     - a mispredict or flush at the ports this cycle, empties the fetch
+       pipeline, decode and the micro-op queue at this clock edge
+   * - ``rec_ifu_redirect``
+     - ``clw_redirect_t``
+     - ``clw_recover``
+     - ``ifu``
+     - the applied redirect, one cycle after the request
+   * - ``<unit>_ifu_init_done``
+     - 1
+     - units with swept RAMs
+     - ``clw_ifu``
+     - the unit's init sweep has ended
+   * - ``ifu_init_done``
+     - 1
+     - ``clw_ifu``
+     - every unit
+     - every sweep has ended
+
+An early redirect is killed by a mispredict or flush in the same cycle. After
+raising one, predecode drops every younger block it receives until
+``rec_ifu_redirect`` arrives, so decode never sees a block behind it.
+``rec_ifu_redirect`` with source ``REDIRECT_EARLY`` clears f0 and f1.
+
+Fetch start
+-----------
+
+The FTQ allocates an entry at s0, so the allocation pointer and full stall
+are decided there, and an override drops the two younger entries by moving
+the allocation pointer back. Fetch, however, starts a block only after its s2
+has written the final end and target. We deviate from the plan here, which
+starts fetch at s0, to avoid a kill path from the s2 override into f0 and
+f1. The cost is two cycles of redirect latency, which still fits the 12-cycle
+budget through the decoders. The micro-op cache path will need the s2 result
+bypassed to fetch to meet its 8-cycle budget.
+
+Redirect timing
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - action, mispredict at the ports with an I-cache hit
+   * - c0
+     - resolution at the ports, fetch pipeline and micro-op queue emptied at
+       the edge
+   * - c1
+     - recovery reads the block's checkpoint, drives ``rec_bp_restart`` and
+       ``rec_ifu_redirect``
+   * - c2
+     - s0 at the restart PC, FTQ allocation
+   * - c3
+     - s1
+   * - c4
+     - s2, FTQ entry final
+   * - c5
+     - f0, ITLB lookup and I-cache index
+   * - c6
+     - f1, data and tag compare
+   * - c7
+     - predecode and alignment
+   * - c8
+     - decode
+   * - c9
+     - micro-op queue write
+   * - c10
+     - ``rename_valid`` with the first correct-path micro-op
+
+The budget is 12 cycles through the decoders. The harness measures every
+redirect from the cycle of the request to the first correct-path micro-op
+accepted at rename.
+
+Observation points
+------------------
+
+The testbench reads the restored state through a checker bound into the
+predictor units. These internal signals carry fixed names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - signal
+     - width
+     - meaning
+   * - ``clw_bp.bp_obs_restart_s0``
+     - 1
+     - s0 holds the first block after ``rec_bp_restart``
+   * - ``clw_bp.bp_obs_start_pc_s0``
+     - 64
+     - start PC of the s0 block
+   * - ``clw_bp.bp_obs_ghist_s0``
+     - 640
+     - newest 640 bits of global history seen by the s0 block, bit 0 newest
+   * - ``clw_bp.bp_obs_path_s0``
+     - 16
+     - path history seen by the s0 block
+   * - ``clw_ras.ras_obs_tos``
+     - 5
+     - speculative ``tos`` seen by the s0 block
+   * - ``clw_ras.ras_obs_stack``
+     - 32 x 64
+     - speculative stack seen by the s0 block, entry 0 first
+
+In the cycle ``bp_obs_restart_s0`` is set, these values must equal the
+model's state after the redirecting instruction.

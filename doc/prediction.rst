@@ -1,0 +1,214 @@
+Prediction
+==========
+
+The predictor works on fetch blocks. A block starts at any halfword of an
+aligned 32-byte window and ends at the window's last halfword (position 15),
+or at the last halfword of the first branch predicted taken. A taken 32-bit
+branch that starts at position 15 ends at position 16. The reference model
+uses the rules on this page exactly, and updates every table as each block
+retires, with no delay.
+
+In the formulas below ``a`` is the block's start PC, ``b`` is the address of
+the last halfword of a control transfer and ``t`` its target. ``x[i:j]`` is a
+bit range and ``^`` is exclusive or.
+
+Block formation
+---------------
+
+The predicted block is formed from the BTB entry of ``a`` as follows.
+
+- Slots of the entry with an offset below ``a[4:1]`` are ignored.
+- The remaining valid slots are taken in offset order. A conditional slot is
+  taken when its base counter is 2 or more. Every other kind is taken.
+- The first taken slot ends the block. Its target is the RAS top for a return
+  (``CTI_RET`` and ``CTI_RET_CALL``) and the slot's target otherwise.
+- With no taken slot the block ends at position 15 and the next block starts
+  at ``{a[63:5], 5'b0} + 32``.
+
+The next sequential block always starts at the window base, even when the
+previous block's last instruction runs into the window. That instruction is
+owned by the previous block, and fetch skips its second halfword.
+
+On the correct path a block is cut at the first control transfer whose
+resolution differs from the prediction, and the next block starts where
+execution continues. The model forms its blocks the same way from the commit
+trace.
+
+Global and path history
+-----------------------
+
+Global history is a sequence of bits ``h[0]``, ``h[1]``, and so on, where
+``h[0]`` is the newest. It changes only at a taken control transfer, of any
+kind. For a taken transfer from ``b`` to ``t``:
+
+- ``x = b[16:1] ^ t[16:1]``
+- ``g0`` is the exclusive or of the even bits of ``x``, ``g1`` of the odd bits
+- the new history is ``h'[0] = g0``, ``h'[1] = g1`` and ``h'[k] = h[k-2]``
+  for ``k`` of 2 or more
+
+Path history ``p`` is 16 bits and changes at the same events:
+``p' = ((p << 1) ^ b[16:1]) mod 2^16``.
+
+Both start at zero after reset. Not-taken branches change neither, so a
+conditional branch that falls through never needs a history repair.
+
+The RTL holds global history in a 1,024-bit circular buffer, of which 640
+bits are used by the longest table.
+
+Folded histories
+----------------
+
+For a history length ``L`` and width ``W``, the folded history is
+
+``F(h, L, W) = XOR over k in 0 .. L-1 of (h[k] << (k mod W))``
+
+as a ``W``-bit value. Each tagged table ``i`` keeps three folds:
+``F(h, L_i, 11)`` for the index, and ``F(h, L_i, T_i)`` and
+``F(h, L_i, T_i - 1)`` for the tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+   * - history length ``L_i``
+     - 5
+     - 9
+     - 15
+     - 25
+     - 43
+     - 74
+     - 127
+     - 218
+     - 373
+     - 640
+   * - tag width ``T_i``
+     - 8
+     - 8
+     - 9
+     - 9
+     - 10
+     - 10
+     - 11
+     - 11
+     - 12
+     - 12
+
+The RTL updates the folds incrementally. Shifting two bits in gives
+``F' = (g1 << 1) ^ g0 ^ rotl2(F ^ (h[L-1] << ((L-1) mod W)) ^ (h[L-2] << ((L-2) mod W))``,
+where ``rotl2`` rotates left by two within ``W`` bits. The tagged tables
+themselves, with their index, tag, allocation and useful-bit rules, are not
+built yet. Their rules are added here with them.
+
+Base predictor
+--------------
+
+The base table holds 8,192 two-bit counters. Slot ``s`` (0 or 1) of the BTB
+entry of ``a`` uses the counter at index ``{a[12:1] ^ a[24:13], s}``.
+Counters start at 1 (weakly not taken) after the init sweep.
+
+When a block retires, each valid predicted slot whose conditional branch was
+resolved moves its counter one step towards the outcome, saturating at 0 and
+3. A conditional branch newly inserted into slot ``s`` sets counter ``s`` to
+2 (weakly taken).
+
+Branch target buffer
+--------------------
+
+The BTB holds 4,096 entries in 1,024 sets of 4 ways, one entry per block
+start PC.
+
+- set: ``a[14:5] ^ a[24:15]``
+- tag: ``{a[4:1], a[38:25]}``, 18 bits
+- slot: valid, offset of the branch's last halfword (0 to 16), kind, and
+  target bits 47 to 1. A predicted target is sign-extended from bit 47.
+
+Two valid slots are kept in increasing offset order. When a block retires its
+entry is rewritten from the entry as predicted:
+
+1. A slot that predecode found holding no such branch is removed.
+2. If the block ended with a taken transfer whose offset matches a slot, that
+   slot takes the transfer's kind and target.
+3. If it ended with a taken transfer that matches no slot, the transfer is
+   inserted. It takes a free slot if there is one. Otherwise it replaces slot
+   1 when its offset is above slot 0's, and it becomes slot 0 (slot 0 moving
+   to slot 1) when it is below.
+4. Slots are kept in offset order.
+
+An entry that hit is written back in its own way, and skipped when nothing
+changed. An entry that missed is allocated only when a transfer is inserted,
+into the lowest invalid way of the set, or else into the way named by a 2-bit
+round-robin counter shared by all sets, which advances after every such
+replacement. An entry left with no valid slot is invalidated.
+
+Micro-BTB
+---------
+
+The micro-BTB gives the next block's start in the same cycle as ``a``. It
+holds 32 entries, fully associative, each with a tag ``a[23:1]``, the end
+offset, the kind and the target of a taken block, and a 2-bit useful counter.
+A miss assumes the block is not taken.
+
+Every block that reaches s2 updates it:
+
+- final prediction taken and the entry hit with the same end and target: the
+  useful counter counts up, saturating at 3
+- final prediction taken and the entry hit with another end or target: the
+  end, kind and target are rewritten
+- final prediction taken and no hit: the lowest entry that is invalid or has a
+  useful count of 0 is allocated with a count of 0. If there is none, the
+  entry named by a 5-bit round-robin pointer counts down by one and the
+  pointer advances
+- final prediction not taken and the entry hit: the entry is invalidated
+
+A loop of up to 32 taken blocks therefore stays resident, and a larger loop
+keeps most of its blocks rather than evicting all of them in turn. The
+micro-BTB only decides bubbles, so the model does not keep one.
+
+Return stack
+------------
+
+The architectural return stack has 32 entries of 64 bits and a 5-bit pointer
+``tos``, circular by depth, with no overflow or underflow detection. After
+reset every entry and ``tos`` are zero. With return address ``r = b + 2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - action
+   * - ``CTI_CALL``, ``CTI_IND_CALL``
+     - push: ``tos = tos + 1``, then ``stack[tos] = r``
+   * - ``CTI_RET``
+     - pop: the prediction is ``stack[tos]``, then ``tos = tos - 1``
+   * - ``CTI_RET_CALL``
+     - pop, then push
+   * - others
+     - none
+
+A ``jal`` or ``jalr`` whose rd is x1 or x5 is a call. A ``jalr`` whose rs1 is
+x1 or x5 and whose rd is not a link register is a return. A ``jalr`` whose rd
+and rs1 are both link registers is a return and call when they differ, and a
+call when they are the same. Every other ``jalr`` is ``CTI_IND`` and every
+other ``jal`` is ``CTI_JUMP``.
+
+The RTL keeps a committed copy advanced at commit and the speculative pushes
+of blocks in flight, and restores the exact view of a redirecting block,
+including after overflow and wrong-path pops and pushes.
+
+State after a redirect
+----------------------
+
+The state at a control transfer or retired micro-op X is global history,
+path history and the return stack after every instruction up to and including
+X. After a mispredict of X, or a flush whose last retired micro-op is X, the
+RTL shows exactly this state when the first block of the new path is in s0.

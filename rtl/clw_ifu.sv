@@ -1,0 +1,94 @@
+// Clewiston-IFU top level, wiring only.
+module clw_ifu
+  import clw_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input clw_pc_t boot_pc,
+
+  // CSR STATE
+  input clw_priv_e csr_priv,
+  input clw_satp_t csr_satp,
+
+  // RENAME
+  output logic [RENAME_LANES-1:0] rename_valid,
+  output clw_uop_t [RENAME_LANES-1:0] rename_uop,
+  input logic rename_ready,
+
+  // BACK END
+  input clw_resolve_t [RESOLVE_PORTS-1:0] resolve,
+  input clw_retire_t [RETIRE_LANES-1:0] retire,
+  input clw_flush_t flush,
+
+  // AXI4 READ
+  output logic axi_arvalid,
+  input logic axi_arready,
+  output logic [AXI_ID_WIDTH-1:0] axi_arid,
+  output clw_paddr_t axi_araddr,
+  output logic [7:0] axi_arlen,
+  output logic [2:0] axi_arsize,
+  output logic [1:0] axi_arburst,
+  input logic axi_rvalid,
+  output logic axi_rready,
+  input logic [AXI_ID_WIDTH-1:0] axi_rid,
+  input logic [AXI_DATA_WIDTH-1:0] axi_rdata,
+  input logic [1:0] axi_rresp,
+  input logic axi_rlast,
+
+  // L2 TLB
+  output logic ptw_req_valid,
+  input logic ptw_req_ready,
+  output clw_ptw_req_t ptw_req,
+  input logic ptw_resp_valid,
+  input clw_ptw_resp_t ptw_resp,
+
+  // PERFORMANCE EVENTS
+  output logic perf_uopc_hit,
+  output logic perf_uopc_miss,
+  output logic perf_icache_miss,
+  output logic perf_itlb_miss,
+  output logic perf_mispredict,
+  output logic perf_override,
+  output logic perf_early_redirect
+);
+
+  // LINKS BETWEEN UNITS
+  clw_ftq_alloc_t bp_ftq_alloc_s0;
+  clw_ftq_idx_t ftq_bp_alloc_idx;
+  logic ftq_bp_full;
+  clw_ftq_pred_t bp_ftq_pred_s2;
+  clw_ras_op_t bp_ras_op_s2;
+  clw_pc_t ras_bp_top;
+  logic ftq_bp_update_valid;
+  clw_bp_update_t ftq_bp_update;
+  logic bp_ftq_update_ready;
+  clw_bp_commit_t ftq_bp_commit;
+  clw_bp_restart_t rec_bp_restart;
+  logic rec_bp_hold;
+  logic ftq_fetch_valid;
+  clw_ftq_fetch_t ftq_fetch_block;
+  logic fetch_ftq_ready;
+  logic icache_pd_valid;
+  clw_fetch_block_t icache_pd_block;
+  logic pd_icache_ready;
+  clw_early_redirect_t pd_rec_early;
+  logic [RENAME_LANES-1:0] dec_uopq_valid;
+  clw_uop_t [RENAME_LANES-1:0] dec_uopq_uop;
+  logic uopq_dec_ready;
+  logic rec_ifu_kill;
+  clw_redirect_t rec_ifu_redirect;
+  logic ifu_init_done;
+
+  // PREDICTION
+
+  // FTQ AND RECOVERY
+
+  // FETCH
+
+  // PREDECODE AND DECODE
+
+  // MICRO-OP QUEUE
+
+  // INIT SWEEP
+
+endmodule

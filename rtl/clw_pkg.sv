@@ -1,0 +1,320 @@
+// Shared parameters and types of the Clewiston-IFU front end.
+package clw_pkg;
+
+  // ADDRESSES
+  localparam int unsigned XLEN = 64;
+  localparam int unsigned VA_WIDTH = 48;
+  localparam int unsigned PA_WIDTH = 48;
+  localparam int unsigned PPN_WIDTH = 44;
+  localparam int unsigned VPN_WIDTH = 36;
+  localparam int unsigned ASID_WIDTH = 16;
+
+  typedef logic [XLEN-1:0] clw_pc_t;  // full PC, the canonical check needs every bit
+  typedef logic [PA_WIDTH-1:0] clw_paddr_t;
+
+  // FETCH BLOCK
+  localparam int unsigned BLOCK_BYTES = 32;
+  localparam int unsigned BLOCK_HALFWORDS = 16;
+  localparam int unsigned LINE_BYTES = 64;
+
+  typedef logic [4:0] clw_offset_t;  // halfword position in the block's window, 0 to 16
+
+  // QUEUES AND LANES
+  localparam int unsigned FTQ_ENTRIES = 48;
+  localparam int unsigned FTQ_IDX_WIDTH = 6;
+  localparam int unsigned UOPQ_ENTRIES = 64;
+  localparam int unsigned RENAME_LANES = 8;
+  localparam int unsigned RETIRE_LANES = 8;
+  localparam int unsigned RESOLVE_PORTS = 2;
+  localparam int unsigned DECODE_WIDTH = 6;
+
+  typedef logic [FTQ_IDX_WIDTH-1:0] clw_ftq_idx_t;  // 0 to 47, wraps
+
+  // PRIVILEGE AND TRANSLATION
+  typedef enum logic [1:0] {
+    PRIV_U = 2'd0,
+    PRIV_S = 2'd1,
+    PRIV_RESERVED = 2'd2,
+    PRIV_M = 2'd3
+  } clw_priv_e;
+
+  localparam logic [3:0] SATP_MODE_BARE = 4'd0;
+  localparam logic [3:0] SATP_MODE_SV39 = 4'd8;
+  localparam logic [3:0] SATP_MODE_SV48 = 4'd9;
+
+  typedef struct packed {
+    logic [3:0] mode;
+    logic [ASID_WIDTH-1:0] asid;
+    logic [PPN_WIDTH-1:0] ppn;
+  } clw_satp_t;
+
+  // CONTROL TRANSFER KINDS
+  typedef enum logic [2:0] {
+    CTI_NONE = 3'd0,
+    CTI_COND = 3'd1,  // conditional branch
+    CTI_JUMP = 3'd2,  // jal, rd not a link register
+    CTI_CALL = 3'd3,  // jal, rd a link register
+    CTI_IND = 3'd4,  // jalr without a stack action
+    CTI_IND_CALL = 3'd5,  // jalr that pushes only
+    CTI_RET = 3'd6,  // jalr that pops only
+    CTI_RET_CALL = 3'd7  // jalr that pops, then pushes
+  } clw_cti_kind_e;
+
+  // EXCEPTION CAUSES
+  typedef enum logic [3:0] {
+    EXC_INST_ACCESS_FAULT = 4'd1,
+    EXC_ILLEGAL_INST = 4'd2,
+    EXC_INST_PAGE_FAULT = 4'd12
+  } clw_exc_cause_e;
+
+  // MICRO-OP
+  typedef enum logic [3:0] {
+    UC_INT = 4'd0,
+    UC_MUL = 4'd1,
+    UC_DIV = 4'd2,
+    UC_LOAD = 4'd3,
+    UC_STORE = 4'd4,
+    UC_AMO_LOAD = 4'd5,  // first half of a cracked AMO
+    UC_AMO_STORE = 4'd6,  // second half of a cracked AMO
+    UC_BRANCH = 4'd7,
+    UC_JUMP = 4'd8,
+    UC_FP = 4'd9,
+    UC_CSR = 4'd10,
+    UC_FENCE = 4'd11,
+    UC_SYSTEM = 4'd12,
+    UC_EXCEPTION = 4'd13
+  } clw_uop_class_e;
+
+  typedef enum logic [1:0] {
+    FUSE_NONE = 2'd0,
+    FUSE_LUI_ADDI = 2'd1,
+    FUSE_AUIPC_JALR = 2'd2
+  } clw_fusion_e;
+
+  typedef struct packed {
+    logic valid;
+    logic fp;  // floating-point register file
+    logic [4:0] index;
+  } clw_reg_t;
+
+  typedef struct packed {
+    clw_pc_t pc;  // first byte of the first instruction
+    clw_ftq_idx_t ftq_idx;
+    clw_offset_t offset;  // last halfword of the last instruction
+    logic eob;  // last micro-op of its block
+    logic [1:0] inst_count;  // 2 fused, 1 plain, 0 second half of a crack
+    logic [31:0] inst;  // expanded encoding of the first instruction
+    clw_uop_class_e uop_class;
+    clw_fusion_e fusion;
+    clw_reg_t rd;
+    clw_reg_t rs1;
+    clw_reg_t rs2;
+    clw_reg_t rs3;
+    logic [XLEN-1:0] imm;
+    clw_cti_kind_e cti_kind;
+    logic pred_taken;
+    clw_pc_t pred_target;
+    logic exc_valid;
+    clw_exc_cause_e exc_cause;
+    logic [XLEN-1:0] exc_tval;
+  } clw_uop_t;
+
+  // BACK-END PORTS
+  typedef struct packed {
+    logic valid;
+    clw_ftq_idx_t ftq_idx;
+    clw_offset_t offset;
+    clw_cti_kind_e kind;
+    logic taken;
+    clw_pc_t target;
+    logic mispredict;
+  } clw_resolve_t;
+
+  typedef struct packed {
+    logic valid;
+    clw_ftq_idx_t ftq_idx;
+    clw_offset_t offset;
+    logic eob;
+  } clw_retire_t;
+
+  typedef enum logic [2:0] {
+    FLUSH_EXCEPTION = 3'd0,
+    FLUSH_INTERRUPT = 3'd1,
+    FLUSH_PRIV = 3'd2,
+    FLUSH_FENCE_I = 3'd3,
+    FLUSH_SFENCE_VMA = 3'd4,
+    FLUSH_SATP = 3'd5
+  } clw_flush_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    clw_flush_kind_e kind;
+    clw_pc_t pc;  // restart PC
+    logic vaddr_valid;  // sfence.vma rs1 is not x0
+    logic [XLEN-1:0] vaddr;
+    logic asid_valid;  // sfence.vma rs2 is not x0
+    logic [ASID_WIDTH-1:0] asid;
+  } clw_flush_t;
+
+  // L2 TLB PORT
+  typedef struct packed {
+    logic [VPN_WIDTH-1:0] vpn;
+    logic [ASID_WIDTH-1:0] asid;
+    logic [3:0] mode;
+  } clw_ptw_req_t;
+
+  typedef struct packed {
+    logic [PPN_WIDTH-1:0] ppn;
+    logic [1:0] level;  // 0 4 KiB, 1 2 MiB, 2 1 GiB, 3 512 GiB
+    logic d;
+    logic a;
+    logic g;
+    logic u;
+    logic x;
+    logic w;
+    logic r;
+    logic page_fault;
+    logic access_fault;
+  } clw_ptw_resp_t;
+
+  // AXI4 READ
+  localparam int unsigned AXI_ID_WIDTH = 3;
+  localparam int unsigned AXI_DATA_WIDTH = 128;
+
+  // GLOBAL HISTORY
+  localparam int unsigned GHIST_BUFFER_BITS = 1024;
+  localparam int unsigned GHIST_PTR_WIDTH = 10;
+  localparam int unsigned GHIST_MAX_LENGTH = 640;
+  localparam int unsigned PATH_WIDTH = 16;
+  localparam int unsigned TAGE_TABLES = 10;
+  localparam int unsigned TAGE_INDEX_WIDTH = 11;
+  localparam int unsigned TAGE_TAG_MAX_WIDTH = 12;
+
+  typedef struct packed {
+    logic [GHIST_PTR_WIDTH-1:0] ptr;  // buffer position of the newest bit
+    logic [PATH_WIDTH-1:0] path;
+    logic [TAGE_TABLES-1:0][TAGE_INDEX_WIDTH-1:0] fold_index;
+    logic [TAGE_TABLES-1:0][TAGE_TAG_MAX_WIDTH-1:0] fold_tag0;
+    logic [TAGE_TABLES-1:0][TAGE_TAG_MAX_WIDTH-2:0] fold_tag1;
+  } clw_hist_ckpt_t;
+
+  // PREDICTION RECORDS
+  localparam int unsigned BTB_WAYS = 4;
+  localparam int unsigned BTB_SLOTS = 2;
+  localparam int unsigned BP_META_WIDTH = 64;
+
+  typedef logic [BP_META_WIDTH-1:0] clw_bp_meta_t;  // opaque to the FTQ
+
+  typedef struct packed {
+    logic valid;
+    clw_offset_t offset;  // last halfword of the branch
+    clw_cti_kind_e kind;
+    logic taken;  // predicted direction
+    clw_pc_t target;
+  } clw_slot_t;
+
+  typedef struct packed {
+    logic valid;
+    clw_pc_t start_pc;
+    clw_hist_ckpt_t ckpt;  // history before the block
+  } clw_ftq_alloc_t;
+
+  typedef struct packed {
+    logic valid;
+    clw_ftq_idx_t ftq_idx;
+    logic drop_younger;  // s2 override, entries younger than ftq_idx are dropped
+    clw_offset_t end_offset;
+    logic taken;
+    clw_cti_kind_e taken_kind;
+    clw_pc_t target;  // start of the next block
+    clw_slot_t [BTB_SLOTS-1:0] slots;
+    logic btb_hit;
+    logic [1:0] btb_way;
+    clw_bp_meta_t meta;
+  } clw_ftq_pred_t;
+
+  typedef struct packed {
+    logic valid;
+    clw_ftq_idx_t ftq_idx;
+    logic push;
+    logic pop;
+    clw_pc_t ret_addr;
+  } clw_ras_op_t;
+
+  typedef struct packed {
+    clw_pc_t start_pc;
+    clw_bp_meta_t meta;
+    clw_slot_t [BTB_SLOTS-1:0] slots;  // as predicted
+    logic btb_hit;
+    logic [1:0] btb_way;
+    logic [BTB_SLOTS-1:0] slot_exec;  // resolution seen for the slot's branch
+    logic [BTB_SLOTS-1:0] slot_taken;
+    logic [BTB_SLOTS-1:0] slot_false;  // predecode found no such branch
+    clw_offset_t end_offset;
+    logic end_taken;
+    clw_cti_kind_e end_kind;
+    clw_pc_t end_target;
+  } clw_bp_update_t;
+
+  typedef struct packed {
+    logic valid;
+    logic taken;
+    clw_pc_t branch_pc;  // last halfword of the taken transfer
+    clw_pc_t target;
+  } clw_bp_commit_t;
+
+  typedef struct packed {
+    logic valid;
+    clw_pc_t pc;
+    logic use_committed;  // flush: committed history, no checkpoint
+    clw_hist_ckpt_t ckpt;
+    logic apply_taken;  // shift one taken transfer into ckpt
+    clw_pc_t branch_pc;
+    clw_pc_t target;
+  } clw_bp_restart_t;
+
+  // FETCH RECORDS
+  typedef struct packed {
+    clw_ftq_idx_t ftq_idx;
+    clw_pc_t start_pc;
+    clw_offset_t end_offset;
+    logic taken;
+    clw_cti_kind_e taken_kind;
+    clw_pc_t target;
+  } clw_ftq_fetch_t;
+
+  typedef struct packed {
+    clw_ftq_fetch_t block;
+    logic [BLOCK_BYTES*8-1:0] data;  // whole aligned window
+    logic exc_valid;
+    clw_exc_cause_e exc_cause;
+    logic next_valid;  // first halfword of the next window is present
+    logic [15:0] next_data;
+    logic next_exc_valid;
+    clw_exc_cause_e next_exc_cause;
+  } clw_fetch_block_t;
+
+  typedef struct packed {
+    logic valid;
+    clw_ftq_idx_t ftq_idx;
+    clw_offset_t offset;  // new last halfword of the block
+    clw_cti_kind_e kind;  // CTI_NONE when the predicted slot holds no branch
+    logic taken;
+    clw_pc_t target;  // restart PC
+  } clw_early_redirect_t;
+
+  typedef enum logic [1:0] {
+    REDIRECT_FLUSH = 2'd0,
+    REDIRECT_MISPREDICT = 2'd1,
+    REDIRECT_EARLY = 2'd2
+  } clw_redirect_src_e;
+
+  typedef struct packed {
+    logic valid;
+    clw_redirect_src_e src;
+    clw_ftq_idx_t ftq_idx;  // youngest block kept
+    logic keep_none;  // flush that keeps no block
+    clw_pc_t pc;
+  } clw_redirect_t;
+
+endpackage
