@@ -1,0 +1,13 @@
+clw_pkg.sv
+clw_ram_1p.sv
+clw_ram_1r1w.sv
+fakeram7_64x28.sv
+fakeram7_64x256.sv
+fakeram7_128x64.sv
+fakeram7_256x32.sv
+fakeram7_256x256.sv
+fakeram7_2048x39.sv
+fakeregfile_32x46.sv
+fakeregfile_64x64.sv
+fakeregfile_128x64.sv
+clw_ifu.sv
