@@ -1,0 +1,99 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := test
+MAKEFLAGS += --no-builtin-rules
+
+# LOCATIONS
+# The mutants script points RTL and BUILD at a mutated copy, so fragments
+# must name sources and outputs through these variables only.
+BUILD ?= build
+RTL ?= rtl
+TOP := clw_ifu
+RTL_F := $(RTL)/clw_ifu.f
+CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+
+# TOOLS AND FLAGS
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+SEED ?= 1
+JOBS ?= 2
+TEST_TIMEOUT ?= 1800
+VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique --build-jobs $(JOBS)
+SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# TEST LIST
+UNIT_TESTS := $(sort $(patsubst dv/tb/%/run.mk,test_%,$(wildcard dv/tb/*/run.mk)))
+TEST_STEPS := programs $(UNIT_TESTS) test_top
+KNOWN_ISSUES := dv/tests/known_issues.txt
+
+.PHONY: all lint lint-verilator lint-slang elab test test-logs mutants mutants-ci clean tools
+
+all: lint elab test
+
+tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(PYTHON) timeout; do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool not found on PATH"; exit 1; }; \
+	done
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator: tools
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -F $(RTL_F) $(CHECKERS)
+	@echo "lint: verilator clean"
+
+lint-slang: tools
+	$(SLANG) -q -Werror --top $(TOP) -F $(RTL_F) $(CHECKERS)
+	@echo "lint: slang clean"
+
+# ELABORATION
+# check -assert catches loops and multiple drivers. Latches and undriven
+# outputs only warn in Yosys, so they are selected and asserted absent.
+ELAB_SCRIPT := read_slang -F $(RTL_F) --top $(TOP); \
+  hierarchy -check -top $(TOP); \
+  proc; \
+  flatten; \
+  opt_clean; \
+  check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  setundef -undriven -anyseq; \
+  select -assert-none t:$$anyseq %co w:* %i
+
+elab: tools
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -p '$(ELAB_SCRIPT)'
+	@echo "elab: no latch, loop, undriven or multiply driven net in $(TOP)"
+
+# TESTS
+-include $(wildcard dv/tb/*/run.mk)
+-include dv/harness/harness.mk
+-include sw/sw.mk
+
+test: tools
+	@rm -rf $(BUILD)/tests
+	@mkdir -p $(BUILD)/tests
+	@$(MAKE) --no-print-directory -k test-logs
+	$(PYTHON) scripts/test_summary --logs $(BUILD)/tests --known $(KNOWN_ISSUES) $(TEST_STEPS)
+
+test-logs: $(TEST_STEPS:%=$(BUILD)/tests/%.log)
+
+$(BUILD)/tests/test_top.log: $(BUILD)/tests/programs.log
+
+# A failing step must not stop the others, so its exit code goes to a file
+# for the summary instead of failing this rule.
+$(BUILD)/tests/%.log:
+	@echo "running $*"
+	@rc=0; timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $@ 2>&1 || rc=$$?; \
+	  echo $$rc > $(BUILD)/tests/$*.rc
+
+# MUTANTS
+mutants: tools
+	$(PYTHON) scripts/mutants run
+
+mutants-ci: tools
+	$(PYTHON) scripts/mutants run --ci
+
+clean:
+	rm -rf $(BUILD)
