@@ -1,0 +1,451 @@
+#include "clw_predictor.h"
+
+#include <algorithm>
+
+#include "clw_rvc.h"
+
+namespace {
+
+bool parity16(uint32_t value) {
+  value &= 0xffff;
+  value ^= value >> 8;
+  value ^= value >> 4;
+  value ^= value >> 2;
+  value ^= value >> 1;
+  return value & 1;
+}
+
+uint32_t width_mask(int width) { return (1u << width) - 1; }
+
+constexpr uint32_t kOpBranch = 0x63;
+constexpr uint32_t kOpJal = 0x6f;
+constexpr uint32_t kOpJalr = 0x67;
+constexpr int kLastHalfword = 15;
+
+bool is_link(uint32_t reg) { return reg == 1 || reg == 5; }
+
+uint8_t jalr_kind(uint32_t rd, uint32_t rs1) {
+  const bool rd_link = is_link(rd);
+  const bool rs1_link = is_link(rs1);
+  if (rd_link && rs1_link) {
+    return rd == rs1 ? CLW_CTI_IND_CALL : CLW_CTI_RET_CALL;
+  }
+  if (rd_link) {
+    return CLW_CTI_IND_CALL;
+  }
+  if (rs1_link) {
+    return CLW_CTI_RET;
+  }
+  return CLW_CTI_IND;
+}
+
+bool is_return(uint8_t kind) { return kind == CLW_CTI_RET || kind == CLW_CTI_RET_CALL; }
+
+}  // namespace
+
+constexpr std::array<int, ClwHistory::kTables> ClwHistory::kLength;
+constexpr std::array<int, ClwHistory::kTables> ClwHistory::kTagWidth;
+
+// HISTORY
+void ClwHistory::reset() {
+  words_.fill(0);
+  path_ = 0;
+  fold_index_.fill(0);
+  fold_tag0_.fill(0);
+  fold_tag1_.fill(0);
+}
+
+void ClwHistory::hash(uint64_t b, uint64_t t, bool& g0, bool& g1) {
+  const uint32_t x = static_cast<uint32_t>(((b >> 1) ^ (t >> 1)) & 0xffff);
+  g0 = parity16(x & 0x5555);
+  g1 = parity16(x & 0xaaaa);
+}
+
+void ClwHistory::push_taken(uint64_t b, uint64_t t) {
+  bool g0 = false;
+  bool g1 = false;
+  hash(b, t, g0, g1);
+  shift_in(g0, g1);
+  path_ = static_cast<uint16_t>(((path_ << 1) ^ (b >> 1)) & 0xffff);
+}
+
+void ClwHistory::shift_in(bool g0, bool g1) {
+  // Folds first, because they need the two bits about to leave each length
+  for (int table = 0; table < kTables; ++table) {
+    const int length = kLength[table];
+    const bool oldest = bit(length - 1);
+    const bool second_oldest = bit(length - 2);
+    fold_index_[table] = fold_step(fold_index_[table], length, kIndexWidth, g0, g1, oldest, second_oldest);
+    fold_tag0_[table] = fold_step(fold_tag0_[table], length, kTagWidth[table], g0, g1, oldest, second_oldest);
+    fold_tag1_[table] = fold_step(fold_tag1_[table], length, kTagWidth[table] - 1, g0, g1, oldest, second_oldest);
+  }
+
+  for (int word = kWords - 1; word > 0; --word) {
+    words_[word] = (words_[word] << 2) | (words_[word - 1] >> 62);
+  }
+  words_[0] = (words_[0] << 2) | (static_cast<uint64_t>(g1) << 1) | static_cast<uint64_t>(g0);
+}
+
+uint32_t ClwHistory::fold_direct(int length, int width) const {
+  uint32_t fold = 0;
+  for (int k = 0; k < length; ++k) {
+    fold ^= static_cast<uint32_t>(bit(k)) << (k % width);
+  }
+  return fold;
+}
+
+uint32_t ClwHistory::fold_step(uint32_t fold, int length, int width, bool g0, bool g1, bool oldest,
+                               bool second_oldest) {
+  const uint32_t mask = width_mask(width);
+  uint32_t value = fold ^ (static_cast<uint32_t>(oldest) << ((length - 1) % width)) ^
+                   (static_cast<uint32_t>(second_oldest) << ((length - 2) % width));
+  value = ((value << 2) | (value >> (width - 2))) & mask;
+  return value ^ (static_cast<uint32_t>(g1) << 1) ^ static_cast<uint32_t>(g0);
+}
+
+// RETURN STACK
+void ClwReturnStack::reset() {
+  stack_.fill(0);
+  tos_ = 0;
+}
+
+void ClwReturnStack::apply(uint8_t kind, uint64_t return_address) {
+  const bool pop = kind == CLW_CTI_RET || kind == CLW_CTI_RET_CALL;
+  const bool push = kind == CLW_CTI_CALL || kind == CLW_CTI_IND_CALL || kind == CLW_CTI_RET_CALL;
+  if (pop) {
+    tos_ = (tos_ - 1) & (kEntries - 1);
+  }
+  if (push) {
+    tos_ = (tos_ + 1) & (kEntries - 1);
+    stack_[tos_] = return_address;
+  }
+}
+
+// BASE TABLE
+uint32_t ClwBaseTable::index(uint64_t a, int slot) {
+  const uint32_t hashed = static_cast<uint32_t>(((a >> 1) ^ (a >> 13)) & 0xfff);
+  return (hashed << 1) | static_cast<uint32_t>(slot & 1);
+}
+
+void ClwBaseTable::train(uint64_t a, int slot, bool taken) {
+  uint8_t& counter = counters_[index(a, slot)];
+  if (taken && counter < 3) {
+    ++counter;
+  } else if (!taken && counter > 0) {
+    --counter;
+  }
+}
+
+// BTB
+void ClwBtb::reset() {
+  sets_.assign(kSets, std::array<ClwBtbEntry, kWays>{});
+  round_robin_ = 0;
+}
+
+uint32_t ClwBtb::set_of(uint64_t a) { return static_cast<uint32_t>(((a >> 5) ^ (a >> 15)) & 0x3ff); }
+
+uint32_t ClwBtb::tag_of(uint64_t a) {
+  return static_cast<uint32_t>((((a >> 1) & 0xf) << 14) | ((a >> 25) & 0x3fff));
+}
+
+uint64_t ClwBtb::stored_target(uint64_t target) {
+  const uint64_t low = target & 0x0000fffffffffffeull;
+  return (low & (1ull << 47)) ? (low | 0xffff000000000000ull) : low;
+}
+
+int ClwBtb::lookup(uint64_t a) const {
+  const auto& ways = sets_[set_of(a)];
+  const uint32_t tag = tag_of(a);
+  for (int way = 0; way < kWays; ++way) {
+    if (ways[way].valid && ways[way].tag == tag) {
+      return way;
+    }
+  }
+  return -1;
+}
+
+int ClwBtb::allocate(uint32_t set) {
+  for (int way = 0; way < kWays; ++way) {
+    if (!sets_[set][way].valid) {
+      return way;
+    }
+  }
+  const int way = round_robin_;
+  round_robin_ = (round_robin_ + 1) & (kWays - 1);
+  return way;
+}
+
+// OUTCOME FROM THE TRACE
+ClwOutcome clw_model_outcome(const ClwCommit& commit) {
+  ClwOutcome outcome;
+  outcome.length = static_cast<uint8_t>(clw_inst_length(commit.inst));
+  outcome.successor = commit.pc + outcome.length;
+
+  uint32_t inst = commit.inst;
+  bool legal = true;
+  if (outcome.length == 2) {
+    legal = clw_rvc_expand(static_cast<uint16_t>(commit.inst), inst);
+  }
+
+  const uint32_t opcode = inst & 0x7f;
+  const uint32_t funct3 = (inst >> 12) & 7;
+  const uint32_t rd = (inst >> 7) & 0x1f;
+  const uint32_t rs1 = (inst >> 15) & 0x1f;
+
+  if (legal && opcode == kOpBranch && funct3 != 2 && funct3 != 3) {
+    outcome.kind = CLW_CTI_COND;
+    const uint64_t target = commit.pc + static_cast<uint64_t>(clw_imm_b(inst));
+    if (commit.next_pc != outcome.successor && commit.next_pc == target) {
+      outcome.taken = true;
+      outcome.target = target;
+      outcome.successor = target;
+    }
+  } else if (legal && opcode == kOpJal) {
+    outcome.kind = is_link(rd) ? CLW_CTI_CALL : CLW_CTI_JUMP;
+    outcome.taken = true;
+    outcome.target = commit.pc + static_cast<uint64_t>(clw_imm_j(inst));
+    outcome.successor = outcome.target;
+  } else if (legal && opcode == kOpJalr && funct3 == 0) {
+    outcome.kind = jalr_kind(rd, rs1);
+    outcome.taken = true;
+    outcome.target = commit.next_pc;
+    outcome.successor = commit.next_pc;
+  }
+
+  outcome.redirect = commit.next_pc != outcome.successor;
+  return outcome;
+}
+
+// BLOCKS
+void ClwPredictor::reset() {
+  history.reset();
+  ras.reset();
+  base.reset();
+  btb.reset();
+  stats = ClwStats{};
+  open_ = false;
+  block_ = Block{};
+  next_valid_ = false;
+  next_start_ = 0;
+  next_skip_ = false;
+}
+
+void ClwPredictor::open_block(uint64_t pc) {
+  block_ = Block{};
+  const bool expected = next_valid_ && (pc == next_start_ || (next_skip_ && pc == next_start_ + 2));
+  block_.start = expected ? next_start_ : pc;
+  block_.base = block_.start & ~uint64_t{31};
+  block_.set = ClwBtb::set_of(block_.start);
+  block_.way = btb.lookup(block_.start);
+  if (block_.way >= 0) {
+    block_.entry = btb.entry(block_.set, block_.way);
+  }
+
+  const int first = static_cast<int>((block_.start >> 1) & 0xf);
+  for (int slot = 0; slot < 2; ++slot) {
+    block_.considered[slot] = block_.entry.slots[slot].valid && block_.entry.slots[slot].offset >= first;
+  }
+
+  // First taken slot in offset order
+  std::array<int, 2> order = {0, 1};
+  if (block_.entry.slots[1].offset < block_.entry.slots[0].offset) {
+    std::swap(order[0], order[1]);
+  }
+  for (int slot : order) {
+    if (!block_.considered[slot]) {
+      continue;
+    }
+    const ClwBtbSlot& entry_slot = block_.entry.slots[slot];
+    const bool taken = entry_slot.kind != CLW_CTI_COND || base.get(block_.start, slot) >= 2;
+    if (taken) {
+      block_.end_slot = slot;
+      block_.end_offset = entry_slot.offset;
+      break;
+    }
+  }
+
+  open_ = true;
+  next_valid_ = false;
+  next_skip_ = false;
+  ++stats.blocks;
+}
+
+void ClwPredictor::close_block(bool taken_end, int end_offset, uint8_t end_kind, uint64_t end_target) {
+  const uint64_t a = block_.start;
+
+  // Base counters of resolved conditional slots
+  for (int slot = 0; slot < 2; ++slot) {
+    if (block_.considered[slot] && block_.entry.slots[slot].kind == CLW_CTI_COND && block_.executed[slot]) {
+      base.train(a, slot, block_.taken[slot]);
+    }
+  }
+
+  // Drop slots that hold no such branch
+  ClwBtbEntry updated = block_.entry;
+  for (int slot = 0; slot < 2; ++slot) {
+    if (block_.considered[slot] && !block_.seen[slot] && block_.entry.slots[slot].offset <= block_.judged_upto) {
+      updated.slots[slot].valid = false;
+    }
+  }
+
+  // Rewrite or insert the taken transfer
+  bool inserted = false;
+  if (taken_end) {
+    ClwBtbSlot transfer;
+    transfer.valid = true;
+    transfer.offset = static_cast<uint8_t>(end_offset);
+    transfer.kind = end_kind;
+    transfer.target = ClwBtb::stored_target(end_target);
+
+    int match = -1;
+    for (int slot = 0; slot < 2; ++slot) {
+      if (updated.slots[slot].valid && updated.slots[slot].offset == end_offset) {
+        match = slot;
+      }
+    }
+    if (match >= 0) {
+      updated.slots[match].kind = end_kind;
+      updated.slots[match].target = transfer.target;
+    } else {
+      inserted = true;
+      if (!updated.slots[0].valid) {
+        updated.slots[0] = transfer;
+      } else if (!updated.slots[1].valid) {
+        updated.slots[1] = transfer;
+      } else if (end_offset > updated.slots[0].offset) {
+        updated.slots[1] = transfer;
+      } else {
+        updated.slots[1] = updated.slots[0];
+        updated.slots[0] = transfer;
+      }
+    }
+  }
+
+  // Valid slots first, in offset order
+  const bool swap = (!updated.slots[0].valid && updated.slots[1].valid) ||
+                    (updated.slots[0].valid && updated.slots[1].valid && updated.slots[1].offset < updated.slots[0].offset);
+  if (swap) {
+    std::swap(updated.slots[0], updated.slots[1]);
+  }
+  for (auto& slot : updated.slots) {
+    if (!slot.valid) {
+      slot = ClwBtbSlot{};
+    }
+  }
+
+  if (inserted && end_kind == CLW_CTI_COND) {
+    const int slot = (updated.slots[0].valid && updated.slots[0].offset == end_offset) ? 0 : 1;
+    base.set(a, slot, 2);
+  }
+
+  // Write back or allocate
+  const bool any_valid = updated.slots[0].valid || updated.slots[1].valid;
+  if (block_.way >= 0) {
+    if (!any_valid) {
+      btb.invalidate(block_.set, block_.way);
+    } else if (updated != block_.entry) {
+      btb.write(block_.set, block_.way, updated);
+    }
+  } else if (inserted) {
+    updated.valid = true;
+    updated.tag = ClwBtb::tag_of(a);
+    btb.write(block_.set, btb.allocate(block_.set), updated);
+  }
+
+  open_ = false;
+}
+
+ClwRetireInfo ClwPredictor::retire(const ClwCommit& commit) {
+  ClwRetireInfo info;
+  info.outcome = clw_model_outcome(commit);
+  const ClwOutcome& outcome = info.outcome;
+
+  // Block that holds the instruction
+  if (open_) {
+    const bool inside = commit.pc >= block_.start && commit.pc < block_.base + 32;
+    if (!inside) {
+      close_block(false, 0, CLW_CTI_NONE, 0);
+    }
+  }
+  if (!open_) {
+    open_block(commit.pc);
+    info.block_start = true;
+  }
+  info.block_pc = block_.start;
+
+  const int position = static_cast<int>((commit.pc - block_.base) >> 1);
+  const int last = position + outcome.length / 2 - 1;
+  const bool cti = outcome.kind != CLW_CTI_NONE;
+
+  // Prediction for this instruction
+  for (int slot = 0; slot < 2; ++slot) {
+    if (!block_.considered[slot] || block_.entry.slots[slot].offset != last || !cti) {
+      continue;
+    }
+    block_.seen[slot] = true;
+    block_.executed[slot] = true;
+    block_.taken[slot] = outcome.taken;
+    if (slot == block_.end_slot) {
+      const ClwBtbSlot& entry_slot = block_.entry.slots[slot];
+      info.pred_taken = true;
+      info.pred_target = is_return(entry_slot.kind) ? ras.top() : entry_slot.target;
+    }
+  }
+  block_.judged_upto = last;
+
+  // Statistics
+  ++stats.instructions;
+  if (cti) {
+    ++stats.ctis;
+    info.mispredict = info.pred_taken != outcome.taken || (outcome.taken && info.pred_target != outcome.target);
+    if (info.mispredict) {
+      ++stats.mispredicts;
+    }
+  }
+  if (outcome.taken) {
+    ++stats.taken_ctis;
+  }
+  if (outcome.kind == CLW_CTI_COND) {
+    ++stats.cond_branches;
+    info.cond_mispredict = info.pred_taken != outcome.taken;
+    if (info.cond_mispredict) {
+      ++stats.cond_mispredicts;
+    }
+  }
+  if (outcome.redirect) {
+    ++stats.redirects;
+  }
+
+  // Architectural state
+  if (outcome.taken) {
+    history.push_taken(commit.pc + outcome.length - 2, outcome.target);
+    ras.apply(outcome.kind, commit.pc + outcome.length);
+  }
+
+  // End of block_
+  const bool reached_end = last >= block_.end_offset || last >= kLastHalfword;
+  if (outcome.taken) {
+    close_block(true, last, outcome.kind, outcome.target);
+    next_start_ = commit.next_pc;
+  } else if (outcome.redirect) {
+    close_block(false, 0, CLW_CTI_NONE, 0);
+    next_start_ = commit.next_pc;
+  } else if (block_.end_slot >= 0 && reached_end) {
+    // Predicted-taken slot not taken, or holding no such branch
+    if (!(cti && last == block_.end_offset)) {
+      ++stats.false_slots;
+      block_.judged_upto = std::max(block_.judged_upto, block_.end_offset);
+    }
+    close_block(false, 0, CLW_CTI_NONE, 0);
+    next_start_ = outcome.successor;
+  } else if (reached_end) {
+    close_block(false, 0, CLW_CTI_NONE, 0);
+    next_start_ = block_.base + 32;
+    next_skip_ = last > kLastHalfword;
+  }
+  if (!open_) {
+    info.block_end = true;
+    next_valid_ = true;
+  }
+  return info;
+}
