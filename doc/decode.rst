@@ -1,0 +1,772 @@
+Predecode and decode
+====================
+
+Predecode takes one fetched window a cycle from the I-cache, finds the
+instructions of the block in it, expands RVC, scans for control transfers
+and raises early redirects. It writes up to 16 instruction records a cycle
+into a 32-entry instruction buffer. Decode reads up to six records a cycle
+from the buffer head and writes up to 8 micro-ops (``clw_uop_t``) to the
+micro-op queue. A block spends one cycle in predecode and one in decode, and
+its micro-ops are written to the queue in the cycle after decode.
+
+Decode groups
+-------------
+
+A decode group is the set of instructions that one fetch block delivers,
+oldest first. A carried straddling instruction (see Alignment) belongs to the
+group of the block that holds its first halfword. Fusion pairs two adjacent
+instructions of one group and never pairs across groups.
+
+Decode may split a group over several cycles and may take instructions of
+several groups in one cycle. The split never changes the micro-ops, because
+decode holds back an instruction that could head a fusion pair until the
+next instruction of its group is in the same cycle. The result of a group is
+therefore a function of its instructions alone, and the model decodes one
+group at a time.
+
+In each cycle decode takes the longest run of at most six instructions from
+the buffer head whose micro-ops fit into 8 lanes. A ``lui`` or ``auipc`` that
+is not the last instruction of its group ends the run when its successor is
+not also in the run. The micro-ops of a cycle are packed from lane 0 in
+program order.
+
+Common fields
+-------------
+
+Every micro-op carries these fields. ``pc``, ``ftq_idx``, ``offset`` and
+``eob`` come from predecode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - field
+     - value
+   * - ``pc``
+     - address of the first byte of the (first) instruction
+   * - ``ftq_idx``
+     - FTQ entry of the block that holds the first halfword
+   * - ``offset``
+     - halfword position of the last halfword of the (last) instruction in
+       the block's aligned window, 16 for an instruction that ends in the
+       next window
+   * - ``eob``
+     - set on the last micro-op delivered for the block
+   * - ``inst_count``
+     - 1, except 2 for a fused pair and 0 for the second half of an AMO
+   * - ``inst``
+     - the 32-bit encoding of the (first) instruction, with RVC expanded as
+       listed below
+   * - ``fusion``
+     - ``FUSE_NONE`` unless fused
+   * - ``rs3``
+     - clear except for the fused multiply-add group
+   * - ``exc_valid``, ``exc_cause``, ``exc_tval``
+     - zero unless the micro-op is an exception micro-op
+
+Registers
+~~~~~~~~~
+
+A register field is ``{valid, fp, index}``. A field that the format does not
+use is all zero. An integer field that names x0 is reported with ``valid``
+clear and ``index`` 0, as a destination and as a source. The back end reads
+such a source as zero and writes no such destination. Floating-point fields
+always have ``valid`` and ``fp`` set, f0 included.
+
+Immediates
+~~~~~~~~~~
+
+``imm`` is 64 bits. ``sext`` sign-extends to 64 bits and ``zext``
+zero-extends. ``i`` is the 32-bit encoding in ``inst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - format
+     - ``imm``
+   * - I
+     - ``sext(i[31:20])``
+   * - S
+     - ``sext({i[31:25], i[11:7]})``
+   * - B
+     - ``sext({i[31], i[7], i[30:25], i[11:8], 1'b0})``
+   * - U
+     - ``sext({i[31:12], 12'b0})``
+   * - J
+     - ``sext({i[31], i[19:12], i[20], i[30:21], 1'b0})``
+   * - SH6
+     - ``zext(i[25:20])``, the 6-bit shift amount or bit index
+   * - SH5
+     - ``zext(i[24:20])``, the 5-bit shift amount of a word shift
+   * - CSR
+     - ``zext(i[31:20])``, the CSR address
+   * - CSRI
+     - ``zext({i[19:15], i[31:20]})``, uimm in bits 16 to 12 and the CSR
+       address in bits 11 to 0
+   * - none
+     - 0, for R-type, R4-type, unary and every other form not listed
+
+Instructions
+------------
+
+``X`` is an integer field, ``F`` a floating-point field and ``-`` an unused
+field, each taken from ``rd`` (``i[11:7]``), ``rs1`` (``i[19:15]``), ``rs2``
+(``i[24:20]``) and ``rs3`` (``i[31:27]``) of the expanded encoding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 6 6 6 6 8 20
+
+   * - instructions
+     - class
+     - rd
+     - rs1
+     - rs2
+     - rs3
+     - imm
+     - cti_kind
+   * - ``lui``
+     - ``UC_INT``
+     - X
+     - -
+     - -
+     - -
+     - U
+     - none
+   * - ``auipc``
+     - ``UC_INT``
+     - X
+     - -
+     - -
+     - -
+     - U
+     - none
+   * - ``addi slti sltiu xori ori andi addiw``
+     - ``UC_INT``
+     - X
+     - X
+     - -
+     - -
+     - I
+     - none
+   * - ``slli srli srai rori bclri bseti binvi bexti slli.uw``
+     - ``UC_INT``
+     - X
+     - X
+     - -
+     - -
+     - SH6
+     - none
+   * - ``slliw srliw sraiw roriw``
+     - ``UC_INT``
+     - X
+     - X
+     - -
+     - -
+     - SH5
+     - none
+   * - ``clz ctz cpop clzw ctzw cpopw sext.b sext.h zext.h orc.b rev8``
+     - ``UC_INT``
+     - X
+     - X
+     - -
+     - -
+     - none
+     - none
+   * - RV64I register-register (``add`` ... ``sraw``), Zba, Zbb and Zbs
+       register forms
+     - ``UC_INT``
+     - X
+     - X
+     - X
+     - -
+     - none
+     - none
+   * - ``mul mulh mulhsu mulhu mulw``
+     - ``UC_MUL``
+     - X
+     - X
+     - X
+     - -
+     - none
+     - none
+   * - ``div divu rem remu divw divuw remw remuw``
+     - ``UC_DIV``
+     - X
+     - X
+     - X
+     - -
+     - none
+     - none
+   * - ``lb lh lw ld lbu lhu lwu``
+     - ``UC_LOAD``
+     - X
+     - X
+     - -
+     - -
+     - I
+     - none
+   * - ``flw fld``
+     - ``UC_LOAD``
+     - F
+     - X
+     - -
+     - -
+     - I
+     - none
+   * - ``sb sh sw sd``
+     - ``UC_STORE``
+     - -
+     - X
+     - X
+     - -
+     - S
+     - none
+   * - ``fsw fsd``
+     - ``UC_STORE``
+     - -
+     - X
+     - F
+     - -
+     - S
+     - none
+   * - ``lr.w lr.d``
+     - ``UC_LOAD``
+     - X
+     - X
+     - -
+     - -
+     - none
+     - none
+   * - ``sc.w sc.d``
+     - ``UC_STORE``
+     - X
+     - X
+     - X
+     - -
+     - none
+     - none
+   * - AMOs
+     - see AMO cracking
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``beq bne blt bge bltu bgeu``
+     - ``UC_BRANCH``
+     - -
+     - X
+     - X
+     - -
+     - B
+     - ``CTI_COND``
+   * - ``jal``
+     - ``UC_JUMP``
+     - X
+     - -
+     - -
+     - -
+     - J
+     - return stack rules
+   * - ``jalr``
+     - ``UC_JUMP``
+     - X
+     - X
+     - -
+     - -
+     - I
+     - return stack rules
+   * - ``fadd fsub fmul fdiv fsgnj fsgnjn fsgnjx fmin fmax`` (.s, .d)
+     - ``UC_FP``
+     - F
+     - F
+     - F
+     - -
+     - none
+     - none
+   * - ``fsqrt``, ``fcvt.s.d``, ``fcvt.d.s``
+     - ``UC_FP``
+     - F
+     - F
+     - -
+     - -
+     - none
+     - none
+   * - ``fmadd fmsub fnmsub fnmadd`` (.s, .d)
+     - ``UC_FP``
+     - F
+     - F
+     - F
+     - F
+     - none
+     - none
+   * - ``feq flt fle`` (.s, .d)
+     - ``UC_FP``
+     - X
+     - F
+     - F
+     - -
+     - none
+     - none
+   * - ``fcvt.w fcvt.wu fcvt.l fcvt.lu`` from .s or .d, ``fmv.x.w``,
+       ``fmv.x.d``, ``fclass``
+     - ``UC_FP``
+     - X
+     - F
+     - -
+     - -
+     - none
+     - none
+   * - ``fcvt.s fcvt.d`` from ``w wu l lu``, ``fmv.w.x``, ``fmv.d.x``
+     - ``UC_FP``
+     - F
+     - X
+     - -
+     - -
+     - none
+     - none
+   * - ``csrrw csrrs csrrc``
+     - ``UC_CSR``
+     - X
+     - X
+     - -
+     - -
+     - CSR
+     - none
+   * - ``csrrwi csrrsi csrrci``
+     - ``UC_CSR``
+     - X
+     - -
+     - -
+     - -
+     - CSRI
+     - none
+   * - ``fence``, ``fence.i``
+     - ``UC_FENCE``
+     - -
+     - -
+     - -
+     - -
+     - none
+     - none
+   * - ``ecall ebreak sret mret wfi``
+     - ``UC_SYSTEM``
+     - -
+     - -
+     - -
+     - -
+     - none
+     - none
+   * - ``sfence.vma``
+     - ``UC_SYSTEM``
+     - -
+     - X
+     - X
+     - -
+     - none
+     - none
+
+The Zba register forms are ``sh1add sh2add sh3add add.uw sh1add.uw sh2add.uw
+sh3add.uw``. The Zbb register forms are ``andn orn xnor max maxu min minu rol
+ror rolw rorw``. The Zbs register forms are ``bclr bext binv bset``.
+
+A ``jal`` whose rd is x1 or x5 is ``CTI_CALL``, any other ``jal`` is
+``CTI_JUMP``. For ``jalr``, with link meaning x1 or x5:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - rd
+     - rs1
+     - ``cti_kind``
+   * - not link
+     - not link
+     - ``CTI_IND``
+   * - not link
+     - link
+     - ``CTI_RET``
+   * - link
+     - not link
+     - ``CTI_IND_CALL``
+   * - link
+     - same link register
+     - ``CTI_IND_CALL``
+   * - link
+     - the other link register
+     - ``CTI_RET_CALL``
+
+Predicted fields
+~~~~~~~~~~~~~~~~
+
+Predecode sets ``pred_taken`` and ``pred_target`` on each instruction, and
+decode copies them only to a micro-op whose ``cti_kind`` is not ``CTI_NONE``.
+Every other micro-op has both fields zero, and ``pred_target`` is zero
+whenever ``pred_taken`` is clear. A fused micro-op takes the fields of its
+second instruction.
+
+Predecode sets ``pred_taken`` on the control transfer that ends the block at
+its predicted-taken slot, with the block's target, and on a jump or branch
+that it redirected early, with the computed target. Every other control
+transfer gets ``pred_taken`` clear.
+
+RVC expansion
+-------------
+
+An RVC instruction is decoded as its 32-bit expansion, which also goes into
+``inst``. ``rd'``, ``rs1'`` and ``rs2'`` are ``x8 + field``. The expansions
+are those of the RVC tables of the unprivileged ISA for RV64:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - RVC
+     - expansion
+   * - ``c.addi4spn``
+     - ``addi rd', x2, nzuimm``
+   * - ``c.fld``, ``c.lw``, ``c.ld``
+     - ``fld``, ``lw``, ``ld`` ``rd', off(rs1')``
+   * - ``c.fsd``, ``c.sw``, ``c.sd``
+     - ``fsd``, ``sw``, ``sd`` ``rs2', off(rs1')``
+   * - ``c.nop``, ``c.addi``
+     - ``addi rd, rd, imm`` (``c.nop`` is ``addi x0, x0, imm``)
+   * - ``c.addiw``
+     - ``addiw rd, rd, imm``
+   * - ``c.li``
+     - ``addi rd, x0, imm``
+   * - ``c.addi16sp``
+     - ``addi x2, x2, nzimm``
+   * - ``c.lui``
+     - ``lui rd, nzimm``
+   * - ``c.srli``, ``c.srai``, ``c.andi``
+     - ``srli``, ``srai``, ``andi`` ``rd', rd', imm``
+   * - ``c.sub``, ``c.xor``, ``c.or``, ``c.and``, ``c.subw``, ``c.addw``
+     - ``sub``, ``xor``, ``or``, ``and``, ``subw``, ``addw``
+       ``rd', rd', rs2'``
+   * - ``c.j``
+     - ``jal x0, off``
+   * - ``c.beqz``, ``c.bnez``
+     - ``beq``, ``bne`` ``rs1', x0, off``
+   * - ``c.slli``
+     - ``slli rd, rd, shamt``
+   * - ``c.fldsp``, ``c.lwsp``, ``c.ldsp``
+     - ``fld``, ``lw``, ``ld`` ``rd, off(x2)``
+   * - ``c.fsdsp``, ``c.swsp``, ``c.sdsp``
+     - ``fsd``, ``sw``, ``sd`` ``rs2, off(x2)``
+   * - ``c.jr``
+     - ``jalr x0, 0(rs1)``
+   * - ``c.jalr``
+     - ``jalr x1, 0(rs1)``
+   * - ``c.mv``
+     - ``add rd, x0, rs2``
+   * - ``c.add``
+     - ``add rd, rd, rs2``
+   * - ``c.ebreak``
+     - ``ebreak``
+
+RV32-only forms do not exist on RV64. The encodings of ``c.jal``, ``c.flw``,
+``c.fsw``, ``c.flwsp`` and ``c.fswsp`` decode as ``c.addiw``, ``c.ld``,
+``c.sd``, ``c.ldsp`` and ``c.sdsp``. The shift forms take a 6-bit shift
+amount, and every HINT encoding is legal and expands as above.
+
+Illegal encodings
+-----------------
+
+An encoding with ``bits[1:0]`` not ``11`` is a 16-bit instruction, every
+other encoding is 32 bits long. These are illegal:
+
+- the 16-bit encoding 0 and every ``c.addi4spn`` with ``nzuimm`` 0
+- quadrant 0 funct3 ``100``
+- ``c.addiw`` with rd x0, ``c.lwsp`` and ``c.ldsp`` with rd x0, ``c.jr``
+  with rs1 x0
+- ``c.addi16sp`` with ``nzimm`` 0 and ``c.lui`` (rd not x2) with ``nzimm`` 0
+- quadrant 1 funct3 ``100`` with ``bits[12]`` set and ``bits[6:5]`` of
+  ``10`` or ``11``
+- a 32-bit encoding with ``bits[4:2]`` of ``111``
+- every major opcode not named in the instruction table
+- every funct3, funct7, funct5, fmt or fixed-field value that names no
+  instruction of the table, in particular a load funct3 of ``111``, a store
+  or FP load or store funct3 other than the listed widths, branch funct3
+  ``010`` and ``011``, ``jalr`` funct3 other than ``000``, OP-IMM-32 funct3
+  ``001`` or ``101`` with an upper field not listed, and any FP fmt other
+  than S (``00``) and D (``01``)
+- ``slliw``, ``srliw``, ``sraiw`` and ``roriw`` with ``bits[25]`` set
+- ``zext.h`` and the unary Zbb forms, ``fsqrt``, ``fcvt``, ``fmv`` and
+  ``fclass`` with a fixed ``rs2`` field of another value
+- ``lr.w`` and ``lr.d`` with ``rs2`` not 0, and any AMO funct3 other than
+  ``010`` and ``011``
+- an FP instruction with a rounding-mode field whose value is ``101`` or
+  ``110``
+- SYSTEM funct3 ``000`` other than exactly ``ecall`` (``0x00000073``),
+  ``ebreak`` (``0x00100073``), ``sret`` (``0x10200073``), ``mret``
+  (``0x30200073``), ``wfi`` (``0x10500073``) and ``sfence.vma`` (funct7
+  ``0001001``, rd 0), and SYSTEM funct3 ``100``
+- MISC-MEM funct3 other than ``000`` and ``001``
+
+The fields of ``fence`` and ``fence.i`` other than opcode and funct3 are not
+checked, and neither is the CSR address. Privilege and ``mstatus.FS`` are
+checked by the back end.
+
+Exception micro-ops
+-------------------
+
+An illegal instruction, and an instruction that fetch marked with a fault,
+becomes one exception micro-op:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - value
+   * - ``uop_class``
+     - ``UC_EXCEPTION``
+   * - ``exc_valid``
+     - 1
+   * - ``exc_cause``
+     - 2 for an illegal instruction, the fetch cause (1 or 12) for a fault
+   * - ``exc_tval``
+     - illegal: the instruction bits zero-extended, 16 bits for RVC. Fault:
+       ``pc``, or ``pc + 2`` when the fault is on the second halfword of a
+       straddling instruction
+   * - ``inst``
+     - illegal: the low 32 bits of ``exc_tval``. Fault: 0
+   * - ``eob``
+     - 1
+   * - ``inst_count``
+     - 1
+   * - ``pc``, ``ftq_idx``, ``offset``
+     - as delivered by predecode
+   * - everything else
+     - zero (registers invalid, ``imm`` 0, ``CTI_NONE``, ``FUSE_NONE``,
+       ``pred_taken`` and ``pred_target`` zero)
+
+Nothing after an exception micro-op is delivered. The rest of its group is
+dropped, and decode delivers nothing more until a flush or mispredict
+(``rec_ifu_kill``).
+
+AMO cracking
+------------
+
+Each AMO (``amoswap amoadd amoxor amoand amoor amomin amomax amominu
+amomaxu``, ``.w`` and ``.d``) becomes two adjacent micro-ops. LR and SC are
+not cracked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - field
+     - first
+     - second
+   * - ``uop_class``
+     - ``UC_AMO_LOAD``
+     - ``UC_AMO_STORE``
+   * - ``inst_count``
+     - 1
+     - 0
+   * - ``rd``
+     - invalid
+     - X (the AMO's rd)
+   * - ``rs1``
+     - X
+     - X
+   * - ``rs2``
+     - invalid
+     - X
+   * - ``eob``
+     - 0
+     - the instruction's ``eob``
+
+The load half writes no register. The back end passes the loaded value to the
+store half, which writes rd. This keeps both sources intact when rd equals
+rs1 or rs2 (``amoswap.w a0, a0, (a1)``). Both halves carry the same ``pc``,
+``ftq_idx``, ``offset`` and ``inst``, ``imm`` 0, ``CTI_NONE`` and
+``FUSE_NONE``.
+
+Fusion
+------
+
+Two adjacent instructions A then B of one decode group fuse into one micro-op
+when neither is an exception and:
+
+- ``lui`` + ``addi`` (``FUSE_LUI_ADDI``): A is ``lui`` (or ``c.lui``) with
+  rd not x0, and B is ``addi`` (or ``c.addi``) with rd equal to A's rd and
+  rs1 equal to A's rd
+- ``auipc`` + ``jalr`` (``FUSE_AUIPC_JALR``): A is ``auipc`` with rd not x0,
+  and B is ``jalr`` (or ``c.jalr``) with rd equal to A's rd and rs1 equal to
+  A's rd
+
+So ``lui a0, X`` followed by ``addi a0, a1, 4`` does not fuse, and ``auipc
+t1, X`` followed by ``jalr x0, Y(t1)`` does not fuse either. A pair split
+by a block boundary never fuses. Scanning goes in order, and an instruction
+that is B of a pair cannot be A of another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - field
+     - ``lui`` + ``addi``
+     - ``auipc`` + ``jalr``
+   * - ``uop_class``
+     - ``UC_INT``
+     - ``UC_JUMP``
+   * - ``pc``, ``inst``
+     - of A
+     - of A
+   * - ``offset``, ``eob``
+     - of B
+     - of B
+   * - ``inst_count``
+     - 2
+     - 2
+   * - ``rd``
+     - A's rd
+     - A's rd
+   * - ``rs1``, ``rs2``, ``rs3``
+     - invalid
+     - invalid
+   * - ``imm``
+     - ``U(A) + I(B)``, modulo 2^64
+     - ``U(A) + I(B)``, modulo 2^64
+   * - ``cti_kind``
+     - ``CTI_NONE``
+     - B's kind (``CTI_IND_CALL`` for rd x1 or x5, else ``CTI_IND``)
+   * - ``pred_taken``, ``pred_target``
+     - zero
+     - of B
+
+The lui pair writes ``imm`` to rd. The auipc pair jumps to
+``(pc + imm) & ~1`` and writes the return address, the sequential successor
+of the micro-op, to rd.
+
+Alignment
+---------
+
+The I-cache delivers a whole aligned 32-byte window per block, as 16
+halfwords, with the block's start PC, end offset, predicted direction and
+target, and the first halfword of the next window when it was fetched. The
+first instruction of a block starts at ``start_pc[4:1]``. An instruction
+whose low two bits are ``11`` takes two halfwords, every other instruction
+takes one. Instructions are taken in order up to the last one that starts at
+or before the block's end offset (at most 15).
+
+An instruction belongs to the block that holds its first halfword. When the
+last instruction of a not-taken block starts at halfword 15 and is 32 bits
+long, it completes from the next window's first halfword. If the I-cache
+delivered that halfword with the block, predecode uses it at once. If not,
+predecode keeps the first half and finishes the instruction when the next
+block arrives, which is the sequential block starting at the next window
+base. That block's own instructions then start at halfword 1, and the
+carried instruction is delivered first, with its own block's ``ftq_idx``,
+``offset`` 16 and ``eob``. The earlier instructions of its block are
+delivered a cycle before it with ``eob`` clear.
+
+A predicted-taken 32-bit branch at halfword 15 takes its second halfword from
+the I-cache's next-window field, which must be present.
+
+Fetch faults
+~~~~~~~~~~~~
+
+A fault on the window gives one exception micro-op at the block's first
+instruction with ``exc_tval = pc`` and ``offset`` equal to the position of
+its first halfword. A fault on the next window's first halfword, with the
+straddling instruction kept in the block, gives that instruction an
+exception with ``exc_tval = pc + 2`` and ``offset`` 16. When a carried
+instruction meets a fault on the next block's window, the carried
+instruction takes the exception and the next block delivers nothing. After
+an exception micro-op predecode delivers nothing more until
+``rec_ifu_kill``.
+
+Early redirect
+--------------
+
+Predecode checks the kept instructions of each block in order and raises at
+most one early redirect on ``pd_rec_early``, for the first of these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 12 38
+
+   * - case
+     - ``kind``
+     - ``taken``
+     - block cut after, restart at
+   * - a ``jal`` (``c.j`` included) that is not at the predicted-taken slot
+     - ``CTI_JUMP`` or ``CTI_CALL``
+     - 1
+     - the ``jal``, its target
+   * - the predicted-taken slot's ``offset`` is not the last halfword of a
+       control transfer
+     - ``CTI_NONE``
+     - 0
+     - the last instruction that starts at or before the slot, its
+       sequential successor
+   * - a predicted-taken ``jal`` or branch whose block target differs from
+       its computed target
+     - its kind
+     - 1
+     - the transfer, the computed target
+   * - a predicted-taken block whose last kept instruction needs the next
+       window's halfword and the I-cache did not deliver it
+     - ``CTI_NONE``
+     - 0
+     - the instruction before it, the instruction's own PC
+
+The record carries the block's ``ftq_idx`` and, in ``offset``, the new last
+halfword of the block. In the last case with no instruction before it,
+``offset`` is one below its first halfword and the block delivers nothing. A
+carried ``jal`` raises the redirect for its own block, and the block that
+completed it delivers nothing.
+
+``pd_rec_early`` is registered, so it is driven in the cycle the redirected
+block is in decode. From then on predecode drops every block it receives up
+to and including the cycle of ``rec_ifu_redirect``. An instruction that
+becomes an exception micro-op ends the scan, so no redirect is raised at or
+after it.
+
+Flow control and kill
+---------------------
+
+``pd_icache_ready`` is set when the instruction buffer holds at most 16
+records, and whenever predecode drops blocks. Decode loads a new set of
+micro-ops into its output only when ``dec_uopq_valid`` is empty or
+``uopq_dec_ready`` is set, and holds its output while ``uopq_dec_ready`` is
+clear. ``rec_ifu_kill`` empties the carry, the instruction buffer, the
+output lanes, the pending early redirect and both stop states at that clock
+edge.
+
+Verification
+------------
+
+The decoder testbench drives the instruction buffer input of ``clw_decode``
+with decode groups and compares every micro-op with the reference model's
+group decoder, declared in ``dv/model/clw_decode_model.h``:
+
+.. code-block:: c++
+
+   struct ClwDecodeInst {     // one instruction of a group, oldest first
+     uint64_t pc;
+     uint32_t bits;           // raw encoding, RVC in bits 15:0
+     uint8_t ftq_idx, offset;
+     bool eob, pred_taken;
+     uint64_t pred_target;
+     bool fault;              // fetch fault
+     uint8_t fault_cause;
+     uint64_t fault_tval;
+   };
+   // Appends the micro-ops of one decode group to out, in program order.
+   void clw_decode_group(const ClwDecodeInst *insts, size_t count,
+                         std::vector<ClwUop> &out);
+
+``ClwUop`` is the model's micro-op record, with one member per field of
+``clw_uop_t`` under the same name.
+
+Random groups mix legal encodings of every class, compressed and not, with
+random words that include illegal ones. Directed groups cover both fusions
+with the same rd, with a different rs1, and split across two groups.
