@@ -10,4 +10,7 @@ fakeram7_2048x39.sv
 fakeregfile_32x46.sv
 fakeregfile_64x64.sv
 fakeregfile_128x64.sv
+clw_itlb.sv
+clw_icache_fill.sv
+clw_icache.sv
 clw_ifu.sv

@@ -84,6 +84,82 @@ module clw_ifu
   // FTQ AND RECOVERY
 
   // FETCH
+  logic icache_itlb_valid_f0;
+  clw_pc_t icache_itlb_vaddr_f0;
+  logic itlb_icache_miss_f1;
+  logic [PA_WIDTH-13:0] itlb_icache_ppn_f1;
+  logic itlb_icache_exc_valid_f1;
+  clw_exc_cause_e itlb_icache_exc_cause_f1;
+  logic itlb_icache_busy;
+  // The micro-op cache that will take I-cache evictions is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic icache_uopc_evict_valid;
+  logic [5:0] icache_uopc_evict_set;
+  logic [2:0] icache_uopc_evict_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  clw_itlb u_itlb (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ifu_init_done           (ifu_init_done),
+      .csr_priv                (csr_priv),
+      .csr_satp                (csr_satp),
+      .flush                   (flush),
+      .rec_ifu_kill            (rec_ifu_kill),
+      .rec_ifu_redirect        (rec_ifu_redirect),
+      .icache_itlb_valid_f0    (icache_itlb_valid_f0),
+      .icache_itlb_vaddr_f0    (icache_itlb_vaddr_f0),
+      .itlb_icache_miss_f1     (itlb_icache_miss_f1),
+      .itlb_icache_ppn_f1      (itlb_icache_ppn_f1),
+      .itlb_icache_exc_valid_f1(itlb_icache_exc_valid_f1),
+      .itlb_icache_exc_cause_f1(itlb_icache_exc_cause_f1),
+      .itlb_icache_busy        (itlb_icache_busy),
+      .ptw_req_valid           (ptw_req_valid),
+      .ptw_req_ready           (ptw_req_ready),
+      .ptw_req                 (ptw_req),
+      .ptw_resp_valid          (ptw_resp_valid),
+      .ptw_resp                (ptw_resp),
+      .perf_itlb_miss          (perf_itlb_miss)
+  );
+
+  clw_icache u_icache (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ifu_init_done           (ifu_init_done),
+      .flush                   (flush),
+      .rec_ifu_kill            (rec_ifu_kill),
+      .rec_ifu_redirect        (rec_ifu_redirect),
+      .ftq_fetch_valid         (ftq_fetch_valid),
+      .ftq_fetch_block         (ftq_fetch_block),
+      .fetch_ftq_ready         (fetch_ftq_ready),
+      .icache_pd_valid         (icache_pd_valid),
+      .icache_pd_block         (icache_pd_block),
+      .pd_icache_ready         (pd_icache_ready),
+      .icache_itlb_valid_f0    (icache_itlb_valid_f0),
+      .icache_itlb_vaddr_f0    (icache_itlb_vaddr_f0),
+      .itlb_icache_miss_f1     (itlb_icache_miss_f1),
+      .itlb_icache_ppn_f1      (itlb_icache_ppn_f1),
+      .itlb_icache_exc_valid_f1(itlb_icache_exc_valid_f1),
+      .itlb_icache_exc_cause_f1(itlb_icache_exc_cause_f1),
+      .itlb_icache_busy        (itlb_icache_busy),
+      .axi_arvalid             (axi_arvalid),
+      .axi_arready             (axi_arready),
+      .axi_arid                (axi_arid),
+      .axi_araddr              (axi_araddr),
+      .axi_arlen               (axi_arlen),
+      .axi_arsize              (axi_arsize),
+      .axi_arburst             (axi_arburst),
+      .axi_rvalid              (axi_rvalid),
+      .axi_rready              (axi_rready),
+      .axi_rid                 (axi_rid),
+      .axi_rdata               (axi_rdata),
+      .axi_rresp               (axi_rresp),
+      .axi_rlast               (axi_rlast),
+      .icache_uopc_evict_valid (icache_uopc_evict_valid),
+      .icache_uopc_evict_set   (icache_uopc_evict_set),
+      .icache_uopc_evict_way   (icache_uopc_evict_way),
+      .perf_icache_miss        (perf_icache_miss)
+  );
 
   // PREDECODE AND DECODE
 

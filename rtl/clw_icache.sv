@@ -1,0 +1,692 @@
+// Fetch pipeline f0 and f1, 32 KiB instruction cache and in-order return queue.
+module clw_icache
+  import clw_pkg::*;
+#(
+    localparam int unsigned SETS          = 64,
+    localparam int unsigned WAYS          = 8,
+    localparam int unsigned SET_WIDTH     = $clog2(SETS),
+    localparam int unsigned WAY_WIDTH     = $clog2(WAYS),
+    localparam int unsigned FILL_BUFFERS  = 4,
+    localparam int unsigned FB_IDX_WIDTH  = $clog2(FILL_BUFFERS),
+    localparam int unsigned PAGE_PN_WIDTH = PA_WIDTH - 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ifu_init_done,
+
+    // FLUSH AND REDIRECT
+    input clw_flush_t    flush,
+    input logic          rec_ifu_kill,
+    input clw_redirect_t rec_ifu_redirect,
+
+    // FTQ
+    input  logic           ftq_fetch_valid,
+    input  clw_ftq_fetch_t ftq_fetch_block,
+    output logic           fetch_ftq_ready,
+
+    // PREDECODE
+    output logic             icache_pd_valid,
+    output clw_fetch_block_t icache_pd_block,
+    input  logic             pd_icache_ready,
+
+    // ITLB
+    output logic                               icache_itlb_valid_f0,
+    output clw_pc_t                            icache_itlb_vaddr_f0,
+    input  logic                               itlb_icache_miss_f1,
+    input  logic           [PAGE_PN_WIDTH-1:0] itlb_icache_ppn_f1,
+    input  logic                               itlb_icache_exc_valid_f1,
+    input  clw_exc_cause_e                     itlb_icache_exc_cause_f1,
+    input  logic                               itlb_icache_busy,
+
+    // AXI4 READ
+    output logic                            axi_arvalid,
+    input  logic                            axi_arready,
+    output logic       [  AXI_ID_WIDTH-1:0] axi_arid,
+    output clw_paddr_t                      axi_araddr,
+    output logic       [               7:0] axi_arlen,
+    output logic       [               2:0] axi_arsize,
+    output logic       [               1:0] axi_arburst,
+    input  logic                            axi_rvalid,
+    output logic                            axi_rready,
+    input  logic       [  AXI_ID_WIDTH-1:0] axi_rid,
+    input  logic       [AXI_DATA_WIDTH-1:0] axi_rdata,
+    input  logic       [               1:0] axi_rresp,
+    input  logic                            axi_rlast,
+
+    // MICRO-OP CACHE INCLUSION
+    output logic                 icache_uopc_evict_valid,
+    output logic [SET_WIDTH-1:0] icache_uopc_evict_set,
+    output logic [WAY_WIDTH-1:0] icache_uopc_evict_way,
+
+    output logic perf_icache_miss
+);
+
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_BITS = BLOCK_BYTES * 8;
+  localparam int unsigned LINE_BITS = LINE_BYTES * 8;
+  localparam int unsigned LINE_ADDR_WIDTH = PA_WIDTH - 6;
+  localparam int unsigned RQ_ENTRIES = 8;
+  localparam int unsigned RQ_IDX_WIDTH = $clog2(RQ_ENTRIES);
+  localparam int unsigned PLRU_BITS = WAYS - 1;
+
+  typedef enum logic [2:0] {
+    PART_DONE,
+    PART_BUSY,  // in f0 or f1
+    PART_TLB,   // replays once the ITLB walk ends
+    PART_NOFB,  // replays once a fill buffer is free
+    PART_FILL   // waits for its fill buffer
+  } part_state_e;
+
+  typedef struct packed {
+    part_state_e             state;
+    logic [FB_IDX_WIDTH-1:0] fb;
+    logic                    exc_valid;
+    clw_exc_cause_e          exc_cause;
+  } part_t;
+
+  typedef struct packed {
+    logic [RQ_IDX_WIDTH-1:0] entry;
+    logic                    is_next;    // extra access for the next window
+    logic [SET_WIDTH-1:0]    set;
+    logic                    half;
+    logic                    read_next;  // half 1 read too, for the next window
+  } access_t;
+
+  // FLUSH DECODE
+  logic fence_i;
+  logic redirect_any;
+
+  assign fence_i = flush.valid && flush.kind == FLUSH_FENCE_I;
+  assign redirect_any = rec_ifu_kill || rec_ifu_redirect.valid;
+
+  // RETURN QUEUE STATE
+  logic [RQ_ENTRIES-1:0] rq_valid_q;
+  clw_ftq_fetch_t [RQ_ENTRIES-1:0] rq_block_q;
+  clw_pc_t [RQ_ENTRIES-1:0] rq_next_pc_q;  // base of the next window
+  logic [RQ_ENTRIES-1:0] rq_need_next_q;
+  logic [RQ_ENTRIES-1:0] rq_separate_q;  // next window is in the next line
+  part_t [RQ_ENTRIES-1:0] rq_main_q;
+  part_t [RQ_ENTRIES-1:0] rq_next_q;
+  logic [RQ_ENTRIES-1:0][HALF_BITS-1:0] rq_data_q;
+  logic [RQ_ENTRIES-1:0][15:0] rq_next_data_q;
+  logic [RQ_IDX_WIDTH-1:0] rq_head_q;
+  logic [RQ_IDX_WIDTH-1:0] rq_tail_q;
+  logic [RQ_IDX_WIDTH:0] rq_count_q;
+
+  logic halt_q;
+  logic extra_pending_q;
+  logic [RQ_IDX_WIDTH-1:0] extra_entry_q;
+  logic f1_valid_q;
+  access_t f1_q;
+
+  // CACHE STATE
+  logic [SETS-1:0][WAYS-1:0] line_valid_q;
+  logic [SETS-1:0][PLRU_BITS-1:0] plru_q;
+
+  // FILL BUFFERS
+  logic fill_alloc_valid;
+  logic [FB_IDX_WIDTH-1:0] fill_alloc_idx;
+  logic [LINE_ADDR_WIDTH-1:0] fill_alloc_line;
+  logic [1:0] fill_alloc_beat;
+  logic [FILL_BUFFERS-1:0] fill_written;
+  logic [FILL_BUFFERS-1:0] fb_valid;
+  logic [FILL_BUFFERS-1:0] fb_done;
+  logic [FILL_BUFFERS-1:0] fb_poison;
+  logic [FILL_BUFFERS-1:0] fb_error;
+  logic [FILL_BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fb_line;
+  logic [FILL_BUFFERS-1:0][LINE_BITS-1:0] fb_data;
+
+  clw_icache_fill #(
+      .FILL_BUFFERS(FILL_BUFFERS)
+  ) u_fill (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .icache_fill_fence_i    (fence_i),
+      .icache_fill_alloc_valid(fill_alloc_valid),
+      .icache_fill_alloc_idx  (fill_alloc_idx),
+      .icache_fill_alloc_line (fill_alloc_line),
+      .icache_fill_alloc_beat (fill_alloc_beat),
+      .icache_fill_written    (fill_written),
+      .fill_icache_valid      (fb_valid),
+      .fill_icache_done       (fb_done),
+      .fill_icache_poison     (fb_poison),
+      .fill_icache_error      (fb_error),
+      .fill_icache_line       (fb_line),
+      .fill_icache_data       (fb_data),
+      .axi_arvalid            (axi_arvalid),
+      .axi_arready            (axi_arready),
+      .axi_arid               (axi_arid),
+      .axi_araddr             (axi_araddr),
+      .axi_arlen              (axi_arlen),
+      .axi_arsize             (axi_arsize),
+      .axi_arburst            (axi_arburst),
+      .axi_rvalid             (axi_rvalid),
+      .axi_rready             (axi_rready),
+      .axi_rid                (axi_rid),
+      .axi_rdata              (axi_rdata),
+      .axi_rresp              (axi_rresp),
+      .axi_rlast              (axi_rlast)
+  );
+
+  logic [FILL_BUFFERS-1:0] fb_live;
+  logic fb_free_found;
+  logic [FB_IDX_WIDTH-1:0] fb_free_idx;
+
+  assign fb_live = fb_valid & ~fb_poison;
+
+  always_comb begin
+    fb_free_found = 1'b0;
+    fb_free_idx   = '0;
+    for (int unsigned k = 0; k < FILL_BUFFERS; k++) begin
+      if (!fb_free_found && !fb_valid[k]) begin
+        fb_free_found = 1'b1;
+        fb_free_idx   = FB_IDX_WIDTH'(k);
+      end
+    end
+  end
+
+  // PSEUDO-LRU
+  function automatic logic [PLRU_BITS-1:0] plru_touch(logic [PLRU_BITS-1:0] state,
+                                                      logic [WAY_WIDTH-1:0] way);
+    logic [PLRU_BITS-1:0] next;
+    next = state;
+    next[0] = ~way[2];
+    next[1+way[2]] = ~way[1];
+    next[3+way[2:1]] = ~way[0];
+    return next;
+  endfunction
+
+  function automatic logic [WAY_WIDTH-1:0] plru_victim(logic [PLRU_BITS-1:0] state);
+    logic [WAY_WIDTH-1:0] way;
+    way[2] = state[0];
+    way[1] = state[1+way[2]];
+    way[0] = state[3+way[2:1]];
+    return way;
+  endfunction
+
+  // LINE WRITE
+  // A completed fill takes the arrays ahead of f0 because f0 reads every way.
+  logic write_found;
+  logic [FB_IDX_WIDTH-1:0] write_idx;
+  logic write_now;
+  logic [SET_WIDTH-1:0] write_set;
+  logic [WAYS-1:0] write_set_valid;
+  logic invalid_found;
+  logic [WAY_WIDTH-1:0] invalid_way;
+  logic [WAY_WIDTH-1:0] write_way;
+
+  always_comb begin
+    write_found = 1'b0;
+    write_idx   = '0;
+    for (int unsigned k = 0; k < FILL_BUFFERS; k++) begin
+      if (!write_found && fb_done[k] && !fb_error[k] && !fb_poison[k]) begin
+        write_found = 1'b1;
+        write_idx   = FB_IDX_WIDTH'(k);
+      end
+    end
+  end
+
+  // fence.i in the same cycle drops the write and poisons the buffer.
+  assign write_now = write_found && !fence_i;
+  assign write_set = fb_line[write_idx][SET_WIDTH-1:0];
+  assign write_set_valid = line_valid_q[write_set];
+
+  always_comb begin
+    invalid_found = 1'b0;
+    invalid_way   = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (!invalid_found && !write_set_valid[w]) begin
+        invalid_found = 1'b1;
+        invalid_way   = WAY_WIDTH'(w);
+      end
+    end
+  end
+
+  assign write_way = invalid_found ? invalid_way : plru_victim(plru_q[write_set]);
+
+  always_comb begin
+    fill_written = '0;
+    fill_written[write_idx] = write_now;
+  end
+
+  assign icache_uopc_evict_valid = write_now && write_set_valid[write_way];
+  assign icache_uopc_evict_set   = write_set;
+  assign icache_uopc_evict_way   = write_way;
+
+  // REPLAY PICK
+  logic [RQ_ENTRIES-1:0] main_ready;
+  logic [RQ_ENTRIES-1:0] next_ready;
+  logic replay_found;
+  logic replay_is_next;
+  logic [RQ_IDX_WIDTH-1:0] replay_entry;
+
+  for (genvar e = 0; e < RQ_ENTRIES; e++) begin : g_replay_ready
+    assign main_ready[e] = rq_valid_q[e]
+        && ((rq_main_q[e].state == PART_TLB && !itlb_icache_busy)
+        || (rq_main_q[e].state == PART_NOFB && fb_free_found));
+    assign next_ready[e] = rq_valid_q[e] && rq_separate_q[e]
+        && ((rq_next_q[e].state == PART_TLB && !itlb_icache_busy)
+        || (rq_next_q[e].state == PART_NOFB && fb_free_found));
+  end
+
+  always_comb begin
+    logic [RQ_IDX_WIDTH-1:0] e;
+    replay_found   = 1'b0;
+    replay_is_next = 1'b0;
+    replay_entry   = '0;
+    for (int unsigned i = 0; i < RQ_ENTRIES; i++) begin
+      e = rq_head_q + RQ_IDX_WIDTH'(i);
+      if (!replay_found && (main_ready[e] || next_ready[e])) begin
+        replay_found   = 1'b1;
+        replay_is_next = !main_ready[e];
+        replay_entry   = e;
+      end
+    end
+  end
+
+  // F0 SELECT
+  logic f0_blocked;
+  logic extra_go;
+  logic replay_go;
+  logic new_go;
+  logic f0_go;
+  logic [RQ_IDX_WIDTH-1:0] f0_entry;
+  logic f0_is_next;
+  clw_pc_t f0_start_pc;
+  logic f0_need_next;
+  clw_pc_t f0_vaddr;
+  access_t f0_access;
+  logic new_need_next;
+  logic new_separate;
+
+  assign f0_blocked = write_now || !ifu_init_done || halt_q || redirect_any;
+  assign extra_go = extra_pending_q && !f0_blocked;
+  assign replay_go = replay_found && !extra_pending_q && !f0_blocked;
+  assign fetch_ftq_ready = !f0_blocked && !extra_pending_q && !replay_found
+      && rq_count_q != (RQ_IDX_WIDTH + 1)'(RQ_ENTRIES);
+  assign new_go = ftq_fetch_valid && fetch_ftq_ready;
+  assign f0_go = extra_go || replay_go || new_go;
+
+  assign new_need_next = ftq_fetch_block.end_offset == 5'd16;
+  assign new_separate = new_need_next && ftq_fetch_block.start_pc[5];
+
+  always_comb begin
+    if (extra_go) begin
+      f0_entry   = extra_entry_q;
+      f0_is_next = 1'b1;
+    end else if (replay_go) begin
+      f0_entry   = replay_entry;
+      f0_is_next = replay_is_next;
+    end else begin
+      f0_entry   = rq_tail_q;
+      f0_is_next = 1'b0;
+    end
+
+    if (new_go) begin
+      f0_start_pc = ftq_fetch_block.start_pc;
+      f0_need_next = new_need_next;
+      f0_vaddr = ftq_fetch_block.start_pc;
+    end else begin
+      f0_start_pc = rq_block_q[f0_entry].start_pc;
+      f0_need_next = rq_need_next_q[f0_entry];
+      f0_vaddr = f0_is_next ? rq_next_pc_q[f0_entry] : f0_start_pc;
+    end
+
+    f0_access.entry = f0_entry;
+    f0_access.is_next = f0_is_next;
+    f0_access.set = f0_vaddr[11:6];
+    f0_access.half = f0_vaddr[5];
+    f0_access.read_next = !f0_is_next && f0_need_next && !f0_vaddr[5];
+  end
+
+  assign icache_itlb_valid_f0 = f0_go;
+  assign icache_itlb_vaddr_f0 = f0_vaddr;
+
+  // ARRAYS
+  logic [WAYS-1:0][PAGE_PN_WIDTH-1:0] tag_rdata;
+  logic [WAYS-1:0][HALVES-1:0][HALF_BITS-1:0] data_rdata;
+  logic [LINE_BITS-1:0] write_line;
+
+  assign write_line = fb_data[write_idx];
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    logic write_here;
+
+    assign write_here = write_now && write_way == WAY_WIDTH'(w);
+
+    clw_ram_1p #(
+        .DEPTH(SETS),
+        .WIDTH(PAGE_PN_WIDTH)
+    ) u_tag (
+        .clk  (clk),
+        .req  (f0_go || write_here),
+        .we   (write_here),
+        .addr (write_now ? write_set : f0_access.set),
+        .wdata(fb_line[write_idx][LINE_ADDR_WIDTH-1:SET_WIDTH]),
+        .rdata(tag_rdata[w])
+    );
+
+    for (genvar h = 0; h < HALVES; h++) begin : g_half
+      logic read_here;
+
+      assign read_here = f0_go && (f0_access.half == 1'(h) || (h == 1 && f0_access.read_next));
+
+      clw_ram_1p #(
+          .DEPTH(SETS),
+          .WIDTH(HALF_BITS)
+      ) u_data (
+          .clk  (clk),
+          .req  (read_here || write_here),
+          .we   (write_here),
+          .addr (write_now ? write_set : f0_access.set),
+          .wdata(write_line[h*HALF_BITS+:HALF_BITS]),
+          .rdata(data_rdata[w][h])
+      );
+    end
+  end
+
+  // F1 TAG COMPARE
+  logic f1_live;
+  logic [WAYS-1:0] f1_way_hit;
+  logic f1_hit;
+  logic [WAY_WIDTH-1:0] f1_hit_way;
+  logic [HALF_BITS-1:0] f1_hit_data;
+  logic [15:0] f1_hit_next;
+  logic [LINE_ADDR_WIDTH-1:0] f1_line;
+  logic [FILL_BUFFERS-1:0] f1_fb_match;
+  logic f1_fb_found;
+  logic [FB_IDX_WIDTH-1:0] f1_fb_idx;
+  logic [LINE_BITS-1:0] f1_fb_line_data;
+
+  assign f1_live = f1_valid_q && !redirect_any && rq_valid_q[f1_q.entry];
+  assign f1_line = {itlb_icache_ppn_f1, f1_q.set};
+
+  always_comb begin
+    f1_hit = 1'b0;
+    f1_hit_way = '0;
+    f1_hit_data = '0;
+    f1_hit_next = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      f1_way_hit[w] = line_valid_q[f1_q.set][w] && tag_rdata[w] == itlb_icache_ppn_f1;
+      if (f1_way_hit[w]) begin
+        f1_hit = 1'b1;
+        f1_hit_way = WAY_WIDTH'(w);
+        f1_hit_data = f1_hit_data | data_rdata[w][f1_q.half];
+        f1_hit_next = f1_hit_next | data_rdata[w][1][15:0];
+      end
+    end
+  end
+
+  always_comb begin
+    f1_fb_found = 1'b0;
+    f1_fb_idx   = '0;
+    for (int unsigned k = 0; k < FILL_BUFFERS; k++) begin
+      f1_fb_match[k] = fb_live[k] && fb_line[k] == f1_line;
+      if (!f1_fb_found && f1_fb_match[k]) begin
+        f1_fb_found = 1'b1;
+        f1_fb_idx   = FB_IDX_WIDTH'(k);
+      end
+    end
+  end
+
+  assign f1_fb_line_data = fb_data[f1_fb_idx];
+
+  // F1 RESULT
+  part_t f1_part;
+  logic [HALF_BITS-1:0] f1_data;
+  logic [15:0] f1_next_data;
+  logic f1_touch;
+
+  always_comb begin
+    f1_part.state = PART_DONE;
+    f1_part.fb = f1_fb_idx;
+    f1_part.exc_valid = 1'b0;
+    f1_part.exc_cause = EXC_INST_ACCESS_FAULT;
+    f1_data = f1_hit_data;
+    f1_next_data = f1_hit_next;
+    f1_touch = 1'b0;
+    fill_alloc_valid = 1'b0;
+
+    if (itlb_icache_miss_f1) begin
+      f1_part.state = PART_TLB;
+    end else if (itlb_icache_exc_valid_f1) begin
+      f1_part.exc_valid = 1'b1;
+      f1_part.exc_cause = itlb_icache_exc_cause_f1;
+    end else if (f1_hit) begin
+      f1_touch = 1'b1;
+    end else if (f1_fb_found) begin
+      f1_data = f1_q.half ? f1_fb_line_data[LINE_BITS-1-:HALF_BITS] : f1_fb_line_data[HALF_BITS-1:0];
+      f1_next_data = f1_fb_line_data[HALF_BITS+:16];
+      if (!fb_done[f1_fb_idx]) begin
+        f1_part.state = PART_FILL;
+      end else if (fb_error[f1_fb_idx]) begin
+        f1_part.exc_valid = 1'b1;
+      end
+    end else if (fb_free_found) begin
+      f1_part.state = PART_FILL;
+      f1_part.fb = fb_free_idx;
+      fill_alloc_valid = f1_live;
+    end else begin
+      f1_part.state = PART_NOFB;
+    end
+
+    if (f1_q.is_next) f1_next_data = f1_data[15:0];
+  end
+
+  assign fill_alloc_idx  = fb_free_idx;
+  assign fill_alloc_line = f1_line;
+  assign fill_alloc_beat = f1_q.is_next ? 2'd0 : {f1_q.half, rq_block_q[f1_q.entry].start_pc[4]};
+
+  // HEAD VIEW
+  // The head is delivered in the same cycle as its f1 result.
+  logic [RQ_IDX_WIDTH-1:0] head;
+  logic f1_at_head;
+  part_t view_main;
+  part_t view_next;
+  logic [HALF_BITS-1:0] view_data;
+  logic [15:0] view_next_data;
+  logic view_ready;
+  logic view_fault;
+  logic pop;
+  logic halt_now;
+  logic clear_all;
+
+  assign head = rq_head_q;
+  assign f1_at_head = f1_live && f1_q.entry == head;
+
+  always_comb begin
+    view_main = rq_main_q[head];
+    view_next = rq_next_q[head];
+    view_data = rq_data_q[head];
+    view_next_data = rq_next_data_q[head];
+    if (f1_at_head) begin
+      if (f1_q.is_next) begin
+        view_next = f1_part;
+        view_next_data = f1_next_data;
+      end else begin
+        view_main = f1_part;
+        view_data = f1_data;
+        if (f1_q.read_next) view_next_data = f1_next_data;
+      end
+    end
+    if (!rq_separate_q[head]) begin
+      view_next.state = PART_DONE;
+      view_next.exc_valid = view_main.exc_valid;
+      view_next.exc_cause = view_main.exc_cause;
+    end
+  end
+
+  assign view_ready = rq_valid_q[head] && view_main.state == PART_DONE
+      && view_next.state == PART_DONE;
+  assign view_fault = view_main.exc_valid || (rq_need_next_q[head] && view_next.exc_valid);
+
+  assign icache_pd_valid = view_ready;
+  assign icache_pd_block.block = rq_block_q[head];
+  assign icache_pd_block.data = view_data;
+  assign icache_pd_block.exc_valid = view_main.exc_valid;
+  assign icache_pd_block.exc_cause = view_main.exc_cause;
+  assign icache_pd_block.next_valid = rq_need_next_q[head];
+  assign icache_pd_block.next_data = view_next_data;
+  assign icache_pd_block.next_exc_valid = rq_need_next_q[head] && view_next.exc_valid;
+  assign icache_pd_block.next_exc_cause = view_next.exc_cause;
+
+  assign pop = view_ready && pd_icache_ready;
+  assign halt_now = pop && view_fault;
+  assign clear_all = redirect_any || halt_now;
+
+  // RETURN QUEUE POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_head_q <= '0;
+      rq_tail_q <= '0;
+      rq_count_q <= '0;
+      halt_q <= 1'b0;
+      extra_pending_q <= 1'b0;
+      f1_valid_q <= 1'b0;
+    end else begin
+      if (clear_all) begin
+        rq_head_q <= '0;
+        rq_tail_q <= '0;
+        rq_count_q <= '0;
+        extra_pending_q <= 1'b0;
+        f1_valid_q <= 1'b0;
+      end else begin
+        if (pop) rq_head_q <= rq_head_q + 1'b1;
+        if (new_go) rq_tail_q <= rq_tail_q + 1'b1;
+        rq_count_q <= rq_count_q + (RQ_IDX_WIDTH + 1)'(new_go) - (RQ_IDX_WIDTH + 1)'(pop);
+        if (new_go && new_separate) begin
+          extra_pending_q <= 1'b1;
+        end else if (extra_go) begin
+          extra_pending_q <= 1'b0;
+        end
+        f1_valid_q <= f0_go;
+      end
+
+      if (redirect_any) begin
+        halt_q <= 1'b0;
+      end else if (halt_now) begin
+        halt_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_go) extra_entry_q <= rq_tail_q;
+    if (f0_go) f1_q <= f0_access;
+  end
+
+  // RETURN QUEUE ENTRIES
+  for (genvar e = 0; e < RQ_ENTRIES; e++) begin : g_entry
+    logic alloc_here;
+    logic f1_here;
+    logic replay_here;
+    logic main_copy;
+    logic next_copy;
+    logic [LINE_BITS-1:0] main_fb_data;
+    logic [15:0] next_fb_data;
+
+    assign alloc_here = new_go && rq_tail_q == RQ_IDX_WIDTH'(e);
+    assign f1_here = f1_live && f1_q.entry == RQ_IDX_WIDTH'(e);
+    assign replay_here = replay_go && replay_entry == RQ_IDX_WIDTH'(e);
+    assign main_copy = rq_valid_q[e] && rq_main_q[e].state == PART_FILL && fb_done[rq_main_q[e].fb];
+    assign next_copy = rq_valid_q[e] && rq_next_q[e].state == PART_FILL && fb_done[rq_next_q[e].fb];
+    assign main_fb_data = fb_data[rq_main_q[e].fb];
+    assign next_fb_data = fb_data[rq_next_q[e].fb][15:0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rq_valid_q[e] <= 1'b0;
+        rq_main_q[e]  <= '0;
+        rq_next_q[e]  <= '0;
+      end else if (clear_all || (pop && head == RQ_IDX_WIDTH'(e))) begin
+        rq_valid_q[e] <= 1'b0;
+      end else if (alloc_here) begin
+        rq_valid_q[e] <= 1'b1;
+        rq_main_q[e].state <= PART_BUSY;
+        rq_next_q[e].state <= new_separate ? PART_BUSY : PART_DONE;
+        rq_next_q[e].exc_valid <= 1'b0;
+      end else begin
+        if (f1_here && !f1_q.is_next) rq_main_q[e] <= f1_part;
+        if (f1_here && f1_q.is_next) rq_next_q[e] <= f1_part;
+
+        if (replay_here && !replay_is_next) rq_main_q[e].state <= PART_BUSY;
+        if (replay_here && replay_is_next) rq_next_q[e].state <= PART_BUSY;
+
+        if (main_copy) begin
+          rq_main_q[e].state <= PART_DONE;
+          rq_main_q[e].exc_valid <= fb_error[rq_main_q[e].fb];
+          rq_main_q[e].exc_cause <= EXC_INST_ACCESS_FAULT;
+        end
+        if (next_copy) begin
+          rq_next_q[e].state <= PART_DONE;
+          rq_next_q[e].exc_valid <= fb_error[rq_next_q[e].fb];
+          rq_next_q[e].exc_cause <= EXC_INST_ACCESS_FAULT;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        rq_block_q[e] <= ftq_fetch_block;
+        rq_next_pc_q[e] <= {ftq_fetch_block.start_pc[XLEN-1:5] + 1'b1, 5'b0};
+        rq_need_next_q[e] <= new_need_next;
+        rq_separate_q[e] <= new_separate;
+      end
+
+      if (f1_here && !f1_q.is_next) rq_data_q[e] <= f1_data;
+      if (f1_here && (f1_q.is_next || f1_q.read_next)) rq_next_data_q[e] <= f1_next_data;
+
+      if (main_copy) begin
+        rq_data_q[e] <= rq_block_q[e].start_pc[5] ? main_fb_data[LINE_BITS-1-:HALF_BITS]
+            : main_fb_data[HALF_BITS-1:0];
+        if (rq_need_next_q[e] && !rq_separate_q[e])
+          rq_next_data_q[e] <= main_fb_data[HALF_BITS+:16];
+      end
+      if (next_copy) rq_next_data_q[e] <= next_fb_data;
+    end
+  end
+
+  // LINE VALID AND REPLACEMENT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= '0;
+      plru_q <= '0;
+    end else begin
+      if (fence_i) begin
+        line_valid_q <= '0;
+      end else if (write_now) begin
+        line_valid_q[write_set][write_way] <= 1'b1;
+      end
+
+      for (int unsigned s = 0; s < SETS; s++) begin
+        logic [PLRU_BITS-1:0] state;
+        state = plru_q[s];
+        if (f1_live && f1_touch && f1_q.set == SET_WIDTH'(s)) state = plru_touch(state, f1_hit_way);
+        if (write_now && write_set == SET_WIDTH'(s)) state = plru_touch(state, write_way);
+        plru_q[s] <= state;
+      end
+    end
+  end
+
+  // PERFORMANCE
+  logic perf_miss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_miss_q <= 1'b0;
+    end else begin
+      perf_miss_q <= fill_alloc_valid;
+    end
+  end
+
+  assign perf_icache_miss = perf_miss_q;
+
+  // Flush fields other than its kind belong to recovery and the ITLB.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_flush;
+  assign unused_flush = ^{flush.pc, flush.vaddr, flush.vaddr_valid, flush.asid, flush.asid_valid,
+                          rec_ifu_redirect.src, rec_ifu_redirect.ftq_idx, rec_ifu_redirect.keep_none,
+                          rec_ifu_redirect.pc, view_main.fb, view_next.fb};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
