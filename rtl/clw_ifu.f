@@ -13,4 +13,11 @@ fakeregfile_128x64.sv
 clw_itlb.sv
 clw_icache_fill.sv
 clw_icache.sv
+clw_fold.sv
+clw_hist_shift.sv
+clw_ghist.sv
+clw_npc.sv
+clw_btb.sv
+clw_tage.sv
+clw_bp.sv
 clw_ifu.sv

@@ -80,6 +80,30 @@ module clw_ifu
   logic ifu_init_done;
 
   // PREDICTION
+  logic btb_ifu_init_done;
+  logic tage_ifu_init_done;
+
+  clw_bp u_bp (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .boot_pc            (boot_pc),
+      .ifu_init_done      (ifu_init_done),
+      .btb_ifu_init_done  (btb_ifu_init_done),
+      .tage_ifu_init_done (tage_ifu_init_done),
+      .bp_ftq_alloc_s0    (bp_ftq_alloc_s0),
+      .ftq_bp_alloc_idx   (ftq_bp_alloc_idx),
+      .ftq_bp_full        (ftq_bp_full),
+      .bp_ftq_pred_s2     (bp_ftq_pred_s2),
+      .bp_ras_op_s2       (bp_ras_op_s2),
+      .ras_bp_top         (ras_bp_top),
+      .ftq_bp_update_valid(ftq_bp_update_valid),
+      .ftq_bp_update      (ftq_bp_update),
+      .bp_ftq_update_ready(bp_ftq_update_ready),
+      .ftq_bp_commit      (ftq_bp_commit),
+      .rec_bp_restart     (rec_bp_restart),
+      .rec_bp_hold        (rec_bp_hold),
+      .perf_override      (perf_override)
+  );
 
   // FTQ AND RECOVERY
 

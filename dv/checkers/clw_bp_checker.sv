@@ -1,0 +1,154 @@
+// Assertions on the predictor pipeline and its FTQ handshakes.
+module clw_bp_checker
+  import clw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Lint without --assert does not count reads inside assertions.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic ifu_init_done,
+
+    input clw_ftq_alloc_t  bp_ftq_alloc_s0,
+    input logic            ftq_bp_full,
+    input clw_ftq_pred_t   bp_ftq_pred_s2,
+    input clw_ras_op_t     bp_ras_op_s2,
+    input logic            ftq_bp_update_valid,
+    input clw_bp_update_t  ftq_bp_update,
+    input logic            bp_ftq_update_ready,
+    input clw_bp_restart_t rec_bp_restart,
+    input logic            rec_bp_hold,
+    input logic            perf_override,
+
+    input logic bp_obs_restart_s0,
+    input clw_pc_t bp_obs_start_pc_s0,
+    input logic [PATH_WIDTH-1:0] bp_obs_path_s0
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Assertions sample a flopped copy of reset, because a synchronous use of
+  // rst_n itself trips the asynchronous-reset lint rule in the bound unit.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ALLOCATION
+  a_alloc_not_full :
+  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.valid |-> !ftq_bp_full)
+  else $error("clw_bp allocated while the FTQ was full");
+
+  a_alloc_after_init :
+  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.valid |-> ifu_init_done)
+  else $error("clw_bp allocated before the init sweep ended");
+
+  a_alloc_not_held :
+  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.valid |-> !rec_bp_hold)
+  else $error("clw_bp allocated under rec_bp_hold");
+
+  a_alloc_not_restart :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_alloc_s0.valid |-> !rec_bp_restart.valid)
+  else $error("clw_bp allocated in a restart cycle");
+
+  a_alloc_known :
+  assert property (@(posedge clk) disable iff (!active_q) !$isunknown(
+      bp_ftq_alloc_s0.valid
+  ) && !$isunknown(
+      bp_ftq_pred_s2.valid
+  ))
+  else $error("clw_bp valid is unknown");
+
+  a_alloc_pc_known :
+  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.valid |-> !$isunknown(
+      bp_ftq_alloc_s0.start_pc
+  ))
+  else $error("clw_bp allocated an unknown start PC");
+
+  // UPDATE HANDSHAKE
+  a_update_hold :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_update_valid && !bp_ftq_update_ready |=> ftq_bp_update_valid)
+  else $error("ftq_bp_update_valid dropped before bp_ftq_update_ready");
+
+  a_update_stable :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_update_valid && !bp_ftq_update_ready |=> $stable(
+      ftq_bp_update
+  ))
+  else $error("ftq_bp_update changed while waiting for bp_ftq_update_ready");
+
+  a_update_ready_after_init :
+  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_update_ready |-> ifu_init_done)
+  else $error("clw_bp took an update before the init sweep ended");
+
+  // FINAL PREDICTION
+  a_pred_not_restart :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_pred_s2.valid |-> !rec_bp_restart.valid)
+  else $error("clw_bp wrote a prediction in a restart cycle");
+
+  a_override_pred :
+  assert property (@(posedge clk) disable iff (!active_q)
+    perf_override == (bp_ftq_pred_s2.valid && bp_ftq_pred_s2.drop_younger))
+  else $error("perf_override and drop_younger disagree");
+
+  a_override_bubbles :
+  assert property (@(posedge clk) disable iff (!active_q)
+    perf_override |=> !bp_ftq_pred_s2.valid ##1 !bp_ftq_pred_s2.valid)
+  else $error("an override left a younger block in s1 or s2");
+
+  a_ras_with_pred :
+  assert property (@(posedge clk) disable iff (!active_q)
+    (bp_ras_op_s2.valid == bp_ftq_pred_s2.valid) &&
+    (!bp_ras_op_s2.valid || (bp_ras_op_s2.ftq_idx == bp_ftq_pred_s2.ftq_idx)))
+  else $error("bp_ras_op_s2 does not follow bp_ftq_pred_s2");
+
+  a_ras_kind :
+  assert property (@(posedge clk) disable iff (!active_q)
+    (bp_ras_op_s2.push || bp_ras_op_s2.pop) |-> bp_ras_op_s2.valid && bp_ftq_pred_s2.taken)
+  else $error("RAS operation without a taken transfer");
+
+  a_pred_end :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_pred_s2.valid && !bp_ftq_pred_s2.taken |-> bp_ftq_pred_s2.end_offset == 5'd15)
+  else $error("a not-taken block does not end at position 15");
+
+  // RESTART
+  a_restart_pc :
+  assert property (@(posedge clk) disable iff (!active_q)
+    rec_bp_restart.valid |=> bp_obs_restart_s0 && bp_obs_start_pc_s0 == $past(
+      rec_bp_restart.pc
+  ))
+  else $error("s0 did not start at the restart PC");
+
+  a_restart_path_known :
+  assert property (@(posedge clk) disable iff (!active_q) bp_obs_restart_s0 |-> !$isunknown(
+      bp_obs_path_s0
+  ))
+  else $error("path history is unknown after a restart");
+
+endmodule
+
+bind clw_bp clw_bp_checker u_bp_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ifu_init_done      (ifu_init_done),
+    .bp_ftq_alloc_s0    (bp_ftq_alloc_s0),
+    .ftq_bp_full        (ftq_bp_full),
+    .bp_ftq_pred_s2     (bp_ftq_pred_s2),
+    .bp_ras_op_s2       (bp_ras_op_s2),
+    .ftq_bp_update_valid(ftq_bp_update_valid),
+    .ftq_bp_update      (ftq_bp_update),
+    .bp_ftq_update_ready(bp_ftq_update_ready),
+    .rec_bp_restart     (rec_bp_restart),
+    .rec_bp_hold        (rec_bp_hold),
+    .perf_override      (perf_override),
+    .bp_obs_restart_s0  (bp_obs_restart_s0),
+    .bp_obs_start_pc_s0 (bp_obs_start_pc_s0),
+    .bp_obs_path_s0     (bp_obs_path_s0)
+);

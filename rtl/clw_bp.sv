@@ -1,0 +1,318 @@
+// Predictor pipeline from s0 to s2 with override and speculative history.
+module clw_bp
+  import clw_pkg::*;
+(
+    input logic    clk,
+    input logic    rst_n,
+    input clw_pc_t boot_pc,
+
+    // INIT SWEEP
+    input  logic ifu_init_done,
+    output logic btb_ifu_init_done,
+    output logic tage_ifu_init_done,
+
+    // FTQ ALLOCATION
+    output clw_ftq_alloc_t bp_ftq_alloc_s0,
+    input  clw_ftq_idx_t   ftq_bp_alloc_idx,
+    input  logic           ftq_bp_full,
+
+    // FINAL PREDICTION
+    output clw_ftq_pred_t bp_ftq_pred_s2,
+    output clw_ras_op_t   bp_ras_op_s2,
+    input  clw_pc_t       ras_bp_top,
+
+    // TRAINING
+    input  logic           ftq_bp_update_valid,
+    input  clw_bp_update_t ftq_bp_update,
+    output logic           bp_ftq_update_ready,
+    input  clw_bp_commit_t ftq_bp_commit,
+
+    // RECOVERY
+    input clw_bp_restart_t rec_bp_restart,
+    input logic            rec_bp_hold,
+
+    output logic perf_override
+);
+
+  typedef struct packed {
+    clw_ftq_idx_t ftq_idx;
+    clw_pc_t pc;
+    clw_hist_ckpt_t ckpt;
+    logic [2*TAGE_TABLES-1:0] drop;  // oldest history bits of each table
+    logic assumed_taken;  // s0 followed a micro-BTB hit
+    clw_offset_t assumed_end;
+    clw_pc_t assumed_target;
+  } block_t;
+
+  localparam clw_offset_t LAST_OFFSET = 5'd15;
+
+  // OBSERVATION POINTS
+  // Read only by the bound checker and the testbench.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bp_obs_restart_s0;
+  clw_pc_t bp_obs_start_pc_s0;
+  logic [GHIST_MAX_LENGTH-1:0] bp_obs_ghist_s0;
+  logic [PATH_WIDTH-1:0] bp_obs_path_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // S0 SIGNALS
+  clw_pc_t npc_bp_pc_s0;
+  logic npc_bp_hit_s0;
+  clw_offset_t npc_bp_end_s0;
+  clw_pc_t npc_bp_target_s0;
+  logic [PATH_WIDTH-1:0] npc_bp_branch_s0;
+  clw_hist_ckpt_t ghist_bp_ckpt_s0;
+  logic [2*TAGE_TABLES-1:0] ghist_bp_drop_s0;
+  logic [GHIST_MAX_LENGTH-1:0] ghist_bp_window_s0;
+
+  logic restart;
+  logic force_update;
+  logic read_s0;  // s0 owns the SRAM ports this cycle
+  logic alloc_s0;
+
+  // S1 AND S2 SIGNALS
+  logic s1_valid_q;
+  block_t s1_q;
+  logic btb_bp_hit_s1;
+  logic [1:0] btb_bp_way_s1;
+  clw_slot_t [BTB_SLOTS-1:0] btb_bp_slots_s1;
+  logic [BTB_SLOTS-1:0][1:0] tage_bp_ctr_s1;
+
+  logic s2_valid_q;
+  block_t s2_q;
+  logic s2_btb_hit_q;
+  logic [1:0] s2_btb_way_q;
+  clw_slot_t [BTB_SLOTS-1:0] s2_slots_q;
+  logic [BTB_SLOTS-1:0][1:0] s2_ctr_q;
+
+  logic live_s2;
+  logic override_s2;
+  clw_pc_t window_s2;
+  clw_pc_t sequential_s2;
+  logic [BTB_SLOTS-1:0] slot_seen_s2;
+  logic [BTB_SLOTS-1:0] slot_taken_s2;
+  logic taken_index_s2;
+  logic taken_s2;
+  clw_offset_t end_s2;
+  clw_cti_kind_e kind_s2;
+  clw_pc_t target_s2;
+  logic [PATH_WIDTH-1:0] branch_s2;  // b[16:1]
+  clw_pc_t return_pc_s2;
+
+  // UPDATE SIGNALS
+  logic update_fire;
+  logic btb_bp_update_ready;
+  logic tage_bp_update_ready;
+  logic btb_bp_insert;
+  logic btb_bp_insert_slot;
+  logic btb_bp_force;
+  logic tage_bp_force;
+
+  // S0 CONTROL
+  // s0 gives its SRAM cycle to an update that has waited too long. A restart
+  // or an override replaces the s0 block, which then allocates nothing.
+  assign restart = ifu_init_done && rec_bp_restart.valid;
+  assign force_update = btb_bp_force || tage_bp_force;
+  assign read_s0 = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !force_update;
+  assign alloc_s0 = read_s0 && !restart && !override_s2;
+
+  assign bp_ftq_alloc_s0.valid = alloc_s0;
+  assign bp_ftq_alloc_s0.start_pc = npc_bp_pc_s0;
+  assign bp_ftq_alloc_s0.ckpt = ghist_bp_ckpt_s0;
+
+  clw_npc u_npc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ifu_init_done         (ifu_init_done),
+      .boot_pc               (boot_pc),
+      .bp_npc_restart        (restart),
+      .bp_npc_restart_pc     (rec_bp_restart.pc),
+      .bp_npc_override_s2    (override_s2),
+      .bp_npc_override_pc_s2 (target_s2),
+      .bp_npc_advance_s0     (alloc_s0),
+      .npc_bp_pc_s0          (npc_bp_pc_s0),
+      .npc_bp_hit_s0         (npc_bp_hit_s0),
+      .npc_bp_end_s0         (npc_bp_end_s0),
+      .npc_bp_target_s0      (npc_bp_target_s0),
+      .npc_bp_branch_s0      (npc_bp_branch_s0),
+      .bp_npc_train_s2       (live_s2),
+      .bp_npc_train_pc_s2    (s2_q.pc),
+      .bp_npc_train_taken_s2 (taken_s2),
+      .bp_npc_train_end_s2   (end_s2),
+      .bp_npc_train_target_s2(target_s2)
+  );
+
+  // HISTORY
+  clw_ghist u_ghist (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .bp_ghist_restart          (restart),
+      .bp_ghist_restart_committed(rec_bp_restart.use_committed),
+      .bp_ghist_restart_taken    (rec_bp_restart.apply_taken),
+      .bp_ghist_restart_ckpt     (rec_bp_restart.ckpt),
+      .bp_ghist_restart_branch   (rec_bp_restart.branch_pc[16:1]),
+      .bp_ghist_restart_target   (rec_bp_restart.target[16:1]),
+      .bp_ghist_override_s2      (override_s2),
+      .bp_ghist_ckpt_s2          (s2_q.ckpt),
+      .bp_ghist_drop_s2          (s2_q.drop),
+      .bp_ghist_taken_s2         (taken_s2),
+      .bp_ghist_branch_s2        (branch_s2),
+      .bp_ghist_target_s2        (target_s2[16:1]),
+      .bp_ghist_taken_s0         (alloc_s0 && npc_bp_hit_s0),
+      .bp_ghist_branch_s0        (npc_bp_branch_s0),
+      .bp_ghist_target_s0        (npc_bp_target_s0[16:1]),
+      .ftq_bp_commit             (ftq_bp_commit),
+      .ghist_bp_ckpt_s0          (ghist_bp_ckpt_s0),
+      .ghist_bp_drop_s0          (ghist_bp_drop_s0),
+      .ghist_bp_window_s0        (ghist_bp_window_s0)
+  );
+
+  // TABLES
+  clw_btb u_btb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .btb_ifu_init_done  (btb_ifu_init_done),
+      .bp_btb_req_s0      (read_s0),
+      .bp_btb_pc_s0       (npc_bp_pc_s0),
+      .bp_btb_pc_s1       (s1_q.pc),
+      .btb_bp_hit_s1      (btb_bp_hit_s1),
+      .btb_bp_way_s1      (btb_bp_way_s1),
+      .btb_bp_slots_s1    (btb_bp_slots_s1),
+      .bp_btb_update      (update_fire),
+      .ftq_bp_update      (ftq_bp_update),
+      .btb_bp_update_ready(btb_bp_update_ready),
+      .btb_bp_insert      (btb_bp_insert),
+      .btb_bp_insert_slot (btb_bp_insert_slot),
+      .btb_bp_force       (btb_bp_force)
+  );
+
+  clw_tage u_tage (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tage_ifu_init_done  (tage_ifu_init_done),
+      .bp_tage_req_s0      (read_s0),
+      .bp_tage_pc_s0       (npc_bp_pc_s0),
+      .tage_bp_ctr_s1      (tage_bp_ctr_s1),
+      .bp_tage_update      (update_fire),
+      .ftq_bp_update       (ftq_bp_update),
+      .btb_bp_insert       (btb_bp_insert),
+      .btb_bp_insert_slot  (btb_bp_insert_slot),
+      .tage_bp_update_ready(tage_bp_update_ready),
+      .tage_bp_force       (tage_bp_force)
+  );
+
+  assign bp_ftq_update_ready = ifu_init_done && btb_bp_update_ready && tage_bp_update_ready;
+  assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
+
+  // S1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= alloc_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_s0) begin
+      s1_q.ftq_idx <= ftq_bp_alloc_idx;
+      s1_q.pc <= npc_bp_pc_s0;
+      s1_q.ckpt <= ghist_bp_ckpt_s0;
+      s1_q.drop <= ghist_bp_drop_s0;
+      s1_q.assumed_taken <= npc_bp_hit_s0;
+      s1_q.assumed_end <= npc_bp_hit_s0 ? npc_bp_end_s0 : LAST_OFFSET;
+      s1_q.assumed_target <= npc_bp_hit_s0 ? npc_bp_target_s0 :
+          {npc_bp_pc_s0[XLEN-1:5] + 59'd1, 5'b0};
+    end
+  end
+
+  // S2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q && !restart && !override_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_q <= s1_q;
+      s2_btb_hit_q <= btb_bp_hit_s1;
+      s2_btb_way_q <= btb_bp_way_s1;
+      s2_slots_q <= btb_bp_slots_s1;
+      s2_ctr_q <= tage_bp_ctr_s1;
+    end
+  end
+
+  // BLOCK FORMATION
+  assign live_s2 = s2_valid_q && !restart;
+  assign window_s2 = {s2_q.pc[XLEN-1:5], 5'b0};
+  assign sequential_s2 = {s2_q.pc[XLEN-1:5] + 59'd1, 5'b0};
+
+  always_comb begin
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      slot_seen_s2[s] = s2_btb_hit_q && s2_slots_q[s].valid &&
+          (s2_slots_q[s].offset >= {1'b0, s2_q.pc[4:1]});
+      slot_taken_s2[s] = slot_seen_s2[s] && ((s2_slots_q[s].kind != CTI_COND) || s2_ctr_q[s][1]);
+    end
+    taken_index_s2 = !(slot_taken_s2[0] &&
+        (!slot_taken_s2[1] || (s2_slots_q[0].offset <= s2_slots_q[1].offset)));
+    taken_s2 = |slot_taken_s2;
+    end_s2 = taken_s2 ? s2_slots_q[taken_index_s2].offset : LAST_OFFSET;
+    kind_s2 = taken_s2 ? s2_slots_q[taken_index_s2].kind : CTI_NONE;
+    if (!taken_s2) target_s2 = sequential_s2;
+    else if ((kind_s2 == CTI_RET) || (kind_s2 == CTI_RET_CALL)) target_s2 = ras_bp_top;
+    else target_s2 = s2_slots_q[taken_index_s2].target;
+  end
+
+  assign branch_s2 = end_s2[4] ? sequential_s2[16:1] : {s2_q.pc[16:5], end_s2[3:0]};
+  assign return_pc_s2 = window_s2 + XLEN'({end_s2 + 5'd1, 1'b0});
+
+  // OVERRIDE
+  assign override_s2 = live_s2 && ((taken_s2 != s2_q.assumed_taken) ||
+      (taken_s2 && ((end_s2 != s2_q.assumed_end) || (target_s2 != s2_q.assumed_target))));
+  assign perf_override = override_s2;
+
+  // FINAL PREDICTION
+  always_comb begin
+    bp_ftq_pred_s2 = '0;
+    bp_ftq_pred_s2.valid = live_s2;
+    bp_ftq_pred_s2.ftq_idx = s2_q.ftq_idx;
+    bp_ftq_pred_s2.drop_younger = override_s2;
+    bp_ftq_pred_s2.end_offset = end_s2;
+    bp_ftq_pred_s2.taken = taken_s2;
+    bp_ftq_pred_s2.taken_kind = kind_s2;
+    bp_ftq_pred_s2.target = target_s2;
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      bp_ftq_pred_s2.slots[s] = s2_slots_q[s];
+      bp_ftq_pred_s2.slots[s].taken = slot_taken_s2[s];
+    end
+    bp_ftq_pred_s2.btb_hit = s2_btb_hit_q;
+    bp_ftq_pred_s2.btb_way = s2_btb_way_q;
+    bp_ftq_pred_s2.meta[2*BTB_SLOTS-1:0] = s2_ctr_q;
+  end
+
+  always_comb begin
+    bp_ras_op_s2.valid = live_s2;
+    bp_ras_op_s2.ftq_idx = s2_q.ftq_idx;
+    bp_ras_op_s2.push = taken_s2 &&
+        ((kind_s2 == CTI_CALL) || (kind_s2 == CTI_IND_CALL) || (kind_s2 == CTI_RET_CALL));
+    bp_ras_op_s2.pop = taken_s2 && ((kind_s2 == CTI_RET) || (kind_s2 == CTI_RET_CALL));
+    bp_ras_op_s2.ret_addr = return_pc_s2;
+  end
+
+  // OBSERVATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bp_obs_restart_s0 <= 1'b0;
+    end else if (restart || alloc_s0) begin
+      bp_obs_restart_s0 <= restart;
+    end
+  end
+
+  assign bp_obs_start_pc_s0 = npc_bp_pc_s0;
+  assign bp_obs_ghist_s0 = ghist_bp_window_s0;
+  assign bp_obs_path_s0 = ghist_bp_ckpt_s0.path;
+
+endmodule

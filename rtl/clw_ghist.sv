@@ -1,0 +1,189 @@
+// Speculative and committed global and path history with folded registers.
+module clw_ghist
+  import clw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // SPECULATIVE UPDATES, HIGHEST PRIORITY FIRST
+    input logic bp_ghist_restart,
+    input logic bp_ghist_restart_committed,  // flush, no checkpoint
+    input logic bp_ghist_restart_taken,
+    input clw_hist_ckpt_t bp_ghist_restart_ckpt,
+    input logic [PATH_WIDTH-1:0] bp_ghist_restart_branch,  // b[16:1]
+    input logic [PATH_WIDTH-1:0] bp_ghist_restart_target,  // t[16:1]
+    input logic bp_ghist_override_s2,
+    input clw_hist_ckpt_t bp_ghist_ckpt_s2,
+    input logic [2*TAGE_TABLES-1:0] bp_ghist_drop_s2,
+    input logic bp_ghist_taken_s2,
+    input logic [PATH_WIDTH-1:0] bp_ghist_branch_s2,
+    input logic [PATH_WIDTH-1:0] bp_ghist_target_s2,
+    input logic bp_ghist_taken_s0,  // s0 moves on, micro-BTB hit
+    input logic [PATH_WIDTH-1:0] bp_ghist_branch_s0,  // b[16:1]
+    input logic [PATH_WIDTH-1:0] bp_ghist_target_s0,  // t[16:1]
+
+    // COMMITTED COPY
+    input clw_bp_commit_t ftq_bp_commit,
+
+    output clw_hist_ckpt_t                        ghist_bp_ckpt_s0,
+    output logic           [   2*TAGE_TABLES-1:0] ghist_bp_drop_s0,
+    output logic           [GHIST_MAX_LENGTH-1:0] ghist_bp_window_s0
+);
+
+  localparam int unsigned HIST_LENGTH[TAGE_TABLES] = '{5, 9, 15, 25, 43, 74, 127, 218, 373, 640};
+
+  typedef logic [GHIST_PTR_WIDTH-1:0] ptr_t;
+
+  logic [GHIST_BUFFER_BITS-1:0] buffer_q;
+  clw_hist_ckpt_t spec_q;
+  clw_hist_ckpt_t spec_next;
+  clw_hist_ckpt_t commit_q;
+  clw_hist_ckpt_t commit_next;
+
+  logic restart;
+  logic restart_shift;
+  ptr_t read_ptr;
+  clw_hist_ckpt_t front_base;
+  clw_hist_ckpt_t front_shifted;
+  logic [PATH_WIDTH-1:0] front_branch;
+  logic [PATH_WIDTH-1:0] front_target;
+  logic [2*TAGE_TABLES-1:0] front_drop;
+  clw_hist_ckpt_t override_shifted;
+  clw_hist_ckpt_t commit_shifted;
+  logic [2*TAGE_TABLES-1:0] commit_drop;
+
+  logic write_en;
+  ptr_t write_ptr;
+  logic [PATH_WIDTH-1:0] write_branch;
+  logic [PATH_WIDTH-1:0] write_target;
+  logic [1:0] write_bits;
+  logic [PATH_WIDTH-1:0] write_mixed;
+
+  // OLDEST BITS OF EACH TABLE
+  function automatic logic [2*TAGE_TABLES-1:0] drop_bits(logic [GHIST_BUFFER_BITS-1:0] buffer,
+                                                         ptr_t ptr);
+    logic [2*TAGE_TABLES-1:0] drop;
+    for (int t = 0; t < TAGE_TABLES; t++) begin
+      drop[2*t+1] = buffer[ptr-ptr_t'(HIST_LENGTH[t]-1)];
+      drop[2*t]   = buffer[ptr-ptr_t'(HIST_LENGTH[t]-2)];
+    end
+    return drop;
+  endfunction
+
+  // S0 AND RESTART SHIFT
+  // A restart never coincides with an s0 advance, so both share one set of
+  // buffer read multiplexers.
+  assign restart = bp_ghist_restart;
+  assign restart_shift = restart && !bp_ghist_restart_committed && bp_ghist_restart_taken;
+  assign read_ptr = restart ? bp_ghist_restart_ckpt.ptr : spec_q.ptr;
+  assign front_drop = drop_bits(buffer_q, read_ptr);
+  assign front_base = restart ? bp_ghist_restart_ckpt : spec_q;
+  assign front_branch = restart ? bp_ghist_restart_branch : bp_ghist_branch_s0;
+  assign front_target = restart ? bp_ghist_restart_target : bp_ghist_target_s0;
+
+  clw_hist_shift u_front_shift (
+      .hist     (front_base),
+      .drop     (front_drop),
+      .branch   (front_branch),
+      .target   (front_target),
+      .hist_next(front_shifted)
+  );
+
+  // OVERRIDE SHIFT
+  clw_hist_shift u_override_shift (
+      .hist     (bp_ghist_ckpt_s2),
+      .drop     (bp_ghist_drop_s2),
+      .branch   (bp_ghist_branch_s2),
+      .target   (bp_ghist_target_s2),
+      .hist_next(override_shifted)
+  );
+
+  // COMMITTED COPY
+  assign commit_drop = drop_bits(buffer_q, commit_q.ptr);
+
+  clw_hist_shift u_commit_shift (
+      .hist     (commit_q),
+      .drop     (commit_drop),
+      .branch   (ftq_bp_commit.branch_pc[16:1]),
+      .target   (ftq_bp_commit.target[16:1]),
+      .hist_next(commit_shifted)
+  );
+
+  assign commit_next = (ftq_bp_commit.valid && ftq_bp_commit.taken) ? commit_shifted : commit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q <= '0;
+    end else if (ftq_bp_commit.valid && ftq_bp_commit.taken) begin
+      commit_q <= commit_shifted;
+    end
+  end
+
+  // SPECULATIVE STATE
+  // A flush takes the committed copy including a commit of the same cycle.
+  always_comb begin
+    spec_next = spec_q;
+    if (restart) begin
+      if (bp_ghist_restart_committed) spec_next = commit_next;
+      else if (bp_ghist_restart_taken) spec_next = front_shifted;
+      else spec_next = bp_ghist_restart_ckpt;
+    end else if (bp_ghist_override_s2) begin
+      spec_next = bp_ghist_taken_s2 ? override_shifted : bp_ghist_ckpt_s2;
+    end else if (bp_ghist_taken_s0) begin
+      spec_next = front_shifted;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_q <= '0;
+    end else if (restart || bp_ghist_override_s2 || bp_ghist_taken_s0) begin
+      spec_q <= spec_next;
+    end
+  end
+
+  // BUFFER WRITE
+  always_comb begin
+    write_en = 1'b0;
+    write_ptr = spec_q.ptr;
+    write_branch = bp_ghist_branch_s0;
+    write_target = bp_ghist_target_s0;
+    if (restart) begin
+      write_en = restart_shift;
+      write_ptr = bp_ghist_restart_ckpt.ptr;
+      write_branch = bp_ghist_restart_branch;
+      write_target = bp_ghist_restart_target;
+    end else if (bp_ghist_override_s2) begin
+      write_en = bp_ghist_taken_s2;
+      write_ptr = bp_ghist_ckpt_s2.ptr;
+      write_branch = bp_ghist_branch_s2;
+      write_target = bp_ghist_target_s2;
+    end else if (bp_ghist_taken_s0) begin
+      write_en = 1'b1;
+    end
+  end
+
+  assign write_mixed   = write_branch ^ write_target;
+  assign write_bits[0] = ^(write_mixed & 16'h5555);
+  assign write_bits[1] = ^(write_mixed & 16'haaaa);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_q <= '0;
+    end else if (write_en) begin
+      buffer_q[write_ptr+ptr_t'(1)] <= write_bits[1];
+      buffer_q[write_ptr+ptr_t'(2)] <= write_bits[0];
+    end
+  end
+
+  // OUTPUTS
+  assign ghist_bp_ckpt_s0 = spec_q;
+  assign ghist_bp_drop_s0 = front_drop;
+
+  always_comb begin
+    for (int k = 0; k < GHIST_MAX_LENGTH; k++) begin
+      ghist_bp_window_s0[k] = buffer_q[spec_q.ptr-ptr_t'(k)];
+    end
+  end
+
+endmodule

@@ -1,0 +1,229 @@
+// Next-PC selection and the micro-BTB.
+module clw_npc
+  import clw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // NEXT-PC SOURCES, HIGHEST PRIORITY FIRST
+    input logic    ifu_init_done,
+    input clw_pc_t boot_pc,
+    input logic    bp_npc_restart,
+    input clw_pc_t bp_npc_restart_pc,
+    input logic    bp_npc_override_s2,
+    input clw_pc_t bp_npc_override_pc_s2,
+    input logic    bp_npc_advance_s0,
+
+    // S0 BLOCK
+    output clw_pc_t                      npc_bp_pc_s0,
+    output logic                         npc_bp_hit_s0,
+    output clw_offset_t                  npc_bp_end_s0,
+    output clw_pc_t                      npc_bp_target_s0,
+    output logic        [PATH_WIDTH-1:0] npc_bp_branch_s0,  // b[16:1] of the hit entry
+
+    // TRAINING FROM S2
+    input logic        bp_npc_train_s2,
+    // Training keeps the tag bits of the start PC and drops target bit 0.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input clw_pc_t     bp_npc_train_pc_s2,
+    input logic        bp_npc_train_taken_s2,
+    input clw_offset_t bp_npc_train_end_s2,
+    input clw_pc_t     bp_npc_train_target_s2
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned ENTRIES = 32;
+  localparam int unsigned INDEX_WIDTH = $clog2(ENTRIES);
+  localparam int unsigned TAG_WIDTH = 23;
+  localparam logic [1:0] USEFUL_MAX = 2'd3;
+
+  typedef logic [TAG_WIDTH-1:0] tag_t;
+  typedef logic [INDEX_WIDTH-1:0] index_t;
+
+  // ENTRIES
+  logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0][1:0] useful_q;
+  tag_t [ENTRIES-1:0] tag_q;
+  clw_offset_t [ENTRIES-1:0] end_q;
+  logic [ENTRIES-1:0][XLEN-2:0] target_q;  // bits 63 to 1
+  logic [ENTRIES-1:0][PATH_WIDTH-1:0] branch_q;
+  index_t victim_q;
+
+  clw_pc_t pc_q;
+  clw_pc_t pc_next;
+  clw_pc_t sequential_pc;
+
+  logic [ENTRIES-1:0] lookup_match;
+  logic lookup_hit;
+  index_t lookup_index;
+
+  // training stage, one cycle after s2
+  logic train_q;
+  tag_t train_tag_q;  // start PC bits 23 to 1
+  logic train_taken_q;
+  clw_offset_t train_end_q;
+  logic [XLEN-2:0] train_target_q;
+
+  logic [ENTRIES-1:0] train_match;
+  logic train_hit;
+  index_t train_index;
+  logic train_same;
+  logic [ENTRIES-1:0] train_free;
+  logic train_any_free;
+  index_t train_free_index;
+  logic [PATH_WIDTH-1:0] train_branch;
+
+  logic write_entry;
+  index_t write_index;
+  logic [ENTRIES-1:0] valid_next;
+  logic [ENTRIES-1:0][1:0] useful_next;
+  logic victim_advance;
+
+  // S0 LOOKUP
+  always_comb begin
+    lookup_hit   = 1'b0;
+    lookup_index = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      lookup_match[i] = valid_q[i] && (tag_q[i] == pc_q[TAG_WIDTH:1]);
+    end
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (lookup_match[i]) begin
+        lookup_hit   = 1'b1;
+        lookup_index = index_t'(i);
+      end
+    end
+  end
+
+  assign npc_bp_pc_s0 = pc_q;
+  assign npc_bp_hit_s0 = lookup_hit;
+  assign npc_bp_end_s0 = end_q[lookup_index];
+  assign npc_bp_target_s0 = {target_q[lookup_index], 1'b0};
+  assign npc_bp_branch_s0 = branch_q[lookup_index];
+
+  // NEXT PC
+  assign sequential_pc = {pc_q[XLEN-1:5] + 59'd1, 5'b0};
+
+  always_comb begin
+    if (!ifu_init_done) pc_next = boot_pc;
+    else if (bp_npc_restart) pc_next = bp_npc_restart_pc;
+    else if (bp_npc_override_s2) pc_next = bp_npc_override_pc_s2;
+    else if (lookup_hit) pc_next = npc_bp_target_s0;
+    else pc_next = sequential_pc;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pc_q <= '0;
+    end else if (!ifu_init_done || bp_npc_restart || bp_npc_override_s2 || bp_npc_advance_s0) begin
+      pc_q <= pc_next;
+    end
+  end
+
+  // TRAINING STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_q <= 1'b0;
+    end else begin
+      train_q <= bp_npc_train_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bp_npc_train_s2) begin
+      train_tag_q <= bp_npc_train_pc_s2[TAG_WIDTH:1];
+      train_taken_q <= bp_npc_train_taken_s2;
+      train_end_q <= bp_npc_train_end_s2;
+      train_target_q <= bp_npc_train_target_s2[XLEN-1:1];
+    end
+  end
+
+  always_comb begin
+    train_hit = 1'b0;
+    train_index = '0;
+    train_any_free = 1'b0;
+    train_free_index = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      train_match[i] = valid_q[i] && (tag_q[i] == train_tag_q);
+      train_free[i]  = !valid_q[i] || (useful_q[i] == 2'd0);
+    end
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (train_match[i]) begin
+        train_hit   = 1'b1;
+        train_index = index_t'(i);
+      end
+    end
+
+    // Invalid entries go first, then unused ones. Taking the lowest unused
+    // entry alone would let each new block evict the one allocated before it.
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (train_free[i] && valid_q[i]) begin
+        train_any_free   = 1'b1;
+        train_free_index = index_t'(i);
+      end
+    end
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        train_any_free   = 1'b1;
+        train_free_index = index_t'(i);
+      end
+    end
+  end
+
+  assign train_same = (end_q[train_index] == train_end_q) &&
+      (target_q[train_index] == train_target_q);
+  assign train_branch = {train_tag_q[15:4], 4'b0} + PATH_WIDTH'(train_end_q);
+
+  // Decide the entry write and the new valid and useful state.
+  always_comb begin
+    valid_next = valid_q;
+    useful_next = useful_q;
+    write_entry = 1'b0;
+    write_index = train_index;
+    victim_advance = 1'b0;
+    if (train_q) begin
+      if (train_taken_q && train_hit) begin
+        if (train_same) begin
+          if (useful_q[train_index] != USEFUL_MAX) begin
+            useful_next[train_index] = useful_q[train_index] + 2'd1;
+          end
+        end else begin
+          write_entry = 1'b1;
+        end
+      end else if (train_taken_q) begin
+        if (train_any_free) begin
+          write_entry = 1'b1;
+          write_index = train_free_index;
+          valid_next[train_free_index] = 1'b1;
+          useful_next[train_free_index] = 2'd0;
+        end else begin
+          useful_next[victim_q] = useful_q[victim_q] - 2'd1;
+          victim_advance = 1'b1;
+        end
+      end else if (train_hit) begin
+        valid_next[train_index] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      useful_q <= '0;
+      victim_q <= '0;
+    end else begin
+      valid_q  <= valid_next;
+      useful_q <= useful_next;
+      if (victim_advance) victim_q <= victim_q + index_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_entry) begin
+      tag_q[write_index] <= train_tag_q;
+      end_q[write_index] <= train_end_q;
+      target_q[write_index] <= train_target_q;
+      branch_q[write_index] <= train_branch;
+    end
+  end
+
+endmodule
