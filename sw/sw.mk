@@ -1,0 +1,57 @@
+# RISC-V test programs and their Spike commit traces
+
+SW_CC ?= riscv64-unknown-elf-gcc
+SW_NM ?= riscv64-unknown-elf-nm
+SW_OBJDUMP ?= riscv64-unknown-elf-objdump
+SW_SPIKE ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(riscv.__file__))")/data/bin/spike
+
+SW_ISA := rv64gc_zba_zbb_zbs
+SW_CFLAGS := -march=$(SW_ISA) -mabi=lp64d -mcmodel=medany -mno-relax -O2 -Wall -Werror \
+	-ffreestanding -fno-builtin -fno-pic -nostdlib -nostartfiles -static -Isw
+SW_LDFLAGS := -T sw/link.ld -Wl,--no-relax -Wl,--no-warn-rwx-segments
+
+# 256 MiB of RAM at 0x80000000, the memory the harness models
+SW_SPIKE_FLAGS := -l --log-commits --isa=$(SW_ISA) -m0x80000000:0x10000000
+
+SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rvc smc \
+	sv39 sv48 page_fault noncanonical illegal fusion uop3k straight
+
+SW_START := sw/start.S
+SW_VM := sw/runner.S sw/vm_pages.S sw/pagetable.c
+
+# SOURCES AND DEFINES
+sw/loops.elf sw/loops_short.elf sw/ubtb16.elf sw/ubtb32.elf sw/ubtb40.elf: sw/loops.S
+sw/loops.elf: SW_DEFINES := -DBLOCKS=8 -DSTRIDE=3 -DITERATIONS=14000
+sw/loops_short.elf: SW_DEFINES := -DBLOCKS=8 -DSTRIDE=3 -DITERATIONS=300
+sw/ubtb16.elf: SW_DEFINES := -DBLOCKS=16 -DSTRIDE=5 -DITERATIONS=1500
+sw/ubtb32.elf: SW_DEFINES := -DBLOCKS=32 -DSTRIDE=7 -DITERATIONS=750
+sw/ubtb40.elf: SW_DEFINES := -DBLOCKS=40 -DSTRIDE=7 -DITERATIONS=600
+sw/rvc_loop.elf: sw/rvc_loop.S
+sw/calls.elf: sw/calls.S
+sw/indirect.elf: sw/indirect.S
+sw/rvc.elf: sw/rvc.S
+sw/smc.elf: sw/smc.S
+sw/sv39.elf sw/sv48.elf: sw/sv.S $(SW_VM)
+sw/sv39.elf: SW_DEFINES := -DLEVELS=3
+sw/sv48.elf: SW_DEFINES := -DLEVELS=4
+sw/page_fault.elf: sw/page_fault.S $(SW_VM)
+sw/noncanonical.elf: sw/noncanonical.S $(SW_VM)
+sw/illegal.elf: sw/illegal.S
+sw/fusion.elf: sw/fusion.S
+sw/uop3k.elf: sw/uop3k.S
+sw/straight.elf: sw/straight.S
+
+.PHONY: programs
+programs: $(foreach p,$(SW_PROGRAMS),sw/$(p).elf sw/$(p).commits)
+
+sw/%.elf: $(SW_START) sw/common.h sw/link.ld sw/sw.mk
+	$(SW_CC) $(SW_CFLAGS) $(SW_DEFINES) $(SW_LDFLAGS) -o $@ $(SW_START) \
+	  $(filter-out $(SW_START),$(filter %.S %.c,$^))
+	$(SW_OBJDUMP) -d $@ > sw/$*.dump
+
+# Spike's exit code travels on the last line, so commits.awk can fail the trace.
+sw/%.commits: sw/%.elf sw/commits.awk
+	{ timeout 300 $(SW_SPIKE) $(SW_SPIKE_FLAGS) $< 2>&1 >/dev/null; echo "spike-exit $$?"; } | \
+	  awk -v entry=0x$$($(SW_NM) $< | awk '$$3 == "_start" { print $$1 }') \
+	      -v tohost=0x$$($(SW_NM) $< | awk '$$3 == "tohost" { print $$1 }') \
+	      -f sw/commits.awk > $@ || { rm -f $@; exit 1; }
