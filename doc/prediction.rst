@@ -164,10 +164,12 @@ Every block that reaches s2 updates it:
   useful counter counts up, saturating at 3
 - final prediction taken and the entry hit with another end or target: the
   end, kind and target are rewritten
-- final prediction taken and no hit: the lowest entry that is invalid or has a
-  useful count of 0 is allocated with a count of 0. If there is none, the
-  entry named by a 5-bit round-robin pointer counts down by one and the
-  pointer advances
+- final prediction taken and no hit: the lowest invalid entry, or with none
+  invalid the lowest entry with a useful count of 0, is allocated with a count
+  of 0. If there is none, the entry named by a 5-bit round-robin pointer
+  counts down by one and the pointer advances. Invalid entries go first
+  because a new entry starts at 0, so each allocation would otherwise evict
+  the one made just before it
 - final prediction not taken and the entry hit: the entry is invalidated
 
 A loop of up to 32 taken blocks therefore stays resident, and a larger loop
