@@ -24,7 +24,7 @@ void ClwModel::reset() {
 
 ClwRetireInfo ClwModel::retire(const ClwCommit& commit) {
   ClwRetireInfo info = impl_->predictor.retire(commit);
-  info.uops = impl_->uops.add(commit, info.block_start, info.outcome.redirect);
+  info.uops = impl_->uops.add(commit, info.block_start);
   return info;
 }
 

@@ -1,5 +1,8 @@
+ifndef MODEL_MK_INCLUDED
+MODEL_MK_INCLUDED := 1
+
 MODEL_SRC_DIR := dv/model
-MODEL_BUILD_DIR := build/model
+MODEL_BUILD_DIR := $(or $(BUILD),build)/model
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -MMD -MP
 
@@ -27,3 +30,5 @@ test_model: $(MODEL_TEST)
 	$(MODEL_TEST)
 
 -include $(wildcard $(MODEL_BUILD_DIR)/*.d)
+
+endif
