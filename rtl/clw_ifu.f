@@ -20,4 +20,7 @@ clw_npc.sv
 clw_btb.sv
 clw_tage.sv
 clw_bp.sv
+clw_ftq.sv
+clw_ras.sv
+clw_recover.sv
 clw_ifu.sv

@@ -106,6 +106,134 @@ module clw_ifu
   );
 
   // FTQ AND RECOVERY
+  logic rec_ftq_hold;
+  logic rec_ftq_flush;
+  logic rec_ftq_drop_valid;
+  clw_ftq_idx_t rec_ftq_drop_idx;
+  clw_early_redirect_t rec_ftq_early;
+  logic rec_ftq_ckpt_read;
+  clw_ftq_idx_t rec_ftq_ckpt_idx;
+  clw_hist_ckpt_t ftq_rec_ckpt;
+  logic [XLEN-1:5] ftq_rec_window;
+  clw_ftq_idx_t ftq_rec_commit_idx;
+  logic [FTQ_IDX_WIDTH:0] ftq_rec_fetched;
+  logic ftq_rec_caught_up;
+  clw_ftq_idx_t ftq_rec_kept_idx;
+  logic ftq_rec_keep_none;
+  clw_ftq_idx_t ftq_ras_oldest_idx;
+  logic ftq_ras_commit_valid;
+  clw_ftq_idx_t ftq_ras_commit_idx;
+  logic ftq_ras_commit_push;
+  logic ftq_ras_commit_pop;
+  clw_pc_t ftq_ras_commit_ret_addr;
+  logic rec_ras_ckpt_read;
+  clw_ftq_idx_t rec_ras_ckpt_idx;
+  logic rec_ras_restore_valid;
+  logic rec_ras_restore_committed;
+  clw_ftq_idx_t rec_ras_restore_idx;
+  logic rec_ras_restore_push;
+  logic rec_ras_restore_pop;
+  clw_pc_t rec_ras_restore_ret_addr;
+
+  clw_ftq u_ftq (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ifu_init_done          (ifu_init_done),
+      .bp_ftq_alloc_s0        (bp_ftq_alloc_s0),
+      .ftq_bp_alloc_idx       (ftq_bp_alloc_idx),
+      .ftq_bp_full            (ftq_bp_full),
+      .bp_ftq_pred_s2         (bp_ftq_pred_s2),
+      .ftq_bp_update_valid    (ftq_bp_update_valid),
+      .ftq_bp_update          (ftq_bp_update),
+      .bp_ftq_update_ready    (bp_ftq_update_ready),
+      .ftq_bp_commit          (ftq_bp_commit),
+      .ftq_fetch_valid        (ftq_fetch_valid),
+      .ftq_fetch_block        (ftq_fetch_block),
+      .fetch_ftq_ready        (fetch_ftq_ready),
+      .resolve                (resolve),
+      .retire                 (retire),
+      .rec_ftq_hold           (rec_ftq_hold),
+      .rec_ftq_flush          (rec_ftq_flush),
+      .rec_ftq_drop_valid     (rec_ftq_drop_valid),
+      .rec_ftq_drop_idx       (rec_ftq_drop_idx),
+      .rec_ftq_early          (rec_ftq_early),
+      .rec_ftq_ckpt_read      (rec_ftq_ckpt_read),
+      .rec_ftq_ckpt_idx       (rec_ftq_ckpt_idx),
+      .ftq_rec_ckpt           (ftq_rec_ckpt),
+      .ftq_rec_window         (ftq_rec_window),
+      .ftq_rec_commit_idx     (ftq_rec_commit_idx),
+      .ftq_rec_fetched        (ftq_rec_fetched),
+      .ftq_rec_caught_up      (ftq_rec_caught_up),
+      .ftq_rec_kept_idx       (ftq_rec_kept_idx),
+      .ftq_rec_keep_none      (ftq_rec_keep_none),
+      .ftq_ras_oldest_idx     (ftq_ras_oldest_idx),
+      .ftq_ras_commit_valid   (ftq_ras_commit_valid),
+      .ftq_ras_commit_idx     (ftq_ras_commit_idx),
+      .ftq_ras_commit_push    (ftq_ras_commit_push),
+      .ftq_ras_commit_pop     (ftq_ras_commit_pop),
+      .ftq_ras_commit_ret_addr(ftq_ras_commit_ret_addr)
+  );
+
+  clw_ras u_ras (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bp_ras_ckpt_valid_s2     (bp_ftq_pred_s2.valid),
+      .bp_ras_ckpt_idx_s2       (bp_ftq_pred_s2.ftq_idx),
+      .bp_ras_op_s2             (bp_ras_op_s2),
+      .ras_bp_top               (ras_bp_top),
+      .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),
+      .ftq_ras_commit_valid     (ftq_ras_commit_valid),
+      .ftq_ras_commit_idx       (ftq_ras_commit_idx),
+      .ftq_ras_commit_push      (ftq_ras_commit_push),
+      .ftq_ras_commit_pop       (ftq_ras_commit_pop),
+      .ftq_ras_commit_ret_addr  (ftq_ras_commit_ret_addr),
+      .rec_ras_ckpt_read        (rec_ras_ckpt_read),
+      .rec_ras_ckpt_idx         (rec_ras_ckpt_idx),
+      .rec_ras_restore_valid    (rec_ras_restore_valid),
+      .rec_ras_restore_committed(rec_ras_restore_committed),
+      .rec_ras_restore_idx      (rec_ras_restore_idx),
+      .rec_ras_restore_push     (rec_ras_restore_push),
+      .rec_ras_restore_pop      (rec_ras_restore_pop),
+      .rec_ras_restore_ret_addr (rec_ras_restore_ret_addr)
+  );
+
+  clw_recover u_recover (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ifu_init_done            (ifu_init_done),
+      .resolve                  (resolve),
+      .flush_valid              (flush.valid),
+      .flush_pc                 (flush.pc),
+      .pd_rec_early             (pd_rec_early),
+      .ftq_rec_commit_idx       (ftq_rec_commit_idx),
+      .ftq_rec_fetched          (ftq_rec_fetched),
+      .ftq_rec_ckpt             (ftq_rec_ckpt),
+      .ftq_rec_window           (ftq_rec_window),
+      .ftq_rec_caught_up        (ftq_rec_caught_up),
+      .ftq_rec_kept_idx         (ftq_rec_kept_idx),
+      .ftq_rec_keep_none        (ftq_rec_keep_none),
+      .rec_ftq_hold             (rec_ftq_hold),
+      .rec_ftq_flush            (rec_ftq_flush),
+      .rec_ftq_drop_valid       (rec_ftq_drop_valid),
+      .rec_ftq_drop_idx         (rec_ftq_drop_idx),
+      .rec_ftq_early            (rec_ftq_early),
+      .rec_ftq_ckpt_read        (rec_ftq_ckpt_read),
+      .rec_ftq_ckpt_idx         (rec_ftq_ckpt_idx),
+      .rec_ras_ckpt_read        (rec_ras_ckpt_read),
+      .rec_ras_ckpt_idx         (rec_ras_ckpt_idx),
+      .rec_ras_restore_valid    (rec_ras_restore_valid),
+      .rec_ras_restore_committed(rec_ras_restore_committed),
+      .rec_ras_restore_idx      (rec_ras_restore_idx),
+      .rec_ras_restore_push     (rec_ras_restore_push),
+      .rec_ras_restore_pop      (rec_ras_restore_pop),
+      .rec_ras_restore_ret_addr (rec_ras_restore_ret_addr),
+      .rec_ifu_kill             (rec_ifu_kill),
+      .rec_ifu_redirect         (rec_ifu_redirect),
+      .rec_bp_restart           (rec_bp_restart),
+      .rec_bp_hold              (rec_bp_hold),
+      .perf_mispredict          (perf_mispredict),
+      .perf_early_redirect      (perf_early_redirect)
+  );
 
   // FETCH
   logic icache_itlb_valid_f0;
@@ -188,7 +316,24 @@ module clw_ifu
   // PREDECODE AND DECODE
 
   // MICRO-OP QUEUE
+  clw_uopq u_uopq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ifu_init_done (ifu_init_done),
+      .rec_ifu_kill  (rec_ifu_kill),
+      .dec_uopq_valid(dec_uopq_valid),
+      .dec_uopq_uop  (dec_uopq_uop),
+      .uopq_dec_ready(uopq_dec_ready),
+      .rename_valid  (rename_valid),
+      .rename_uop    (rename_uop),
+      .rename_ready  (rename_ready)
+  );
 
   // INIT SWEEP
+  // Sticky until reset, so a unit that restarts a sweep later cannot stall fetch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ifu_init_done <= 1'b0;
+    else if (!ifu_init_done) ifu_init_done <= btb_ifu_init_done && tage_ifu_init_done;
+  end
 
 endmodule

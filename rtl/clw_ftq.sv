@@ -1,0 +1,537 @@
+// Fetch target queue with commit tracking and in-order predictor update.
+module clw_ftq
+  import clw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ifu_init_done,
+
+    // PREDICTOR
+    input  clw_ftq_alloc_t bp_ftq_alloc_s0,
+    output clw_ftq_idx_t   ftq_bp_alloc_idx,
+    output logic           ftq_bp_full,
+    input  clw_ftq_pred_t  bp_ftq_pred_s2,
+    output logic           ftq_bp_update_valid,
+    output clw_bp_update_t ftq_bp_update,
+    input  logic           bp_ftq_update_ready,
+    output clw_bp_commit_t ftq_bp_commit,
+
+    // FETCH
+    output logic           ftq_fetch_valid,
+    output clw_ftq_fetch_t ftq_fetch_block,
+    input  logic           fetch_ftq_ready,
+
+    // BACK END
+    input clw_resolve_t [RESOLVE_PORTS-1:0] resolve,
+    input clw_retire_t  [ RETIRE_LANES-1:0] retire,
+
+    // RECOVERY
+    input  logic                                  rec_ftq_hold,
+    input  logic                                  rec_ftq_flush,
+    input  logic                                  rec_ftq_drop_valid,
+    input  clw_ftq_idx_t                          rec_ftq_drop_idx,
+    input  clw_early_redirect_t                   rec_ftq_early,
+    input  logic                                  rec_ftq_ckpt_read,
+    input  clw_ftq_idx_t                          rec_ftq_ckpt_idx,
+    output clw_hist_ckpt_t                        ftq_rec_ckpt,
+    output logic                [       XLEN-1:5] ftq_rec_window,
+    output clw_ftq_idx_t                          ftq_rec_commit_idx,
+    output logic                [FTQ_IDX_WIDTH:0] ftq_rec_fetched,
+    output logic                                  ftq_rec_caught_up,
+    output clw_ftq_idx_t                          ftq_rec_kept_idx,
+    output logic                                  ftq_rec_keep_none,
+
+    // RETURN STACK
+    output clw_ftq_idx_t ftq_ras_oldest_idx,
+    output logic         ftq_ras_commit_valid,
+    output clw_ftq_idx_t ftq_ras_commit_idx,
+    output logic         ftq_ras_commit_push,
+    output logic         ftq_ras_commit_pop,
+    output clw_pc_t      ftq_ras_commit_ret_addr
+);
+
+  // POINTERS
+  // A pointer is the entry index with a wrap bit above it, so a full queue
+  // and an empty one differ.
+  typedef struct packed {
+    logic wrap;
+    clw_ftq_idx_t idx;
+  } ftq_ptr_t;
+  typedef logic [FTQ_IDX_WIDTH:0] ftq_count_t;
+
+  localparam clw_ftq_idx_t LAST_IDX = clw_ftq_idx_t'(FTQ_ENTRIES - 1);
+  localparam ftq_count_t FULL_COUNT = ftq_count_t'(FTQ_ENTRIES);
+
+  function automatic ftq_ptr_t ptr_inc(ftq_ptr_t ptr);
+    if (ptr.idx == LAST_IDX) return '{wrap: ~ptr.wrap, idx: '0};
+    return '{wrap: ptr.wrap, idx: ptr.idx + 1'b1};
+  endfunction
+
+  function automatic ftq_count_t ptr_dist(ftq_ptr_t younger, ftq_ptr_t older);
+    if (younger.wrap == older.wrap) return ftq_count_t'(younger.idx) - ftq_count_t'(older.idx);
+    return ftq_count_t'(younger.idx) + FULL_COUNT - ftq_count_t'(older.idx);
+  endfunction
+
+  // Pointer of an index that lies at or after base in queue order.
+  function automatic ftq_ptr_t ptr_from(clw_ftq_idx_t idx, ftq_ptr_t base);
+    if (idx >= base.idx) return '{wrap: base.wrap, idx: idx};
+    return '{wrap: ~base.wrap, idx: idx};
+  endfunction
+
+  function automatic ftq_count_t idx_dist(clw_ftq_idx_t idx, clw_ftq_idx_t base);
+    if (idx >= base) return ftq_count_t'(idx) - ftq_count_t'(base);
+    return ftq_count_t'(idx) + FULL_COUNT - ftq_count_t'(base);
+  endfunction
+
+  // Address of a halfword of the aligned window
+  function automatic clw_pc_t halfword_pc(logic [XLEN-1:5] window, clw_offset_t offset);
+    return {window, 5'b0} + {{(XLEN - 6) {1'b0}}, offset, 1'b0};
+  endfunction
+
+  ftq_ptr_t update_ptr;
+  ftq_ptr_t commit_ptr;
+  ftq_ptr_t fetch_ptr;
+  ftq_ptr_t alloc_ptr;
+  ftq_ptr_t update_ptr_next;
+  ftq_ptr_t commit_ptr_next;
+  ftq_ptr_t fetch_ptr_next;
+  ftq_ptr_t alloc_ptr_next;
+
+  // ENTRY STATE
+  clw_pc_t entry_start_pc[FTQ_ENTRIES];
+  clw_offset_t entry_end_offset[FTQ_ENTRIES];
+  logic [FTQ_ENTRIES-1:0] entry_end_taken;
+  clw_cti_kind_e entry_end_kind[FTQ_ENTRIES];
+  clw_pc_t entry_end_target[FTQ_ENTRIES];
+  logic [FTQ_ENTRIES-1:0] entry_final;  // s2 prediction written
+  logic [FTQ_ENTRIES-1:0] entry_cut;  // complete once its end offset retires
+  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_valid;
+  clw_offset_t slot_offset[FTQ_ENTRIES][BTB_SLOTS];
+  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_exec;
+  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_taken;
+  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_false;
+
+  // LAST RETIRED MICRO-OP
+  logic last_live;  // retired but its block not yet committed
+  clw_ftq_idx_t last_idx;
+  clw_offset_t last_offset;
+  logic last_eob;
+  logic last_live_next;
+  clw_ftq_idx_t last_idx_next;
+  clw_offset_t last_offset_next;
+  logic last_eob_next;
+  logic retire_any;
+
+  always_comb begin
+    retire_any = 1'b0;
+    last_idx_next = last_idx;
+    last_offset_next = last_offset;
+    last_eob_next = last_eob;
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      if (ifu_init_done && retire[lane].valid) begin
+        retire_any = 1'b1;
+        last_idx_next = retire[lane].ftq_idx;
+        last_offset_next = retire[lane].offset;
+        last_eob_next = retire[lane].eob;
+      end
+    end
+  end
+
+  // COMMIT
+  clw_ftq_idx_t commit_idx;
+  logic commit_fire;
+  logic commit_done;
+
+  assign commit_idx = commit_ptr.idx;
+  assign commit_done = last_eob || (entry_cut[commit_idx] && last_offset >= entry_end_offset[commit_idx]);
+  assign commit_fire = last_live && (commit_ptr != alloc_ptr) && (last_idx != commit_idx || commit_done);
+  assign last_live_next = retire_any || (last_live && !(commit_fire && last_idx == commit_idx));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_live <= 1'b0;
+      last_idx <= '0;
+      last_offset <= '0;
+      last_eob <= 1'b0;
+    end else begin
+      last_live <= last_live_next;
+      if (retire_any) begin
+        last_idx <= last_idx_next;
+        last_offset <= last_offset_next;
+        last_eob <= last_eob_next;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [XLEN-1:5] window;
+    clw_offset_t end_offset;
+    clw_cti_kind_e end_kind;
+    logic end_taken;
+
+    window = entry_start_pc[commit_idx][XLEN-1:5];
+    end_offset = entry_end_offset[commit_idx];
+    end_kind = entry_end_kind[commit_idx];
+    end_taken = entry_end_taken[commit_idx];
+
+    ftq_bp_commit.valid = commit_fire;
+    ftq_bp_commit.taken = end_taken;
+    ftq_bp_commit.branch_pc = halfword_pc(window, end_offset);
+    ftq_bp_commit.target = entry_end_target[commit_idx];
+
+    ftq_ras_commit_valid = commit_fire;
+    ftq_ras_commit_idx = commit_idx;
+    ftq_ras_commit_push = end_taken && (end_kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL});
+    ftq_ras_commit_pop = end_taken && (end_kind inside {CTI_RET, CTI_RET_CALL});
+    ftq_ras_commit_ret_addr = halfword_pc(window, end_offset + 1'b1);
+  end
+
+  assign ftq_ras_oldest_idx = commit_idx;
+
+  // ALLOCATION AND S2 WRITE
+  ftq_count_t used_count;
+  logic full;
+  logic alloc_write;
+  logic pred_live;
+  logic pred_write;
+  clw_ftq_idx_t alloc_idx;
+
+  assign alloc_idx = alloc_ptr.idx;
+  assign used_count = ptr_dist(alloc_ptr, update_ptr);
+  assign full = (used_count == FULL_COUNT);
+  assign ftq_bp_full = full || rec_ftq_hold || !ifu_init_done;
+  assign ftq_bp_alloc_idx = alloc_idx;
+  assign alloc_write = ifu_init_done && !rec_ftq_hold && !full && bp_ftq_alloc_s0.valid;
+
+  // Stale s2 records from a killed predictor pipeline land outside the
+  // unfetched range or on a final entry and are ignored.
+  assign pred_live = (idx_dist(
+      bp_ftq_pred_s2.ftq_idx, fetch_ptr.idx
+  ) < ptr_dist(
+      alloc_ptr, fetch_ptr
+  )) && !entry_final[bp_ftq_pred_s2.ftq_idx];
+  assign pred_write = ifu_init_done && !rec_ftq_hold && bp_ftq_pred_s2.valid && pred_live;
+
+  // FETCH
+  clw_ftq_idx_t fetch_idx;
+  logic fetch_fire;
+
+  assign fetch_idx = fetch_ptr.idx;
+  assign ftq_fetch_valid = (fetch_ptr != alloc_ptr) && entry_final[fetch_idx];
+  assign fetch_fire = ftq_fetch_valid && fetch_ftq_ready;
+
+  always_comb begin
+    ftq_fetch_block.ftq_idx = fetch_idx;
+    ftq_fetch_block.start_pc = entry_start_pc[fetch_idx];
+    ftq_fetch_block.end_offset = entry_end_offset[fetch_idx];
+    ftq_fetch_block.taken = entry_end_taken[fetch_idx];
+    ftq_fetch_block.taken_kind = entry_end_kind[fetch_idx];
+    ftq_fetch_block.target = entry_end_target[fetch_idx];
+  end
+
+  // RESOLUTIONS
+  logic [RESOLVE_PORTS-1:0] resolve_fire;
+  logic [RESOLVE_PORTS-1:0] mispredict_fire;
+
+  always_comb begin
+    for (int port = 0; port < RESOLVE_PORTS; port++) begin
+      resolve_fire[port] = ifu_init_done && resolve[port].valid;
+      mispredict_fire[port] = resolve_fire[port] && resolve[port].mispredict;
+    end
+  end
+
+  // FLUSH CUT
+  // The block of the last retired micro-op keeps its end when that micro-op
+  // completes it, or when it is a branch that mispredicts in this cycle,
+  // whose resolution then sets the end. Otherwise it is cut after it.
+  logic flush_complete;
+  logic flush_cut;
+  logic flush_mispredict_match;
+  clw_pc_t flush_target;
+
+  always_comb begin
+    flush_mispredict_match = 1'b0;
+    for (int port = 0; port < RESOLVE_PORTS; port++) begin
+      if (mispredict_fire[port] && resolve[port].ftq_idx == last_idx_next
+          && resolve[port].offset == last_offset_next) begin
+        flush_mispredict_match = 1'b1;
+      end
+    end
+  end
+
+  assign flush_complete = last_eob_next || flush_mispredict_match
+      || (entry_cut[last_idx_next] && last_offset_next >= entry_end_offset[last_idx_next]);
+  assign flush_cut = rec_ftq_flush && last_live_next && !flush_complete;
+  assign flush_target = halfword_pc(
+      entry_start_pc[last_idx_next][XLEN-1:5], last_offset_next + 1'b1
+  );
+
+  // ENTRY UPDATE
+  logic [FTQ_ENTRIES-1:0] entry_alloc;
+  logic [FTQ_ENTRIES-1:0] entry_end_write;
+  logic [FTQ_ENTRIES-1:0] entry_cut_next;
+  logic [FTQ_ENTRIES-1:0] entry_final_next;
+  logic [FTQ_ENTRIES-1:0] entry_taken_next;
+  clw_offset_t entry_offset_next[FTQ_ENTRIES];
+  clw_cti_kind_e entry_kind_next[FTQ_ENTRIES];
+  clw_pc_t entry_target_next[FTQ_ENTRIES];
+  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_exec_next;
+  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_taken_next;
+  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_false_next;
+  logic [FTQ_ENTRIES-1:0] entry_pred;
+
+  always_comb begin
+    for (int e = 0; e < FTQ_ENTRIES; e++) begin
+      logic mispredict_hit;
+      logic early_hit;
+      logic flush_hit;
+      clw_offset_t cut_offset;
+      logic cut_taken;
+      clw_cti_kind_e cut_kind;
+      clw_pc_t cut_target;
+      clw_offset_t clear_above;
+      logic clear_slots;
+
+      entry_alloc[e] = alloc_write && alloc_idx == clw_ftq_idx_t'(e);
+      entry_pred[e] = pred_write && bp_ftq_pred_s2.ftq_idx == clw_ftq_idx_t'(e);
+      early_hit = rec_ftq_early.valid && rec_ftq_early.ftq_idx == clw_ftq_idx_t'(e);
+      flush_hit = flush_cut && last_idx_next == clw_ftq_idx_t'(e);
+
+      // Oldest mispredict of this entry
+      mispredict_hit = 1'b0;
+      cut_offset = resolve[0].offset;
+      cut_taken = resolve[0].taken;
+      cut_kind = resolve[0].kind;
+      cut_target = resolve[0].target;
+      for (int port = 0; port < RESOLVE_PORTS; port++) begin
+        if (mispredict_fire[port] && resolve[port].ftq_idx == clw_ftq_idx_t'(e)) begin
+          if (!mispredict_hit || resolve[port].offset < cut_offset) begin
+            cut_offset = resolve[port].offset;
+            cut_taken  = resolve[port].taken;
+            cut_kind   = resolve[port].kind;
+            cut_target = resolve[port].target;
+          end
+          mispredict_hit = 1'b1;
+        end
+      end
+
+      // End of block
+      entry_end_write[e]   = entry_pred[e] || mispredict_hit || early_hit || flush_hit;
+      entry_offset_next[e] = bp_ftq_pred_s2.end_offset;
+      entry_taken_next[e]  = bp_ftq_pred_s2.taken;
+      entry_kind_next[e]   = bp_ftq_pred_s2.taken_kind;
+      entry_target_next[e] = bp_ftq_pred_s2.target;
+      if (flush_hit) begin
+        entry_offset_next[e] = last_offset_next;
+        entry_taken_next[e]  = 1'b0;
+        entry_kind_next[e]   = CTI_NONE;
+        entry_target_next[e] = flush_target;
+      end else if (early_hit) begin
+        entry_offset_next[e] = rec_ftq_early.offset;
+        entry_taken_next[e]  = rec_ftq_early.taken;
+        entry_kind_next[e]   = rec_ftq_early.kind;
+        entry_target_next[e] = rec_ftq_early.target;
+      end else if (mispredict_hit) begin
+        entry_offset_next[e] = cut_offset;
+        entry_taken_next[e]  = cut_taken;
+        entry_kind_next[e]   = cut_kind;
+        entry_target_next[e] = cut_target;
+      end
+
+      entry_final_next[e] = entry_pred[e] || (entry_final[e] && !entry_alloc[e]);
+      entry_cut_next[e] = mispredict_hit || flush_hit || (entry_cut[e] && !entry_alloc[e]);
+
+      // Slot outcomes
+      clear_slots = flush_hit || mispredict_hit;
+      clear_above = flush_hit ? last_offset_next : cut_offset;
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        slot_exec_next[e][s]  = slot_exec[e][s] && !entry_alloc[e];
+        slot_taken_next[e][s] = slot_taken[e][s] && !entry_alloc[e];
+        slot_false_next[e][s] = slot_false[e][s] && !entry_alloc[e];
+        for (int port = 0; port < RESOLVE_PORTS; port++) begin
+          if (resolve_fire[port] && resolve[port].ftq_idx == clw_ftq_idx_t'(e)
+              && slot_valid[e][s] && slot_offset[e][s] == resolve[port].offset) begin
+            slot_exec_next[e][s]  = 1'b1;
+            slot_taken_next[e][s] = resolve[port].taken;
+          end
+        end
+        if (clear_slots && slot_offset[e][s] > clear_above) begin
+          slot_exec_next[e][s]  = 1'b0;
+          slot_taken_next[e][s] = 1'b0;
+        end
+        if (early_hit && rec_ftq_early.kind == CTI_NONE && slot_valid[e][s]
+            && (slot_offset[e][s] == rec_ftq_early.offset
+            || (entry_end_taken[e] && slot_offset[e][s] == entry_end_offset[e]))) begin
+          slot_false_next[e][s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_final <= '0;
+      entry_cut   <= '0;
+      slot_exec   <= '0;
+      slot_taken  <= '0;
+      slot_false  <= '0;
+    end else begin
+      entry_final <= entry_final_next;
+      entry_cut   <= entry_cut_next;
+      slot_exec   <= slot_exec_next;
+      slot_taken  <= slot_taken_next;
+      slot_false  <= slot_false_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FTQ_ENTRIES; e++) begin
+      if (entry_alloc[e]) entry_start_pc[e] <= bp_ftq_alloc_s0.start_pc;
+      if (entry_end_write[e]) begin
+        entry_end_offset[e] <= entry_offset_next[e];
+        entry_end_taken[e]  <= entry_taken_next[e];
+        entry_end_kind[e]   <= entry_kind_next[e];
+        entry_end_target[e] <= entry_target_next[e];
+      end
+      if (entry_pred[e]) begin
+        for (int s = 0; s < BTB_SLOTS; s++) begin
+          slot_valid[e][s]  <= bp_ftq_pred_s2.slots[s].valid;
+          slot_offset[e][s] <= bp_ftq_pred_s2.slots[s].offset;
+        end
+      end
+    end
+  end
+
+  // POINTER UPDATE
+  logic update_fire;
+
+  assign ftq_bp_update_valid = (update_ptr != commit_ptr);
+  assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
+
+  always_comb begin
+    update_ptr_next = update_fire ? ptr_inc(update_ptr) : update_ptr;
+    commit_ptr_next = commit_fire ? ptr_inc(commit_ptr) : commit_ptr;
+    alloc_ptr_next  = alloc_ptr;
+    fetch_ptr_next  = fetch_ptr;
+    if (rec_ftq_flush) begin
+      alloc_ptr_next = last_live_next ? ptr_inc(ptr_from(last_idx_next, commit_ptr)) :
+          commit_ptr_next;
+      fetch_ptr_next = alloc_ptr_next;
+    end else if (rec_ftq_drop_valid) begin
+      alloc_ptr_next = ptr_inc(ptr_from(rec_ftq_drop_idx, commit_ptr));
+      fetch_ptr_next = alloc_ptr_next;
+    end else begin
+      if (pred_write && bp_ftq_pred_s2.drop_younger) begin
+        alloc_ptr_next = ptr_inc(ptr_from(bp_ftq_pred_s2.ftq_idx, commit_ptr));
+      end else if (alloc_write) begin
+        alloc_ptr_next = ptr_inc(alloc_ptr);
+      end
+      if (fetch_fire) fetch_ptr_next = ptr_inc(fetch_ptr);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_ptr <= '0;
+      commit_ptr <= '0;
+      fetch_ptr  <= '0;
+      alloc_ptr  <= '0;
+    end else begin
+      update_ptr <= update_ptr_next;
+      commit_ptr <= commit_ptr_next;
+      fetch_ptr  <= fetch_ptr_next;
+      alloc_ptr  <= alloc_ptr_next;
+    end
+  end
+
+  // FLUSH RESULT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftq_rec_kept_idx  <= LAST_IDX;
+      ftq_rec_keep_none <= 1'b1;
+    end else if (rec_ftq_flush) begin
+      ftq_rec_kept_idx  <= (alloc_ptr_next.idx == '0) ? LAST_IDX : alloc_ptr_next.idx - 1'b1;
+      ftq_rec_keep_none <= !last_live_next;
+    end
+  end
+
+  assign ftq_rec_commit_idx = commit_idx;
+  assign ftq_rec_fetched = ptr_dist(fetch_ptr, commit_ptr);
+  assign ftq_rec_caught_up = (commit_ptr == alloc_ptr);
+
+  // HISTORY CHECKPOINTS
+  clw_ftq_idx_t ckpt_idx_q;
+
+  clw_ram_1r1w #(
+      .DEPTH(FTQ_ENTRIES),
+      .WIDTH($bits(clw_hist_ckpt_t))
+  ) u_ckpt_ram (
+      .clk(clk),
+      .rd_en(rec_ftq_ckpt_read),
+      .rd_addr(rec_ftq_ckpt_idx),
+      .rd_data(ftq_rec_ckpt),
+      .wr_en(alloc_write),
+      .wr_addr(alloc_idx),
+      .wr_data(bp_ftq_alloc_s0.ckpt)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ckpt_idx_q <= '0;
+    else if (rec_ftq_ckpt_read) ckpt_idx_q <= rec_ftq_ckpt_idx;
+  end
+
+  assign ftq_rec_window = entry_start_pc[ckpt_idx_q][XLEN-1:5];
+
+  // UPDATE PAYLOAD
+  // Fields that only the update reads sit in a RAM read at the next update
+  // pointer in every cycle, so the row of the current pointer is always on
+  // the output.
+  typedef struct packed {
+    clw_slot_t [BTB_SLOTS-1:0] slots;
+    clw_bp_meta_t meta;
+    logic btb_hit;
+    logic [1:0] btb_way;
+  } ftq_payload_t;
+
+  ftq_payload_t payload_write;
+  ftq_payload_t payload_read;
+  clw_ftq_idx_t update_idx;
+
+  always_comb begin
+    payload_write.slots = bp_ftq_pred_s2.slots;
+    payload_write.meta = bp_ftq_pred_s2.meta;
+    payload_write.btb_hit = bp_ftq_pred_s2.btb_hit;
+    payload_write.btb_way = bp_ftq_pred_s2.btb_way;
+  end
+
+  clw_ram_1r1w #(
+      .DEPTH(FTQ_ENTRIES),
+      .WIDTH($bits(ftq_payload_t))
+  ) u_payload_ram (
+      .clk(clk),
+      .rd_en(1'b1),
+      .rd_addr(update_ptr_next.idx),
+      .rd_data(payload_read),
+      .wr_en(pred_write),
+      .wr_addr(bp_ftq_pred_s2.ftq_idx),
+      .wr_data(payload_write)
+  );
+
+  assign update_idx = update_ptr.idx;
+
+  always_comb begin
+    ftq_bp_update.start_pc = entry_start_pc[update_idx];
+    ftq_bp_update.meta = payload_read.meta;
+    ftq_bp_update.slots = payload_read.slots;
+    ftq_bp_update.btb_hit = payload_read.btb_hit;
+    ftq_bp_update.btb_way = payload_read.btb_way;
+    ftq_bp_update.slot_exec = slot_exec[update_idx];
+    ftq_bp_update.slot_taken = slot_taken[update_idx];
+    ftq_bp_update.slot_false = slot_false[update_idx];
+    ftq_bp_update.end_offset = entry_end_offset[update_idx];
+    ftq_bp_update.end_taken = entry_end_taken[update_idx];
+    ftq_bp_update.end_kind = entry_end_kind[update_idx];
+    ftq_bp_update.end_target = entry_end_target[update_idx];
+  end
+
+endmodule
