@@ -13,6 +13,8 @@ struct ClwCommit {
   uint32_t inst = 0;     // raw bits, an RVC instruction in bits 15:0
   uint64_t next_pc = 0;  // pc of the next retired instruction
   uint8_t priv = CLW_PRIV_M;
+  bool trap = false;     // an exception or interrupt came before next_pc
+  uint64_t trap_epc = 0;  // with trap, the epc, which is where this instruction itself continued
 };
 
 // Outcome of one instruction as the model reads it from the trace

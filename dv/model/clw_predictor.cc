@@ -2,6 +2,7 @@
 
 #include <algorithm>
 
+#include "clw_decode_model.h"
 #include "clw_rvc.h"
 
 namespace {
@@ -17,27 +18,7 @@ bool parity16(uint32_t value) {
 
 uint32_t width_mask(int width) { return (1u << width) - 1; }
 
-constexpr uint32_t kOpBranch = 0x63;
-constexpr uint32_t kOpJal = 0x6f;
-constexpr uint32_t kOpJalr = 0x67;
 constexpr int kLastHalfword = 15;
-
-bool is_link(uint32_t reg) { return reg == 1 || reg == 5; }
-
-uint8_t jalr_kind(uint32_t rd, uint32_t rs1) {
-  const bool rd_link = is_link(rd);
-  const bool rs1_link = is_link(rs1);
-  if (rd_link && rs1_link) {
-    return rd == rs1 ? CLW_CTI_IND_CALL : CLW_CTI_RET_CALL;
-  }
-  if (rd_link) {
-    return CLW_CTI_IND_CALL;
-  }
-  if (rs1_link) {
-    return CLW_CTI_RET;
-  }
-  return CLW_CTI_IND;
-}
 
 bool is_return(uint8_t kind) { return kind == CLW_CTI_RET || kind == CLW_CTI_RET_CALL; }
 
@@ -181,38 +162,25 @@ ClwOutcome clw_model_outcome(const ClwCommit& commit) {
   outcome.length = static_cast<uint8_t>(clw_inst_length(commit.inst));
   outcome.successor = commit.pc + outcome.length;
 
-  uint32_t inst = commit.inst;
-  bool legal = true;
-  if (outcome.length == 2) {
-    legal = clw_rvc_expand(static_cast<uint16_t>(commit.inst), inst);
-  }
+  // A trap hides the successor behind the handler, so the epc stands in for it
+  const uint64_t observed = commit.trap ? commit.trap_epc : commit.next_pc;
 
-  const uint32_t opcode = inst & 0x7f;
-  const uint32_t funct3 = (inst >> 12) & 7;
-  const uint32_t rd = (inst >> 7) & 0x1f;
-  const uint32_t rs1 = (inst >> 15) & 0x1f;
-
-  if (legal && opcode == kOpBranch && funct3 != 2 && funct3 != 3) {
-    outcome.kind = CLW_CTI_COND;
-    const uint64_t target = commit.pc + static_cast<uint64_t>(clw_imm_b(inst));
-    if (commit.next_pc != outcome.successor && commit.next_pc == target) {
+  const ClwDecoded decoded = clw_decode_inst(commit.inst);
+  outcome.kind = decoded.legal ? decoded.uop.cti_kind : CLW_CTI_NONE;
+  if (outcome.kind == CLW_CTI_COND) {
+    const uint64_t target = commit.pc + decoded.uop.imm;
+    if (observed != outcome.successor && observed == target) {
       outcome.taken = true;
       outcome.target = target;
       outcome.successor = target;
     }
-  } else if (legal && opcode == kOpJal) {
-    outcome.kind = is_link(rd) ? CLW_CTI_CALL : CLW_CTI_JUMP;
+  } else if (outcome.kind != CLW_CTI_NONE) {
     outcome.taken = true;
-    outcome.target = commit.pc + static_cast<uint64_t>(clw_imm_j(inst));
+    outcome.target = decoded.jalr ? observed : commit.pc + decoded.uop.imm;
     outcome.successor = outcome.target;
-  } else if (legal && opcode == kOpJalr && funct3 == 0) {
-    outcome.kind = jalr_kind(rd, rs1);
-    outcome.taken = true;
-    outcome.target = commit.next_pc;
-    outcome.successor = commit.next_pc;
   }
 
-  outcome.redirect = commit.next_pc != outcome.successor;
+  outcome.redirect = commit.trap || commit.next_pc != outcome.successor;
   return outcome;
 }
 

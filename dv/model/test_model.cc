@@ -391,6 +391,217 @@ void test_state() {
   check(states[3] == states[2], "a plain instruction changes nothing");
 }
 
+// DECODE GROUPS
+std::vector<ClwUop> decode(const std::vector<uint32_t>& words, uint64_t pc = 0x80001000) {
+  std::vector<ClwDecodeInst> group;
+  for (uint32_t word : words) {
+    ClwDecodeInst inst;
+    inst.pc = pc;
+    inst.bits = word;
+    inst.ftq_idx = 7;
+    inst.offset = static_cast<uint8_t>(((pc >> 1) & 0xf) + clw_inst_length(word) / 2 - 1);
+    group.push_back(inst);
+    pc += clw_inst_length(word);
+  }
+  if (!group.empty()) {
+    group.back().eob = true;
+  }
+  std::vector<ClwUop> uops;
+  clw_decode_group(group.data(), group.size(), uops);
+  return uops;
+}
+
+ClwReg x(uint8_t index) {
+  ClwReg reg;
+  reg.valid = true;
+  reg.index = index;
+  return reg;
+}
+
+void test_fusion() {
+  std::printf("fusion\n");
+  const uint32_t lui_a0 = clw_enc_u(0x37, 10, 0x12345000);
+  const uint32_t addi_a0_a1 = clw_enc_i(0x13, 10, 0, 11, 4);
+  const uint32_t addi_a0_a0 = clw_enc_i(0x13, 10, 0, 10, -4);
+
+  std::vector<ClwUop> uops = decode({lui_a0, addi_a0_a1});
+  check(uops.size() == 2 && uops[0].fusion == CLW_FUSE_NONE && uops[1].fusion == CLW_FUSE_NONE,
+        "lui a0 then addi a0, a1, 4 does not fuse");
+
+  uops = decode({lui_a0, addi_a0_a0});
+  check(uops.size() == 1, "lui a0 then addi a0, a0 fuse");
+  if (uops.size() == 1) {
+    const ClwUop& fused = uops[0];
+    check(fused.fusion == CLW_FUSE_LUI_ADDI && fused.uop_class == CLW_UC_INT && fused.inst_count == 2,
+          "lui pair class and count");
+    check(fused.imm == 0x12345000ull - 4 && fused.rd == x(10) && !fused.rs1.valid && !fused.rs2.valid,
+          "lui pair value and registers");
+    check(fused.pc == 0x80001000 && fused.inst == lui_a0 && fused.offset == 3 && fused.eob, "lui pair pc, inst, offset and eob");
+  }
+
+  uops = decode({clw_enc_u(0x37, 10, static_cast<int32_t>(0x80000000u)), clw_enc_i(0x13, 10, 0, 10, 0x7ff)});
+  check(uops.size() == 1 && uops[0].imm == 0xffffffff800007ffull, "U immediate sign-extends before the add");
+
+  uops = decode({0x6505, 0x0505});
+  check(uops.size() == 1 && uops[0].imm == 0x1001 && uops[0].inst == clw_enc_u(0x37, 10, 0x1000) && uops[0].offset == 1,
+        "c.lui and c.addi fuse, inst expanded");
+
+  uops = decode({clw_enc_u(0x17, 6, 0x1000), clw_enc_i(0x67, 0, 0, 6, 8)});
+  check(uops.size() == 2, "auipc t1 then jalr x0, 8(t1) does not fuse");
+
+  std::vector<ClwDecodeInst> group(2);
+  group[0].pc = 0x80002000;
+  group[0].bits = clw_enc_u(0x17, 1, 0x10000);
+  group[0].offset = 1;
+  group[1].pc = 0x80002004;
+  group[1].bits = clw_enc_i(0x67, 1, 0, 1, -16);
+  group[1].offset = 3;
+  group[1].eob = true;
+  group[1].pred_taken = true;
+  group[1].pred_target = 0x80012000;
+  uops.clear();
+  clw_decode_group(group.data(), group.size(), uops);
+  check(uops.size() == 1 && uops[0].fusion == CLW_FUSE_AUIPC_JALR && uops[0].uop_class == CLW_UC_JUMP &&
+            uops[0].cti_kind == CLW_CTI_IND_CALL && uops[0].imm == 0x10000 - 16 && uops[0].pred_taken &&
+            uops[0].pred_target == 0x80012000 && uops[0].offset == 3 && uops[0].rd == x(1),
+        "auipc ra then jalr ra, -16(ra) fuse into an indirect call");
+
+  uops = decode({clw_enc_u(0x37, 0, 0x1000), clw_enc_i(0x13, 0, 0, 0, 1)});
+  check(uops.size() == 2, "rd x0 does not fuse");
+
+  uops = decode({lui_a0, lui_a0, addi_a0_a0});
+  check(uops.size() == 2 && uops[0].fusion == CLW_FUSE_NONE && uops[1].fusion == CLW_FUSE_LUI_ADDI,
+        "second lui pairs with the addi");
+
+  const std::vector<ClwUop> first = decode({kNop, lui_a0});
+  const std::vector<ClwUop> second = decode({addi_a0_a0}, 0x80001008);
+  check(first.size() == 2 && second.size() == 1 && second[0].fusion == CLW_FUSE_NONE, "pair split across groups does not fuse");
+}
+
+void test_decode_fields() {
+  std::printf("decode fields\n");
+
+  // amoswap.w a0, a0, (a1)
+  std::vector<ClwUop> uops = decode({clw_enc_r(0x2f, 10, 2, 11, 10, 0x04)});
+  check(uops.size() == 2, "AMO cracks into two micro-ops");
+  if (uops.size() == 2) {
+    check(uops[0].uop_class == CLW_UC_AMO_LOAD && uops[0].inst_count == 1 && !uops[0].rd.valid &&
+              uops[0].rs1 == x(11) && !uops[0].rs2.valid && !uops[0].eob,
+          "load half");
+    check(uops[1].uop_class == CLW_UC_AMO_STORE && uops[1].inst_count == 0 && uops[1].rd == x(10) &&
+              uops[1].rs1 == x(11) && uops[1].rs2 == x(10) && uops[1].eob,
+          "store half");
+    check(uops[0].pc == uops[1].pc && uops[0].inst == uops[1].inst && uops[0].offset == uops[1].offset,
+          "halves share pc, inst and offset");
+  }
+
+  uops = decode({clw_enc_r(0x2f, 10, 3, 11, 0, 0x08)});
+  check(uops.size() == 1 && uops[0].uop_class == CLW_UC_LOAD && !uops[0].rs2.valid, "lr.d is one load");
+  uops = decode({clw_enc_r(0x2f, 10, 3, 11, 1, 0x08)});
+  check(uops.size() == 1 && uops[0].exc_valid, "lr.d with rs2 not 0 is illegal");
+
+  uops = decode({clw_enc_r(0x33, 0, 0, 0, 1, 0)});
+  check(uops.size() == 1 && !uops[0].rd.valid && !uops[0].rs1.valid && uops[0].rs2 == x(1), "x0 fields are invalid");
+
+  uops = decode({clw_enc_r(0x53, 1, 7, 0, 2, 0x01)});
+  check(uops.size() == 1 && uops[0].rs1.valid && uops[0].rs1.fp && uops[0].rs1.index == 0, "f0 is a valid FP source");
+
+  uops = decode({clw_enc_i(0x73, 10, 5, 5, 0x300)});
+  check(uops.size() == 1 && uops[0].uop_class == CLW_UC_CSR && uops[0].imm == ((5u << 12) | 0x300) && !uops[0].rs1.valid,
+        "csrrwi immediate holds uimm and CSR");
+
+  uops = decode({clw_enc_i(0x13, 10, 1, 11, 63)});
+  check(uops.size() == 1 && uops[0].imm == 63, "slli takes a 6-bit shift");
+  uops = decode({clw_enc_i(0x1b, 10, 1, 11, 32)});
+  check(uops.size() == 1 && uops[0].exc_valid, "slliw with bit 25 set is illegal");
+
+  // Prediction fields only on control transfers
+  std::vector<ClwDecodeInst> group(2);
+  group[0].bits = kNop;
+  group[0].pred_taken = true;
+  group[0].pred_target = 0x1234;
+  group[1].pc = 4;
+  group[1].bits = beq(0x40);
+  group[1].pred_target = 0x5678;
+  uops.clear();
+  clw_decode_group(group.data(), group.size(), uops);
+  check(uops.size() == 2 && !uops[0].pred_taken && uops[0].pred_target == 0, "no prediction on a plain micro-op");
+  check(uops.size() == 2 && uops[1].cti_kind == CLW_CTI_COND && !uops[1].pred_taken && uops[1].pred_target == 0,
+        "target zero when not predicted taken");
+}
+
+void test_exceptions() {
+  std::printf("exception micro-ops\n");
+  std::vector<ClwUop> uops = decode({kNop, 0x0000, kNop});
+  check(uops.size() == 2, "group ends at an illegal instruction");
+  if (uops.size() == 2) {
+    const ClwUop& exception = uops[1];
+    check(exception.uop_class == CLW_UC_EXCEPTION && exception.exc_valid && exception.exc_cause == CLW_EXC_ILLEGAL_INST &&
+              exception.exc_tval == 0 && exception.inst == 0 && exception.eob && exception.inst_count == 1,
+          "illegal RVC zero");
+    check(exception.pc == 0x80001004 && exception.offset == 2, "exception keeps pc and offset");
+  }
+
+  uops = decode({0xffffffff});
+  check(uops.size() == 1 && uops[0].exc_tval == 0xffffffff && uops[0].inst == 0xffffffff, "illegal 32-bit bits in tval");
+
+  uops = decode({0x6101});
+  check(uops.size() == 1 && uops[0].exc_valid && uops[0].exc_tval == 0x6101, "c.addi16sp with nzimm 0 is illegal");
+
+  std::vector<ClwDecodeInst> group(2);
+  group[0].pc = 0x80000ffe;
+  group[0].bits = kNop;
+  group[0].offset = 16;
+  group[0].fault = true;
+  group[0].fault_cause = CLW_EXC_INST_PAGE_FAULT;
+  group[0].fault_tval = 0x80001000;
+  group[1].bits = kNop;
+  uops.clear();
+  clw_decode_group(group.data(), group.size(), uops);
+  check(uops.size() == 1 && uops[0].exc_cause == CLW_EXC_INST_PAGE_FAULT && uops[0].exc_tval == 0x80001000 &&
+            uops[0].inst == 0 && uops[0].offset == 16 && uops[0].eob,
+        "fetch fault on the second halfword");
+}
+
+void test_packing() {
+  std::printf("micro-op packing\n");
+  std::mt19937_64 random(7);
+  bool round_trip = true;
+  for (int n = 0; n < 1000; ++n) {
+    ClwUop uop;
+    uop.pc = random();
+    uop.ftq_idx = random() & 0x3f;
+    uop.offset = random() & 0x1f;
+    uop.eob = random() & 1;
+    uop.inst_count = random() & 3;
+    uop.inst = static_cast<uint32_t>(random());
+    uop.uop_class = random() & 0xf;
+    uop.fusion = random() & 3;
+    uop.rd = ClwReg{static_cast<bool>(random() & 1), static_cast<bool>(random() & 1), static_cast<uint8_t>(random() & 0x1f)};
+    uop.rs3 = ClwReg{true, false, 31};
+    uop.imm = random();
+    uop.cti_kind = random() & 7;
+    uop.pred_taken = random() & 1;
+    uop.pred_target = random();
+    uop.exc_valid = random() & 1;
+    uop.exc_cause = random() & 0xf;
+    uop.exc_tval = random();
+    uint32_t words[kClwUopWords];
+    clw_uop_pack(uop, words);
+    round_trip = round_trip && clw_uop_unpack(words) == uop;
+  }
+  check(round_trip, "pack and unpack round trip");
+
+  // exc_tval is the struct's low 64 bits and pc its top 64
+  ClwUop uop;
+  uop.exc_tval = 0x0123456789abcdefull;
+  uop.pc = 0x8000000000000001ull;
+  uint32_t words[kClwUopWords];
+  clw_uop_pack(uop, words);
+  check(words[0] == 0x89abcdef && words[1] == 0x01234567, "exc_tval in words 0 and 1");
+  check(((words[10] >> 24) & 1) == 1 && ((words[8] >> 25) & 1) == 1, "pc occupies bits 344 down to 281");
+}
+
 }  // namespace
 
 int main() {
@@ -402,6 +613,10 @@ int main() {
   test_loop_mpki();
   test_straddle();
   test_state();
+  test_fusion();
+  test_decode_fields();
+  test_exceptions();
+  test_packing();
   std::printf("%d checks, %d failed\n", checks, failures);
   std::printf("%s\n", failures == 0 ? "PASS" : "FAIL");
   return failures == 0 ? 0 : 1;

@@ -1,0 +1,194 @@
+Reference model
+===============
+
+The reference model is a C++17 library that follows the committed
+instruction stream one instruction at a time. It forms fetch blocks the way
+the predictor does, predicts them from its own BTB, base table and return
+stack, and trains every table as each block retires, with no delay. It also
+decodes instructions into micro-ops with the rules of the decode notes. The
+model is written from the Interface, Prediction and Predecode and decode
+notes alone. It has no timing, no FTQ and no speculative state, so it shows
+what the front end would predict with perfect update.
+
+The library is built by ``dv/model/model.mk``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - target
+     - result
+   * - ``build/model/libclw_model.a``
+     - the static library, also reached as ``model_lib``
+   * - ``test_model``
+     - builds and runs the self-test, which prints ``PASS`` or ``FAIL``
+       and exits non-zero on a failure
+
+The build directory follows ``$(BUILD)``, so ``make -f dv/model/model.mk
+test_model`` works from the repository root, and the file can be included by
+other makefiles. Everything compiles with ``-O2 -Wall -Wextra``.
+
+Predictor model
+---------------
+
+``clw_model.h`` holds the API used by the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - name
+     - meaning
+   * - ``ClwCommit``
+     - one retired instruction: ``pc``, raw ``inst`` (RVC in bits 15:0),
+       ``next_pc`` (pc of the next retired instruction), ``priv``, and
+       ``trap`` with ``trap_epc`` when an exception or interrupt came
+       between the two
+   * - ``ClwModel::reset()``
+     - the state after the init sweep: zero history, zero return stack,
+       empty BTB, base counters at 1
+   * - ``ClwModel::retire(commit)``
+     - advances the model by one instruction and returns a
+       ``ClwRetireInfo`` with the outcome, the block prediction for the
+       instruction and its micro-op count
+   * - ``ClwModel::state()``
+     - ``ClwState`` after the last retired instruction: newest 640 bits of
+       global history (bit 0 of word 0 is ``h[0]``), path history, ``tos``,
+       the 32 stack entries and the folded histories of the ten tables
+   * - ``ClwModel::stats()``
+     - ``ClwStats`` counts and the figures ``cond_mpki()`` and
+       ``uops_per_inst()``
+   * - ``clw_model_outcome(commit)``
+     - the kind, direction and target that the model reads from one
+       record, so the back-end model resolves branches the same way
+
+A conditional branch is taken when the next pc is its target and not its
+sequential successor. ``jal`` is always taken to its computed target, and
+``jalr`` is taken to the next pc. Any other difference between the
+successor and the next pc, or a record with ``trap`` set, is a redirect. The
+block is then cut after the instruction and the next block starts at the
+next pc. With ``trap`` set, ``trap_epc`` stands in for the successor,
+because the instruction at the epc never retires. The harness should set
+it from Spike's exception line, and for an injected interrupt set it to the
+next pc.
+
+Blocks
+~~~~~~
+
+A block starts at the first instruction after a cut, or at the next window
+base after a block that ran to position 15. An instruction belongs to the
+open block while its first halfword is inside the block's window. The model
+decides the prediction for each instruction from the block's BTB entry:
+
+- the slot whose offset is the instruction's last halfword gives the
+  prediction, taken only for the block's first taken slot
+- every other instruction is predicted not taken
+- a return takes its predicted target from the stack top
+
+The block closes after the first of these: a taken transfer, a redirect, the
+instruction that reaches the predicted-taken slot's offset, or the
+instruction that reaches position 15. When the predicted-taken slot holds
+no control transfer, the block is cut after the last instruction that
+starts at or before the slot, and the next block starts at its successor.
+
+At close, conditional slots that were executed train their base counters,
+slots found holding no control transfer inside the retired part of the
+block are removed, and the taken transfer is rewritten into its slot or
+inserted by the rules of Prediction, Branch target buffer.
+
+Counters are reported for the harness:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - counter
+     - meaning
+   * - ``cond_branches``, ``cond_mispredicts``
+     - retired conditional branches, and those whose predicted direction
+       was wrong
+   * - ``ctis``, ``taken_ctis``
+     - retired control transfers, and those taken
+   * - ``mispredicts``
+     - control transfers with a wrong direction or a wrong taken target
+   * - ``blocks``
+     - blocks formed
+   * - ``false_slots``
+     - predicted-taken slots that held no control transfer
+   * - ``redirects``
+     - traps and other breaks in the stream
+   * - ``uops``, ``fused_pairs``, ``cracked``
+     - micro-ops, fused pairs and cracked AMOs, with one decode group per
+       block
+
+Decoder model
+-------------
+
+``clw_decode_model.h`` declares ``clw_decode_group``, which appends the
+micro-ops of one decode group to a vector, as the decoder testbench expects.
+``ClwUop`` has one member per field of ``clw_uop_t`` under the same name,
+and ``ClwReg`` mirrors ``clw_reg_t``. ``clw_uop_pack`` and
+``clw_uop_unpack`` convert to the packed 345-bit layout in 32-bit words,
+word 0 holding bit 0, which is how Verilator presents the struct.
+``clw_uop_diff`` names the fields that differ.
+
+The group decoder expands RVC, checks every encoding against the decode
+notes, cracks AMOs, fuses ``lui`` + ``addi`` and ``auipc`` + ``jalr`` inside
+the group, copies predictions only to control transfers, and turns an
+illegal encoding or a fetch fault into an exception micro-op that ends the
+group.
+
+Self-test
+---------
+
+``test_model`` checks hand-worked cases:
+
+- history and path after two known transfers, and bits leaving at 1,024
+- the incremental fold against ``F(h, L, W)`` over random histories, for
+  all ten tables and the three widths
+- return stack wrap after 33 pushes, pops below zero, and return-and-call
+- BTB insertion into a free slot, above and below slot 0, false-slot
+  removal, invalidation of an empty entry, and round-robin replacement
+- conditional mispredicts of a ten-iteration loop over three passes
+- the block after a straddling instruction starting at the window base
+- fusion cases, including ``lui a0, X`` then ``addi a0, a1, 4``, which must
+  not fuse, AMO cracking, register and immediate fields, exception
+  micro-ops and packing
+
+The RVC expansion of every compressed form and the legality of 58,798
+random 32-bit words and all 49,152 16-bit words were also compared once
+against the GNU assembler and disassembler for ``rv64gc_zba_zbb_zbs``. The
+only differences were those the decode notes require: ``fence`` fields and
+the CSR address are not checked, rounding modes 101 and 110 are illegal,
+``c.unimp`` and ``c.addi16sp`` with zero immediate are illegal, and
+``fcvt.d.s`` and ``fcvt.d.w`` accept any other rounding mode.
+
+Open points
+-----------
+
+Each point gives the question and what the model assumes until the
+specification settles it.
+
+- When an entry is rewritten, do base counters move with their slots? The
+  model keeps counters at their slot index. A branch that moves from slot 0
+  to slot 1 therefore uses counter 1 from then on, and only a newly
+  inserted conditional sets its final slot's counter to 2.
+- "Slots are kept in offset order" is read as valid slots first, in
+  increasing offset, so a lone valid slot always sits in slot 0.
+- Which slots can predecode find false? The model removes a slot when no
+  control transfer ends at its offset within the retired part of the block.
+  Slots past a mispredict cut are kept.
+- A slot whose offset holds a control transfer of another kind (BTB
+  aliasing) is not false. Its kind changes only when it ends the block
+  taken, and its counter trains only while its kind is conditional.
+- A conditional branch whose target is its own sequential successor looks
+  not taken in a commit trace. The model counts it not taken and leaves
+  history alone.
+- A ``jalr`` followed by a trap at its target needs ``trap_epc``, or the
+  model takes the handler as its target.
+- The RTL cuts a predicted-taken block before a straddling instruction
+  whose second halfword the I-cache did not deliver. That depends on
+  fetch timing, so the model does not cut there.
+- The round-robin BTB counter is assumed to be zero after reset.
+- ``c.addi16sp`` and ``c.addi4spn`` expand to ``addi``, so ``lui sp, X``
+  followed by ``c.addi16sp`` fuses in the model.
