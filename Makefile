@@ -25,7 +25,7 @@ SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # TEST LIST
 UNIT_TESTS := $(sort $(patsubst dv/tb/%/run.mk,test_%,$(wildcard dv/tb/*/run.mk)))
-TEST_STEPS := programs $(UNIT_TESTS) test_top
+TEST_STEPS := programs $(UNIT_TESTS) test_model test_top
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
 .PHONY: all lint lint-verilator lint-slang elab test test-logs mutants mutants-ci clean tools
@@ -68,6 +68,7 @@ elab: tools
 
 # TESTS
 -include $(wildcard dv/tb/*/run.mk)
+include dv/model/model.mk
 -include dv/harness/harness.mk
 -include sw/sw.mk
 
