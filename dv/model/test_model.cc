@@ -78,11 +78,6 @@ void test_folds() {
   std::printf("folded history\n");
 
   // h[0..4] = 1, 0, 1, 1, 0 gives 1 ^ 4 ^ 8 for L 5 and W 11
-  ClwHistory history;
-  history.shift_in(true, false);
-  history.shift_in(true, true);
-  history.shift_in(false, true);
-  // Sequence is now h = 0,1,1,1,1,0: shift once more to place the example
   ClwHistory example;
   example.shift_in(false, true);  // h = 0,1
   example.shift_in(true, true);   // h = 1,1,0,1
@@ -312,8 +307,8 @@ void test_btb_replacement() {
   check(predictor.btb.lookup(starts[5]) == 1 && predictor.btb.lookup(starts[1]) < 0, "sixth entry replaces way 1");
 
   // Set and tag of a known start
-  check(ClwBtb::set_of(0x0000000001234560ull) == ((0x23456 >> 0 & 0) | (((0x1234560ull >> 5) ^ (0x1234560ull >> 15)) & 0x3ff)),
-        "set hash");
+  // a[14:5] = 0x22b and a[24:15] = 0x246
+  check(ClwBtb::set_of(0x0000000001234560ull) == 0x06d, "set is a[14:5] ^ a[24:15]");
   check(ClwBtb::tag_of(0x000000400200001aull) == ((0xdu << 14) | 0x2001u), "tag is a[4:1] over a[38:25]");
   check(ClwBtb::stored_target(0x0000912345678ffeull) == 0xffff912345678ffeull, "target sign-extended from bit 47");
 }
@@ -389,6 +384,72 @@ void test_state() {
   expected.push_taken(callee + 6, caller + 4);
   check(states[2].ghist[0] == expected.words()[0] && states[2].path == expected.path(), "history after the return");
   check(states[3] == states[2], "a plain instruction changes nothing");
+}
+
+// TRACE RULES
+void test_trace_rules() {
+  std::printf("outcomes from the trace\n");
+  const uint64_t pc = 0x80000040;
+
+  // Taken branch whose target traps: the epc gives the direction
+  ClwCommit branch;
+  branch.pc = pc;
+  branch.inst = beq(0x20);
+  branch.next_pc = 0x80000800;
+  branch.trap = true;
+  branch.trap_epc = pc + 0x20;
+  ClwOutcome outcome = clw_model_outcome(branch);
+  check(outcome.kind == CLW_CTI_COND && outcome.taken && outcome.target == pc + 0x20 && outcome.redirect,
+        "branch before a trap is taken to the epc");
+  branch.trap_epc = pc + 4;
+  outcome = clw_model_outcome(branch);
+  check(!outcome.taken && outcome.redirect, "branch before a trap at its successor is not taken");
+
+  ClwCommit plain;
+  plain.pc = pc;
+  plain.inst = kCompressedNop;
+  plain.next_pc = 0x80000800;
+  outcome = clw_model_outcome(plain);
+  check(outcome.length == 2 && outcome.kind == CLW_CTI_NONE && outcome.redirect, "plain instruction with a jump is a redirect");
+
+  ClwCommit ret;
+  ret.pc = pc;
+  ret.inst = 0x8082;  // c.jr ra
+  ret.next_pc = 0x80000123;
+  outcome = clw_model_outcome(ret);
+  check(outcome.kind == CLW_CTI_RET && outcome.taken && outcome.target == 0x80000123 && !outcome.redirect,
+        "c.jr ra is a return to the next pc");
+
+  ClwCommit link_swap;
+  link_swap.pc = pc;
+  link_swap.inst = jalr(5, 1);
+  link_swap.next_pc = 0x80000200;
+  check(clw_model_outcome(link_swap).kind == CLW_CTI_RET_CALL, "jalr t0, ra is return and call");
+  link_swap.inst = jalr(1, 1);
+  check(clw_model_outcome(link_swap).kind == CLW_CTI_IND_CALL, "jalr ra, ra is a call");
+
+  // Base table index {a[12:1] ^ a[24:13], s}: 0x003 ^ 0x801
+  check(ClwBaseTable::index(0x0000000001002006ull, 1) == 0x1005, "base table index");
+
+  // Returns predict from the stack top, so the second pass has no mispredict
+  ClwModel model;
+  const uint64_t caller = 0x80000400;
+  const uint64_t callee = 0x80000800;
+  Trace trace;
+  for (int pass = 0; pass < 3; ++pass) {
+    trace.add(caller, jal(1, static_cast<int32_t>(callee - caller)));
+    trace.add(callee, 0x8082);
+    trace.add(caller + 4, jal(0, -4));
+  }
+  trace.add(caller, kNop);
+  uint64_t last_pass_mispredicts = 0;
+  for (size_t n = 0; n < trace.records.size(); ++n) {
+    const ClwRetireInfo info = model.retire(trace.records[n]);
+    if (n >= 3 && info.mispredict) {
+      ++last_pass_mispredicts;
+    }
+  }
+  check(model.stats().mispredicts == 3 && last_pass_mispredicts == 0, "call, return and jump mispredict only on the first pass");
 }
 
 // DECODE GROUPS
@@ -613,6 +674,7 @@ int main() {
   test_loop_mpki();
   test_straddle();
   test_state();
+  test_trace_rules();
   test_fusion();
   test_decode_fields();
   test_exceptions();
