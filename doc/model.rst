@@ -61,6 +61,9 @@ Predictor model
    * - ``clw_model_outcome(commit)``
      - the kind, direction and target that the model reads from one
        record, so the back-end model resolves branches the same way
+   * - ``clw_read_commit_log()``
+     - reads a Spike ``-l --log-commits`` log into ``ClwCommit`` records
+       (``clw_commit_log.h``)
 
 A conditional branch is taken when the next pc is its target and not its
 sequential successor. ``jal`` is always taken to its computed target, and
@@ -68,9 +71,10 @@ sequential successor. ``jal`` is always taken to its computed target, and
 successor and the next pc, or a record with ``trap`` set, is a redirect. The
 block is then cut after the instruction and the next block starts at the
 next pc. With ``trap`` set, ``trap_epc`` stands in for the successor,
-because the instruction at the epc never retires. The harness should set
-it from Spike's exception line, and for an injected interrupt set it to the
-next pc.
+because the instruction at the epc never retires. The log reader sets it
+from Spike's exception lines, keeping the first epc when a second trap
+follows before any retirement. For an injected interrupt the harness sets it
+to the next pc.
 
 Blocks
 ~~~~~~

@@ -1,7 +1,9 @@
 #include <cstdio>
 #include <random>
+#include <sstream>
 #include <vector>
 
+#include "clw_commit_log.h"
 #include "clw_decode_model.h"
 #include "clw_model.h"
 #include "clw_predictor.h"
@@ -452,6 +454,29 @@ void test_trace_rules() {
   check(model.stats().mispredicts == 3 && last_pass_mispredicts == 0, "call, return and jump mispredict only on the first pass");
 }
 
+// COMMIT LOG
+void test_commit_log() {
+  std::printf("commit log reader\n");
+  std::istringstream log(
+      "core   0: 3 0x0000000080002010 (0xff440413) x8  0x0000000080003000\n"
+      "core   0: 3 0x0000000080002014 (0x4481) x9  0x0000000000000000\n"
+      "core   0: exception trap_illegal_instruction, epc 0x0000000080002016\n"
+      "core   0:           tval 0x0000000000000000\n"
+      "core   0: exception trap_instruction_page_fault, epc 0x00000000800020c0\n"
+      "core   0: 1 0x00000000800020c0 (0x34102573) x10 0x0000000080002016\n");
+  std::vector<ClwCommit> records;
+  std::string error;
+  const bool ok = clw_read_commit_log(log, records, error);
+  check(ok && records.size() == 3, "three commit records");
+  if (records.size() == 3) {
+    check(records[0].next_pc == 0x80002014 && !records[0].trap, "sequential record");
+    check(records[1].inst == 0x4481 && records[1].next_pc == 0x800020c0 && records[1].trap &&
+              records[1].trap_epc == 0x80002016,
+          "record before a trap keeps the first epc");
+    check(records[2].priv == 1, "privilege from the log");
+  }
+}
+
 // DECODE GROUPS
 std::vector<ClwUop> decode(const std::vector<uint32_t>& words, uint64_t pc = 0x80001000) {
   std::vector<ClwDecodeInst> group;
@@ -675,6 +700,7 @@ int main() {
   test_straddle();
   test_state();
   test_trace_rules();
+  test_commit_log();
   test_fusion();
   test_decode_fields();
   test_exceptions();
