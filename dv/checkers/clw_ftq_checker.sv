@@ -1,0 +1,183 @@
+// Assertions on the FTQ pointers, its handshakes and the recovery requests.
+module clw_ftq_checker
+  import clw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Lint without --assert does not count reads inside assertions.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic ifu_init_done,
+
+    input logic [FTQ_IDX_WIDTH:0] update_ptr,
+    input logic [FTQ_IDX_WIDTH:0] commit_ptr,
+    input logic [FTQ_IDX_WIDTH:0] fetch_ptr,
+    input logic [FTQ_IDX_WIDTH:0] alloc_ptr,
+    input logic [FTQ_ENTRIES-1:0] entry_final,
+    input logic                   last_live,
+
+    input clw_ftq_alloc_t bp_ftq_alloc_s0,
+    input logic           ftq_bp_full,
+    input logic           alloc_write,
+    input logic           ftq_bp_update_valid,
+    input clw_bp_update_t ftq_bp_update,
+    input logic           bp_ftq_update_ready,
+    input clw_bp_commit_t ftq_bp_commit,
+    input logic           ftq_fetch_valid,
+    input clw_ftq_fetch_t ftq_fetch_block,
+    input logic           fetch_ftq_ready,
+
+    input logic rec_ftq_hold,
+    input logic rec_ftq_flush,
+    input logic rec_ftq_drop_valid
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned COUNT_WIDTH = FTQ_IDX_WIDTH + 1;
+
+  function automatic logic [COUNT_WIDTH-1:0] ptr_distance(logic [FTQ_IDX_WIDTH:0] younger,
+                                                          logic [FTQ_IDX_WIDTH:0] older);
+    logic [COUNT_WIDTH-1:0] y;
+    logic [COUNT_WIDTH-1:0] o;
+    y = COUNT_WIDTH'(younger[FTQ_IDX_WIDTH-1:0]);
+    o = COUNT_WIDTH'(older[FTQ_IDX_WIDTH-1:0]);
+    if (younger[FTQ_IDX_WIDTH] == older[FTQ_IDX_WIDTH]) return y - o;
+    return y + COUNT_WIDTH'(FTQ_ENTRIES) - o;
+  endfunction
+
+  // Assertions sample a flopped copy of reset, because a synchronous use of
+  // rst_n itself trips the asynchronous-reset lint rule in the bound unit.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  logic [COUNT_WIDTH-1:0] commit_count;
+  logic [COUNT_WIDTH-1:0] fetch_count;
+  logic [COUNT_WIDTH-1:0] alloc_count;
+  logic pointers_in_range;
+  logic pointers_ordered;
+
+  assign commit_count = ptr_distance(commit_ptr, update_ptr);
+  assign fetch_count = ptr_distance(fetch_ptr, update_ptr);
+  assign alloc_count = ptr_distance(alloc_ptr, update_ptr);
+  assign pointers_in_range = update_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
+      && commit_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
+      && fetch_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
+      && alloc_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES);
+  assign pointers_ordered = commit_count <= fetch_count && fetch_count <= alloc_count
+      && alloc_count <= COUNT_WIDTH'(FTQ_ENTRIES);
+
+  // POINTER ORDER
+  a_pointers_in_range :
+  assert property (@(posedge clk) disable iff (!active_q) pointers_in_range)
+  else $error("FTQ pointer index past the last entry");
+
+  a_pointers_ordered :
+  assert property (@(posedge clk) disable iff (!active_q) pointers_ordered)
+  else $error("FTQ pointers out of order (update, commit, fetch, allocation)");
+
+  // FREEING
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!active_q)
+    alloc_write |-> alloc_count < COUNT_WIDTH'(FTQ_ENTRIES))
+  else $error("FTQ entry reused before its update was accepted");
+
+  a_update_moves_on_handshake :
+  assert property (@(posedge clk) disable iff (!active_q) update_ptr != $past(
+      update_ptr
+  ) |-> $past(
+      ftq_bp_update_valid && bp_ftq_update_ready
+  ))
+  else $error("FTQ update pointer moved without an accepted update");
+
+  a_update_pending :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_update_valid == (update_ptr != commit_ptr))
+  else $error("FTQ update valid does not match the committed blocks");
+
+  a_commit_one_step :
+  assert property (@(posedge clk) disable iff (!active_q) commit_ptr != $past(
+      commit_ptr
+  ) |-> $past(
+      ftq_bp_commit.valid
+  ))
+  else $error("FTQ commit pointer moved without a commit");
+
+  a_commit_live :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_commit.valid |-> last_live && commit_ptr != alloc_ptr)
+  else $error("FTQ committed with no retired block");
+
+  // HANDSHAKES
+  a_fetch_final :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_fetch_valid |-> entry_final[ftq_fetch_block.ftq_idx] && fetch_ptr != alloc_ptr)
+  else $error("FTQ offered a block before its s2 prediction");
+
+  a_fetch_hold :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_fetch_valid && !fetch_ftq_ready && !rec_ftq_flush && !rec_ftq_drop_valid
+    |=> ftq_fetch_valid && $stable(
+      ftq_fetch_block
+  ))
+  else $error("FTQ withdrew or changed a fetch block that was not taken");
+
+  a_update_hold :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_update_valid && !bp_ftq_update_ready |=> ftq_bp_update_valid && $stable(
+      ftq_bp_update
+  ))
+  else $error("FTQ withdrew or changed an update that was not accepted");
+
+  a_alloc_respects_full :
+  assert property (@(posedge clk) disable iff (!active_q)
+    alloc_write |-> bp_ftq_alloc_s0.valid && !ftq_bp_full)
+  else $error("FTQ allocated while it reported full");
+
+  a_nothing_before_init :
+  assert property (@(posedge clk) disable iff (!active_q)
+    !ifu_init_done |-> !alloc_write && !ftq_bp_commit.valid && !ftq_fetch_valid)
+  else $error("FTQ moved before the init sweep ended");
+
+  a_hold_stops_alloc :
+  assert property (@(posedge clk) disable iff (!active_q) rec_ftq_hold |-> !alloc_write)
+  else $error("FTQ allocated during recovery");
+
+  // COVERAGE
+  c_full :
+  cover property (@(posedge clk) disable iff (!active_q) alloc_count == COUNT_WIDTH'(FTQ_ENTRIES));
+  c_full_flush :
+  cover property (@(posedge clk) disable iff (!active_q)
+    alloc_count == COUNT_WIDTH'(FTQ_ENTRIES) && rec_ftq_flush);
+  c_update_stall :
+  cover property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_update_valid && !bp_ftq_update_ready && ftq_bp_full);
+
+endmodule
+
+bind clw_ftq clw_ftq_checker u_ftq_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ifu_init_done      (ifu_init_done),
+    .update_ptr         (update_ptr),
+    .commit_ptr         (commit_ptr),
+    .fetch_ptr          (fetch_ptr),
+    .alloc_ptr          (alloc_ptr),
+    .entry_final        (entry_final),
+    .last_live          (last_live),
+    .bp_ftq_alloc_s0    (bp_ftq_alloc_s0),
+    .ftq_bp_full        (ftq_bp_full),
+    .alloc_write        (alloc_write),
+    .ftq_bp_update_valid(ftq_bp_update_valid),
+    .ftq_bp_update      (ftq_bp_update),
+    .bp_ftq_update_ready(bp_ftq_update_ready),
+    .ftq_bp_commit      (ftq_bp_commit),
+    .ftq_fetch_valid    (ftq_fetch_valid),
+    .ftq_fetch_block    (ftq_fetch_block),
+    .fetch_ftq_ready    (fetch_ftq_ready),
+    .rec_ftq_hold       (rec_ftq_hold),
+    .rec_ftq_flush      (rec_ftq_flush),
+    .rec_ftq_drop_valid (rec_ftq_drop_valid)
+);
