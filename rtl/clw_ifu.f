@@ -1,4 +1,5 @@
 clw_pkg.sv
+clw_decode_pkg.sv
 clw_ram_1p.sv
 clw_ram_1r1w.sv
 fakeram7_64x28.sv
@@ -23,4 +24,8 @@ clw_bp.sv
 clw_ftq.sv
 clw_ras.sv
 clw_recover.sv
+clw_rvc_expand.sv
+clw_decoder.sv
+clw_predecode.sv
+clw_decode.sv
 clw_ifu.sv

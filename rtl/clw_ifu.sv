@@ -314,6 +314,35 @@ module clw_ifu
   );
 
   // PREDECODE AND DECODE
+  clw_decode_pkg::clw_slot_count_t pd_dec_count;
+  clw_decode_pkg::clw_pd_inst_t [clw_decode_pkg::PD_SLOTS-1:0] pd_dec_inst;
+  logic dec_pd_ready;
+
+  clw_predecode u_predecode (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .icache_pd_valid       (icache_pd_valid),
+      .icache_pd_block       (icache_pd_block),
+      .pd_icache_ready       (pd_icache_ready),
+      .pd_dec_count          (pd_dec_count),
+      .pd_dec_inst           (pd_dec_inst),
+      .dec_pd_ready          (dec_pd_ready),
+      .pd_rec_early          (pd_rec_early),
+      .rec_ifu_kill          (rec_ifu_kill),
+      .rec_ifu_redirect_valid(rec_ifu_redirect.valid)
+  );
+
+  clw_decode u_decode (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pd_dec_count  (pd_dec_count),
+      .pd_dec_inst   (pd_dec_inst),
+      .dec_pd_ready  (dec_pd_ready),
+      .dec_uopq_valid(dec_uopq_valid),
+      .dec_uopq_uop  (dec_uopq_uop),
+      .uopq_dec_ready(uopq_dec_ready),
+      .rec_ifu_kill  (rec_ifu_kill)
+  );
 
   // MICRO-OP QUEUE
   clw_uopq u_uopq (

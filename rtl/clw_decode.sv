@@ -1,0 +1,229 @@
+// Six decoders behind the instruction buffer, with AMO cracking and fusion.
+module clw_decode
+  import clw_pkg::*;
+  import clw_decode_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // PREDECODE
+    input clw_slot_count_t pd_dec_count,
+    input clw_pd_inst_t [PD_SLOTS-1:0] pd_dec_inst,
+    output logic dec_pd_ready,
+
+    // MICRO-OP QUEUE
+    output logic [UOP_LANES-1:0] dec_uopq_valid,
+    output clw_uop_t [UOP_LANES-1:0] dec_uopq_uop,
+    input logic uopq_dec_ready,
+
+    // RECOVERY
+    input logic rec_ifu_kill
+);
+
+  localparam int unsigned LANE_SUM_WIDTH = 4;  // up to 12 micro-ops from six AMOs
+
+  // INSTRUCTION BUFFER
+  clw_pd_inst_t [IBUF_ENTRIES-1:0] ibuf_entry_q;
+  logic [IBUF_PTR_WIDTH-1:0] ibuf_head_q;
+  logic [IBUF_COUNT_WIDTH-1:0] ibuf_count_q;
+  logic stopped_q;  // an exception micro-op went out, wait for a kill
+
+  logic [IBUF_PTR_WIDTH-1:0] ibuf_tail;
+  logic [IBUF_COUNT_WIDTH-1:0] pop_count;
+  logic [IBUF_COUNT_WIDTH-1:0] push_count;
+  logic ibuf_clear;
+  logic ibuf_push;
+
+  assign ibuf_tail = ibuf_head_q + IBUF_PTR_WIDTH'(ibuf_count_q);
+
+  // The predecode slot count is registered, so ready only needs the count.
+  assign dec_pd_ready = stopped_q || (ibuf_count_q <= IBUF_COUNT_WIDTH'(IBUF_ENTRIES - PD_SLOTS));
+  assign ibuf_push = !stopped_q && !ibuf_clear;
+  assign push_count = ibuf_push ? IBUF_COUNT_WIDTH'(pd_dec_count) : '0;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < PD_SLOTS; slot++) begin
+      if (ibuf_push && (slot < 32'(pd_dec_count))) begin
+        ibuf_entry_q[ibuf_tail+IBUF_PTR_WIDTH'(slot)] <= pd_dec_inst[slot];
+      end
+    end
+  end
+
+  // DECODER LANES
+  clw_pd_inst_t [DECODE_WIDTH-1:0] lane_inst;
+  logic [DECODE_WIDTH-1:0] lane_avail;
+  clw_uop_t [DECODE_WIDTH-1:0] lane_uop;
+  clw_uop_t [DECODE_WIDTH-1:0] lane_uop_second;
+  logic [DECODE_WIDTH-1:0] lane_cracked;
+  logic [DECODE_WIDTH-1:0] lane_exception;
+  clw_fusion_e [DECODE_WIDTH-1:0] lane_fuse_head;
+  clw_fusion_e [DECODE_WIDTH-1:0] lane_fuse_tail;
+  logic [DECODE_WIDTH-1:0][4:0] lane_rd_index;
+  logic [DECODE_WIDTH-1:0][4:0] lane_rs1_index;
+
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane
+    assign lane_inst[lane]  = ibuf_entry_q[ibuf_head_q+IBUF_PTR_WIDTH'(lane)];
+    assign lane_avail[lane] = (ibuf_count_q > IBUF_COUNT_WIDTH'(lane));
+
+    clw_decoder u_decoder (
+        .dec_inst(lane_inst[lane]),
+        .dec_uop(lane_uop[lane]),
+        .dec_uop_second(lane_uop_second[lane]),
+        .dec_cracked(lane_cracked[lane]),
+        .dec_exception(lane_exception[lane]),
+        .dec_fuse_head(lane_fuse_head[lane]),
+        .dec_fuse_tail(lane_fuse_tail[lane]),
+        .dec_rd_index(lane_rd_index[lane]),
+        .dec_rs1_index(lane_rs1_index[lane])
+    );
+  end
+
+  // FUSION
+  logic [DECODE_WIDTH-1:0] fuse_pair;  // lane and the next one form a pair
+  logic [DECODE_WIDTH-1:0] fuse_second;
+  logic [DECODE_WIDTH-1:0] hold_head;
+  clw_uop_t [DECODE_WIDTH-1:0] fused_uop;
+
+  always_comb begin
+    fuse_pair   = '0;
+    fuse_second = '0;
+    for (int unsigned lane = 0; lane + 1 < DECODE_WIDTH; lane++) begin
+      if (lane_avail[lane+1] && !lane_inst[lane].eob && !fuse_second[lane] &&
+          (lane_fuse_head[lane] != FUSE_NONE) &&
+          (lane_fuse_tail[lane+1] == lane_fuse_head[lane]) &&
+          (lane_rd_index[lane+1] == lane_rd_index[lane]) &&
+          (lane_rs1_index[lane+1] == lane_rd_index[lane])) begin
+        fuse_pair[lane] = 1'b1;
+        fuse_second[lane+1] = 1'b1;
+      end
+    end
+  end
+
+  // A possible pair head waits until its successor is visible, so the split
+  // of a group over cycles never changes what fuses.
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_hold
+    if (lane + 1 < DECODE_WIDTH) begin : g_inner
+      assign hold_head[lane] = (lane_fuse_head[lane] != FUSE_NONE) && !lane_inst[lane].eob &&
+          !lane_avail[lane+1];
+    end else begin : g_last
+      assign hold_head[lane] = (lane_fuse_head[lane] != FUSE_NONE) && !lane_inst[lane].eob;
+    end
+  end
+
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_fused
+    if (lane + 1 < DECODE_WIDTH) begin : g_pair
+      always_comb begin
+        fused_uop[lane] = lane_uop[lane];
+        fused_uop[lane].offset = lane_inst[lane+1].offset;
+        fused_uop[lane].eob = lane_inst[lane+1].eob;
+        fused_uop[lane].inst_count = 2'd2;
+        fused_uop[lane].fusion = lane_fuse_head[lane];
+        fused_uop[lane].imm = lane_uop[lane].imm + lane_uop[lane+1].imm;
+        if (lane_fuse_head[lane] == FUSE_AUIPC_JALR) begin
+          fused_uop[lane].uop_class = UC_JUMP;
+          fused_uop[lane].cti_kind = lane_uop[lane+1].cti_kind;
+          fused_uop[lane].pred_taken = lane_uop[lane+1].pred_taken;
+          fused_uop[lane].pred_target = lane_uop[lane+1].pred_target;
+        end
+      end
+    end else begin : g_none
+      assign fused_uop[lane] = lane_uop[lane];
+    end
+  end
+
+  // RUN SELECTION
+  logic [DECODE_WIDTH-1:0][LANE_SUM_WIDTH-1:0] lane_uops;
+  logic [DECODE_WIDTH-1:0][LANE_SUM_WIDTH-1:0] lane_first;  // output lane of the first micro-op
+  logic [DECODE_WIDTH-1:0] lane_take;
+  logic take_exception;
+  logic output_free;
+
+  assign output_free = !(|dec_uopq_valid) || uopq_dec_ready;
+
+  always_comb begin
+    logic [LANE_SUM_WIDTH-1:0] sum;
+    logic open;
+    sum = '0;
+    open = output_free && !stopped_q;
+    take_exception = 1'b0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      lane_uops[lane] = fuse_second[lane] ? 4'd0 : (lane_cracked[lane] ? 4'd2 : 4'd1);
+      lane_first[lane] = sum;
+      open = open && lane_avail[lane] && !(hold_head[lane] && !fuse_pair[lane]) &&
+          (sum + lane_uops[lane] <= LANE_SUM_WIDTH'(UOP_LANES));
+      lane_take[lane] = open;
+      if (open) begin
+        sum = sum + lane_uops[lane];
+        if (lane_exception[lane]) begin
+          take_exception = 1'b1;
+          open = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pop_count = '0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      pop_count = pop_count + IBUF_COUNT_WIDTH'(lane_take[lane]);
+    end
+  end
+
+  assign ibuf_clear = rec_ifu_kill || take_exception;
+
+  // LANE PACKING
+  logic [UOP_LANES-1:0] pack_valid;
+  clw_uop_t [UOP_LANES-1:0] pack_uop;
+
+  always_comb begin
+    pack_valid = '0;
+    pack_uop   = '0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      if (lane_take[lane] && !fuse_second[lane]) begin
+        pack_valid[lane_first[lane][2:0]] = 1'b1;
+        pack_uop[lane_first[lane][2:0]]   = fuse_pair[lane] ? fused_uop[lane] : lane_uop[lane];
+        if (lane_cracked[lane]) begin
+          pack_valid[lane_first[lane][2:0]+3'd1] = 1'b1;
+          pack_uop[lane_first[lane][2:0]+3'd1]   = lane_uop_second[lane];
+        end
+      end
+    end
+  end
+
+  // STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ibuf_head_q <= '0;
+      ibuf_count_q <= '0;
+      stopped_q <= 1'b0;
+      dec_uopq_valid <= '0;
+    end else begin
+      if (ibuf_clear) begin
+        ibuf_head_q  <= '0;
+        ibuf_count_q <= '0;
+      end else begin
+        ibuf_head_q  <= ibuf_head_q + IBUF_PTR_WIDTH'(pop_count);
+        ibuf_count_q <= ibuf_count_q - pop_count + push_count;
+      end
+
+      if (rec_ifu_kill) begin
+        stopped_q <= 1'b0;
+      end else if (take_exception) begin
+        stopped_q <= 1'b1;
+      end
+
+      if (rec_ifu_kill) begin
+        dec_uopq_valid <= '0;
+      end else if (output_free) begin
+        dec_uopq_valid <= pack_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (output_free) begin
+      dec_uopq_uop <= pack_uop;
+    end
+  end
+
+endmodule

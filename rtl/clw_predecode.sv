@@ -1,0 +1,493 @@
+// Aligner, straddle carry, control-transfer scan and early redirect.
+module clw_predecode
+  import clw_pkg::*;
+  import clw_decode_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // I-CACHE
+    input logic icache_pd_valid,
+    input clw_fetch_block_t icache_pd_block,
+    output logic pd_icache_ready,
+
+    // DECODE
+    output clw_slot_count_t pd_dec_count,
+    output clw_pd_inst_t [PD_SLOTS-1:0] pd_dec_inst,
+    input logic dec_pd_ready,
+
+    // RECOVERY
+    output clw_early_redirect_t pd_rec_early,
+    input logic rec_ifu_kill,
+    input logic rec_ifu_redirect_valid
+);
+
+  localparam int unsigned POSITIONS = BLOCK_HALFWORDS;
+
+  typedef enum logic [1:0] {
+    STRADDLE_NONE  = 2'd0,
+    STRADDLE_SKIP  = 2'd1,  // next window's first halfword already used
+    STRADDLE_CARRY = 2'd2   // first half held for the next block
+  } straddle_e;
+
+  typedef struct packed {
+    clw_cti_kind_e kind;
+    logic direct;  // jal or conditional branch
+    logic jal;
+    logic [20:0] offset;  // signed target offset of a direct transfer
+  } cti_scan_t;
+
+  function automatic logic is_link(input logic [4:0] index);
+    return (index == 5'd1) || (index == 5'd5);
+  endfunction
+
+  function automatic clw_cti_kind_e jalr_kind(input logic [4:0] rd, input logic [4:0] rs1);
+    unique case ({
+      is_link(rd), is_link(rs1)
+    })
+      2'b00:   return CTI_IND;
+      2'b01:   return CTI_RET;
+      2'b10:   return CTI_IND_CALL;
+      default: return (rd == rs1) ? CTI_IND_CALL : CTI_RET_CALL;
+    endcase
+  endfunction
+
+  // The decoder finds the same kinds from the expanded encoding.
+  function automatic cti_scan_t scan_cti(input logic [31:0] word);
+    cti_scan_t scan;
+    scan = '{kind: CTI_NONE, direct: 1'b0, jal: 1'b0, offset: '0};
+    if (word[1:0] == 2'b11) begin
+      if (word[6:0] == 7'b1101111) begin
+        scan.kind = is_link(word[11:7]) ? CTI_CALL : CTI_JUMP;
+        scan.direct = 1'b1;
+        scan.jal = 1'b1;
+        scan.offset = {word[31], word[19:12], word[20], word[30:21], 1'b0};
+      end else if ((word[6:0] == 7'b1100111) && (word[14:12] == 3'b000)) begin
+        scan.kind = jalr_kind(word[11:7], word[19:15]);
+      end else if ((word[6:0] == 7'b1100011) && (word[14:13] != 2'b01)) begin
+        scan.kind   = CTI_COND;
+        scan.direct = 1'b1;
+        scan.offset = {{8{word[31]}}, word[31], word[7], word[30:25], word[11:8], 1'b0};
+      end
+    end else if (word[1:0] == 2'b01) begin
+      if (word[15:13] == 3'b101) begin
+        scan.kind = CTI_JUMP;
+        scan.direct = 1'b1;
+        scan.jal = 1'b1;
+        scan.offset = {
+          {10{word[12]}}, word[8], word[10:9], word[6], word[7], word[2], word[11], word[5:3], 1'b0
+        };
+      end else if (word[15:14] == 2'b11) begin
+        scan.kind   = CTI_COND;
+        scan.direct = 1'b1;
+        scan.offset = {{13{word[12]}}, word[6:5], word[2], word[11:10], word[4:3], 1'b0};
+      end
+    end else if ((word[1:0] == 2'b10) && (word[15:13] == 3'b100) && (word[6:2] == 5'd0) &&
+                 (word[11:7] != 5'd0)) begin
+      scan.kind = word[12] ? jalr_kind(5'd1, word[11:7]) : jalr_kind(5'd0, word[11:7]);
+    end
+    return scan;
+  endfunction
+
+  // STATE
+  straddle_e straddle_q;
+  logic [15:0] carry_half_q;
+  clw_pc_t carry_pc_q;
+  clw_ftq_idx_t carry_ftq_idx_q;
+  logic wait_redirect_q;  // early redirect raised, drop blocks until it is applied
+  logic stopped_q;  // exception delivered, drop blocks until a kill
+
+  // HANDSHAKE
+  logic drop_block;
+  logic accept_block;
+
+  assign drop_block = wait_redirect_q || stopped_q || rec_ifu_redirect_valid;
+  assign pd_icache_ready = drop_block || dec_pd_ready;
+  assign accept_block = icache_pd_valid && !drop_block && dec_pd_ready;
+
+  // WINDOW
+  // Predecode finds the kind of the taken transfer itself.
+  /* verilator lint_off UNUSEDSIGNAL */
+  clw_ftq_fetch_t block;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [POSITIONS:0][15:0] halfword;
+  clw_pc_t window;
+  logic [3:0] first_pos;
+  logic [3:0] limit_pos;
+  logic carry_in;
+
+  assign block = icache_pd_block.block;
+  assign window = {block.start_pc[XLEN-1:5], 5'b00000};
+  assign carry_in = (straddle_q == STRADDLE_CARRY);
+  assign first_pos = (straddle_q != STRADDLE_NONE) ? 4'd1 : block.start_pc[4:1];
+  assign limit_pos = block.end_offset[4] ? 4'd15 : block.end_offset[3:0];
+
+  for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_halfword
+    assign halfword[pos] = icache_pd_block.data[16*pos+:16];
+  end
+  assign halfword[POSITIONS] = icache_pd_block.next_data;
+
+  // INSTRUCTION STARTS
+  logic [POSITIONS-1:0] wide;
+  logic [POSITIONS-1:0] starts;
+  logic [POSITIONS-1:0] kept;
+  logic [POSITIONS-1:0] last;
+
+  always_comb begin
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      wide[pos] = (halfword[pos][1:0] == 2'b11);
+      if (pos == 0) begin
+        starts[pos] = (first_pos == 4'd0);
+      end else begin
+        starts[pos] = (4'(pos) == first_pos) ||
+            ((4'(pos) > first_pos) && !(starts[pos-1] && wide[pos-1]));
+      end
+      kept[pos] = starts[pos] && (4'(pos) <= limit_pos);
+    end
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      last[pos] = kept[pos] && ((kept >> (pos + 1)) == '0);
+    end
+  end
+
+  // PER-POSITION SCAN
+  logic [POSITIONS-1:0][31:0] word;
+  cti_scan_t [POSITIONS-1:0] scan;
+  clw_pc_t [POSITIONS-1:0] inst_pc;
+  clw_pc_t [POSITIONS-1:0] direct_target;
+  logic [POSITIONS-1:0][4:0] end_pos;
+
+  for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_scan
+    assign word[pos] = wide[pos] ? {halfword[pos+1], halfword[pos]} : {16'd0, halfword[pos]};
+    assign scan[pos] = scan_cti(word[pos]);
+    assign inst_pc[pos] = window | XLEN'(2 * pos);
+    assign direct_target[pos] = inst_pc[pos] + {{(XLEN - 21) {scan[pos].offset[20]}}, scan[pos].offset};
+    assign end_pos[pos] = 5'(pos) + 5'(wide[pos]);
+  end
+
+  // LAST INSTRUCTION
+  logic [3:0] last_pos;
+  logic any_kept;
+  logic straddle_last;
+  logic next_fault;
+  logic slot_match;
+
+  always_comb begin
+    last_pos = '0;
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      if (last[pos]) begin
+        last_pos = 4'(pos);
+      end
+    end
+  end
+
+  assign any_kept = |kept;
+  assign straddle_last = kept[POSITIONS-1] && wide[POSITIONS-1];
+  assign next_fault = straddle_last && icache_pd_block.next_valid && icache_pd_block.next_exc_valid;
+  assign slot_match = block.taken && any_kept && (end_pos[last_pos] == block.end_offset) &&
+      (scan[last_pos].kind != CTI_NONE);
+
+  // UNPREDICTED JUMPS
+  logic [POSITIONS-1:0] jal_found;
+  logic [POSITIONS-1:0] jal_first;
+  logic [POSITIONS-1:0] before_jal;  // no earlier jump cuts the block
+  logic jal_any;
+  logic [3:0] jal_pos;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    jal_pos = '0;
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      jal_found[pos] = kept[pos] && scan[pos].jal && !(last[pos] && slot_match) &&
+          !((pos == POSITIONS - 1) && wide[pos] &&
+            (!icache_pd_block.next_valid || icache_pd_block.next_exc_valid));
+      before_jal[pos] = !seen;
+      jal_first[pos] = jal_found[pos] && !seen;
+      if (jal_first[pos]) begin
+        jal_pos = 4'(pos);
+      end
+      seen = seen || jal_found[pos];
+    end
+    jal_any = seen;
+  end
+
+  // CARRIED INSTRUCTION
+  logic [31:0] carry_word;
+  // A carried instruction is checked for a jump only, so its direct flag is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cti_scan_t carry_scan;
+  /* verilator lint_on UNUSEDSIGNAL */
+  clw_pc_t carry_target;
+  logic carry_fault;
+  logic carry_jal;
+  logic carry_ends_block;  // nothing of the new block is delivered
+
+  assign carry_word = {halfword[0], carry_half_q};
+  assign carry_scan = scan_cti(carry_word);
+  assign carry_target = carry_pc_q + {{(XLEN - 21) {carry_scan.offset[20]}}, carry_scan.offset};
+  assign carry_fault = carry_in && icache_pd_block.exc_valid;
+  assign carry_jal = carry_in && !carry_fault && carry_scan.jal;
+  assign carry_ends_block = carry_fault || carry_jal;
+
+  // BLOCK OUTCOME
+  typedef enum logic [2:0] {
+    END_PLAIN = 3'd0,  // nothing to redirect
+    END_JAL = 3'd1,  // unpredicted jump, cut after it
+    END_EMPTY = 3'd2,  // taken slot before the first instruction
+    END_NO_NEXT = 3'd3,  // taken block, last instruction lacks its second half
+    END_NO_CTI = 3'd4,  // taken slot holds no transfer ending there
+    END_TARGET = 3'd5  // direct transfer with a wrong predicted target
+  } block_end_e;
+
+  block_end_e block_end;
+  logic window_fault;
+
+  assign window_fault = icache_pd_block.exc_valid && !carry_in;
+
+  always_comb begin
+    block_end = END_PLAIN;
+    if (jal_any) begin
+      block_end = END_JAL;
+    end else if (block.taken) begin
+      if (!any_kept) begin
+        block_end = END_EMPTY;
+      end else if (straddle_last && !icache_pd_block.next_valid) begin
+        block_end = END_NO_NEXT;
+      end else if (next_fault) begin
+        block_end = END_PLAIN;
+      end else if (!slot_match) begin
+        block_end = END_NO_CTI;
+      end else if (scan[last_pos].direct && (direct_target[last_pos] != block.target)) begin
+        block_end = END_TARGET;
+      end
+    end
+  end
+
+  // DELIVERED POSITIONS
+  logic carry_hold;  // not-taken block ends with a straddle that the next block completes
+  logic [POSITIONS-1:0] deliver;
+  logic [POSITIONS-1:0] deliver_last;
+  logic slot_taken;  // last instruction is the predicted-taken transfer
+
+  assign carry_hold = !block.taken && !jal_any && straddle_last && !icache_pd_block.next_valid;
+  assign slot_taken = block.taken && slot_match && (block_end == END_PLAIN || block_end == END_TARGET);
+
+  always_comb begin
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      deliver[pos] = kept[pos] && before_jal[pos] &&
+          !(last[pos] && (carry_hold || (block_end == END_NO_NEXT)));
+    end
+    if (window_fault || carry_ends_block) begin
+      deliver = '0;
+    end
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      deliver_last[pos] = deliver[pos] && ((deliver >> (pos + 1)) == '0);
+    end
+  end
+
+  // RECORDS
+  clw_pd_inst_t [POSITIONS-1:0] position_inst;
+  clw_pd_inst_t carry_inst;
+  clw_pd_inst_t fault_inst;
+
+  always_comb begin
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      position_inst[pos] = '0;
+      position_inst[pos].pc = inst_pc[pos];
+      position_inst[pos].ftq_idx = block.ftq_idx;
+      position_inst[pos].offset = end_pos[pos];
+      position_inst[pos].eob = deliver_last[pos] && !carry_hold;
+      position_inst[pos].raw = word[pos];
+      if (jal_first[pos]) begin
+        position_inst[pos].pred_taken  = 1'b1;
+        position_inst[pos].pred_target = direct_target[pos];
+      end else if (last[pos] && slot_taken) begin
+        position_inst[pos].pred_taken  = 1'b1;
+        position_inst[pos].pred_target = scan[pos].direct ? direct_target[pos] : block.target;
+      end
+      if ((pos == POSITIONS - 1) && next_fault) begin
+        position_inst[pos].exc_valid  = 1'b1;
+        position_inst[pos].exc_cause  = icache_pd_block.next_exc_cause;
+        position_inst[pos].exc_second = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    carry_inst = '0;
+    carry_inst.pc = carry_pc_q;
+    carry_inst.ftq_idx = carry_ftq_idx_q;
+    carry_inst.offset = 5'd16;
+    carry_inst.eob = 1'b1;
+    carry_inst.raw = carry_word;
+    if (carry_fault) begin
+      carry_inst.exc_valid  = 1'b1;
+      carry_inst.exc_cause  = icache_pd_block.exc_cause;
+      carry_inst.exc_second = 1'b1;
+    end else if (carry_jal) begin
+      carry_inst.pred_taken  = 1'b1;
+      carry_inst.pred_target = carry_target;
+    end
+  end
+
+  always_comb begin
+    fault_inst = '0;
+    fault_inst.pc = inst_pc[first_pos];
+    fault_inst.ftq_idx = block.ftq_idx;
+    fault_inst.offset = {1'b0, first_pos};
+    fault_inst.eob = 1'b1;
+    fault_inst.exc_valid = 1'b1;
+    fault_inst.exc_cause = icache_pd_block.exc_cause;
+  end
+
+  // COMPACTION
+  logic [PD_SLOTS-1:0] slot_valid;
+  clw_pd_inst_t [PD_SLOTS-1:0] slot_inst;
+  logic [POSITIONS-1:0][4:0] rank;
+
+  always_comb begin
+    logic [4:0] count;
+    count = carry_in ? 5'd1 : 5'd0;
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      rank[pos] = count;
+      count = count + 5'(deliver[pos]);
+    end
+
+    slot_valid = '0;
+    slot_inst  = '0;
+    if (window_fault) begin
+      slot_valid[0] = 1'b1;
+      slot_inst[0]  = fault_inst;
+    end else begin
+      if (carry_in) begin
+        slot_valid[0] = 1'b1;
+        slot_inst[0]  = carry_inst;
+      end
+      for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+        if (deliver[pos]) begin
+          slot_valid[rank[pos][3:0]] = 1'b1;
+          slot_inst[rank[pos][3:0]]  = position_inst[pos];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pd_dec_count = '0;
+    for (int unsigned slot = 0; slot < PD_SLOTS; slot++) begin
+      pd_dec_count = pd_dec_count + 5'(slot_valid[slot]);
+    end
+    if (!accept_block) begin
+      pd_dec_count = '0;
+    end
+  end
+
+  assign pd_dec_inst = slot_inst;
+
+  // EARLY REDIRECT
+  clw_early_redirect_t early;
+  logic exception_out;
+
+  always_comb begin
+    early = '0;
+    early.ftq_idx = block.ftq_idx;
+    if (window_fault || carry_fault) begin
+      early.valid = 1'b0;
+    end else if (carry_jal) begin
+      early.valid = 1'b1;
+      early.ftq_idx = carry_ftq_idx_q;
+      early.offset = 5'd16;
+      early.kind = carry_scan.kind;
+      early.taken = 1'b1;
+      early.target = carry_target;
+    end else begin
+      unique case (block_end)
+        END_JAL: begin
+          early.valid  = 1'b1;
+          early.offset = end_pos[jal_pos];
+          early.kind   = scan[jal_pos].kind;
+          early.taken  = 1'b1;
+          early.target = direct_target[jal_pos];
+        end
+        END_EMPTY: begin
+          early.valid  = 1'b1;
+          early.offset = {1'b0, first_pos} - 5'd1;
+          early.kind   = CTI_NONE;
+          early.target = inst_pc[first_pos];
+        end
+        END_NO_NEXT: begin
+          early.valid  = 1'b1;
+          early.offset = 5'd14;
+          early.kind   = CTI_NONE;
+          early.target = inst_pc[POSITIONS-1];
+        end
+        END_NO_CTI: begin
+          early.valid  = 1'b1;
+          early.offset = end_pos[last_pos];
+          early.kind   = CTI_NONE;
+          early.target = window + XLEN'({end_pos[last_pos] + 5'd1, 1'b0});
+        end
+        END_TARGET: begin
+          early.valid  = 1'b1;
+          early.offset = end_pos[last_pos];
+          early.kind   = scan[last_pos].kind;
+          early.taken  = 1'b1;
+          early.target = direct_target[last_pos];
+        end
+        default: early.valid = 1'b0;
+      endcase
+    end
+  end
+
+  assign exception_out = window_fault || carry_fault || (next_fault && deliver[POSITIONS-1]);
+
+  // NEXT STRADDLE STATE
+  straddle_e straddle_next;
+
+  always_comb begin
+    straddle_next = STRADDLE_NONE;
+    if (!window_fault && !carry_ends_block && !block.taken && !jal_any && straddle_last &&
+        !next_fault) begin
+      straddle_next = icache_pd_block.next_valid ? STRADDLE_SKIP : STRADDLE_CARRY;
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      straddle_q <= STRADDLE_NONE;
+      wait_redirect_q <= 1'b0;
+      stopped_q <= 1'b0;
+      pd_rec_early <= '0;
+    end else if (rec_ifu_kill) begin
+      straddle_q <= STRADDLE_NONE;
+      wait_redirect_q <= 1'b0;
+      stopped_q <= 1'b0;
+      pd_rec_early <= '0;
+    end else begin
+      pd_rec_early <= accept_block ? early : '0;
+      if (accept_block) begin
+        straddle_q <= straddle_next;
+      end else if (rec_ifu_redirect_valid) begin
+        straddle_q <= STRADDLE_NONE;
+      end
+      if (accept_block && early.valid) begin
+        wait_redirect_q <= 1'b1;
+      end else if (rec_ifu_redirect_valid) begin
+        wait_redirect_q <= 1'b0;
+      end
+      if (accept_block && exception_out) begin
+        stopped_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_block && (straddle_next == STRADDLE_CARRY)) begin
+      carry_half_q <= halfword[POSITIONS-1];
+      carry_pc_q <= inst_pc[POSITIONS-1];
+      carry_ftq_idx_q <= block.ftq_idx;
+    end
+  end
+
+endmodule
