@@ -1,10 +1,39 @@
 #include "clw_commit_log.h"
 
-#include <cinttypes>
-#include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
+
+namespace {
+
+// Hand-written because sscanf dominated the run time on long traces
+bool parse_commit(const std::string& line, unsigned& priv, uint64_t& pc, uint32_t& inst) {
+  const char* text = line.c_str();
+  if (std::strncmp(text, "core", 4) != 0) {
+    return false;
+  }
+  const char* colon = std::strchr(text, ':');
+  if (!colon) {
+    return false;
+  }
+  const char* cursor = colon + 1;
+  while (*cursor == ' ') {
+    ++cursor;
+  }
+  if (*cursor < '0' || *cursor > '3' || cursor[1] != ' ' || cursor[2] != '0' || cursor[3] != 'x') {
+    return false;
+  }
+  priv = static_cast<unsigned>(*cursor - '0');
+  char* end = nullptr;
+  pc = std::strtoull(cursor + 4, &end, 16);
+  if (std::strncmp(end, " (0x", 4) != 0) {
+    return false;
+  }
+  inst = static_cast<uint32_t>(std::strtoul(end + 4, &end, 16));
+  return *end == ')';
+}
+
+}  // namespace
 
 bool clw_read_commit_log(std::istream& in, std::vector<ClwCommit>& records, std::string& error) {
   std::string line;
@@ -31,8 +60,8 @@ bool clw_read_commit_log(std::istream& in, std::vector<ClwCommit>& records, std:
     // Commit lines: core N: PRIV 0xPC (0xINST) ...
     unsigned priv = 0;
     uint64_t pc = 0;
-    unsigned inst = 0;
-    if (std::sscanf(line.c_str(), " core %*d: %u 0x%" SCNx64 " (0x%x)", &priv, &pc, &inst) != 3) {
+    uint32_t inst = 0;
+    if (!parse_commit(line, priv, pc, inst)) {
       continue;
     }
     if (!records.empty()) {
