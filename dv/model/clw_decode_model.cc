@@ -322,13 +322,13 @@ bool decode_system(uint32_t i, Shape& out) {
   return true;
 }
 
-// Fills d.uop fields that depend on the encoding, and the flags used by fusion and cracking
-bool decode32(uint32_t i, ClwDecoded& d) {
+// Fills the uop fields that depend on the encoding, and the flags used by fusion and cracking
+bool decode32(uint32_t i, ClwDecoded& result) {
   const uint32_t opcode = bits(i, 6, 0);
   const uint32_t funct3 = bits(i, 14, 12);
   const uint32_t rd = bits(i, 11, 7);
   const uint32_t rs1 = bits(i, 19, 15);
-  Shape s;
+  Shape form;
   uint8_t cti_kind = CLW_CTI_NONE;
 
   switch (opcode) {
@@ -336,36 +336,36 @@ bool decode32(uint32_t i, ClwDecoded& d) {
       if (funct3 == 7) {
         return false;
       }
-      s = shape(CLW_UC_LOAD, X, X, N, Imm::kI);
+      form = shape(CLW_UC_LOAD, X, X, N, Imm::kI);
       break;
     case 0x07:  // LOAD-FP
       if (funct3 != 2 && funct3 != 3) {
         return false;
       }
-      s = shape(CLW_UC_LOAD, F, X, N, Imm::kI);
+      form = shape(CLW_UC_LOAD, F, X, N, Imm::kI);
       break;
     case 0x0f:  // MISC-MEM
       if (funct3 > 1) {
         return false;
       }
-      s = shape(CLW_UC_FENCE, N, N, N, Imm::kNone);
+      form = shape(CLW_UC_FENCE, N, N, N, Imm::kNone);
       break;
     case 0x13:  // OP-IMM
       if (funct3 == 1 || funct3 == 5) {
-        if (!decode_op_imm_shift(i, s)) {
+        if (!decode_op_imm_shift(i, form)) {
           return false;
         }
       } else {
-        s = shape(CLW_UC_INT, X, X, N, Imm::kI);
-        d.addi = funct3 == 0;
+        form = shape(CLW_UC_INT, X, X, N, Imm::kI);
+        result.addi = funct3 == 0;
       }
       break;
     case 0x17:  // AUIPC
-      s = shape(CLW_UC_INT, X, N, N, Imm::kU);
-      d.auipc = true;
+      form = shape(CLW_UC_INT, X, N, N, Imm::kU);
+      result.auipc = true;
       break;
     case 0x1b:  // OP-IMM-32
-      if (!decode_op_imm_32(i, s)) {
+      if (!decode_op_imm_32(i, form)) {
         return false;
       }
       break;
@@ -373,13 +373,13 @@ bool decode32(uint32_t i, ClwDecoded& d) {
       if (funct3 > 3) {
         return false;
       }
-      s = shape(CLW_UC_STORE, N, X, X, Imm::kS);
+      form = shape(CLW_UC_STORE, N, X, X, Imm::kS);
       break;
     case 0x27:  // STORE-FP
       if (funct3 != 2 && funct3 != 3) {
         return false;
       }
-      s = shape(CLW_UC_STORE, N, X, F, Imm::kS);
+      form = shape(CLW_UC_STORE, N, X, F, Imm::kS);
       break;
     case 0x2f: {  // AMO
       if (funct3 != 2 && funct3 != 3) {
@@ -390,29 +390,29 @@ bool decode32(uint32_t i, ClwDecoded& d) {
         if (bits(i, 24, 20) != 0) {
           return false;
         }
-        s = shape(CLW_UC_LOAD, X, X, N, Imm::kNone);  // lr
+        form = shape(CLW_UC_LOAD, X, X, N, Imm::kNone);  // lr
       } else if (funct5 == 0x03) {
-        s = shape(CLW_UC_STORE, X, X, X, Imm::kNone);  // sc
+        form = shape(CLW_UC_STORE, X, X, X, Imm::kNone);  // sc
       } else if (funct5 == 0x01 || funct5 == 0x00 || funct5 == 0x04 || funct5 == 0x0c || funct5 == 0x08 ||
                  funct5 == 0x10 || funct5 == 0x14 || funct5 == 0x18 || funct5 == 0x1c) {
-        s = shape(CLW_UC_AMO_STORE, X, X, X, Imm::kNone);
-        d.amo = true;
+        form = shape(CLW_UC_AMO_STORE, X, X, X, Imm::kNone);
+        result.amo = true;
       } else {
         return false;
       }
       break;
     }
     case 0x33:  // OP
-      if (!decode_op(i, s)) {
+      if (!decode_op(i, form)) {
         return false;
       }
       break;
     case 0x37:  // LUI
-      s = shape(CLW_UC_INT, X, N, N, Imm::kU);
-      d.lui = true;
+      form = shape(CLW_UC_INT, X, N, N, Imm::kU);
+      result.lui = true;
       break;
     case 0x3b:  // OP-32
-      if (!decode_op_32(i, s)) {
+      if (!decode_op_32(i, form)) {
         return false;
       }
       break;
@@ -423,11 +423,11 @@ bool decode32(uint32_t i, ClwDecoded& d) {
       if (bits(i, 26, 25) > 1 || !legal_rounding_mode(i)) {
         return false;
       }
-      s = shape(CLW_UC_FP, F, F, F, Imm::kNone);
-      s.rs3 = F;
+      form = shape(CLW_UC_FP, F, F, F, Imm::kNone);
+      form.rs3 = F;
       break;
     case 0x53:  // OP-FP
-      if (!decode_op_fp(i, s)) {
+      if (!decode_op_fp(i, form)) {
         return false;
       }
       break;
@@ -435,23 +435,23 @@ bool decode32(uint32_t i, ClwDecoded& d) {
       if (funct3 == 2 || funct3 == 3) {
         return false;
       }
-      s = shape(CLW_UC_BRANCH, N, X, X, Imm::kB);
+      form = shape(CLW_UC_BRANCH, N, X, X, Imm::kB);
       cti_kind = CLW_CTI_COND;
       break;
     case 0x67:  // JALR
       if (funct3 != 0) {
         return false;
       }
-      s = shape(CLW_UC_JUMP, X, X, N, Imm::kI);
+      form = shape(CLW_UC_JUMP, X, X, N, Imm::kI);
       cti_kind = jalr_kind(rd, rs1);
-      d.jalr = true;
+      result.jalr = true;
       break;
     case 0x6f:  // JAL
-      s = shape(CLW_UC_JUMP, X, N, N, Imm::kJ);
+      form = shape(CLW_UC_JUMP, X, N, N, Imm::kJ);
       cti_kind = is_link(rd) ? CLW_CTI_CALL : CLW_CTI_JUMP;
       break;
     case 0x73:  // SYSTEM
-      if (!decode_system(i, s)) {
+      if (!decode_system(i, form)) {
         return false;
       }
       break;
@@ -459,13 +459,13 @@ bool decode32(uint32_t i, ClwDecoded& d) {
       return false;
   }
 
-  ClwUop& uop = d.uop;
-  uop.uop_class = s.uop_class;
-  uop.rd = make_reg(s.rd, rd);
-  uop.rs1 = make_reg(s.rs1, rs1);
-  uop.rs2 = make_reg(s.rs2, bits(i, 24, 20));
-  uop.rs3 = make_reg(s.rs3, bits(i, 31, 27));
-  uop.imm = immediate(s.imm, i);
+  ClwUop& uop = result.uop;
+  uop.uop_class = form.uop_class;
+  uop.rd = make_reg(form.rd, rd);
+  uop.rs1 = make_reg(form.rs1, rs1);
+  uop.rs2 = make_reg(form.rs2, bits(i, 24, 20));
+  uop.rs3 = make_reg(form.rs3, bits(i, 31, 27));
+  uop.imm = immediate(form.imm, i);
   uop.cti_kind = cti_kind;
   uop.inst = i;
   return true;
@@ -503,21 +503,21 @@ uint32_t rs1_of(uint32_t inst) { return bits(inst, 19, 15); }
 
 // SINGLE INSTRUCTION
 ClwDecoded clw_decode_inst(uint32_t raw) {
-  ClwDecoded d;
+  ClwDecoded result;
   uint32_t inst = raw;
   if ((raw & 3) != 3) {
-    d.compressed = true;
+    result.compressed = true;
     if (!clw_rvc_expand(static_cast<uint16_t>(raw), inst)) {
-      d.inst = raw & 0xffff;
-      return d;
+      result.inst = raw & 0xffff;
+      return result;
     }
   }
-  d.inst = inst;
-  d.legal = decode32(inst, d);
-  if (!d.legal) {
-    d.amo = d.lui = d.auipc = d.addi = d.jalr = false;
+  result.inst = inst;
+  result.legal = decode32(inst, result);
+  if (!result.legal) {
+    result.amo = result.lui = result.auipc = result.addi = result.jalr = false;
   }
-  return d;
+  return result;
 }
 
 // FUSION
@@ -553,14 +553,14 @@ void clw_decode_group(const ClwDecodeInst* insts, size_t count, std::vector<ClwU
       out.push_back(exception_uop(in, in.fault_cause, in.fault_tval, 0));
       return;
     }
-    const ClwDecoded& d = decoded[n];
-    if (!d.legal) {
-      const uint64_t tval = d.compressed ? (in.bits & 0xffff) : in.bits;
+    const ClwDecoded& current = decoded[n];
+    if (!current.legal) {
+      const uint64_t tval = current.compressed ? (in.bits & 0xffff) : in.bits;
       out.push_back(exception_uop(in, CLW_EXC_ILLEGAL_INST, tval, static_cast<uint32_t>(tval)));
       return;
     }
 
-    ClwUop uop = d.uop;
+    ClwUop uop = current.uop;
     uop.pc = in.pc;
     uop.ftq_idx = in.ftq_idx;
     uop.offset = in.offset;
@@ -569,7 +569,7 @@ void clw_decode_group(const ClwDecodeInst* insts, size_t count, std::vector<ClwU
     uop.fusion = CLW_FUSE_NONE;
 
     // Fused pair
-    if (n + 1 < count && !insts[n + 1].fault && fuses(d, decoded[n + 1])) {
+    if (n + 1 < count && !insts[n + 1].fault && fuses(current, decoded[n + 1])) {
       const ClwDecodeInst& second_in = insts[n + 1];
       const ClwDecoded& second = decoded[n + 1];
       uop.offset = second_in.offset;
@@ -578,8 +578,8 @@ void clw_decode_group(const ClwDecodeInst* insts, size_t count, std::vector<ClwU
       uop.rs1 = ClwReg{};
       uop.rs2 = ClwReg{};
       uop.rs3 = ClwReg{};
-      uop.imm = d.uop.imm + second.uop.imm;
-      if (d.lui) {
+      uop.imm = current.uop.imm + second.uop.imm;
+      if (current.lui) {
         uop.fusion = CLW_FUSE_LUI_ADDI;
         uop.uop_class = CLW_UC_INT;
         uop.cti_kind = CLW_CTI_NONE;
@@ -595,7 +595,7 @@ void clw_decode_group(const ClwDecodeInst* insts, size_t count, std::vector<ClwU
     }
 
     // Cracked AMO
-    if (d.amo) {
+    if (current.amo) {
       ClwUop load = uop;
       load.uop_class = CLW_UC_AMO_LOAD;
       load.rd = ClwReg{};

@@ -75,29 +75,29 @@ int64_t clw_imm_j(uint32_t inst) {
 
 // RVC EXPANSION
 bool clw_rvc_expand(uint16_t inst, uint32_t& expanded) {
-  const uint32_t c = inst;
-  const uint32_t quadrant = bits(c, 1, 0);
-  const uint32_t funct3 = bits(c, 15, 13);
-  const uint32_t rd = bits(c, 11, 7);
-  const uint32_t rs2 = bits(c, 6, 2);
-  const uint32_t rd_short = bits(c, 4, 2) + 8;
-  const uint32_t rs1_short = bits(c, 9, 7) + 8;
-  const int32_t imm6 = sign_extend((bits(c, 12, 12) << 5) | bits(c, 6, 2), 6);
-  const uint32_t shamt = (bits(c, 12, 12) << 5) | bits(c, 6, 2);
+  const uint32_t code = inst;
+  const uint32_t quadrant = bits(code, 1, 0);
+  const uint32_t funct3 = bits(code, 15, 13);
+  const uint32_t rd = bits(code, 11, 7);
+  const uint32_t rs2 = bits(code, 6, 2);
+  const uint32_t rd_short = bits(code, 4, 2) + 8;
+  const uint32_t rs1_short = bits(code, 9, 7) + 8;
+  const int32_t imm6 = sign_extend((bits(code, 12, 12) << 5) | bits(code, 6, 2), 6);
+  const uint32_t shamt = (bits(code, 12, 12) << 5) | bits(code, 6, 2);
 
   // Scaled load and store offsets
-  const int32_t offset_w = static_cast<int32_t>((bits(c, 12, 10) << 3) | (bits(c, 6, 6) << 2) | (bits(c, 5, 5) << 6));
-  const int32_t offset_d = static_cast<int32_t>((bits(c, 12, 10) << 3) | (bits(c, 6, 5) << 6));
-  const int32_t offset_lwsp = static_cast<int32_t>((bits(c, 12, 12) << 5) | (bits(c, 6, 4) << 2) | (bits(c, 3, 2) << 6));
-  const int32_t offset_ldsp = static_cast<int32_t>((bits(c, 12, 12) << 5) | (bits(c, 6, 5) << 3) | (bits(c, 4, 2) << 6));
-  const int32_t offset_swsp = static_cast<int32_t>((bits(c, 12, 9) << 2) | (bits(c, 8, 7) << 6));
-  const int32_t offset_sdsp = static_cast<int32_t>((bits(c, 12, 10) << 3) | (bits(c, 9, 7) << 6));
+  const int32_t offset_w = static_cast<int32_t>((bits(code, 12, 10) << 3) | (bits(code, 6, 6) << 2) | (bits(code, 5, 5) << 6));
+  const int32_t offset_d = static_cast<int32_t>((bits(code, 12, 10) << 3) | (bits(code, 6, 5) << 6));
+  const int32_t offset_lwsp = static_cast<int32_t>((bits(code, 12, 12) << 5) | (bits(code, 6, 4) << 2) | (bits(code, 3, 2) << 6));
+  const int32_t offset_ldsp = static_cast<int32_t>((bits(code, 12, 12) << 5) | (bits(code, 6, 5) << 3) | (bits(code, 4, 2) << 6));
+  const int32_t offset_swsp = static_cast<int32_t>((bits(code, 12, 9) << 2) | (bits(code, 8, 7) << 6));
+  const int32_t offset_sdsp = static_cast<int32_t>((bits(code, 12, 10) << 3) | (bits(code, 9, 7) << 6));
 
   if (quadrant == 0) {
     switch (funct3) {
       case 0: {
-        const int32_t nzuimm = static_cast<int32_t>((bits(c, 12, 11) << 4) | (bits(c, 10, 7) << 6) |
-                                                    (bits(c, 6, 6) << 2) | (bits(c, 5, 5) << 3));
+        const int32_t nzuimm = static_cast<int32_t>((bits(code, 12, 11) << 4) | (bits(code, 10, 7) << 6) |
+                                                    (bits(code, 6, 6) << 2) | (bits(code, 5, 5) << 3));
         if (nzuimm == 0) {
           return false;
         }
@@ -143,8 +143,8 @@ bool clw_rvc_expand(uint16_t inst, uint32_t& expanded) {
         return true;
       case 3:
         if (rd == 2) {
-          const int32_t nzimm = sign_extend((bits(c, 12, 12) << 9) | (bits(c, 6, 6) << 4) | (bits(c, 5, 5) << 6) |
-                                                (bits(c, 4, 3) << 7) | (bits(c, 2, 2) << 5),
+          const int32_t nzimm = sign_extend((bits(code, 12, 12) << 9) | (bits(code, 6, 6) << 4) | (bits(code, 5, 5) << 6) |
+                                                (bits(code, 4, 3) << 7) | (bits(code, 2, 2) << 5),
                                             10);
           if (nzimm == 0) {
             return false;
@@ -159,7 +159,7 @@ bool clw_rvc_expand(uint16_t inst, uint32_t& expanded) {
         return true;
       case 4: {
         const uint32_t rd_alu = rs1_short;
-        switch (bits(c, 11, 10)) {
+        switch (bits(code, 11, 10)) {
           case 0:
             expanded = clw_enc_i(kOpImm, rd_alu, 5, rd_alu, static_cast<int32_t>(shamt));
             return true;
@@ -170,8 +170,8 @@ bool clw_rvc_expand(uint16_t inst, uint32_t& expanded) {
             expanded = clw_enc_i(kOpImm, rd_alu, 7, rd_alu, imm6);
             return true;
           default: {
-            const uint32_t op2 = bits(c, 6, 5);
-            if (bits(c, 12, 12) == 0) {
+            const uint32_t op2 = bits(code, 6, 5);
+            if (bits(code, 12, 12) == 0) {
               static const uint32_t kFunct3[4] = {0, 4, 6, 7};
               expanded = clw_enc_r(kOpReg, rd_alu, kFunct3[op2], rd_alu, rd_short, op2 == 0 ? 0x20 : 0);
               return true;
@@ -189,16 +189,16 @@ bool clw_rvc_expand(uint16_t inst, uint32_t& expanded) {
         }
       }
       case 5: {
-        const int32_t offset = sign_extend((bits(c, 12, 12) << 11) | (bits(c, 11, 11) << 4) | (bits(c, 10, 9) << 8) |
-                                               (bits(c, 8, 8) << 10) | (bits(c, 7, 7) << 6) | (bits(c, 6, 6) << 7) |
-                                               (bits(c, 5, 3) << 1) | (bits(c, 2, 2) << 5),
+        const int32_t offset = sign_extend((bits(code, 12, 12) << 11) | (bits(code, 11, 11) << 4) | (bits(code, 10, 9) << 8) |
+                                               (bits(code, 8, 8) << 10) | (bits(code, 7, 7) << 6) | (bits(code, 6, 6) << 7) |
+                                               (bits(code, 5, 3) << 1) | (bits(code, 2, 2) << 5),
                                            12);
         expanded = clw_enc_j(0, offset);
         return true;
       }
       default: {
-        const int32_t offset = sign_extend((bits(c, 12, 12) << 8) | (bits(c, 11, 10) << 3) | (bits(c, 6, 5) << 6) |
-                                               (bits(c, 4, 3) << 1) | (bits(c, 2, 2) << 5),
+        const int32_t offset = sign_extend((bits(code, 12, 12) << 8) | (bits(code, 11, 10) << 3) | (bits(code, 6, 5) << 6) |
+                                               (bits(code, 4, 3) << 1) | (bits(code, 2, 2) << 5),
                                            9);
         expanded = clw_enc_b(funct3 == 6 ? 0 : 1, rs1_short, 0, offset);
         return true;
@@ -227,7 +227,7 @@ bool clw_rvc_expand(uint16_t inst, uint32_t& expanded) {
         expanded = clw_enc_i(kOpLoad, rd, 3, 2, offset_ldsp);
         return true;
       case 4:
-        if (bits(c, 12, 12) == 0) {
+        if (bits(code, 12, 12) == 0) {
           if (rs2 == 0) {
             if (rd == 0) {
               return false;
