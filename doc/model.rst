@@ -65,6 +65,10 @@ Predictor model
      - reads a Spike ``-l --log-commits`` log into ``ClwCommit`` records
        (``clw_commit_log.h``)
 
+The model depends only on the committed stream, so the harness can step it
+ahead of the RTL's retirement up to a mispredicted instruction and read the
+state that the RTL must show after the redirect.
+
 A conditional branch is taken when the next pc is its target and not its
 sequential successor. ``jal`` is always taken to its computed target, and
 ``jalr`` is taken to the next pc. Any other difference between the
