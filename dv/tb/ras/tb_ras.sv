@@ -1,0 +1,413 @@
+// Return stack testbench against an architectural stack model.
+module tb_ras;
+  import clw_pkg::*;
+
+  localparam int RAS_DEPTH = 32;
+  localparam int PHASE_CYCLES = 4000;
+
+  typedef struct {
+    int idx;
+    bit push;
+    bit pop;
+    clw_pc_t ret_addr;
+  } block_t;
+
+  typedef enum int {
+    IDLE,
+    REDIRECT_RESTORE,
+    FLUSH_DRAIN
+  } state_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT
+  logic bp_ras_ckpt_valid_s2;
+  clw_ftq_idx_t bp_ras_ckpt_idx_s2;
+  clw_ras_op_t bp_ras_op_s2;
+  clw_pc_t ras_bp_top;
+  clw_ftq_idx_t ftq_ras_oldest_idx;
+  logic ftq_ras_commit_valid;
+  clw_ftq_idx_t ftq_ras_commit_idx;
+  logic ftq_ras_commit_push;
+  logic ftq_ras_commit_pop;
+  clw_pc_t ftq_ras_commit_ret_addr;
+  logic rec_ras_ckpt_read;
+  clw_ftq_idx_t rec_ras_ckpt_idx;
+  logic rec_ras_restore_valid;
+  logic rec_ras_restore_committed;
+  clw_ftq_idx_t rec_ras_restore_idx;
+  logic rec_ras_restore_push;
+  logic rec_ras_restore_pop;
+  clw_pc_t rec_ras_restore_ret_addr;
+
+  clw_ras u_ras (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bp_ras_ckpt_valid_s2     (bp_ras_ckpt_valid_s2),
+      .bp_ras_ckpt_idx_s2       (bp_ras_ckpt_idx_s2),
+      .bp_ras_op_s2             (bp_ras_op_s2),
+      .ras_bp_top               (ras_bp_top),
+      .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),
+      .ftq_ras_commit_valid     (ftq_ras_commit_valid),
+      .ftq_ras_commit_idx       (ftq_ras_commit_idx),
+      .ftq_ras_commit_push      (ftq_ras_commit_push),
+      .ftq_ras_commit_pop       (ftq_ras_commit_pop),
+      .ftq_ras_commit_ret_addr  (ftq_ras_commit_ret_addr),
+      .rec_ras_ckpt_read        (rec_ras_ckpt_read),
+      .rec_ras_ckpt_idx         (rec_ras_ckpt_idx),
+      .rec_ras_restore_valid    (rec_ras_restore_valid),
+      .rec_ras_restore_committed(rec_ras_restore_committed),
+      .rec_ras_restore_idx      (rec_ras_restore_idx),
+      .rec_ras_restore_push     (rec_ras_restore_push),
+      .rec_ras_restore_pop      (rec_ras_restore_pop),
+      .rec_ras_restore_ret_addr (rec_ras_restore_ret_addr)
+  );
+
+  // MODEL
+  // The committed stack follows the architectural rules exactly, and the
+  // expected speculative view replays every block in flight on top of it.
+  clw_pc_t model_stack[RAS_DEPTH];
+  int model_tos;
+  block_t in_flight[$];
+  int next_idx;
+
+  function automatic void apply_op(ref clw_pc_t stack[RAS_DEPTH], ref int tos, input bit push,
+                                   input bit pop, input clw_pc_t ret_addr);
+    if (pop) tos = (tos + RAS_DEPTH - 1) % RAS_DEPTH;
+    if (push) begin
+      tos = (tos + 1) % RAS_DEPTH;
+      stack[tos] = ret_addr;
+    end
+  endfunction
+
+  function automatic void model_view(output clw_pc_t stack[RAS_DEPTH], output int tos);
+    stack = model_stack;
+    tos   = model_tos;
+    foreach (in_flight[i])
+    apply_op(stack, tos, in_flight[i].push, in_flight[i].pop, in_flight[i].ret_addr);
+  endfunction
+
+  // STIMULUS STATE
+  state_e state;
+  int phase;
+  int cycle;
+  int errors;
+  int checks;
+  int restores;
+  int flushes;
+  int overflows;
+  int underflows;
+  int restore_target;  // position in in_flight of the redirecting block
+  block_t restore_block;
+  int flush_keep;  // blocks kept by the pending flush
+  bit check_now;
+
+  function automatic clw_pc_t random_pc();
+    return {$urandom(), $urandom()} & 64'hffff_ffff_ffff_fffe;
+  endfunction
+
+  function automatic block_t random_block(int idx);
+    block_t b;
+    int roll;
+    roll = $urandom_range(0, 99);
+    b.idx = idx;
+    b.ret_addr = random_pc();
+    case (phase % 4)
+      0: begin  // mixed
+        b.push = roll < 30 || roll >= 90;
+        b.pop  = roll >= 60;
+      end
+      1: begin  // deep call chains that overflow
+        b.push = roll < 80;
+        b.pop  = roll >= 90;
+      end
+      2: begin  // returns past the bottom
+        b.push = roll < 10;
+        b.pop  = roll >= 20;
+      end
+      default: begin  // alternating nesting
+        b.push = roll < 45;
+        b.pop  = roll >= 45 && roll < 90;
+      end
+    endcase
+    return b;
+  endfunction
+
+  // DRIVE
+  // Inputs change on the falling edge and the model samples on the rising one.
+  block_t drive_op;
+  bit drive_op_valid;
+  bit drive_commit;
+  bit drive_restore;
+  bit drive_restore_committed;
+  bit drive_ckpt_read;
+  int drive_ckpt_pos;
+
+  task automatic clear_inputs();
+    bp_ras_ckpt_valid_s2 = 1'b0;
+    bp_ras_ckpt_idx_s2 = '0;
+    bp_ras_op_s2 = '0;
+    ftq_ras_commit_valid = 1'b0;
+    ftq_ras_commit_idx = '0;
+    ftq_ras_commit_push = 1'b0;
+    ftq_ras_commit_pop = 1'b0;
+    ftq_ras_commit_ret_addr = '0;
+    rec_ras_ckpt_read = 1'b0;
+    rec_ras_ckpt_idx = '0;
+    rec_ras_restore_valid = 1'b0;
+    rec_ras_restore_committed = 1'b0;
+    rec_ras_restore_idx = '0;
+    rec_ras_restore_push = 1'b0;
+    rec_ras_restore_pop = 1'b0;
+    rec_ras_restore_ret_addr = '0;
+  endtask
+
+  task automatic drive_cycle();
+    clear_inputs();
+    drive_op_valid = 1'b0;
+    drive_commit = 1'b0;
+    drive_restore = 1'b0;
+    drive_restore_committed = 1'b0;
+    drive_ckpt_read = 1'b0;
+    ftq_ras_oldest_idx = clw_ftq_idx_t'(in_flight.size() > 0 ? in_flight[0].idx : next_idx);
+
+    case (state)
+      IDLE: begin
+        // New s2 block
+        if (in_flight.size() < FTQ_ENTRIES && $urandom_range(0, 99) < 70) begin
+          drive_op = random_block(next_idx);
+          drive_op_valid = 1'b1;
+        end
+        // Redirect of a block in flight
+        if (in_flight.size() > 0 && $urandom_range(0, 99) < 6) begin
+          drive_ckpt_read = 1'b1;
+          drive_ckpt_pos  = $urandom_range(0, in_flight.size() - 1);
+          if ($urandom_range(0, 3) == 0) drive_ckpt_pos = in_flight.size() - 1;
+          if ($urandom_range(0, 3) == 0) drive_ckpt_pos = 0;
+        end else if ($urandom_range(0, 199) == 0) begin
+          flush_keep = in_flight.size() == 0 ? 0 : $urandom_range(0, in_flight.size());
+          state = FLUSH_DRAIN;
+          flushes++;
+        end
+        // Commit of the oldest block, never one that a redirect reads
+        if (in_flight.size() > 0 && $urandom_range(
+                0, 99
+            ) < 45 && !(drive_ckpt_read && drive_ckpt_pos == 0)) begin
+          drive_commit = 1'b1;
+        end
+      end
+      REDIRECT_RESTORE: begin
+        drive_restore = 1'b1;
+        // A stale s2 op in the restore cycle must lose to the restore
+        if ($urandom_range(0, 3) == 0) begin
+          drive_op = random_block((next_idx + 1) % FTQ_ENTRIES);
+          drive_op_valid = 1'b1;
+        end
+        if (in_flight.size() > 0 && $urandom_range(0, 99) < 45) drive_commit = 1'b1;
+      end
+      FLUSH_DRAIN: begin
+        if (in_flight.size() > flush_keep) begin
+          // Blocks past the flush point are dropped in one step
+          while (in_flight.size() > flush_keep) void'(in_flight.pop_back());
+          next_idx = in_flight.size() > 0 ? (in_flight[$].idx + 1) % FTQ_ENTRIES : next_idx;
+        end
+        ftq_ras_oldest_idx = clw_ftq_idx_t'(in_flight.size() > 0 ? in_flight[0].idx : next_idx);
+        if (in_flight.size() > 0) begin
+          if ($urandom_range(0, 1) == 0) drive_commit = 1'b1;
+          // Stale ops from a killed pipeline while the flush waits
+          if ($urandom_range(0, 3) == 0) begin
+            drive_op = random_block((next_idx + 3) % FTQ_ENTRIES);
+            drive_op_valid = 1'b1;
+          end
+        end else begin
+          drive_restore = 1'b1;
+          drive_restore_committed = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+
+    if (drive_op_valid) begin
+      bp_ras_ckpt_valid_s2 = 1'b1;
+      bp_ras_ckpt_idx_s2 = clw_ftq_idx_t'(drive_op.idx);
+      bp_ras_op_s2.valid = 1'b1;
+      bp_ras_op_s2.ftq_idx = clw_ftq_idx_t'(drive_op.idx);
+      bp_ras_op_s2.push = drive_op.push;
+      bp_ras_op_s2.pop = drive_op.pop;
+      bp_ras_op_s2.ret_addr = drive_op.ret_addr;
+    end
+    if (drive_commit) begin
+      ftq_ras_commit_valid = 1'b1;
+      ftq_ras_commit_idx = clw_ftq_idx_t'(in_flight[0].idx);
+      ftq_ras_commit_push = in_flight[0].push;
+      ftq_ras_commit_pop = in_flight[0].pop;
+      ftq_ras_commit_ret_addr = in_flight[0].ret_addr;
+    end
+    if (drive_ckpt_read) begin
+      rec_ras_ckpt_read = 1'b1;
+      rec_ras_ckpt_idx  = clw_ftq_idx_t'(in_flight[drive_ckpt_pos].idx);
+    end
+    if (drive_restore && drive_restore_committed) begin
+      rec_ras_restore_valid = 1'b1;
+      rec_ras_restore_committed = 1'b1;
+    end else if (drive_restore) begin
+      rec_ras_restore_valid = 1'b1;
+      rec_ras_restore_idx = clw_ftq_idx_t'(restore_block.idx);
+      rec_ras_restore_push = restore_block.push;
+      rec_ras_restore_pop = restore_block.pop;
+      rec_ras_restore_ret_addr = restore_block.ret_addr;
+    end
+  endtask
+
+  // CHECK AND MODEL UPDATE
+  task automatic check_view();
+    clw_pc_t stack[RAS_DEPTH];
+    int tos;
+    model_view(stack, tos);
+    checks++;
+    if (int'(u_ras.ras_obs_tos) != tos) begin
+      errors++;
+      $display("ERROR cycle %0d: tos %0d, model %0d", cycle, u_ras.ras_obs_tos, tos);
+    end
+    for (int p = 0; p < RAS_DEPTH; p++) begin
+      if (u_ras.ras_obs_stack[p] != stack[p]) begin
+        errors++;
+        $display("ERROR cycle %0d: entry %0d is %h, model %h", cycle, p, u_ras.ras_obs_stack[p],
+                 stack[p]);
+      end
+    end
+    if (ras_bp_top != stack[tos]) begin
+      errors++;
+      $display("ERROR cycle %0d: top %h, model %h", cycle, ras_bp_top, stack[tos]);
+    end
+  endtask
+
+  task automatic sample_cycle();
+    // The view seen in this cycle reflects every earlier edge.
+    if (check_now) check_view();
+    check_now = (state == IDLE);
+    if (trace)
+      $display(
+          "cycle %0d state %0d op %0d(%0d %0d %0d) commit %0d ckpt %0d@%0d restore %0d/%0d inflight %0d",
+          cycle,
+          state,
+          drive_op_valid,
+          drive_op.idx,
+          drive_op.push,
+          drive_op.pop,
+          drive_commit,
+          drive_ckpt_read,
+          drive_ckpt_pos,
+          drive_restore,
+          restore_target,
+          in_flight.size()
+      );
+
+    if (drive_commit) begin
+      block_t b;
+      b = in_flight.pop_front();
+      if (b.push && !b.pop && model_tos == RAS_DEPTH - 1) overflows++;
+      if (b.pop && !b.push && model_tos == 0) underflows++;
+      apply_op(model_stack, model_tos, b.push, b.pop, b.ret_addr);
+      restore_target--;
+    end
+
+    case (state)
+      IDLE: begin
+        if (drive_op_valid) begin
+          in_flight.push_back(drive_op);
+          next_idx = (next_idx + 1) % FTQ_ENTRIES;
+        end
+        if (drive_ckpt_read) begin
+          restore_target = drive_commit ? drive_ckpt_pos - 1 : drive_ckpt_pos;
+          state = REDIRECT_RESTORE;
+          check_now = 1'b0;
+        end
+      end
+      REDIRECT_RESTORE: begin
+        // Blocks younger than the redirecting one are dropped, and the
+        // redirecting block itself may have committed in this cycle.
+        while (in_flight.size() > restore_target + 1) void'(in_flight.pop_back());
+        state = IDLE;
+        restores++;
+        check_now = 1'b1;
+        next_idx  = (restore_block.idx + 1) % FTQ_ENTRIES;
+      end
+      FLUSH_DRAIN: begin
+        if (drive_restore) begin
+          state = IDLE;
+          check_now = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+
+  endtask
+
+
+  task automatic reset_model();
+    clear_inputs();
+    ftq_ras_oldest_idx = '0;
+    model_tos = 0;
+    foreach (model_stack[p]) model_stack[p] = '0;
+    in_flight.delete();
+    next_idx = 0;
+    state = IDLE;
+    check_now = 1'b1;
+    drive_commit = 1'b0;
+    drive_op_valid = 1'b0;
+  endtask
+
+  // RUN
+  // One process drives every input on the falling edge, including reset.
+  int cycles;
+  int drive_cycles;
+  bit trace;
+
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 8 * PHASE_CYCLES;
+    trace = $test$plusargs("trace");
+    reset_model();
+  end
+
+  always @(negedge clk) begin
+    drive_cycles++;
+    if (drive_cycles == 4 || drive_cycles == cycles / 2 + 7) begin
+      rst_n = 1'b1;
+    end else if (drive_cycles == cycles / 2 + 5) begin
+      // Reset in mid-traffic, then traffic in the first cycle after it
+      rst_n = 1'b0;
+      reset_model();
+    end
+    if (rst_n) begin
+      // The restore op is chosen when the read is driven, so the model and
+      // the drive agree on it.
+      if (state == REDIRECT_RESTORE) in_flight[restore_target] = restore_block;
+      drive_cycle();
+      if (drive_ckpt_read) restore_block = random_block(in_flight[drive_ckpt_pos].idx);
+    end
+    if (drive_cycles >= cycles + 10) begin
+      $display(
+          "tb_ras: %0d cycles, %0d checks, %0d restores, %0d flushes, %0d overflows, %0d underflows, %0d errors",
+          cycle, checks, restores, flushes, overflows, underflows, errors);
+      if (errors != 0 || restores < 100 || flushes < 5 || overflows == 0 || underflows == 0) begin
+        $display("FAIL tb_ras");
+        $fatal(1);
+      end
+      $display("PASS tb_ras");
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sample_cycle();
+      cycle++;
+      if (cycle % PHASE_CYCLES == 0) phase++;
+    end
+  end
+
+endmodule
