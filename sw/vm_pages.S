@@ -89,9 +89,13 @@ page_swap2:
   li a0, 0x52
   ret
 
+  # Its return sits 4 bytes later than in the other two versions, so a block predicted
+  # from them ends in the middle of the li.
   .balign 4096
   .globl page_swap3
 page_swap3:
+  c.nop
+  c.nop
   li a0, 0x53
   ret
 
