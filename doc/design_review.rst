@@ -1,0 +1,194 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked only from the requirements and the plan. Each finding below is a
+failing case they could show, with the fix now in the specification and the
+run that covers it. Runs are named as in the top-level run list. A finding
+whose unit is not built yet has no run that can fail on it, and says so.
+
+A second review later read the plan and the specification again. Nothing was
+run for it. Its findings are rows 13 to 18.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Block N hits in the micro-op cache and ends with a 32-bit instruction
+       at window offset 30. Block N+1 misses and goes to the decoders, which
+       start at offset 0 and decode the upper half as an instruction, giving
+       a garbage micro-op or a lost instruction.
+     - high
+     - An instruction belongs to the block that holds its first halfword.
+       Every delivered block reports its straddle, and the next block skips
+       the halfword that was already used.
+     - ``rvc`` covers straddles at offset 30 through the decoders, in
+       straight-line code, inside a line, across a line, on a taken jump, on
+       a taken back-edge and at a jump target. No run alternates cache and
+       decode mode yet, because the micro-op cache is not built.
+   * - 2
+     - A loop block is filled while its back-edge is predicted taken (3
+       micro-ops). At the loop exit s2 extends the block to the window end,
+       the tag still matches, and the instructions after the back-edge are
+       lost.
+     - high
+     - Tags record the offset just past the last instruction covered, and a
+       hit needs coverage up to the s2 end. A fill replaces a line with the
+       same key.
+     - ``loop_exit`` has a three-instruction loop block whose exit path
+       continues in the same window, with 400 exits. It runs through the
+       decoders now. The failing case needs the micro-op cache, which is not
+       built.
+   * - 3
+     - Blocks of 10 micro-ops take two writer cycles each (8, then 2), so
+       RVC loops run at 5 micro-ops a cycle.
+     - high
+     - The cache path reads every line of a block in one access into a
+       staging buffer of two blocks, and the queue writer packs 8 lanes
+       across block boundaries.
+     - ``rvc_loop`` (9 to 12 micro-ops per block) with a floor of 7.2
+       micro-ops a cycle. It is limited to the decoders' 6 a cycle until the
+       micro-op cache is built.
+   * - 4
+     - A hot loop of 40 taken blocks thrashes a 32-entry micro-BTB under LRU,
+       so every block pays a 2-bubble override (2.7 micro-ops a cycle).
+       Every loop exit is also an override.
+     - high
+     - Micro-BTB replacement resists thrashing (useful counters with a
+       round-robin decrement). The budget needs a micro-BTB hit rate of 94%
+       for blocks of 8 micro-ops and charges 2 bubbles per exit. No exit
+       predictor is added at s0.
+     - ``ubtb16``, ``ubtb32`` and ``ubtb40``, each reporting micro-ops per
+       cycle. The first two carry the 7.2 floor.
+   * - 5
+     - A 3,000 micro-op RVC kernel needs about 560 one-block lines against
+       512, so the hit rate is at most about 88% with ideal placement and
+       72% to 82% under LRU.
+     - high
+     - The last, partly filled line of a block may continue with the head
+       of the next sequential block. Replacement resists thrashing.
+     - ``uop3k`` with a floor of 90% hit rate. It fails until the micro-op
+       cache is built and measures decode throughput meanwhile.
+   * - 6
+     - A branch retires in cycle t and its resolution arrives at t+2. The
+       block commits, trains on the predicted outcome, is freed and reused,
+       and the late mispredict restores from the wrong checkpoint.
+     - high
+     - Port rule: a resolution arrives no later than its branch's
+       retirement, and the IFU applies it first in that cycle. A testbench
+       assertion fires on a late resolution.
+     - ``resolve_at_retire``, which sends every resolution in the cycle of
+       its retirement.
+   * - 7
+     - A flush names the FTQ index of the last retired micro-op. That entry
+       was already committed, freed and reused by the youngest wrong-path
+       block, so the wrong-path blocks survive. After reset there is no
+       retired micro-op to name.
+     - high
+     - The flush names no FTQ entry. The IFU tracks the last retired
+       micro-op from the retire lanes and cuts and drops from there.
+     - ``flush_ftq_full`` and ``fault_first_after_reset``.
+   * - 8
+     - Stale micro-ops sit in the micro-op cache fill buffer when fence.i
+       invalidates both caches. They are written a cycle later, and the
+       restart hits on bytes that predate the fence.i.
+     - high
+     - fence.i, sfence.vma, satp writes and evictions empty or cancel the
+       fill buffer, and any flush drops fills of the blocks it discards.
+     - ``smc`` and ``fence_i_slow_fill`` store to lines already fetched and
+       run, including the instruction right after the fence.i. They cover
+       the I-cache fill buffers now, and the micro-op cache fill buffer once
+       it is built.
+   * - 9
+     - Under Sv39 a jalr to 0x0000_0040_0000_0000 (not canonical) was planned
+       as an access fault. The privileged spec and Spike give an instruction
+       page fault.
+     - medium
+     - A non-canonical PC gives a page fault while translation is on. Access
+       faults are kept for the physical range, AXI errors and a PC above the
+       physical range in M-mode or Bare mode.
+     - ``noncanonical`` and ``noncanonical_slow_walk``: jumps and
+       fall-through under Sv39 and Sv48, and PCs above 2^48 in M-mode and
+       Bare mode.
+   * - 10
+     - fence.i drops a prefetch buffer whose AXI read is still outstanding.
+       The buffer is reused with the same ID, and the old line's beats land
+       in the new prefetch.
+     - medium
+     - Prefetch buffers are poisoned like fill buffers, and no buffer is
+       reused before its last beat returns.
+     - None yet, prefetch is not built. ``fence_i_slow_fill`` covers the
+       fill buffer half.
+   * - 11
+     - The cache path's queue write fell in the same cycle as s2, adding
+       trim, count and an 8-lane rotate after the corrector sum.
+     - medium
+     - The queue write comes one cycle after s2. The redirect budget on a
+       micro-op cache hit becomes 6 of 8 cycles.
+     - None yet. Redirect latency is measured on every run, but only
+       through the decoders until the micro-op cache is built.
+   * - 12
+     - Micro-op cache tags of about 57 bits for 512 lines (29 Kbit) held in
+       flops push ``clw_uopc`` past its cell budget.
+     - low
+     - Only the fields needed for a same-cycle invalidation sit in flops.
+       VA tags may sit in macros.
+     - None yet, ``clw_uopc`` is not built.
+   * - 13
+     - After a satp write changes the code at an address, a micro-op cache
+       hit on a block predicted taken skips the check for a false taken
+       branch.
+     - high
+     - A hit on a predicted-taken block also requires a control-transfer
+       micro-op of the predicted kind that ends exactly at the predicted end.
+       Open until the micro-op cache is built.
+     - ``sv39`` and ``sv48`` switch roots so that one address holds a
+       return at another offset, which reaches the false-slot early
+       redirect through the decoders. No run can hit the cache case yet.
+   * - 14
+     - A completed prefetch buffer survives fence.i and later supplies stale
+       code.
+     - high
+     - fence.i invalidates every completed fill or prefetch buffer, as the
+       flush table in Interface states.
+     - None yet, prefetch is not built. ``smc`` covers completed fill
+       buffers.
+   * - 15
+     - After a redirect nothing separated wrong-path from correct-path
+       micro-ops at rename.
+     - high
+     - Fixed in Interface, Rename lanes. Valid is low from the cycle after
+       the mispredict or flush, and the back end discards the lanes of the
+       request cycle.
+     - Every run with a redirect, and most often ``calls_backpressure`` and
+       ``rvc_backpressure``, where lanes wait at rename.
+   * - 16
+     - The fusion rule ignored the source register of the second
+       instruction.
+     - high
+     - Fixed. The rs1 of the second instruction must equal the rd of the
+       first.
+     - The decoder unit testbench and ``fusion``, which checks the values
+       of pairs with another rs1 and another rd.
+   * - 17
+     - The resolution offset could not locate a fused call or give its
+       return address.
+     - medium
+     - Fixed. The offset is the last halfword of the micro-op's last
+       instruction, and the return address is the window base plus
+       2 * (offset + 1), carried in the resolution and the BTB.
+     - ``fusion`` (auipc and jalr calls) and ``calls``.
+   * - 18
+     - A back-end flush had no correct source for restoring the histories
+       and the return stack.
+     - high
+     - Fixed. Committed copies advance at commit and are restored by a
+       flush after that cycle's retirements and resolutions.
+     - ``indirect_interrupts``, ``loops_short_interrupts`` and every trap
+       in ``page_fault``, ``noncanonical`` and ``illegal``.
