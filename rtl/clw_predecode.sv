@@ -184,7 +184,7 @@ module clw_predecode
   assign straddle_last = kept[POSITIONS-1] && wide[POSITIONS-1];
   assign next_fault = straddle_last && icache_pd_block.next_valid && icache_pd_block.next_exc_valid;
   assign slot_match = block.taken && any_kept && (end_pos[last_pos] == block.end_offset) &&
-      (scan[last_pos].kind != CTI_NONE);
+      (scan[last_pos].kind != CTI_NONE) && !next_fault;
 
   // UNPREDICTED JUMPS
   logic [POSITIONS-1:0] jal_found;

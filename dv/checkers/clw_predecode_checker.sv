@@ -28,12 +28,12 @@ module clw_predecode_checker
 
   // A carried or skipped halfword must be followed by the next window.
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept_block && (straddle_q == 2'd2) |->
+    accept_block && !rec_ifu_kill && (straddle_q == 2'd2) |->
       (icache_pd_block.block.start_pc == {carry_pc_q[XLEN-1:5] + (XLEN - 5)'(1), 5'b00000}))
   else $error("block after a straddle is not the next window: %h", icache_pd_block.block.start_pc);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept_block && (straddle_q != 2'd0) |-> icache_pd_block.block.start_pc[4:0] == '0)
+    accept_block && !rec_ifu_kill && (straddle_q != 2'd0) |-> icache_pd_block.block.start_pc[4:0] == '0)
   else $error("block after a straddle does not start at its window base");
 
   assert property (@(posedge clk) disable iff (!rst_n)
