@@ -25,10 +25,10 @@ therefore a function of its instructions alone, and the model decodes one
 group at a time.
 
 In each cycle decode takes the longest run of at most six instructions from
-the buffer head whose micro-ops fit into 8 lanes. A ``lui`` or ``auipc`` that
-is not the last instruction of its group ends the run when its successor is
-not also in the run. The micro-ops of a cycle are packed from lane 0 in
-program order.
+the buffer head whose micro-ops fit into 8 lanes. A ``lui`` or ``auipc`` with
+rd not x0 that is not the last instruction of its group ends the run when its
+successor is not among the six instructions at the buffer head. The
+micro-ops of a cycle are packed from lane 0 in program order.
 
 Common fields
 -------------
@@ -741,32 +741,142 @@ clear. ``rec_ifu_kill`` empties the carry, the instruction buffer, the
 output lanes, the pending early redirect and both stop states at that clock
 edge.
 
+Implementation
+--------------
+
+Both units sit in the ``PREDECODE AND DECODE`` section of ``clw_ifu``. The
+instruction buffer is the pipeline register between them, so a block that
+predecode accepts in one cycle can be decoded in the next.
+
+.. list-table:: ``clw_predecode`` ports
+   :header-rows: 1
+   :widths: 28 8 26 38
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``icache_pd_valid``, ``icache_pd_block``
+     - in
+     - 1, ``clw_fetch_block_t``
+     - fetched window with its block, faults and next halfword
+   * - ``pd_icache_ready``
+     - out
+     - 1
+     - block taken this cycle
+   * - ``pd_dec_count``
+     - out
+     - 5
+     - records written to the buffer this cycle, 0 to 16
+   * - ``pd_dec_inst``
+     - out
+     - ``clw_pd_inst_t [16]``
+     - records, packed from slot 0, oldest first
+   * - ``dec_pd_ready``
+     - in
+     - 1
+     - the buffer has room for 16 records
+   * - ``pd_rec_early``
+     - out
+     - ``clw_early_redirect_t``
+     - early redirect, registered, valid for one cycle
+   * - ``rec_ifu_kill``
+     - in
+     - 1
+     - empties predecode at this edge
+   * - ``rec_ifu_redirect_valid``
+     - in
+     - 1
+     - ``rec_ifu_redirect.valid``, ends the drop after an early redirect
+
+.. list-table:: ``clw_decode`` ports
+   :header-rows: 1
+   :widths: 28 8 26 38
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``pd_dec_count``, ``pd_dec_inst``, ``dec_pd_ready``
+     - in, in, out
+     - as above
+     - buffer write port
+   * - ``dec_uopq_valid``, ``dec_uopq_uop``
+     - out
+     - 8, ``clw_uop_t [8]``
+     - registered micro-op lanes, packed from lane 0
+   * - ``uopq_dec_ready``
+     - in
+     - 1
+     - the queue takes every valid lane
+   * - ``rec_ifu_kill``
+     - in
+     - 1
+     - empties the buffer and the lanes at this edge
+
+A record (``clw_pd_inst_t`` in ``clw_decode_pkg``) carries ``pc``,
+``ftq_idx``, ``offset``, ``eob``, the raw bits, ``pred_taken``,
+``pred_target`` and the fetch fault with a flag for a fault on the second
+halfword. Decode expands RVC itself, so predecode scans the raw bits for
+control transfers with a small decoder of its own. Both follow the same
+kind rules.
+
+The instruction buffer holds 32 records. Predecode writes at most 16 per
+cycle, so ``dec_pd_ready`` needs only the registered count. With six reads a
+cycle and a write whenever 16 records fit, the buffer never runs dry on
+straight-line code, and decode delivers six micro-ops a cycle.
+
+Notes on timing:
+
+- The start of each instruction depends on the previous halfword, a chain of
+  16 simple gates. The 16 target adders and the compare against the
+  predicted target run in parallel with it, and only the selection of the
+  first jump waits for the chain.
+- ``pd_rec_early`` is registered to keep the recovery arbitration off the
+  predecode path. Predecode already drops blocks from the cycle after the
+  redirect is raised, so the register costs no wrong-path micro-op.
+- The micro-op lanes are registered and load only when the queue is ready,
+  so ``uopq_dec_ready`` is an enable and no combinational path runs from
+  the queue back into the buffer pointers.
+
 Verification
 ------------
 
-The decoder testbench drives the instruction buffer input of ``clw_decode``
-with decode groups and compares every micro-op with the reference model's
-group decoder, declared in ``dv/model/clw_decode_model.h``:
+Two unit testbenches run under ``make test``. Both are C++ programs around
+the Verilated unit, with assertions on and random initial state.
+
+``test_decode`` drives the buffer input of ``clw_decode`` and compares every
+micro-op with the reference model's group decoder, declared in
+``dv/model/clw_decode_model.h``:
 
 .. code-block:: c++
 
-   struct ClwDecodeInst {     // one instruction of a group, oldest first
-     uint64_t pc;
-     uint32_t bits;           // raw encoding, RVC in bits 15:0
-     uint8_t ftq_idx, offset;
-     bool eob, pred_taken;
-     uint64_t pred_target;
-     bool fault;              // fetch fault
-     uint8_t fault_cause;
-     uint64_t fault_tval;
-   };
    // Appends the micro-ops of one decode group to out, in program order.
    void clw_decode_group(const ClwDecodeInst *insts, size_t count,
                          std::vector<ClwUop> &out);
 
-``ClwUop`` is the model's micro-op record, with one member per field of
-``clw_uop_t`` under the same name.
+``ClwDecodeInst`` holds one instruction of a group as predecode delivers it
+(raw bits, ``pc``, ``ftq_idx``, ``offset``, ``eob``, the prediction and any
+fetch fault), and ``ClwUop`` has one member per field of ``clw_uop_t``.
 
-Random groups mix legal encodings of every class, compressed and not, with
-random words that include illegal ones. Directed groups cover both fusions
-with the same rd, with a different rs1, and split across two groups.
+- Directed fusion cases: ``lui``+``addi`` and ``auipc``+``jalr`` with the
+  same rd, with another rs1, with another rd, with rd x0, split across two
+  groups, at decoder lanes 5 and 6, written by predecode in two cycles, and
+  the RVC forms.
+- Directed groups of AMOs up to the lane limit, and RVC encodings that random
+  halfwords seldom hit (reserved forms, HINTs, ``c.ebreak``).
+- Throughput on straight-line code with the queue always ready, which must
+  reach 5.8 micro-ops a cycle including the pipeline fill.
+- 20,000 random groups with back-pressure, random write splits and kills.
+  Instructions come from a table of every RV64GC, Zba, Zbb, Zbs and system
+  encoding with the free fields random, from random halfwords and from random
+  words. Every micro-op class must be checked at least once, and every class
+  that RVC can encode also from RVC.
+
+``test_predecode`` drives ``clw_predecode`` with blocks cut from random code
+and compares the records and the early redirect with a C++ reference of the
+Alignment, Fetch faults and Early redirect rules above, which takes control
+transfer kinds from the model decoder. Each path of blocks follows the
+redirects, sends wrong-path blocks that must be dropped, and ends in an
+exception or a kill. Every early redirect case, a carried straddle and an
+exception must each be reached.
