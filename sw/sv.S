@@ -62,8 +62,11 @@ leaf_add:
   ret
 
   # PAGE STRADDLE
-  # The runner left the ITLB empty, so both pages of the straddle miss.
+  # A call to the first page puts it in the ITLB, so only the second page of the
+  # straddle misses.
 s_straddle:
+  li t0, VA_STRAD_LO
+  jalr t0
   li t0, VA_STRAD_LO + 0xfe0
   jr t0
 

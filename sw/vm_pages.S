@@ -24,7 +24,8 @@ page_strad_hi:
   .balign 4096
   .globl page_strad_lo
 page_strad_lo:
-  .skip 0xfe0
+  ret
+  place page_strad_lo, 0xfe0
   c.li a0, 1
   wide addi a0, a0, 2
   c.addi a0, 3
@@ -35,9 +36,7 @@ page_strad_lo:
   wide addi a0, a0, 6
   c.addi a0, 2
   c.addi a0, 1
-  .if . - page_strad_lo != 0xffe
-    .error "straddle not at the page end"
-  .endif
+  place page_strad_lo, 0xffe
   .half LOW_HALF(STRADDLE_WORD)
 
   # TAKEN JUMP ACROSS A PAGE, FIRST PAGE
