@@ -355,6 +355,32 @@ class Testbench {
     step();
   }
 
+  // Reset with records and lanes in flight, then write in the first cycle after it
+  void reset_in_traffic() {
+    top_->rst_n = 0;
+    top_->pd_dec_count = static_cast<uint8_t>(1 + random_below(kSlots));
+    top_->uopq_dec_ready = 0;
+    for (int cycle = 0; cycle < 2; ++cycle) {
+      top_->eval();
+      if (top_->dec_uopq_valid != 0) {
+        error("micro-op lanes valid during reset");
+      }
+      clock();
+    }
+    top_->rst_n = 1;
+    feed_.clear();
+    expected_.clear();
+    expected_compressed_.clear();
+    stopped_ = false;
+    top_->eval();
+    if (top_->dec_uopq_valid != 0 || !top_->dec_pd_ready) {
+      error("decode not empty after reset");
+    }
+    ++resets_;
+  }
+
+  uint64_t resets() const { return resets_; }
+
   // Keeps the feed short, and kills once an exception micro-op has come out
   void pace() {
     while (feed_.size() > 48 || (stopped_ && expected_.empty())) {
@@ -486,6 +512,7 @@ class Testbench {
   uint64_t delivered_ = 0;
   uint64_t fused_seen_ = 0;
   uint64_t checked_ = 0;
+  uint64_t resets_ = 0;
   std::deque<bool> expected_compressed_;
   uint64_t class_count_[2][16] = {};
   int errors_ = 0;
@@ -645,6 +672,8 @@ int main(int argc, char** argv) {
     }
     if (tb.random_below(300) == 0) {
       tb.kill();
+    } else if (tb.random_below(1000) == 0) {
+      tb.reset_in_traffic();
     }
   }
   tb.drain("random");
@@ -664,7 +693,11 @@ int main(int argc, char** argv) {
     }
   }
 
-  std::printf("decode testbench: %" PRIu64 " micro-ops checked, %d errors\n", tb.checked(), tb.errors());
+  if (tb.resets() == 0) {
+    tb.error("no reset in traffic");
+  }
+  std::printf("decode testbench: %" PRIu64 " micro-ops checked, %" PRIu64 " resets in traffic, %d errors\n",
+              tb.checked(), tb.resets(), tb.errors());
   if (tb.errors() != 0) {
     std::printf("FAIL\n");
     return 1;

@@ -374,6 +374,7 @@ class Testbench {
   uint64_t earlies() const { return earlies_; }
   uint64_t carries() const { return carries_; }
   uint64_t exceptions() const { return exceptions_; }
+  uint64_t resets() const { return resets_; }
   uint64_t reasons(int reason) const { return reasons_[reason]; }
 
   void error(const std::string& message) {
@@ -418,6 +419,10 @@ class Testbench {
       }
       if (chance(1)) {
         kill();
+        return;
+      }
+      if (random_below(400) == 0) {
+        reset_in_traffic(block);
         return;
       }
       const uint64_t window = block.start_pc & ~31ull;
@@ -690,6 +695,22 @@ class Testbench {
     top_->icache_pd_valid = 0;
   }
 
+  // Reset with a block presented and a redirect possibly pending
+  void reset_in_traffic(const Block& block) {
+    drive_block(block);
+    top_->icache_pd_valid = 1;
+    top_->rst_n = 0;
+    top_->eval();
+    for (int cycle = 0; cycle < 2; ++cycle) {
+      pending_early_ = Early();
+      clock();
+    }
+    top_->rst_n = 1;
+    top_->icache_pd_valid = 0;
+    top_->eval();
+    ++resets_;
+  }
+
   void kill() {
     top_->rec_ifu_kill = 1;
     top_->icache_pd_valid = chance(50);
@@ -715,6 +736,7 @@ class Testbench {
   uint64_t earlies_ = 0;
   uint64_t carries_ = 0;
   uint64_t exceptions_ = 0;
+  uint64_t resets_ = 0;
   uint64_t reasons_[Reference::kReasons] = {};
   int errors_ = 0;
   bool trace_ = false;
@@ -756,9 +778,10 @@ int main(int argc, char** argv) {
       tb.error(std::string("no early redirect for ") + reason_names[reason]);
     }
   }
-  if (tb.carries() == 0 || tb.exceptions() == 0) {
-    tb.error("no carried straddle or no exception");
+  if (tb.carries() == 0 || tb.exceptions() == 0 || tb.resets() == 0) {
+    tb.error("no carried straddle, exception or reset in traffic");
   }
+  std::printf("  resets in traffic %" PRIu64 "\n", tb.resets());
   if (tb.errors() != 0) {
     std::printf("FAIL\n");
     return 1;
