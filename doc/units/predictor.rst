@@ -1,0 +1,284 @@
+Predictor
+=========
+
+The predictor turns one start PC a cycle into a fetch block for the FTQ. It
+runs three stages. In s0 the PC register is looked up in the micro-BTB, the
+FTQ entry is allocated with the history checkpoint before the block, and the
+BTB and base table addresses are set up. In s1 the SRAM data returns and the
+BTB tags are compared. In s2 the block is formed from the BTB entry, the base
+counters and the RAS top, written to the FTQ, and compared with what s0
+assumed. A difference overrides s0 in the same cycle, so the block in s1 and
+the one that s0 would have sent are lost (two bubbles).
+
+``clw_bp`` holds the pipeline and instantiates its table units. We put
+``clw_npc``, ``clw_btb`` and ``clw_tage`` inside ``clw_bp`` rather than in
+``clw_ifu``, because every link between them is stage-internal (s0
+addresses, s1 data, an update port shared in one cycle) and none is seen by
+another unit. The observation points keep their names in ``clw_bp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - module
+     - contents
+     - storage
+   * - ``clw_bp``
+     - stage registers, block formation, override, update handshake
+     - flops
+   * - ``clw_npc``
+     - PC register, next-PC priority, 32-entry micro-BTB
+     - flops
+   * - ``clw_ghist``
+     - speculative and committed history, 1,024-bit buffer
+     - flops
+   * - ``clw_hist_shift``, ``clw_fold``
+     - one taken transfer applied to a checkpoint
+     - none
+   * - ``clw_btb``
+     - 4,096-entry BTB, update state machine, init sweep
+     - 8 ``clw_ram_1p`` of 512 x 130
+   * - ``clw_tage``
+     - 8K base counters, two update lanes, init sweep
+     - 2 ``clw_ram_1p`` of 256 x 32
+
+Ports
+-----
+
+``clw_bp`` uses the link names of the microarchitecture notes. Beyond those
+it has the following ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - port
+     - dir
+     - meaning
+   * - ``boot_pc``
+     - in
+     - start of the first block, loaded into s0 until ``ifu_init_done``
+   * - ``btb_ifu_init_done``
+     - out
+     - the BTB sweep has ended (512 cycles after reset)
+   * - ``tage_ifu_init_done``
+     - out
+     - the base table sweep has ended (256 cycles after reset)
+   * - ``perf_override``
+     - out
+     - one-cycle pulse with each s2 override
+
+Next PC
+-------
+
+The PC register takes, in priority order:
+
+1. ``boot_pc`` while ``ifu_init_done`` is low
+2. ``rec_bp_restart.pc``
+3. the s2 target on an override
+4. the micro-BTB target on a hit, when s0 allocates
+5. the next aligned window, when s0 allocates
+
+s0 allocates when ``ifu_init_done`` is set and ``ftq_bp_full``,
+``rec_bp_hold``, a forced update, ``rec_bp_restart.valid`` and an override are
+all clear. The SRAM reads are issued without waiting for the restart and
+override terms, which come late in the cycle. A read whose block does not
+allocate is simply dropped.
+
+Note that s0 allocates nothing in an override cycle. The FTQ then drops only
+the s1 block, and it may equally give the drop priority over an allocation.
+
+Block formation
+---------------
+
+The rules of the prediction notes apply as written. A slot is seen when the
+BTB hit, the slot is valid and its offset is at least ``a[4:1]``. A
+conditional slot is taken when bit 1 of its base counter is set. Every other
+seen slot is taken. The first taken slot by offset ends the block, and a
+return takes ``ras_bp_top`` as its target.
+
+The s2 block overrides when its direction differs from the s0 assumption,
+or when both are taken and the end offset or the target differs. A micro-BTB
+miss assumes a not-taken block that ends at position 15.
+
+``bp_ftq_pred_s2.slots`` carries the BTB slots as read, with ``taken`` set
+for seen slots predicted taken. ``bp_ras_op_s2`` is valid with every s2 block
+and pushes ``window + 2 * (end + 1)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - meta bits
+     - contents
+   * - 1:0
+     - base counter of slot 0 as read at prediction
+   * - 3:2
+     - base counter of slot 1 as read at prediction
+   * - 63:4
+     - zero, reserved for the tagged tables
+
+History
+-------
+
+Global history lives in a 1,024-bit circular buffer with a pointer to the
+newest bit. A taken transfer writes ``g1`` at ``ptr + 1`` and ``g0`` at
+``ptr + 2`` and moves the pointer by two. The checkpoint
+(``clw_hist_ckpt_t``) holds the pointer, path history and the 30 folds, but
+no buffer bits. The bits behind a checkpoint stay valid because wrong-path
+writes only land ahead of its pointer and fewer than 384 bits are ever in
+flight.
+
+The folds are updated with the incremental formula of the prediction notes.
+Each update needs ``h[L-1]`` and ``h[L-2]`` of every table, which are 20 reads
+of the buffer at fixed distances behind a pointer. We keep three sets of
+these reads:
+
+- s0 and restart share one set, because a restart cycle never advances s0.
+  The bits read for the s0 block travel with it to s2.
+- an override uses the bits carried with the s2 block, so it needs no reads
+  of its own
+- the committed copy has its own set
+
+The speculative state takes, in priority order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - event
+     - new state
+   * - restart, ``use_committed``
+     - the committed copy, including a ``ftq_bp_commit`` of the same cycle.
+       ``apply_taken`` is ignored
+   * - restart
+     - ``rec_bp_restart.ckpt``, with one transfer from ``branch_pc`` to
+       ``target`` when ``apply_taken`` is set
+   * - override
+     - the s2 block checkpoint, with its taken transfer if any
+   * - s0 allocates on a micro-BTB hit
+     - the s0 state with the assumed transfer
+
+The committed copy (pointer, path and folds) moves on every
+``ftq_bp_commit`` with ``taken`` set. The recovery unit restarts a flush only
+after every kept block has committed, so the committed copy then equals the
+state after the last retired micro-op.
+
+Micro-BTB
+---------
+
+Each of the 32 entries holds a valid bit, a 2-bit useful counter, the tag
+``a[23:1]``, the end offset, target bits 63 to 1, and ``b[16:1]`` of the
+taken transfer, so s0 forms the history update without an adder. We keep no
+kind, because nothing in s0 uses it.
+
+Training runs one cycle after s2, from a register, to keep the CAM compare
+off the s2 path. It looks the block up again, so an entry changed by an older
+block in the meantime is seen. The replacement follows the prediction notes,
+with invalid entries taken before unused ones. A block whose override would
+have hit an entry trained in the same cycle misses once more. A one-block
+loop therefore takes two overrides to train, and longer loops take one per
+block.
+
+Branch target buffer
+--------------------
+
+The 1,024 sets are split by set bit 0 into two banks of 512 rows. Each bank
+has one ``clw_ram_1p`` per way, so a hit that changes its entry is written
+without a read. An entry is 130 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - field
+     - bits
+     - meaning
+   * - tag
+     - 18
+     - ``{a[4:1], a[38:25]}``
+   * - slot 1, slot 0
+     - 56 each
+     - valid, offset (5), kind (3), target bits 47 to 1
+
+An entry is valid when either slot is. Invalid slots are stored as zero,
+so the sweep writes zero everywhere.
+
+The rewrite is computed from ``ftq_bp_update`` as it is accepted. We read
+"slots are kept in offset order" as valid slots first, so after false slots
+are removed a lone slot moves to slot 0. Base counters stay with their slot
+index. An update then takes one of three paths:
+
+- nothing changed, or a miss with no insertion: accepted at once, no bank
+  cycle
+- a hit whose entry changed: one write to its own way
+- a miss with an insertion: a read of the set, then a write to the way that
+  already holds the tag, the lowest invalid way or the round-robin way, in
+  that order. Only the last case advances the round-robin counter. The tag
+  is checked again because an older update may have allocated the same
+  block after it was predicted, and a set must never hold a tag twice.
+
+Base table
+----------
+
+Bank ``s`` holds the counters of slot ``s``, 16 to a row, so index
+``{a[12:1] ^ a[24:13], s}`` selects bank ``s``, row ``idx[11:4]`` and column
+``idx[3:0]``. Both banks are read by every prediction. Each bank has an
+update lane that reads the row, steps or sets the counter from its current
+value and writes the row back, skipping the write when the counter did not
+change. A lane starts only when the counter in the metadata would change,
+so a trained loop costs no bank cycles. An insertion of a conditional into
+slot ``p`` sets counter ``p`` to 2 and wins over training of the same slot.
+
+Bank arbitration
+----------------
+
+The init sweep owns every bank after reset. Then a prediction read wins over
+an update. An update read or write that has waited 16 cycles asserts a
+force, which holds s0 for one cycle and frees every bank.
+``bp_ftq_update_ready`` is set when the BTB state machine and both lanes can
+take a new block. A waiting BTB write and both lanes each accept the next
+update in the cycle they finish.
+
+Verification
+------------
+
+``make test_bp`` builds ``dv/tb/bp`` with Verilator and runs it with
+assertions on and random initial state. The testbench plays a fake FTQ and
+recovery unit against a five-block loop with a call, a return, a fall-through
+block and a branch at position 16. It resolves every block against the
+program and restarts on each mispredict. Its history comes from the formulas
+of the prediction notes, with folds computed from their definition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - check
+     - when
+   * - path history and all 30 folds of the checkpoint equal the
+       reference history
+     - every block resolved on the correct path
+   * - all 30 folds equal the folds of ``bp_obs_ghist_s0``
+     - every allocation
+   * - ``bp_obs_start_pc_s0``, ``bp_obs_ghist_s0`` and ``bp_obs_path_s0``
+       equal the reference
+     - every restart, after mispredicts and flushes
+   * - the trained loop allocates in every cycle of a 400-cycle window with
+       no override and no restart
+     - cycles 2,000 to 2,400
+   * - ``clw_bp_checker`` assertions
+     - every cycle
+
+The run has three phases: the loop always taken, the loop branch falling
+through every fourth pass with random ``rec_bp_hold`` and slow resolution so
+the FTQ fills, and random flushes from the committed history, half of them
+in the cycle of their last commit.
+
+Known limits
+------------
+
+- The buffer reads take 40 multiplexers of 1,024 inputs, which is most of
+  the area of ``clw_ghist``.
+- ``bp_obs_ghist_s0`` is a full rotation of the buffer. Nothing outside the
+  checker reads it, so synthesis removes it.
