@@ -1,8 +1,5 @@
 #include "common.h"
 
-  # Recursion to depths between 1 and 64 in an irregular order, so the base case
-  # mispredicts at a different depth each time and the return stack wraps past 32.
-
   .text
   .option norelax
 
@@ -42,7 +39,6 @@ main:
   bne s1, s2, calls_fail
 
   # MUTUAL RECURSION
-  # ping and pong call each other, so the return addresses alternate on the stack.
   li a0, 45
   li a1, 0
   call ping
@@ -50,8 +46,7 @@ main:
   li s11, 2
   bne a1, t0, calls_fail
 
-  # ALTERNATE LINK REGISTER
-  # Calls through t0 and returns with jr t0, and a compressed jalr and jr pair.
+  # ALTERNATE LINK AND RVC CALLS
   li a1, 0
   jal t0, leaf_t0
   jal t0, leaf_t0
@@ -103,7 +98,7 @@ rec:
 1:
   ret
 
-  # a1 += a0, then the other one with a0 - 1, until a0 is 0
+  # ping and pong alternate
 ping:
   beqz a0, 1f
   addi sp, sp, -16
@@ -136,7 +131,7 @@ leaf_ra:
   addi a1, a1, 5
   c.jr ra
 
-  # Yields to the caller after each step, until the caller stops resuming it.
+  # yields after each step
 coroutine:
   addi a1, a1, 1
   jalr t0, 0(ra)

@@ -1,6 +1,4 @@
-# Reduce a Spike log (-l --log-commits) to commit and trap lines, from the ELF
-# entry up to the store to tohost. The last input line is "spike-exit CODE".
-
+# last line, added by the recipe
 /^spike-exit / {
   spike_exit = $2
   seen_exit = 1
@@ -9,9 +7,11 @@
 
 done { next }
 
+# symbols and disassembly of -l
 /^core +[0-9]+: >>>>/ { next }
 /^core +[0-9]+: 0x/ { next }
 
+# boot ROM
 !started {
   if ($3 ~ /^[0-3]$/ && $4 == entry)
     started = 1

@@ -27,19 +27,19 @@
 
 /* Test address map of the paged programs */
 #define VA_PAGES 0x10000000
-#define VA_STRAD_LO 0x10000000
-#define VA_STRAD_HI 0x10001000
-#define VA_JUMP_LO 0x10002000
-#define VA_JUMP_HI 0x10003000
+#define VA_STRADDLE_FIRST 0x10000000
+#define VA_STRADDLE_SECOND 0x10001000
+#define VA_JUMP_FIRST 0x10002000
+#define VA_JUMP_SECOND 0x10003000
 #define VA_USER 0x10004000
 #define VA_SWAP 0x10005000
-#define VA_NOEXEC 0x10006000
+#define VA_NO_EXECUTE 0x10006000
 #define VA_UNMAPPED 0x10008000
-#define VA_NOACCESS 0x10009000
+#define VA_NOT_ACCESSED 0x10009000
 #define VA_EDGE 0x1000a000
 #define VA_EDGE_NEXT 0x1000b000
-#define VA_STRAD_FAULT 0x1000c000
-#define VA_STRAD_FAULT_NEXT 0x1000d000
+#define VA_STRADDLE_FAULT 0x1000c000
+#define VA_STRADDLE_FAULT_NEXT 0x1000d000
 #define VA_BAD_PPN 0x1000e000
 #define VA_MEGA 0x40200000
 #define VA_GIGA 0xc0000000
@@ -47,9 +47,9 @@
 #define VA_TOP48 0x7ffffffff000
 #define RAM_BASE 0x80000000
 
-/* Kernel alias base, the kernel sees physical address p at p + HI */
-#define HI39 0xffffffc000000000
-#define HI48 0xffff800000000000
+/* Kernel alias base, the kernel sees physical address p at p + ALIAS */
+#define ALIAS39 0xffffffc000000000
+#define ALIAS48 0xffff800000000000
 
 /* Phase record of the trap runner, in bytes */
 #define PHASE_ENTRY 0
@@ -64,8 +64,8 @@
 #define PHASE_SIZE 96
 
 /* Instruction words for code that is split across pages */
-#define ENC_ADDI(rd, rs1, imm) ((((imm) & 0xfff) << 20) | ((rs1) << 15) | ((rd) << 7) | 0x13)
-#define ENC_JAL(rd, off) (((((off) >> 20) & 1) << 31) | ((((off) >> 1) & 0x3ff) << 21) | ((((off) >> 11) & 1) << 20) | ((((off) >> 12) & 0xff) << 12) | ((rd) << 7) | 0x6f)
+#define ENCODE_ADDI(rd, rs1, imm) ((((imm) & 0xfff) << 20) | ((rs1) << 15) | ((rd) << 7) | 0x13)
+#define ENCODE_JAL(rd, off) (((((off) >> 20) & 1) << 31) | ((((off) >> 1) & 0x3ff) << 21) | ((((off) >> 11) & 1) << 20) | ((((off) >> 12) & 0xff) << 12) | ((rd) << 7) | 0x6f)
 #define LOW_HALF(word) ((word) & 0xffff)
 #define HIGH_HALF(word) (((word) >> 16) & 0xffff)
 

@@ -94,8 +94,7 @@ main:
   j fusion_fail
 6:
 
-  # PAIRS AT EVERY POSITION OF A WINDOW
-  # The pair starts at each of the 8 word offsets, so some pairs cross a window end.
+  # PAIRS AT EVERY WORD OFFSET
   li s4, 0
   .balign 32
   .irp position, 0, 1, 2, 3, 4, 5, 6, 7

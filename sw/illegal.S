@@ -66,7 +66,6 @@ case_branch_target:
   ret
 
   # TRAP CHECK
-  # Records the trap, compares epc and tval with the next case and skips the instruction.
   .balign 4
 illegal_trap:
   csrr t1, mcause
@@ -88,6 +87,7 @@ illegal_trap:
   addi a0, s1, 0x300
   bne t2, t5, trap_fail
 
+  # skip the instruction
   andi t5, t2, 3
   li t6, 3
   addi t3, t3, 2

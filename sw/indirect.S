@@ -1,8 +1,5 @@
 #include "common.h"
 
-  # A dispatch loop jumps through a table of 8 handlers with a selector that follows
-  # a short repeating pattern, then calls through a second table.
-
   .text
   .option norelax
 
@@ -48,7 +45,7 @@ dispatch_next:
   bne s1, s3, indirect_fail
 
   # CALL TABLE
-  # jalr ra through a register, jalr with an offset, and jalr with a link in a3
+  # three jalr forms
   li s1, 0
   li s0, 0
   la s2, call_table

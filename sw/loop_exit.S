@@ -1,9 +1,5 @@
 #include "common.h"
 
-  # An inner loop of three instructions whose back-edge sits early in its window, with
-  # the exit path in the rest of the same window. Trip counts of 2 to 9 make the
-  # back-edge fall through once per outer iteration.
-
   .text
   .option norelax
   .option norvc
@@ -25,6 +21,8 @@ outer:
   add s3, s3, t1
   j inner
 
+  # The exit path shares the window of the back-edge, so every exit extends the
+  # block past the branch that was predicted taken.
   .balign 32
 inner:
   addi s1, s1, 1

@@ -1,8 +1,5 @@
 #include "common.h"
 
-  # BLOCKS windows of 8 instructions, each ending in a taken branch to the window
-  # STRIDE places further on. The last window closes the loop and falls into the exit.
-
   .text
   .option norelax
   .option norvc
@@ -73,6 +70,7 @@ main:
   sd zero, 8(sp)
   j window_base + 32 * (STRIDE - 1)
 
+  # Block i jumps to block i + STRIDE, and the last block falls into the exit.
   .balign 32
 window_base:
   blocks 0, %(BLOCKS - 1)

@@ -35,8 +35,8 @@ main:
   leap sv48_hole, 4, 0x0000800000000000
   leap sv48_canonical, 5, 0x0000004000000000
   leap sv48_top, 6, VA_TOP48 + 0xff0
-  leap m_above, 7, 0x0001000000000000
-  leap m_no_memory, 8, 0x0000fffffffff000
+  leap machine_above, 7, 0x0001000000000000
+  leap machine_no_memory, 8, 0x0000fffffffff000
   leap bare_above, 9, 0x0001000000000000
   leap bare_top, 10, 0xfffffffffffffff0
 
@@ -45,14 +45,14 @@ main:
   .balign 8
 phases:
   # entry, privilege, satp, cause, tval, epc, a0, hook, then room for what was seen
-  .dword sv39_hole + HI39, 1, SV39_A, CAUSE_FETCH_PAGE, 0x0000004000000000, 0x0000004000000000, 1, 0, 0, 0, 0, 0
-  .dword sv39_high_hole + HI39, 1, SV39_A, CAUSE_FETCH_PAGE, 0xffffff8000000000, 0xffffff8000000000, 2, 0, 0, 0, 0, 0
-  .dword sv39_top + HI39, 1, SV39_A, CAUSE_FETCH_PAGE, 0x0000004000000000, 0x0000003ffffffffe, 3 + 7, 0, 0, 0, 0, 0
-  .dword sv48_hole + HI48, 1, SV48_A, CAUSE_FETCH_PAGE, 0x0000800000000000, 0x0000800000000000, 4, 0, 0, 0, 0, 0
-  .dword sv48_canonical + HI48, 1, SV48_A, CAUSE_FETCH_PAGE, 0x0000004000000000, 0x0000004000000000, 5, 0, 0, 0, 0, 0
-  .dword sv48_top + HI48, 1, SV48_A, CAUSE_FETCH_PAGE, 0x0000800000000000, 0x0000800000000000, 6 + 8, 0, 0, 0, 0, 0
-  .dword m_above, 3, SV48_A, CAUSE_FETCH_ACCESS, 0x0001000000000000, 0x0001000000000000, 7, 0, 0, 0, 0, 0
-  .dword m_no_memory, 3, SV48_A, CAUSE_FETCH_ACCESS, 0x0000fffffffff000, 0x0000fffffffff000, 8, 0, 0, 0, 0, 0
+  .dword sv39_hole + ALIAS39, 1, SV39_A, CAUSE_FETCH_PAGE, 0x0000004000000000, 0x0000004000000000, 1, 0, 0, 0, 0, 0
+  .dword sv39_high_hole + ALIAS39, 1, SV39_A, CAUSE_FETCH_PAGE, 0xffffff8000000000, 0xffffff8000000000, 2, 0, 0, 0, 0, 0
+  .dword sv39_top + ALIAS39, 1, SV39_A, CAUSE_FETCH_PAGE, 0x0000004000000000, 0x0000003ffffffffe, 3 + 7, 0, 0, 0, 0, 0
+  .dword sv48_hole + ALIAS48, 1, SV48_A, CAUSE_FETCH_PAGE, 0x0000800000000000, 0x0000800000000000, 4, 0, 0, 0, 0, 0
+  .dword sv48_canonical + ALIAS48, 1, SV48_A, CAUSE_FETCH_PAGE, 0x0000004000000000, 0x0000004000000000, 5, 0, 0, 0, 0, 0
+  .dword sv48_top + ALIAS48, 1, SV48_A, CAUSE_FETCH_PAGE, 0x0000800000000000, 0x0000800000000000, 6 + 8, 0, 0, 0, 0, 0
+  .dword machine_above, 3, SV48_A, CAUSE_FETCH_ACCESS, 0x0001000000000000, 0x0001000000000000, 7, 0, 0, 0, 0, 0
+  .dword machine_no_memory, 3, SV48_A, CAUSE_FETCH_ACCESS, 0x0000fffffffff000, 0x0000fffffffff000, 8, 0, 0, 0, 0, 0
   .dword bare_above, 1, 0, CAUSE_FETCH_ACCESS, 0x0001000000000000, 0x0001000000000000, 9, 0, 0, 0, 0, 0
   .dword bare_top, 1, 0, CAUSE_FETCH_ACCESS, 0xfffffffffffffff0, 0xfffffffffffffff0, 10, 0, 0, 0, 0, 0
   .dword 0

@@ -60,9 +60,9 @@ static uint64_t satp_value(int levels, unsigned asid, uint64_t *root)
   return (mode << 60) | ((uint64_t)asid << 44) | ((uint64_t)root >> 12);
 }
 
-extern char page_strad_lo[], page_strad_hi[], page_jump_lo[], page_jump_hi[];
+extern char page_straddle_first[], page_straddle_second[], page_jump_first[], page_jump_second[];
 extern char page_user[], page_swap1[], page_swap2[], page_swap3[];
-extern char page_noexec[], page_noaccess[], page_edge[], page_strad_fault[];
+extern char page_no_execute[], page_not_accessed[], page_edge[], page_straddle_fault[];
 
 /* Indexed by levels - 3 */
 uint64_t vm_satp_a[2];
@@ -83,28 +83,28 @@ static uint64_t *vm_build(int levels, char *swap_page)
 
   // superpages of the kernel
   if (levels == 3)
-    error |= pt_map(root, levels, HI39 + RAM_BASE, RAM_BASE, 2, KERNEL);
+    error |= pt_map(root, levels, ALIAS39 + RAM_BASE, RAM_BASE, 2, KERNEL);
   else
-    error |= pt_map(root, levels, HI48, 0, 3, KERNEL);
+    error |= pt_map(root, levels, ALIAS48, 0, 3, KERNEL);
   error |= pt_map(root, levels, VA_GIGA, RAM_BASE, 2, KERNEL);
   error |= pt_map(root, levels, VA_MEGA, RAM_BASE, 1, KERNEL);
 
   // 4 KiB test pages
-  error |= pt_map(root, levels, VA_STRAD_LO, (uint64_t)page_strad_lo, 0, CODE);
-  error |= pt_map(root, levels, VA_STRAD_HI, (uint64_t)page_strad_hi, 0, CODE);
-  error |= pt_map(root, levels, VA_JUMP_LO, (uint64_t)page_jump_lo, 0, CODE);
-  error |= pt_map(root, levels, VA_JUMP_HI, (uint64_t)page_jump_hi, 0, CODE);
+  error |= pt_map(root, levels, VA_STRADDLE_FIRST, (uint64_t)page_straddle_first, 0, CODE);
+  error |= pt_map(root, levels, VA_STRADDLE_SECOND, (uint64_t)page_straddle_second, 0, CODE);
+  error |= pt_map(root, levels, VA_JUMP_FIRST, (uint64_t)page_jump_first, 0, CODE);
+  error |= pt_map(root, levels, VA_JUMP_SECOND, (uint64_t)page_jump_second, 0, CODE);
   error |= pt_map(root, levels, VA_USER, (uint64_t)page_user, 0, CODE | PTE_U);
   error |= pt_map(root, levels, VA_SWAP, (uint64_t)swap_page, 0, CODE);
-  error |= pt_map(root, levels, VA_NOEXEC, (uint64_t)page_noexec, 0, PTE_V | PTE_R | PTE_A | PTE_D);
-  error |= pt_map(root, levels, VA_NOACCESS, (uint64_t)page_noaccess, 0, PTE_V | PTE_R | PTE_X);
+  error |= pt_map(root, levels, VA_NO_EXECUTE, (uint64_t)page_no_execute, 0, PTE_V | PTE_R | PTE_A | PTE_D);
+  error |= pt_map(root, levels, VA_NOT_ACCESSED, (uint64_t)page_not_accessed, 0, PTE_V | PTE_R | PTE_X);
   error |= pt_map(root, levels, VA_EDGE, (uint64_t)page_edge, 0, CODE);
-  error |= pt_map(root, levels, VA_STRAD_FAULT, (uint64_t)page_strad_fault, 0, CODE);
+  error |= pt_map(root, levels, VA_STRADDLE_FAULT, (uint64_t)page_straddle_fault, 0, CODE);
   error |= pt_map(root, levels, VA_BAD_PPN, 1ull << 48, 0, CODE);
 
   // last page below the canonical hole
   if (levels == 3)
-    error |= pt_map(root, levels, VA_TOP39, (uint64_t)page_strad_fault, 0, CODE);
+    error |= pt_map(root, levels, VA_TOP39, (uint64_t)page_straddle_fault, 0, CODE);
   else
     error |= pt_map(root, levels, VA_TOP48, (uint64_t)page_edge, 0, CODE);
 

@@ -1,10 +1,5 @@
 #include "common.h"
 
-  # Compressed code with 32-bit instructions at window offset 30: straight-line ones,
-  # inside a line and across a line end, a taken jump and a taken back-edge that
-  # straddle, and a jump target at offset 30. The loop is entered from a prelude
-  # whose last instruction straddles into the loop head window.
-
   .text
   .option norelax
   .option rvc

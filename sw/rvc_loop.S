@@ -1,8 +1,5 @@
 #include "common.h"
 
-  # 16 windows of 9 to 12 instructions, each ending in a taken branch to the window
-  # 5 places further on, as in loops.S but mostly compressed.
-
   .text
   .option norelax
   .option rvc

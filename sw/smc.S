@@ -1,8 +1,5 @@
 #include "common.h"
 
-  # Every patch is a store to code that has already run, then fence.i, then the
-  # patched code runs again and its result is checked.
-
   .text
   .option norelax
   .option norvc
@@ -18,7 +15,7 @@ main:
   li s11, 1
   bne a0, t0, smc_fail
   la t1, patch_site
-  li t2, ENC_ADDI(10, 0, 2)
+  li t2, ENCODE_ADDI(10, 0, 2)
   sw t2, 0(t1)
   fence.i
   call patch_site
@@ -32,7 +29,7 @@ main:
   li s2, 0
   la s3, loop_site
 1:
-  li t2, ENC_ADDI(9, 9, 0)
+  li t2, ENCODE_ADDI(9, 9, 0)
   slli t3, s2, 20
   or t2, t2, t3
   sw t2, 0(s3)
@@ -52,7 +49,7 @@ loop_site:
   li s2, 1
   la s3, next_site
 2:
-  li t2, ENC_ADDI(10, 0, 0)
+  li t2, ENCODE_ADDI(10, 0, 0)
   slli t3, s2, 20
   or t2, t2, t3
   sw t2, 0(s3)
@@ -78,7 +75,7 @@ next_site:
   li t2, 0x4511
   sh t2, 0(t1)
   la t1, straddle_site
-  li t2, ENC_ADDI(10, 10, 0x40)
+  li t2, ENCODE_ADDI(10, 10, 0x40)
   sh t2, 0(t1)
   srli t2, t2, 16
   sh t2, 2(t1)

@@ -22,7 +22,6 @@ _start:
   j exit
 
   # EXIT THROUGH HTIF
-  # a0 = 0 passes, any other value is the failure code.
   .globl exit
 exit:
   slli a0, a0, 1

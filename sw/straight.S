@@ -1,7 +1,5 @@
 #include "common.h"
 
-  # 64 windows of eight 32-bit instructions with no branch but the loop's own.
-
   .text
   .option norelax
   .option norvc

@@ -1,5 +1,3 @@
-# RISC-V test programs and their Spike commit traces
-
 SW_CC ?= riscv64-unknown-elf-gcc
 SW_NM ?= riscv64-unknown-elf-nm
 SW_OBJDUMP ?= riscv64-unknown-elf-objdump

@@ -1,9 +1,5 @@
 #include "common.h"
 
-  # A loop of 272 windows of 11 instructions (2,992 in all, plus the loop branch),
-  # 6 compressed and 5 full-size in each window. Every fourth window ends in a taken
-  # jump to the next one.
-
   .text
   .option norelax
   .option rvc
@@ -36,6 +32,7 @@ main:
   li s3, 0
   j kernel
 
+  # 272 windows of 11
   .balign 32
 kernel:
   .rept 68

@@ -1,31 +1,32 @@
 #include "common.h"
 
-  # Physical pages of the test address map. Code here runs only at the virtual
-  # addresses given in common.h, so it is position independent and ends in ecall.
   .section .text.pages, "ax"
   .option norelax
   .option rvc
 
-#define STRADDLE_WORD ENC_ADDI(10, 10, 0x123)
-#define JUMP_WORD ENC_JAL(0, 0xf00 - 0xffe)
+  # Code here runs only at the virtual addresses of the test map, so it is
+  # position independent and leaves through ecall or ret.
+
+#define STRADDLE_WORD ENCODE_ADDI(10, 10, 0x123)
+#define JUMP_WORD ENCODE_JAL(0, 0xf00 - 0xffe)
 
   # STRADDLE, SECOND PAGE
   # Placed below the first page in memory, so the two halves are not physically adjacent.
   .balign 4096
-  .globl page_strad_hi
-page_strad_hi:
+  .globl page_straddle_second
+page_straddle_second:
   .half HIGH_HALF(STRADDLE_WORD)
   wide addi a0, a0, 2
-  li t0, VA_JUMP_LO + 0xf00
+  li t0, VA_JUMP_FIRST + 0xf00
   li t2, 3
   jr t0
 
   # STRADDLE, FIRST PAGE
   .balign 4096
-  .globl page_strad_lo
-page_strad_lo:
+  .globl page_straddle_first
+page_straddle_first:
   ret
-  place page_strad_lo, 0xfe0
+  place page_straddle_first, 0xfe0
   c.li a0, 1
   wide addi a0, a0, 2
   c.addi a0, 3
@@ -36,28 +37,28 @@ page_strad_lo:
   wide addi a0, a0, 6
   c.addi a0, 2
   c.addi a0, 1
-  place page_strad_lo, 0xffe
+  place page_straddle_first, 0xffe
   .half LOW_HALF(STRADDLE_WORD)
 
   # TAKEN JUMP ACROSS A PAGE, FIRST PAGE
   .balign 4096
-  .globl page_jump_lo
-page_jump_lo:
+  .globl page_jump_first
+page_jump_first:
   .skip 0xe00
 jump_exit:
   ecall
-  .skip 0xf00 - (. - page_jump_lo)
+  .skip 0xf00 - (. - page_jump_first)
 jump_loop:
   c.addi a0, 1
   c.addi t2, -1
   wide beqz t2, jump_exit
-  .fill (0xffe - (. - page_jump_lo)) / 2, 2, 0x0001
+  .fill (0xffe - (. - page_jump_first)) / 2, 2, 0x0001
   .half LOW_HALF(JUMP_WORD)
 
   # TAKEN JUMP ACROSS A PAGE, SECOND PAGE
   .balign 4096
-  .globl page_jump_hi
-page_jump_hi:
+  .globl page_jump_second
+page_jump_second:
   .half HIGH_HALF(JUMP_WORD)
   c.unimp
 
@@ -100,15 +101,15 @@ page_swap3:
 
   # READABLE, NOT EXECUTABLE
   .balign 4096
-  .globl page_noexec
-page_noexec:
+  .globl page_no_execute
+page_no_execute:
   li a0, 0x99
   ecall
 
   # ACCESSED BIT CLEAR
   .balign 4096
-  .globl page_noaccess
-page_noaccess:
+  .globl page_not_accessed
+page_not_accessed:
   li a0, 0x98
   ecall
 
@@ -123,11 +124,11 @@ page_edge:
 
   # STRADDLES INTO THE NEXT PAGE
   .balign 4096
-  .globl page_strad_fault
-page_strad_fault:
+  .globl page_straddle_fault
+page_straddle_fault:
   .skip 0xff0
   .rept 7
   c.addi a0, 1
   .endr
-  .half LOW_HALF(ENC_ADDI(10, 10, 1))
+  .half LOW_HALF(ENCODE_ADDI(10, 10, 1))
   .balign 4096
