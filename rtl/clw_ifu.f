@@ -24,6 +24,7 @@ clw_bp.sv
 clw_ftq.sv
 clw_ras.sv
 clw_recover.sv
+clw_uopq.sv
 clw_rvc_expand.sv
 clw_decoder.sv
 clw_predecode.sv
