@@ -33,6 +33,7 @@ module clw_ghist
   localparam int unsigned HIST_LENGTH[TAGE_TABLES] = '{5, 9, 15, 25, 43, 74, 127, 218, 373, 640};
 
   typedef logic [GHIST_PTR_WIDTH-1:0] ptr_t;
+  typedef logic [GHIST_PTR_WIDTH-2:0] pair_t;  // pointer without its bit 0
 
   logic [GHIST_BUFFER_BITS-1:0] buffer_q;
   clw_hist_ckpt_t spec_q;
@@ -42,7 +43,7 @@ module clw_ghist
 
   logic restart;
   logic restart_shift;
-  ptr_t read_ptr;
+  pair_t read_pair;
   clw_hist_ckpt_t front_base;
   clw_hist_ckpt_t front_shifted;
   logic [PATH_WIDTH-1:0] front_branch;
@@ -60,12 +61,18 @@ module clw_ghist
   logic [PATH_WIDTH-1:0] write_mixed;
 
   // OLDEST BITS OF EACH TABLE
+  // The pointer moves in steps of two from zero, so it is always even and
+  // each read selects among 512 buffer bits of a known parity.
+  function automatic ptr_t behind(pair_t pair, int unsigned distance);
+    return {pair - pair_t'((distance + 1) / 2), 1'(distance % 2)};
+  endfunction
+
   function automatic logic [2*TAGE_TABLES-1:0] drop_bits(logic [GHIST_BUFFER_BITS-1:0] buffer,
-                                                         ptr_t ptr);
+                                                         pair_t pair);
     logic [2*TAGE_TABLES-1:0] drop;
     for (int t = 0; t < TAGE_TABLES; t++) begin
-      drop[2*t+1] = buffer[ptr-ptr_t'(HIST_LENGTH[t]-1)];
-      drop[2*t]   = buffer[ptr-ptr_t'(HIST_LENGTH[t]-2)];
+      drop[2*t+1] = buffer[behind(pair, HIST_LENGTH[t]-1)];
+      drop[2*t]   = buffer[behind(pair, HIST_LENGTH[t]-2)];
     end
     return drop;
   endfunction
@@ -75,8 +82,9 @@ module clw_ghist
   // buffer read multiplexers.
   assign restart = bp_ghist_restart;
   assign restart_shift = restart && !bp_ghist_restart_committed && bp_ghist_restart_taken;
-  assign read_ptr = restart ? bp_ghist_restart_ckpt.ptr : spec_q.ptr;
-  assign front_drop = drop_bits(buffer_q, read_ptr);
+  assign read_pair = restart ? bp_ghist_restart_ckpt.ptr[GHIST_PTR_WIDTH-1:1] :
+      spec_q.ptr[GHIST_PTR_WIDTH-1:1];
+  assign front_drop = drop_bits(buffer_q, read_pair);
   assign front_base = restart ? bp_ghist_restart_ckpt : spec_q;
   assign front_branch = restart ? bp_ghist_restart_branch : bp_ghist_branch_s0;
   assign front_target = restart ? bp_ghist_restart_target : bp_ghist_target_s0;
@@ -99,7 +107,7 @@ module clw_ghist
   );
 
   // COMMITTED COPY
-  assign commit_drop = drop_bits(buffer_q, commit_q.ptr);
+  assign commit_drop = drop_bits(buffer_q, commit_q.ptr[GHIST_PTR_WIDTH-1:1]);
 
   clw_hist_shift u_commit_shift (
       .hist     (commit_q),

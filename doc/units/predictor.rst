@@ -278,7 +278,8 @@ in the cycle of their last commit.
 Known limits
 ------------
 
-- The buffer reads take 40 multiplexers of 1,024 inputs, which is most of
-  the area of ``clw_ghist``.
+- The buffer reads take 40 multiplexers of 512 inputs, which is most of the
+  area of ``clw_ghist``. They use 512 because the pointer is always even,
+  which the checker asserts for every allocation and restart checkpoint.
 - ``bp_obs_ghist_s0`` is a full rotation of the buffer. Nothing outside the
   checker reads it, so synthesis removes it.

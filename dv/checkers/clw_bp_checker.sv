@@ -69,6 +69,17 @@ module clw_bp_checker
   ))
   else $error("clw_bp allocated an unknown start PC");
 
+  // The history buffer reads rely on an even pointer.
+  a_alloc_ptr_even :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_alloc_s0.valid |-> !bp_ftq_alloc_s0.ckpt.ptr[0])
+  else $error("odd history pointer in an allocation");
+
+  a_restart_ptr_even :
+  assert property (@(posedge clk) disable iff (!active_q)
+    rec_bp_restart.valid && !rec_bp_restart.use_committed |-> !rec_bp_restart.ckpt.ptr[0])
+  else $error("odd history pointer in a restart checkpoint");
+
   // UPDATE HANDSHAKE
   a_update_hold :
   assert property (@(posedge clk) disable iff (!active_q)
