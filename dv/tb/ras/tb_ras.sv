@@ -19,9 +19,12 @@ module tb_ras;
   } state_e;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
+
+  // Reset falls after time zero so that every asynchronous reset sees an edge
+  initial #1 rst_n = 1'b0;
 
   // DUT
   logic bp_ras_ckpt_valid_s2;

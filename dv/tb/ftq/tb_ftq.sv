@@ -1,0 +1,1093 @@
+// FTQ, return stack and recovery testbench against a block-level model.
+module tb_ftq;
+  import clw_pkg::*;
+  import tb_ftq_block_pkg::*;
+
+  localparam int RAS_DEPTH = 32;
+  localparam int PHASE_CYCLES = 6000;
+  localparam int PHASES = 7;
+  localparam int WATCHDOG_CYCLES = 3000;
+
+  typedef enum int {
+    PHASE_MIXED,
+    PHASE_CALLS,
+    PHASE_RETURNS,
+    PHASE_UPDATE_STALL,
+    PHASE_DOUBLE_MISPREDICT,
+    PHASE_FLUSHES,
+    PHASE_RESET
+  } phase_e;
+
+  typedef struct {
+    int seq;
+    int idx;
+    int offset;
+    bit eob;
+    bit branch;
+    bit pred_taken;
+    clw_cti_kind_e kind;
+    clw_pc_t pred_target;
+    bit resolved;
+  } uop_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic ifu_init_done = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Reset falls after time zero so that every asynchronous reset sees an edge
+  initial #1 rst_n = 1'b0;
+
+  // DUT
+  clw_ftq_alloc_t bp_ftq_alloc_s0;
+  clw_ftq_idx_t ftq_bp_alloc_idx;
+  logic ftq_bp_full;
+  clw_ftq_pred_t bp_ftq_pred_s2;
+  clw_ras_op_t bp_ras_op_s2;
+  clw_pc_t ras_bp_top;
+  logic ftq_bp_update_valid;
+  clw_bp_update_t ftq_bp_update;
+  logic bp_ftq_update_ready;
+  clw_bp_commit_t ftq_bp_commit;
+  clw_bp_restart_t rec_bp_restart;
+  logic rec_bp_hold;
+  logic ftq_fetch_valid;
+  clw_ftq_fetch_t ftq_fetch_block;
+  logic fetch_ftq_ready;
+  clw_early_redirect_t pd_rec_early;
+  logic rec_ifu_kill;
+  clw_redirect_t rec_ifu_redirect;
+  clw_resolve_t [RESOLVE_PORTS-1:0] resolve;
+  clw_retire_t [RETIRE_LANES-1:0] retire;
+  clw_flush_t flush;
+  logic perf_mispredict;
+  logic perf_early_redirect;
+
+  logic rec_ftq_hold;
+  logic rec_ftq_flush;
+  logic rec_ftq_drop_valid;
+  clw_ftq_idx_t rec_ftq_drop_idx;
+  clw_early_redirect_t rec_ftq_early;
+  logic rec_ftq_ckpt_read;
+  clw_ftq_idx_t rec_ftq_ckpt_idx;
+  clw_hist_ckpt_t ftq_rec_ckpt;
+  logic [XLEN-1:5] ftq_rec_window;
+  clw_ftq_idx_t ftq_rec_commit_idx;
+  logic [FTQ_IDX_WIDTH:0] ftq_rec_fetched;
+  logic ftq_rec_caught_up;
+  clw_ftq_idx_t ftq_rec_kept_idx;
+  logic ftq_rec_keep_none;
+  clw_ftq_idx_t ftq_ras_oldest_idx;
+  logic ftq_ras_commit_valid;
+  clw_ftq_idx_t ftq_ras_commit_idx;
+  logic ftq_ras_commit_push;
+  logic ftq_ras_commit_pop;
+  clw_pc_t ftq_ras_commit_ret_addr;
+  logic rec_ras_ckpt_read;
+  clw_ftq_idx_t rec_ras_ckpt_idx;
+  logic rec_ras_restore_valid;
+  logic rec_ras_restore_committed;
+  clw_ftq_idx_t rec_ras_restore_idx;
+  logic rec_ras_restore_push;
+  logic rec_ras_restore_pop;
+  clw_pc_t rec_ras_restore_ret_addr;
+
+  clw_ftq u_ftq (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ifu_init_done          (ifu_init_done),
+      .bp_ftq_alloc_s0        (bp_ftq_alloc_s0),
+      .ftq_bp_alloc_idx       (ftq_bp_alloc_idx),
+      .ftq_bp_full            (ftq_bp_full),
+      .bp_ftq_pred_s2         (bp_ftq_pred_s2),
+      .ftq_bp_update_valid    (ftq_bp_update_valid),
+      .ftq_bp_update          (ftq_bp_update),
+      .bp_ftq_update_ready    (bp_ftq_update_ready),
+      .ftq_bp_commit          (ftq_bp_commit),
+      .ftq_fetch_valid        (ftq_fetch_valid),
+      .ftq_fetch_block        (ftq_fetch_block),
+      .fetch_ftq_ready        (fetch_ftq_ready),
+      .resolve                (resolve),
+      .retire                 (retire),
+      .rec_ftq_hold           (rec_ftq_hold),
+      .rec_ftq_flush          (rec_ftq_flush),
+      .rec_ftq_drop_valid     (rec_ftq_drop_valid),
+      .rec_ftq_drop_idx       (rec_ftq_drop_idx),
+      .rec_ftq_early          (rec_ftq_early),
+      .rec_ftq_ckpt_read      (rec_ftq_ckpt_read),
+      .rec_ftq_ckpt_idx       (rec_ftq_ckpt_idx),
+      .ftq_rec_ckpt           (ftq_rec_ckpt),
+      .ftq_rec_window         (ftq_rec_window),
+      .ftq_rec_commit_idx     (ftq_rec_commit_idx),
+      .ftq_rec_fetched        (ftq_rec_fetched),
+      .ftq_rec_caught_up      (ftq_rec_caught_up),
+      .ftq_rec_kept_idx       (ftq_rec_kept_idx),
+      .ftq_rec_keep_none      (ftq_rec_keep_none),
+      .ftq_ras_oldest_idx     (ftq_ras_oldest_idx),
+      .ftq_ras_commit_valid   (ftq_ras_commit_valid),
+      .ftq_ras_commit_idx     (ftq_ras_commit_idx),
+      .ftq_ras_commit_push    (ftq_ras_commit_push),
+      .ftq_ras_commit_pop     (ftq_ras_commit_pop),
+      .ftq_ras_commit_ret_addr(ftq_ras_commit_ret_addr)
+  );
+
+  clw_ras u_ras (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bp_ras_ckpt_valid_s2     (bp_ftq_pred_s2.valid),
+      .bp_ras_ckpt_idx_s2       (bp_ftq_pred_s2.ftq_idx),
+      .bp_ras_op_s2             (bp_ras_op_s2),
+      .ras_bp_top               (ras_bp_top),
+      .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),
+      .ftq_ras_commit_valid     (ftq_ras_commit_valid),
+      .ftq_ras_commit_idx       (ftq_ras_commit_idx),
+      .ftq_ras_commit_push      (ftq_ras_commit_push),
+      .ftq_ras_commit_pop       (ftq_ras_commit_pop),
+      .ftq_ras_commit_ret_addr  (ftq_ras_commit_ret_addr),
+      .rec_ras_ckpt_read        (rec_ras_ckpt_read),
+      .rec_ras_ckpt_idx         (rec_ras_ckpt_idx),
+      .rec_ras_restore_valid    (rec_ras_restore_valid),
+      .rec_ras_restore_committed(rec_ras_restore_committed),
+      .rec_ras_restore_idx      (rec_ras_restore_idx),
+      .rec_ras_restore_push     (rec_ras_restore_push),
+      .rec_ras_restore_pop      (rec_ras_restore_pop),
+      .rec_ras_restore_ret_addr (rec_ras_restore_ret_addr)
+  );
+
+  clw_recover u_recover (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ifu_init_done            (ifu_init_done),
+      .resolve                  (resolve),
+      .flush_valid              (flush.valid),
+      .flush_pc                 (flush.pc),
+      .pd_rec_early             (pd_rec_early),
+      .ftq_rec_commit_idx       (ftq_rec_commit_idx),
+      .ftq_rec_fetched          (ftq_rec_fetched),
+      .ftq_rec_ckpt             (ftq_rec_ckpt),
+      .ftq_rec_window           (ftq_rec_window),
+      .ftq_rec_caught_up        (ftq_rec_caught_up),
+      .ftq_rec_kept_idx         (ftq_rec_kept_idx),
+      .ftq_rec_keep_none        (ftq_rec_keep_none),
+      .rec_ftq_hold             (rec_ftq_hold),
+      .rec_ftq_flush            (rec_ftq_flush),
+      .rec_ftq_drop_valid       (rec_ftq_drop_valid),
+      .rec_ftq_drop_idx         (rec_ftq_drop_idx),
+      .rec_ftq_early            (rec_ftq_early),
+      .rec_ftq_ckpt_read        (rec_ftq_ckpt_read),
+      .rec_ftq_ckpt_idx         (rec_ftq_ckpt_idx),
+      .rec_ras_ckpt_read        (rec_ras_ckpt_read),
+      .rec_ras_ckpt_idx         (rec_ras_ckpt_idx),
+      .rec_ras_restore_valid    (rec_ras_restore_valid),
+      .rec_ras_restore_committed(rec_ras_restore_committed),
+      .rec_ras_restore_idx      (rec_ras_restore_idx),
+      .rec_ras_restore_push     (rec_ras_restore_push),
+      .rec_ras_restore_pop      (rec_ras_restore_pop),
+      .rec_ras_restore_ret_addr (rec_ras_restore_ret_addr),
+      .rec_ifu_kill             (rec_ifu_kill),
+      .rec_ifu_redirect         (rec_ifu_redirect),
+      .rec_bp_restart           (rec_bp_restart),
+      .rec_bp_hold              (rec_bp_hold),
+      .perf_mispredict          (perf_mispredict),
+      .perf_early_redirect      (perf_early_redirect)
+  );
+
+  // RUN STATE
+  int cycle;
+  int errors;
+  phase_e phase;
+  bit trace;
+  int next_seq;
+  tb_ftq_block blocks[int];  // every block by sequence number
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic clw_pc_t random_pc();
+    return {$urandom(), $urandom()} & 64'h0000_7fff_ffff_fffe;
+  endfunction
+
+  // MODEL
+  // Blocks from the update pointer to the allocation pointer, in order. The
+  // first commit_count are committed and wait for their update.
+  tb_ftq_block model_queue[$];
+  int commit_count;
+  int fetch_count;
+  int model_next_idx;
+  bit last_valid;
+  int last_seq;
+  int last_offset;
+  bit last_eob;
+  clw_pc_t model_stack[RAS_DEPTH];
+  int model_tos;
+
+  // Expected restart
+  bit expect_restart;
+  clw_bp_restart_t expect_bp_restart;
+  clw_redirect_t expect_redirect;
+  bit recovering;
+  bit flush_waiting;
+  int flush_wait_cycles;
+  clw_pc_t flush_restart_pc;
+  bit flush_keep_none;
+  int flush_kept_idx;
+
+  // Coverage
+  int restarts_mispredict;
+  int restarts_early;
+  int restarts_flush;
+  int double_mispredicts;
+  int flush_with_mispredict_retire;
+  int flush_when_full;
+  int full_cycles;
+  int update_stall_full;
+  int younger_slot_cleared;
+  int resolve_with_retire;
+  int ras_overflows;
+  int commits;
+  int updates;
+  int last_commit_cycle;
+  bit [5:0] flush_kinds_seen;
+
+  function automatic int queue_pos(int idx, int from);
+    for (int i = from; i < model_queue.size(); i++) begin
+      if (model_queue[i].idx == idx) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int seq_pos(int seq);
+    foreach (model_queue[i]) if (model_queue[i].seq == seq) return i;
+    return -1;
+  endfunction
+
+  function automatic void drop_after(int pos);
+    while (model_queue.size() > pos + 1) void'(model_queue.pop_back());
+    if (pos >= 0) model_next_idx = (model_queue[pos].idx + 1) % FTQ_ENTRIES;
+    if (fetch_count > model_queue.size()) fetch_count = model_queue.size();
+  endfunction
+
+  function automatic void apply_stack_op(ref clw_pc_t stack[RAS_DEPTH], ref int tos,
+                                         input tb_ftq_block b);
+    if (b.pop_op()) tos = (tos + RAS_DEPTH - 1) % RAS_DEPTH;
+    if (b.push_op()) begin
+      tos = (tos + 1) % RAS_DEPTH;
+      stack[tos] = b.halfword(int'(b.end_offset) + 1);
+    end
+  endfunction
+
+  function automatic bit committable(tb_ftq_block b);
+    if (!last_valid) return 1'b0;
+    if (last_seq > b.seq) return 1'b1;
+    if (last_seq < b.seq) return 1'b0;
+    return last_eob || (b.cut && last_offset >= int'(b.end_offset));
+  endfunction
+
+  // CHECKS BEFORE THE EDGE
+  task automatic check_ras();
+    clw_pc_t stack[RAS_DEPTH];
+    int tos;
+    stack = model_stack;
+    tos   = model_tos;
+    for (int i = commit_count; i < model_queue.size(); i++) begin
+      if (model_queue[i].final_) apply_stack_op(stack, tos, model_queue[i]);
+    end
+    if (int'(u_ras.ras_obs_tos) != tos) begin
+      fail($sformatf("return stack tos %0d, model %0d", u_ras.ras_obs_tos, tos));
+    end
+    for (int p = 0; p < RAS_DEPTH; p++) begin
+      if (u_ras.ras_obs_stack[p] != stack[p]) begin
+        fail($sformatf("return stack entry %0d is %h, model %h", p, u_ras.ras_obs_stack[p], stack[p]
+             ));
+      end
+    end
+    if (ras_bp_top != stack[tos]) fail("return stack top differs from the model");
+  endtask
+
+  task automatic check_outputs();
+    bit any_mispredict;
+    bit expect_full;
+
+    // Kill in the cycle of the request
+    any_mispredict = 1'b0;
+    for (int port = 0; port < RESOLVE_PORTS; port++) begin
+      if (resolve[port].valid && resolve[port].mispredict) any_mispredict = 1'b1;
+    end
+    if (rec_ifu_kill !== (ifu_init_done && (flush.valid || any_mispredict))) begin
+      fail("rec_ifu_kill does not match the mispredicts and flush at the ports");
+    end
+
+    // Return stack view, outside recovery
+    if (!recovering && ifu_init_done) check_ras();
+
+    // Restart
+    if (expect_restart) begin
+      if (!rec_bp_restart.valid) fail("no restart in the cycle after the request");
+      else begin
+        if (rec_bp_restart !== expect_bp_restart) begin
+          fail($sformatf("restart %h, model %h", rec_bp_restart, expect_bp_restart));
+        end
+        if (rec_ifu_redirect !== expect_redirect) begin
+          fail($sformatf("redirect %h, model %h", rec_ifu_redirect, expect_redirect));
+        end
+      end
+      if (perf_mispredict !== (expect_redirect.src == REDIRECT_MISPREDICT)) fail("perf_mispredict");
+      if (perf_early_redirect !== (expect_redirect.src == REDIRECT_EARLY)) begin
+        fail("perf_early_redirect");
+      end
+      if (expect_redirect.src == REDIRECT_MISPREDICT) restarts_mispredict++;
+      else restarts_early++;
+      expect_restart = 1'b0;
+      recovering = flush_waiting;
+    end else if (rec_bp_restart.valid) begin
+      if (!flush_waiting) fail("restart without a request");
+      else if (commit_count != model_queue.size()) begin
+        fail("flush restart before every kept block committed");
+      end else begin
+        clw_bp_restart_t want;
+        want = '0;
+        want.valid = 1'b1;
+        want.pc = flush_restart_pc;
+        want.use_committed = 1'b1;
+        if (rec_bp_restart !== want) fail($sformatf("flush restart %h", rec_bp_restart));
+        if (!rec_ifu_redirect.valid || rec_ifu_redirect.src != REDIRECT_FLUSH
+            || rec_ifu_redirect.pc != flush_restart_pc
+            || rec_ifu_redirect.keep_none != flush_keep_none
+            || (!flush_keep_none && int'(rec_ifu_redirect.ftq_idx) != flush_kept_idx)) begin
+          fail($sformatf("flush redirect %h", rec_ifu_redirect));
+        end
+        restarts_flush++;
+      end
+      flush_waiting = 1'b0;
+      recovering = 1'b0;
+    end else begin
+      if (rec_ifu_redirect.valid) fail("redirect without a restart");
+      if (perf_mispredict || perf_early_redirect) fail("performance pulse without a restart");
+    end
+    if (flush_waiting && commit_count == model_queue.size()) begin
+      flush_wait_cycles++;
+      if (flush_wait_cycles > 3) fail("flush restart missing after every kept block committed");
+    end
+
+    // Allocation
+    expect_full = model_queue.size() == FTQ_ENTRIES;
+    if (expect_full && !ftq_bp_full) fail("FTQ not full with 48 blocks held");
+    if (expect_full) full_cycles++;
+    if (expect_full && !bp_ftq_update_ready && ftq_bp_update_valid) update_stall_full++;
+    if (bp_ftq_alloc_s0.valid && int'(ftq_bp_alloc_idx) != model_next_idx) begin
+      fail($sformatf("allocation index %0d, model %0d", ftq_bp_alloc_idx, model_next_idx));
+    end
+
+    // Fetch
+    begin
+      bit want_valid;
+      want_valid = fetch_count < model_queue.size() && model_queue[fetch_count].final_;
+      if (ftq_fetch_valid !== want_valid) begin
+        fail($sformatf("fetch valid %0b, model %0b", ftq_fetch_valid, want_valid));
+      end else if (want_valid && ftq_fetch_block !== model_queue[fetch_count].fetch_record()) begin
+        fail($sformatf(
+             "fetch block %h, model %h", ftq_fetch_block, model_queue[fetch_count].fetch_record()));
+      end
+    end
+
+    // Update
+    if (ftq_bp_update_valid !== (commit_count > 0)) begin
+      fail($sformatf("update valid %0b with %0d committed blocks", ftq_bp_update_valid, commit_count
+           ));
+    end else if (commit_count > 0 && ftq_bp_update !== model_queue[0].update_record()) begin
+      fail($sformatf("update %h, model %h", ftq_bp_update, model_queue[0].update_record()));
+    end
+
+    // Commit, one block in order, only once it is retired
+    if (ftq_bp_commit.valid) begin
+      if (commit_count >= model_queue.size()) fail("commit with no block left");
+      else begin
+        tb_ftq_block b;
+        b = model_queue[commit_count];
+        if (!committable(b)) fail($sformatf("block %0d committed before it retired", b.seq));
+        if (ftq_bp_commit.taken !== b.end_taken || ftq_bp_commit.target !== b.end_target
+            || ftq_bp_commit.branch_pc !== b.halfword(
+                int'(b.end_offset)
+            )) begin
+          fail($sformatf("commit %h of block %0d", ftq_bp_commit, b.seq));
+        end
+        if (b.push_op() && !b.pop_op() && model_tos == RAS_DEPTH - 1) ras_overflows++;
+        apply_stack_op(model_stack, model_tos, b);
+        commit_count++;
+        commits++;
+        last_commit_cycle = cycle;
+      end
+    end
+  endtask
+
+  // FETCH AND BACK-END AGENTS
+  tb_ftq_block fetch_pipe[$];
+  int fetch_ready_cycle[$];
+  tb_ftq_block decode_block;
+  bit decode_valid;
+  bit decode_early;
+  clw_early_redirect_t decode_early_record;
+  bit decode_dropping;
+  uop_t window[$];
+
+  // Driven this cycle
+  int retire_count;
+  int resolve_pos[RESOLVE_PORTS];
+  bit alloc_drive;
+  tb_ftq_block alloc_block;
+  bit s1_valid;
+  tb_ftq_block s1_block;
+  bit s2_valid;
+  tb_ftq_block s2_block;
+  clw_pc_t pred_pc;
+  int call_bias;
+  int return_bias;
+  int mispredict_percent;
+  int flush_per_mille;
+  int double_percent;
+  int ready_percent;
+  int stall_left;
+  int flush_kind_next;
+
+  function automatic void push_uops(tb_ftq_block b);
+    foreach (b.uop_offset[i]) begin
+      uop_t u;
+      u.seq = b.seq;
+      u.idx = b.idx;
+      u.offset = b.uop_offset[i];
+      u.eob = (i == b.uop_offset.size() - 1);
+      u.branch = b.uop_branch[i];
+      u.pred_taken = b.uop_pred_taken[i];
+      u.kind = b.uop_kind[i];
+      u.pred_target = b.end_target;
+      u.resolved = 1'b0;
+      window.push_back(u);
+    end
+  endfunction
+
+  function automatic clw_resolve_t resolution(uop_t u, bit mispredict);
+    clw_resolve_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.ftq_idx = clw_ftq_idx_t'(u.idx);
+    r.offset = clw_offset_t'(u.offset);
+    r.kind = u.kind;
+    r.mispredict = mispredict;
+    r.taken = u.pred_taken;
+    r.target = u.pred_taken ? u.pred_target : random_pc();
+    if (u.kind != CTI_COND && !u.pred_taken) r.mispredict = 1'b1;
+    if (r.mispredict) begin
+      if (u.kind != CTI_COND) begin
+        r.taken  = 1'b1;
+        r.target = random_pc();
+      end else if (u.pred_taken && $urandom_range(0, 1) == 0) begin
+        r.taken  = 1'b1;
+        r.target = random_pc();
+      end else begin
+        r.taken  = !u.pred_taken;
+        r.target = random_pc();
+      end
+    end
+    return r;
+  endfunction
+
+  // BACK-END DRIVE
+  task automatic drive_back_end();
+    int ports;
+    int stop_at;
+    int mispredict_pos;
+    bit flush_now;
+    int limit;
+
+    resolve = '0;
+    retire = '0;
+    flush = '0;
+    retire_count = 0;
+    for (int port = 0; port < RESOLVE_PORTS; port++) resolve_pos[port] = -1;
+    if (!ifu_init_done) begin
+      // Requests before the init sweep ends must be ignored
+      if ($urandom_range(0, 7) == 0) begin
+        flush.valid = 1'b1;
+        flush.pc = random_pc();
+      end
+      return;
+    end
+
+    flush_now = $urandom_range(0, 999) < flush_per_mille && !flush_waiting;
+    ports = 0;
+    mispredict_pos = -1;
+    limit = $urandom_range(0, 8);
+
+    // In-order retirement, resolving branches on the way
+    stop_at = 0;
+    for (int i = 0; i < window.size() && retire_count < limit; i++) begin
+      if (window[i].branch && !window[i].resolved) begin
+        if (ports < RESOLVE_PORTS && $urandom_range(0, 99) < 80) begin
+          bit mis = $urandom_range(0, 99) < (flush_now ? 40 : mispredict_percent);
+          resolve[ports] = resolution(window[i], mis);
+          resolve_pos[ports] = i;
+          ports++;
+          if (resolve[ports-1].mispredict) mispredict_pos = i;
+        end else break;
+      end
+      if (mispredict_pos == i) begin
+        if ($urandom_range(0, 99) < 60) begin
+          retire_count++;
+          resolve_with_retire++;
+        end
+        break;
+      end
+      if (resolve_pos[0] == i || resolve_pos[1] == i) resolve_with_retire++;
+      retire_count++;
+    end
+    stop_at = retire_count;
+
+    // One more resolution out of order, or a second mispredict
+    if (ports < RESOLVE_PORTS && $urandom_range(0, 99) < 50) begin
+      int candidates[$];
+      for (int i = stop_at; i < window.size(); i++) begin
+        if (window[i].branch && !window[i].resolved && resolve_pos[0] != i) candidates.push_back(i);
+      end
+      if (candidates.size() > 0) begin
+        int pick = candidates[$urandom_range(0, candidates.size()-1)];
+        bit mis = $urandom_range(0, 99) < mispredict_percent;
+        if (mispredict_pos >= 0 && pick > mispredict_pos)
+          mis = $urandom_range(0, 99) < double_percent;
+        if (mispredict_pos < 0 || pick < mispredict_pos || mis) begin
+          resolve[ports] = resolution(window[pick], mis);
+          if (mispredict_pos >= 0 && pick > mispredict_pos && !resolve[ports].mispredict) begin
+            resolve[ports] = '0;
+          end else begin
+            resolve_pos[ports] = pick;
+            if (resolve[ports].mispredict && mispredict_pos >= 0) double_mispredicts++;
+            if (resolve[ports].mispredict && (mispredict_pos < 0 || pick < mispredict_pos)) begin
+              mispredict_pos = pick;
+            end
+            ports++;
+          end
+        end
+      end
+    end
+
+    // Nothing younger than a mispredict retires
+    if (mispredict_pos >= 0 && mispredict_pos < retire_count - 1) begin
+      retire_count = mispredict_pos + 1;
+    end
+    for (int lane = 0; lane < retire_count; lane++) begin
+      retire[lane].valid = 1'b1;
+      retire[lane].ftq_idx = clw_ftq_idx_t'(window[lane].idx);
+      retire[lane].offset = clw_offset_t'(window[lane].offset);
+      retire[lane].eob = window[lane].eob;
+    end
+
+    if (flush_now) begin
+      flush.valid = 1'b1;
+      flush.kind = clw_flush_kind_e'(flush_kind_next);
+      flush.pc = random_pc();
+      flush.vaddr_valid = $urandom_range(0, 1);
+      flush.vaddr = random_pc();
+      flush_kinds_seen[flush_kind_next] = 1'b1;
+      flush_kind_next = (flush_kind_next + 1) % 6;
+      if (mispredict_pos >= 0 && mispredict_pos == retire_count - 1) flush_with_mispredict_retire++;
+      if (model_queue.size() == FTQ_ENTRIES) flush_when_full++;
+    end
+  endtask
+
+  // PREDICTOR, FETCH AND PREDECODE DRIVE
+  task automatic drive_front_end();
+    bit restart_now;
+    bit override_now;
+
+    restart_now = rec_bp_restart.valid;
+    bp_ftq_pred_s2 = '0;
+    bp_ras_op_s2 = '0;
+    override_now = 1'b0;
+    if (s2_valid && !restart_now) begin
+      if (!s2_block.predicted) begin
+        s2_block.predict(call_bias, return_bias);
+        s2_block.drop_younger = $urandom_range(0, 99) < 5;
+      end
+      override_now = s2_block.drop_younger;
+      bp_ftq_pred_s2 = s2_block.pred_record();
+      bp_ras_op_s2.valid = 1'b1;
+      bp_ras_op_s2.ftq_idx = clw_ftq_idx_t'(s2_block.idx);
+      bp_ras_op_s2.push = s2_block.push_op();
+      bp_ras_op_s2.pop = s2_block.pop_op();
+      bp_ras_op_s2.ret_addr = s2_block.halfword(int'(s2_block.end_offset) + 1);
+    end
+
+    alloc_drive = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !restart_now && !override_now
+        && $urandom_range(0, 99) < 85;
+    bp_ftq_alloc_s0 = '0;
+    if (alloc_drive) begin
+      alloc_block = new(next_seq, int'(ftq_bp_alloc_idx), pred_pc);
+      bp_ftq_alloc_s0.valid = 1'b1;
+      bp_ftq_alloc_s0.start_pc = alloc_block.start_pc;
+      bp_ftq_alloc_s0.ckpt = alloc_block.ckpt;
+    end
+
+    // Update ready, held low in long runs in the stall phase
+    if (phase == PHASE_UPDATE_STALL) begin
+      if (stall_left > 0) stall_left--;
+      else if ($urandom_range(0, 99) < 3) stall_left = $urandom_range(100, 400);
+      bp_ftq_update_ready = stall_left == 0 && $urandom_range(0, 99) < 70;
+    end else begin
+      bp_ftq_update_ready = $urandom_range(0, 99) < 80;
+    end
+    fetch_ftq_ready = $urandom_range(0, 99) < ready_percent;
+
+    // Early redirect of the block in predecode
+    pd_rec_early = '0;
+    decode_early = 1'b0;
+    if (decode_valid && $urandom_range(0, 99) < 4) begin
+      tb_ftq_block b = decode_block;
+      int last = b.uop_offset.size() - 1;
+      if (b.end_taken && b.slots[0].valid && $urandom_range(
+              0, 1
+          ) == 0 && (b.slots[0].taken || (b.slots[1].valid && b.slots[1].taken))) begin
+        decode_early = 1'b1;
+        decode_early_record.valid = 1'b1;
+        decode_early_record.ftq_idx = clw_ftq_idx_t'(b.idx);
+        decode_early_record.offset = b.end_offset;
+        decode_early_record.kind = CTI_NONE;
+        decode_early_record.taken = 1'b0;
+        decode_early_record.target = b.halfword(int'(b.end_offset) + 1);
+      end else if (last > 0) begin
+        int at = $urandom_range(0, last - 1);
+        if (b.uop_offset[at] != b.uop_offset[at+1] && !b.uop_branch[at]
+            && (at == 0 || b.uop_offset[at-1] != b.uop_offset[at])
+            && b.uop_offset[at] < int'(b.end_offset)) begin
+          decode_early = 1'b1;
+          decode_early_record.valid = 1'b1;
+          decode_early_record.ftq_idx = clw_ftq_idx_t'(b.idx);
+          decode_early_record.offset = clw_offset_t'(b.uop_offset[at]);
+          decode_early_record.kind = ($urandom_range(0, 1) == 0) ? CTI_JUMP : CTI_CALL;
+          decode_early_record.taken = 1'b1;
+          decode_early_record.target = random_pc();
+        end
+      end
+      if (decode_early) pd_rec_early = decode_early_record;
+    end
+  endtask
+
+  // MODEL UPDATE AT THE EDGE
+  bit dropped;
+
+  task automatic apply_requests();
+    int mispredict_seq[RESOLVE_PORTS];
+    int win;
+
+    dropped = 1'b0;
+
+    // Retirements first
+    if (ifu_init_done) begin
+      for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+        if (retire[lane].valid) begin
+          uop_t u = window[lane];
+          last_valid = 1'b1;
+          last_seq = u.seq;
+          last_offset = u.offset;
+          last_eob = u.eob;
+        end
+      end
+    end
+
+    // Then resolutions, with the oldest mispredict of a block cutting it
+    for (int port = 0; port < RESOLVE_PORTS; port++) begin
+      mispredict_seq[port] = -1;
+      if (ifu_init_done && resolve[port].valid) begin
+        tb_ftq_block b;
+        b = blocks[window[resolve_pos[port]].seq];
+        b.record_outcome(int'(resolve[port].offset), resolve[port].taken);
+        if (resolve[port].mispredict) mispredict_seq[port] = b.seq;
+      end
+    end
+    for (int port = 0; port < RESOLVE_PORTS; port++) begin
+      if (mispredict_seq[port] >= 0) begin
+        tb_ftq_block b;
+        int other = 1 - port;
+        b = blocks[mispredict_seq[port]];
+        if (mispredict_seq[other] == b.seq && resolve[other].offset < resolve[port].offset)
+          continue;
+        if (b.slot_exec != 0) begin
+          for (int s = 0; s < BTB_SLOTS; s++) begin
+            if (b.slot_exec[s] && int'(b.slots[s].offset) > int'(resolve[port].offset)) begin
+              younger_slot_cleared++;
+            end
+          end
+        end
+        b.cut_at(int'(resolve[port].offset), resolve[port].taken, resolve[port].kind,
+                 resolve[port].target);
+        b.cut = 1'b1;
+        b.clear_outcomes_above(int'(resolve[port].offset));
+      end
+    end
+
+    // Then the flush
+    if (ifu_init_done && flush.valid) begin
+      int pos;
+      pos = last_valid ? seq_pos(last_seq) : -1;
+      if (pos >= commit_count) begin
+        tb_ftq_block b = model_queue[pos];
+        if (!(last_eob || (b.cut && last_offset >= int'(b.end_offset)))) begin
+          b.cut_at(last_offset, 1'b0, CTI_NONE, b.halfword(last_offset + 1));
+          b.cut = 1'b1;
+          b.clear_outcomes_above(last_offset);
+        end
+        drop_after(pos);
+        flush_keep_none = 1'b0;
+        flush_kept_idx  = b.idx;
+      end else begin
+        if (commit_count < model_queue.size()) begin
+          model_next_idx = model_queue[commit_count].idx;
+          while (model_queue.size() > commit_count) void'(model_queue.pop_back());
+        end
+        fetch_count = model_queue.size();
+        flush_keep_none = 1'b1;
+      end
+      fetch_count = model_queue.size();
+      flush_waiting = 1'b1;
+      flush_wait_cycles = 0;
+      flush_restart_pc = flush.pc;
+      recovering = 1'b1;
+      expect_restart = 1'b0;
+      dropped = 1'b1;
+    end else if (ifu_init_done && (mispredict_seq[0] >= 0 || mispredict_seq[1] >= 0)) begin
+      // The older mispredict wins
+      tb_ftq_block b;
+      int pos;
+      win = 0;
+      if (mispredict_seq[0] < 0) win = 1;
+      else if (mispredict_seq[1] >= 0 && (mispredict_seq[1] < mispredict_seq[0]
+          || (mispredict_seq[1] == mispredict_seq[0] && resolve[1].offset < resolve[0].offset))) begin
+        win = 1;
+      end
+      b   = blocks[mispredict_seq[win]];
+      pos = seq_pos(b.seq);
+      drop_after(pos);
+      fetch_count = model_queue.size();
+      expect_restart = 1'b1;
+      expect_bp_restart = '0;
+      expect_bp_restart.valid = 1'b1;
+      expect_bp_restart.pc = resolve[win].taken ? resolve[win].target :
+          b.halfword(int'(resolve[win].offset) + 1);
+      expect_bp_restart.ckpt = b.ckpt;
+      expect_bp_restart.apply_taken = resolve[win].taken;
+      expect_bp_restart.branch_pc = b.halfword(int'(resolve[win].offset));
+      expect_bp_restart.target = resolve[win].target;
+      expect_redirect = '0;
+      expect_redirect.valid = 1'b1;
+      expect_redirect.src = REDIRECT_MISPREDICT;
+      expect_redirect.ftq_idx = clw_ftq_idx_t'(b.idx);
+      expect_redirect.pc = expect_bp_restart.pc;
+      recovering = 1'b1;
+      dropped = 1'b1;
+    end else if (pd_rec_early.valid && ifu_init_done) begin
+      tb_ftq_block b;
+      b = blocks[decode_block.seq];
+      if (pd_rec_early.kind == CTI_NONE) begin
+        for (int s = 0; s < BTB_SLOTS; s++) begin
+          if (b.slots[s].valid && (b.slots[s].offset == pd_rec_early.offset
+              || (b.end_taken && b.slots[s].offset == b.end_offset))) begin
+            b.slot_false[s] = 1'b1;
+          end
+        end
+      end
+      b.cut_at(int'(pd_rec_early.offset), pd_rec_early.taken, pd_rec_early.kind,
+               pd_rec_early.target);
+      drop_after(seq_pos(b.seq));
+      fetch_count = model_queue.size();
+      expect_restart = 1'b1;
+      expect_bp_restart = '0;
+      expect_bp_restart.valid = 1'b1;
+      expect_bp_restart.pc = pd_rec_early.target;
+      expect_bp_restart.ckpt = b.ckpt;
+      expect_bp_restart.apply_taken = pd_rec_early.taken;
+      expect_bp_restart.branch_pc = b.halfword(int'(pd_rec_early.offset));
+      expect_bp_restart.target = pd_rec_early.target;
+      expect_redirect = '0;
+      expect_redirect.valid = 1'b1;
+      expect_redirect.src = REDIRECT_EARLY;
+      expect_redirect.ftq_idx = clw_ftq_idx_t'(b.idx);
+      expect_redirect.pc = pd_rec_early.target;
+      recovering = 1'b1;
+      dropped = 1'b1;
+    end
+
+    // Final prediction of the s2 block
+    if (bp_ftq_pred_s2.valid && !dropped) begin
+      int pos = queue_pos(int'(bp_ftq_pred_s2.ftq_idx), fetch_count);
+      if (pos >= 0 && !model_queue[pos].final_) begin
+        model_queue[pos].final_ = 1'b1;
+        if (bp_ftq_pred_s2.drop_younger) drop_after(pos);
+      end
+    end
+
+    // Fetch, allocation and update handshakes
+    if (ftq_fetch_valid && fetch_ftq_ready && !dropped) fetch_count++;
+    if (alloc_drive && !dropped) begin
+      model_queue.push_back(alloc_block);
+      blocks[alloc_block.seq] = alloc_block;
+      model_next_idx = (model_next_idx + 1) % FTQ_ENTRIES;
+    end
+    if (ftq_bp_update_valid && bp_ftq_update_ready) begin
+      tb_ftq_block b;
+      b = model_queue.pop_front();
+      blocks.delete(b.seq);
+      commit_count--;
+      fetch_count--;
+      updates++;
+    end
+  endtask
+
+  // AGENT STATE AT THE EDGE
+  task automatic advance_agents();
+    bit kill;
+    int winner_pos;
+
+    kill = rec_ifu_kill;
+
+    // Back end: retire, then drop what a mispredict or flush made wrong path
+    winner_pos = -1;
+    for (int port = 0; port < RESOLVE_PORTS; port++) begin
+      if (resolve[port].valid) begin
+        window[resolve_pos[port]].resolved = 1'b1;
+        if (resolve[port].mispredict && (winner_pos < 0 || resolve_pos[port] < winner_pos)) begin
+          winner_pos = resolve_pos[port];
+        end
+      end
+    end
+    if (flush.valid && ifu_init_done) begin
+      while (window.size() > retire_count) void'(window.pop_back());
+    end else if (winner_pos >= 0) begin
+      while (window.size() > winner_pos + 1) void'(window.pop_back());
+    end
+    repeat (retire_count) void'(window.pop_front());
+
+    // Predecode hands its block to the back end unless killed
+    if (kill) begin
+      fetch_pipe.delete();
+      fetch_ready_cycle.delete();
+      decode_valid = 1'b0;
+      decode_dropping = 1'b0;
+    end else begin
+      if (decode_valid) begin
+        if (decode_early) begin
+          tb_ftq_block b = decode_block;
+          int keep = 0;
+          if (decode_early_record.kind == CTI_NONE) begin
+            b.uop_branch[b.uop_offset.size()-1] = 1'b0;
+            b.uop_pred_taken[b.uop_offset.size()-1] = 1'b0;
+          end else begin
+            while (keep < b.uop_offset.size() && b.uop_offset[keep] <= int'(decode_early_record.offset))
+            keep++;
+            while (b.uop_offset.size() > keep) begin
+              void'(b.uop_offset.pop_back());
+              void'(b.uop_branch.pop_back());
+              void'(b.uop_pred_taken.pop_back());
+              void'(b.uop_kind.pop_back());
+            end
+            b.uop_branch[keep-1] = 1'b1;
+            b.uop_pred_taken[keep-1] = 1'b1;
+            b.uop_kind[keep-1] = decode_early_record.kind;
+          end
+          push_uops(b);
+          window[window.size()-1].pred_target = decode_early_record.target;
+          decode_dropping = 1'b1;
+        end else begin
+          push_uops(decode_block);
+        end
+        decode_valid = 1'b0;
+      end
+      // A redirect empties f0 and f1 and ends the predecode drop
+      if (rec_ifu_redirect.valid) begin
+        fetch_pipe.delete();
+        fetch_ready_cycle.delete();
+        decode_dropping = 1'b0;
+      end
+      while (fetch_pipe.size() > 0 && fetch_ready_cycle[0] <= cycle && !decode_valid) begin
+        tb_ftq_block b = fetch_pipe.pop_front();
+        void'(fetch_ready_cycle.pop_front());
+        if (!decode_dropping) begin
+          decode_block = b;
+          decode_valid = 1'b1;
+        end
+      end
+      if (ftq_fetch_valid && fetch_ftq_ready && !dropped) begin
+        fetch_pipe.push_back(blocks[model_queue[fetch_count-1].seq]);
+        fetch_ready_cycle.push_back(cycle + $urandom_range(1, 4));
+      end
+    end
+
+    // Predictor pipeline, killed by a restart like the real one
+    if (rec_bp_restart.valid) begin
+      s1_valid = 1'b0;
+      s2_valid = 1'b0;
+      pred_pc  = rec_bp_restart.pc;
+    end else begin
+      bit override_now = s2_valid && s2_block.drop_younger;
+      s2_valid = s1_valid && !override_now;
+      s2_block = s1_block;
+      s1_valid = alloc_drive;
+      s1_block = alloc_block;
+      if (alloc_drive) next_seq++;
+      if (override_now) pred_pc = s2_block.end_target;
+      else if (alloc_drive) begin
+        pred_pc = ($urandom_range(0, 3) == 0) ? random_pc() :
+            alloc_block.window() + 64'd32 + 64'(2 * $urandom_range(0, 3));
+      end
+    end
+  endtask
+
+  // PHASES
+  task automatic set_phase();
+    call_bias = 0;
+    return_bias = 0;
+    mispredict_percent = 6;
+    flush_per_mille = 4;
+    double_percent = 20;
+    ready_percent = 80;
+    case (phase)
+      PHASE_CALLS: call_bias = 70;
+      PHASE_RETURNS: return_bias = 70;
+      PHASE_UPDATE_STALL: flush_per_mille = 8;
+      PHASE_DOUBLE_MISPREDICT: begin
+        mispredict_percent = 15;
+        double_percent = 90;
+      end
+      PHASE_FLUSHES: flush_per_mille = 25;
+      default: ;
+    endcase
+  endtask
+
+  task automatic reset_everything();
+    model_queue.delete();
+    blocks.delete();
+    commit_count = 0;
+    fetch_count = 0;
+    model_next_idx = 0;
+    last_valid = 1'b0;
+    foreach (model_stack[p]) model_stack[p] = '0;
+    model_tos = 0;
+    expect_restart = 1'b0;
+    recovering = 1'b0;
+    flush_waiting = 1'b0;
+    fetch_pipe.delete();
+    fetch_ready_cycle.delete();
+    decode_valid = 1'b0;
+    decode_dropping = 1'b0;
+    window.delete();
+    s1_valid = 1'b0;
+    s2_valid = 1'b0;
+    alloc_drive = 1'b0;
+    pred_pc = random_pc();
+    resolve = '0;
+    retire = '0;
+    flush = '0;
+    pd_rec_early = '0;
+    bp_ftq_alloc_s0 = '0;
+    bp_ftq_pred_s2 = '0;
+    bp_ras_op_s2 = '0;
+    bp_ftq_update_ready = 1'b0;
+    fetch_ftq_ready = 1'b0;
+    retire_count = 0;
+  endtask
+
+  // RUN
+  int cycles;
+  int reset_cycle;
+  int init_cycle;
+
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = PHASES * PHASE_CYCLES;
+    trace = $test$plusargs("trace");
+    reset_cycle = (PHASES - 1) * PHASE_CYCLES + PHASE_CYCLES / 2;
+    init_cycle = 20;
+    reset_everything();
+    set_phase();
+  end
+
+  // Inputs change on the falling edge and the model samples on the rising one.
+  always @(negedge clk) begin
+    if (cycle == 3) rst_n = 1'b1;
+    if (cycle == init_cycle) ifu_init_done = 1'b1;
+    if (cycle == reset_cycle) begin
+      // Reset in mid-traffic, and a short init sweep after it
+      rst_n = 1'b0;
+      ifu_init_done = 1'b0;
+      reset_everything();
+      init_cycle = reset_cycle + 12;
+    end
+    if (cycle == reset_cycle + 2) rst_n = 1'b1;
+    if (rst_n) begin
+      drive_front_end();
+      drive_back_end();
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (trace) begin
+        $display(
+            "cycle %0d: queue %0d commit %0d fetch %0d alloc %0b s2 %0b retire %0d res %0b%0b flush %0b early %0b restart %0b",
+            cycle, model_queue.size(), commit_count, fetch_count, alloc_drive,
+            bp_ftq_pred_s2.valid, retire_count, resolve[0].valid, resolve[1].valid, flush.valid,
+            pd_rec_early.valid, rec_bp_restart.valid);
+      end
+      if (trace) begin
+        for (int lane = 0; lane < retire_count; lane++) begin
+          $display("  retire seq %0d idx %0d offset %0d eob %0b", window[lane].seq,
+                   window[lane].idx, window[lane].offset, window[lane].eob);
+        end
+        for (int port = 0; port < RESOLVE_PORTS; port++) begin
+          if (resolve[port].valid) begin
+            $display("  resolve seq %0d idx %0d offset %0d mispredict %0b taken %0b",
+                     window[resolve_pos[port]].seq, resolve[port].ftq_idx, resolve[port].offset,
+                     resolve[port].mispredict, resolve[port].taken);
+          end
+        end
+        if (ftq_bp_commit.valid) $display("  commit idx %0d", u_ftq.commit_ptr.idx);
+      end
+      check_outputs();
+      apply_requests();
+      advance_agents();
+      if (cycle - last_commit_cycle > WATCHDOG_CYCLES && phase != PHASE_RESET) begin
+        fail("no commit for too long");
+        last_commit_cycle = cycle;
+      end
+    end
+    cycle++;
+    if (cycle % PHASE_CYCLES == 0 && int'(phase) < PHASES - 1) begin
+      phase = phase_e'(int'(phase) + 1);
+      set_phase();
+    end
+    if (cycle == cycles) begin
+      $display(
+          "tb_ftq: %0d cycles, %0d commits, %0d updates, restarts %0d mispredict %0d early %0d flush",
+          cycle, commits, updates, restarts_mispredict, restarts_early, restarts_flush);
+      $display("tb_ftq: double mispredicts %0d, younger slot cleared %0d, resolve with retire %0d",
+               double_mispredicts, younger_slot_cleared, resolve_with_retire);
+      $display("tb_ftq: full cycles %0d, update stalled while full %0d, flush when full %0d",
+               full_cycles, update_stall_full, flush_when_full);
+      $display(
+          "tb_ftq: flush with mispredict retiring %0d, flush kinds %b, return stack overflows %0d",
+          flush_with_mispredict_retire, flush_kinds_seen, ras_overflows);
+      if (restarts_mispredict == 0 || restarts_early == 0 || restarts_flush == 0
+          || double_mispredicts == 0 || younger_slot_cleared == 0 || resolve_with_retire == 0
+          || update_stall_full == 0 || flush_when_full == 0 || flush_with_mispredict_retire == 0
+          || flush_kinds_seen != '1 || ras_overflows == 0) begin
+        fail("a directed case was not reached");
+      end
+      if (errors != 0) begin
+        $display("FAIL tb_ftq: %0d errors", errors);
+        $fatal(1);
+      end
+      $display("PASS tb_ftq");
+      $finish;
+    end
+  end
+
+endmodule
