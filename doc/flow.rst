@@ -1,0 +1,148 @@
+Build and test flow
+===================
+
+Every check runs from the top-level Makefile and writes only under
+``build/``. Verilator, slang and Yosys come with the machine image. The
+RISC-V compiler and Spike are installed by ``.ci/run``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - target
+     - what it runs
+   * - ``make lint``
+     - ``verilator --lint-only -Wall`` and ``slang -Werror`` on the shipped
+       build (``rtl/clw_ifu.f``, top ``clw_ifu``) together with every bound
+       checker in ``dv/checkers/``
+   * - ``make elab``
+     - Yosys ``read_slang`` on the shipped build, then ``proc`` and checks
+       that fail on a latch, a combinational loop, an undriven output or a
+       multiply driven net
+   * - ``make test``
+     - the programs, the reference model self-test, every unit testbench and
+       the top-level runs, then the summary
+   * - ``make mutants``
+     - every row of the mutant table against its test
+   * - ``make mutants-ci``
+     - the rows of the units listed in ``dv/mutants/ci_tests.txt``
+
+CI runs ``.ci/run``, which installs the packages, then runs lint, elab, the
+mutants of the listed units and the tests, and fails if any of them fails.
+
+File lists
+----------
+
+``rtl/clw_ifu.f`` lists the shipped build, one file a line, relative to
+``rtl/``. Every tool reads it with ``-F``, so a new unit only needs its own
+line, placed before ``clw_ifu.sv``. The ASAP7 macro models in the list are
+for simulation. Synthesis reads the macros as black boxes from the PDK.
+
+RAM wrappers
+------------
+
+``clw_ram_1p`` and ``clw_ram_1r1w`` hold up to 4,096 bits in flops. Larger
+arrays are tiled from ASAP7 macros, chosen by depth, with the width picked
+to waste the fewest bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wrapper
+     - depth
+     - macro
+   * - ``clw_ram_1p``
+     - up to 64
+     - ``fakeram7_64x28`` or ``fakeram7_64x256``
+   * - ``clw_ram_1p``
+     - 65 to 128
+     - ``fakeram7_128x64``
+   * - ``clw_ram_1p``
+     - 129 to 2,047
+     - ``fakeram7_256x32`` or ``fakeram7_256x256``
+   * - ``clw_ram_1p``
+     - 2,048 and above
+     - ``fakeram7_2048x39``
+   * - ``clw_ram_1r1w``
+     - up to 32, up to 64, above 64
+     - ``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``
+
+Deeper arrays use several rows of macros, and the row of the last read is
+registered to select the read data. The macro models hold their output
+between reads, so read data holds until the next read as in the flop
+arrays. Pad columns past the wrapper width are written with zero.
+
+Neither the wrappers nor the models have an initial block. Their arrays
+come up random because every simulation is built with
+``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2``, which makes Verilator fill every variable
+without a reset, array rows included, from the run's seed.
+``test_ram`` checks this: it fails if reads of rows never written all
+return zero. Rerun with ``+verilator+rand+reset+0`` to see that check fire.
+
+Tests
+-----
+
+Each unit testbench lives in ``dv/tb/<unit>/`` with a ``run.mk`` that
+defines ``test_<unit>``. The Makefile includes every such fragment, the
+harness fragment ``dv/harness/harness.mk`` (``test_top``), the model
+fragment and ``sw/sw.mk`` (``programs``). A fragment must use these
+variables, because the mutant runs point them at a copy:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - variable
+     - meaning
+   * - ``$(RTL)``, ``$(RTL_F)``
+     - RTL folder and shipped file list
+   * - ``$(BUILD)``
+     - output folder, ``build`` by default, ``$(BUILD)/tb/<unit>`` for a
+       unit
+   * - ``$(CHECKERS)``
+     - bound checker files
+   * - ``$(VERILATOR_FLAGS)``
+     - ``--assert``, random initial state and ``--build-jobs``
+   * - ``$(SIM_FLAGS)``
+     - ``+verilator+rand+reset+2`` and the seed (``SEED=N``, default 1)
+
+A test prints a line that starts with ``PASS`` or ``FAIL``, optionally
+followed by the test name. ``make test`` runs each step with its output in
+``build/tests/<step>.log`` and a time limit of ``TEST_TIMEOUT`` seconds
+(1,800 by default), then ``scripts/test_summary`` prints one line per result
+and closes with ``N passed, N failed``. A step counts as failed when it
+prints ``FAIL``, exits non-zero, prints no result, times out or did not run,
+so a missing tool or fragment fails the target. Steps run in parallel with
+``make -j4 test``.
+
+A test that fails for a known reason is listed in
+``dv/tests/known_issues.txt``, one name and a reason per line. It still
+runs, its failure is printed as ``KNOWN`` with the reason, and it does not
+count as failed.
+
+Mutants
+-------
+
+``scripts/mutants draw --count N test_<unit> ...`` draws N lines with
+``shuf`` from the RTL files of each unit, half of them from control lines
+(conditions, enables, pointers, counters, valid and ready), and applies one
+fault to each line, picked at random from a fixed list:
+
+- invert an ``if`` condition
+- swap ``&&`` and ``||``
+- change ``+`` to ``-`` or back
+- replace a constant with another
+- drop a flop enable
+- move a compare by one (``<`` and ``<=``, ``>`` and ``>=``)
+- swap ``==`` and ``!=``
+
+The rows go to ``dv/mutants/mutants.tsv`` and are committed before they are
+run. Later draws only add rows. ``scripts/mutants run`` copies ``rtl/`` to
+``build/mutants/<id>/``, applies the row and runs its test there. A test
+that prints ``FAIL``, stops on an assertion or trips its cycle watchdog
+kills the mutant. A wall-clock time-out is no kill. A row that does not
+build, or whose line is gone, leaves the table. Results go to
+``dv/mutants/results.tsv``. A survivor that is equivalent to the design is
+listed in ``dv/mutants/waivers.txt`` with its reason. The run fails if any
+other mutant survives.
