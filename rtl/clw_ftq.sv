@@ -457,7 +457,9 @@ module clw_ftq
 
   assign ftq_rec_commit_idx = commit_idx;
   assign ftq_rec_fetched = ptr_dist(fetch_ptr, commit_ptr);
-  assign ftq_rec_caught_up = (commit_ptr == alloc_ptr);
+  // Caught up includes a commit in this cycle, which the predictor and the
+  // return stack apply together with a restart from the committed state.
+  assign ftq_rec_caught_up = (commit_ptr_next == alloc_ptr);
 
   // HISTORY CHECKPOINTS
   clw_ftq_idx_t ckpt_idx_q;

@@ -230,7 +230,6 @@ module tb_ftq;
   clw_redirect_t expect_redirect;
   bit recovering;
   bit flush_waiting;
-  int flush_wait_cycles;
   clw_pc_t flush_restart_pc;
   bit flush_keep_none;
   int flush_kept_idx;
@@ -323,6 +322,36 @@ module tb_ftq;
     // Return stack view, outside recovery
     if (!recovering && ifu_init_done) check_ras();
 
+    // Update
+    if (ftq_bp_update_valid !== (commit_count > 0)) begin
+      fail($sformatf("update valid %0b with %0d committed blocks", ftq_bp_update_valid, commit_count
+           ));
+    end else if (commit_count > 0 && ftq_bp_update !== model_queue[0].update_record()) begin
+      fail($sformatf("update %h, model %h", ftq_bp_update, model_queue[0].update_record()));
+    end
+
+
+    // Commit, one block in order, only once it is retired
+    if (ftq_bp_commit.valid) begin
+      if (commit_count >= model_queue.size()) fail("commit with no block left");
+      else begin
+        tb_ftq_block b;
+        b = model_queue[commit_count];
+        if (!committable(b)) fail($sformatf("block %0d committed before it retired", b.seq));
+        if (ftq_bp_commit.taken !== b.end_taken || ftq_bp_commit.target !== b.end_target
+            || ftq_bp_commit.branch_pc !== b.halfword(
+                int'(b.end_offset)
+            )) begin
+          fail($sformatf("commit %h of block %0d", ftq_bp_commit, b.seq));
+        end
+        if (b.push_op() && !b.pop_op() && model_tos == RAS_DEPTH - 1) ras_overflows++;
+        apply_stack_op(model_stack, model_tos, b);
+        commit_count++;
+        commits++;
+        last_commit_cycle = cycle;
+      end
+    end
+
     // Restart
     if (expect_restart) begin
       if (!rec_bp_restart.valid) fail("no restart in the cycle after the request");
@@ -368,8 +397,9 @@ module tb_ftq;
       if (perf_mispredict || perf_early_redirect) fail("performance pulse without a restart");
     end
     if (flush_waiting && commit_count == model_queue.size()) begin
-      flush_wait_cycles++;
-      if (flush_wait_cycles > 3) fail("flush restart missing after every kept block committed");
+      fail("no flush restart in the cycle the last kept block committed");
+      flush_waiting = 1'b0;
+      recovering = 1'b0;
     end
 
     // Allocation
@@ -393,34 +423,6 @@ module tb_ftq;
       end
     end
 
-    // Update
-    if (ftq_bp_update_valid !== (commit_count > 0)) begin
-      fail($sformatf("update valid %0b with %0d committed blocks", ftq_bp_update_valid, commit_count
-           ));
-    end else if (commit_count > 0 && ftq_bp_update !== model_queue[0].update_record()) begin
-      fail($sformatf("update %h, model %h", ftq_bp_update, model_queue[0].update_record()));
-    end
-
-    // Commit, one block in order, only once it is retired
-    if (ftq_bp_commit.valid) begin
-      if (commit_count >= model_queue.size()) fail("commit with no block left");
-      else begin
-        tb_ftq_block b;
-        b = model_queue[commit_count];
-        if (!committable(b)) fail($sformatf("block %0d committed before it retired", b.seq));
-        if (ftq_bp_commit.taken !== b.end_taken || ftq_bp_commit.target !== b.end_target
-            || ftq_bp_commit.branch_pc !== b.halfword(
-                int'(b.end_offset)
-            )) begin
-          fail($sformatf("commit %h of block %0d", ftq_bp_commit, b.seq));
-        end
-        if (b.push_op() && !b.pop_op() && model_tos == RAS_DEPTH - 1) ras_overflows++;
-        apply_stack_op(model_stack, model_tos, b);
-        commit_count++;
-        commits++;
-        last_commit_cycle = cycle;
-      end
-    end
   endtask
 
   // FETCH AND BACK-END AGENTS
@@ -750,7 +752,6 @@ module tb_ftq;
       end
       fetch_count = model_queue.size();
       flush_waiting = 1'b1;
-      flush_wait_cycles = 0;
       flush_restart_pc = flush.pc;
       recovering = 1'b1;
       expect_restart = 1'b0;
