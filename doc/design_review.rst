@@ -83,8 +83,9 @@ run for it. Its findings are rows 13 to 18.
      - Port rule: a resolution arrives no later than its branch's
        retirement, and the IFU applies it first in that cycle. A testbench
        assertion fires on a late resolution.
-     - ``resolve_at_retire``, which sends every resolution in the cycle of
-       its retirement.
+     - ``resolve_at_retire``, where every micro-op completes one cycle
+       after rename, so a branch at the head of the back end resolves in
+       the cycle it retires.
    * - 7
      - A flush names the FTQ index of the last retired micro-op. That entry
        was already committed, freed and reused by the youngest wrong-path
