@@ -50,6 +50,7 @@ sw/%.elf: $(SW_START) sw/common.h sw/link.ld sw/sw.mk
 
 # Spike's exit code travels on the last line, so commits.awk can fail the trace.
 sw/%.commits: sw/%.elf sw/commits.awk
+	@command -v dtc > /dev/null || { echo "error: Spike needs dtc (Debian package device-tree-compiler)"; exit 1; }
 	{ rc=0; timeout 300 $(SW_SPIKE) $(SW_SPIKE_FLAGS) $< 2>&1 >/dev/null || rc=$$?; echo "spike-exit $$rc"; } | \
 	  awk -v entry=0x$$($(SW_NM) $< | awk '$$3 == "_start" { print $$1 }') \
 	      -v tohost=0x$$($(SW_NM) $< | awk '$$3 == "tohost" { print $$1 }') \
