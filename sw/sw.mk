@@ -42,6 +42,7 @@ sw/loop_exit.elf: sw/loop_exit.S
 
 .PHONY: programs
 programs: $(foreach p,$(SW_PROGRAMS),sw/$(p).elf sw/$(p).commits)
+	@echo "PASS programs ($(words $(SW_PROGRAMS)) traces reach tohost)"
 
 sw/%.elf: $(SW_START) sw/common.h sw/link.ld sw/sw.mk
 	$(SW_CC) $(SW_CFLAGS) $(SW_DEFINES) $(SW_LDFLAGS) -o $@ $(SW_START) \
