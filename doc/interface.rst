@@ -270,9 +270,9 @@ retired micro-op. The loop predictor's overlay is cleared.
    * - privilege change
      - the new ``csr_priv`` applies from the flush cycle on
    * - fence.i
-     - every I-cache line and every micro-op cache line is invalidated, and
-       every fill or prefetch buffer still in flight is poisoned so its data
-       is never used
+     - every I-cache line and every micro-op cache line is invalidated,
+       every completed fill or prefetch buffer is emptied, and every fill or
+       prefetch buffer still in flight is poisoned so its data is never used
    * - sfence.vma
      - ITLB entries matching the optional VA and ASID are invalidated, as for
        sfence.vma with those operands. The micro-op cache is invalidated
