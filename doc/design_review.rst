@@ -146,9 +146,9 @@ run for it. Its findings are rows 13 to 18.
        hit on a block predicted taken skips the check for a false taken
        branch.
      - high
-     - A hit on a predicted-taken block also requires a control-transfer
-       micro-op of the predicted kind that ends exactly at the predicted end.
-       Open until the micro-op cache is built.
+     - Open until the micro-op cache is built. A hit on a predicted-taken
+       block will also require a control-transfer micro-op of the predicted
+       kind that ends exactly at the predicted end.
      - ``sv39`` and ``sv48`` switch roots so that one address holds a
        return at another offset, which reaches the false-slot early
        redirect through the decoders. No run can hit the cache case yet.
@@ -156,8 +156,9 @@ run for it. Its findings are rows 13 to 18.
      - A completed prefetch buffer survives fence.i and later supplies stale
        code.
      - high
-     - fence.i invalidates every completed fill or prefetch buffer, as the
-       flush table in Interface states.
+     - Specified in Interface, Flush. fence.i empties every completed fill
+       or prefetch buffer as well as poisoning those in flight. Prefetch is
+       not built yet.
      - None yet, prefetch is not built. ``smc`` covers completed fill
        buffers.
    * - 15
