@@ -2,13 +2,13 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it
-and worked only from the requirements and the plan. Each finding below is a
-failing case they could show, with the fix now in the specification and the
+and worked only from the requirements and the plan. Rows 1 to 12 are the
+failing cases they showed, each with the fix now in the specification and the
 run that covers it. Runs are named as in the top-level run list. A finding
 whose unit is not built yet has no run that can fail on it, and says so.
 
-A second review later read the plan and the specification again. Nothing was
-run for it. Its findings are rows 13 to 18.
+Rows 13 to 18 come from a second reading of the plan. Nothing was run for
+them.
 
 .. list-table::
    :header-rows: 1
