@@ -4,6 +4,9 @@ BP_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakera
   $(RTL)/clw_btb.sv $(RTL)/clw_tage.sv $(RTL)/clw_bp.sv dv/checkers/clw_bp_checker.sv \
   dv/tb/bp/tb_bp.sv
 
+BTB_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
+  $(RTL)/clw_btb.sv $(RTL)/clw_tage.sv dv/tb/bp/tb_btb.sv
+
 .PHONY: test_bp
 
 $(BP_TB_DIR)/Vtb_bp: $(BP_TB_SOURCES)
@@ -12,5 +15,13 @@ $(BP_TB_DIR)/Vtb_bp: $(BP_TB_SOURCES)
 	  -Mdir $(BP_TB_DIR) $(BP_TB_SOURCES) > $(BP_TB_DIR).build.log 2>&1 || \
 	  { cat $(BP_TB_DIR).build.log; exit 1; }
 
-test_bp: $(BP_TB_DIR)/Vtb_bp
-	$(BP_TB_DIR)/Vtb_bp $(SIM_FLAGS)
+$(BP_TB_DIR)/btb/Vtb_btb: $(BTB_TB_SOURCES)
+	@mkdir -p $(BP_TB_DIR)/btb
+	$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_btb \
+	  -Mdir $(BP_TB_DIR)/btb $(BTB_TB_SOURCES) > $(BP_TB_DIR)/btb.build.log 2>&1 || \
+	  { cat $(BP_TB_DIR)/btb.build.log; exit 1; }
+
+# Both benches run even when the first fails, and either failure fails the target.
+test_bp: $(BP_TB_DIR)/Vtb_bp $(BP_TB_DIR)/btb/Vtb_btb
+	@rc=0; $(BP_TB_DIR)/Vtb_bp $(SIM_FLAGS) || rc=1; \
+	  $(BP_TB_DIR)/btb/Vtb_btb $(SIM_FLAGS) || rc=1; exit $$rc

@@ -1,0 +1,404 @@
+// Update rules of the BTB and the base table against a reference written from the prediction notes.
+module tb_btb;
+  import clw_pkg::*;
+
+  localparam int TRANSACTIONS = 4000;
+  localparam int POOL = 24;
+  localparam int SETS = 1024;
+
+  typedef clw_slot_t [BTB_SLOTS-1:0] slots_t;
+
+  // DUT SIGNALS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic btb_ifu_init_done;
+  logic tage_ifu_init_done;
+  logic req_s0;
+  clw_pc_t pc_s0;
+  clw_pc_t pc_s1;
+  logic btb_bp_hit_s1;
+  logic [1:0] btb_bp_way_s1;
+  slots_t btb_bp_slots_s1;
+  logic [BTB_SLOTS-1:0][1:0] tage_bp_ctr_s1;
+  logic update_valid;
+  logic update_fire;
+  clw_bp_update_t ftq_bp_update;
+  logic btb_bp_update_ready;
+  logic tage_bp_update_ready;
+  logic btb_bp_insert;
+  logic btb_bp_insert_slot;
+  logic btb_bp_force;
+  logic tage_bp_force;
+
+  always #5 clk = ~clk;
+
+  assign update_fire = update_valid && btb_bp_update_ready && tage_bp_update_ready;
+
+  clw_btb u_btb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .btb_ifu_init_done  (btb_ifu_init_done),
+      .bp_btb_req_s0      (req_s0),
+      .bp_btb_pc_s0       (pc_s0),
+      .bp_btb_pc_s1       (pc_s1),
+      .btb_bp_hit_s1      (btb_bp_hit_s1),
+      .btb_bp_way_s1      (btb_bp_way_s1),
+      .btb_bp_slots_s1    (btb_bp_slots_s1),
+      .bp_btb_update      (update_fire),
+      .ftq_bp_update      (ftq_bp_update),
+      .btb_bp_update_ready(btb_bp_update_ready),
+      .btb_bp_insert      (btb_bp_insert),
+      .btb_bp_insert_slot (btb_bp_insert_slot),
+      .btb_bp_force       (btb_bp_force)
+  );
+
+  clw_tage u_tage (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tage_ifu_init_done  (tage_ifu_init_done),
+      .bp_tage_req_s0      (req_s0),
+      .bp_tage_pc_s0       (pc_s0),
+      .tage_bp_ctr_s1      (tage_bp_ctr_s1),
+      .bp_tage_update      (update_fire),
+      .ftq_bp_update       (ftq_bp_update),
+      .btb_bp_insert       (btb_bp_insert),
+      .btb_bp_insert_slot  (btb_bp_insert_slot),
+      .tage_bp_update_ready(tage_bp_update_ready),
+      .tage_bp_force       (tage_bp_force)
+  );
+
+  // REFERENCE STATE
+  logic [17:0] ref_tag[SETS][BTB_WAYS];
+  slots_t ref_slots[SETS][BTB_WAYS];
+  logic [1:0] ref_victim;
+  logic [1:0] ref_counter[8192];
+
+  function automatic int set_of(clw_pc_t a);
+    return int'(a[14:5] ^ a[24:15]);
+  endfunction
+
+  function automatic logic [17:0] tag_of(clw_pc_t a);
+    return {a[4:1], a[38:25]};
+  endfunction
+
+  function automatic int counter_index(clw_pc_t a, int slot);
+    return int'({a[12:1] ^ a[24:13], 1'(slot)});
+  endfunction
+
+  function automatic logic ref_valid(int set, int way);
+    return ref_slots[set][way][0].valid || ref_slots[set][way][1].valid;
+  endfunction
+
+  function automatic clw_slot_t clean(clw_slot_t slot);
+    clw_slot_t result;
+    result = '0;
+    if (slot.valid) begin
+      result.valid  = 1'b1;
+      result.offset = slot.offset;
+      result.kind   = slot.kind;
+      result.target = slot.target;
+    end
+    return result;
+  endfunction
+
+  task automatic ref_lookup(input clw_pc_t a, output logic hit, output int way,
+                            output slots_t slots);
+    int set;
+    set   = set_of(a);
+    hit   = 1'b0;
+    way   = 0;
+    slots = '0;
+    for (int w = BTB_WAYS - 1; w >= 0; w--) begin
+      if (ref_valid(set, w) && ref_tag[set][w] == tag_of(a)) begin
+        hit   = 1'b1;
+        way   = w;
+        slots = ref_slots[set][w];
+      end
+    end
+  endtask
+
+  function automatic logic [1:0] step(logic [1:0] counter, logic taken);
+    if (taken) return (counter == 2'd3) ? counter : counter + 2'd1;
+    return (counter == 2'd0) ? counter : counter - 2'd1;
+  endfunction
+
+  // The four steps of the prediction notes, followed by allocation.
+  task automatic ref_update(clw_bp_update_t u);
+    slots_t kept;
+    slots_t result;
+    clw_slot_t taken_slot;
+    logic matched;
+    logic inserted;
+    int position;
+    int set;
+    int way;
+
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      kept[s] = (u.btb_hit && !u.slot_false[s]) ? clean(u.slots[s]) : '0;
+    end
+    taken_slot = '{
+        valid: 1'b1,
+        offset: u.end_offset,
+        kind: u.end_kind,
+        taken: 1'b0,
+        target: u.end_target
+    };
+    matched = 1'b0;
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      if (u.end_taken && kept[s].valid && kept[s].offset == u.end_offset) begin
+        kept[s].kind = u.end_kind;
+        kept[s].target = u.end_target;
+        matched = 1'b1;
+      end
+    end
+    if (!kept[0].valid) begin
+      kept[0] = kept[1];
+      kept[1] = '0;
+    end
+    inserted = u.end_taken && !matched;
+    result   = kept;
+    position = 0;
+    if (inserted) begin
+      if (!kept[0].valid) begin
+        result[0] = taken_slot;
+      end else if (!kept[1].valid) begin
+        result[1] = taken_slot;
+        position  = 1;
+      end else if (u.end_offset > kept[0].offset) begin
+        result[1] = taken_slot;
+        position  = 1;
+      end else begin
+        result[0] = taken_slot;
+        result[1] = kept[0];
+      end
+    end
+    if (result[0].valid && result[1].valid && result[0].offset > result[1].offset) begin
+      clw_slot_t swap;
+      swap = result[0];
+      result[0] = result[1];
+      result[1] = swap;
+      position = 1 - position;
+    end
+
+    set = set_of(u.start_pc);
+    if (u.btb_hit) begin
+      ref_slots[set][u.btb_way] = result;
+      ref_tag[set][u.btb_way]   = tag_of(u.start_pc);
+    end else if (inserted) begin
+      way = -1;
+      for (int w = BTB_WAYS - 1; w >= 0; w--) if (!ref_valid(set, w)) way = w;
+      if (way < 0) begin
+        way = int'(ref_victim);
+        ref_victim = ref_victim + 2'd1;
+      end
+      ref_slots[set][way] = result;
+      ref_tag[set][way]   = tag_of(u.start_pc);
+    end
+
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      if (u.slots[s].valid && u.slots[s].kind == CTI_COND && u.slot_exec[s]) begin
+        int index;
+        index = counter_index(u.start_pc, s);
+        ref_counter[index] = step(ref_counter[index], u.slot_taken[s]);
+      end
+    end
+    if (inserted && u.end_kind == CTI_COND) ref_counter[counter_index(u.start_pc, position)] = 2'd2;
+  endtask
+
+  // STIMULUS
+  clw_pc_t pool[POOL];
+  int errors;
+  int forced;
+  int hits;
+  int inserts;
+  int replacements;
+
+  function automatic clw_pc_t canonical(logic [63:0] value);
+    return {{16{value[47]}}, value[47:1], 1'b0};
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR: %s", message);
+  endtask
+
+  // The bench drives on the falling edge and samples one time unit later, so
+  // the DUT sees settled inputs and the bench sees settled outputs.
+  task automatic predict(input clw_pc_t a, output logic hit, output logic [1:0] way,
+                         output slots_t slots, output logic [BTB_SLOTS-1:0][1:0] counters);
+    @(negedge clk);
+    req_s0 = 1'b1;
+    pc_s0  = a;
+    pc_s1  = a;
+    @(negedge clk);
+    req_s0 = 1'b0;
+    hit = btb_bp_hit_s1;
+    way = btb_bp_way_s1;
+    slots = btb_bp_slots_s1;
+    counters = tage_bp_ctr_s1;
+  endtask
+
+  // Send one update and wait until both units are idle again. With stall set
+  // the prediction port reads the update's bank in every cycle it may.
+  task automatic send(clw_bp_update_t u, logic stall);
+    int cycles;
+    @(negedge clk);
+    ftq_bp_update = u;
+    update_valid  = 1'b1;
+    #1;
+    while (!update_fire) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    update_valid = 1'b0;
+    cycles = 0;
+    while (!(btb_bp_update_ready && tage_bp_update_ready) || cycles < 3) begin
+      if (stall) begin
+        req_s0 = !(btb_bp_force || tage_bp_force);
+        pc_s0  = u.start_pc;
+      end
+      if (btb_bp_force || tage_bp_force) forced++;
+      @(negedge clk);
+      cycles++;
+    end
+    req_s0 = 1'b0;
+    if (cycles > 80) fail($sformatf("update took %0d cycles", cycles));
+  endtask
+
+  initial begin
+    logic hit;
+    logic [1:0] way;
+    slots_t slots;
+    logic [BTB_SLOTS-1:0][1:0] counters;
+    logic ref_hit;
+    int ref_way;
+    slots_t ref_found;
+    clw_bp_update_t u;
+    clw_pc_t a;
+    int base_set;
+
+    errors = 0;
+    forced = 0;
+    hits = 0;
+    inserts = 0;
+    replacements = 0;
+    req_s0 = 1'b0;
+    pc_s0 = '0;
+    pc_s1 = '0;
+    update_valid = 1'b0;
+    ftq_bp_update = '0;
+    ref_victim = '0;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        ref_tag[s][w]   = '0;
+        ref_slots[s][w] = '0;
+      end
+    end
+    for (int i = 0; i < 8192; i++) ref_counter[i] = 2'd1;
+
+    // Most of the pool shares one set of one bank so that ways run out.
+    base_set = $urandom_range(0, SETS - 1);
+    for (int i = 0; i < POOL; i++) begin
+      logic [9:0] high;
+      logic [9:0] set;
+      high = 10'($urandom);
+      set = (i < 14) ? 10'(base_set) : 10'($urandom);
+      a = {25'h0, 14'($urandom), high, set ^ high, 5'b0};
+      a[4:1] = 4'(i % 3 == 0 ? 0 : $urandom_range(0, 15));
+      pool[i] = a;
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    while (!(btb_ifu_init_done && tage_ifu_init_done)) @(negedge clk);
+
+    for (int n = 0; n < TRANSACTIONS; n++) begin
+      a = pool[$urandom_range(0, POOL-1)];
+      predict(a, hit, way, slots, counters);
+      ref_lookup(a, ref_hit, ref_way, ref_found);
+      if (hit != ref_hit || (hit && (int'(way) != ref_way || slots != ref_found)))
+        fail($sformatf(
+             "transaction %0d: entry of %h differs: hit %b way %0d %p, expected %b %0d %p",
+             n,
+             a,
+             hit,
+             way,
+             slots,
+             ref_hit,
+             ref_way,
+             ref_found
+             ));
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        if (counters[s] != ref_counter[counter_index(a, s)])
+          fail($sformatf(
+               "transaction %0d: counter %0d of %h is %0d, expected %0d",
+               n,
+               s,
+               a,
+               counters[s],
+               ref_counter[counter_index(
+                   a, s
+               )]
+               ));
+      end
+      if (hit) hits++;
+
+      // random outcome for the block as predicted
+      u = '0;
+      u.start_pc = a;
+      u.meta = BP_META_WIDTH'(counters);
+      u.slots = slots;
+      u.btb_hit = hit;
+      u.btb_way = way;
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        u.slot_false[s] = slots[s].valid && $urandom_range(0, 9) == 0;
+        u.slot_exec[s]  = slots[s].valid && !u.slot_false[s] && $urandom_range(0, 1) == 1;
+        u.slot_taken[s] = u.slot_exec[s] && $urandom_range(0, 2) != 0;
+      end
+      u.end_taken = $urandom_range(0, 9) < 6;
+      if (u.end_taken) begin
+        if (slots[0].valid && $urandom_range(0, 1) == 1) begin
+          u.end_offset = slots[$urandom_range(0, slots[1].valid?1 : 0)].offset;
+        end else begin
+          u.end_offset = 5'($urandom_range(int'(a[4:1]), 16));
+        end
+        u.end_kind = clw_cti_kind_e'($urandom_range(1, 7));
+        if ($urandom_range(0, 1) == 1) u.end_kind = CTI_COND;
+        u.end_target = canonical({$urandom, $urandom});
+      end else begin
+        u.end_offset = 5'd15;
+        u.end_kind   = CTI_NONE;
+      end
+
+      if (!hit && u.end_taken) begin
+        inserts++;
+        for (int w = 0; w < BTB_WAYS; w++) if (!ref_valid(set_of(a), w)) inserts += 0;
+        if (ref_valid(
+                set_of(a), 0
+            ) && ref_valid(
+                set_of(a), 1
+            ) && ref_valid(
+                set_of(a), 2
+            ) && ref_valid(
+                set_of(a), 3
+            ))
+          replacements++;
+      end
+      send(u, n >= TRANSACTIONS / 2 && n % 4 == 0);
+      ref_update(u);
+    end
+
+    $display("transactions %0d, hits %0d, inserts %0d, replacements %0d, forced cycles %0d",
+             TRANSACTIONS, hits, inserts, replacements, forced);
+    if (replacements < 20) fail("too few round-robin replacements");
+    if (forced == 0) fail("no update was ever forced");
+    if (errors == 0) begin
+      $display("PASS tb_btb");
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tb_btb: %0d errors", errors);
+    end
+  end
+
+endmodule
