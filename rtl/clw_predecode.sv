@@ -165,47 +165,46 @@ module clw_predecode
   end
 
   // LAST INSTRUCTION
-  logic [3:0] last_pos;
+  // Selections below use one-hot position vectors rather than encoded
+  // positions, to keep the start chain off the mux select paths.
   logic any_kept;
   logic straddle_last;
   logic next_fault;
+  logic [POSITIONS-1:0] slot_end;  // a transfer whose last halfword is the taken slot
+  logic [POSITIONS-1:0] target_wrong;
   logic slot_match;
-
-  always_comb begin
-    last_pos = '0;
-    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
-      if (last[pos]) begin
-        last_pos = 4'(pos);
-      end
-    end
-  end
+  logic last_target_wrong;
 
   assign any_kept = |kept;
   assign straddle_last = kept[POSITIONS-1] && wide[POSITIONS-1];
   assign next_fault = straddle_last && icache_pd_block.next_valid && icache_pd_block.next_exc_valid;
-  assign slot_match = block.taken && any_kept && (end_pos[last_pos] == block.end_offset) &&
-      (scan[last_pos].kind != CTI_NONE) && !next_fault;
+
+  always_comb begin
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      slot_end[pos] = block.taken && (end_pos[pos] == block.end_offset) &&
+          (scan[pos].kind != CTI_NONE) && !((pos == POSITIONS - 1) && next_fault);
+      target_wrong[pos] = scan[pos].direct && (direct_target[pos] != block.target);
+    end
+  end
+
+  assign slot_match = |(last & slot_end);
+  assign last_target_wrong = |(last & target_wrong);
 
   // UNPREDICTED JUMPS
   logic [POSITIONS-1:0] jal_found;
   logic [POSITIONS-1:0] jal_first;
   logic [POSITIONS-1:0] before_jal;  // no earlier jump cuts the block
   logic jal_any;
-  logic [3:0] jal_pos;
 
   always_comb begin
     logic seen;
     seen = 1'b0;
-    jal_pos = '0;
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
-      jal_found[pos] = kept[pos] && scan[pos].jal && !(last[pos] && slot_match) &&
+      jal_found[pos] = kept[pos] && scan[pos].jal && !(last[pos] && slot_end[pos]) &&
           !((pos == POSITIONS - 1) && wide[pos] &&
             (!icache_pd_block.next_valid || icache_pd_block.next_exc_valid));
       before_jal[pos] = !seen;
       jal_first[pos] = jal_found[pos] && !seen;
-      if (jal_first[pos]) begin
-        jal_pos = 4'(pos);
-      end
       seen = seen || jal_found[pos];
     end
     jal_any = seen;
@@ -257,7 +256,7 @@ module clw_predecode
         block_end = END_PLAIN;
       end else if (!slot_match) begin
         block_end = END_NO_CTI;
-      end else if (scan[last_pos].direct && (direct_target[last_pos] != block.target)) begin
+      end else if (last_target_wrong) begin
         block_end = END_TARGET;
       end
     end
@@ -341,52 +340,78 @@ module clw_predecode
   end
 
   // COMPACTION
-  logic [PD_SLOTS-1:0] slot_valid;
+  // Delivered positions are always a prefix of the kept ones, so the slot
+  // of a position is its rank among kept instructions and does not wait for
+  // the jump and slot checks.
   clw_pd_inst_t [PD_SLOTS-1:0] slot_inst;
   logic [POSITIONS-1:0][4:0] rank;
+  clw_slot_count_t record_count;
 
   always_comb begin
-    logic [4:0] count;
-    count = carry_in ? 5'd1 : 5'd0;
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
-      rank[pos] = count;
-      count = count + 5'(deliver[pos]);
+      rank[pos] = carry_in ? 5'd1 : 5'd0;
+      for (int unsigned earlier = 0; earlier < pos; earlier++) begin
+        rank[pos] = rank[pos] + 5'(kept[earlier]);
+      end
     end
 
-    slot_valid = '0;
-    slot_inst  = '0;
+    record_count = (window_fault || carry_in) ? 5'd1 : 5'd0;
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      record_count = record_count + 5'(deliver[pos]);
+    end
+
+    slot_inst = '0;
     if (window_fault) begin
-      slot_valid[0] = 1'b1;
-      slot_inst[0]  = fault_inst;
+      slot_inst[0] = fault_inst;
     end else begin
       if (carry_in) begin
-        slot_valid[0] = 1'b1;
-        slot_inst[0]  = carry_inst;
+        slot_inst[0] = carry_inst;
       end
-      for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
-        if (deliver[pos]) begin
-          slot_valid[rank[pos][3:0]] = 1'b1;
-          slot_inst[rank[pos][3:0]]  = position_inst[pos];
+      for (int unsigned slot = 0; slot < PD_SLOTS; slot++) begin
+        for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+          if (kept[pos] && (rank[pos] == 5'(slot))) begin
+            slot_inst[slot] = position_inst[pos];
+          end
         end
       end
     end
   end
 
-  always_comb begin
-    pd_dec_count = '0;
-    for (int unsigned slot = 0; slot < PD_SLOTS; slot++) begin
-      pd_dec_count = pd_dec_count + 5'(slot_valid[slot]);
-    end
-    if (!accept_block) begin
-      pd_dec_count = '0;
-    end
-  end
-
-  assign pd_dec_inst = slot_inst;
+  assign pd_dec_count = accept_block ? record_count : '0;
+  assign pd_dec_inst  = slot_inst;
 
   // EARLY REDIRECT
   clw_early_redirect_t early;
+  clw_offset_t jal_offset;
+  clw_cti_kind_e jal_kind;
+  clw_pc_t jal_target;
+  clw_offset_t last_offset;
+  clw_cti_kind_e last_kind;
+  clw_pc_t last_target;
   logic exception_out;
+
+  // Fields of the first unpredicted jump and of the last kept instruction
+  always_comb begin
+    jal_offset = '0;
+    jal_kind = CTI_NONE;
+    jal_target = '0;
+    last_offset = '0;
+    last_kind = CTI_NONE;
+    last_target = '0;
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      if (jal_first[pos]) begin
+        jal_offset = jal_offset | end_pos[pos];
+        jal_kind   = clw_cti_kind_e'(jal_kind | scan[pos].kind);
+        jal_target = jal_target | direct_target[pos];
+      end
+      if (last[pos]) begin
+        last_offset = last_offset | end_pos[pos];
+        last_kind = clw_cti_kind_e'(last_kind | scan[pos].kind);
+        last_target = last_target |
+            (block_end == END_TARGET ? direct_target[pos] : inst_pc[pos] + XLEN'(wide[pos] ? 4 : 2));
+      end
+    end
+  end
 
   always_comb begin
     early = '0;
@@ -404,10 +429,10 @@ module clw_predecode
       unique case (block_end)
         END_JAL: begin
           early.valid  = 1'b1;
-          early.offset = end_pos[jal_pos];
-          early.kind   = scan[jal_pos].kind;
+          early.offset = jal_offset;
+          early.kind   = jal_kind;
           early.taken  = 1'b1;
-          early.target = direct_target[jal_pos];
+          early.target = jal_target;
         end
         END_EMPTY: begin
           early.valid  = 1'b1;
@@ -423,16 +448,16 @@ module clw_predecode
         end
         END_NO_CTI: begin
           early.valid  = 1'b1;
-          early.offset = end_pos[last_pos];
+          early.offset = last_offset;
           early.kind   = CTI_NONE;
-          early.target = window + XLEN'({end_pos[last_pos] + 5'd1, 1'b0});
+          early.target = last_target;
         end
         END_TARGET: begin
           early.valid  = 1'b1;
-          early.offset = end_pos[last_pos];
-          early.kind   = scan[last_pos].kind;
+          early.offset = last_offset;
+          early.kind   = last_kind;
           early.taken  = 1'b1;
-          early.target = direct_target[last_pos];
+          early.target = last_target;
         end
         default: early.valid = 1'b0;
       endcase
