@@ -1,0 +1,1050 @@
+// I-cache and ITLB testbench with AXI and L2 TLB models.
+module tb_icache;
+  import clw_pkg::*;
+  import tb_icache_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic ifu_init_done;
+  clw_priv_e csr_priv;
+  clw_satp_t csr_satp;
+  clw_flush_t flush;
+  logic rec_ifu_kill;
+  clw_redirect_t rec_ifu_redirect;
+
+  logic ftq_fetch_valid;
+  clw_ftq_fetch_t ftq_fetch_block;
+  logic fetch_ftq_ready;
+  logic icache_pd_valid;
+  clw_fetch_block_t icache_pd_block;
+  logic pd_icache_ready;
+
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ID_WIDTH-1:0] axi_arid;
+  clw_paddr_t axi_araddr;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic [AXI_ID_WIDTH-1:0] axi_rid;
+  logic [AXI_DATA_WIDTH-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+
+  logic ptw_req_valid;
+  logic ptw_req_ready;
+  clw_ptw_req_t ptw_req;
+  logic ptw_resp_valid;
+  clw_ptw_resp_t ptw_resp;
+
+  logic icache_itlb_valid_f0;
+  clw_pc_t icache_itlb_vaddr_f0;
+  logic itlb_icache_miss_f1;
+  logic [PA_WIDTH-13:0] itlb_icache_ppn_f1;
+  logic itlb_icache_exc_valid_f1;
+  clw_exc_cause_e itlb_icache_exc_cause_f1;
+  logic itlb_icache_busy;
+  logic icache_uopc_evict_valid;
+  logic [5:0] icache_uopc_evict_set;
+  logic [2:0] icache_uopc_evict_way;
+  logic perf_icache_miss;
+  logic perf_itlb_miss;
+
+  // DUT
+  clw_itlb u_itlb (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ifu_init_done           (ifu_init_done),
+      .csr_priv                (csr_priv),
+      .csr_satp                (csr_satp),
+      .flush                   (flush),
+      .rec_ifu_kill            (rec_ifu_kill),
+      .rec_ifu_redirect        (rec_ifu_redirect),
+      .icache_itlb_valid_f0    (icache_itlb_valid_f0),
+      .icache_itlb_vaddr_f0    (icache_itlb_vaddr_f0),
+      .itlb_icache_miss_f1     (itlb_icache_miss_f1),
+      .itlb_icache_ppn_f1      (itlb_icache_ppn_f1),
+      .itlb_icache_exc_valid_f1(itlb_icache_exc_valid_f1),
+      .itlb_icache_exc_cause_f1(itlb_icache_exc_cause_f1),
+      .itlb_icache_busy        (itlb_icache_busy),
+      .ptw_req_valid           (ptw_req_valid),
+      .ptw_req_ready           (ptw_req_ready),
+      .ptw_req                 (ptw_req),
+      .ptw_resp_valid          (ptw_resp_valid),
+      .ptw_resp                (ptw_resp),
+      .perf_itlb_miss          (perf_itlb_miss)
+  );
+
+  clw_icache u_icache (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ifu_init_done           (ifu_init_done),
+      .flush                   (flush),
+      .rec_ifu_kill            (rec_ifu_kill),
+      .rec_ifu_redirect        (rec_ifu_redirect),
+      .ftq_fetch_valid         (ftq_fetch_valid),
+      .ftq_fetch_block         (ftq_fetch_block),
+      .fetch_ftq_ready         (fetch_ftq_ready),
+      .icache_pd_valid         (icache_pd_valid),
+      .icache_pd_block         (icache_pd_block),
+      .pd_icache_ready         (pd_icache_ready),
+      .icache_itlb_valid_f0    (icache_itlb_valid_f0),
+      .icache_itlb_vaddr_f0    (icache_itlb_vaddr_f0),
+      .itlb_icache_miss_f1     (itlb_icache_miss_f1),
+      .itlb_icache_ppn_f1      (itlb_icache_ppn_f1),
+      .itlb_icache_exc_valid_f1(itlb_icache_exc_valid_f1),
+      .itlb_icache_exc_cause_f1(itlb_icache_exc_cause_f1),
+      .itlb_icache_busy        (itlb_icache_busy),
+      .axi_arvalid             (axi_arvalid),
+      .axi_arready             (axi_arready),
+      .axi_arid                (axi_arid),
+      .axi_araddr              (axi_araddr),
+      .axi_arlen               (axi_arlen),
+      .axi_arsize              (axi_arsize),
+      .axi_arburst             (axi_arburst),
+      .axi_rvalid              (axi_rvalid),
+      .axi_rready              (axi_rready),
+      .axi_rid                 (axi_rid),
+      .axi_rdata               (axi_rdata),
+      .axi_rresp               (axi_rresp),
+      .axi_rlast               (axi_rlast),
+      .icache_uopc_evict_valid (icache_uopc_evict_valid),
+      .icache_uopc_evict_set   (icache_uopc_evict_set),
+      .icache_uopc_evict_way   (icache_uopc_evict_way),
+      .perf_icache_miss        (perf_icache_miss)
+  );
+
+  // TEST SETTINGS
+  int unsigned errors = 0;
+  int unsigned case_errors = 0;
+  int unsigned mem_generation = 0;
+  int unsigned pt_version = 0;
+  logic errors_enabled = 1'b0;
+  logic tlb_model_enabled = 1'b0;
+  logic random_events = 1'b0;
+  int unsigned axi_delay_min = 0;
+  int unsigned axi_delay_max = 8;
+  int unsigned ptw_delay_min = 0;
+  int unsigned ptw_delay_max = 8;
+  int unsigned pd_ready_percent = 85;
+  mapping_t mappings[$];
+  logic trace = 1'b0;
+
+  function automatic void error(string message);
+    errors++;
+    case_errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $time, message);
+  endfunction
+
+  // WALK MODEL
+  function automatic clw_ptw_resp_t walk(logic [3:0] mode, logic [ASID_WIDTH-1:0] asid,
+                                         logic [VPN_WIDTH-1:0] vpn);
+    for (int i = mappings.size() - 1; i >= 0; i--) begin
+      if (mappings[i].mode == mode && (mappings[i].resp.g || mappings[i].asid == asid)
+          && ((mappings[i].vpn ^ vpn) & page_mask(mappings[i].level)) == 0) begin
+        return mappings[i].resp;
+      end
+    end
+    return default_walk(mode, asid, vpn, pt_version);
+  endfunction
+
+  // TLB CONTENTS MODEL
+  // Used by the ITLB cases, which stay well below 48 pages, so that the
+  // expected translation follows what the ITLB may keep across a change of
+  // the page tables.
+  typedef struct {
+    logic [3:0] mode;
+    logic [ASID_WIDTH-1:0] asid;
+    logic [VPN_WIDTH-1:0] vpn;
+    clw_ptw_resp_t resp;
+  } tlb_entry_t;
+
+  tlb_entry_t tlb_model[$];
+
+  function automatic logic tlb_find(logic [3:0] mode, logic [ASID_WIDTH-1:0] asid,
+                                    logic [VPN_WIDTH-1:0] vpn, output clw_ptw_resp_t resp);
+    foreach (tlb_model[i]) begin
+      if (tlb_model[i].mode == mode && (tlb_model[i].resp.g || tlb_model[i].asid == asid)
+          && ((tlb_model[i].vpn ^ vpn) & page_mask(tlb_model[i].resp.level)) == 0) begin
+        resp = tlb_model[i].resp;
+        return 1'b1;
+      end
+    end
+    resp = '0;
+    return 1'b0;
+  endfunction
+
+  function automatic void tlb_sfence(clw_flush_t f);
+    tlb_entry_t kept[$];
+    foreach (tlb_model[i]) begin
+      logic addr_match;
+      logic asid_match;
+      addr_match = !f.vaddr_valid
+          || ((tlb_model[i].vpn ^ f.vaddr[47:12]) & page_mask(tlb_model[i].resp.level)) == 0;
+      asid_match = !f.asid_valid || (!tlb_model[i].resp.g && tlb_model[i].asid == f.asid);
+      if (!(addr_match && asid_match)) kept.push_back(tlb_model[i]);
+    end
+    tlb_model = kept;
+  endfunction
+
+  // Whether a fetch at va needs a walk under the current CSR state.
+  function automatic logic needs_walk(clw_pc_t va);
+    clw_ptw_resp_t resp;
+    if (!translating(csr_priv, csr_satp) || !canonical(va, csr_satp.mode)) return 1'b0;
+    return !tlb_find(csr_satp.mode, csr_satp.asid, va[47:12], resp);
+  endfunction
+
+  // EXPECTED TRANSLATION
+  function automatic xlate_t expect_xlate(clw_pc_t va);
+    xlate_t result;
+    clw_ptw_resp_t resp;
+    result = '0;
+    if (!translating(csr_priv, csr_satp)) begin
+      if (va[63:48] != 0) begin
+        result.exc_valid = 1'b1;
+        result.exc_cause = EXC_INST_ACCESS_FAULT;
+      end else begin
+        result.pa = va[47:0];
+      end
+      return result;
+    end
+    if (!canonical(va, csr_satp.mode)) begin
+      result.exc_valid = 1'b1;
+      result.exc_cause = EXC_INST_PAGE_FAULT;
+      return result;
+    end
+    if (!(tlb_model_enabled && tlb_find(csr_satp.mode, csr_satp.asid, va[47:12], resp))) begin
+      resp = walk(csr_satp.mode, csr_satp.asid, va[47:12]);
+    end
+    return apply_leaf(va, csr_priv, resp);
+  endfunction
+
+  // L2 TLB MODEL
+  int unsigned walk_count = 0;
+  logic walk_busy = 1'b0;
+  logic walk_seen = 1'b0;  // request valid seen, not yet answered
+  logic walk_stale = 1'b0;
+  int unsigned walk_timer = 0;
+  clw_ptw_req_t walk_req;
+  clw_ptw_resp_t walk_resp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptw_req_ready <= 1'b0;
+      ptw_resp_valid <= 1'b0;
+      ptw_resp <= '0;
+      walk_busy = 1'b0;
+      walk_seen = 1'b0;
+      walk_stale = 1'b0;
+    end else begin
+      logic sfence_now;
+      sfence_now = flush.valid && (flush.kind == FLUSH_SFENCE_VMA || flush.kind == FLUSH_SATP);
+
+      if (ptw_req_valid && !walk_seen) begin
+        walk_seen = 1'b1;
+        walk_stale = 1'b0;
+      end
+      if (walk_seen && sfence_now) walk_stale = 1'b1;
+
+      if (ptw_resp_valid) begin
+        if (!walk_stale && !ptw_resp.page_fault && !ptw_resp.access_fault) begin
+          tlb_model.push_front('{walk_req.mode, walk_req.asid, walk_req.vpn, ptw_resp});
+        end
+        walk_seen = 1'b0;
+      end
+      ptw_resp_valid <= 1'b0;
+
+      if (walk_busy) begin
+        if (walk_timer == 0) begin
+          ptw_resp_valid <= 1'b1;
+          ptw_resp <= walk_resp;
+          walk_busy = 1'b0;
+        end else begin
+          walk_timer--;
+        end
+      end
+
+      if (ptw_req_valid && ptw_req_ready) begin
+        walk_busy = 1'b1;
+        walk_count++;
+        walk_req = ptw_req;
+        walk_resp = walk(ptw_req.mode, ptw_req.asid, ptw_req.vpn);
+        walk_timer = $urandom_range(ptw_delay_max, ptw_delay_min);
+      end
+      ptw_req_ready <= $urandom_range(3) != 0;
+    end
+  end
+
+  // AXI MODEL
+  typedef struct {
+    logic [AXI_ID_WIDTH-1:0] id;
+    clw_paddr_t addr;
+    int unsigned generation;
+    int error_beat;
+    int unsigned delay;
+    int unsigned sent;
+  } burst_t;
+
+  burst_t bursts[$];
+  int unsigned ar_count = 0;
+  int unsigned error_fills = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_arready <= 1'b0;
+      axi_rvalid <= 1'b0;
+      axi_rid <= '0;
+      axi_rdata <= '0;
+      axi_rresp <= '0;
+      axi_rlast <= 1'b0;
+      bursts.delete();
+    end else begin
+      int ready[$];
+
+      if (axi_arvalid && axi_arready) begin
+        burst_t burst;
+        burst.id = axi_arid;
+        burst.addr = axi_araddr;
+        burst.generation = mem_generation;
+        burst.error_beat = error_line(axi_araddr, errors_enabled) ? int'($urandom_range(3)) : -1;
+        burst.delay = $urandom_range(axi_delay_max, axi_delay_min);
+        burst.sent = 0;
+        if (burst.error_beat >= 0) error_fills++;
+        if (trace) $display("%0t AR id %0d addr %h", $time, axi_arid, axi_araddr);
+        bursts.push_back(burst);
+        ar_count++;
+      end
+      axi_arready <= $urandom_range(3) != 0;
+
+      foreach (bursts[i]) if (bursts[i].delay > 0) bursts[i].delay--;
+
+      axi_rvalid <= 1'b0;
+      ready.delete();
+      if (!axi_rvalid || axi_rready) begin
+        foreach (bursts[i]) if (bursts[i].delay == 0) ready.push_back(i);
+        if (ready.size() > 0 && $urandom_range(4) != 0) begin
+          int pick;
+          clw_paddr_t beat_addr;
+          pick = ready[$urandom_range(ready.size() - 1)];
+          if (trace) $display("%0t R id %0d beat %0d", $time, bursts[pick].id, bursts[pick].sent);
+          beat_addr = {bursts[pick].addr[PA_WIDTH-1:6], bursts[pick].addr[5:4] + 2'(bursts[pick].sent),
+                       4'b0};
+          axi_rvalid <= 1'b1;
+          axi_rid <= bursts[pick].id;
+          axi_rdata <= mem_beat(beat_addr, bursts[pick].generation);
+          axi_rresp <= (int'(bursts[pick].sent) == bursts[pick].error_beat) ? 2'b10 : 2'b00;
+          axi_rlast <= bursts[pick].sent == 3;
+          bursts[pick].sent++;
+          if (bursts[pick].sent == 4) bursts.delete(pick);
+        end
+      end
+    end
+  end
+
+  // FTQ AND PREDECODE MODELS
+  clw_ftq_fetch_t ftq_q[$];
+  clw_ftq_fetch_t expect_q[$];
+  logic [FTQ_IDX_WIDTH-1:0] next_ftq_idx = '0;
+  int unsigned delivered = 0;
+  int unsigned faults_delivered = 0;
+  int unsigned next_fields_checked = 0;
+  logic halted = 1'b0;
+  int unsigned idle_cycles = 0;
+
+  function automatic void check_delivery(clw_fetch_block_t got);
+    clw_ftq_fetch_t want;
+    xlate_t main;
+    xlate_t next;
+    logic main_fault;
+    logic next_fault;
+    clw_pc_t next_va;
+
+    if (halted) error("block delivered after a fault");
+    if (expect_q.size() == 0) begin
+      error("block delivered with none outstanding");
+      return;
+    end
+    want = expect_q.pop_front();
+    delivered++;
+    if (trace) $display("%0t deliver ftq %0d pc %h end %0d exc %0b", $time, got.block.ftq_idx, got.block.start_pc, got.block.end_offset, got.exc_valid);
+    if (got.block != want) begin
+      error($sformatf("block out of order: got ftq %0d pc %h, want ftq %0d pc %h", got.block.ftq_idx,
+                      got.block.start_pc, want.ftq_idx, want.start_pc));
+      return;
+    end
+
+    main = expect_xlate(want.start_pc);
+    if (!main.exc_valid && error_line(main.pa, errors_enabled)) begin
+      main.exc_valid = 1'b1;
+      main.exc_cause = EXC_INST_ACCESS_FAULT;
+    end
+    main_fault = main.exc_valid;
+    if (got.exc_valid != main.exc_valid || (main.exc_valid && got.exc_cause != main.exc_cause)) begin
+      error($sformatf("pc %h: fault %0b cause %0d, want %0b cause %0d", want.start_pc, got.exc_valid,
+                      got.exc_cause, main.exc_valid, main.exc_cause));
+    end else if (!main.exc_valid && got.data != mem_window(main.pa, mem_generation)) begin
+      error($sformatf("pc %h pa %h: window data differs from memory (older generation %0b)",
+                      want.start_pc, main.pa,
+                      mem_generation > 0 && got.data == mem_window(main.pa, mem_generation - 1)));
+    end
+
+    next_fault = 1'b0;
+    if (want.end_offset == 5'd16) begin
+      if (!got.next_valid) error($sformatf("pc %h: end offset 16 without the next halfword", want.start_pc));
+      if (!main_fault) begin
+        next_va = {want.start_pc[XLEN-1:5] + 1'b1, 5'b0};
+        next = expect_xlate(next_va);
+        if (!next.exc_valid && error_line(next.pa, errors_enabled)) begin
+          next.exc_valid = 1'b1;
+          next.exc_cause = EXC_INST_ACCESS_FAULT;
+        end
+        next_fault = next.exc_valid;
+        next_fields_checked++;
+        if (got.next_exc_valid != next.exc_valid
+            || (next.exc_valid && got.next_exc_cause != next.exc_cause)) begin
+          error($sformatf("pc %h: next fault %0b cause %0d, want %0b cause %0d", want.start_pc,
+                          got.next_exc_valid, got.next_exc_cause, next.exc_valid, next.exc_cause));
+        end else if (!next.exc_valid && got.next_data != mem_halfword(next.pa, mem_generation)) begin
+          error($sformatf("pc %h: next halfword %h, want %h", want.start_pc, got.next_data,
+                          mem_halfword(next.pa, mem_generation)));
+        end
+      end
+    end
+
+    if (main_fault || next_fault) begin
+      halted = 1'b1;
+      faults_delivered++;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftq_fetch_valid <= 1'b0;
+      ftq_fetch_block <= '0;
+      pd_icache_ready <= 1'b0;
+      ftq_q.delete();
+      expect_q.delete();
+      halted = 1'b0;
+    end else begin
+      logic drop;
+      drop = rec_ifu_kill || rec_ifu_redirect.valid;
+
+      if (ftq_fetch_valid && fetch_ftq_ready) begin
+        if (drop) error("FTQ block taken in a kill or redirect cycle");
+        expect_q.push_back(ftq_q.pop_front());
+      end
+
+      if (icache_pd_valid && pd_icache_ready && !drop) check_delivery(icache_pd_block);
+
+      // New memory contents are visible from the fence.i onward. The bump comes
+      // after the check because a block delivered in the fence.i cycle is old.
+      if (flush.valid && flush.kind == FLUSH_FENCE_I) mem_generation++;
+
+      if (drop) begin
+        ftq_q.delete();
+        expect_q.delete();
+        halted = 1'b0;
+      end
+
+      idle_cycles = (icache_pd_valid || expect_q.size() == 0) ? 0 : idle_cycles + 1;
+      if (idle_cycles == 4000) error("no block delivered for 4000 cycles");
+
+      ftq_fetch_valid <= ftq_q.size() > 0;
+      ftq_fetch_block <= (ftq_q.size() > 0) ? ftq_q[0] : '0;
+      pd_icache_ready <= $urandom_range(99) < pd_ready_percent;
+    end
+  end
+
+  // BACK-END MODEL
+  typedef enum {
+    CMD_FLUSH,
+    CMD_MISPREDICT,
+    CMD_EARLY
+  } cmd_kind_e;
+
+  typedef struct {
+    cmd_kind_e kind;
+    clw_flush_t flush;
+    clw_priv_e priv;
+    clw_satp_t satp;
+  } cmd_t;
+
+  cmd_t cmd_q[$];
+  int unsigned cmds_done = 0;
+  int unsigned fault_wait = 0;
+
+  initial begin
+    flush = '0;
+    rec_ifu_kill = 1'b0;
+    rec_ifu_redirect = '0;
+    csr_priv = PRIV_M;
+    csr_satp = '0;
+    forever begin
+      @(posedge clk);
+      if (halted && cmd_q.size() == 0) begin
+        fault_wait++;
+        if (fault_wait > $urandom_range(6)) begin
+          cmd_t cmd;
+          cmd.kind = CMD_FLUSH;
+          cmd.flush = '0;
+          cmd.flush.kind = FLUSH_EXCEPTION;
+          cmd.priv = csr_priv;
+          cmd.satp = csr_satp;
+          cmd_q.push_back(cmd);
+          fault_wait = 0;
+        end
+      end
+      if (cmd_q.size() > 0) begin
+        cmd_t cmd;
+        cmd = cmd_q.pop_front();
+        if (trace) $display("%0t command %s flush %0d", $time, cmd.kind.name(), cmd.flush.kind);
+        if (cmd.kind == CMD_EARLY) begin
+          rec_ifu_redirect.valid <= 1'b1;
+          rec_ifu_redirect.src <= REDIRECT_EARLY;
+          @(posedge clk);
+          rec_ifu_redirect.valid <= 1'b0;
+        end else begin
+          rec_ifu_kill <= 1'b1;
+          if (cmd.kind == CMD_FLUSH) begin
+            flush <= cmd.flush;
+            flush.valid <= 1'b1;
+            csr_priv <= cmd.priv;
+            csr_satp <= cmd.satp;
+            if (cmd.flush.kind == FLUSH_SFENCE_VMA) tlb_sfence(cmd.flush);
+          end
+          @(posedge clk);
+          rec_ifu_kill <= 1'b0;
+          flush.valid <= 1'b0;
+          rec_ifu_redirect.valid <= 1'b1;
+          rec_ifu_redirect.src <= (cmd.kind == CMD_FLUSH) ? REDIRECT_FLUSH : REDIRECT_MISPREDICT;
+          @(posedge clk);
+          rec_ifu_redirect.valid <= 1'b0;
+        end
+        cmds_done++;
+      end
+    end
+  end
+
+  // TEST STEPS
+  task automatic run_cmd(cmd_t cmd);
+    int unsigned target;
+    target = cmds_done + cmd_q.size() + 1;
+    cmd_q.push_back(cmd);
+    while (cmds_done < target) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic do_flush(clw_flush_kind_e kind, clw_priv_e priv, clw_satp_t satp,
+                          logic vaddr_valid = 1'b0, clw_pc_t vaddr = '0, logic asid_valid = 1'b0,
+                          logic [ASID_WIDTH-1:0] asid = '0);
+    cmd_t cmd;
+    cmd.kind = CMD_FLUSH;
+    cmd.flush = '0;
+    cmd.flush.kind = kind;
+    cmd.flush.vaddr_valid = vaddr_valid;
+    cmd.flush.vaddr = vaddr;
+    cmd.flush.asid_valid = asid_valid;
+    cmd.flush.asid = asid;
+    cmd.priv = priv;
+    cmd.satp = satp;
+    run_cmd(cmd);
+  endtask
+
+  function automatic clw_satp_t satp_of(logic [3:0] mode, logic [ASID_WIDTH-1:0] asid);
+    clw_satp_t satp;
+    satp.mode = mode;
+    satp.asid = asid;
+    satp.ppn = '0;
+    return satp;
+  endfunction
+
+  task automatic send_block(clw_pc_t pc, clw_offset_t end_offset);
+    clw_ftq_fetch_t block;
+    block.ftq_idx = next_ftq_idx;
+    block.start_pc = pc;
+    block.end_offset = end_offset;
+    block.taken = end_offset != 5'd15;
+    block.taken_kind = block.taken ? CTI_JUMP : CTI_NONE;
+    block.target = {pc[XLEN-1:5] + 59'd7, 5'b0};
+    next_ftq_idx = (next_ftq_idx == FTQ_IDX_WIDTH'(FTQ_ENTRIES - 1)) ? '0 : next_ftq_idx + 1'b1;
+    ftq_q.push_back(block);
+  endtask
+
+  task automatic wait_idle();
+    int unsigned guard;
+    guard = 0;
+    while ((ftq_q.size() > 0 || expect_q.size() > 0 || cmd_q.size() > 0 || halted) && guard < 6000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard == 6000) error("pipeline did not drain");
+    repeat (3) @(posedge clk);
+  endtask
+
+  // One block, waited for, with the walk count checked against the TLB model.
+  task automatic fetch_one(clw_pc_t pc, clw_offset_t end_offset = 5'd15);
+    int unsigned walks_before;
+    int unsigned walks_expected;
+    walks_before = walk_count;
+    walks_expected = 32'(needs_walk(pc));
+    if (end_offset == 5'd16 && pc[11:5] == 7'h7f) begin
+      walks_expected += 32'(needs_walk({pc[XLEN-1:12] + 1'b1, 12'b0}));
+    end
+    send_block(pc, end_offset);
+    wait_idle();
+    if (tlb_model_enabled && walk_count - walks_before != walks_expected) begin
+      error($sformatf("pc %h: %0d walks, model expects %0d", pc, walk_count - walks_before,
+                      walks_expected));
+    end
+  endtask
+
+  task automatic start_case(string name);
+    case_errors = 0;
+    $display("case %s", name);
+  endtask
+
+  task automatic end_case(string name);
+    if (case_errors == 0) $display("PASS %s", name);
+    else $display("FAIL %s: %0d errors", name, case_errors);
+  endtask
+
+  task automatic clean_start(clw_priv_e priv, clw_satp_t satp);
+    do_flush(FLUSH_SFENCE_VMA, priv, satp);
+    do_flush(FLUSH_FENCE_I, priv, satp);
+    tlb_model.delete();
+  endtask
+
+  // DIRECTED CASES
+  task automatic case_flush_fill();
+    int unsigned ars;
+    clw_pc_t pc;
+    start_case("icache_flush_during_fill");
+    clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    axi_delay_min = 30;
+    axi_delay_max = 40;
+    pc = 64'h0000_0000_0012_3440;
+    ars = ar_count;
+    send_block(pc, 5'd15);
+    while (ar_count == ars) @(posedge clk);
+    do_flush(FLUSH_EXCEPTION, PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    if (bursts.size() == 0) error("fill returned before the flush, case is void");
+    axi_delay_min = 0;
+    axi_delay_max = 8;
+    for (int unsigned guard = 0; guard < 200 && bursts.size() != 0; guard++) @(posedge clk);
+    if (bursts.size() != 0) error("fill still in flight after 200 cycles");
+    repeat (10) @(posedge clk);
+    ars = ar_count;
+    fetch_one(pc);
+    fetch_one(pc + 64'd32);
+    if (ar_count != ars) error("line filled before the flush was not kept");
+    end_case("icache_flush_during_fill");
+  endtask
+
+  task automatic case_fence_fill();
+    int unsigned ars;
+    clw_pc_t pc;
+    start_case("icache_fence_i_during_fill");
+    clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    pc = 64'h0000_0000_0045_6780;
+    axi_delay_min = 30;
+    axi_delay_max = 40;
+    ars = ar_count;
+    send_block(pc, 5'd15);
+    while (ar_count == ars) @(posedge clk);
+    do_flush(FLUSH_FENCE_I, PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    axi_delay_min = 0;
+    axi_delay_max = 0;
+    ars = ar_count;
+    fetch_one(pc);
+    if (ar_count != ars + 1) error("fetch after fence.i did not refill the line");
+    if (bursts.size() == 0) error("poisoned fill returned before the refetch, case is void");
+    while (bursts.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    ars = ar_count;
+    fetch_one(pc);
+    fetch_one(pc + 64'd32);
+    if (ar_count != ars) error("refilled line was not kept");
+    axi_delay_max = 8;
+    end_case("icache_fence_i_during_fill");
+  endtask
+
+  task automatic add_mapping(logic [3:0] mode, logic [ASID_WIDTH-1:0] asid, clw_pc_t va,
+                             logic [1:0] level, logic [PPN_WIDTH-1:0] ppn, logic g, logic u,
+                             logic x, logic a);
+    mapping_t m;
+    m.mode = mode;
+    m.asid = asid;
+    m.level = level;
+    m.vpn = va[47:12];
+    m.resp = '0;
+    m.resp.ppn = ppn;
+    m.resp.level = level;
+    m.resp.g = g;
+    m.resp.u = u;
+    m.resp.x = x;
+    m.resp.a = a;
+    m.resp.r = 1'b1;
+    mappings.push_back(m);
+  endtask
+
+  task automatic case_straddle();
+    clw_satp_t satp;
+    start_case("icache_next_halfword");
+    clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    fetch_one(64'h0000_0000_0001_001e, 5'd16);  // same line
+    fetch_one(64'h0000_0000_0001_003e, 5'd16);  // top of a line
+    fetch_one(64'h0000_0000_0001_0020, 5'd16);
+    fetch_one(64'h0000_0000_0001_0ffe, 5'd16);  // end of a page
+
+    satp = satp_of(SATP_MODE_SV39, 16'd3);
+    tlb_model_enabled = 1'b1;
+    clean_start(PRIV_U, satp);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_4000_0000, 0, 44'h0_0000_1234, 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_4000_1000, 0, 44'h0_0000_8765, 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_4000_2000, 0, 44'h0_0000_2222, 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_4000_3000, 0, 44'h0_0000_3333, 0, 1, 0, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_4000_4000, 0, 44'h0_0000_4444, 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_4000_5000, 0, 44'h0_0000_5555, 0, 0, 1, 1);
+    fetch_one(64'h0000_0000_4000_0010, 5'd15);
+    // Second page misses in the ITLB.
+    fetch_one(64'h0000_0000_4000_0ffe, 5'd16);
+    // Both pages miss.
+    fetch_one(64'h0000_0000_4000_2fe4, 5'd16);
+    fetch_one(64'h0000_0000_4000_2fe0, 5'd16);
+    // Second page not executable, then second page supervisor-only.
+    fetch_one(64'h0000_0000_4000_3ffe, 5'd16);
+    fetch_one(64'h0000_0000_4000_4ffe, 5'd16);
+    tlb_model_enabled = 1'b0;
+    mappings.delete();
+    if (next_fields_checked < 8) error("too few next halfwords checked");
+    end_case("icache_next_halfword");
+  endtask
+
+  task automatic case_ranges();
+    start_case("itlb_canonical_and_range");
+    tlb_model_enabled = 1'b1;
+    clean_start(PRIV_M, satp_of(SATP_MODE_SV39, 1));
+    fetch_one(64'h0001_0000_0000_0000);
+    fetch_one(64'h8000_0000_0000_1000);
+    fetch_one(64'h0000_ffff_ffff_ffe0);
+    do_flush(FLUSH_SATP, PRIV_S, satp_of(SATP_MODE_BARE, 1));
+    fetch_one(64'h0001_0000_0000_0000);
+    fetch_one(64'h0000_8000_0000_0040);
+    do_flush(FLUSH_SATP, PRIV_U, satp_of(SATP_MODE_SV39, 1));
+    fetch_one(64'h0000_0080_0000_0000);
+    fetch_one(64'h0000_0040_0000_0000);
+    fetch_one(64'hffff_ffc0_0000_0000);
+    fetch_one(64'h8000_0000_0000_0000);
+    fetch_one(64'hffff_ff80_0000_1000);
+    do_flush(FLUSH_SATP, PRIV_U, satp_of(SATP_MODE_SV48, 2));
+    fetch_one(64'h0000_8000_0000_0000);
+    fetch_one(64'h0001_0000_0000_0000);
+    fetch_one(64'hffff_8000_0000_0000);
+    fetch_one(64'h0000_0080_0000_0000);
+    fetch_one(64'hfffe_8000_0000_0000);
+    tlb_model_enabled = 1'b0;
+    end_case("itlb_canonical_and_range");
+  endtask
+
+  task automatic case_page_sizes();
+    clw_satp_t satp;
+    start_case("itlb_page_sizes");
+    tlb_model_enabled = 1'b1;
+    satp = satp_of(SATP_MODE_SV39, 5);
+    clean_start(PRIV_S, satp);
+    add_mapping(SATP_MODE_SV39, 5, 64'h0000_0000_1000_0000, 0, 44'h0_0000_0abc, 0, 0, 1, 1);
+    add_mapping(SATP_MODE_SV39, 5, 64'h0000_0000_2000_0000, 1, 44'h0_0000_3200, 0, 0, 1, 1);
+    add_mapping(SATP_MODE_SV39, 5, 64'h0000_0000_8000_0000, 2, 44'h0_0004_0000, 0, 0, 1, 1);
+    fetch_one(64'h0000_0000_1000_0100);
+    fetch_one(64'h0000_0000_1000_0f00);
+    fetch_one(64'h0000_0000_2000_0000);
+    fetch_one(64'h0000_0000_201f_f7c0);
+    fetch_one(64'h0000_0000_2012_3440);
+    fetch_one(64'h0000_0000_8000_0020);
+    fetch_one(64'h0000_0000_bfff_ffe0);
+    fetch_one(64'h0000_0000_9234_5670);
+
+    satp = satp_of(SATP_MODE_SV48, 6);
+    do_flush(FLUSH_SATP, PRIV_S, satp);
+    add_mapping(SATP_MODE_SV48, 6, 64'h0000_0000_1000_0000, 0, 44'h0_0000_0def, 0, 0, 1, 1);
+    add_mapping(SATP_MODE_SV48, 6, 64'h0000_0000_2000_0000, 1, 44'h0_0000_5400, 0, 0, 1, 1);
+    add_mapping(SATP_MODE_SV48, 6, 64'h0000_0000_8000_0000, 2, 44'h0_0008_0000, 0, 0, 1, 1);
+    add_mapping(SATP_MODE_SV48, 6, 64'h0000_0100_0000_0000, 3, 44'h0_0800_0000, 0, 0, 1, 1);
+    add_mapping(SATP_MODE_SV48, 6, 64'h0000_0200_0000_0000, 3, 44'h1_0000_0000, 0, 0, 1, 1);
+    fetch_one(64'h0000_0000_1000_0100);
+    fetch_one(64'h0000_0000_2010_0040);
+    fetch_one(64'h0000_0000_2000_0fe0);
+    fetch_one(64'h0000_0000_a345_6780);
+    fetch_one(64'h0000_0100_0000_0000);
+    fetch_one(64'h0000_017f_ffff_ffe0);
+    fetch_one(64'h0000_0123_4567_89a0);
+    fetch_one(64'h0000_0200_0000_0000);  // PPN above the physical range
+    tlb_model_enabled = 1'b0;
+    mappings.delete();
+    end_case("itlb_page_sizes");
+  endtask
+
+  task automatic case_asid();
+    start_case("itlb_asid_and_global");
+    tlb_model_enabled = 1'b1;
+    clean_start(PRIV_U, satp_of(SATP_MODE_SV39, 1));
+    add_mapping(SATP_MODE_SV39, 1, 64'h0000_0000_0100_0000, 0, 44'h0_0000_0111, 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 2, 64'h0000_0000_0100_0000, 0, 44'h0_0000_0222, 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 1, 64'h0000_0000_0200_0000, 0, 44'h0_0000_0333, 1, 1, 1, 1);
+    fetch_one(64'h0000_0000_0100_0000);
+    fetch_one(64'h0000_0000_0200_0000);
+    do_flush(FLUSH_SATP, PRIV_U, satp_of(SATP_MODE_SV39, 2));
+    fetch_one(64'h0000_0000_0100_0040);
+    fetch_one(64'h0000_0000_0200_0040);
+    do_flush(FLUSH_SATP, PRIV_U, satp_of(SATP_MODE_SV39, 1));
+    fetch_one(64'h0000_0000_0100_0080);
+    fetch_one(64'h0000_0000_0200_0080);
+    // Privilege change: the same entries fault in S-mode.
+    do_flush(FLUSH_PRIV, PRIV_S, satp_of(SATP_MODE_SV39, 1));
+    fetch_one(64'h0000_0000_0100_00c0);
+    do_flush(FLUSH_PRIV, PRIV_U, satp_of(SATP_MODE_SV39, 1));
+    fetch_one(64'h0000_0000_0100_00c0);
+    tlb_model_enabled = 1'b0;
+    mappings.delete();
+    end_case("itlb_asid_and_global");
+  endtask
+
+  // Pages of the default tables that fetch can use in U-mode.
+  function automatic clw_pc_t user_page(logic [ASID_WIDTH-1:0] asid, logic want_global, int unsigned seed);
+    for (int unsigned i = 0; i < 100000; i++) begin
+      clw_pc_t va;
+      clw_ptw_resp_t resp;
+      xlate_t result;
+      va = {26'b0, 26'(mix(64'(seed * 100000 + i))), 12'b0};
+      resp = default_walk(SATP_MODE_SV39, asid, va[47:12], pt_version);
+      result = apply_leaf(va, PRIV_U, resp);
+      if (!result.exc_valid && resp.g == want_global && resp.level == 0) return va;
+    end
+    return '0;
+  endfunction
+
+  task automatic case_sfence();
+    clw_pc_t page_a;
+    clw_pc_t page_b;
+    clw_pc_t page_g;
+    clw_pc_t page_c;
+    start_case("itlb_sfence_vma");
+    tlb_model_enabled = 1'b1;
+    pt_version = 0;
+    clean_start(PRIV_U, satp_of(SATP_MODE_SV39, 1));
+    page_a = user_page(1, 0, 1);
+    page_b = user_page(1, 0, 2);
+    page_g = user_page(1, 1, 3);
+    page_c = user_page(2, 0, 4);
+
+    repeat (4) begin
+      do_flush(FLUSH_SATP, PRIV_U, satp_of(SATP_MODE_SV39, 2));
+      fetch_one(page_c);
+      do_flush(FLUSH_SATP, PRIV_U, satp_of(SATP_MODE_SV39, 1));
+      fetch_one(page_a);
+      fetch_one(page_b);
+      fetch_one(page_g);
+      pt_version++;
+      case (tlb_model.size() % 4)
+        0: do_flush(FLUSH_SFENCE_VMA, PRIV_U, csr_satp, 1'b1, page_a, 1'b1, 16'd1);
+        1: do_flush(FLUSH_SFENCE_VMA, PRIV_U, csr_satp, 1'b0, '0, 1'b1, 16'd1);
+        2: do_flush(FLUSH_SFENCE_VMA, PRIV_U, csr_satp, 1'b1, page_g, 1'b0, '0);
+        default: do_flush(FLUSH_SFENCE_VMA, PRIV_U, csr_satp, 1'b1, page_b, 1'b1, 16'd2);
+      endcase
+      fetch_one(page_a + 64'h40);
+      fetch_one(page_b + 64'h40);
+      fetch_one(page_g + 64'h40);
+      do_flush(FLUSH_SFENCE_VMA, PRIV_U, csr_satp, 1'b0, '0, 1'b1, 16'd1);
+      fetch_one(page_a + 64'h80);
+      fetch_one(page_b + 64'h80);
+      fetch_one(page_g + 64'h80);
+      do_flush(FLUSH_SATP, PRIV_U, satp_of(SATP_MODE_SV39, 2));
+      fetch_one(page_c + 64'h80);
+      do_flush(FLUSH_SFENCE_VMA, PRIV_U, csr_satp);
+      fetch_one(page_c + 64'hc0);
+      do_flush(FLUSH_SATP, PRIV_U, satp_of(SATP_MODE_SV39, 1));
+    end
+    tlb_model_enabled = 1'b0;
+    end_case("itlb_sfence_vma");
+  endtask
+
+  task automatic case_late_response();
+    clw_pc_t page;
+    int unsigned walks;
+    start_case("itlb_response_after_flush");
+    tlb_model_enabled = 1'b1;
+    clean_start(PRIV_U, satp_of(SATP_MODE_SV39, 1));
+    for (int unsigned kind = 0; kind < 4; kind++) begin
+      page = user_page(1, 0, 10 + kind);
+      ptw_delay_min = 30;
+      ptw_delay_max = 40;
+      walks = walk_count;
+      send_block(page, 5'd15);
+      for (int unsigned guard = 0; guard < 200 && walk_count == walks; guard++) @(posedge clk);
+      if (walk_count == walks) error($sformatf("no walk for page %h", page));
+      case (kind)
+        0: do_flush(FLUSH_EXCEPTION, PRIV_U, csr_satp);
+        1: do_flush(FLUSH_SFENCE_VMA, PRIV_U, csr_satp, 1'b1, page + 64'h1000, 1'b0, '0);
+        2: do_flush(FLUSH_SFENCE_VMA, PRIV_U, csr_satp);
+        default: do_flush(FLUSH_SATP, PRIV_U, csr_satp);
+      endcase
+      if (!walk_busy) error("walk answered before the flush, case is void");
+      while (walk_busy || walk_seen) @(posedge clk);
+      ptw_delay_min = 0;
+      ptw_delay_max = 8;
+      repeat (4) @(posedge clk);
+      fetch_one(page + 64'h20);
+    end
+    tlb_model_enabled = 1'b0;
+    end_case("itlb_response_after_flush");
+  endtask
+
+  // RANDOM TRAFFIC
+  clw_pc_t pool[$];
+
+  function automatic void build_pool(clw_priv_e priv, clw_satp_t satp, int unsigned pages);
+    pool.delete();
+    for (int unsigned p = 0; p < pages; p++) begin
+      clw_pc_t page;
+      for (int unsigned tries = 0; tries < 1000; tries++) begin
+        xlate_t result;
+        page = {$urandom(), $urandom()};
+        if (!translating(priv, satp)) begin
+          page = {16'b0, page[47:12], 12'b0};
+          if (p < pages / 2) page[47:28] = '0;
+        end else if (satp.mode == SATP_MODE_SV39) begin
+          page = {{26{page[38]}}, page[37:12], 12'b0};
+        end else begin
+          page = {{17{page[47]}}, page[46:12], 12'b0};
+        end
+        result = apply_leaf(page, priv, walk(satp.mode, satp.asid, page[47:12]));
+        if (!translating(priv, satp) || !result.exc_valid || $urandom_range(15) == 0) break;
+      end
+      for (int unsigned l = 0; l < 12; l++) pool.push_back(page + clw_pc_t'($urandom_range(63) * 64));
+    end
+  endfunction
+
+  task automatic random_block();
+    clw_pc_t pc;
+    int unsigned start;
+    int unsigned stop;
+    pc = pool[$urandom_range(pool.size() - 1)];
+    if ($urandom_range(31) == 0) pc[11:6] = 6'h3f;
+    if ($urandom_range(63) == 0) pc = {$urandom(), $urandom()};
+    start = $urandom_range(15);
+    stop = $urandom_range(15, start);
+    if ($urandom_range(5) == 0) stop = 16;
+    pc[5:0] = {pc[5] ^ 1'($urandom_range(1)), 4'(start), 1'b0};
+    send_block(pc, 5'(stop));
+  endtask
+
+  task automatic random_event();
+    int unsigned pick;
+    cmd_t cmd;
+    pick = $urandom_range(99);
+    cmd.kind = CMD_FLUSH;
+    cmd.flush = '0;
+    cmd.priv = csr_priv;
+    cmd.satp = csr_satp;
+    if (pick < 35) begin
+      cmd.kind = CMD_MISPREDICT;
+    end else if (pick < 55) begin
+      cmd.kind = CMD_EARLY;
+    end else if (pick < 65) begin
+      cmd.flush.kind = FLUSH_FENCE_I;
+    end else if (pick < 75) begin
+      cmd.flush.kind = FLUSH_SFENCE_VMA;
+      cmd.flush.vaddr_valid = 1'($urandom_range(1));
+      cmd.flush.vaddr = pool[$urandom_range(pool.size() - 1)];
+      cmd.flush.asid_valid = 1'($urandom_range(1));
+      cmd.flush.asid = 16'($urandom_range(3));
+    end else if (pick < 85) begin
+      cmd.flush.kind = FLUSH_SATP;
+      cmd.satp.asid = 16'($urandom_range(3));
+    end else if (pick < 90) begin
+      cmd.flush.kind = FLUSH_INTERRUPT;
+    end else begin
+      cmd.flush.kind = FLUSH_EXCEPTION;
+    end
+    cmd_q.push_back(cmd);
+  endtask
+
+  task automatic random_phase(string name, clw_priv_e priv, clw_satp_t satp, int unsigned blocks,
+                              int unsigned pages);
+    int unsigned target;
+    int unsigned faults;
+    start_case(name);
+    errors_enabled = 1'b0;
+    clean_start(priv, satp);
+    errors_enabled = 1'b1;
+    build_pool(priv, satp, pages);
+    faults = faults_delivered;
+    target = delivered + blocks;
+    while (delivered < target && case_errors == 0) begin
+      @(posedge clk);
+      if (ftq_q.size() < 3 && cmd_q.size() == 0 && !halted) random_block();
+      if ($urandom_range(299) == 0 && cmd_q.size() == 0) random_event();
+    end
+    wait_idle();
+    errors_enabled = 1'b0;
+    $display("%s: %0d blocks, %0d faults", name, blocks, faults_delivered - faults);
+    end_case(name);
+  endtask
+
+  // SEQUENCE
+  int unsigned cycle = 0;
+  int unsigned icache_misses = 0;
+  int unsigned itlb_misses = 0;
+  int unsigned evictions = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (perf_icache_miss) icache_misses++;
+    if (perf_itlb_miss) itlb_misses++;
+    if (icache_uopc_evict_valid) evictions++;
+  end
+
+  initial begin
+    string only;
+    // Start high so that reset is entered by a real edge.
+    rst_n = 1'b1;
+    ifu_init_done = 1'b0;
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("case=%s", only)) only = "";
+    trace = $test$plusargs("trace");
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+    ifu_init_done <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    if (only == "" || only == "flush") case_flush_fill();
+    if (only == "" || only == "fence") case_fence_fill();
+    if (only == "" || only == "straddle") case_straddle();
+    if (only == "" || only == "ranges") case_ranges();
+    if (only == "" || only == "sizes") case_page_sizes();
+    if (only == "" || only == "asid") case_asid();
+    if (only == "" || only == "sfence") case_sfence();
+    if (only == "" || only == "late") case_late_response();
+    if (only == "" || only == "random") begin
+      random_phase("icache_random_bare", PRIV_M, satp_of(SATP_MODE_BARE, 0), 6000, 40);
+      random_phase("icache_random_sv39", PRIV_U, satp_of(SATP_MODE_SV39, 1), 6000, 40);
+      random_phase("icache_random_sv48", PRIV_S, satp_of(SATP_MODE_SV48, 2), 6000, 40);
+    end
+
+    $display("icache: %0d cycles, %0d delivered, %0d faults, %0d AR, %0d error fills, %0d walks",
+             cycle, delivered, faults_delivered, ar_count, error_fills, walk_count);
+    $display("icache: %0d miss pulses, %0d ITLB miss pulses, %0d evictions", icache_misses,
+             itlb_misses, evictions);
+    if (errors == 0) $display("PASS test_icache");
+    else $display("FAIL test_icache: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
