@@ -118,7 +118,12 @@ module clw_decode
         fused_uop[lane].eob = lane_inst[lane+1].eob;
         fused_uop[lane].inst_count = 2'd2;
         fused_uop[lane].fusion = lane_fuse_head[lane];
-        fused_uop[lane].imm = lane_uop[lane].imm + lane_uop[lane+1].imm;
+        // The head's U immediate has zero low bits, so the sum only
+        // decrements the upper part when the tail's I immediate is negative.
+        fused_uop[lane].imm = {
+          lane_uop[lane].imm[XLEN-1:12] + {(XLEN - 12) {lane_uop[lane+1].imm[11]}},
+          lane_uop[lane+1].imm[11:0]
+        };
         if (lane_fuse_head[lane] == FUSE_AUIPC_JALR) begin
           fused_uop[lane].uop_class = UC_JUMP;
           fused_uop[lane].cti_kind = lane_uop[lane+1].cti_kind;
