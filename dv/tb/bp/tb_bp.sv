@@ -18,6 +18,7 @@ module tb_bp;
   localparam int BUBBLE_START = 2000;  // zero-bubble window
   localparam int BUBBLE_CYCLES = 400;
   localparam int PHASE2_END = 9000;  // A falls through every fourth pass, random stalls
+  localparam int RESET_CYCLE = 11500;  // reset in mid-traffic
   localparam int LAST_CYCLE = 14000;  // flushes from the committed history
   localparam int EXEC_DELAY = 4;
   localparam int COMMIT_DELAY = 2;
@@ -191,6 +192,8 @@ module tb_bp;
   int flush_keep;
   int flush_passes;
   int phase3_allocs;
+  logic expect_boot;
+  int boots_checked;
 
   function automatic int wrap(int index);
     return index % FTQ_ENTRIES;
@@ -307,23 +310,37 @@ module tb_bp;
   endtask
 
   // STIMULUS AND CHECKS
-  initial begin
+  // Reset of the fake FTQ and recovery unit, with the DUT.
+  task automatic reset_bench();
     alloc_ptr = 0;
     exec_ptr = 0;
     commit_ptr = 0;
     update_ptr = 0;
-    cycle = 0;
-    errors = 0;
     passes = 0;
     true_history = '0;
     true_path = '0;
     committed_history = '0;
     committed_path = '0;
     expect_valid = 1'b0;
+    expect_boot = 1'b1;
     flush_pending = 0;
+    for (int i = 0; i < FTQ_ENTRIES; i++) entries[i].live = 1'b0;
+    ftq_bp_update_valid <= 1'b0;
+    ftq_bp_update <= '0;
+    ftq_bp_commit <= '0;
+    rec_bp_restart <= '0;
+    rec_bp_hold <= 1'b0;
+    ftq_bp_alloc_idx <= '0;
+    ftq_bp_full <= 1'b0;
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
     flush_keep = 0;
     flush_passes = 0;
     phase3_allocs = 0;
+    boots_checked = 0;
     restarts_checked = 0;
     allocs_checked = 0;
     blocks_checked = 0;
@@ -333,25 +350,23 @@ module tb_bp;
     bubble_allocs = 0;
     bubble_overrides = 0;
     bubble_restarts = 0;
-    for (int i = 0; i < FTQ_ENTRIES; i++) entries[i].live = 1'b0;
-    ftq_bp_update_valid = 1'b0;
-    ftq_bp_update = '0;
-    ftq_bp_commit = '0;
-    rec_bp_restart = '0;
-    rec_bp_hold = 1'b0;
+    reset_bench();
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
+
+    // Reset again in the middle of a cycle, with blocks and updates in flight.
+    wait (cycle == RESET_CYCLE);
+    #3 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
   end
 
   // Inputs of the DUT change only through nonblocking assignments, after
   // every flop of the DUT has sampled them.
-  initial begin
-    ftq_bp_alloc_idx = '0;
-    ftq_bp_full = 1'b0;
-  end
-
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      reset_bench();
+    end else begin
       cycle++;
 
       // restart checks, one cycle after the request
@@ -368,8 +383,12 @@ module tb_bp;
       // allocation, with folds checked against the observed history
       if (bp_ftq_alloc_s0.valid) begin
         if (!ifu_init_done) fail("allocation before init");
-        if (cycle == 1 || (allocs_checked == 0 && bp_ftq_alloc_s0.start_pc != BOOT_PC))
-          fail("first block is not at boot_pc");
+        if (expect_boot) begin
+          if (bp_ftq_alloc_s0.start_pc != BOOT_PC) fail("first block is not at boot_pc");
+          if (bp_ftq_alloc_s0.ckpt != '0) fail("history is not zero at boot");
+          boots_checked++;
+          expect_boot = 1'b0;
+        end
         check_folds(bp_ftq_alloc_s0.ckpt, history_t'(u_dut.bp_obs_ghist_s0), "allocation");
         begin
           entry_t e;
@@ -485,8 +504,8 @@ module tb_bp;
       ftq_bp_full <= occupancy() >= FTQ_ENTRIES - 1;
 
       if (cycle == LAST_CYCLE) begin
-        $display("blocks checked %0d, allocations checked %0d, restarts checked %0d",
-                 blocks_checked, allocs_checked, restarts_checked);
+        $display("blocks checked %0d, allocations checked %0d, restarts checked %0d, boots %0d",
+                 blocks_checked, allocs_checked, restarts_checked, boots_checked);
         $display("mispredicts %0d, overrides %0d, flushes %0d, allocations after cycle %0d: %0d",
                  mispredicts, overrides, flushes, PHASE2_END, phase3_allocs);
         $display("zero-bubble window: %0d allocations in %0d cycles, %0d overrides, %0d restarts",
@@ -495,6 +514,7 @@ module tb_bp;
           fail("trained loop is not predicted with zero bubbles");
         if (restarts_checked < 20) fail("too few restarts were checked");
         if (flushes < 20) fail("too few flushes");
+        if (boots_checked != 2) fail("the block after each reset was not checked");
         if (phase3_allocs < 1000) fail("allocation stopped during the flush phase");
         if (errors == 0) begin
           $display("PASS tb_bp");

@@ -373,7 +373,6 @@ module tb_btb;
 
       if (!hit && u.end_taken) begin
         inserts++;
-        for (int w = 0; w < BTB_WAYS; w++) if (!ref_valid(set_of(a), w)) inserts += 0;
         if (ref_valid(
                 set_of(a), 0
             ) && ref_valid(
