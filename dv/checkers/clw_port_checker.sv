@@ -297,15 +297,13 @@ module clw_port_checker
       for (int count = 0; count < retired && held_q.size() > 0; count++) begin
         void'(held_q.pop_front());
       end
-      if (cut >= 0) begin
-        cut -= retired;
-      end
 
-      // Flush and mispredict drop younger micro-ops
+      // Flush and mispredict drop younger micro-ops. The mispredicting
+      // micro-op may itself have retired in this cycle.
       if (flush_valid) begin
         held_q.delete();
       end else if (cut >= 0) begin
-        while (held_q.size() > cut + 1) begin
+        while (held_q.size() > 0 && held_q.size() > cut + 1 - retired) begin
           void'(held_q.pop_back());
         end
       end

@@ -1,0 +1,97 @@
+#include "axi_model.h"
+
+void AxiModel::reset() {
+  bursts_.clear();
+  beat_ = AxiBeat{};
+  have_current_ = false;
+}
+
+bool AxiModel::arready() {
+  ready_this_cycle_ = random_.chance(settings_.arready_rate);
+  return ready_this_cycle_;
+}
+
+void AxiModel::accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t length, uint32_t size,
+                         uint32_t burst) {
+  if (length != 3 || size != 4 || burst != 2 || (address & 15) != 0) {
+    failures_.report(cycle, "AR 0x%llx is not a wrapping burst of 4 beats of 16 bytes (len %u, size %u, burst %u)",
+                     static_cast<unsigned long long>(address), length, size, burst);
+  }
+  if (bursts_.count(id)) {
+    failures_.report(cycle, "ARID %u reused before its last beat", id);
+    return;
+  }
+
+  Burst entry;
+  entry.ready_cycle = cycle + random_.range(settings_.latency_min, settings_.latency_max);
+  entry.line = address & ~uint64_t{63};
+  entry.first_beat = static_cast<uint32_t>((address >> 4) & 3);
+  entry.decode_error = !memory_.in_ram(entry.line, 64);
+  for (int byte = 0; byte < 64; ++byte) {
+    entry.bytes[byte] = memory_.read8(entry.line + byte);
+  }
+  auto error = error_lines_.find(entry.line);
+  if (!entry.decode_error && error != error_lines_.end() && error->second > 0) {
+    entry.error_beat = static_cast<int>(random_.below(4));
+    --error->second;
+    ++failed_lines_[entry.line];
+    ++error_reads_;
+  }
+  memory_.mark_fetched(entry.line);
+  bursts_[id] = entry;
+  ++reads_;
+}
+
+const AxiBeat& AxiModel::beat(uint64_t cycle) {
+  beat_ = AxiBeat{};
+
+  // One burst at a time unless interleaving, in which case any ready ID can send
+  if (!have_current_ || settings_.interleave) {
+    std::vector<uint32_t> ready;
+    for (const auto& [id, burst] : bursts_) {
+      if (burst.ready_cycle <= cycle) {
+        ready.push_back(id);
+      }
+    }
+    if (ready.empty()) {
+      return beat_;
+    }
+    current_id_ = ready[random_.below(ready.size())];
+    have_current_ = true;
+  }
+  if (!random_.chance(settings_.beat_rate)) {
+    return beat_;
+  }
+
+  const Burst& burst = bursts_.at(current_id_);
+  const uint32_t index = (burst.first_beat + burst.sent) & 3;
+  beat_.valid = true;
+  beat_.id = current_id_;
+  beat_.last = burst.sent == 3;
+  if (burst.decode_error) {
+    beat_.resp = kDecerr;
+  } else if (burst.error_beat == static_cast<int>(burst.sent)) {
+    beat_.resp = kSlverr;
+  }
+  for (int word = 0; word < 4; ++word) {
+    uint32_t value = 0;
+    for (int byte = 3; byte >= 0; --byte) {
+      value = (value << 8) | burst.bytes[index * 16 + word * 4 + byte];
+    }
+    // Data of a failed beat must never be used, so it is made conspicuous
+    beat_.data[word] = beat_.resp == kOkay ? value : 0xdead0000u | (index << 4) | static_cast<uint32_t>(word);
+  }
+  return beat_;
+}
+
+void AxiModel::beat_taken() {
+  if (!beat_.valid) {
+    return;
+  }
+  Burst& burst = bursts_.at(beat_.id);
+  ++burst.sent;
+  if (burst.sent == 4) {
+    bursts_.erase(beat_.id);
+    have_current_ = false;
+  }
+}

@@ -1,0 +1,80 @@
+#ifndef AXI_MODEL_H
+#define AXI_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "harness_util.h"
+#include "memory_model.h"
+
+struct AxiSettings {
+  uint32_t latency_min = 4;
+  uint32_t latency_max = 4;
+  double arready_rate = 1.0;
+  double beat_rate = 1.0;  // chance that a ready beat is sent in a cycle
+  bool interleave = false;
+};
+
+struct AxiBeat {
+  bool valid = false;
+  uint32_t id = 0;
+  std::array<uint32_t, 4> data{};
+  uint32_t resp = 0;
+  bool last = false;
+};
+
+// AXI4 read slave that answers wrapping line bursts from the memory model.
+class AxiModel {
+ public:
+  static constexpr uint32_t kOkay = 0;
+  static constexpr uint32_t kSlverr = 2;
+  static constexpr uint32_t kDecerr = 3;
+
+  AxiModel(MemoryModel& memory, Random& random, Failures& failures, const AxiSettings& settings)
+      : memory_(memory), random_(random), failures_(failures), settings_(settings) {}
+
+  void reset();
+  void inject_error(uint64_t line_address, uint32_t count) { error_lines_[line_address & ~uint64_t{63}] += count; }
+
+  // Inputs of the coming clock edge
+  bool arready();
+  const AxiBeat& beat(uint64_t cycle);
+
+  // Transfers at the clock edge
+  void accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t length, uint32_t size, uint32_t burst);
+  void beat_taken();
+
+  uint64_t reads() const { return reads_; }
+  uint64_t error_reads() const { return error_reads_; }
+  bool line_failed(uint64_t line_address) const { return failed_lines_.count(line_address & ~uint64_t{63}) != 0; }
+
+ private:
+  struct Burst {
+    uint64_t ready_cycle = 0;
+    uint64_t line = 0;
+    uint32_t first_beat = 0;
+    uint32_t sent = 0;
+    int error_beat = -1;
+    bool decode_error = false;
+    std::array<uint8_t, 64> bytes{};
+  };
+
+  MemoryModel& memory_;
+  Random& random_;
+  Failures& failures_;
+  AxiSettings settings_;
+  std::map<uint32_t, Burst> bursts_;  // by ID
+  std::map<uint64_t, uint32_t> error_lines_;
+  std::map<uint64_t, uint32_t> failed_lines_;
+  bool ready_this_cycle_ = false;
+  AxiBeat beat_;
+  uint32_t current_id_ = 0;
+  bool have_current_ = false;
+  uint64_t reads_ = 0;
+  uint64_t error_reads_ = 0;
+};
+
+#endif

@@ -1,0 +1,583 @@
+#include "backend_model.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+
+#include "clw_rvc.h"
+#include "tlb_model.h"
+
+namespace {
+
+const char* kFlushNames[] = {"exception", "interrupt", "privilege change", "fence.i", "sfence.vma", "satp write"};
+
+int instruction_bytes(uint32_t raw) { return (raw & 3) == 3 ? 4 : 2; }
+
+}  // namespace
+
+BackendModel::BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi, Random& random,
+                           Failures& failures, const BackendSettings& settings)
+    : trace_(trace), memory_(memory), axi_(axi), random_(random), failures_(failures), settings_(settings) {
+  model_.reset();
+  priv_ = trace_.records.front().priv;
+}
+
+uint64_t BackendModel::boot_pc() const { return trace_.stream[retire_item_].pc; }
+
+std::string BackendModel::position() const {
+  char text[160];
+  const uint32_t item = std::min<uint32_t>(retire_item_, static_cast<uint32_t>(trace_.stream.size()) - 1);
+  std::snprintf(text, sizeof text, "record %u of %zu, next pc to retire 0x%" PRIx64, trace_.stream[item].commit,
+                trace_.records.size(), trace_.stream[item].pc);
+  return text;
+}
+
+void BackendModel::fail(uint64_t cycle, const char* format, ...) {
+  char text[900];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  failures_.report(cycle, "%s", text);
+}
+
+// MODEL STATE
+const ClwState& BackendModel::state_after(uint32_t commit) {
+  while (model_position_ <= commit) {
+    model_.retire(trace_.records[model_position_]);
+    states_.push_back(model_.state());
+    ++model_position_;
+  }
+  return states_[commit - states_base_];
+}
+
+ClwState BackendModel::retired_state() {
+  return retired_since_reset_ ? state_after(last_retired_commit_) : ClwState{};
+}
+
+void BackendModel::trim_states() {
+  // The last retired record stays, because a flush restores its state
+  while (!states_.empty() && retired_since_reset_ && states_base_ < last_retired_commit_) {
+    states_.pop_front();
+    ++states_base_;
+  }
+}
+
+// RESET IN MID-TRAFFIC
+void BackendModel::reset_mid_run() {
+  rob_.clear();
+  deliver_item_ = retire_item_;
+  squashing_ = false;
+  kill_ = false;
+  amo_pending_ = false;
+  chain_valid_ = false;
+  pending_.clear();
+  watch_ = Watch{};
+
+  // The front end restarts with cleared history and tables, so the model does too
+  const StreamItem& item = trace_.stream[retire_item_];
+  model_.reset();
+  model_position_ = item.trapper ? item.commit + 1 : item.commit;
+  states_.clear();
+  states_base_ = model_position_;
+  retired_since_reset_ = false;
+}
+
+// ONE CYCLE OF THE BACK END
+void BackendModel::plan(uint64_t cycle, BackendDrive& drive) {
+  drive = BackendDrive{};
+  kill_ = false;
+  drive.rename_ready = rob_.size() + kRenameLanes <= settings_.rob_entries &&
+                       (!settings_.rename_random || random_.chance(settings_.rename_ready_rate));
+  resolve(cycle, drive);
+  retire(cycle, drive);
+}
+
+void BackendModel::resolve(uint64_t cycle, BackendDrive& drive) {
+  std::vector<size_t> ready;
+  for (size_t index = 0; index < rob_.size(); ++index) {
+    const Held& held = rob_[index];
+    if (held.cti && !held.resolved && held.ready_cycle <= cycle) {
+      ready.push_back(index);
+    }
+  }
+
+  // Random order, at most two a cycle. Nothing younger than a mispredicting
+  // branch is held, so the port rule on same-cycle ages keeps itself.
+  for (int port = 0; port < kResolvePorts && !ready.empty(); ++port) {
+    const size_t pick = random_.below(ready.size());
+    Held& held = rob_[ready[pick]];
+    ready.erase(ready.begin() + static_cast<long>(pick));
+    held.resolved = true;
+
+    BackendDrive::Resolve& out = drive.resolve[port];
+    out.valid = true;
+    out.ftq_idx = held.uop.ftq_idx;
+    out.offset = held.uop.offset;
+    out.kind = held.uop.cti_kind;
+    out.taken = held.taken;
+    out.target = held.target;
+    out.mispredict = held.mispredict;
+    if (held.mispredict) {
+      ++figures_.mispredicts_sent;
+      kill_ = true;
+      squashing_ = false;
+      chain_valid_ = false;
+      const ClwOutcome& outcome = trace_.info[held.last_commit].outcome;
+      start_redirect(cycle, held.taken ? held.target : outcome.successor, state_after(held.last_commit),
+                     "mispredict");
+    }
+  }
+}
+
+void BackendModel::retire(uint64_t cycle, BackendDrive& drive) {
+  const uint32_t width = settings_.retire_random ? static_cast<uint32_t>(random_.range(1, kRetireLanes))
+                                                 : kRetireLanes;
+  uint32_t lane = 0;
+  while (!rob_.empty() && lane < width) {
+    const Held& head = rob_.front();
+    if (head.ready_cycle > cycle || (head.cti && !head.resolved)) {
+      break;
+    }
+
+    // A trapping instruction never retires. Its flush follows the older retirements.
+    if (head.end == End::kTrap) {
+      const StreamItem& item = trace_.stream[head.first_item];
+      const ClwCommit& after = trace_.records[item.commit + 1];
+      const uint32_t kind = after.priv != priv_ ? kFlushPriv : kFlushException;
+      priv_ = after.priv;
+      send_flush(cycle, drive, kind, after.pc, head.first_item + 1);
+      return;
+    }
+    if (head.end == End::kRetry) {
+      ++figures_.rresp_restarts;
+      send_flush(cycle, drive, kFlushException, head.uop.pc, head.first_item);
+      return;
+    }
+
+    // Both halves of a cracked AMO retire together
+    if (head.amo_head) {
+      if (rob_.size() < 2 || rob_[1].ready_cycle > cycle || lane + 2 > kRetireLanes) {
+        break;
+      }
+      retire_one(cycle, rob_[0], drive.retire[lane++]);
+      retire_one(cycle, rob_[1], drive.retire[lane++]);
+      rob_.pop_front();
+    } else {
+      retire_one(cycle, head, drive.retire[lane++]);
+    }
+    const Held done = rob_.front();
+    rob_.pop_front();
+    retire_item_ = done.first_item + done.items;
+    last_retired_commit_ = done.last_commit;
+    retired_since_reset_ = true;
+    trim_states();
+
+    // Flushes that follow a retired instruction
+    const CommitInfo& info = trace_.info[done.last_commit];
+    const uint64_t restart = retire_item_ < trace_.stream.size() ? trace_.stream[retire_item_].pc : 0;
+    if (done.end == End::kFlushAfter && retire_item_ < trace_.stream.size()) {
+      switch (info.flush_after) {
+        case FlushAfter::kFenceI:
+          send_flush(cycle, drive, kFlushFenceI, restart, retire_item_);
+          memory_.fence_i();
+          break;
+        case FlushAfter::kSfenceVma:
+          drive.flush.vaddr_valid = info.sfence_rs1 != 0;
+          drive.flush.vaddr = info.sfence_vaddr;
+          drive.flush.asid_valid = info.sfence_rs2 != 0;
+          drive.flush.asid = static_cast<uint32_t>(info.sfence_asid & 0xffff);
+          send_flush(cycle, drive, kFlushSfenceVma, restart, retire_item_);
+          break;
+        case FlushAfter::kSatp:
+          satp_ = info.satp;
+          send_flush(cycle, drive, kFlushSatp, restart, retire_item_);
+          break;
+        default:
+          priv_ = trace_.records[done.last_commit + 1].priv;
+          send_flush(cycle, drive, kFlushPriv, restart, retire_item_);
+          break;
+      }
+      return;
+    }
+    if (trace_.interrupt_after(done.last_commit) && retire_item_ < trace_.stream.size()) {
+      send_flush(cycle, drive, kFlushInterrupt, restart, retire_item_);
+      return;
+    }
+  }
+}
+
+void BackendModel::retire_one(uint64_t cycle, const Held& held, BackendDrive::Retire& lane) {
+  lane.valid = true;
+  lane.ftq_idx = held.uop.ftq_idx;
+  lane.offset = held.uop.offset;
+  lane.eob = held.uop.eob;
+
+  // Stores of the instructions that this micro-op completes
+  for (uint32_t item = held.first_item; item < held.first_item + held.items; ++item) {
+    for (const StoreWrite& store : trace_.info[trace_.stream[item].commit].stores) {
+      memory_.write(store.address, store.value, store.bytes);
+    }
+  }
+
+  ++figures_.uops_retired;
+  figures_.insts_retired += held.items;
+  figures_.last_retire_cycle = cycle;
+  if (held.cond) {
+    ++figures_.cond_retired;
+    if (held.uop.pred_taken != held.taken) {
+      ++figures_.cond_mispredicted;
+    }
+  }
+}
+
+void BackendModel::send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind, uint64_t pc,
+                              uint32_t restart_item) {
+  drive.flush.valid = true;
+  drive.flush.kind = kind;
+  drive.flush.pc = pc;
+  ++figures_.flushes[kind];
+
+  rob_.clear();
+  deliver_item_ = restart_item;
+  squashing_ = false;
+  amo_pending_ = false;
+  chain_valid_ = false;
+  kill_ = true;
+  start_redirect(cycle, pc, retired_state(), kFlushNames[kind]);
+}
+
+void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& state, const char* what) {
+  Pending pending;
+  pending.cycle = cycle;
+  pending.pc = pc;
+  pending.state = state;
+  pending.what = what;
+  pending_.push_back(pending);
+
+  watch_ = Watch{};
+  watch_.active = true;
+  watch_.start = cycle;
+}
+
+// RENAME LANES
+void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes) {
+  for (int lane = 0; lane < valid_lanes; ++lane) {
+    const ClwUop& uop = lanes[lane];
+    ++figures_.delivered;
+    check_bytes(cycle, uop);
+
+    // Lanes of a kill cycle and every lane behind a path end are the old path
+    if (kill_ || squashing_ || diverged_) {
+      ++figures_.discarded;
+      continue;
+    }
+    if (!figures_.accepted_any) {
+      figures_.accepted_any = true;
+      figures_.first_accept_cycle = cycle;
+    }
+
+    Held held;
+    const Match result = match(cycle, uop, held);
+    if (result == Match::kFail) {
+      diverged_ = true;
+      continue;
+    }
+    if (result == Match::kDrop) {
+      continue;
+    }
+    held.ready_cycle = cycle + random_.range(settings_.execute_min, settings_.execute_max);
+    rob_.push_back(held);
+
+    // Redirect latency ends at the first micro-op of the new path
+    if (watch_.active && cycle > watch_.start) {
+      const uint64_t latency = cycle - watch_.start;
+      if (watch_.uopc_hit) {
+        figures_.uopc.add(latency);
+      } else if (watch_.miss) {
+        figures_.decoder_miss.add(latency);
+      } else {
+        figures_.decoder_hit.add(latency);
+        const uint64_t presented = watch_.presented ? watch_.present_cycle - watch_.start : latency;
+        if (presented > kDecoderRedirectLimit) {
+          fail(cycle, "redirect sent in cycle %" PRIu64 " reached rename after %" PRIu64
+                      " cycles through the decoders with an I-cache hit (limit %u)",
+               watch_.start, presented, kDecoderRedirectLimit);
+        }
+      }
+      watch_.active = false;
+    }
+  }
+}
+
+BackendModel::Match BackendModel::match(uint64_t cycle, const ClwUop& uop, Held& held) {
+  held.uop = uop;
+
+  // Second half of a cracked AMO
+  if (amo_pending_) {
+    amo_pending_ = false;
+    ClwUop expected = amo_second_;
+    expected.ftq_idx = uop.ftq_idx;
+    expected.eob = uop.eob;
+    if (uop.pc != expected.pc || uop.inst_count != 0) {
+      fail(cycle, "expected the second half of the AMO at 0x%" PRIx64 ", got pc 0x%" PRIx64 " count %u",
+           expected.pc, uop.pc, uop.inst_count);
+      return Match::kFail;
+    }
+    compare_fields(cycle, expected, uop, trace_.stream[amo_item_].commit);
+    held.first_item = amo_item_ + 1;
+    held.items = 0;
+    held.last_commit = trace_.stream[amo_item_].commit;
+    chain_valid_ = true;
+    chain_ftq_ = uop.ftq_idx;
+    chain_eob_ = uop.eob;
+    return Match::kTake;
+  }
+
+  if (deliver_item_ >= trace_.stream.size()) {
+    // Past the end of the trace nothing is checked or retired
+    squashing_ = true;
+    ++figures_.discarded;
+    return Match::kDrop;
+  }
+  const StreamItem& item = trace_.stream[deliver_item_];
+  if (uop.pc != item.pc) {
+    fail(cycle, "expected pc 0x%" PRIx64 " (record %u%s), rename delivered pc 0x%" PRIx64 " ftq %u offset %u",
+         item.pc, item.commit, item.trapper ? ", the trapping instruction after it" : "", uop.pc, uop.ftq_idx,
+         uop.offset);
+    return Match::kFail;
+  }
+
+  // Block chaining on one path
+  if (chain_valid_) {
+    const uint32_t expected_ftq = chain_eob_ ? (chain_ftq_ + 1) % kFtqEntries : chain_ftq_;
+    if (uop.ftq_idx != expected_ftq) {
+      fail(cycle, "pc 0x%" PRIx64 " has ftq %u after a micro-op of ftq %u with eob %u", uop.pc, uop.ftq_idx,
+           chain_ftq_, chain_eob_);
+    }
+  }
+  chain_valid_ = true;
+  chain_ftq_ = uop.ftq_idx;
+  chain_eob_ = uop.eob;
+
+  held.first_item = deliver_item_;
+
+  // Trapping instruction: any micro-op, or a fetch fault, that ends the path
+  if (item.trapper) {
+    if (uop.inst_count == 2) {
+      fail(cycle, "trapping instruction at 0x%" PRIx64 " delivered as a fused pair", uop.pc);
+    }
+    if (uop.exc_valid && uop.exc_cause != CLW_EXC_INST_PAGE_FAULT && uop.exc_cause != CLW_EXC_INST_ACCESS_FAULT &&
+        uop.exc_cause != CLW_EXC_ILLEGAL_INST) {
+      fail(cycle, "exception micro-op at 0x%" PRIx64 " with cause %u", uop.pc, uop.exc_cause);
+    }
+    held.items = 1;
+    held.last_commit = item.commit;
+    held.end = End::kTrap;
+    squashing_ = true;
+    ++deliver_item_;
+    return Match::kTake;
+  }
+
+  const uint32_t commit = item.commit;
+  const ClwCommit& record = trace_.records[commit];
+
+  // Exception micro-op where Spike retired the instruction: only an injected AXI error may do this
+  if (uop.exc_valid) {
+    uint64_t physical = uop.exc_tval;
+    if (translation_on() && !translate(memory_, static_cast<uint32_t>(satp_ >> 60), satp_ & ((uint64_t{1} << 44) - 1),
+                                       uop.exc_tval, physical)) {
+      physical = ~uint64_t{0};
+    }
+    if (uop.exc_cause == CLW_EXC_INST_ACCESS_FAULT && axi_.line_failed(physical)) {
+      held.items = 0;
+      held.last_commit = commit;
+      held.end = End::kRetry;
+      squashing_ = true;
+      return Match::kTake;
+    }
+    fail(cycle, "exception micro-op (cause %u, tval 0x%" PRIx64 ") at pc 0x%" PRIx64
+                " where the trace retires record %u",
+         uop.exc_cause, uop.exc_tval, uop.pc, commit);
+    return Match::kFail;
+  }
+
+  // Expected micro-op from the decoder model, with a possible fusion partner
+  std::vector<ClwDecodeInst> group;
+  const uint64_t window = uop.pc & ~uint64_t{31};
+  auto add_inst = [&](uint32_t index) {
+    ClwDecodeInst inst;
+    inst.pc = trace_.records[index].pc;
+    inst.bits = trace_.records[index].inst;
+    inst.ftq_idx = uop.ftq_idx;
+    inst.offset = static_cast<uint8_t>((inst.pc + instruction_bytes(inst.bits) - 2 - window) / 2);
+    group.push_back(inst);
+  };
+  add_inst(commit);
+  const bool next_in_group = deliver_item_ + 1 < trace_.stream.size() && !trace_.stream[deliver_item_ + 1].trapper &&
+                             trace_.records[commit + 1].pc == record.pc + instruction_bytes(record.inst);
+  if (uop.inst_count == 2 || (uop.inst_count == 1 && !uop.eob && next_in_group)) {
+    if (!next_in_group) {
+      fail(cycle, "fused micro-op at 0x%" PRIx64 " but the next retired instruction does not follow it", uop.pc);
+      return Match::kFail;
+    }
+    add_inst(commit + 1);
+  }
+  group.back().eob = uop.eob;
+  group.back().pred_taken = uop.pred_taken;
+  group.back().pred_target = uop.pred_target;
+  std::vector<ClwUop> expected;
+  clw_decode_group(group.data(), group.size(), expected);
+  if (expected.empty()) {
+    fail(cycle, "decoder model gives no micro-op for record %u", commit);
+    return Match::kFail;
+  }
+  compare_fields(cycle, expected[0], uop, commit);
+
+  held.items = uop.inst_count == 2 ? 2 : 1;
+  held.last_commit = commit + held.items - 1;
+  if (trace_.info[commit].decoded.amo && uop.inst_count == 1) {
+    held.amo_head = true;
+    amo_pending_ = true;
+    amo_item_ = deliver_item_;
+    amo_second_ = expected.size() > 1 ? expected[1] : expected[0];
+  }
+  deliver_item_ += held.items;
+
+  // Control transfer outcome from the trace
+  const ClwOutcome& outcome = trace_.info[held.last_commit].outcome;
+  if (uop.cti_kind != CLW_CTI_NONE) {
+    held.cti = true;
+    held.cond = uop.cti_kind == CLW_CTI_COND;
+    held.taken = outcome.taken;
+    held.target = outcome.taken ? outcome.target : outcome.successor;
+    held.mispredict = uop.pred_taken != outcome.taken || (outcome.taken && uop.pred_target != outcome.target);
+    if (held.mispredict) {
+      held.end = End::kMispredict;
+      squashing_ = true;
+    }
+  }
+  if (trace_.info[held.last_commit].flush_after != FlushAfter::kNone && held.end == End::kNone) {
+    held.end = End::kFlushAfter;
+    squashing_ = true;
+  }
+  if (held.end == End::kNone && trace_.records[held.last_commit].trap &&
+      !trace_.interrupt_after(held.last_commit) && deliver_item_ < trace_.stream.size() &&
+      !trace_.stream[deliver_item_].trapper) {
+    fail(cycle, "record %u traps but has no trapping instruction after it", held.last_commit);
+  }
+  state_after(held.last_commit);
+  return Match::kTake;
+}
+
+void BackendModel::compare_fields(uint64_t cycle, const ClwUop& expected_in, const ClwUop& actual, uint32_t commit) {
+  ClwUop expected = expected_in;
+  expected.ftq_idx = actual.ftq_idx;
+  expected.eob = actual.eob;
+  if (expected != actual) {
+    fail(cycle, "micro-op at 0x%" PRIx64 " (record %u) differs from the decoder model: %s", actual.pc, commit,
+         clw_uop_diff(expected, actual).c_str());
+  }
+}
+
+// DELIVERED BYTES
+bool BackendModel::translation_on() const { return priv_ != 3 && (satp_ >> 60) != 0; }
+
+void BackendModel::check_bytes(uint64_t cycle, const ClwUop& uop) {
+  // Wrong-path micro-ops are checked against memory only without translation,
+  // because their mapping may be one the harness cannot reconstruct
+  if (translation_on() || uop.exc_valid || !memory_.in_ram(uop.pc, 4)) {
+    return;
+  }
+  ++figures_.bytes_checked;
+  for (uint16_t low : memory_.halfword_versions(uop.pc)) {
+    if ((low & 3) != 3) {
+      uint32_t expanded = 0;
+      if (clw_rvc_expand(low, expanded) && expanded == uop.inst) {
+        return;
+      }
+      continue;
+    }
+    for (uint16_t high : memory_.halfword_versions(uop.pc + 2)) {
+      if ((static_cast<uint32_t>(high) << 16 | low) == uop.inst) {
+        return;
+      }
+    }
+  }
+  fail(cycle, "micro-op at 0x%" PRIx64 " carries inst 0x%08x, which memory never held there since the last fence.i",
+       uop.pc, uop.inst);
+}
+
+// REDIRECT LATENCY AND RESTORED STATE
+void BackendModel::observe_events(uint64_t cycle, bool rename_valid, bool miss_event, bool uopc_hit) {
+  if (!watch_.active || cycle <= watch_.start) {
+    return;
+  }
+  watch_.miss |= miss_event;
+  watch_.uopc_hit |= uopc_hit;
+  if (rename_valid && !watch_.presented) {
+    watch_.presented = true;
+    watch_.present_cycle = cycle;
+  }
+}
+
+void BackendModel::restart_seen(uint64_t cycle, uint64_t start_pc, const std::array<uint64_t, 10>& ghist,
+                                uint16_t path, bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras) {
+  // The newest redirect to this pc; older ones were overtaken by it. A restart
+  // that matches none comes from an early redirect and is not checked here.
+  int found = -1;
+  for (int index = static_cast<int>(pending_.size()) - 1; index >= 0; --index) {
+    if (pending_[index].pc == start_pc && pending_[index].cycle < cycle) {
+      found = index;
+      break;
+    }
+  }
+  if (found < 0) {
+    return;
+  }
+  const Pending pending = pending_[found];
+  pending_.erase(pending_.begin(), pending_.begin() + found + 1);
+  ++figures_.restarts_checked;
+
+  const ClwState& state = pending.state;
+  for (int word = 0; word < 10; ++word) {
+    if (ghist[word] != state.ghist[word]) {
+      const uint64_t differ = ghist[word] ^ state.ghist[word];
+      const int bit = word * 64 + __builtin_ctzll(differ);
+      fail(cycle, "after the %s sent in cycle %" PRIu64 " to 0x%" PRIx64
+                  ", global history bit %d is %d, the model has %d",
+           pending.what, pending.cycle, pending.pc, bit, static_cast<int>((ghist[word] >> (bit % 64)) & 1),
+           static_cast<int>((state.ghist[word] >> (bit % 64)) & 1));
+      break;
+    }
+  }
+  if (path != state.path) {
+    fail(cycle, "after the %s sent in cycle %" PRIu64 " to 0x%" PRIx64 ", path history is 0x%04x, the model has 0x%04x",
+         pending.what, pending.cycle, pending.pc, path, state.path);
+  }
+  if (!ras_seen) {
+    fail(cycle, "no return stack report in the restart cycle");
+    return;
+  }
+  if (tos != state.ras_tos) {
+    fail(cycle, "after the %s sent in cycle %" PRIu64 " to 0x%" PRIx64 ", return stack tos is %u, the model has %u",
+         pending.what, pending.cycle, pending.pc, tos, state.ras_tos);
+  }
+  for (int entry = 0; entry < 32; ++entry) {
+    if (ras[entry] != state.ras[entry]) {
+      fail(cycle, "after the %s sent in cycle %" PRIu64 " to 0x%" PRIx64
+                  ", return stack entry %d is 0x%" PRIx64 ", the model has 0x%" PRIx64,
+           pending.what, pending.cycle, pending.pc, entry, ras[entry], state.ras[entry]);
+      break;
+    }
+  }
+}
+
+void BackendModel::check_pending(uint64_t cycle) {
+  constexpr uint64_t kRestartTimeout = 1000;
+  if (!pending_.empty() && cycle - pending_.back().cycle > kRestartTimeout) {
+    fail(cycle, "no restart block at 0x%" PRIx64 " in s0 within %" PRIu64 " cycles of the %s sent in cycle %" PRIu64,
+         pending_.back().pc, kRestartTimeout, pending_.back().what, pending_.back().cycle);
+    pending_.clear();
+  }
+}

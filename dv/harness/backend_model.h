@@ -1,0 +1,224 @@
+#ifndef BACKEND_MODEL_H
+#define BACKEND_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "axi_model.h"
+#include "clw_decode_model.h"
+#include "clw_model.h"
+#include "harness_util.h"
+#include "memory_model.h"
+#include "trace_data.h"
+
+constexpr int kRenameLanes = 8;
+constexpr int kRetireLanes = 8;
+constexpr int kResolvePorts = 2;
+constexpr int kFtqEntries = 48;
+constexpr uint32_t kDecoderRedirectLimit = 12;
+
+enum FlushKind : uint32_t {
+  kFlushException = 0,
+  kFlushInterrupt = 1,
+  kFlushPriv = 2,
+  kFlushFenceI = 3,
+  kFlushSfenceVma = 4,
+  kFlushSatp = 5
+};
+
+struct BackendSettings {
+  bool rename_random = false;
+  double rename_ready_rate = 0.6;
+  uint32_t execute_min = 1;
+  uint32_t execute_max = 6;
+  bool retire_random = false;
+  uint32_t rob_entries = 192;
+};
+
+// What the back end drives in one cycle
+struct BackendDrive {
+  bool rename_ready = true;
+  struct Resolve {
+    bool valid = false;
+    uint32_t ftq_idx = 0;
+    uint32_t offset = 0;
+    uint32_t kind = 0;
+    bool taken = false;
+    uint64_t target = 0;
+    bool mispredict = false;
+  };
+  struct Retire {
+    bool valid = false;
+    uint32_t ftq_idx = 0;
+    uint32_t offset = 0;
+    bool eob = false;
+  };
+  struct Flush {
+    bool valid = false;
+    uint32_t kind = 0;
+    uint64_t pc = 0;
+    bool vaddr_valid = false;
+    uint64_t vaddr = 0;
+    bool asid_valid = false;
+    uint32_t asid = 0;
+  };
+  std::array<Resolve, kResolvePorts> resolve{};
+  std::array<Retire, kRetireLanes> retire{};
+  Flush flush;
+};
+
+struct LatencyFigures {
+  uint64_t count = 0;
+  uint64_t total = 0;
+  uint64_t worst = 0;
+  void add(uint64_t value) {
+    ++count;
+    total += value;
+    worst = value > worst ? value : worst;
+  }
+  double mean() const { return count ? static_cast<double>(total) / static_cast<double>(count) : 0.0; }
+};
+
+struct BackendFigures {
+  uint64_t delivered = 0;
+  uint64_t discarded = 0;
+  uint64_t uops_retired = 0;
+  uint64_t insts_retired = 0;
+  uint64_t cond_retired = 0;
+  uint64_t cond_mispredicted = 0;
+  uint64_t mispredicts_sent = 0;
+  std::array<uint64_t, 6> flushes{};
+  uint64_t rresp_restarts = 0;
+  uint64_t first_accept_cycle = 0;
+  uint64_t last_retire_cycle = 0;
+  bool accepted_any = false;
+  LatencyFigures decoder_hit;  // decoder path, no I-cache or ITLB miss
+  LatencyFigures decoder_miss;
+  LatencyFigures uopc;
+  uint64_t restarts_checked = 0;
+  uint64_t bytes_checked = 0;
+};
+
+// Replays the commit trace as the core's back end: takes micro-ops from the
+// rename lanes, checks them against the trace, resolves, retires and flushes.
+class BackendModel {
+ public:
+  BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi, Random& random, Failures& failures,
+               const BackendSettings& settings);
+
+  // CSR state driven on the ports
+  uint32_t priv() const { return priv_; }
+  uint64_t satp() const { return satp_; }
+  uint64_t boot_pc() const;
+
+  // One cycle: plan decides what is driven, accept takes the rename lanes at
+  // the edge, then perf and restart reports of that edge are fed back.
+  void plan(uint64_t cycle, BackendDrive& drive);
+  void accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes);
+  void observe_events(uint64_t cycle, bool rename_valid, bool miss_event, bool uopc_hit);
+  void restart_seen(uint64_t cycle, uint64_t start_pc, const std::array<uint64_t, 10>& ghist, uint16_t path,
+                    bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras);
+  void check_pending(uint64_t cycle);
+
+  void reset_mid_run();
+  bool done() const { return retire_item_ >= trace_.stream.size(); }
+  bool diverged() const { return diverged_; }
+  uint64_t last_retire_cycle() const { return figures_.last_retire_cycle; }
+  std::string position() const;
+  const BackendFigures& figures() const { return figures_; }
+
+ private:
+  enum class End { kNone, kMispredict, kFlushAfter, kTrap, kRetry };
+  enum class Match { kTake, kDrop, kFail };
+
+  struct Held {
+    ClwUop uop;
+    uint32_t first_item = 0;
+    uint32_t items = 0;
+    uint32_t last_commit = 0;
+    End end = End::kNone;
+    bool amo_head = false;
+    bool cti = false;
+    bool resolved = false;
+    bool taken = false;
+    uint64_t target = 0;
+    bool mispredict = false;
+    bool cond = false;
+    uint64_t ready_cycle = 0;
+  };
+
+  struct Pending {
+    uint64_t cycle = 0;
+    uint64_t pc = 0;
+    ClwState state;
+    const char* what = "";
+  };
+
+  struct Watch {
+    bool active = false;
+    uint64_t start = 0;
+    bool miss = false;
+    bool uopc_hit = false;
+    bool presented = false;
+    uint64_t present_cycle = 0;
+  };
+
+  const ClwState& state_after(uint32_t commit);
+  ClwState retired_state();
+  void trim_states();
+
+  void resolve(uint64_t cycle, BackendDrive& drive);
+  void retire(uint64_t cycle, BackendDrive& drive);
+  void retire_one(uint64_t cycle, const Held& held, BackendDrive::Retire& lane);
+  void send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind, uint64_t pc, uint32_t restart_item);
+  void start_redirect(uint64_t cycle, uint64_t pc, const ClwState& state, const char* what);
+
+  Match match(uint64_t cycle, const ClwUop& uop, Held& held);
+  void compare_fields(uint64_t cycle, const ClwUop& expected, const ClwUop& actual, uint32_t commit);
+  void check_bytes(uint64_t cycle, const ClwUop& uop);
+  bool translation_on() const;
+  void fail(uint64_t cycle, const char* format, ...) __attribute__((format(printf, 3, 4)));
+
+  TraceData& trace_;
+  MemoryModel& memory_;
+  AxiModel& axi_;
+  Random& random_;
+  Failures& failures_;
+  BackendSettings settings_;
+
+  uint32_t priv_ = 3;
+  uint64_t satp_ = 0;
+
+  std::deque<Held> rob_;
+  uint32_t deliver_item_ = 0;
+  uint32_t retire_item_ = 0;
+  bool squashing_ = false;
+  bool kill_ = false;
+  bool diverged_ = false;
+
+  bool amo_pending_ = false;
+  ClwUop amo_second_;
+  uint32_t amo_item_ = 0;
+
+  bool chain_valid_ = false;
+  uint32_t chain_ftq_ = 0;
+  bool chain_eob_ = false;
+
+  // Lockstep model, stepped at first delivery, with the state after every
+  // record that is delivered but not yet retired
+  ClwModel model_;
+  uint32_t model_position_ = 0;
+  std::deque<ClwState> states_;
+  uint32_t states_base_ = 0;
+  bool retired_since_reset_ = false;
+  uint32_t last_retired_commit_ = 0;
+
+  std::vector<Pending> pending_;
+  Watch watch_;
+  BackendFigures figures_;
+};
+
+#endif

@@ -1,0 +1,64 @@
+HARNESS_BUILD_DIR := $(BUILD)/harness/obj
+HARNESS_BIN := $(BUILD)/clw_harness
+HARNESS_SOURCES := $(wildcard dv/harness/*.cc)
+HARNESS_HEADERS := $(wildcard dv/harness/*.h)
+HARNESS_SV := dv/harness/clw_tb_top.sv
+HARNESS_RTL := $(addprefix $(RTL)/,$(shell cat $(RTL_F)))
+HARNESS_CXXFLAGS := -std=c++17 -O2 -Wall -I$(abspath dv/model) -I$(abspath dv/harness)
+
+.PHONY: harness test_top
+
+harness: $(HARNESS_BIN)
+
+$(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) $(HARNESS_RTL) $(RTL_F) $(MODEL_LIB)
+	@mkdir -p $(HARNESS_BUILD_DIR)
+	$(VERILATOR) --cc --exe --build $(VERILATOR_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module clw_tb_top -Mdir $(HARNESS_BUILD_DIR) \
+	  -F $(RTL_F) $(CHECKERS) $(HARNESS_SV) $(abspath $(HARNESS_SOURCES)) \
+	  -CFLAGS "$(HARNESS_CXXFLAGS)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
+	  -o $(abspath $(HARNESS_BIN)) > $(BUILD)/harness/build.log 2>&1 || \
+	  { tail -50 $(BUILD)/harness/build.log; exit 1; }
+
+# TOP-LEVEL TEST LIST
+# One run per line: name, program, then harness options. Every run prints its
+# own PASS or FAIL line, and the target fails when any run fails.
+HARNESS_TESTS := \
+  top_loops_7:loops:--seed~7 \
+  top_loops_short_1:loops_short:--seed~1 \
+  top_calls_1:calls:--seed~1 \
+  top_indirect_1:indirect:--seed~1 \
+  top_rvc_1:rvc:--seed~1 \
+  top_rvc_loop_1:rvc_loop:--seed~1 \
+  top_fusion_1:fusion:--seed~1 \
+  top_illegal_1:illegal:--seed~1 \
+  top_smc_1:smc:--seed~1 \
+  top_sv39_1:sv39:--seed~1 \
+  top_sv48_1:sv48:--seed~1 \
+  top_page_fault_1:page_fault:--seed~1 \
+  top_noncanonical_1:noncanonical:--seed~1 \
+  top_loop_exit_1:loop_exit:--seed~1 \
+  top_straight_1:straight:--seed~1 \
+  top_uop3k_1:uop3k:--seed~1 \
+  top_ubtb16_1:ubtb16:--seed~1 \
+  top_ubtb32_1:ubtb32:--seed~1 \
+  top_ubtb40_1:ubtb40:--seed~1 \
+  top_stress_calls_2:calls:--seed~2~--rename-backpressure~--retire-random~--execute-delay~1:20~--axi-random~--axi-interleave~--axi-latency~2:40~--interrupts~40 \
+  top_stress_indirect_3:indirect:--seed~3~--rename-backpressure~--retire-random~--execute-delay~1:20~--axi-random~--axi-interleave~--axi-latency~2:40~--interrupts~40 \
+  top_stress_smc_4:smc:--seed~4~--rename-backpressure~--retire-random~--execute-delay~1:12~--axi-random~--axi-interleave~--axi-latency~2:60~--interrupts~10 \
+  top_stress_sv39_5:sv39:--seed~5~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
+  top_stress_sv48_6:sv48:--seed~6~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
+  top_stress_page_fault_7:page_fault:--seed~7~--rename-backpressure~--retire-random~--axi-random~--axi-interleave~--tlb-random~--tlb-latency~1:30 \
+  top_rresp_entry_1:calls:--seed~1~--rresp-error~0x80000000:2 \
+  top_rresp_interleave_8:loops_short:--seed~8~--axi-interleave~--axi-latency~2:30~--rresp-error~0x80002000~--rresp-error~0x80002040 \
+  top_reset_loops_short_9:loops_short:--seed~9~--reset-at~random \
+  top_reset_calls_10:calls:--seed~10~--reset-at~random~--axi-latency~2:40~--axi-interleave~--interrupts~10
+
+test_top: $(HARNESS_BIN)
+	@failed=0; \
+	for test in $(HARNESS_TESTS); do \
+	  name=$${test%%:*}; rest=$${test#*:}; program=$${rest%%:*}; options=$${rest#*:}; \
+	  echo "== $$name"; \
+	  $(HARNESS_BIN) --name $$name --elf sw/$$program.elf --commits sw/$$program.commits \
+	    $${options//\~/ } || failed=1; \
+	done; \
+	exit $$failed

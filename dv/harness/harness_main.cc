@@ -1,0 +1,562 @@
+#include <array>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vclw_tb_top.h"
+#include "Vclw_tb_top__Dpi.h"
+#include "axi_model.h"
+#include "backend_model.h"
+#include "clw_decode_model.h"
+#include "clw_model.h"
+#include "harness_util.h"
+#include "memory_model.h"
+#include "tlb_model.h"
+#include "trace_data.h"
+#include "verilated.h"
+
+namespace {
+
+// OPTIONS
+struct Options {
+  std::string elf;
+  std::string commits;
+  std::string name;
+  uint64_t seed = 1;
+  bool model_only = false;
+  BackendSettings backend;
+  AxiSettings axi;
+  TlbSettings tlb;
+  std::vector<std::pair<uint64_t, uint32_t>> rresp_errors;
+  uint32_t interrupts = 0;
+  bool reset_random = false;
+  uint64_t reset_at = 0;
+  uint64_t watchdog = 20000;
+  uint64_t max_cycles = 20000000;
+  uint64_t ram_base = 0x80000000;
+  uint64_t ram_size = 0x10000000;
+};
+
+void usage() {
+  std::printf(
+      "usage: clw_harness --elf FILE --commits FILE [options]\n"
+      "  --seed N                 random seed (default 1)\n"
+      "  --model-only             run the reference model alone\n"
+      "  --name NAME              name on the PASS or FAIL line\n"
+      "  --rename-backpressure    random rename ready instead of always ready\n"
+      "  --execute-delay MIN:MAX  cycles from rename to resolution or completion (default 1:6)\n"
+      "  --retire-random          retire a random 1 to 8 micro-ops a cycle\n"
+      "  --axi-latency MIN:MAX    cycles from AR to the first beat (default 4:4)\n"
+      "  --axi-random             random AR ready and gaps between beats\n"
+      "  --axi-interleave         interleave beats of different IDs\n"
+      "  --rresp-error ADDR[:N]   SLVERR on one beat of the first N reads of the line (default 1)\n"
+      "  --tlb-latency MIN:MAX    cycles from L2 TLB request to response (default 5:5)\n"
+      "  --tlb-random             random L2 TLB request ready\n"
+      "  --interrupts N           N interrupt flushes at random instructions\n"
+      "  --reset-at CYCLE|random  reset in mid-traffic, then resume at the next instruction\n"
+      "  --watchdog N             fail after N cycles without a retirement (default 20000)\n"
+      "  --max-cycles N           fail after N cycles (default 20000000)\n");
+}
+
+bool parse_range(const char* text, uint32_t& low, uint32_t& high) {
+  char* end = nullptr;
+  low = static_cast<uint32_t>(std::strtoul(text, &end, 0));
+  high = low;
+  if (*end == ':') {
+    high = static_cast<uint32_t>(std::strtoul(end + 1, &end, 0));
+  }
+  return *end == 0 && low <= high && low > 0;
+}
+
+bool parse_options(int argc, char** argv, Options& options) {
+  for (int index = 1; index < argc; ++index) {
+    const std::string option = argv[index];
+    const bool has_value = index + 1 < argc;
+    const char* value = has_value ? argv[index + 1] : "";
+    auto needs_value = [&]() {
+      if (!has_value) {
+        std::printf("error: %s needs a value\n", option.c_str());
+        return false;
+      }
+      ++index;
+      return true;
+    };
+
+    if (option == "--elf") {
+      if (!needs_value()) return false;
+      options.elf = value;
+    } else if (option == "--commits") {
+      if (!needs_value()) return false;
+      options.commits = value;
+    } else if (option == "--name") {
+      if (!needs_value()) return false;
+      options.name = value;
+    } else if (option == "--seed") {
+      if (!needs_value()) return false;
+      options.seed = std::strtoull(value, nullptr, 0);
+    } else if (option == "--model-only") {
+      options.model_only = true;
+    } else if (option == "--rename-backpressure") {
+      options.backend.rename_random = true;
+    } else if (option == "--execute-delay") {
+      if (!needs_value() || !parse_range(value, options.backend.execute_min, options.backend.execute_max)) {
+        return false;
+      }
+    } else if (option == "--retire-random") {
+      options.backend.retire_random = true;
+    } else if (option == "--axi-latency") {
+      if (!needs_value() || !parse_range(value, options.axi.latency_min, options.axi.latency_max)) return false;
+    } else if (option == "--axi-random") {
+      options.axi.arready_rate = 0.5;
+      options.axi.beat_rate = 0.7;
+    } else if (option == "--axi-interleave") {
+      options.axi.interleave = true;
+    } else if (option == "--rresp-error") {
+      if (!needs_value()) return false;
+      char* end = nullptr;
+      const uint64_t line = std::strtoull(value, &end, 0);
+      const uint32_t count = *end == ':' ? static_cast<uint32_t>(std::strtoul(end + 1, nullptr, 0)) : 1;
+      options.rresp_errors.emplace_back(line, count);
+    } else if (option == "--tlb-latency") {
+      if (!needs_value() || !parse_range(value, options.tlb.latency_min, options.tlb.latency_max)) return false;
+    } else if (option == "--tlb-random") {
+      options.tlb.ready_rate = 0.5;
+    } else if (option == "--interrupts") {
+      if (!needs_value()) return false;
+      options.interrupts = static_cast<uint32_t>(std::strtoul(value, nullptr, 0));
+    } else if (option == "--reset-at") {
+      if (!needs_value()) return false;
+      if (std::strcmp(value, "random") == 0) {
+        options.reset_random = true;
+      } else {
+        options.reset_at = std::strtoull(value, nullptr, 0);
+      }
+    } else if (option == "--watchdog") {
+      if (!needs_value()) return false;
+      options.watchdog = std::strtoull(value, nullptr, 0);
+    } else if (option == "--max-cycles") {
+      if (!needs_value()) return false;
+      options.max_cycles = std::strtoull(value, nullptr, 0);
+    } else if (option == "--help" || option == "-h") {
+      usage();
+      std::exit(0);
+    } else if (option.rfind("+verilator", 0) == 0) {
+      continue;
+    } else {
+      std::printf("error: unknown option %s\n", option.c_str());
+      return false;
+    }
+  }
+  if (options.elf.empty() || options.commits.empty()) {
+    std::printf("error: --elf and --commits are required\n");
+    return false;
+  }
+  if (options.name.empty()) {
+    std::string base = options.elf.substr(options.elf.find_last_of('/') + 1);
+    base = base.substr(0, base.find('.'));
+    options.name = (options.model_only ? "model_" : "top_") + base + "_" + std::to_string(options.seed);
+  }
+  return true;
+}
+
+// RESTART REPORTS FROM THE STATE CHECKER
+struct RestartReport {
+  uint64_t start_pc = 0;
+  std::array<uint64_t, 10> ghist{};
+  uint16_t path = 0;
+};
+
+std::vector<RestartReport> restart_reports;
+bool ras_reported = false;
+uint8_t ras_tos = 0;
+std::array<uint64_t, 32> ras_entries{};
+
+// UOP LANES
+constexpr int kUopBits = kClwUopBits;
+
+ClwUop lane_uop(const Vclw_tb_top& top, int lane) {
+  uint32_t words[kClwUopWords] = {};
+  for (int word = 0; word < kClwUopWords; ++word) {
+    const int width = std::min(32, kUopBits - word * 32);
+    words[word] = static_cast<uint32_t>(get_field(top.rename_uop, lane * kUopBits + word * 32, width));
+  }
+  return clw_uop_unpack(words);
+}
+
+void print_model_figures(const ClwStats& stats) {
+  std::printf("model instructions          %" PRIu64 "\n", stats.instructions);
+  std::printf("model micro-ops             %" PRIu64 " (%.3f per instruction)\n", stats.uops,
+              stats.uops_per_inst());
+  std::printf("model blocks                %" PRIu64 "\n", stats.blocks);
+  std::printf("model conditional branches  %" PRIu64 "\n", stats.cond_branches);
+  std::printf("model conditional MPKI      %.3f (%" PRIu64 " mispredicted)\n", stats.cond_mpki(),
+              stats.cond_mispredicts);
+  std::printf("model mispredicts           %" PRIu64 " of %" PRIu64 " control transfers\n", stats.mispredicts,
+              stats.ctis);
+  std::printf("model false slots           %" PRIu64 "\n", stats.false_slots);
+  std::printf("model fused pairs           %" PRIu64 ", cracked AMOs %" PRIu64 "\n", stats.fused_pairs,
+              stats.cracked);
+}
+
+ClwStats run_model(const TraceData& trace) {
+  ClwModel model;
+  model.reset();
+  for (const ClwCommit& record : trace.records) {
+    model.retire(record);
+  }
+  return model.stats();
+}
+
+int finish(const Options& options, const Failures& failures) {
+  if (failures.count() == 0) {
+    std::printf("PASS %s\n", options.name.c_str());
+    return 0;
+  }
+  std::printf("%" PRIu64 " errors, first: %s\n", failures.count(), failures.first().c_str());
+  std::printf("FAIL %s\n", options.name.c_str());
+  return 1;
+}
+
+}  // namespace
+
+// DPI FUNCTIONS OF CLW_STATE_CHECKER
+void clw_state_restart(unsigned long long start_pc, const svBitVecVal* ghist, unsigned short path) {
+  RestartReport report;
+  report.start_pc = start_pc;
+  for (int word = 0; word < 10; ++word) {
+    report.ghist[word] = static_cast<uint64_t>(ghist[2 * word]) | static_cast<uint64_t>(ghist[2 * word + 1]) << 32;
+  }
+  report.path = path;
+  restart_reports.push_back(report);
+}
+
+void clw_state_ras(unsigned char tos, const svBitVecVal* entries) {
+  ras_reported = true;
+  ras_tos = tos;
+  for (int entry = 0; entry < 32; ++entry) {
+    ras_entries[entry] =
+        static_cast<uint64_t>(entries[2 * entry]) | static_cast<uint64_t>(entries[2 * entry + 1]) << 32;
+  }
+}
+
+int main(int argc, char** argv) {
+  Options options;
+  if (!parse_options(argc, argv, options)) {
+    usage();
+    std::printf("FAIL harness_options\n");
+    return 2;
+  }
+  Failures failures;
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+
+  // PROGRAM AND TRACE
+  MemoryModel memory(options.ram_base, options.ram_size);
+  uint64_t entry = 0;
+  std::string error;
+  TraceData trace;
+  if (!memory.load_elf(options.elf, entry, error) || !trace.load(options.commits, error)) {
+    std::printf("error: %s\n", error.c_str());
+    failures.report(0, "%s", error.c_str());
+    return finish(options, failures);
+  }
+  if (trace.records.front().pc != entry) {
+    failures.report(0, "trace starts at 0x%" PRIx64 ", the ELF entry is 0x%" PRIx64, trace.records.front().pc, entry);
+    return finish(options, failures);
+  }
+
+  Random random(options.seed);
+  for (uint32_t count = 0, tries = 0; count < options.interrupts && tries < 100 * options.interrupts; ++tries) {
+    const uint32_t commit = static_cast<uint32_t>(random.below(trace.records.size()));
+    if (trace.can_interrupt(commit) && !trace.interrupt_after(commit)) {
+      trace.mark_interrupt(commit);
+      ++count;
+    }
+  }
+  trace.build_stream();
+
+  std::printf("program %s, %zu instructions, seed %" PRIu64 "\n", options.elf.c_str(), trace.records.size(),
+              options.seed);
+  const ClwStats model_stats = run_model(trace);
+  if (options.model_only) {
+    print_model_figures(model_stats);
+    return finish(options, failures);
+  }
+
+  // DESIGN
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  context->randSeed(static_cast<int>(options.seed & 0x7fffffff));
+  context->fatalOnError(false);
+  context->errorLimit(1 << 30);
+  auto top = std::make_unique<Vclw_tb_top>(context.get(), "top");
+
+  AxiModel axi(memory, random, failures, options.axi);
+  for (const auto& [line, count] : options.rresp_errors) {
+    axi.inject_error(line, count);
+  }
+  TlbModel tlb(memory, random, failures, options.tlb);
+  BackendModel backend(trace, memory, axi, random, failures, options.backend);
+
+  uint64_t reset_at = options.reset_at;
+  if (options.reset_random) {
+    reset_at = random.range(6000, 12000);
+  }
+
+  uint64_t cycle = 0;
+  uint64_t last_progress = 0;
+  uint64_t reset_cycles = 6;  // rst_n low at the start
+  bool release_cycle = false;
+  uint64_t retired_before = 0;
+  int assertion_errors = 0;
+  uint64_t overrides = 0;
+  uint64_t early_redirects = 0;
+  uint64_t icache_misses = 0;
+  uint64_t itlb_misses = 0;
+  uint64_t uopc_hits = 0;
+  uint64_t uopc_misses = 0;
+  uint64_t uopc_conflicts = 0;
+  uint64_t rename_cycles = 0;
+  uint64_t resets = 0;
+  BackendDrive drive;
+
+  // Reset is released once first, so that asserting it is an edge the
+  // asynchronous reset of every flop sees
+  top->rst_n = 1;
+  top->clk = 0;
+  top->eval();
+  context->timeInc(1);
+
+  while (true) {
+    ++cycle;
+    if (reset_at != 0 && cycle == reset_at) {
+      reset_cycles = 4;
+      ++resets;
+      std::printf("reset asserted in cycle %" PRIu64 " at %s\n", cycle, backend.position().c_str());
+    }
+    const bool in_reset = reset_cycles > 0;
+
+    // INPUTS
+    // In reset and in the first cycle after it, every ready is high, so a
+    // transfer the front end offered there would be taken.
+    if (in_reset) {
+      drive = BackendDrive{};
+      axi.reset();
+      tlb.reset();
+    } else {
+      backend.plan(cycle, drive);
+    }
+    const bool ready_all = in_reset || release_cycle;
+    top->rst_n = in_reset ? 0 : 1;
+    top->boot_pc = backend.boot_pc();
+    top->csr_priv = backend.priv();
+    top->csr_satp_mode = static_cast<uint8_t>(backend.satp() >> 60);
+    top->csr_satp_asid = static_cast<uint16_t>(backend.satp() >> 44);
+    top->csr_satp_ppn = backend.satp() & ((uint64_t{1} << 44) - 1);
+    top->rename_ready = ready_all || drive.rename_ready;
+    for (int port = 0; port < kResolvePorts; ++port) {
+      const BackendDrive::Resolve& resolve = drive.resolve[port];
+      set_field(top->resolve_valid, port, 1, resolve.valid);
+      set_field(top->resolve_ftq_idx, port * 6, 6, resolve.ftq_idx);
+      set_field(top->resolve_offset, port * 5, 5, resolve.offset);
+      set_field(top->resolve_kind, port * 3, 3, resolve.kind);
+      set_field(top->resolve_taken, port, 1, resolve.taken);
+      set_field(top->resolve_target, port * 64, 64, resolve.target);
+      set_field(top->resolve_mispredict, port, 1, resolve.mispredict);
+    }
+    for (int lane = 0; lane < kRetireLanes; ++lane) {
+      const BackendDrive::Retire& retire = drive.retire[lane];
+      set_field(top->retire_valid, lane, 1, retire.valid);
+      set_field(top->retire_ftq_idx, lane * 6, 6, retire.ftq_idx);
+      set_field(top->retire_offset, lane * 5, 5, retire.offset);
+      set_field(top->retire_eob, lane, 1, retire.eob);
+    }
+    top->flush_valid = drive.flush.valid;
+    top->flush_kind = drive.flush.kind;
+    top->flush_pc = drive.flush.pc;
+    top->flush_vaddr_valid = drive.flush.vaddr_valid;
+    top->flush_vaddr = drive.flush.vaddr;
+    top->flush_asid_valid = drive.flush.asid_valid;
+    top->flush_asid = drive.flush.asid;
+
+    const bool arready = ready_all || axi.arready();
+    top->axi_arready = arready;
+    const AxiBeat beat = in_reset ? AxiBeat{} : axi.beat(cycle);
+    top->axi_rvalid = beat.valid;
+    top->axi_rid = beat.id;
+    for (int word = 0; word < 4; ++word) {
+      top->axi_rdata[word] = beat.data[word];
+    }
+    top->axi_rresp = beat.resp;
+    top->axi_rlast = beat.last;
+
+    const bool ptw_ready = ready_all || tlb.ready();
+    top->ptw_req_ready = ptw_ready;
+    WalkResult walk;
+    const bool ptw_response = !in_reset && tlb.response(cycle, walk);
+    top->ptw_resp_valid = ptw_response;
+    top->ptw_resp_ppn = walk.ppn;
+    top->ptw_resp_level = walk.level;
+    top->ptw_resp_perm = walk.permissions;
+    top->ptw_resp_page_fault = walk.page_fault;
+    top->ptw_resp_access_fault = walk.access_fault;
+
+    top->clk = 0;
+    top->eval();
+    context->timeInc(1);
+
+    // OUTPUTS AND TRANSFERS AT THE EDGE
+    const uint32_t rename_valid = top->rename_valid;
+    int valid_lanes = 0;
+    while (valid_lanes < kRenameLanes && ((rename_valid >> valid_lanes) & 1)) {
+      ++valid_lanes;
+    }
+    if (in_reset && (rename_valid || top->axi_arvalid || top->ptw_req_valid)) {
+      failures.report(cycle, "rename valid, ARVALID or L2 TLB request while rst_n is low");
+    }
+    if (top->rename_ready && valid_lanes > 0) {
+      ++rename_cycles;
+    }
+    const bool ar_fire = top->axi_arvalid && arready;
+    if (!in_reset) {
+      if (ar_fire) {
+        axi.accept_ar(cycle, top->axi_arid, top->axi_araddr, top->axi_arlen, top->axi_arsize, top->axi_arburst);
+      }
+      if (beat.valid && top->axi_rready) {
+        axi.beat_taken();
+      }
+      if (top->ptw_req_valid && ptw_ready) {
+        tlb.accept(cycle, top->ptw_req_vpn, top->ptw_req_mode, backend.satp() & ((uint64_t{1} << 44) - 1));
+      }
+      if (ptw_response) {
+        tlb.response_sent(cycle);
+      }
+      overrides += top->perf_override;
+      early_redirects += top->perf_early_redirect;
+      icache_misses += top->perf_icache_miss;
+      itlb_misses += top->perf_itlb_miss;
+      // Both pulses in one cycle means the outputs are not driven
+      const bool uopc_hit = top->perf_uopc_hit && !top->perf_uopc_miss;
+      uopc_hits += uopc_hit;
+      uopc_misses += top->perf_uopc_miss && !top->perf_uopc_hit;
+      uopc_conflicts += top->perf_uopc_hit && top->perf_uopc_miss;
+      backend.observe_events(cycle, valid_lanes > 0,
+                             top->perf_icache_miss || top->perf_itlb_miss || ar_fire || top->ptw_req_valid,
+                             uopc_hit);
+      if (top->rename_ready && valid_lanes > 0) {
+        std::array<ClwUop, kRenameLanes> lanes;
+        for (int lane = 0; lane < valid_lanes; ++lane) {
+          lanes[lane] = lane_uop(*top, lane);
+        }
+        backend.accept(cycle, lanes, valid_lanes);
+      }
+    }
+
+    restart_reports.clear();
+    ras_reported = false;
+    top->clk = 1;
+    top->eval();
+    context->timeInc(1);
+
+    // CHECKS OF THE EDGE
+    for (const RestartReport& report : restart_reports) {
+      backend.restart_seen(cycle, report.start_pc, report.ghist, report.path, ras_reported, ras_tos, ras_entries);
+    }
+    backend.check_pending(cycle);
+    if (context->errorCount() != assertion_errors) {
+      failures.report(cycle, "%d assertion failures in the design or its checkers (printed above)",
+                      context->errorCount() - assertion_errors);
+      assertion_errors = context->errorCount();
+    }
+
+    if (in_reset) {
+      --reset_cycles;
+      if (reset_cycles == 0) {
+        release_cycle = true;
+        last_progress = cycle;
+        if (cycle > 10) {
+          backend.reset_mid_run();
+        }
+      }
+      continue;
+    }
+    release_cycle = false;
+
+    if (backend.figures().uops_retired != retired_before) {
+      retired_before = backend.figures().uops_retired;
+      last_progress = cycle;
+    }
+    if (backend.done() || backend.diverged()) {
+      break;
+    }
+    if (cycle - last_progress > options.watchdog) {
+      failures.report(cycle, "watchdog: no retirement for %" PRIu64 " cycles, %s", options.watchdog,
+                      backend.position().c_str());
+      break;
+    }
+    if (cycle >= options.max_cycles) {
+      failures.report(cycle, "no end after %" PRIu64 " cycles, %s", cycle, backend.position().c_str());
+      break;
+    }
+  }
+  top->final();
+
+  // FIGURES
+  const BackendFigures& figures = backend.figures();
+  const uint64_t active = figures.accepted_any && figures.last_retire_cycle >= figures.first_accept_cycle
+                              ? figures.last_retire_cycle - figures.first_accept_cycle + 1
+                              : 0;
+  auto per_cycle = [&](uint64_t count) { return active ? static_cast<double>(count) / active : 0.0; };
+  auto per_kilo = [&](uint64_t count) {
+    return figures.insts_retired ? 1000.0 * static_cast<double>(count) / figures.insts_retired : 0.0;
+  };
+  std::printf("cycles                      %" PRIu64 " (%" PRIu64 " from first rename to last retirement)\n", cycle,
+              active);
+  std::printf("instructions retired        %" PRIu64 " of %zu\n", figures.insts_retired, trace.records.size());
+  std::printf("micro-ops retired           %" PRIu64 ", delivered %" PRIu64 ", discarded %" PRIu64 "\n",
+              figures.uops_retired, figures.delivered, figures.discarded);
+  std::printf("micro-ops per cycle         %.3f\n", per_cycle(figures.uops_retired));
+  std::printf("conditional MPKI            %.3f (%" PRIu64 " of %" PRIu64 " mispredicted), model %.3f\n",
+              per_kilo(figures.cond_mispredicted), figures.cond_mispredicted, figures.cond_retired,
+              model_stats.cond_mpki());
+  std::printf("mispredicts sent            %" PRIu64 "\n", figures.mispredicts_sent);
+  std::printf("flushes                     exception %" PRIu64 ", interrupt %" PRIu64 ", privilege %" PRIu64
+              ", fence.i %" PRIu64 ", sfence.vma %" PRIu64 ", satp %" PRIu64 "\n",
+              figures.flushes[0], figures.flushes[1], figures.flushes[2], figures.flushes[3], figures.flushes[4],
+              figures.flushes[5]);
+  std::printf("redirect latency, decoders  worst %" PRIu64 ", mean %.2f over %" PRIu64
+              " with an I-cache hit; worst %" PRIu64 ", mean %.2f over %" PRIu64 " with a miss\n",
+              figures.decoder_hit.worst, figures.decoder_hit.mean(), figures.decoder_hit.count,
+              figures.decoder_miss.worst, figures.decoder_miss.mean(), figures.decoder_miss.count);
+  if (uopc_conflicts != 0) {
+    std::printf("micro-op cache events       hit and miss pulsed together in %" PRIu64 " cycles, so not driven\n",
+                uopc_conflicts);
+  }
+  if (uopc_hits + uopc_misses == 0 || uopc_conflicts != 0) {
+    std::printf("redirect latency, uop cache not measured: the micro-op cache is not built yet\n");
+    std::printf("micro-op cache hit rate     not measured: the micro-op cache is not built yet\n");
+  } else {
+    std::printf("redirect latency, uop cache worst %" PRIu64 ", mean %.2f over %" PRIu64 "\n", figures.uopc.worst,
+                figures.uopc.mean(), figures.uopc.count);
+    std::printf("micro-op cache hit rate     %.2f%% (%" PRIu64 " hits, %" PRIu64 " misses)\n",
+                100.0 * uopc_hits / (uopc_hits + uopc_misses), uopc_hits, uopc_misses);
+  }
+  std::printf("override bubbles            %" PRIu64 " (%" PRIu64 " overrides)\n", 2 * overrides, overrides);
+  std::printf("micro-BTB hit rate          not observable at the ports\n");
+  std::printf("early redirects             %" PRIu64 "\n", early_redirects);
+  std::printf("I-cache misses              %" PRIu64 ", AXI reads %" PRIu64 " (%" PRIu64 " with an error)\n",
+              icache_misses, axi.reads(), axi.error_reads());
+  std::printf("ITLB misses                 %" PRIu64 ", L2 TLB walks %" PRIu64 "\n", itlb_misses, tlb.walks());
+  std::printf("restarts checked            %" PRIu64 ", bytes checked on %" PRIu64 " micro-ops, resets %" PRIu64
+              ", access-fault restarts %" PRIu64 "\n",
+              figures.restarts_checked, figures.bytes_checked, resets, figures.rresp_restarts);
+  if (!backend.done() && failures.count() == 0) {
+    failures.report(cycle, "run ended before the trace did, %s", backend.position().c_str());
+  }
+  (void)rename_cycles;
+  return finish(options, failures);
+}

@@ -1,0 +1,94 @@
+#include "tlb_model.h"
+
+namespace {
+
+constexpr uint64_t kValid = 1 << 0;
+constexpr uint64_t kRead = 1 << 1;
+constexpr uint64_t kWrite = 1 << 2;
+constexpr uint64_t kExecute = 1 << 3;
+constexpr uint64_t kUser = 1 << 4;
+constexpr uint64_t kAccessed = 1 << 6;
+constexpr uint64_t kDirty = 1 << 7;
+constexpr uint64_t kReservedHigh = ~uint64_t{0} << 54;  // reserved, PBMT and N without their extensions
+
+}  // namespace
+
+WalkResult page_walk(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn, uint64_t vpn) {
+  WalkResult result;
+  const int levels = mode == 9 ? 4 : 3;
+  uint64_t table = root_ppn << 12;
+
+  for (int level = levels - 1; level >= 0; --level) {
+    const uint64_t index = (vpn >> (9 * level)) & 0x1ff;
+    const uint64_t pte_address = table + index * 8;
+    if (!memory.in_ram(pte_address, 8)) {
+      result.access_fault = true;
+      return result;
+    }
+    const uint64_t pte = memory.read64(pte_address);
+    const uint64_t ppn = (pte >> 10) & ((uint64_t{1} << 44) - 1);
+    if (!(pte & kValid) || (!(pte & kRead) && (pte & kWrite)) || (pte & kReservedHigh)) {
+      result.page_fault = true;
+      return result;
+    }
+
+    // Leaf
+    if (pte & (kRead | kExecute)) {
+      if (level > 0 && (ppn & ((uint64_t{1} << (9 * level)) - 1)) != 0) {
+        result.page_fault = true;  // misaligned superpage
+        return result;
+      }
+      result.ppn = ppn;
+      result.level = static_cast<uint32_t>(level);
+      result.permissions = static_cast<uint32_t>((pte >> 1) & 0x7f);
+      return result;
+    }
+
+    // Pointer. As in Spike, D, A and U set on a pointer fault the walk.
+    if (pte & (kDirty | kAccessed | kUser)) {
+      result.page_fault = true;
+      return result;
+    }
+    table = ppn << 12;
+  }
+  result.page_fault = true;
+  return result;
+}
+
+bool translate(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn, uint64_t virtual_address,
+               uint64_t& physical_address) {
+  const uint64_t vpn = (virtual_address >> 12) & ((uint64_t{1} << 36) - 1);
+  const WalkResult walk = page_walk(memory, mode, root_ppn, vpn);
+  if (walk.page_fault || walk.access_fault) {
+    return false;
+  }
+  const uint64_t page_mask = (uint64_t{1} << (12 + 9 * walk.level)) - 1;
+  physical_address = ((walk.ppn << 12) & ~page_mask) | (virtual_address & page_mask);
+  return true;
+}
+
+bool TlbModel::ready() { return !busy_ && random_.chance(settings_.ready_rate); }
+
+bool TlbModel::response(uint64_t cycle, WalkResult& result) const {
+  if (!busy_ || cycle < response_cycle_) {
+    return false;
+  }
+  result = result_;
+  return true;
+}
+
+void TlbModel::accept(uint64_t cycle, uint64_t vpn, uint32_t mode, uint64_t root_ppn) {
+  if (busy_) {
+    failures_.report(cycle, "L2 TLB request accepted while one is outstanding");
+    return;
+  }
+  if (mode != 8 && mode != 9) {
+    failures_.report(cycle, "L2 TLB request with satp mode %u", mode);
+  }
+  result_ = page_walk(memory_, mode, root_ppn, mode == 8 ? vpn & ((uint64_t{1} << 27) - 1) : vpn);
+  busy_ = true;
+  response_cycle_ = cycle + random_.range(settings_.latency_min, settings_.latency_max);
+  ++walks_;
+}
+
+void TlbModel::response_sent(uint64_t) { busy_ = false; }

@@ -1,0 +1,60 @@
+#ifndef TLB_MODEL_H
+#define TLB_MODEL_H
+
+#include <cstdint>
+
+#include "harness_util.h"
+#include "memory_model.h"
+
+struct WalkResult {
+  uint64_t ppn = 0;  // leaf PTE's PPN
+  uint32_t level = 0;
+  uint32_t permissions = 0;  // d a g u x w r, bit 6 down to 0
+  bool page_fault = false;
+  bool access_fault = false;
+};
+
+// Page walk of the privileged spec over the memory model. Mode is satp's
+// mode field (8 Sv39, 9 Sv48).
+WalkResult page_walk(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn, uint64_t vpn);
+
+// Full translation for checks in the harness. False when the walk faults.
+bool translate(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn, uint64_t virtual_address,
+               uint64_t& physical_address);
+
+struct TlbSettings {
+  uint32_t latency_min = 5;
+  uint32_t latency_max = 5;
+  double ready_rate = 1.0;
+};
+
+// L2 TLB with one request outstanding.
+class TlbModel {
+ public:
+  TlbModel(const MemoryModel& memory, Random& random, Failures& failures, const TlbSettings& settings)
+      : memory_(memory), random_(random), failures_(failures), settings_(settings) {}
+
+  void reset() { busy_ = false; }
+
+  // Inputs of the coming clock edge
+  bool ready();
+  bool response(uint64_t cycle, WalkResult& result) const;
+
+  // Transfers at the clock edge
+  void accept(uint64_t cycle, uint64_t vpn, uint32_t mode, uint64_t root_ppn);
+  void response_sent(uint64_t cycle);
+
+  uint64_t walks() const { return walks_; }
+
+ private:
+  const MemoryModel& memory_;
+  Random& random_;
+  Failures& failures_;
+  TlbSettings settings_;
+  bool busy_ = false;
+  uint64_t response_cycle_ = 0;
+  WalkResult result_;
+  uint64_t walks_ = 0;
+};
+
+#endif
