@@ -1,7 +1,9 @@
 // Fetch target queue with commit tracking and in-order predictor update.
 module clw_ftq
   import clw_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = FTQ_ENTRIES  // smaller only for the formal proof
+) (
     input logic clk,
     input logic rst_n,
     input logic ifu_init_done,
@@ -59,8 +61,9 @@ module clw_ftq
   } ftq_ptr_t;
   typedef logic [FTQ_IDX_WIDTH:0] ftq_count_t;
 
-  localparam clw_ftq_idx_t LAST_IDX = clw_ftq_idx_t'(FTQ_ENTRIES - 1);
-  localparam ftq_count_t FULL_COUNT = ftq_count_t'(FTQ_ENTRIES);
+  localparam clw_ftq_idx_t LAST_IDX = clw_ftq_idx_t'(ENTRIES - 1);
+  localparam ftq_count_t FULL_COUNT = ftq_count_t'(ENTRIES);
+  localparam int unsigned ADDR_WIDTH = $clog2(ENTRIES);
 
   function automatic ftq_ptr_t ptr_inc(ftq_ptr_t ptr);
     if (ptr.idx == LAST_IDX) return '{wrap: ~ptr.wrap, idx: '0};
@@ -98,18 +101,18 @@ module clw_ftq
   ftq_ptr_t alloc_ptr_next;
 
   // ENTRY STATE
-  clw_pc_t entry_start_pc[FTQ_ENTRIES];
-  clw_offset_t entry_end_offset[FTQ_ENTRIES];
-  logic [FTQ_ENTRIES-1:0] entry_end_taken;
-  clw_cti_kind_e entry_end_kind[FTQ_ENTRIES];
-  clw_pc_t entry_end_target[FTQ_ENTRIES];
-  logic [FTQ_ENTRIES-1:0] entry_final;  // s2 prediction written
-  logic [FTQ_ENTRIES-1:0] entry_cut;  // complete once its end offset retires
-  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_valid;
-  clw_offset_t slot_offset[FTQ_ENTRIES][BTB_SLOTS];
-  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_exec;
-  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_taken;
-  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_false;
+  clw_pc_t entry_start_pc[ENTRIES];
+  clw_offset_t entry_end_offset[ENTRIES];
+  logic [ENTRIES-1:0] entry_end_taken;
+  clw_cti_kind_e entry_end_kind[ENTRIES];
+  clw_pc_t entry_end_target[ENTRIES];
+  logic [ENTRIES-1:0] entry_final;  // s2 prediction written
+  logic [ENTRIES-1:0] entry_cut;  // complete once its end offset retires
+  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_valid;
+  clw_offset_t slot_offset[ENTRIES][BTB_SLOTS];
+  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_exec;
+  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_taken;
+  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_false;
 
   // LAST RETIRED MICRO-OP
   logic last_live;  // retired but its block not yet committed
@@ -267,21 +270,21 @@ module clw_ftq
   );
 
   // ENTRY UPDATE
-  logic [FTQ_ENTRIES-1:0] entry_alloc;
-  logic [FTQ_ENTRIES-1:0] entry_end_write;
-  logic [FTQ_ENTRIES-1:0] entry_cut_next;
-  logic [FTQ_ENTRIES-1:0] entry_final_next;
-  logic [FTQ_ENTRIES-1:0] entry_taken_next;
-  clw_offset_t entry_offset_next[FTQ_ENTRIES];
-  clw_cti_kind_e entry_kind_next[FTQ_ENTRIES];
-  clw_pc_t entry_target_next[FTQ_ENTRIES];
-  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_exec_next;
-  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_taken_next;
-  logic [FTQ_ENTRIES-1:0][BTB_SLOTS-1:0] slot_false_next;
-  logic [FTQ_ENTRIES-1:0] entry_pred;
+  logic [ENTRIES-1:0] entry_alloc;
+  logic [ENTRIES-1:0] entry_end_write;
+  logic [ENTRIES-1:0] entry_cut_next;
+  logic [ENTRIES-1:0] entry_final_next;
+  logic [ENTRIES-1:0] entry_taken_next;
+  clw_offset_t entry_offset_next[ENTRIES];
+  clw_cti_kind_e entry_kind_next[ENTRIES];
+  clw_pc_t entry_target_next[ENTRIES];
+  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_exec_next;
+  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_taken_next;
+  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_false_next;
+  logic [ENTRIES-1:0] entry_pred;
 
   always_comb begin
-    for (int e = 0; e < FTQ_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       logic mispredict_hit;
       logic early_hit;
       logic flush_hit;
@@ -385,7 +388,7 @@ module clw_ftq
   end
 
   always_ff @(posedge clk) begin
-    for (int e = 0; e < FTQ_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       if (entry_alloc[e]) entry_start_pc[e] <= bp_ftq_alloc_s0.start_pc;
       if (entry_end_write[e]) begin
         entry_end_offset[e] <= entry_offset_next[e];
@@ -465,15 +468,15 @@ module clw_ftq
   clw_ftq_idx_t ckpt_idx_q;
 
   clw_ram_1r1w #(
-      .DEPTH(FTQ_ENTRIES),
+      .DEPTH(ENTRIES),
       .WIDTH($bits(clw_hist_ckpt_t))
   ) u_ckpt_ram (
       .clk(clk),
       .rd_en(rec_ftq_ckpt_read),
-      .rd_addr(rec_ftq_ckpt_idx),
+      .rd_addr(rec_ftq_ckpt_idx[ADDR_WIDTH-1:0]),
       .rd_data(ftq_rec_ckpt),
       .wr_en(alloc_write),
-      .wr_addr(alloc_idx),
+      .wr_addr(alloc_idx[ADDR_WIDTH-1:0]),
       .wr_data(bp_ftq_alloc_s0.ckpt)
   );
 
@@ -507,15 +510,15 @@ module clw_ftq
   end
 
   clw_ram_1r1w #(
-      .DEPTH(FTQ_ENTRIES),
+      .DEPTH(ENTRIES),
       .WIDTH($bits(ftq_payload_t))
   ) u_payload_ram (
       .clk(clk),
       .rd_en(1'b1),
-      .rd_addr(update_ptr_next.idx),
+      .rd_addr(update_ptr_next.idx[ADDR_WIDTH-1:0]),
       .rd_data(payload_read),
       .wr_en(pred_write),
-      .wr_addr(bp_ftq_pred_s2.ftq_idx),
+      .wr_addr(bp_ftq_pred_s2.ftq_idx[ADDR_WIDTH-1:0]),
       .wr_data(payload_write)
   );
 

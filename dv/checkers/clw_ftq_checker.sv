@@ -8,12 +8,13 @@ module clw_ftq_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic ifu_init_done,
 
-    input logic [FTQ_IDX_WIDTH:0] update_ptr,
-    input logic [FTQ_IDX_WIDTH:0] commit_ptr,
-    input logic [FTQ_IDX_WIDTH:0] fetch_ptr,
-    input logic [FTQ_IDX_WIDTH:0] alloc_ptr,
-    input logic [FTQ_ENTRIES-1:0] entry_final,
-    input logic                   last_live,
+    input logic         [FTQ_IDX_WIDTH:0] update_ptr,
+    input logic         [FTQ_IDX_WIDTH:0] commit_ptr,
+    input logic         [FTQ_IDX_WIDTH:0] fetch_ptr,
+    input logic         [FTQ_IDX_WIDTH:0] alloc_ptr,
+    input logic         [FTQ_ENTRIES-1:0] entry_final,
+    input logic                           last_live,
+    input clw_ftq_idx_t                   last_idx,
 
     input clw_ftq_alloc_t bp_ftq_alloc_s0,
     input logic           ftq_bp_full,
@@ -42,6 +43,11 @@ module clw_ftq_checker
     o = COUNT_WIDTH'(older[FTQ_IDX_WIDTH-1:0]);
     if (younger[FTQ_IDX_WIDTH] == older[FTQ_IDX_WIDTH]) return y - o;
     return y + COUNT_WIDTH'(FTQ_ENTRIES) - o;
+  endfunction
+
+  function automatic logic [COUNT_WIDTH-1:0] age(clw_ftq_idx_t idx, clw_ftq_idx_t base);
+    if (idx >= base) return COUNT_WIDTH'(idx) - COUNT_WIDTH'(base);
+    return COUNT_WIDTH'(idx) + COUNT_WIDTH'(FTQ_ENTRIES) - COUNT_WIDTH'(base);
   endfunction
 
   // Assertions sample a flopped copy of reset, because a synchronous use of
@@ -77,6 +83,14 @@ module clw_ftq_checker
   a_pointers_ordered :
   assert property (@(posedge clk) disable iff (!active_q) pointers_ordered)
   else $error("FTQ pointers out of order (update, commit, fetch, allocation)");
+
+  a_last_retired_fetched :
+  assert property (@(posedge clk) disable iff (!active_q)
+    last_live |-> last_idx < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
+        && age(
+      last_idx, commit_ptr[FTQ_IDX_WIDTH-1:0]
+  ) < fetch_count - commit_count)
+  else $error("last retired micro-op outside the fetched uncommitted blocks");
 
   // FREEING
   a_alloc_free_entry :
@@ -167,6 +181,7 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .alloc_ptr          (alloc_ptr),
     .entry_final        (entry_final),
     .last_live          (last_live),
+    .last_idx           (last_idx),
     .bp_ftq_alloc_s0    (bp_ftq_alloc_s0),
     .ftq_bp_full        (ftq_bp_full),
     .alloc_write        (alloc_write),

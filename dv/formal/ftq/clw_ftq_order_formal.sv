@@ -1,0 +1,140 @@
+// Port rules and pointer order of the FTQ, for the SymbiYosys proof.
+module clw_ftq_order_formal
+  import clw_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         [FTQ_IDX_WIDTH:0] update_ptr,
+    input logic         [FTQ_IDX_WIDTH:0] commit_ptr,
+    input logic         [FTQ_IDX_WIDTH:0] fetch_ptr,
+    input logic         [FTQ_IDX_WIDTH:0] alloc_ptr,
+    input logic                           alloc_write,
+    input logic                           commit_fire,
+    input logic                           last_live,
+    input clw_ftq_idx_t                   last_idx,
+    input logic                           last_live_next,
+    input clw_ftq_idx_t                   last_idx_next,
+
+    input clw_ftq_pred_t                          bp_ftq_pred_s2,
+    input clw_retire_t         [RETIRE_LANES-1:0] retire,
+    input logic                                   rec_ftq_flush,
+    input logic                                   rec_ftq_drop_valid,
+    input clw_ftq_idx_t                           rec_ftq_drop_idx,
+    input clw_early_redirect_t                    rec_ftq_early
+);
+
+  localparam int unsigned COUNT_WIDTH = FTQ_IDX_WIDTH + 1;
+
+  typedef logic [COUNT_WIDTH-1:0] count_t;
+
+  function automatic count_t ptr_distance(logic [FTQ_IDX_WIDTH:0] younger,
+                                          logic [FTQ_IDX_WIDTH:0] older);
+    count_t y;
+    count_t o;
+    y = COUNT_WIDTH'(younger[FTQ_IDX_WIDTH-1:0]);
+    o = COUNT_WIDTH'(older[FTQ_IDX_WIDTH-1:0]);
+    if (younger[FTQ_IDX_WIDTH] == older[FTQ_IDX_WIDTH]) return y - o;
+    return y + COUNT_WIDTH'(ENTRIES) - o;
+  endfunction
+
+  function automatic count_t age(clw_ftq_idx_t idx, clw_ftq_idx_t base);
+    if (idx >= base) return COUNT_WIDTH'(idx) - COUNT_WIDTH'(base);
+    return COUNT_WIDTH'(idx) + COUNT_WIDTH'(ENTRIES) - COUNT_WIDTH'(base);
+  endfunction
+
+  clw_ftq_idx_t commit_idx;
+  count_t fetched;
+  logic started = 1'b0;
+
+  assign commit_idx = commit_ptr[FTQ_IDX_WIDTH-1:0];
+  assign fetched = ptr_distance(fetch_ptr, commit_ptr);
+
+  // Reset in the first cycle only
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
+  end
+
+  // PORT RULES
+  // Retirements name fetched blocks in order, and a redirect never names a
+  // block older than the last retired micro-op.
+  always_comb begin
+    if (rst_n) begin
+      for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+        if (retire[lane].valid) begin
+          assume (retire[lane].ftq_idx < FTQ_IDX_WIDTH'(ENTRIES));
+          assume (age(retire[lane].ftq_idx, commit_idx) < fetched);
+          if (last_live)
+            assume (age(retire[lane].ftq_idx, commit_idx) >= age(last_idx, commit_idx));
+          // A block commits only after its last micro-op retired
+          if (commit_fire) assume (retire[lane].ftq_idx != commit_idx);
+          for (int later = lane + 1; later < RETIRE_LANES; later++) begin
+            if (retire[later].valid) begin
+              assume (age(retire[later].ftq_idx, commit_idx) >=
+                      age(retire[lane].ftq_idx, commit_idx));
+            end
+          end
+        end
+      end
+      if (rec_ftq_drop_valid) begin
+        assume (rec_ftq_drop_idx < FTQ_IDX_WIDTH'(ENTRIES));
+        assume (age(rec_ftq_drop_idx, commit_idx) < fetched);
+        if (last_live_next)
+          assume (age(rec_ftq_drop_idx, commit_idx) >= age(last_idx_next, commit_idx));
+        assume (!rec_ftq_flush);
+      end
+      if (bp_ftq_pred_s2.valid) assume (bp_ftq_pred_s2.ftq_idx < FTQ_IDX_WIDTH'(ENTRIES));
+      if (rec_ftq_early.valid) begin
+        assume (rec_ftq_drop_valid && rec_ftq_early.ftq_idx == rec_ftq_drop_idx);
+      end
+    end
+  end
+
+  // POINTER ORDER
+  always_comb begin
+    if (started) begin
+      assert (update_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
+      assert (commit_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
+      assert (fetch_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
+      assert (alloc_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
+      assert (ptr_distance(commit_ptr, update_ptr) <= ptr_distance(fetch_ptr, update_ptr));
+      assert (ptr_distance(fetch_ptr, update_ptr) <= ptr_distance(alloc_ptr, update_ptr));
+      assert (ptr_distance(alloc_ptr, update_ptr) <= COUNT_WIDTH'(ENTRIES));
+      if (alloc_write) assert (ptr_distance(alloc_ptr, update_ptr) < COUNT_WIDTH'(ENTRIES));
+      if (last_live) begin
+        assert (last_idx < FTQ_IDX_WIDTH'(ENTRIES));
+        assert (age(last_idx, commit_idx) < fetched);
+      end
+    end
+  end
+
+endmodule
+
+bind clw_ftq clw_ftq_order_formal #(
+    .ENTRIES(ENTRIES)
+) u_order_formal (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .update_ptr        (update_ptr),
+    .commit_ptr        (commit_ptr),
+    .fetch_ptr         (fetch_ptr),
+    .alloc_ptr         (alloc_ptr),
+    .alloc_write       (alloc_write),
+    .commit_fire       (commit_fire),
+    .last_live         (last_live),
+    .last_idx          (last_idx),
+    .last_live_next    (last_live_next),
+    .last_idx_next     (last_idx_next),
+    .bp_ftq_pred_s2    (bp_ftq_pred_s2),
+    .retire            (retire),
+    .rec_ftq_flush     (rec_ftq_flush),
+    .rec_ftq_drop_valid(rec_ftq_drop_valid),
+    .rec_ftq_drop_idx  (rec_ftq_drop_idx),
+    .rec_ftq_early     (rec_ftq_early)
+);
