@@ -476,6 +476,7 @@ module tb_icache;
   } cmd_t;
 
   cmd_t cmd_q[$];
+  logic cmd_busy = 1'b0;
   int unsigned cmds_done = 0;
   int unsigned fault_wait = 0;
 
@@ -502,6 +503,7 @@ module tb_icache;
       end
       if (cmd_q.size() > 0) begin
         cmd_t cmd;
+        cmd_busy = 1'b1;
         cmd = cmd_q.pop_front();
         if (trace) $display("%0t command %s flush %0d", $time, cmd.kind.name(), cmd.flush.kind);
         if (cmd.kind == CMD_EARLY) begin
@@ -527,6 +529,7 @@ module tb_icache;
           rec_ifu_redirect.valid <= 1'b0;
         end
         cmds_done++;
+        cmd_busy = 1'b0;
       end
     end
   end
@@ -905,6 +908,35 @@ module tb_icache;
     end_case("itlb_response_after_flush");
   endtask
 
+  // One block a cycle on hits, delivered in the cycle after f0.
+  task automatic case_throughput();
+    int unsigned first_cycle;
+    int unsigned start_count;
+    int unsigned blocks;
+    int unsigned cycles;
+    start_case("icache_hit_throughput");
+    clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    for (int unsigned l = 0; l < 32; l++) fetch_one(64'h0000_0000_0020_0000 + 64'(l * 64));
+    pd_ready_percent = 100;
+    blocks = 400;
+    start_count = delivered;
+    for (int unsigned b = 0; b < blocks; b++) begin
+      clw_pc_t pc;
+      pc = 64'h0000_0000_0020_0000 + 64'($urandom_range(31) * 64 + $urandom_range(1) * 32
+          + $urandom_range(15) * 2);
+      send_block(pc, (pc[5] || $urandom_range(3) != 0) ? 5'd15 : 5'd16);
+    end
+    while (!(ftq_fetch_valid && fetch_ftq_ready)) @(posedge clk);
+    first_cycle = cycle;
+    while (delivered - start_count < blocks) @(posedge clk);
+    cycles = cycle - first_cycle;
+    $display("icache_hit_throughput: %0d blocks in %0d cycles", blocks, cycles);
+    if (cycles > blocks + 2) error($sformatf("%0d hit blocks took %0d cycles", blocks, cycles));
+    wait_idle();
+    pd_ready_percent = 85;
+    end_case("icache_hit_throughput");
+  endtask
+
   // RANDOM TRAFFIC
   clw_pc_t pool[$];
 
@@ -975,8 +1007,23 @@ module tb_icache;
     cmd_q.push_back(cmd);
   endtask
 
+  int unsigned resets = 0;
+
+  // Reset in mid-traffic. The models drop their bursts and walks with it, as
+  // the L2 is reset together with the block.
+  task automatic reset_pulse();
+    rst_n <= 1'b0;
+    ifu_init_done <= 1'b0;
+    repeat ($urandom_range(4, 1)) @(posedge clk);
+    tlb_model.delete();
+    rst_n <= 1'b1;
+    if ($urandom_range(1) == 0) repeat ($urandom_range(20, 1)) @(posedge clk);
+    ifu_init_done <= 1'b1;
+    resets++;
+  endtask
+
   task automatic random_phase(string name, clw_priv_e priv, clw_satp_t satp, int unsigned blocks,
-                              int unsigned pages);
+                              int unsigned pages, logic with_resets = 1'b0);
     int unsigned target;
     int unsigned faults;
     start_case(name);
@@ -990,6 +1037,7 @@ module tb_icache;
       @(posedge clk);
       if (ftq_q.size() < 3 && cmd_q.size() == 0 && !halted) random_block();
       if ($urandom_range(299) == 0 && cmd_q.size() == 0) random_event();
+      if (with_resets && $urandom_range(999) == 0 && cmd_q.size() == 0 && !cmd_busy) reset_pulse();
     end
     wait_idle();
     errors_enabled = 1'b0;
@@ -1002,6 +1050,31 @@ module tb_icache;
   int unsigned icache_misses = 0;
   int unsigned itlb_misses = 0;
   int unsigned evictions = 0;
+
+  // Cover points read from inside the design.
+  int unsigned cover_fb_serve = 0;  // f1 takes a finished fill buffer
+  int unsigned cover_fb_join = 0;  // f1 waits on a fill already in flight
+  int unsigned cover_no_fb = 0;  // every fill buffer busy
+  int unsigned cover_tlb_replay = 0;
+  int unsigned cover_extra = 0;  // extra access for the next line
+  int unsigned cover_fence_fill = 0;  // fence.i with a fill buffer in use
+  int unsigned cover_fence_write = 0;  // fence.i drops a pending line write
+  int unsigned cover_kill_fill = 0;  // kill with a fill buffer in use
+  int unsigned cover_rq_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_icache.f1_live && !itlb_icache_miss_f1 && !itlb_icache_exc_valid_f1 && !u_icache.f1_hit) begin
+      if (u_icache.f1_fb_found && u_icache.fb_done[u_icache.f1_fb_idx]) cover_fb_serve++;
+      if (u_icache.f1_fb_found && !u_icache.fb_done[u_icache.f1_fb_idx]) cover_fb_join++;
+      if (!u_icache.f1_fb_found && !u_icache.fb_free_found) cover_no_fb++;
+    end
+    if (rst_n && u_icache.f1_live && itlb_icache_miss_f1) cover_tlb_replay++;
+    if (rst_n && u_icache.extra_go) cover_extra++;
+    if (rst_n && u_icache.fence_i && |u_icache.fb_valid) cover_fence_fill++;
+    if (rst_n && u_icache.fence_i && u_icache.write_found) cover_fence_write++;
+    if (rst_n && rec_ifu_kill && |u_icache.fb_valid) cover_kill_fill++;
+    if (rst_n && u_icache.rq_count_q == 4'd8) cover_rq_full++;
+  end
 
   always @(posedge clk) begin
     cycle++;
@@ -1024,6 +1097,7 @@ module tb_icache;
     ifu_init_done <= 1'b1;
     repeat (2) @(posedge clk);
 
+    if (only == "" || only == "throughput") case_throughput();
     if (only == "" || only == "flush") case_flush_fill();
     if (only == "" || only == "fence") case_fence_fill();
     if (only == "" || only == "straddle") case_straddle();
@@ -1036,12 +1110,23 @@ module tb_icache;
       random_phase("icache_random_bare", PRIV_M, satp_of(SATP_MODE_BARE, 0), 6000, 40);
       random_phase("icache_random_sv39", PRIV_U, satp_of(SATP_MODE_SV39, 1), 6000, 40);
       random_phase("icache_random_sv48", PRIV_S, satp_of(SATP_MODE_SV48, 2), 6000, 40);
+      random_phase("icache_random_reset", PRIV_U, satp_of(SATP_MODE_SV39, 1), 6000, 40, 1'b1);
+      if (resets == 0) error("random traffic saw no reset");
     end
 
     $display("icache: %0d cycles, %0d delivered, %0d faults, %0d AR, %0d error fills, %0d walks",
              cycle, delivered, faults_delivered, ar_count, error_fills, walk_count);
     $display("icache: %0d miss pulses, %0d ITLB miss pulses, %0d evictions", icache_misses,
              itlb_misses, evictions);
+    $display("icache: cover fb_serve %0d fb_join %0d no_fb %0d tlb_replay %0d extra %0d",
+             cover_fb_serve, cover_fb_join, cover_no_fb, cover_tlb_replay, cover_extra);
+    $display("icache: cover fence_fill %0d fence_write %0d kill_fill %0d rq_full %0d resets %0d",
+             cover_fence_fill, cover_fence_write, cover_kill_fill, cover_rq_full, resets);
+    if (only == "" && (cover_fb_serve == 0 || cover_fb_join == 0 || cover_no_fb == 0
+        || cover_tlb_replay == 0 || cover_extra == 0 || cover_fence_fill == 0
+        || cover_kill_fill == 0 || cover_rq_full == 0)) begin
+      error("a cover point was never reached");
+    end
     if (errors == 0) $display("PASS test_icache");
     else $display("FAIL test_icache: %0d errors", errors);
     $finish;
