@@ -716,13 +716,17 @@ most one early redirect on ``pd_rec_early``, for the first of these cases:
        window's halfword and the I-cache did not deliver it
      - ``CTI_NONE``
      - 0
-     - the instruction before it, the instruction's own PC
+     - the instruction (``offset`` 16), the next window base
 
 The record carries the block's ``ftq_idx`` and, in ``offset``, the new last
-halfword of the block. In the last case with no instruction before it,
-``offset`` is one below its first halfword and the block delivers nothing. A
-carried ``jal`` raises the redirect for its own block, and the block that
-completed it delivers nothing.
+halfword of the block. A carried ``jal`` raises the redirect for its own
+block, and the block that completed it delivers nothing.
+
+In the last case the instruction is carried as for a not-taken block, and
+the carry survives the redirect, so the next block completes it. We do not
+restart at the instruction itself, because a block that starts there would
+look up the same BTB entry, get the same prediction and redirect again
+without end.
 
 ``pd_rec_early`` is registered, so it is driven in the cycle the redirected
 block is in decode. From then on predecode drops every block it receives up

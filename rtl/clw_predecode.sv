@@ -233,7 +233,7 @@ module clw_predecode
     END_PLAIN = 3'd0,  // nothing to redirect
     END_JAL = 3'd1,  // unpredicted jump, cut after it
     END_EMPTY = 3'd2,  // taken slot before the first instruction
-    END_NO_NEXT = 3'd3,  // taken block, last instruction lacks its second half
+    END_NO_NEXT = 3'd3,  // taken block, last instruction lacks its second half, carry it
     END_NO_CTI = 3'd4,  // taken slot holds no transfer ending there
     END_TARGET = 3'd5  // direct transfer with a wrong predicted target
   } block_end_e;
@@ -263,18 +263,18 @@ module clw_predecode
   end
 
   // DELIVERED POSITIONS
-  logic carry_hold;  // not-taken block ends with a straddle that the next block completes
+  logic carry_hold;  // the last instruction waits for the next block's first halfword
   logic [POSITIONS-1:0] deliver;
   logic [POSITIONS-1:0] deliver_last;
   logic slot_taken;  // last instruction is the predicted-taken transfer
 
-  assign carry_hold = !block.taken && !jal_any && straddle_last && !icache_pd_block.next_valid;
+  assign carry_hold = !window_fault && !carry_ends_block && !jal_any && straddle_last &&
+      !icache_pd_block.next_valid;
   assign slot_taken = block.taken && slot_match && (block_end == END_PLAIN || block_end == END_TARGET);
 
   always_comb begin
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
-      deliver[pos] = kept[pos] && before_jal[pos] &&
-          !(last[pos] && (carry_hold || (block_end == END_NO_NEXT)));
+      deliver[pos] = kept[pos] && before_jal[pos] && !(last[pos] && carry_hold);
     end
     if (window_fault || carry_ends_block) begin
       deliver = '0;
@@ -442,9 +442,9 @@ module clw_predecode
         end
         END_NO_NEXT: begin
           early.valid  = 1'b1;
-          early.offset = 5'd14;
+          early.offset = 5'd16;
           early.kind   = CTI_NONE;
-          early.target = inst_pc[POSITIONS-1];
+          early.target = window + XLEN'(BLOCK_BYTES);
         end
         END_NO_CTI: begin
           early.valid  = 1'b1;
@@ -471,9 +471,11 @@ module clw_predecode
 
   always_comb begin
     straddle_next = STRADDLE_NONE;
-    if (!window_fault && !carry_ends_block && !block.taken && !jal_any && straddle_last &&
-        !next_fault) begin
-      straddle_next = icache_pd_block.next_valid ? STRADDLE_SKIP : STRADDLE_CARRY;
+    if (carry_hold) begin
+      straddle_next = STRADDLE_CARRY;
+    end else if (!window_fault && !carry_ends_block && !block.taken && !jal_any &&
+                 straddle_last && !next_fault) begin
+      straddle_next = STRADDLE_SKIP;
     end
   end
 
@@ -491,9 +493,11 @@ module clw_predecode
       pd_rec_early <= '0;
     end else begin
       pd_rec_early <= accept_block ? early : '0;
+      // A carry survives the redirect that predecode raised itself, because
+      // that redirect restarts fetch at the next window to complete it.
       if (accept_block) begin
         straddle_q <= straddle_next;
-      end else if (rec_ifu_redirect_valid) begin
+      end else if (rec_ifu_redirect_valid && !wait_redirect_q) begin
         straddle_q <= STRADDLE_NONE;
       end
       if (accept_block && early.valid) begin

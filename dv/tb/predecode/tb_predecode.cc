@@ -283,8 +283,13 @@ class Reference {
                         window + 2 * static_cast<uint64_t>(first)};
         result.reason = kEmpty;
       } else if (straddles && !block.next_valid) {
+        // The slot is dropped and the instruction completes from the next window
         delivered = insts.size() - 1;
-        result.early = {true, block.ftq_idx, 14, CLW_CTI_NONE, false, insts.back().record.pc};
+        straddle_ = Straddle::kCarry;
+        carry_half_ = block.data[15];
+        carry_pc_ = insts.back().record.pc;
+        carry_ftq_idx_ = block.ftq_idx;
+        result.early = {true, block.ftq_idx, 16, CLW_CTI_NONE, false, window + 32};
         result.reason = kNoNext;
       } else if (insts.back().record.exc_valid) {
         result.exception = true;
@@ -414,7 +419,10 @@ class Testbench {
         wrong_path(static_cast<int>(random_below(3)));
         redirect();
         pc = expected.early.target;
-        after_straddle = false;
+        after_straddle = expected.carry;
+        if (expected.carry) {
+          ++carries_;
+        }
         continue;
       }
       if (chance(1)) {
