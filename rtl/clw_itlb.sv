@@ -139,14 +139,15 @@ module clw_itlb
 
   // Two entries can match only after software changed a mapping without
   // sfence.vma, so the lowest one is taken rather than an OR of both.
+  logic [ENTRIES-1:0] hit_first;
+
+  assign hit = |hit_vec;
+  assign hit_first = hit_vec & (~hit_vec + 1'b1);
+
   always_comb begin
-    hit = 1'b0;
     hit_entry = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (!hit && hit_vec[i]) begin
-        hit = 1'b1;
-        hit_entry = entry_q[i];
-      end
+      if (hit_first[i]) hit_entry = hit_entry | entry_q[i];
     end
   end
 
