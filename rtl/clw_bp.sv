@@ -110,11 +110,12 @@ module clw_bp
 
   // S0 CONTROL
   // s0 gives its SRAM cycle to an update that has waited too long. A restart
-  // or an override replaces the s0 block, which then allocates nothing.
+  // or an override replaces the s0 block, which then allocates nothing. The
+  // override comes too late to free the banks, the restart does not.
   assign restart = ifu_init_done && rec_bp_restart.valid;
   assign force_update = btb_bp_force || tage_bp_force;
-  assign read_s0 = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !force_update;
-  assign alloc_s0 = read_s0 && !restart && !override_s2;
+  assign read_s0 = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !force_update && !restart;
+  assign alloc_s0 = read_s0 && !override_s2;
 
   assign bp_ftq_alloc_s0.valid = alloc_s0;
   assign bp_ftq_alloc_s0.start_pc = npc_bp_pc_s0;

@@ -81,9 +81,8 @@ The PC register takes, in priority order:
 
 s0 allocates when ``ifu_init_done`` is set and ``ftq_bp_full``,
 ``rec_bp_hold``, a forced update, ``rec_bp_restart.valid`` and an override are
-all clear. The SRAM reads are issued without waiting for the restart and
-override terms, which come late in the cycle. A read whose block does not
-allocate is simply dropped.
+all clear. The SRAM reads wait for every term but the override, which comes
+late in the cycle. A read whose block is overridden is simply dropped.
 
 Note that s0 allocates nothing in an override cycle. The FTQ then drops only
 the s1 block, and it may equally give the drop priority over an allocation.
