@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <random>
 #include <sstream>
@@ -454,6 +455,110 @@ void test_trace_rules() {
   check(model.stats().mispredicts == 3 && last_pass_mispredicts == 0, "call, return and jump mispredict only on the first pass");
 }
 
+// RANDOM STREAM
+// Random control transfers checked against history and stack rebuilt from the list of taken transfers
+void test_random_stream() {
+  std::printf("random stream against direct recomputation\n");
+  std::mt19937_64 random(99);
+  ClwModel model;
+  std::vector<bool> history;  // newest first
+  uint16_t path = 0;
+  std::vector<uint64_t> stack(32, 0);
+  unsigned tos = 0;
+
+  uint64_t pc = 0x80000000;
+  bool all_match = true;
+  for (int step = 0; step < 20000 && all_match; ++step) {
+    const unsigned pick = random() % 8;
+    const int32_t offset = static_cast<int32_t>((random() % 512) * 2) - 512;
+    ClwCommit commit;
+    commit.pc = pc;
+    uint8_t kind = CLW_CTI_NONE;
+    bool taken = false;
+    uint64_t target = 0;
+    const uint32_t link = (random() & 1) ? 1 : 5;
+    switch (pick) {
+      case 0:
+        commit.inst = beq(offset & ~1);
+        kind = CLW_CTI_COND;
+        taken = (offset & ~1) != 4 && (random() & 1);
+        target = pc + static_cast<int64_t>(offset & ~1);
+        break;
+      case 1:
+        commit.inst = jal(link, offset);
+        kind = CLW_CTI_CALL;
+        taken = true;
+        target = pc + static_cast<int64_t>(offset);
+        break;
+      case 2:
+        commit.inst = jalr(0, link);
+        kind = CLW_CTI_RET;
+        taken = true;
+        target = 0x80000000 + (random() % 4096) * 2;
+        break;
+      case 3:
+        commit.inst = jalr(link, link == 1 ? 5 : 1);
+        kind = CLW_CTI_RET_CALL;
+        taken = true;
+        target = 0x80000000 + (random() % 4096) * 2;
+        break;
+      case 4:
+        commit.inst = 0x8082;  // c.jr ra
+        kind = CLW_CTI_RET;
+        taken = true;
+        target = 0x80000000 + (random() % 4096) * 2;
+        break;
+      case 5:
+        commit.inst = jal(0, offset);
+        kind = CLW_CTI_JUMP;
+        taken = true;
+        target = pc + static_cast<int64_t>(offset);
+        break;
+      default:
+        commit.inst = (random() & 1) ? kNop : kCompressedNop;
+        break;
+    }
+    const uint64_t length = clw_inst_length(commit.inst);
+    commit.next_pc = taken ? target : pc + length;
+    model.retire(commit);
+
+    if (taken) {
+      const uint64_t b = pc + length - 2;
+      const uint32_t x = static_cast<uint32_t>(((b >> 1) ^ (target >> 1)) & 0xffff);
+      int even = 0;
+      int odd = 0;
+      for (int bit = 0; bit < 16; ++bit) {
+        if ((x >> bit) & 1) {
+          (bit % 2 ? odd : even) += 1;
+        }
+      }
+      history.insert(history.begin(), {static_cast<bool>(even & 1), static_cast<bool>(odd & 1)});
+      history.resize(std::min<size_t>(history.size(), ClwState::kHistoryBits));
+      path = static_cast<uint16_t>((path << 1) ^ ((b >> 1) & 0xffff));
+      if (kind == CLW_CTI_RET || kind == CLW_CTI_RET_CALL) {
+        tos = (tos + 31) % 32;
+      }
+      if (kind == CLW_CTI_CALL || kind == CLW_CTI_RET_CALL) {
+        tos = (tos + 1) % 32;
+        stack[tos] = pc + length;
+      }
+    }
+
+    const ClwState state = model.state();
+    bool match = state.path == path && state.ras_tos == tos;
+    for (int slot = 0; slot < 32; ++slot) {
+      match = match && state.ras[slot] == stack[slot];
+    }
+    for (int k = 0; k < ClwState::kHistoryBits; ++k) {
+      const bool expected = k < static_cast<int>(history.size()) && history[k];
+      match = match && state.ghist_bit(k) == expected;
+    }
+    all_match = all_match && match;
+    pc = commit.next_pc;
+  }
+  check(all_match, "history, path and stack after each of 20,000 random instructions");
+}
+
 // COMMIT LOG
 void test_commit_log() {
   std::printf("commit log reader\n");
@@ -701,6 +806,7 @@ int main() {
   test_state();
   test_trace_rules();
   test_commit_log();
+  test_random_stream();
   test_fusion();
   test_decode_fields();
   test_exceptions();
