@@ -152,6 +152,8 @@ Self-test
 ``test_model`` checks hand-worked cases:
 
 - history and path after two known transfers, and bits leaving at 1,024
+- history, path and stack after each of 20,000 random instructions against
+  a direct recomputation from the taken transfers
 - the incremental fold against ``F(h, L, W)`` over random histories, for
   all ten tables and the three widths
 - return stack wrap after 33 pushes, pops below zero, and return-and-call
@@ -171,6 +173,9 @@ the CSR address are not checked, rounding modes 101 and 110 are illegal,
 ``c.unimp`` and ``c.addi16sp`` with zero immediate are illegal, and
 ``fcvt.d.s`` and ``fcvt.d.w`` accept any other rounding mode.
 
+``make test_decode`` (seed 1) compared 28,691 micro-ops of the RTL decoder
+with the group decoder and found no difference.
+
 Open points
 -----------
 
@@ -182,7 +187,9 @@ specification settles it.
   to slot 1 therefore uses counter 1 from then on, and only a newly
   inserted conditional sets its final slot's counter to 2.
 - "Slots are kept in offset order" is read as valid slots first, in
-  increasing offset, so a lone valid slot always sits in slot 0.
+  increasing offset, so a lone valid slot always sits in slot 0. The
+  predictor notes read this point and the one above the same way, but the
+  Prediction notes should state both.
 - Which slots can predecode find false? The model removes a slot when no
   control transfer ends at its offset within the retired part of the block.
   Slots past a mispredict cut are kept.
