@@ -1,7 +1,7 @@
 // RAM wrapper testbench over flop and macro sizes.
 module tb_ram;
 
-  localparam int CASES = 8;
+  localparam int CASES = 11;
 
   logic clk = 1'b0;
   logic [CASES-1:0] done;
@@ -19,37 +19,53 @@ module tb_ram;
       .errors(errors[0])
   );
   tb_ram_1p_case #(
-      .DEPTH(1024),
-      .WIDTH(131)
-  ) u_1p_256 (
+      .DEPTH(48),
+      .WIDTH(300)
+  ) u_1p_64x28 (
       .clk(clk),
       .done(done[1]),
       .errors(errors[1])
   );
   tb_ram_1p_case #(
-      .DEPTH(48),
-      .WIDTH(300)
-  ) u_1p_64 (
+      .DEPTH(64),
+      .WIDTH(256)
+  ) u_1p_64x256 (
       .clk(clk),
       .done(done[2]),
       .errors(errors[2])
   );
   tb_ram_1p_case #(
-      .DEPTH (8192),
-      .WIDTH (40),
-      .CYCLES(8000)
-  ) u_1p_2048 (
+      .DEPTH(128),
+      .WIDTH(100)
+  ) u_1p_128x64 (
       .clk(clk),
       .done(done[3]),
       .errors(errors[3])
   );
   tb_ram_1p_case #(
-      .DEPTH(128),
-      .WIDTH(100)
-  ) u_1p_128 (
+      .DEPTH(1024),
+      .WIDTH(131)
+  ) u_1p_256x32 (
       .clk(clk),
       .done(done[4]),
       .errors(errors[4])
+  );
+  tb_ram_1p_case #(
+      .DEPTH(256),
+      .WIDTH(256)
+  ) u_1p_256x256 (
+      .clk(clk),
+      .done(done[5]),
+      .errors(errors[5])
+  );
+  tb_ram_1p_case #(
+      .DEPTH (8192),
+      .WIDTH (40),
+      .CYCLES(8000)
+  ) u_1p_2048x39 (
+      .clk(clk),
+      .done(done[6]),
+      .errors(errors[6])
   );
 
   // ONE-READ ONE-WRITE CASES
@@ -58,24 +74,32 @@ module tb_ram;
       .WIDTH(20)
   ) u_1r1w_flops (
       .clk(clk),
-      .done(done[5]),
-      .errors(errors[5])
+      .done(done[7]),
+      .errors(errors[7])
+  );
+  tb_ram_1r1w_case #(
+      .DEPTH(32),
+      .WIDTH(200)
+  ) u_1r1w_32x46 (
+      .clk(clk),
+      .done(done[8]),
+      .errors(errors[8])
   );
   tb_ram_1r1w_case #(
       .DEPTH(48),
       .WIDTH(300)
-  ) u_1r1w_64 (
+  ) u_1r1w_64x64 (
       .clk(clk),
-      .done(done[6]),
-      .errors(errors[6])
+      .done(done[9]),
+      .errors(errors[9])
   );
   tb_ram_1r1w_case #(
       .DEPTH(512),
       .WIDTH(70)
-  ) u_1r1w_128 (
+  ) u_1r1w_128x64 (
       .clk(clk),
-      .done(done[7]),
-      .errors(errors[7])
+      .done(done[10]),
+      .errors(errors[10])
   );
 
   initial begin
