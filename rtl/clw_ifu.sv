@@ -2,54 +2,54 @@
 module clw_ifu
   import clw_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
-  input clw_pc_t boot_pc,
+    input logic clk,
+    input logic rst_n,
+    input clw_pc_t boot_pc,
 
-  // CSR STATE
-  input clw_priv_e csr_priv,
-  input clw_satp_t csr_satp,
+    // CSR STATE
+    input clw_priv_e csr_priv,
+    input clw_satp_t csr_satp,
 
-  // RENAME
-  output logic [RENAME_LANES-1:0] rename_valid,
-  output clw_uop_t [RENAME_LANES-1:0] rename_uop,
-  input logic rename_ready,
+    // RENAME
+    output logic [RENAME_LANES-1:0] rename_valid,
+    output clw_uop_t [RENAME_LANES-1:0] rename_uop,
+    input logic rename_ready,
 
-  // BACK END
-  input clw_resolve_t [RESOLVE_PORTS-1:0] resolve,
-  input clw_retire_t [RETIRE_LANES-1:0] retire,
-  input clw_flush_t flush,
+    // BACK END
+    input clw_resolve_t [RESOLVE_PORTS-1:0] resolve,
+    input clw_retire_t [RETIRE_LANES-1:0] retire,
+    input clw_flush_t flush,
 
-  // AXI4 READ
-  output logic axi_arvalid,
-  input logic axi_arready,
-  output logic [AXI_ID_WIDTH-1:0] axi_arid,
-  output clw_paddr_t axi_araddr,
-  output logic [7:0] axi_arlen,
-  output logic [2:0] axi_arsize,
-  output logic [1:0] axi_arburst,
-  input logic axi_rvalid,
-  output logic axi_rready,
-  input logic [AXI_ID_WIDTH-1:0] axi_rid,
-  input logic [AXI_DATA_WIDTH-1:0] axi_rdata,
-  input logic [1:0] axi_rresp,
-  input logic axi_rlast,
+    // AXI4 READ
+    output logic axi_arvalid,
+    input logic axi_arready,
+    output logic [AXI_ID_WIDTH-1:0] axi_arid,
+    output clw_paddr_t axi_araddr,
+    output logic [7:0] axi_arlen,
+    output logic [2:0] axi_arsize,
+    output logic [1:0] axi_arburst,
+    input logic axi_rvalid,
+    output logic axi_rready,
+    input logic [AXI_ID_WIDTH-1:0] axi_rid,
+    input logic [AXI_DATA_WIDTH-1:0] axi_rdata,
+    input logic [1:0] axi_rresp,
+    input logic axi_rlast,
 
-  // L2 TLB
-  output logic ptw_req_valid,
-  input logic ptw_req_ready,
-  output clw_ptw_req_t ptw_req,
-  input logic ptw_resp_valid,
-  input clw_ptw_resp_t ptw_resp,
+    // L2 TLB
+    output logic ptw_req_valid,
+    input logic ptw_req_ready,
+    output clw_ptw_req_t ptw_req,
+    input logic ptw_resp_valid,
+    input clw_ptw_resp_t ptw_resp,
 
-  // PERFORMANCE EVENTS
-  output logic perf_uopc_hit,
-  output logic perf_uopc_miss,
-  output logic perf_icache_miss,
-  output logic perf_itlb_miss,
-  output logic perf_mispredict,
-  output logic perf_override,
-  output logic perf_early_redirect
+    // PERFORMANCE EVENTS
+    output logic perf_uopc_hit,
+    output logic perf_uopc_miss,
+    output logic perf_icache_miss,
+    output logic perf_itlb_miss,
+    output logic perf_mispredict,
+    output logic perf_override,
+    output logic perf_early_redirect
 );
 
   // LINKS BETWEEN UNITS
@@ -357,6 +357,11 @@ module clw_ifu
       .rename_uop    (rename_uop),
       .rename_ready  (rename_ready)
   );
+
+  // MICRO-OP CACHE EVENTS
+  // No micro-op cache is built yet, so no lookup happens and neither event fires.
+  assign perf_uopc_hit  = 1'b0;
+  assign perf_uopc_miss = 1'b0;
 
   // INIT SWEEP
   // Sticky until reset, so a unit that restarts a sweep later cannot stall fetch.
