@@ -1,0 +1,348 @@
+Fetch, I-cache and ITLB
+=======================
+
+Fetch takes the final FTQ blocks in order and hands each one to predecode as
+a ``clw_fetch_block_t``: the whole aligned 32-byte window, its fault, and,
+for a block whose end offset is 16, the first halfword of the next window
+with its own fault. Three modules do the work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - module
+     - contents
+   * - ``clw_itlb``
+     - 48-entry fully associative ITLB, permission and range checks, L2 TLB
+       port
+   * - ``clw_icache``
+     - f0 and f1, tag and data arrays, valid bits, pseudo-LRU, return queue
+   * - ``clw_icache_fill``
+     - 4 fill buffers and the AXI4 read master
+
+``clw_itlb`` is instantiated at the top level next to ``clw_icache``, as the
+unit table of the Microarchitecture notes shows, so there is no deviation to
+record for its placement.
+
+Pipeline
+--------
+
+Every access goes through two stages.
+
+- **f0.** The access is chosen, the ITLB compares the virtual address with
+  its 48 entries, and the tag and data arrays get the set index
+  ``va[11:6]``. The ITLB result is registered at the end of f0.
+- **f1.** The 8 tags are compared with the physical page number from the
+  ITLB, and the hitting way's half is selected. A miss looks for a fill
+  buffer that already holds or fetches the line, or allocates a free one.
+
+A block accepted from the FTQ gets a return queue entry in f0. The f1 result
+is written into that entry, and the oldest entry is offered to predecode as
+soon as it is complete. When the oldest entry completes in f1 itself, f1
+drives predecode directly, so a hit is delivered in the cycle after f0 and
+hits flow at one block a cycle. Younger blocks keep going through f0 and f1
+while older ones wait for fills, and delivery stays in FTQ order because
+only the head of the queue is offered.
+
+f0 takes one access a cycle, chosen in this order:
+
+1. a completed fill writing its line (the arrays are one-port and f0 reads
+   every way)
+2. the extra access of the block accepted in the previous cycle
+3. a replay of the oldest return queue entry that is waiting for the ITLB
+   or for a free fill buffer
+4. a new block from the FTQ
+
+``fetch_ftq_ready`` is high only when the new block would win, the return
+queue has a free entry, ``ifu_init_done`` is set, fetch is not halted after
+a fault, and neither ``rec_ifu_kill`` nor ``rec_ifu_redirect.valid`` is set.
+A line write therefore costs one f0 cycle per miss.
+
+Return queue
+------------
+
+The queue has 8 entries. Each entry holds the FTQ block and two parts, the
+window and the next halfword. The next-halfword part is used only when the
+next window lies in the next line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - part state
+     - meaning
+   * - ``PART_BUSY``
+     - in f0 or f1
+   * - ``PART_TLB``
+     - the ITLB missed, replays once the ITLB has no walk in progress
+   * - ``PART_NOFB``
+     - the line missed and all 4 fill buffers were busy, replays once one
+       is free
+   * - ``PART_FILL``
+     - waits for its fill buffer, and copies the data when the buffer has
+       its last beat
+   * - ``PART_DONE``
+     - data or fault present
+
+A block is complete when both parts are done. ``rec_ifu_kill`` and
+``rec_ifu_redirect.valid`` clear f1, the pending extra access and every
+entry at the clock edge, whatever the redirect source. After a block with a
+fault on the window or on the next halfword is taken by predecode, every
+younger entry is cleared and f0 takes nothing until the next kill or
+redirect.
+
+Next halfword
+-------------
+
+A block whose ``end_offset`` is 16 carries ``next_valid`` and the first
+halfword of the next window.
+
+- In the lower half of a line, the next window is the upper half of the
+  same line. f0 reads both data halves of every way in one access, so the
+  halfword comes with the window, from the same tag compare or fill buffer.
+- In the upper half of a line, the next window is in the next line, and at
+  offset ``0xfe0`` of a page it is also in the next page. The block then
+  takes an extra access in the following f0 cycle, with its own ITLB lookup
+  of ``{start_pc[63:5] + 1, 5'b0}``. It can miss in the ITLB or the cache
+  and wait like any other access.
+
+``next_valid`` is clear for every other block, so predecode carries a
+straddling instruction of a not-taken block itself.
+
+Arrays
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - array
+     - shape
+     - notes
+   * - data
+     - 16 x ``clw_ram_1p`` 64 x 256
+     - one RAM per way and half line, so a window and the next half are
+       read together
+   * - tags
+     - 8 x ``clw_ram_1p`` 64 x 36
+     - physical address bits 47 to 12, one RAM per way
+   * - valid bits
+     - 64 x 8 flops
+     - cleared by reset and by fence.i in its cycle
+   * - pseudo-LRU
+     - 64 x 7 flops
+     - tree per set, touched on every hit and every line write
+
+The cache is virtually indexed and physically tagged. The index bits 11 to 6
+lie inside the 4 KiB page offset, so a line has one possible set and there
+are no aliases. A line write goes to the lowest invalid way of the set, or
+else to the pseudo-LRU victim. When the victim was valid,
+``icache_uopc_evict_valid`` is asserted in the write cycle with
+``icache_uopc_evict_set`` and ``icache_uopc_evict_way``. The micro-op cache
+is not built yet, so the top level leaves these signals unconnected under a
+lint waiver.
+
+Fill buffers and AXI
+--------------------
+
+Each of the 4 fill buffers owns one AXI ID, equal to its number. IDs 4 and 5
+are left for the prefetch buffers. A buffer is allocated in f1 for a line
+that no other live buffer holds, and issues one wrapping burst of 4 beats of
+16 bytes (``arlen`` 3, ``arsize`` 4, ``arburst`` WRAP) starting at the beat
+that holds the block's first halfword (beat 0 for an extra access). The AR
+channel is a register that holds its request until ``axi_arready``.
+``axi_rready`` is low in reset and high from the first clock edge after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - buffer state
+     - meaning
+   * - ``FB_FREE``
+     - can be allocated
+   * - ``FB_REQ``
+     - waiting for the AR register
+   * - ``FB_RESP``
+     - burst issued, beats arriving in any interleaving with other IDs
+   * - ``FB_DONE``
+     - every beat in. Waiting entries copy the data in the first cycle of
+       this state. A clean buffer then writes its line and is freed. A
+       buffer with an error or poison is freed without a write
+
+A block that waits on a buffer is completed when the buffer's last beat has
+arrived, not when its own beats arrive. We do this because an error on any
+beat faults the whole line, and that is known only at the last beat. An f1
+access that finds a buffer in ``FB_DONE`` takes the data from the buffer,
+which covers the cycle in which the line is written.
+
+A buffer is freed only from ``FB_DONE``, so an ID is never reused before its
+last beat. A buffer with an ``rresp`` error on any beat gives an instruction
+access fault to every block waiting on it and is never written into the
+cache.
+
+Flushes and fence.i
+-------------------
+
+A flush never cancels a fill. The fill completes and writes the cache, so a
+block fetched again after the flush hits. fence.i (``FLUSH_FENCE_I``) acts
+in its own cycle:
+
+- every valid bit is cleared, and a line write of the same cycle is dropped
+- every allocated buffer is poisoned, whether its beats are still arriving
+  or it is complete and not yet written. A poisoned buffer is never matched
+  by f1 and never written, and is freed after its last beat
+- the kill of the same cycle empties f1 and the return queue
+
+A fetch after fence.i therefore misses and allocates a new buffer, with a new
+ID if the poisoned one is still in flight, and sees only bytes read after the
+fence.i.
+
+ITLB
+----
+
+An entry holds the VPN, ASID, satp mode, level, PPN and the G, U, X and A
+bits. It matches when it is valid, its mode equals ``csr_satp.mode``, it is
+global or its ASID equals ``csr_satp.asid``, and the VPN bits above the
+page size are equal. Entries are tagged by mode as well as ASID, so a satp
+write that changes the mode never hits an entry of the other mode. A miss
+allocates the lowest invalid entry, or else the entry named by a
+round-robin pointer.
+
+The lookup result follows the Exceptions table of the Interface notes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case
+     - result
+   * - M-mode or satp mode Bare
+     - PA equals VA, access fault when ``va[63:48]`` is not zero
+   * - not canonical for the mode
+     - page fault
+   * - hit, with X clear, A clear, U clear in U-mode or U set in S-mode
+     - page fault
+   * - hit, PPN bits 43 to 36 not zero
+     - access fault
+   * - hit
+     - PPN with the VPN bits below the page size filled in
+   * - miss
+     - the access replays after a walk
+
+Only one walk is in progress at a time. A lookup that misses while no walk
+is in progress starts one and pulses ``perf_itlb_miss``. The request is held
+until ``ptw_req_ready``. The response fills an entry only if no sfence.vma or
+satp write was seen from the request up to and including the response cycle.
+A response with a page fault or access fault fills nothing. Its cause is
+kept in a one-entry fault record that the replaying access hits, and the
+record is cleared by any redirect or flush.
+
+sfence.vma invalidates, in its cycle, every entry that matches both of its
+operands. Without ``vaddr_valid`` every address matches. With ``asid_valid``
+only non-global entries of that ASID match. A satp write keeps every entry,
+and a privilege change needs no action because the checks use ``csr_priv``
+at lookup.
+
+Links between the ITLB and the I-cache
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - signal
+     - width
+     - meaning
+   * - ``icache_itlb_valid_f0``
+     - 1
+     - lookup in this cycle
+   * - ``icache_itlb_vaddr_f0``
+     - 64
+     - virtual address of the access
+   * - ``itlb_icache_miss_f1``
+     - 1
+     - no translation, the access replays
+   * - ``itlb_icache_ppn_f1``
+     - 36
+     - physical address bits 47 to 12
+   * - ``itlb_icache_exc_valid_f1``, ``itlb_icache_exc_cause_f1``
+     - 1, 4
+     - page fault or access fault of the access
+   * - ``itlb_icache_busy``
+     - 1
+     - a walk is in progress, accesses waiting for the ITLB do not replay
+
+Assertions
+----------
+
+Two checker modules are bound into the design.
+
+- ``clw_axi_checker`` (in ``clw_icache``): AR stable until accepted, burst
+  constants and alignment, ARID below 4, no ID reused before its last beat,
+  no ARVALID before ``ifu_init_done``, R beats only for outstanding IDs,
+  RLAST on the fourth beat, RREADY high after reset, every outstanding ID
+  owned by a live buffer, allocation of free buffers only, no two live
+  buffers on one line, and line writes only from clean buffers outside a
+  fence.i cycle.
+- ``clw_ptw_checker`` (in ``clw_itlb``): at most one request outstanding,
+  responses only when one is outstanding, request stable until accepted,
+  no request before ``ifu_init_done``, and requests only in Sv39 or Sv48.
+
+Verification
+------------
+
+The I-cache testbench (``make test_icache``) drives ``clw_icache`` and
+``clw_itlb`` wired as at the top level. Its AXI model returns beats after a
+random delay, interleaves IDs, and gives an error on one random beat of
+every line in a fixed pseudo-random set. Its L2 TLB model answers from page
+tables that are either listed by a case or derived from a hash of the page.
+Expected values come from the testbench's own translation rules, written
+from the Interface notes, and from a memory image in which every halfword is
+a hash of its address and a generation number. The testbench moves to a new
+generation in the fence.i cycle, so every byte delivered after a fence.i is
+checked to be new. The ITLB cases also keep a model of the entries the ITLB
+may hold and check the number of walks after every block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case
+     - what it checks
+   * - ``icache_hit_throughput``
+     - 400 hit blocks delivered in 401 cycles
+   * - ``icache_flush_during_fill``
+     - a flush while a fill is in flight, the fill returning afterwards and
+       the line then hitting without a new burst
+   * - ``icache_fence_i_during_fill``
+     - fence.i with a fill in flight, a refetch before the old beats return
+       taking a new burst and new bytes
+   * - ``icache_next_halfword``
+     - end offset 16 in the lower half, at the top of a line and at the end
+       of a page, an ITLB miss on the second page, and faults on the second
+       page
+   * - ``itlb_canonical_and_range``
+     - non-canonical and out-of-range PCs in M-mode, Bare, Sv39 and Sv48
+   * - ``itlb_page_sizes``
+     - 4 KiB, 2 MiB and 1 GiB pages in Sv39, 512 GiB pages in Sv48, one walk
+       per page, and a PPN above the physical range
+   * - ``itlb_asid_and_global``
+     - ASID matching, global pages across ASIDs, and a privilege change
+   * - ``itlb_sfence_vma``
+     - sfence.vma with and without each operand after the page tables
+       change, checked against the entries that must survive
+   * - ``itlb_response_after_flush``
+     - a walk answered after an exception flush fills the ITLB, and one
+       answered after sfence.vma or a satp write does not
+   * - ``icache_random_bare``, ``_sv39``, ``_sv48``
+     - 6,000 random blocks each with random backpressure, mispredicts,
+       early redirects, fence.i, sfence.vma, satp writes and flushes
+   * - ``icache_random_reset``
+     - the same traffic with resets in mid-traffic and fetch in the first
+       cycle after reset
+
+The random phases also count cover points (buffer hits, joins of a fill in
+flight, all buffers busy, ITLB replays, extra accesses, fence.i and kills
+with fills in flight, a full return queue) and fail if any stays at zero.
+Every case passed with seeds 1 to 8 and 11 to 14.
