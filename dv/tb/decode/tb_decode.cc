@@ -12,6 +12,9 @@
 #include "clw_decode_model.h"
 #include "clw_rvc.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -698,6 +701,9 @@ int main(int argc, char** argv) {
   }
   std::printf("decode testbench: %" PRIu64 " micro-ops checked, %" PRIu64 " resets in traffic, %d errors\n",
               tb.checked(), tb.resets(), tb.errors());
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+#endif
   if (tb.errors() != 0) {
     std::printf("FAIL\n");
     return 1;

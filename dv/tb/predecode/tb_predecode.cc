@@ -11,6 +11,9 @@
 #include "clw_decode_model.h"
 #include "clw_rvc.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -730,6 +733,10 @@ class Testbench {
     if (read_early().valid) {
       error("early redirect survived a kill");
     }
+    // Recovery applies the flush or mispredict a cycle later
+    if (chance(50)) {
+      redirect();
+    }
   }
 
   std::mt19937 random_;
@@ -790,6 +797,9 @@ int main(int argc, char** argv) {
     tb.error("no carried straddle, exception or reset in traffic");
   }
   std::printf("  resets in traffic %" PRIu64 "\n", tb.resets());
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+#endif
   if (tb.errors() != 0) {
     std::printf("FAIL\n");
     return 1;
