@@ -272,7 +272,18 @@ of the prediction notes, with folds computed from their definition.
 The run has three phases: the loop always taken, the loop branch falling
 through every fourth pass with random ``rec_bp_hold`` and slow resolution so
 the FTQ fills, and random flushes from the committed history, half of them
-in the cycle of their last commit.
+in the cycle of their last commit. A reset in the middle of a cycle during
+the last phase is followed by a second sweep, and the first block after
+each reset must start at ``boot_pc`` with zero history.
+
+A second bench in the same target drives ``clw_btb`` and ``clw_tage``
+directly. It predicts one block at a time from a pool of 24 start PCs, 14 of
+them in one set, applies a random outcome as an update, and waits until both
+units are idle. A reference of the update rules, written from the
+prediction notes, must then give the same hit, way, slots and counters at
+the next prediction of every block. In the second half every fourth update
+runs against a prediction read of its own bank in every cycle, so that only
+the 16-cycle force lets it through.
 
 Known limits
 ------------
