@@ -185,12 +185,15 @@ them.
      - Fixed. The offset is the last halfword of the micro-op's last
        instruction, and the return address is the window base plus
        2 * (offset + 1), carried in the resolution and the BTB.
-     - ``fusion`` (auipc and jalr calls) and ``calls``.
+     - ``fusion`` (auipc and jalr calls), ``calls`` and
+       ``fused_call_interrupt``.
    * - 18
      - A back-end flush had no correct source for restoring the histories
        and the return stack.
      - high
      - Fixed. Committed copies advance at commit and are restored by a
        flush after that cycle's retirements and resolutions.
-     - ``indirect_interrupts``, ``loops_short_interrupts`` and every trap
-       in ``page_fault``, ``noncanonical`` and ``illegal``.
+     - ``indirect_interrupts``, ``loops_short_interrupts``,
+       ``fused_call_interrupt`` and ``main_call_interrupt`` (an interrupt
+       right after a fused call), and every trap in ``page_fault``,
+       ``noncanonical`` and ``illegal``.
