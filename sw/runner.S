@@ -3,10 +3,9 @@
   .text
   .option norelax
 
-  # Enter every phase of the table in a0 in turn. A phase ends in a trap, whose cause,
-  # tval, epc and a0 must match the record. Never returns.
-  # Every store that changes a page table is made here in M-mode, so the harness sees
-  # physical addresses for them.
+  # PHASE ENTRY
+  # Page-table stores are made here in M-mode, so the trace shows them at physical
+  # addresses, which the harness memory needs.
   .globl run_phases
 run_phases:
   la t0, phase_next
@@ -30,6 +29,7 @@ phase_enter:
   csrw satp, t2
   sfence.vma x0, x0
 2:
+  # optional M-mode hook
   ld t3, PHASE_HOOK(t0)
   beqz t3, 3f
   jalr t3
