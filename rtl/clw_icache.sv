@@ -191,16 +191,27 @@ module clw_icache
     logic [PLRU_BITS-1:0] next;
     next = state;
     next[0] = ~way[2];
-    next[1+way[2]] = ~way[1];
-    next[3+way[2:1]] = ~way[0];
+    if (way[2]) next[2] = ~way[1];
+    else next[1] = ~way[1];
+    case (way[2:1])
+      2'd0: next[3] = ~way[0];
+      2'd1: next[4] = ~way[0];
+      2'd2: next[5] = ~way[0];
+      default: next[6] = ~way[0];
+    endcase
     return next;
   endfunction
 
   function automatic logic [WAY_WIDTH-1:0] plru_victim(logic [PLRU_BITS-1:0] state);
     logic [WAY_WIDTH-1:0] way;
     way[2] = state[0];
-    way[1] = state[1+way[2]];
-    way[0] = state[3+way[2:1]];
+    way[1] = way[2] ? state[2] : state[1];
+    case (way[2:1])
+      2'd0: way[0] = state[3];
+      2'd1: way[0] = state[4];
+      2'd2: way[0] = state[5];
+      default: way[0] = state[6];
+    endcase
     return way;
   endfunction
 

@@ -297,35 +297,45 @@ module clw_itlb
   end
 
   // ENTRY VALID BITS
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-    logic sfence_match;
+  logic [ENTRIES-1:0] sfence_match;
 
-    assign sfence_match = (!flush.vaddr_valid || page_match(
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_sfence
+    assign sfence_match[i] = (!flush.vaddr_valid || page_match(
         entry_q[i].vpn, flush.vaddr[PA_WIDTH-1:12], entry_q[i].level
     )) && (!flush.asid_valid || (!entry_q[i].g && entry_q[i].asid == flush.asid));
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_valid_q[i] <= 1'b0;
-      end else if (flush_sfence && sfence_match) begin
-        entry_valid_q[i] <= 1'b0;
-      end else if (walk_fill && victim == ENTRY_WIDTH'(i)) begin
-        entry_valid_q[i] <= 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (flush_sfence && sfence_match[i]) begin
+          entry_valid_q[i] <= 1'b0;
+        end else if (walk_fill && victim == ENTRY_WIDTH'(i)) begin
+          entry_valid_q[i] <= 1'b1;
+        end
       end
     end
+  end
 
-    always_ff @(posedge clk) begin
-      if (walk_fill && victim == ENTRY_WIDTH'(i)) begin
-        entry_q[i].vpn <= walk_req_q.vpn;
-        entry_q[i].asid <= walk_req_q.asid;
-        entry_q[i].mode <= walk_req_q.mode;
-        entry_q[i].level <= ptw_resp.level;
-        entry_q[i].ppn <= ptw_resp.ppn;
-        entry_q[i].g <= ptw_resp.g;
-        entry_q[i].u <= ptw_resp.u;
-        entry_q[i].x <= ptw_resp.x;
-        entry_q[i].a <= ptw_resp.a;
-      end
+  entry_t fill_entry;
+
+  always_comb begin
+    fill_entry.vpn = walk_req_q.vpn;
+    fill_entry.asid = walk_req_q.asid;
+    fill_entry.mode = walk_req_q.mode;
+    fill_entry.level = ptw_resp.level;
+    fill_entry.ppn = ptw_resp.ppn;
+    fill_entry.g = ptw_resp.g;
+    fill_entry.u = ptw_resp.u;
+    fill_entry.x = ptw_resp.x;
+    fill_entry.a = ptw_resp.a;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (walk_fill && victim == ENTRY_WIDTH'(i)) entry_q[i] <= fill_entry;
     end
   end
 
