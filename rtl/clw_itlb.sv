@@ -117,8 +117,8 @@ module clw_itlb
 
   assign vaddr = icache_itlb_vaddr_f0;
   assign vpn = vaddr[PA_WIDTH-1:12];
-  assign translate = csr_priv != PRIV_M
-      && (csr_satp.mode == SATP_MODE_SV39 || csr_satp.mode == SATP_MODE_SV48);
+  // satp.MODE is WARL and holds only Bare, Sv39 or Sv48.
+  assign translate = csr_priv != PRIV_M && csr_satp.mode != SATP_MODE_BARE;
 
   always_comb begin
     if (csr_satp.mode == SATP_MODE_SV39) begin
