@@ -701,6 +701,17 @@ most one early redirect on ``pd_rec_early``, for the first of these cases:
      - ``CTI_JUMP`` or ``CTI_CALL``
      - 1
      - the ``jal``, its target
+   * - a predicted-taken slot below the block's first instruction, which
+       can only follow a straddle
+     - ``CTI_NONE``
+     - 0
+     - nothing (``offset`` one below the first instruction), the first
+       instruction
+   * - a predicted-taken block whose last kept instruction needs the next
+       window's halfword and the I-cache did not deliver it
+     - ``CTI_NONE``
+     - 0
+     - the instruction (``offset`` 16), the next window base
    * - the predicted-taken slot's ``offset`` is not the last halfword of a
        control transfer
      - ``CTI_NONE``
@@ -712,21 +723,16 @@ most one early redirect on ``pd_rec_early``, for the first of these cases:
      - its kind
      - 1
      - the transfer, the computed target
-   * - a predicted-taken block whose last kept instruction needs the next
-       window's halfword and the I-cache did not deliver it
-     - ``CTI_NONE``
-     - 0
-     - the instruction (``offset`` 16), the next window base
 
 The record carries the block's ``ftq_idx`` and, in ``offset``, the new last
 halfword of the block. A carried ``jal`` raises the redirect for its own
 block, and the block that completed it delivers nothing.
 
-In the last case the instruction is carried as for a not-taken block, and
-the carry survives the redirect, so the next block completes it. We do not
-restart at the instruction itself, because a block that starts there would
-look up the same BTB entry, get the same prediction and redirect again
-without end.
+When the next halfword is missing, the instruction is carried as for a
+not-taken block, and the carry survives the redirect, so the next block
+completes it. We do not restart at the instruction itself, because a block
+that starts there would look up the same BTB entry, get the same prediction
+and redirect again without end.
 
 ``pd_rec_early`` is registered, so it is driven in the cycle the redirected
 block is in decode. From then on predecode drops every block it receives up
