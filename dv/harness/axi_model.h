@@ -47,6 +47,7 @@ class AxiModel {
   void accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t length, uint32_t size, uint32_t burst);
   void beat_taken();
 
+  bool busy() const { return !bursts_.empty(); }
   uint64_t reads() const { return reads_; }
   uint64_t error_reads() const { return error_reads_; }
   bool line_failed(uint64_t line_address) const { return failed_lines_.count(line_address & ~uint64_t{63}) != 0; }

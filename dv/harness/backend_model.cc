@@ -125,7 +125,7 @@ void BackendModel::resolve(uint64_t cycle, BackendDrive& drive) {
       chain_valid_ = false;
       const ClwOutcome& outcome = trace_.info[held.last_commit].outcome;
       start_redirect(cycle, held.taken ? held.target : outcome.successor, state_after(held.last_commit),
-                     "mispredict");
+                     "mispredict", held.last_commit);
     }
   }
 }
@@ -244,11 +244,14 @@ void BackendModel::send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind
   amo_pending_ = false;
   chain_valid_ = false;
   kill_ = true;
-  start_redirect(cycle, pc, retired_state(), kFlushNames[kind]);
+  start_redirect(cycle, pc, retired_state(), kFlushNames[kind],
+                 retired_since_reset_ ? static_cast<int64_t>(last_retired_commit_) : -1);
 }
 
-void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& state, const char* what) {
+void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& state, const char* what,
+                                  int64_t commit) {
   Pending pending;
+  pending.commit = commit;
   pending.cycle = cycle;
   pending.pc = pc;
   pending.state = state;
@@ -258,6 +261,8 @@ void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& s
   watch_ = Watch{};
   watch_.active = true;
   watch_.start = cycle;
+  watch_.pc = pc;
+  watch_.what = what;
 }
 
 // RENAME LANES
@@ -300,9 +305,9 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
         figures_.decoder_hit.add(latency);
         const uint64_t presented = watch_.presented ? watch_.present_cycle - watch_.start : latency;
         if (presented > kDecoderRedirectLimit) {
-          fail(cycle, "redirect sent in cycle %" PRIu64 " reached rename after %" PRIu64
+          fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " reached rename after %" PRIu64
                       " cycles through the decoders with an I-cache hit (limit %u)",
-               watch_.start, presented, kDecoderRedirectLimit);
+               watch_.what, watch_.start, watch_.pc, presented, kDecoderRedirectLimit);
         }
       }
       watch_.active = false;
@@ -525,9 +530,11 @@ void BackendModel::restart_seen(uint64_t cycle, uint64_t start_pc, const std::ar
                                 uint16_t path, bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras) {
   // The newest redirect to this pc; older ones were overtaken by it. A restart
   // that matches none comes from an early redirect and is not checked here.
+  // The block of a redirect sent in c0 reaches s0 in c2 at the earliest, so
+  // a restart seen sooner belongs to an older redirect to the same pc.
   int found = -1;
   for (int index = static_cast<int>(pending_.size()) - 1; index >= 0; --index) {
-    if (pending_[index].pc == start_pc && pending_[index].cycle < cycle) {
+    if (pending_[index].pc == start_pc && cycle >= pending_[index].cycle + kRestartCycles) {
       found = index;
       break;
     }
@@ -544,33 +551,47 @@ void BackendModel::restart_seen(uint64_t cycle, uint64_t start_pc, const std::ar
     if (ghist[word] != state.ghist[word]) {
       const uint64_t differ = ghist[word] ^ state.ghist[word];
       const int bit = word * 64 + __builtin_ctzll(differ);
-      fail(cycle, "after the %s sent in cycle %" PRIu64 " to 0x%" PRIx64
-                  ", global history bit %d is %d, the model has %d",
-           pending.what, pending.cycle, pending.pc, bit, static_cast<int>((ghist[word] >> (bit % 64)) & 1),
+      fail(cycle, "after the %s, global history bit %d is %d, the model has %d", describe(pending).c_str(), bit, static_cast<int>((ghist[word] >> (bit % 64)) & 1),
            static_cast<int>((state.ghist[word] >> (bit % 64)) & 1));
       break;
     }
   }
   if (path != state.path) {
-    fail(cycle, "after the %s sent in cycle %" PRIu64 " to 0x%" PRIx64 ", path history is 0x%04x, the model has 0x%04x",
-         pending.what, pending.cycle, pending.pc, path, state.path);
+    fail(cycle, "after the %s, path history is 0x%04x, the model has 0x%04x", describe(pending).c_str(), path,
+         state.path);
   }
   if (!ras_seen) {
     fail(cycle, "no return stack report in the restart cycle");
     return;
   }
   if (tos != state.ras_tos) {
-    fail(cycle, "after the %s sent in cycle %" PRIu64 " to 0x%" PRIx64 ", return stack tos is %u, the model has %u",
-         pending.what, pending.cycle, pending.pc, tos, state.ras_tos);
+    fail(cycle, "after the %s, return stack tos is %u, the model has %u", describe(pending).c_str(), tos,
+         state.ras_tos);
   }
   for (int entry = 0; entry < 32; ++entry) {
     if (ras[entry] != state.ras[entry]) {
-      fail(cycle, "after the %s sent in cycle %" PRIu64 " to 0x%" PRIx64
-                  ", return stack entry %d is 0x%" PRIx64 ", the model has 0x%" PRIx64,
-           pending.what, pending.cycle, pending.pc, entry, ras[entry], state.ras[entry]);
+      fail(cycle, "after the %s, return stack entry %d is 0x%" PRIx64 ", the model has 0x%" PRIx64,
+           describe(pending).c_str(), entry, ras[entry], state.ras[entry]);
       break;
     }
   }
+}
+
+std::string BackendModel::describe(const Pending& pending) const {
+  char text[240];
+  if (pending.commit < 0) {
+    std::snprintf(text, sizeof text, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " with nothing retired since reset",
+                  pending.what, pending.cycle, pending.pc);
+  } else {
+    const ClwCommit& record = trace_.records[pending.commit];
+    const ClwOutcome& outcome = trace_.info[pending.commit].outcome;
+    std::snprintf(text, sizeof text,
+                  "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 ", state after record %" PRId64
+                  " (pc 0x%" PRIx64 ", inst 0x%08x, kind %u, %s)",
+                  pending.what, pending.cycle, pending.pc, pending.commit, record.pc, record.inst, outcome.kind,
+                  outcome.taken ? "taken" : "not taken");
+  }
+  return text;
 }
 
 void BackendModel::check_pending(uint64_t cycle) {

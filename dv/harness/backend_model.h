@@ -19,6 +19,7 @@ constexpr int kRetireLanes = 8;
 constexpr int kResolvePorts = 2;
 constexpr int kFtqEntries = 48;
 constexpr uint32_t kDecoderRedirectLimit = 12;
+constexpr uint64_t kRestartCycles = 2;
 
 enum FlushKind : uint32_t {
   kFlushException = 0,
@@ -155,11 +156,14 @@ class BackendModel {
     uint64_t pc = 0;
     ClwState state;
     const char* what = "";
+    int64_t commit = -1;  // record whose state is expected, -1 after reset
   };
 
   struct Watch {
     bool active = false;
     uint64_t start = 0;
+    uint64_t pc = 0;
+    const char* what = "";
     bool miss = false;
     bool uopc_hit = false;
     bool presented = false;
@@ -174,7 +178,8 @@ class BackendModel {
   void retire(uint64_t cycle, BackendDrive& drive);
   void retire_one(uint64_t cycle, const Held& held, BackendDrive::Retire& lane);
   void send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind, uint64_t pc, uint32_t restart_item);
-  void start_redirect(uint64_t cycle, uint64_t pc, const ClwState& state, const char* what);
+  void start_redirect(uint64_t cycle, uint64_t pc, const ClwState& state, const char* what, int64_t commit);
+  std::string describe(const Pending& pending) const;
 
   Match match(uint64_t cycle, const ClwUop& uop, Held& held);
   void compare_fields(uint64_t cycle, const ClwUop& expected, const ClwUop& actual, uint32_t commit);

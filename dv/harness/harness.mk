@@ -48,6 +48,7 @@ HARNESS_TESTS := \
   top_stress_sv39_5:sv39:--seed~5~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
   top_stress_sv48_6:sv48:--seed~6~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
   top_stress_page_fault_7:page_fault:--seed~7~--rename-backpressure~--retire-random~--axi-random~--axi-interleave~--tlb-random~--tlb-latency~1:30 \
+  top_interrupt_indirect_1:indirect:--seed~1~--interrupts~40 \
   top_rresp_entry_1:calls:--seed~1~--rresp-error~0x80000000:2 \
   top_rresp_interleave_8:loops_short:--seed~8~--axi-interleave~--axi-latency~2:30~--rresp-error~0x80002000~--rresp-error~0x80002040 \
   top_reset_loops_short_9:loops_short:--seed~9~--reset-at~random \

@@ -444,8 +444,9 @@ int main(int argc, char** argv) {
       uopc_hits += uopc_hit;
       uopc_misses += top->perf_uopc_miss && !top->perf_uopc_hit;
       uopc_conflicts += top->perf_uopc_hit && top->perf_uopc_miss;
+      // A fill in flight may hold the restart line, so it counts as a miss
       backend.observe_events(cycle, valid_lanes > 0,
-                             top->perf_icache_miss || top->perf_itlb_miss || ar_fire || top->ptw_req_valid,
+                             top->perf_icache_miss || top->perf_itlb_miss || ar_fire || axi.busy() || top->ptw_req_valid,
                              uopc_hit);
       if (top->rename_ready && valid_lanes > 0) {
         std::array<ClwUop, kRenameLanes> lanes;
