@@ -49,6 +49,8 @@ module clw_uopq
   logic write_fire;
   logic read_fire;
 
+  // Ready looks only at the registered count, so rename_ready has no path to
+  // decode in the same cycle. A queue that drains this cycle is seen full.
   assign uopq_dec_ready = ifu_init_done && (count_q <= count_t'(ENTRIES - LANES));
 
   always_comb begin
