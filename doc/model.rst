@@ -98,6 +98,9 @@ instruction that reaches the predicted-taken slot's offset, or the
 instruction that reaches position 15. When the predicted-taken slot holds
 no control transfer, the block is cut after the last instruction that
 starts at or before the slot, and the next block starts at its successor.
+When the slot lies below the first instruction, which can only happen after
+a straddle, the block closes with no instruction and a new block starts at
+the first instruction.
 
 At close, conditional slots that were executed train their base counters,
 slots found holding no control transfer inside the retired part of the
@@ -206,9 +209,11 @@ specification settles it.
   history alone.
 - A ``jalr`` followed by a trap at its target needs ``trap_epc``, or the
   model takes the handler as its target.
-- The RTL cuts a predicted-taken block before a straddling instruction
-  whose second halfword the I-cache did not deliver. That depends on
-  fetch timing, so the model does not cut there.
+- Predecode drops the taken prediction of a block whose last instruction
+  straddles into a window that the I-cache did not deliver, and restarts at
+  the next window base. That depends on fetch timing, so the model does not
+  follow it, and the RTL can count mispredicts there that the model does
+  not.
 - The round-robin BTB counter is assumed to be zero after reset.
 - ``c.addi16sp`` and ``c.addi4spn`` expand to ``addi``, so ``lui sp, X``
   followed by ``c.addi16sp`` fuses in the model.

@@ -166,7 +166,7 @@ ClwOutcome clw_model_outcome(const ClwCommit& commit) {
   const uint64_t observed = commit.trap ? commit.trap_epc : commit.next_pc;
 
   const ClwDecoded decoded = clw_decode_inst(commit.inst);
-  outcome.kind = decoded.legal ? decoded.uop.cti_kind : CLW_CTI_NONE;
+  outcome.kind = decoded.legal ? decoded.uop.cti_kind : static_cast<uint8_t>(CLW_CTI_NONE);
   if (outcome.kind == CLW_CTI_COND) {
     const uint64_t target = commit.pc + decoded.uop.imm;
     if (observed != outcome.successor && observed == target) {
@@ -339,9 +339,19 @@ ClwRetireInfo ClwPredictor::retire(const ClwCommit& commit) {
     open_block(commit.pc);
     info.block_start = true;
   }
+  const int position = static_cast<int>((commit.pc - block_.base) >> 1);
+
+  // A taken slot below the first instruction, after a straddle, empties the block.
+  // Predecode restarts at the first instruction, which then starts a block of its own.
+  if (block_.judged_upto < 0 && block_.end_slot >= 0 && block_.end_offset < position) {
+    ++stats.false_slots;
+    block_.judged_upto = block_.end_offset;
+    close_block(false, 0, CLW_CTI_NONE, 0);
+    next_valid_ = false;
+    open_block(commit.pc);
+  }
   info.block_pc = block_.start;
 
-  const int position = static_cast<int>((commit.pc - block_.base) >> 1);
   const int last = position + outcome.length / 2 - 1;
   const bool cti = outcome.kind != CLW_CTI_NONE;
 

@@ -360,6 +360,27 @@ void test_straddle() {
   }
   check(infos[15].block_end, "block ends with the straddling instruction");
   check(infos[16].block_start && infos[16].block_pc == window + 32, "next block starts at the window base");
+
+  // A taken slot at halfword 0 of that block lies below its first instruction
+  ClwPredictor emptied;
+  const uint64_t next = window + 32;
+  ClwBtbSlot slot;
+  slot.valid = true;
+  slot.offset = 0;
+  slot.kind = CLW_CTI_JUMP;
+  slot.target = 0x80004000;
+  ClwBtbEntry entry;
+  entry.valid = true;
+  entry.tag = ClwBtb::tag_of(next);
+  entry.slots[0] = slot;
+  emptied.btb.write(ClwBtb::set_of(next), 0, entry);
+  infos.clear();
+  for (const ClwCommit& commit : trace.records) {
+    infos.push_back(emptied.retire(commit));
+  }
+  check(infos[16].block_start && infos[16].block_pc == window + 34, "slot below the first instruction restarts there");
+  check(emptied.btb.lookup(next) < 0 && emptied.stats.false_slots == 1, "the false slot is removed with its entry");
+  check(emptied.stats.blocks == 3, "the emptied block is counted");
 }
 
 // STATE THROUGH THE MODEL
