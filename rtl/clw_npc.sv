@@ -55,7 +55,6 @@ module clw_npc
 
   logic [ENTRIES-1:0] lookup_match;
   logic lookup_hit;
-  index_t lookup_index;
 
   // training stage, one cycle after s2
   logic train_q;
@@ -68,7 +67,11 @@ module clw_npc
   logic train_hit;
   index_t train_index;
   logic train_same;
-  logic [ENTRIES-1:0] train_free;
+  logic [ENTRIES-1:0] train_unused;
+  logic train_invalid_found;
+  index_t train_invalid_index;
+  logic train_unused_found;
+  index_t train_unused_index;
   logic train_any_free;
   index_t train_free_index;
   logic [PATH_WIDTH-1:0] train_branch;
@@ -79,26 +82,54 @@ module clw_npc
   logic [ENTRIES-1:0][1:0] useful_next;
   logic victim_advance;
 
+  // LOWEST SET BIT
+  // A five-level tree, so the search is as deep as a 32-input OR.
+  function automatic logic [INDEX_WIDTH:0] lowest(logic [ENTRIES-1:0] bits);
+    logic   [ENTRIES-1:0] found;
+    index_t [ENTRIES-1:0] index;
+    found = bits;
+    for (int i = 0; i < ENTRIES; i++) index[i] = index_t'(i);
+    for (int level = 0; level < INDEX_WIDTH; level++) begin
+      for (int i = 0; i < ENTRIES; i += 2 << level) begin
+        if (!found[i]) begin
+          found[i] = found[i+(1<<level)];
+          index[i] = index[i+(1<<level)];
+        end
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  // Index of a one-hot vector.
+  function automatic index_t encode(logic [ENTRIES-1:0] onehot);
+    index_t index;
+    index = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (onehot[i]) index = index | index_t'(i);
+    end
+    return index;
+  endfunction
+
   // S0 LOOKUP
+  // Training never allocates a tag that is present, so at most one entry
+  // matches and the hit entry is read through an AND-OR tree.
   always_comb begin
-    lookup_hit   = 1'b0;
-    lookup_index = '0;
+    npc_bp_end_s0 = '0;
+    npc_bp_target_s0 = '0;
+    npc_bp_branch_s0 = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       lookup_match[i] = valid_q[i] && (tag_q[i] == pc_q[TAG_WIDTH:1]);
-    end
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (lookup_match[i]) begin
-        lookup_hit   = 1'b1;
-        lookup_index = index_t'(i);
+        npc_bp_end_s0 = npc_bp_end_s0 | end_q[i];
+        npc_bp_target_s0 = npc_bp_target_s0 | {target_q[i], 1'b0};
+        npc_bp_branch_s0 = npc_bp_branch_s0 | branch_q[i];
       end
     end
   end
 
+  assign lookup_hit = |lookup_match;
   assign npc_bp_pc_s0 = pc_q;
   assign npc_bp_hit_s0 = lookup_hit;
-  assign npc_bp_end_s0 = end_q[lookup_index];
-  assign npc_bp_target_s0 = {target_q[lookup_index], 1'b0};
-  assign npc_bp_branch_s0 = branch_q[lookup_index];
 
   // NEXT PC
   assign sequential_pc = {pc_q[XLEN-1:5] + 59'd1, 5'b0};
@@ -138,36 +169,26 @@ module clw_npc
   end
 
   always_comb begin
-    train_hit = 1'b0;
-    train_index = '0;
-    train_any_free = 1'b0;
-    train_free_index = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       train_match[i] = valid_q[i] && (tag_q[i] == train_tag_q);
-      train_free[i]  = !valid_q[i] || (useful_q[i] == 2'd0);
-    end
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (train_match[i]) begin
-        train_hit   = 1'b1;
-        train_index = index_t'(i);
-      end
-    end
-
-    // Invalid entries go first, then unused ones. Taking the lowest unused
-    // entry alone would let each new block evict the one allocated before it.
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (train_free[i] && valid_q[i]) begin
-        train_any_free   = 1'b1;
-        train_free_index = index_t'(i);
-      end
-    end
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        train_any_free   = 1'b1;
-        train_free_index = index_t'(i);
-      end
     end
   end
+
+  assign train_hit   = |train_match;
+  assign train_index = encode(train_match);
+
+  // Invalid entries go first, then unused ones. Taking the lowest unused
+  // entry alone would let each new block evict the one allocated before it.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      train_unused[i] = valid_q[i] && (useful_q[i] == 2'd0);
+    end
+  end
+
+  assign {train_invalid_found, train_invalid_index} = lowest(~valid_q);
+  assign {train_unused_found, train_unused_index} = lowest(train_unused);
+  assign train_any_free = train_invalid_found || train_unused_found;
+  assign train_free_index = train_invalid_found ? train_invalid_index : train_unused_index;
 
   assign train_same = (end_q[train_index] == train_end_q) &&
       (target_q[train_index] == train_target_q);
