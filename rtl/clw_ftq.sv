@@ -39,9 +39,12 @@ module clw_ftq
     output logic                [       XLEN-1:5] ftq_rec_window,
     output clw_ftq_idx_t                          ftq_rec_commit_idx,
     output logic                [FTQ_IDX_WIDTH:0] ftq_rec_fetched,
-    output logic                                  ftq_rec_caught_up,
-    output clw_ftq_idx_t                          ftq_rec_kept_idx,
-    output logic                                  ftq_rec_keep_none,
+    output logic                                  ftq_rec_flush_keep,
+    output clw_ftq_idx_t                          ftq_rec_flush_idx,
+    output clw_offset_t                           ftq_rec_end_offset,
+    output logic                                  ftq_rec_end_taken,
+    output clw_cti_kind_e                         ftq_rec_end_kind,
+    output clw_pc_t                               ftq_rec_end_target,
 
     // RETURN STACK
     output clw_ftq_idx_t ftq_ras_oldest_idx,
@@ -447,22 +450,12 @@ module clw_ftq
     end
   end
 
-  // FLUSH RESULT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ftq_rec_kept_idx  <= LAST_IDX;
-      ftq_rec_keep_none <= 1'b1;
-    end else if (rec_ftq_flush) begin
-      ftq_rec_kept_idx  <= (alloc_ptr_next.idx == '0) ? LAST_IDX : alloc_ptr_next.idx - 1'b1;
-      ftq_rec_keep_none <= !last_live_next;
-    end
-  end
-
   assign ftq_rec_commit_idx = commit_idx;
   assign ftq_rec_fetched = ptr_dist(fetch_ptr, commit_ptr);
-  // Caught up includes a commit in this cycle, which the predictor and the
-  // return stack apply together with a restart from the committed state.
-  assign ftq_rec_caught_up = (commit_ptr_next == alloc_ptr);
+
+  // The block a flush keeps, with this cycle's retirements applied
+  assign ftq_rec_flush_keep = last_live_next;
+  assign ftq_rec_flush_idx = last_idx_next;
 
   // HISTORY CHECKPOINTS
   clw_ftq_idx_t ckpt_idx_q;
@@ -485,7 +478,12 @@ module clw_ftq
     else if (rec_ftq_ckpt_read) ckpt_idx_q <= rec_ftq_ckpt_idx;
   end
 
+  // Block end after the cut of the request cycle
   assign ftq_rec_window = entry_start_pc[ckpt_idx_q][XLEN-1:5];
+  assign ftq_rec_end_offset = entry_end_offset[ckpt_idx_q];
+  assign ftq_rec_end_taken = entry_end_taken[ckpt_idx_q];
+  assign ftq_rec_end_kind = entry_end_kind[ckpt_idx_q];
+  assign ftq_rec_end_target = entry_end_target[ckpt_idx_q];
 
   // UPDATE PAYLOAD
   // Fields that only the update reads sit in a RAM read at the next update

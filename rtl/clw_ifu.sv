@@ -117,9 +117,12 @@ module clw_ifu
   logic [XLEN-1:5] ftq_rec_window;
   clw_ftq_idx_t ftq_rec_commit_idx;
   logic [FTQ_IDX_WIDTH:0] ftq_rec_fetched;
-  logic ftq_rec_caught_up;
-  clw_ftq_idx_t ftq_rec_kept_idx;
-  logic ftq_rec_keep_none;
+  logic ftq_rec_flush_keep;
+  clw_ftq_idx_t ftq_rec_flush_idx;
+  clw_offset_t ftq_rec_end_offset;
+  logic ftq_rec_end_taken;
+  clw_cti_kind_e ftq_rec_end_kind;
+  clw_pc_t ftq_rec_end_target;
   clw_ftq_idx_t ftq_ras_oldest_idx;
   logic ftq_ras_commit_valid;
   clw_ftq_idx_t ftq_ras_commit_idx;
@@ -163,9 +166,12 @@ module clw_ifu
       .ftq_rec_window         (ftq_rec_window),
       .ftq_rec_commit_idx     (ftq_rec_commit_idx),
       .ftq_rec_fetched        (ftq_rec_fetched),
-      .ftq_rec_caught_up      (ftq_rec_caught_up),
-      .ftq_rec_kept_idx       (ftq_rec_kept_idx),
-      .ftq_rec_keep_none      (ftq_rec_keep_none),
+      .ftq_rec_flush_keep     (ftq_rec_flush_keep),
+      .ftq_rec_flush_idx      (ftq_rec_flush_idx),
+      .ftq_rec_end_offset     (ftq_rec_end_offset),
+      .ftq_rec_end_taken      (ftq_rec_end_taken),
+      .ftq_rec_end_kind       (ftq_rec_end_kind),
+      .ftq_rec_end_target     (ftq_rec_end_target),
       .ftq_ras_oldest_idx     (ftq_ras_oldest_idx),
       .ftq_ras_commit_valid   (ftq_ras_commit_valid),
       .ftq_ras_commit_idx     (ftq_ras_commit_idx),
@@ -209,9 +215,12 @@ module clw_ifu
       .ftq_rec_fetched          (ftq_rec_fetched),
       .ftq_rec_ckpt             (ftq_rec_ckpt),
       .ftq_rec_window           (ftq_rec_window),
-      .ftq_rec_caught_up        (ftq_rec_caught_up),
-      .ftq_rec_kept_idx         (ftq_rec_kept_idx),
-      .ftq_rec_keep_none        (ftq_rec_keep_none),
+      .ftq_rec_flush_keep       (ftq_rec_flush_keep),
+      .ftq_rec_flush_idx        (ftq_rec_flush_idx),
+      .ftq_rec_end_offset       (ftq_rec_end_offset),
+      .ftq_rec_end_taken        (ftq_rec_end_taken),
+      .ftq_rec_end_kind         (ftq_rec_end_kind),
+      .ftq_rec_end_target       (ftq_rec_end_target),
       .rec_ftq_hold             (rec_ftq_hold),
       .rec_ftq_flush            (rec_ftq_flush),
       .rec_ftq_drop_valid       (rec_ftq_drop_valid),

@@ -19,9 +19,12 @@ module clw_recover
     input  logic                [FTQ_IDX_WIDTH:0] ftq_rec_fetched,
     input  clw_hist_ckpt_t                        ftq_rec_ckpt,
     input  logic                [       XLEN-1:5] ftq_rec_window,
-    input  logic                                  ftq_rec_caught_up,
-    input  clw_ftq_idx_t                          ftq_rec_kept_idx,
-    input  logic                                  ftq_rec_keep_none,
+    input  logic                                  ftq_rec_flush_keep,
+    input  clw_ftq_idx_t                          ftq_rec_flush_idx,
+    input  clw_offset_t                           ftq_rec_end_offset,
+    input  logic                                  ftq_rec_end_taken,
+    input  clw_cti_kind_e                         ftq_rec_end_kind,
+    input  clw_pc_t                               ftq_rec_end_target,
     output logic                                  rec_ftq_hold,
     output logic                                  rec_ftq_flush,
     output logic                                  rec_ftq_drop_valid,
@@ -57,10 +60,8 @@ module clw_recover
     logic valid;
     clw_redirect_src_e src;
     clw_ftq_idx_t ftq_idx;
-    clw_offset_t offset;
-    clw_cti_kind_e kind;
-    logic taken;
-    clw_pc_t target;
+    logic keep_none;  // flush that keeps no uncommitted block
+    clw_pc_t pc;  // restart PC of a flush or an early redirect
   } rec_request_t;
 
   function automatic ftq_count_t idx_dist(clw_ftq_idx_t idx, clw_ftq_idx_t base);
@@ -73,15 +74,11 @@ module clw_recover
     return {window, 5'b0} + {{(XLEN - 6) {1'b0}}, offset, 1'b0};
   endfunction
 
-  rec_request_t request;
-  logic flush_wait;
-  clw_pc_t flush_pc_q;
-
   // ARBITRATION
+  rec_request_t request;
   logic flush_take;
   logic [RESOLVE_PORTS-1:0] mispredict;
   logic mispredict_any;
-  logic mispredict_take;
   logic port1_older;
   logic early_take;
   logic winner;
@@ -100,126 +97,109 @@ module clw_recover
   assign winner = port1_older;
 
   assign flush_take = ifu_init_done && flush_valid;
-  assign mispredict_take = mispredict_any && !flush_take && !flush_wait;
   assign early_take = ifu_init_done && pd_rec_early.valid && !flush_take && !mispredict_any
-      && !flush_wait && !request.valid
-      && idx_dist(
+      && !request.valid && idx_dist(
       pd_rec_early.ftq_idx, ftq_rec_commit_idx
   ) < ftq_rec_fetched;
 
   assign rec_ifu_kill = flush_take || mispredict_any;
 
-  // FTQ CUT AND DROP
+  // FTQ CUT, DROP AND CHECKPOINT READ
+  logic ckpt_read;
+  clw_ftq_idx_t ckpt_idx;
+
   always_comb begin
     rec_ftq_flush = flush_take;
-    rec_ftq_drop_valid = mispredict_take || early_take;
-    rec_ftq_drop_idx = mispredict_take ? resolve[winner].ftq_idx : pd_rec_early.ftq_idx;
+    rec_ftq_drop_valid = !flush_take && (mispredict_any || early_take);
+    rec_ftq_drop_idx = mispredict_any ? resolve[winner].ftq_idx : pd_rec_early.ftq_idx;
     rec_ftq_early = pd_rec_early;
     rec_ftq_early.valid = early_take;
-    rec_ftq_ckpt_read = rec_ftq_drop_valid;
-    rec_ftq_ckpt_idx = rec_ftq_drop_idx;
-    rec_ras_ckpt_read = rec_ftq_drop_valid;
-    rec_ras_ckpt_idx = rec_ftq_drop_idx;
+
+    ckpt_read = rec_ftq_drop_valid || (flush_take && ftq_rec_flush_keep);
+    ckpt_idx = flush_take ? ftq_rec_flush_idx : rec_ftq_drop_idx;
+    rec_ftq_ckpt_read = ckpt_read;
+    rec_ftq_ckpt_idx = ckpt_idx;
+    rec_ras_ckpt_read = ckpt_read;
+    rec_ras_ckpt_idx = ckpt_idx;
   end
 
   // PENDING REQUEST
   rec_request_t request_next;
-  logic flush_restart;
 
   always_comb begin
     request_next = '0;
-    if (mispredict_take) begin
-      request_next.valid = 1'b1;
+    request_next.valid = flush_take || rec_ftq_drop_valid;
+    request_next.ftq_idx = ckpt_idx;
+    if (flush_take) begin
+      request_next.src = REDIRECT_FLUSH;
+      request_next.keep_none = !ftq_rec_flush_keep;
+      request_next.pc = flush_pc;
+    end else if (mispredict_any) begin
       request_next.src = REDIRECT_MISPREDICT;
-      request_next.ftq_idx = resolve[winner].ftq_idx;
-      request_next.offset = resolve[winner].offset;
-      request_next.kind = resolve[winner].kind;
-      request_next.taken = resolve[winner].taken;
-      request_next.target = resolve[winner].target;
-    end else if (early_take) begin
-      request_next.valid = 1'b1;
+    end else begin
       request_next.src = REDIRECT_EARLY;
-      request_next.ftq_idx = pd_rec_early.ftq_idx;
-      request_next.offset = pd_rec_early.offset;
-      request_next.kind = pd_rec_early.kind;
-      request_next.taken = pd_rec_early.taken;
-      request_next.target = pd_rec_early.target;
+      request_next.pc  = pd_rec_early.target;
     end
   end
-
-  // A flush restarts once every kept block has committed, so the committed
-  // history and return stack already hold its last retired micro-op.
-  assign flush_restart = flush_wait && ftq_rec_caught_up && !flush_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request <= '0;
-      flush_wait <= 1'b0;
-      flush_pc_q <= '0;
-    end else begin
-      request <= request_next;
-      if (flush_take) begin
-        flush_wait <= 1'b1;
-        flush_pc_q <= flush_pc;
-      end else if (flush_restart) begin
-        flush_wait <= 1'b0;
-      end
-    end
+    if (!rst_n) request <= '0;
+    else request <= request_next;
   end
 
-  assign rec_ftq_hold = request.valid || flush_wait;
-  assign rec_bp_hold  = rec_ftq_hold;
+  assign rec_ftq_hold = request.valid;
+  assign rec_bp_hold  = request.valid;
 
   // RESTART
+  // Every kept block has its end fixed by the cut at the request edge, so
+  // the restart replays that end on the block's checkpoint. A flush that
+  // keeps no uncommitted block takes the committed state instead.
+  logic from_committed;
   clw_pc_t branch_pc;
   clw_pc_t sequential_pc;
-  logic restart_redirect;
-  logic stack_push;
-  logic stack_pop;
+  clw_pc_t restart_pc;
 
-  assign branch_pc = halfword_pc(ftq_rec_window, request.offset);
-  assign sequential_pc = halfword_pc(ftq_rec_window, request.offset + 1'b1);
-  assign restart_redirect = request.valid;
-  assign stack_push = request.taken && (request.kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL});
-  assign stack_pop = request.taken && (request.kind inside {CTI_RET, CTI_RET_CALL});
+  assign from_committed = request.src == REDIRECT_FLUSH && request.keep_none;
+  assign branch_pc = halfword_pc(ftq_rec_window, ftq_rec_end_offset);
+  assign sequential_pc = halfword_pc(ftq_rec_window, ftq_rec_end_offset + 1'b1);
 
   always_comb begin
-    rec_bp_restart   = '0;
-    rec_ifu_redirect = '0;
-    if (flush_restart) begin
-      rec_bp_restart.valid = 1'b1;
-      rec_bp_restart.pc = flush_pc_q;
-      rec_bp_restart.use_committed = 1'b1;
-      rec_ifu_redirect.valid = 1'b1;
-      rec_ifu_redirect.src = REDIRECT_FLUSH;
-      rec_ifu_redirect.ftq_idx = ftq_rec_kept_idx;
-      rec_ifu_redirect.keep_none = ftq_rec_keep_none;
-      rec_ifu_redirect.pc = flush_pc_q;
-    end else if (restart_redirect) begin
-      rec_bp_restart.valid = 1'b1;
-      if (request.src == REDIRECT_EARLY || request.taken) rec_bp_restart.pc = request.target;
-      else rec_bp_restart.pc = sequential_pc;
-      rec_bp_restart.ckpt = ftq_rec_ckpt;
-      rec_bp_restart.apply_taken = request.taken;
-      rec_bp_restart.branch_pc = branch_pc;
-      rec_bp_restart.target = request.target;
-      rec_ifu_redirect.valid = 1'b1;
-      rec_ifu_redirect.src = request.src;
-      rec_ifu_redirect.ftq_idx = request.ftq_idx;
-      rec_ifu_redirect.pc = rec_bp_restart.pc;
-    end
+    if (request.src != REDIRECT_MISPREDICT) restart_pc = request.pc;
+    else if (ftq_rec_end_taken) restart_pc = ftq_rec_end_target;
+    else restart_pc = sequential_pc;
   end
 
   always_comb begin
-    rec_ras_restore_valid = flush_restart || restart_redirect;
-    rec_ras_restore_committed = flush_restart;
+    rec_bp_restart = '0;
+    rec_bp_restart.valid = request.valid;
+    rec_bp_restart.pc = restart_pc;
+    rec_bp_restart.use_committed = from_committed;
+    if (!from_committed) begin
+      rec_bp_restart.ckpt = ftq_rec_ckpt;
+      rec_bp_restart.apply_taken = ftq_rec_end_taken;
+      rec_bp_restart.branch_pc = branch_pc;
+      rec_bp_restart.target = ftq_rec_end_target;
+    end
+
+    rec_ifu_redirect.valid = request.valid;
+    rec_ifu_redirect.src = request.src;
+    rec_ifu_redirect.ftq_idx = request.ftq_idx;
+    rec_ifu_redirect.keep_none = from_committed;
+    rec_ifu_redirect.pc = restart_pc;
+  end
+
+  // RETURN STACK RESTORE
+  always_comb begin
+    rec_ras_restore_valid = request.valid;
+    rec_ras_restore_committed = from_committed;
     rec_ras_restore_idx = request.ftq_idx;
-    rec_ras_restore_push = stack_push;
-    rec_ras_restore_pop = stack_pop;
+    rec_ras_restore_push = ftq_rec_end_taken
+        && (ftq_rec_end_kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL});
+    rec_ras_restore_pop = ftq_rec_end_taken && (ftq_rec_end_kind inside {CTI_RET, CTI_RET_CALL});
     rec_ras_restore_ret_addr = sequential_pc;
   end
 
-  assign perf_mispredict = restart_redirect && !flush_restart && request.src == REDIRECT_MISPREDICT;
-  assign perf_early_redirect = restart_redirect && !flush_restart && request.src == REDIRECT_EARLY;
+  assign perf_mispredict = request.valid && request.src == REDIRECT_MISPREDICT;
+  assign perf_early_redirect = request.valid && request.src == REDIRECT_EARLY;
 
 endmodule

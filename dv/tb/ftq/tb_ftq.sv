@@ -75,9 +75,12 @@ module tb_ftq;
   logic [XLEN-1:5] ftq_rec_window;
   clw_ftq_idx_t ftq_rec_commit_idx;
   logic [FTQ_IDX_WIDTH:0] ftq_rec_fetched;
-  logic ftq_rec_caught_up;
-  clw_ftq_idx_t ftq_rec_kept_idx;
-  logic ftq_rec_keep_none;
+  logic ftq_rec_flush_keep;
+  clw_ftq_idx_t ftq_rec_flush_idx;
+  clw_offset_t ftq_rec_end_offset;
+  logic ftq_rec_end_taken;
+  clw_cti_kind_e ftq_rec_end_kind;
+  clw_pc_t ftq_rec_end_target;
   clw_ftq_idx_t ftq_ras_oldest_idx;
   logic ftq_ras_commit_valid;
   clw_ftq_idx_t ftq_ras_commit_idx;
@@ -121,9 +124,12 @@ module tb_ftq;
       .ftq_rec_window         (ftq_rec_window),
       .ftq_rec_commit_idx     (ftq_rec_commit_idx),
       .ftq_rec_fetched        (ftq_rec_fetched),
-      .ftq_rec_caught_up      (ftq_rec_caught_up),
-      .ftq_rec_kept_idx       (ftq_rec_kept_idx),
-      .ftq_rec_keep_none      (ftq_rec_keep_none),
+      .ftq_rec_flush_keep     (ftq_rec_flush_keep),
+      .ftq_rec_flush_idx      (ftq_rec_flush_idx),
+      .ftq_rec_end_offset     (ftq_rec_end_offset),
+      .ftq_rec_end_taken      (ftq_rec_end_taken),
+      .ftq_rec_end_kind       (ftq_rec_end_kind),
+      .ftq_rec_end_target     (ftq_rec_end_target),
       .ftq_ras_oldest_idx     (ftq_ras_oldest_idx),
       .ftq_ras_commit_valid   (ftq_ras_commit_valid),
       .ftq_ras_commit_idx     (ftq_ras_commit_idx),
@@ -167,9 +173,12 @@ module tb_ftq;
       .ftq_rec_fetched          (ftq_rec_fetched),
       .ftq_rec_ckpt             (ftq_rec_ckpt),
       .ftq_rec_window           (ftq_rec_window),
-      .ftq_rec_caught_up        (ftq_rec_caught_up),
-      .ftq_rec_kept_idx         (ftq_rec_kept_idx),
-      .ftq_rec_keep_none        (ftq_rec_keep_none),
+      .ftq_rec_flush_keep       (ftq_rec_flush_keep),
+      .ftq_rec_flush_idx        (ftq_rec_flush_idx),
+      .ftq_rec_end_offset       (ftq_rec_end_offset),
+      .ftq_rec_end_taken        (ftq_rec_end_taken),
+      .ftq_rec_end_kind         (ftq_rec_end_kind),
+      .ftq_rec_end_target       (ftq_rec_end_target),
       .rec_ftq_hold             (rec_ftq_hold),
       .rec_ftq_flush            (rec_ftq_flush),
       .rec_ftq_drop_valid       (rec_ftq_drop_valid),
@@ -229,10 +238,6 @@ module tb_ftq;
   clw_bp_restart_t expect_bp_restart;
   clw_redirect_t expect_redirect;
   bit recovering;
-  bit flush_waiting;
-  clw_pc_t flush_restart_pc;
-  bit flush_keep_none;
-  int flush_kept_idx;
 
   // Coverage
   int restarts_mispredict;
@@ -352,14 +357,18 @@ module tb_ftq;
       end
     end
 
-    // Restart
+    // Restart, one cycle after the request
     if (expect_restart) begin
+      clw_redirect_t redirect;
+      redirect = rec_ifu_redirect;
+      // A flush that keeps nothing names no entry
+      if (expect_redirect.keep_none) redirect.ftq_idx = expect_redirect.ftq_idx;
       if (!rec_bp_restart.valid) fail("no restart in the cycle after the request");
       else begin
         if (rec_bp_restart !== expect_bp_restart) begin
           fail($sformatf("restart %h, model %h", rec_bp_restart, expect_bp_restart));
         end
-        if (rec_ifu_redirect !== expect_redirect) begin
+        if (redirect !== expect_redirect) begin
           fail($sformatf("redirect %h, model %h", rec_ifu_redirect, expect_redirect));
         end
       end
@@ -367,39 +376,17 @@ module tb_ftq;
       if (perf_early_redirect !== (expect_redirect.src == REDIRECT_EARLY)) begin
         fail("perf_early_redirect");
       end
-      if (expect_redirect.src == REDIRECT_MISPREDICT) restarts_mispredict++;
-      else restarts_early++;
+      case (expect_redirect.src)
+        REDIRECT_MISPREDICT: restarts_mispredict++;
+        REDIRECT_EARLY: restarts_early++;
+        default: restarts_flush++;
+      endcase
       expect_restart = 1'b0;
-      recovering = flush_waiting;
-    end else if (rec_bp_restart.valid) begin
-      if (!flush_waiting) fail("restart without a request");
-      else if (commit_count != model_queue.size()) begin
-        fail("flush restart before every kept block committed");
-      end else begin
-        clw_bp_restart_t want;
-        want = '0;
-        want.valid = 1'b1;
-        want.pc = flush_restart_pc;
-        want.use_committed = 1'b1;
-        if (rec_bp_restart !== want) fail($sformatf("flush restart %h", rec_bp_restart));
-        if (!rec_ifu_redirect.valid || rec_ifu_redirect.src != REDIRECT_FLUSH
-            || rec_ifu_redirect.pc != flush_restart_pc
-            || rec_ifu_redirect.keep_none != flush_keep_none
-            || (!flush_keep_none && int'(rec_ifu_redirect.ftq_idx) != flush_kept_idx)) begin
-          fail($sformatf("flush redirect %h", rec_ifu_redirect));
-        end
-        restarts_flush++;
-      end
-      flush_waiting = 1'b0;
       recovering = 1'b0;
     end else begin
+      if (rec_bp_restart.valid) fail("restart without a request");
       if (rec_ifu_redirect.valid) fail("redirect without a restart");
       if (perf_mispredict || perf_early_redirect) fail("performance pulse without a restart");
-    end
-    if (flush_waiting && commit_count == model_queue.size()) begin
-      fail("no flush restart in the cycle the last kept block committed");
-      flush_waiting = 1'b0;
-      recovering = 1'b0;
     end
 
     // Allocation
@@ -518,7 +505,7 @@ module tb_ftq;
       return;
     end
 
-    flush_now = $urandom_range(0, 999) < flush_per_mille && !flush_waiting;
+    flush_now = $urandom_range(0, 999) < flush_per_mille;
     ports = 0;
     mispredict_pos = -1;
     limit = $urandom_range(0, 8);
@@ -728,10 +715,18 @@ module tb_ftq;
       end
     end
 
-    // Then the flush
+    // Then the flush, which restarts from the kept block's checkpoint and
+    // its end, or from the committed state when it keeps no block
     if (ifu_init_done && flush.valid) begin
       int pos;
       pos = last_valid ? seq_pos(last_seq) : -1;
+      expect_bp_restart = '0;
+      expect_bp_restart.valid = 1'b1;
+      expect_bp_restart.pc = flush.pc;
+      expect_redirect = '0;
+      expect_redirect.valid = 1'b1;
+      expect_redirect.src = REDIRECT_FLUSH;
+      expect_redirect.pc = flush.pc;
       if (pos >= commit_count) begin
         tb_ftq_block b = model_queue[pos];
         if (!(last_eob || (b.cut && last_offset >= int'(b.end_offset)))) begin
@@ -740,21 +735,22 @@ module tb_ftq;
           b.clear_outcomes_above(last_offset);
         end
         drop_after(pos);
-        flush_keep_none = 1'b0;
-        flush_kept_idx  = b.idx;
+        expect_bp_restart.ckpt = b.ckpt;
+        expect_bp_restart.apply_taken = b.end_taken;
+        expect_bp_restart.branch_pc = b.halfword(int'(b.end_offset));
+        expect_bp_restart.target = b.end_target;
+        expect_redirect.ftq_idx = clw_ftq_idx_t'(b.idx);
       end else begin
         if (commit_count < model_queue.size()) begin
           model_next_idx = model_queue[commit_count].idx;
           while (model_queue.size() > commit_count) void'(model_queue.pop_back());
         end
-        fetch_count = model_queue.size();
-        flush_keep_none = 1'b1;
+        expect_bp_restart.use_committed = 1'b1;
+        expect_redirect.keep_none = 1'b1;
       end
       fetch_count = model_queue.size();
-      flush_waiting = 1'b1;
-      flush_restart_pc = flush.pc;
+      expect_restart = 1'b1;
       recovering = 1'b1;
-      expect_restart = 1'b0;
       dropped = 1'b1;
     end else if (ifu_init_done && (mispredict_seq[0] >= 0 || mispredict_seq[1] >= 0)) begin
       // The older mispredict wins
@@ -975,7 +971,6 @@ module tb_ftq;
     model_tos = 0;
     expect_restart = 1'b0;
     recovering = 1'b0;
-    flush_waiting = 1'b0;
     fetch_pipe.delete();
     fetch_ready_cycle.delete();
     decode_valid = 1'b0;
