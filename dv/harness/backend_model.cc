@@ -270,7 +270,12 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
   for (int lane = 0; lane < valid_lanes; ++lane) {
     const ClwUop& uop = lanes[lane];
     ++figures_.delivered;
-    check_bytes(cycle, uop);
+
+    // Lanes of a kill cycle were fetched before it, and a fence.i that
+    // flushes in this cycle has already been applied to memory
+    if (!kill_) {
+      check_bytes(cycle, uop);
+    }
 
     // Lanes of a kill cycle and every lane behind a path end are the old path
     if (kill_ || squashing_ || diverged_) {

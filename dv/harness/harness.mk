@@ -23,7 +23,6 @@ $(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) 
 # One run per line: name, program, then harness options. Every run prints its
 # own PASS or FAIL line, and the target fails when any run fails.
 HARNESS_TESTS := \
-  top_loops_7:loops:--seed~7 \
   top_loops_short_1:loops_short:--seed~1 \
   top_calls_1:calls:--seed~1 \
   top_indirect_1:indirect:--seed~1 \
@@ -49,17 +48,32 @@ HARNESS_TESTS := \
   top_stress_sv48_6:sv48:--seed~6~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
   top_stress_page_fault_7:page_fault:--seed~7~--rename-backpressure~--retire-random~--axi-random~--axi-interleave~--tlb-random~--tlb-latency~1:30 \
   top_interrupt_indirect_1:indirect:--seed~1~--interrupts~40 \
+  top_target_upc_loops_7:loops:--seed~7~--min-uops-per-cycle~7.2 \
   top_rresp_entry_1:calls:--seed~1~--rresp-error~0x80000000:2 \
   top_rresp_interleave_8:loops_short:--seed~8~--axi-interleave~--axi-latency~2:30~--rresp-error~0x80002000~--rresp-error~0x80002040 \
   top_reset_loops_short_9:loops_short:--seed~9~--reset-at~random \
   top_reset_calls_10:calls:--seed~10~--reset-at~random~--axi-latency~2:40~--axi-interleave~--interrupts~10
 
+# Programs whose conditional mispredicts count towards the suite's MPKI
+HARNESS_MPKI_RUNS := $(filter-out top_stress_% top_interrupt_% top_rresp_% top_reset_% top_target_%, \
+  $(foreach test,$(HARNESS_TESTS),$(firstword $(subst :, ,$(test)))))
+HARNESS_MPKI_TOLERANCE := 3
+
 test_top: $(HARNESS_BIN)
+	@mkdir -p $(BUILD)/harness/runs
 	@failed=0; \
 	for test in $(HARNESS_TESTS); do \
 	  name=$${test%%:*}; rest=$${test#*:}; program=$${rest%%:*}; options=$${rest#*:}; \
 	  echo "== $$name"; \
 	  $(HARNESS_BIN) --name $$name --elf sw/$$program.elf --commits sw/$$program.commits \
-	    $${options//\~/ } || failed=1; \
+	    $${options//\~/ } > $(BUILD)/harness/runs/$$name.log 2>&1 || failed=1; \
+	  cat $(BUILD)/harness/runs/$$name.log; \
 	done; \
+	cd $(BUILD)/harness/runs && cat $(addsuffix .log,$(HARNESS_MPKI_RUNS)) | awk -v limit=$(HARNESS_MPKI_TOLERANCE) ' \
+	  /^conditional counts/ { rtl += $$4; model += $$6; insts += $$8 } \
+	  END { rtl_mpki = 1000 * rtl / insts; model_mpki = 1000 * model / insts; \
+	    gap = model_mpki > 0 ? 100 * (rtl_mpki - model_mpki) / model_mpki : 0; \
+	    printf "suite conditional MPKI %.3f, model %.3f, gap %.1f%%\n", rtl_mpki, model_mpki, gap; \
+	    result = (gap <= limit && gap >= -limit) ? "PASS" : "FAIL"; \
+	    printf "%s top_target_mpki\n", result; exit result == "FAIL" }' || failed=1; \
 	exit $$failed

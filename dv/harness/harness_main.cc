@@ -39,6 +39,7 @@ struct Options {
   uint64_t max_cycles = 20000000;
   uint64_t ram_base = 0x80000000;
   uint64_t ram_size = 0x10000000;
+  double min_uops_per_cycle = 0.0;
 };
 
 void usage() {
@@ -59,7 +60,8 @@ void usage() {
       "  --interrupts N           N interrupt flushes at random instructions\n"
       "  --reset-at CYCLE|random  reset in mid-traffic, then resume at the next instruction\n"
       "  --watchdog N             fail after N cycles without a retirement (default 20000)\n"
-      "  --max-cycles N           fail after N cycles (default 20000000)\n");
+      "  --max-cycles N           fail after N cycles (default 20000000)\n"
+      "  --min-uops-per-cycle X   fail when micro-ops per cycle fall below X\n");
 }
 
 bool parse_range(const char* text, uint32_t& low, uint32_t& high) {
@@ -141,6 +143,9 @@ bool parse_options(int argc, char** argv, Options& options) {
     } else if (option == "--max-cycles") {
       if (!needs_value()) return false;
       options.max_cycles = std::strtoull(value, nullptr, 0);
+    } else if (option == "--min-uops-per-cycle") {
+      if (!needs_value()) return false;
+      options.min_uops_per_cycle = std::strtod(value, nullptr);
     } else if (option == "--help" || option == "-h") {
       usage();
       std::exit(0);
@@ -524,6 +529,8 @@ int main(int argc, char** argv) {
   std::printf("conditional MPKI            %.3f (%" PRIu64 " of %" PRIu64 " mispredicted), model %.3f\n",
               per_kilo(figures.cond_mispredicted), figures.cond_mispredicted, figures.cond_retired,
               model_stats.cond_mpki());
+  std::printf("conditional counts          rtl %" PRIu64 " model %" PRIu64 " instructions %" PRIu64 "\n",
+              figures.cond_mispredicted, model_stats.cond_mispredicts, model_stats.instructions);
   std::printf("mispredicts sent            %" PRIu64 "\n", figures.mispredicts_sent);
   std::printf("flushes                     exception %" PRIu64 ", interrupt %" PRIu64 ", privilege %" PRIu64
               ", fence.i %" PRIu64 ", sfence.vma %" PRIu64 ", satp %" PRIu64 "\n",
@@ -555,6 +562,10 @@ int main(int argc, char** argv) {
   std::printf("restarts checked            %" PRIu64 ", bytes checked on %" PRIu64 " micro-ops, resets %" PRIu64
               ", access-fault restarts %" PRIu64 "\n",
               figures.restarts_checked, figures.bytes_checked, resets, figures.rresp_restarts);
+  if (options.min_uops_per_cycle > 0.0 && per_cycle(figures.uops_retired) < options.min_uops_per_cycle) {
+    failures.report(cycle, "%.3f micro-ops per cycle, below the target of %.2f", per_cycle(figures.uops_retired),
+                    options.min_uops_per_cycle);
+  }
   if (!backend.done() && failures.count() == 0) {
     failures.report(cycle, "run ended before the trace did, %s", backend.position().c_str());
   }
