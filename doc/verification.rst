@@ -358,6 +358,328 @@ described with their sources.
      - suite conditional MPKI of the ``top_PROGRAM_1`` runs within 3% of
        the model's
 
+Programs
+--------
+
+The top-level runs execute small bare-metal RV64GC programs from ``sw/``.
+``make programs`` assembles and links each one with riscv64-unknown-elf-gcc
+and runs it on Spike to make the commit trace that the back-end model
+replays. Every program checks its own results and ends through the HTIF
+``tohost`` word, so a wrong result already fails in Spike. The target fails
+when a program writes a failure code, when Spike fails, or when the trace
+never reaches ``tohost``.
+
+Build
+~~~~~
+
+- Flags are ``-march=rv64gc_zba_zbb_zbs -mabi=lp64d -mcmodel=medany``, with
+  linker relaxation off, so every instruction sits at the window offset that
+  the source gives it.
+- ``sw/link.ld`` links the image at 0x8000_0000, where ``_start`` is the
+  entry. ``tohost`` is at 0x8000_1000 in every program.
+- ``sw/start.S`` points ``mtvec`` at a handler that fails the run, opens
+  PMP region 0 over all memory for S and U, enables the FPU, sets the stack
+  and calls ``main``, which returns 0 for a pass.
+- A program ends by storing ``code * 2 + 1`` to ``tohost``, so 1 is a pass.
+- Spike runs as ``spike -l --log-commits --isa=rv64gc_zba_zbb_zbs
+  -m0x80000000:0x10000000 NAME.elf``. Spike needs ``dtc`` (Debian package
+  device-tree-compiler) on the path.
+- The outputs are ``sw/NAME.elf``, ``sw/NAME.commits`` and the listing
+  ``sw/NAME.dump``, all git-ignored.
+
+The harness memory is 256 MiB of RAM at 0x8000_0000, as in Spike. No other
+physical address holds memory, so the L2 model must answer a read of any
+other address with an error response. ``noncanonical`` relies on this.
+
+Trace format
+~~~~~~~~~~~~
+
+``sw/commits.awk`` reduces Spike's log to commit lines and trap lines. The
+trace starts at the first commit at ``_start`` and ends with the store to
+``tohost``. Spike's boot ROM at 0x1000 (five instructions), the disassembly
+lines of ``-l``, the symbol lines (``>>>>``) and the spin loop after the
+final store are dropped.
+
+A commit line reads ``core   0: P 0xPC (0xINST)`` followed by the writes of
+the instruction:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - field
+     - meaning
+   * - ``P``
+     - privilege of the instruction, 0 for U, 1 for S, 3 for M
+   * - ``0xPC``
+     - virtual address, 16 hex digits
+   * - ``0xINST``
+     - raw encoding, 4 hex digits for RVC (not expanded) and 8 otherwise
+   * - ``xN 0xV``, ``fN 0xV``
+     - integer or floating-point register write
+   * - ``cNNN_name 0xV``
+     - CSR write, with the CSR number in decimal (``c384_satp``)
+   * - ``mem 0xA``
+     - load from virtual address ``A``
+   * - ``mem 0xA 0xV``
+     - store to ``A``, 2, 4, 8 or 16 hex digits for 1, 2, 4 or 8 bytes
+
+A trap adds ``core   0: exception trap_NAME, epc 0xEPC``, followed by
+``core   0:           tval 0xT`` when the trap writes tval (every fault, but
+not ecall). An instruction that faults on fetch or decode has no commit
+line, and the next commit line is the first instruction of the handler.
+Lines taken from the ``page_fault``, ``sv39`` and ``smc`` traces:
+
+.. code-block:: text
+
+   core   0: 1 0xffffffc080002026 (0x8282)
+   core   0: exception trap_instruction_page_fault, epc 0x0000000010008000
+   core   0:           tval 0x0000000010008000
+   core   0: 3 0x00000000800020f4 (0x0000e297) x5  0x00000000800100f4
+   core   0: 3 0x0000000080002138 (0x18039073) c384_satp 0x8000100000080011
+   core   0: 1 0xffffffc080002092 (0x13de0073)
+   core   0: 3 0x0000000080002004 (0x00113023) mem 0x0000000080006ff0 0x0000000080000032
+   core   0: 3 0x0000000080002030 (0x0000100f)
+
+The back-end model derives its flushes from the trace:
+
+- a trap line gives an exception flush whose restart PC is the next commit
+  line's PC
+- a change of ``P`` without a trap line follows an mret or sret and gives a
+  privilege change flush
+- ``fence.i`` (``0x0000100f``) gives a fence.i flush
+- ``sfence.vma`` (``inst & 0xfe007fff == 0x12000073``) gives an sfence.vma
+  flush with VA and ASID operands taken from rs1 and rs2, which are the
+  values the trace last wrote to those registers
+- a write of ``c384_satp`` gives a satp write flush
+
+The traces hold no interrupts. Every store that writes code or a page table
+is made in M-mode, so its address is physical. The harness must apply the
+stores of the trace to its memory as they retire, because ``smc`` patches
+code and the paged programs build their page tables at run time.
+
+Program list
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 66 18
+
+   * - program
+     - content
+     - instructions
+   * - ``loops``
+     - 8 windows of 8 instructions, each ending in a taken jump or branch
+       to the window 3 places on, repeated 14,000 times
+     - 896,034
+   * - ``loops_short``
+     - the same loop, 300 times
+     - 19,233
+   * - ``ubtb16``, ``ubtb32``, ``ubtb40``
+     - the same loop over 16, 32 and 40 windows
+     - 192,033 each
+   * - ``rvc_loop``
+     - 16 mostly compressed windows of 9 to 12 instructions, each ending in
+       a taken transfer
+     - 201,629
+   * - ``uop3k``
+     - a loop of 272 windows of 11 instructions (2,992 in all), every
+       fourth window ending in a taken jump, 30 times
+     - 89,877
+   * - ``straight``
+     - 64 windows of eight 32-bit instructions with only the loop branch
+     - 102,428
+   * - ``loop_exit``
+     - a three-instruction loop whose exit path continues in the same
+       window, 400 exits
+     - 10,231
+   * - ``calls``
+     - recursion to depths of 1 to 64, mutual recursion, calls through x5,
+       ``c.jalr`` and ``c.jr``, and a coroutine swap of x1 and x5
+     - 65,453
+   * - ``indirect``
+     - a dispatch loop through a table of 8 handlers, and indirect calls
+       with an offset and with a link in a3
+     - 75,943
+   * - ``rvc``
+     - compressed code with 32-bit instructions at window offset 30:
+       straight-line inside a line and across a line end, a taken jump and
+       a taken back-edge that straddle, and a jump target at offset 30
+     - 7,304
+   * - ``fusion``
+     - lui and addi, auipc and jalr, the same pairs with another rd or
+       another rs1, addiw after lui, and pairs at each word offset of a
+       window
+     - 205
+   * - ``smc``
+     - stores to code that already ran, then fence.i: a routine, a loop
+       body, the instruction right after the fence.i, a compressed
+       instruction and a 32-bit instruction across a window end
+     - 317
+   * - ``sv39``, ``sv48``
+     - S-mode and U-mode code under page tables built in M-mode: 512 GiB,
+       1 GiB and 2 MiB pages, a straddle onto a page missing from the ITLB,
+       a taken jump that straddles a page, sfence.vma with operands, and
+       satp writes between two ASIDs
+     - 2,627 and 3,168
+   * - ``page_fault``
+     - fetch from an unmapped page, a page without X, a U page from S, an S
+       page from U, a page with A clear, fall-through into an unmapped page,
+       a straddle into an unmapped page, a PPN at 2^36 and a return to an
+       unmapped page
+     - 2,391, 9 traps
+   * - ``noncanonical``
+     - jumps to non-canonical PCs and fall-through into the hole under Sv39
+       and Sv48, and PCs at or above 2^48 in M-mode and under Bare
+     - 4,834, 10 traps
+   * - ``illegal``
+     - reserved 32-bit and RVC encodings, Zbc and Q instructions, an illegal
+       word across a line end and one at a branch target
+     - 367, 11 traps
+
+``sv39``, ``sv48``, ``page_fault`` and ``noncanonical`` run their cases as
+phases. M-mode enters each phase with mret and checks the trap that ends it
+(cause, tval, epc and a0). The kernel runs at the high-half alias of its
+physical address (``0xffff_ffc0_0000_0000 + PA`` under Sv39 and
+``0xffff_8000_0000_0000 + PA`` under Sv48). The test pages are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - virtual address
+     - mapping
+   * - 0x1000_0000, 0x1000_1000
+     - a 32-bit addi straddles the two pages, whose physical pages are
+       not adjacent
+   * - 0x1000_2000, 0x1000_3000
+     - a loop closed by a jal that straddles the two pages
+   * - 0x1000_4000
+     - user code (U set)
+   * - 0x1000_5000
+     - three versions under root A, root A after a PTE rewrite, and root B
+   * - 0x1000_6000
+     - readable, not executable
+   * - 0x1000_9000
+     - A clear
+   * - 0x1000_a000
+     - code that falls off the page into unmapped 0x1000_b000
+   * - 0x1000_c000
+     - a 32-bit instruction at 0xffe straddling into unmapped 0x1000_d000
+   * - 0x1000_e000
+     - PPN 2^36 (physical 2^48)
+   * - 0x4020_0000, 0xc000_0000
+     - 2 MiB and 1 GiB aliases of the image
+   * - 0x3f_ffff_f000 (Sv39), 0x7fff_ffff_f000 (Sv48)
+     - the last page below the canonical hole, as 0x1000_c000 and
+       0x1000_a000
+
+Run list
+~~~~~~~~
+
+``dv/tests/cases/top.list`` holds the top-level runs over these programs,
+one per line: a name, a program, a seed and ``clw_harness`` options (see
+Running). Blank lines and lines starting with ``#`` are skipped. A
+``# covers:`` line names the cover points that the runs below it are meant
+to hit. The runs fall into four groups:
+
+- every program with default traffic. These runs form the suite for the
+  conditional MPKI target, and ``loops``, ``ubtb16``, ``ubtb32`` and
+  ``rvc_loop`` carry the floor of 7.2 micro-ops a cycle
+- random traffic on fixed seeds: backpressure on rename, AR, R and the L2
+  TLB, interleaved R beats, random retire width and execute delay,
+  interrupts, error responses on chosen lines and resets in mid-traffic
+- one run for each design review finding that the built units can show,
+  named after the finding, and interrupts right after a fused call
+
+The error lines are physical line addresses from the program listings
+(``sw/NAME.dump``). ``0x80000000`` holds ``_start``, so an error there
+faults the first instruction after reset. ``0x80003000`` in ``sv39`` is the
+second page of the page straddle, and ``0x80002080`` in ``rvc`` holds the
+second half of a straddle across a line end. The list takes about 100
+seconds of simulation on one core.
+
+Cover points
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - cover point
+     - event
+   * - ``ubtb_hit_taken``, ``ubtb_full``, ``ubtb_thrash``
+     - a taken micro-BTB hit, all 32 entries valid, an allocation that finds
+       no entry with a zero useful count
+   * - ``override_loop_exit``
+     - an s2 override of a micro-BTB taken prediction to not taken
+   * - ``block_extend_after_exit``
+     - a block predicted to end at a taken branch runs to the window end
+   * - ``uopq_full_lanes``, ``pack_across_blocks``
+     - 8 valid rename lanes, and lanes of two blocks in one transfer
+   * - ``rvc_expand_all_quadrants``, ``decode_six_wide``
+     - RVC from quadrants 0, 1 and 2 in one window, six instructions decoded
+       in one cycle
+   * - ``ras_overflow``, ``ras_ret_call``, ``ras_alternate_link``,
+       ``ras_repair_wrong_path``
+     - a push onto 32 live entries, a pop and push in one jalr, a call or
+       return through x5, a restore after wrong-path pushes or pops
+   * - ``cti_ind``, ``cti_ind_call``, ``ind_offset_target``
+     - an indirect jump, an indirect call, a jalr with a nonzero offset
+   * - ``straddle_window``, ``straddle_line``, ``straddle_taken``,
+       ``straddle_target``, ``smc_straddle``
+     - a 32-bit instruction at offset 30 in straight-line code, across a
+       line end, as the taken transfer, at a branch target, and patched by
+       smc
+   * - ``straddle_page_itlb_miss``
+     - a straddle whose second page misses in the ITLB
+   * - ``fuse_lui_addi``, ``fuse_auipc_jalr``, ``fuse_rejected_rd``,
+       ``fuse_rejected_rs1``, ``fuse_across_window``
+     - the two fusions, the pairs refused for rd and for rs1, and a pair
+       split by a window end
+   * - ``itlb_superpage``, ``itlb_asid_switch``, ``itlb_global``
+     - a hit on a 2 MiB, 1 GiB or 512 GiB page, a satp write to another
+       ASID, a hit on a global entry under a second ASID
+   * - ``early_redirect_false_slot``
+     - a predicted-taken slot that holds no control transfer
+   * - ``exc_page_fault``, ``exc_access_fault``, ``exc_illegal``,
+       ``exc_illegal_rvc``, ``exc_illegal_straddle``
+     - exception micro-ops of each cause, an illegal RVC, an illegal word
+       across a line end
+   * - ``exc_fault_second_part``, ``exc_fault_sequential``
+     - a fault on the second page of a straddle (tval is pc + 2), a fault
+       reached by falling off a page
+   * - ``exc_first_after_reset``
+     - a fault on the first instruction after reset
+   * - ``noncanonical_sv39``, ``noncanonical_sv48``, ``pa_above_range_m``,
+       ``pa_above_range_bare``
+     - a non-canonical PC under each mode, a PC at or above 2^48 in M-mode
+       and under Bare
+   * - ``flush_fence_i``, ``flush_sfence_vma``, ``flush_satp``,
+       ``flush_priv``, ``flush_interrupt``
+     - a flush of each kind
+   * - ``smc_next_instruction``
+     - a patch of the instruction right after fence.i
+   * - ``flush_restores_committed_history``
+     - a flush after a block with a taken transfer has committed
+   * - ``flush_ftq_full``
+     - a flush while the FTQ is full
+   * - ``flush_fill_in_flight``, ``fence_i_fill_in_flight``
+     - a flush while a fill is outstanding, whose beats return after it,
+       and the same for fence.i
+   * - ``resolve_at_retire``
+     - a resolution and the retirement of its micro-op in one cycle
+   * - ``rename_backpressure``, ``arready_backpressure``,
+       ``ptw_backpressure``, ``axi_interleave``
+     - valid lanes held by a low ready, an AR or L2 TLB request held, R
+       beats of two IDs interleaved
+   * - ``axi_error_fault``
+     - an access fault from an R beat with an error response
+   * - ``reset_mid_traffic``, ``reset_fill_in_flight``,
+       ``access_first_cycle_after_reset``
+     - reset with micro-ops in flight, reset with an AXI read outstanding,
+       every ready input high in the first cycle after release
+
 Open points
 -----------
 
