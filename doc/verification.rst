@@ -387,10 +387,6 @@ Build
 - The outputs are ``sw/NAME.elf``, ``sw/NAME.commits`` and the listing
   ``sw/NAME.dump``, all git-ignored.
 
-The harness memory is 256 MiB of RAM at 0x8000_0000, as in Spike. No other
-physical address holds memory, so the L2 model must answer a read of any
-other address with an error response. ``noncanonical`` relies on this.
-
 Trace format
 ~~~~~~~~~~~~
 
@@ -428,7 +424,10 @@ A trap adds ``core   0: exception trap_NAME, epc 0xEPC``, followed by
 ``core   0:           tval 0xT`` when the trap writes tval (every fault, but
 not ecall). An instruction that faults on fetch or decode has no commit
 line, and the next commit line is the first instruction of the handler.
-Lines taken from the ``page_fault``, ``sv39`` and ``smc`` traces:
+Lines from the ``page_fault``, ``sv39`` and ``smc`` traces (a page fault
+and the first two instructions of its handler, the second a load, a satp
+write, an sfence.vma with operands, and a store to code followed by
+fence.i):
 
 .. code-block:: text
 
@@ -436,27 +435,16 @@ Lines taken from the ``page_fault``, ``sv39`` and ``smc`` traces:
    core   0: exception trap_instruction_page_fault, epc 0x0000000010008000
    core   0:           tval 0x0000000010008000
    core   0: 3 0x00000000800020f4 (0x0000e297) x5  0x00000000800100f4
-   core   0: 3 0x0000000080002138 (0x18039073) c384_satp 0x8000100000080011
-   core   0: 1 0xffffffc080002092 (0x13de0073)
-   core   0: 3 0x0000000080002004 (0x00113023) mem 0x0000000080006ff0 0x0000000080000032
+   core   0: 3 0x00000000800020f8 (0x2742b283) x5  0x0000000080010000 mem 0x0000000080010368
+   core   0: 3 0x0000000080002140 (0x18039073) c384_satp 0x8000100000080011
+   core   0: 1 0xffffffc080002098 (0x13de0073)
+   core   0: 3 0x000000008000202c (0x00732023) mem 0x0000000080002180 0x00200513
    core   0: 3 0x0000000080002030 (0x0000100f)
 
-The back-end model derives its flushes from the trace:
-
-- a trap line gives an exception flush whose restart PC is the next commit
-  line's PC
-- a change of ``P`` without a trap line follows an mret or sret and gives a
-  privilege change flush
-- ``fence.i`` (``0x0000100f``) gives a fence.i flush
-- ``sfence.vma`` (``inst & 0xfe007fff == 0x12000073``) gives an sfence.vma
-  flush with VA and ASID operands taken from rs1 and rs2, which are the
-  values the trace last wrote to those registers
-- a write of ``c384_satp`` gives a satp write flush
-
 The traces hold no interrupts. Every store that writes code or a page table
-is made in M-mode, so its address is physical. The harness must apply the
-stores of the trace to its memory as they retire, because ``smc`` patches
-code and the paged programs build their page tables at run time.
+is made in M-mode, so its address in the trace is physical. The paged
+programs build their page tables at run time, so the L2 TLB model walks
+tables that exist only through the stores of the trace.
 
 Program list
 ~~~~~~~~~~~~
