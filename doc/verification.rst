@@ -509,7 +509,7 @@ Program list
        1 GiB and 2 MiB pages, a straddle onto a page missing from the ITLB,
        a taken jump that straddles a page, sfence.vma with operands, and
        satp writes between two ASIDs
-     - 2,627 and 3,168
+     - 2,630 and 3,171
    * - ``page_fault``
      - fetch from an unmapped page, a page without X, a U page from S, an S
        page from U, a page with A clear, fall-through into an unmapped page,
