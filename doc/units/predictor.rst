@@ -285,6 +285,29 @@ the next prediction of every block. In the second half every fourth update
 runs against a prediction read of its own bank in every cycle, so that only
 the 16-cycle force lets it through.
 
+``make test_bp SEED=1`` gave the following counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - result
+     - count
+   * - correct-path blocks checked
+     - 7,995
+   * - allocations checked
+     - 10,689
+   * - restarts checked (mispredicts and flushes)
+     - 375
+   * - blocks after reset checked at ``boot_pc``
+     - 2
+   * - allocations in the 400-cycle trained window
+     - 400, with no override
+   * - BTB and base table updates checked
+     - 4,000, of which 966 round-robin replacements
+   * - cycles with an update forced
+     - 578
+
 Known limits
 ------------
 
