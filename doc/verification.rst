@@ -587,6 +587,37 @@ second page of the page straddle, and ``0x80002080`` in ``rvc`` holds the
 second half of a straddle across a line end. The list takes about 100
 seconds of simulation on one core.
 
+Corner cases and targets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - requirement
+     - runs
+   * - 32-bit instruction across a page boundary, ITLB miss on the second
+       page
+     - ``sv39``, ``sv48``, ``straddle_itlb_miss``, ``sv39_axi_errors``
+   * - fence.i after a store to a line that the micro-op cache holds
+     - ``smc``, ``fence_i_slow_fill``, ``smc_random``, through the
+       I-cache until the micro-op cache is built
+   * - flush while an I-cache fill is in flight, fill returning afterwards
+     - ``flush_fill_in_flight``, ``reset_fill_in_flight``
+   * - corrector sum exactly at threshold while the threshold counter
+       saturates
+     - none yet, the corrector is not built
+   * - return stack overflow under mispredicted nesting
+     - ``calls``, ``calls_backpressure``, ``resolve_at_retire``
+   * - 7.2 micro-ops a cycle on loop kernels
+     - ``loops``, ``ubtb16``, ``ubtb32``, ``rvc_loop``
+   * - conditional MPKI within 3% of the model
+     - the runs with default traffic
+   * - redirect latency of 8 and 12 cycles
+     - checked by the harness on every run
+   * - micro-op cache hit rate of 90% up to 3,000 micro-ops
+     - ``uop3k``, once the micro-op cache is built
+
 Cover points
 ~~~~~~~~~~~~
 
