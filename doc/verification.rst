@@ -603,7 +603,7 @@ Corner cases and targets
      - ``smc``, ``fence_i_slow_fill``, ``smc_random``, through the
        I-cache until the micro-op cache is built
    * - flush while an I-cache fill is in flight, fill returning afterwards
-     - ``flush_fill_in_flight``, ``reset_fill_in_flight``
+     - ``flush_fill_in_flight``
    * - corrector sum exactly at threshold while the threshold counter
        saturates
      - none yet, the corrector is not built
