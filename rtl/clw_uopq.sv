@@ -38,16 +38,15 @@ module clw_uopq
     $error("clw_uopq needs power-of-two LANES and ENTRIES of at least 2 * LANES");
   end
 
-  ptr_t wr_ptr_q;
-  ptr_t rd_ptr_q;
+  ptr_t   wr_ptr_q;
+  ptr_t   rd_ptr_q;
   count_t count_q;
-  clw_uop_t [ROWS-1:0] bank_q[LANES];
 
   // FLOW CONTROL
   count_t write_count;
   count_t read_count;
-  logic write_fire;
-  logic read_fire;
+  logic   write_fire;
+  logic   read_fire;
 
   // Ready looks only at the registered count, so rename_ready has no path to
   // decode in the same cycle. A queue that drains this cycle is seen full.
@@ -89,38 +88,35 @@ module clw_uopq
     end
   end
 
-  // BANK WRITE
+  // BANKS
   bank_t wr_bank_base;
-
-  assign wr_bank_base = wr_ptr_q[BANK_WIDTH-1:0];
-
-  for (genvar bank = 0; bank < LANES; bank++) begin : g_write
-    bank_t lane;
-    row_t  row;
-    logic  enable;
-
-    assign lane   = bank_t'(bank) - wr_bank_base;
-    assign row    = row_t'((wr_ptr_q + ptr_t'(lane)) >> BANK_WIDTH);
-    assign enable = uopq_dec_ready && dec_uopq_valid[lane];
-
-    always_ff @(posedge clk) begin
-      if (enable) bank_q[bank][row] <= dec_uopq_uop[lane];
-    end
-  end
-
-  // BANK READ
   bank_t rd_bank_base;
   clw_uop_t [LANES-1:0] bank_head;
 
+  assign wr_bank_base = wr_ptr_q[BANK_WIDTH-1:0];
   assign rd_bank_base = rd_ptr_q[BANK_WIDTH-1:0];
 
-  for (genvar bank = 0; bank < LANES; bank++) begin : g_read
-    bank_t offset;
-    row_t  row;
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+    bank_t wr_lane;
+    bank_t rd_offset;
+    row_t wr_row;
+    row_t rd_row;
+    logic wr_enable;
+    clw_uop_t [ROWS-1:0] rows_q;
 
-    assign offset = bank_t'(bank) - rd_bank_base;
-    assign row = row_t'((rd_ptr_q + ptr_t'(offset)) >> BANK_WIDTH);
-    assign bank_head[bank] = bank_q[bank][row];
+    assign wr_lane = bank_t'(bank) - wr_bank_base;
+    assign wr_row = row_t'((wr_ptr_q + ptr_t'(wr_lane)) >> BANK_WIDTH);
+    assign wr_enable = uopq_dec_ready && dec_uopq_valid[wr_lane];
+
+    always_ff @(posedge clk) begin
+      for (int row = 0; row < ROWS; row++) begin
+        if (wr_enable && wr_row == row_t'(row)) rows_q[row] <= dec_uopq_uop[wr_lane];
+      end
+    end
+
+    assign rd_offset = bank_t'(bank) - rd_bank_base;
+    assign rd_row = row_t'((rd_ptr_q + ptr_t'(rd_offset)) >> BANK_WIDTH);
+    assign bank_head[bank] = rows_q[rd_row];
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
