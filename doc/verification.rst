@@ -524,6 +524,11 @@ Program list
      - reserved 32-bit and RVC encodings, Zbc and Q instructions, an illegal
        word across a line end and one at a branch target
      - 367, 11 traps
+   * - ``amo``
+     - every AMO as word and double with its result checked, rd equal to rs1
+       or rs2, rd x0, six AMOs in a row, an AMO last in its window and
+       before a taken branch, and an LR and SC loop
+     - 261
 
 ``sv39``, ``sv48``, ``page_fault`` and ``noncanonical`` run their cases as
 phases. M-mode enters each phase with mret and checks the trap that ends it
