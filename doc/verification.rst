@@ -661,6 +661,9 @@ Cover points
        ``fuse_rejected_rs1``, ``fuse_across_window``
      - the two fusions, the pairs refused for rd and for rs1, and a pair
        split by a window end
+   * - ``amo_crack``, ``amo_lane_limit``, ``amo_window_end``
+     - a cracked AMO, a decode cycle cut by the 8-lane limit, an AMO whose
+       second half ends its block
    * - ``itlb_superpage``, ``itlb_asid_switch``, ``itlb_global``
      - a hit on a 2 MiB, 1 GiB or 512 GiB page, a satp write to another
        ASID, a hit on a global entry under a second ASID
