@@ -97,8 +97,9 @@ run looks like this::
    * - ``--interrupts N``
      - interrupt flushes after N instructions chosen at random
    * - ``--reset-at CYCLE``
-     - reset in mid-traffic at CYCLE, or at a random cycle from 6,000 to
-       12,000 with ``random``
+     - reset in mid-traffic at CYCLE, or with ``random`` up to 20 cycles
+       after a random record from 10% to 60% of the trace retires. A run
+       that ends before its reset fails
    * - ``--watchdog N``
      - fails after N cycles without a retirement, 20,000 by default
    * - ``--max-cycles N``
@@ -333,11 +334,8 @@ described with their sources.
    * - run
      - setting
    * - ``top_PROGRAM_1``
-     - every program with default settings: ``loops_short``, ``calls``,
-       ``indirect``, ``rvc``, ``rvc_loop``, ``fusion``, ``illegal``,
-       ``smc``, ``sv39``, ``sv48``, ``page_fault``, ``noncanonical``,
-       ``loop_exit``, ``straight``, ``uop3k``, ``ubtb16``, ``ubtb32``,
-       ``ubtb40``
+     - every program that ``make programs`` builds, with default settings,
+       except ``loops``, which runs only as the throughput target
    * - ``top_stress_*``
      - rename backpressure, random retire width and execute delay, random
        and interleaved AXI with latency up to 60, random L2 TLB latency and

@@ -22,25 +22,11 @@ $(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) 
 # TOP-LEVEL TEST LIST
 # One run per line: name, program, then harness options. Every run prints its
 # own PASS or FAIL line, and the target fails when any run fails.
-HARNESS_TESTS := \
-  top_loops_short_1:loops_short:--seed~1 \
-  top_calls_1:calls:--seed~1 \
-  top_indirect_1:indirect:--seed~1 \
-  top_rvc_1:rvc:--seed~1 \
-  top_rvc_loop_1:rvc_loop:--seed~1 \
-  top_fusion_1:fusion:--seed~1 \
-  top_illegal_1:illegal:--seed~1 \
-  top_smc_1:smc:--seed~1 \
-  top_sv39_1:sv39:--seed~1 \
-  top_sv48_1:sv48:--seed~1 \
-  top_page_fault_1:page_fault:--seed~1 \
-  top_noncanonical_1:noncanonical:--seed~1 \
-  top_loop_exit_1:loop_exit:--seed~1 \
-  top_straight_1:straight:--seed~1 \
-  top_uop3k_1:uop3k:--seed~1 \
-  top_ubtb16_1:ubtb16:--seed~1 \
-  top_ubtb32_1:ubtb32:--seed~1 \
-  top_ubtb40_1:ubtb40:--seed~1 \
+# Every program of the suite runs once with default settings. The long loops
+# kernel runs only as the throughput target.
+HARNESS_PROGRAM_RUNS = $(foreach program,$(filter-out loops,$(SW_PROGRAMS)),top_$(program)_1:$(program):--seed~1)
+
+HARNESS_TESTS = $(HARNESS_PROGRAM_RUNS) \
   top_stress_calls_2:calls:--seed~2~--rename-backpressure~--retire-random~--execute-delay~1:20~--axi-random~--axi-interleave~--axi-latency~2:40~--interrupts~40 \
   top_stress_indirect_3:indirect:--seed~3~--rename-backpressure~--retire-random~--execute-delay~1:20~--axi-random~--axi-interleave~--axi-latency~2:40~--interrupts~40 \
   top_stress_smc_4:smc:--seed~4~--rename-backpressure~--retire-random~--execute-delay~1:12~--axi-random~--axi-interleave~--axi-latency~2:60~--interrupts~10 \
@@ -55,8 +41,7 @@ HARNESS_TESTS := \
   top_reset_calls_10:calls:--seed~10~--reset-at~random~--axi-latency~2:40~--axi-interleave~--interrupts~10
 
 # Programs whose conditional mispredicts count towards the suite's MPKI
-HARNESS_MPKI_RUNS := $(filter-out top_stress_% top_interrupt_% top_rresp_% top_reset_% top_target_%, \
-  $(foreach test,$(HARNESS_TESTS),$(firstword $(subst :, ,$(test)))))
+HARNESS_MPKI_RUNS = $(foreach test,$(HARNESS_PROGRAM_RUNS),$(firstword $(subst :, ,$(test))))
 HARNESS_MPKI_TOLERANCE := 3
 
 test_top: $(HARNESS_BIN)

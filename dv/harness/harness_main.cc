@@ -59,6 +59,7 @@ void usage() {
       "  --tlb-random             random L2 TLB request ready\n"
       "  --interrupts N           N interrupt flushes at random instructions\n"
       "  --reset-at CYCLE|random  reset in mid-traffic, then resume at the next instruction\n"
+      "                           (random: soon after a record from 10% to 60% of the trace retires)\n"
       "  --watchdog N             fail after N cycles without a retirement (default 20000)\n"
       "  --max-cycles N           fail after N cycles (default 20000000)\n"
       "  --min-uops-per-cycle X   fail when micro-ops per cycle fall below X\n");
@@ -307,9 +308,12 @@ int main(int argc, char** argv) {
   TlbModel tlb(memory, random, failures, options.tlb);
   BackendModel backend(trace, memory, axi, random, failures, options.backend);
 
+  // A random reset comes a few cycles after a record between 10% and 60% of
+  // the trace retires, so that traffic is in flight whatever the run length
   uint64_t reset_at = options.reset_at;
+  uint64_t reset_after_insts = 0;
   if (options.reset_random) {
-    reset_at = random.range(6000, 12000);
+    reset_after_insts = random.range(trace.records.size() / 10 + 1, trace.records.size() * 6 / 10 + 1);
   }
 
   uint64_t cycle = 0;
@@ -325,7 +329,6 @@ int main(int argc, char** argv) {
   uint64_t uopc_hits = 0;
   uint64_t uopc_misses = 0;
   uint64_t uopc_conflicts = 0;
-  uint64_t rename_cycles = 0;
   uint64_t resets = 0;
   BackendDrive drive;
 
@@ -423,9 +426,6 @@ int main(int argc, char** argv) {
     if (in_reset && (rename_valid || top->axi_arvalid || top->ptw_req_valid)) {
       failures.report(cycle, "rename valid, ARVALID or L2 TLB request while rst_n is low");
     }
-    if (top->rename_ready && valid_lanes > 0) {
-      ++rename_cycles;
-    }
     const bool ar_fire = top->axi_arvalid && arready;
     if (!in_reset) {
       if (ar_fire) {
@@ -492,6 +492,10 @@ int main(int argc, char** argv) {
     }
     release_cycle = false;
 
+    if (reset_after_insts != 0 && backend.figures().insts_retired >= reset_after_insts) {
+      reset_at = cycle + random.range(1, 20);
+      reset_after_insts = 0;
+    }
     if (backend.figures().uops_retired != retired_before) {
       retired_before = backend.figures().uops_retired;
       last_progress = cycle;
@@ -566,9 +570,11 @@ int main(int argc, char** argv) {
     failures.report(cycle, "%.3f micro-ops per cycle, below the target of %.2f", per_cycle(figures.uops_retired),
                     options.min_uops_per_cycle);
   }
+  if ((options.reset_random || options.reset_at != 0) && resets == 0) {
+    failures.report(cycle, "the run ended before the reset in mid-traffic");
+  }
   if (!backend.done() && failures.count() == 0) {
     failures.report(cycle, "run ended before the trace did, %s", backend.position().c_str());
   }
-  (void)rename_cycles;
   return finish(options, failures);
 }
