@@ -49,19 +49,19 @@ lint-slang: tools
 	@echo "lint: slang clean"
 
 # ELABORATION
+# check -assert finds loops, multiple drivers and used nets without a driver.
 # Latches and undriven outputs only warn in Yosys, so they are selected and
-# asserted absent. Memory ports are left out of check because its loop search
-# takes over a minute on them, and no loop through a RAM read port is expected.
+# asserted absent. Internal nets left undriven are found by lint.
 ELAB_SCRIPT := read_slang -F $(RTL_F) --top $(TOP); \
   hierarchy -check -top $(TOP); \
   proc; \
   flatten; \
   opt_clean; \
-  check -assert t:$$memrd_v2 t:$$memwr_v2 %u %n; \
+  check -assert; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   setundef -undriven -anyseq; \
   opt_clean; \
-  select -assert-none t:$$anyseq %co w:* %i
+  select -assert-none t:$$anyseq %co o:* %i
 
 elab: tools
 	@mkdir -p $(BUILD)/elab
@@ -78,7 +78,8 @@ test: tools
 	@rm -rf $(BUILD)/tests
 	@mkdir -p $(BUILD)/tests
 	@$(MAKE) --no-print-directory -k test-logs
-	$(PYTHON) scripts/test_summary --logs $(BUILD)/tests --known $(KNOWN_ISSUES) $(TEST_STEPS)
+	$(PYTHON) scripts/test_summary --logs $(BUILD)/tests --known $(KNOWN_ISSUES) $(TEST_STEPS) \
+	  | tee $(BUILD)/tests/summary.txt
 
 test-logs: $(TEST_STEPS:%=$(BUILD)/tests/%.log)
 
