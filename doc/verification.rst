@@ -572,7 +572,7 @@ Run list
 one per line: a name, a program, a seed and ``clw_harness`` options (see
 Running). Blank lines and lines starting with ``#`` are skipped. A
 ``# covers:`` line names the cover points that the runs below it are meant
-to hit. The runs fall into four groups:
+to hit. The runs fall into three groups:
 
 - every program with default traffic. These runs form the suite for the
   conditional MPKI target, and ``loops``, ``ubtb16``, ``ubtb32`` and
