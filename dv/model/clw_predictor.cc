@@ -400,7 +400,7 @@ ClwRetireInfo ClwPredictor::retire(const ClwCommit& commit) {
     ras.apply(outcome.kind, commit.pc + outcome.length);
   }
 
-  // End of block_
+  // End of block
   const bool reached_end = last >= block_.end_offset || last >= kLastHalfword;
   if (outcome.taken) {
     close_block(true, last, outcome.kind, outcome.target);
