@@ -163,7 +163,10 @@ Self-test
 - BTB insertion into a free slot, above and below slot 0, false-slot
   removal, invalidation of an empty entry, and round-robin replacement
 - conditional mispredicts of a ten-iteration loop over three passes
-- the block after a straddling instruction starting at the window base
+- the block after a straddling instruction starting at the window base, and
+  the empty block when its taken slot lies below the first instruction
+- outcomes read from records with and without a trap, stack kinds of
+  ``jalr``, the base table index, and the commit log reader
 - fusion cases, including ``lui a0, X`` then ``addi a0, a1, 4``, which must
   not fuse, AMO cracking, register and immediate fields, exception
   micro-ops and packing
@@ -207,13 +210,15 @@ specification settles it.
 - A conditional branch whose target is its own sequential successor looks
   not taken in a commit trace. The model counts it not taken and leaves
   history alone.
-- A ``jalr`` followed by a trap at its target needs ``trap_epc``, or the
-  model takes the handler as its target.
+- A ``jalr`` followed by a trap at its target is resolved from
+  ``trap_epc``. Without the exception line the model would take the
+  handler as its target.
 - Predecode drops the taken prediction of a block whose last instruction
   straddles into a window that the I-cache did not deliver, and restarts at
   the next window base. That depends on fetch timing, so the model does not
   follow it, and the RTL can count mispredicts there that the model does
   not.
 - The round-robin BTB counter is assumed to be zero after reset.
-- ``c.addi16sp`` and ``c.addi4spn`` expand to ``addi``, so ``lui sp, X``
-  followed by ``c.addi16sp`` fuses in the model.
+- ``c.addi16sp`` expands to ``addi sp, sp, imm``, so ``lui sp, X``
+  followed by ``c.addi16sp`` fuses in the model, although the fusion rule
+  names only ``c.addi``.
