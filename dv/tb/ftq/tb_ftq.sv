@@ -336,7 +336,13 @@ module tb_ftq;
     end
 
 
-    // Commit, one block in order, only once it is retired
+    // Commit, one block in order, only once it is retired, and in the first
+    // cycle that the retirements allow
+    if (!ftq_bp_commit.valid && commit_count < model_queue.size() && committable(
+            model_queue[commit_count]
+        )) begin
+      fail($sformatf("block %0d retired but not committed", model_queue[commit_count].seq));
+    end
     if (ftq_bp_commit.valid) begin
       if (commit_count >= model_queue.size()) fail("commit with no block left");
       else begin

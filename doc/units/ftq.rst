@@ -1,0 +1,396 @@
+FTQ, return stack and recovery
+==============================
+
+The fetch target queue (``clw_ftq``) holds every predicted block from its s0
+allocation until the predictor has trained on it. Fetch reads it in order,
+the back end retires against it, and it sends each committed block to the
+predictor once. The return stack (``clw_ras``) keeps a committed copy and
+the speculative pushes of blocks in flight, and it restores the exact view
+of any block. The recovery unit (``clw_recover``) picks one request per
+cycle from the flush, the two resolution ports and predecode, changes the
+FTQ at that clock edge, and restarts the predictor one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - module
+     - contents
+     - storage
+   * - ``clw_ftq``
+     - pointers, entry state, commit tracking, update record
+     - flops, 2 ``clw_ram_1r1w`` of 48 rows
+   * - ``clw_ras``
+     - committed stack, speculative pushes, stack map, checkpoints
+     - flops, 1 ``clw_ram_1r1w`` of 48 rows
+   * - ``clw_recover``
+     - arbitration, pending request, restart and redirect records
+     - flops
+
+Queue entries
+-------------
+
+Each of the 48 entries holds the fields below. Fields that only the update
+reads sit in a RAM that is read at the next update pointer in every cycle,
+so the row of the current update pointer is always on its output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - field
+     - storage
+     - written by
+   * - start PC
+     - flops
+     - allocation at s0
+   * - history checkpoint
+     - RAM, 366 bits
+     - allocation at s0, read by recovery
+   * - end offset, taken, kind, target
+     - flops
+     - s2, then a mispredict, early redirect or flush cut
+   * - slot valid and offset
+     - flops
+     - s2, used to match resolutions to slots
+   * - slots, metadata, BTB hit and way
+     - RAM, 215 bits
+     - s2, read by the update
+   * - final
+     - flops
+     - set at s2, cleared at allocation
+   * - cut
+     - flops
+     - set by a mispredict or flush cut, the block then completes when its
+       end offset retires
+   * - slot executed, taken, false
+     - flops
+     - resolutions, early redirects, cleared by cuts
+
+Pointers
+--------
+
+Every pointer is an entry index with a wrap bit above it. They stay in the
+order below, oldest first, and the allocation pointer is never more than 48
+entries past the update pointer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - pointer
+     - moves
+   * - update
+     - by one when ``bp_ftq_update_ready`` takes the record
+   * - commit
+     - by one in a cycle with ``ftq_bp_commit.valid``
+   * - fetch
+     - by one when ``fetch_ftq_ready`` takes the block, and back to the
+       allocation pointer at a drop
+   * - allocation
+     - by one at an s0 allocation, to ``ftq_idx + 1`` at an override, to the
+       kept block plus one at a mispredict, early redirect or flush
+
+``ftq_bp_full`` is set when 48 entries are held, during recovery and before
+``ifu_init_done``. An s2 record is written only to an entry between the fetch
+and allocation pointers that is not yet final. A record that fails this test
+comes from a predictor pipeline killed by a restart and is ignored.
+
+Commit and update
+-----------------
+
+We track the last retired micro-op (entry, offset, end-of-block flag) from
+the highest valid retire lane, together with a flag that its block has not
+committed yet. The block at the commit pointer commits when that micro-op
+belongs to a younger block, carries ``eob``, or sits at or past the end
+offset of a cut block. The decision uses registered state, so a block
+commits at the earliest one cycle after its last retirement, and the commit
+pointer takes one block a cycle.
+
+Note that the offset rule applies only to cut blocks. Both halves of a
+cracked AMO carry one offset, and only the second carries ``eob``, so the
+first half must not complete a block whose end was predicted.
+
+A commit drives ``ftq_bp_commit`` with the block's end transfer
+(``branch_pc`` is the last halfword of the end) and the push or pop of that
+transfer to the committed return stack. The update record is filled as the
+package comments say. ``slot_exec`` and ``slot_taken`` come from the
+resolutions of the slot's offset, and ``slot_false`` from an early redirect
+of kind ``CTI_NONE`` at the predicted taken slot. The end fields are those of
+the (possibly cut) block. A cut that is not taken leaves ``end_kind`` as the
+resolution gave it, and a flush cut sets it to ``CTI_NONE``.
+
+Recovery
+--------
+
+``rec_ifu_kill`` is the OR of the flush and both mispredict flags at the
+ports, gated by ``ifu_init_done``. Only one request is applied per cycle:
+
+1. a flush
+2. the older mispredict, by distance from the commit pointer and then by
+   offset
+3. an early redirect from predecode, for a fetched entry, when no kill, no
+   pending request and no flush wait is present
+
+Within the request cycle the FTQ applies retirements, then the outcomes of
+every resolution, then the cut of every mispredict (the lowest offset wins
+within an entry), then the drop. Each mispredict cuts its block at the
+branch with the resolution's direction, kind and target and clears the
+outcomes of younger slots. A younger mispredict in another block is cut and
+then dropped with that block.
+
+The restart record follows one cycle later, in the cycle the checkpoint read
+returns. By then the cut at the request edge has fixed the end of the kept
+block, so every source replays that end on the block's history checkpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - value
+   * - ``pc``
+     - ``flush.pc`` for a flush, ``pd_rec_early.target`` for an early
+       redirect, and for a mispredict the end target if taken, else
+       ``window + 2 * (end + 1)``
+   * - ``use_committed``
+     - set only for a flush that keeps no uncommitted block
+   * - ``ckpt``
+     - history checkpoint of the kept block
+   * - ``apply_taken``
+     - end taken flag of the kept block
+   * - ``branch_pc``, ``target``
+     - ``window + 2 * end`` and the end target of the kept block
+
+With ``use_committed`` set, the checkpoint fields are zero.
+``rec_ifu_redirect`` carries the same PC, the source and the kept entry in the
+same cycle. ``rec_bp_hold`` and ``ftq_bp_full`` are set in that cycle, so the
+predictor allocates nothing for a block it is about to drop.
+``perf_mispredict`` and ``perf_early_redirect`` pulse with the restart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - any request
+   * - c0
+     - kill, arbitration, checkpoint reads, cut and drop at the edge
+   * - c1
+     - restart and redirect, return stack restore at the edge
+   * - c2
+     - s0 of the new path, ``bp_obs_restart_s0`` and the observation points
+
+Flush
+-----
+
+A flush names no entry. At the flush edge the FTQ takes the last retired
+micro-op including the retirements of that cycle. If its block has not
+committed, the block is kept. It is cut after that micro-op unless the
+micro-op carries ``eob``, is past the end of a cut block, or is a branch that
+mispredicts in the same cycle, whose resolution then sets the end. The cut is
+not taken, targets the sequential successor and clears the outcomes of
+younger slots. Every younger entry is dropped. With no retired micro-op left
+uncommitted, every entry from the commit pointer is dropped and the redirect
+reports ``keep_none``.
+
+A flush that keeps a block restarts from that block's checkpoint and its
+end, exactly like a mispredict, and the return stack restores the block's
+view plus the op of its end. We deviate here from a restart from the
+committed state. A branch that mispredicts and retires in the flush cycle
+changes the end to a taken transfer that the predictor never saw, so its
+committed copy moves past history buffer bits that nobody wrote. The
+checkpoint restart writes them. It also needs no wait for the commit
+pointer, so every flush restarts at c1. A flush that keeps no uncommitted
+block restarts from the committed state, which then holds every retired
+block because the tracked block has committed.
+
+Return stack
+------------
+
+The committed stack is 32 entries of 64 bits with a 5-bit pointer and
+follows the architectural rules at every commit. The speculative state keeps
+one pushed address per FTQ entry, a map of the 32 stack positions and a
+speculative ``tos``. A map position either reads the committed stack or
+names the FTQ entry whose push wrote it. An s2 op pops by moving ``tos``
+and pushes by writing its address into its own entry's slot and pointing the
+map position above ``tos`` at that entry.
+
+The map and ``tos`` are written to the checkpoint RAM at the s2 of every
+block, before its own op. A restore reads that row at c0 and applies the
+redirecting branch's push or pop at c1. Positions that name an entry older
+than the commit pointer are turned back into committed positions, and
+positions that name the entry committing in the same cycle are turned back
+as well. A committed position holds the same address as the push it
+replaces, because no newer committed push can have written that position
+while the checkpoint still named it.
+
+The view is exact under overflow and wrong-path pushes because a pushed
+address is never overwritten while any live map names it. An entry's
+address slot is rewritten only when that FTQ entry is reused, and by then
+every map that named it has either committed the push or been dropped. A
+flush restore points every position at the committed stack and takes the
+committed ``tos`` after the commit of the same cycle.
+
+``ras_bp_top`` is read from the registered map and ``tos``, so it includes
+every op up to the previous cycle. ``ras_obs_tos`` and ``ras_obs_stack`` show
+the speculative view. Nothing reads ``ras_obs_stack`` outside the checker,
+so synthesis removes its 32 multiplexers.
+
+Links between the three units
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - signal
+     - cycle
+     - meaning
+   * - ``rec_ftq_flush``
+     - c0
+     - flush at the ports, after ``ifu_init_done``
+   * - ``rec_ftq_drop_valid``, ``rec_ftq_drop_idx``
+     - c0
+     - winning mispredict or early redirect, keep entries up to the index
+   * - ``rec_ftq_early``
+     - c0
+     - accepted early redirect, cuts its entry
+   * - ``rec_ftq_ckpt_read``, ``rec_ftq_ckpt_idx``
+     - c0
+     - history checkpoint read, also latches the index for ``ftq_rec_window``
+   * - ``rec_ras_ckpt_read``, ``rec_ras_ckpt_idx``
+     - c0
+     - return stack checkpoint read
+   * - ``ftq_rec_flush_keep``, ``ftq_rec_flush_idx``
+     - c0
+     - block of the last retired micro-op, with this cycle's retirements,
+       and whether it is still uncommitted
+   * - ``ftq_rec_ckpt``, ``ftq_rec_window``, ``ftq_rec_end_*``
+     - c1
+     - checkpoint, aligned window and end of the read entry after the cut
+   * - ``ftq_rec_commit_idx``, ``ftq_rec_fetched``
+     - any
+     - base of the age compare and the number of fetched blocks
+   * - ``rec_ftq_hold``
+     - c1
+     - no allocation, no s2 write
+   * - ``rec_ras_restore_*``
+     - restart
+     - restore from the checkpoint plus one op, or from the committed stack
+   * - ``ftq_ras_commit_*``, ``ftq_ras_oldest_idx``
+     - any
+     - committed block's op and the commit pointer
+
+We rely on the predictor killing its s1 and s2 blocks at
+``rec_bp_restart.valid``. ``bp_ftq_pred_s2.valid`` and ``ftq_idx`` also write
+the return stack checkpoint.
+
+Verification
+------------
+
+Both unit testbenches run under Verilator with ``--assert``, random initial
+state and the two bound checkers.
+
+``make test_ras`` drives ``clw_ras`` alone against an architectural stack
+model. The expected view is the committed model stack with the op of every
+block in flight replayed on top, compared in full (32 entries and ``tos``)
+in every cycle outside a recovery. Its phases mix ops, build call chains
+deeper than 32, pop past the bottom and alternate nesting, with redirects of
+any block in flight (including the one committing in the restore cycle),
+stale s2 ops in the restore cycle and flushes that drain before the
+committed restore. A reset is applied in mid-traffic.
+
+``make test_ftq`` drives ``clw_ftq``, ``clw_ras`` and ``clw_recover`` with a
+predictor, fetch, predecode and back end written in the testbench. A block
+model from the interface and prediction notes predicts every fetch block,
+update record, commit, restart and redirect, ``rec_ifu_kill`` in the request
+cycle, the allocation index and the full flag. A block must commit in the
+first cycle in which the model's retirements allow it, and never earlier. It also predicts the return
+stack view in every cycle outside recovery. Seven phases of 6,000 cycles
+cover mixed traffic, call-heavy and return-heavy code (return stack overflow
+under mispredicted nesting), an update port held low for hundreds of cycles
+(FTQ full, flushes under a full FTQ), two mispredicts in one cycle, frequent
+flushes of every kind, and a reset in mid-traffic followed by an init sweep.
+The run fails unless each directed case below was reached. Every flush
+restart is checked against the kept block's checkpoint and end, or the
+committed state when nothing is kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - case (seed 1)
+     - count
+     - result
+   * - two mispredicts in one cycle, the older applied
+     - 99
+     - pass
+   * - mispredict clearing an executed younger slot
+     - 133
+     - pass
+   * - resolution and retirement in one cycle
+     - 10,395
+     - pass
+   * - cycles with 48 entries held and the update stalled
+     - 4,629
+     - pass
+   * - flush with 48 entries held
+     - 29
+     - pass
+   * - flush with a mispredicted branch retiring in the same cycle
+     - 15
+     - pass
+   * - flushes of all six kinds
+     - all
+     - pass
+   * - committed return stack overflows
+     - 62
+     - pass
+
+Seeds 1 to 16 of ``test_ftq`` and 1 to 4 of ``test_ras`` pass. One-line
+faults in the flush cut, the age compare, the slot clearing and the
+``eob`` commit rule each made ``test_ftq`` fail, and faults in the restore
+range check and the commit cleanup each made ``test_ras`` fail.
+
+The checkers assert the pointer order, that no entry is allocated while 48
+are held, that the update and commit pointers move only with their
+handshakes, that fetch and update records stay stable until taken, that
+nothing moves before ``ifu_init_done``, and that every return stack restore
+equals the view recorded at the block's checkpoint plus its op.
+
+Formal proof
+------------
+
+``clw_ftq`` takes an ``ENTRIES`` parameter so that the pointer order can be
+proved at four entries. ``dv/formal/ftq/clw_ftq_order.sby`` binds a module
+that assumes the back-end port rules (retirements name fetched blocks in
+order and never a block in the cycle it commits, a redirect names a fetched
+block no older than the last retired micro-op, s2 names a real entry) and
+asserts as immediate assertions:
+
+- every pointer index is below ``ENTRIES``
+- update, commit, fetch and allocation stay in that order, at most
+  ``ENTRIES`` apart
+- no allocation while ``ENTRIES`` blocks are held
+- the last retired block, while uncommitted, lies between the commit and
+  fetch pointers
+
+SymbiYosys with smtbmc and yices proves all of them by k-induction at depth
+8, so the proof is unbounded. Run it from its folder with
+``sby -f -d ../../../build/ftq/formal/order clw_ftq_order.sby``. The same
+properties are concurrent assertions in ``clw_ftq_checker`` and run at 48
+entries in both testbenches. Allowing an allocation at 49 held blocks, or a
+commit without a retired micro-op, makes the proof fail.
+
+Known limitations
+-----------------
+
+- The prefetch pointer and the loop predictor overlay checkpoint are not
+  built, because prefetch and the loop predictor are not built yet.
+- Return stack repair has no formal proof yet. It is covered by the restore
+  assertion and both testbenches.
+- The FTQ trusts the back-end port rules. A resolution that arrives after
+  its block committed, or a retirement of a block the FTQ dropped, corrupts
+  the commit tracking. The back-end checker of the harness asserts these
+  rules.
