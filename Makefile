@@ -94,10 +94,10 @@ $(BUILD)/tests/%.log:
 
 # MUTANTS
 mutants: tools
-	$(PYTHON) scripts/mutants run
+	$(PYTHON) scripts/mutants run --build $(BUILD)
 
 mutants-ci: tools
-	$(PYTHON) scripts/mutants run --ci
+	$(PYTHON) scripts/mutants run --ci --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

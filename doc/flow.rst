@@ -139,7 +139,8 @@ fault to each line, picked at random from a fixed list:
 
 The rows go to ``dv/mutants/mutants.tsv`` and are committed before they are
 run. Later draws only add rows. ``scripts/mutants run`` copies ``rtl/`` to
-``build/mutants/<id>/``, applies the row and runs its test there. A test
+``build/mutants/<id>/``, applies the row and runs its test there with
+``RTL`` and ``BUILD`` pointed at the copy. A test
 that prints ``FAIL``, stops on an assertion or trips its cycle watchdog
 kills the mutant. A wall-clock time-out is no kill. A row that does not
 build, or whose line is gone, leaves the table. Results go to
