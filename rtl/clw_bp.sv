@@ -77,6 +77,7 @@ module clw_bp
   logic [1:0] btb_bp_way_s1;
   clw_slot_t [BTB_SLOTS-1:0] btb_bp_slots_s1;
   logic [BTB_SLOTS-1:0][1:0] tage_bp_ctr_s1;
+  logic [BTB_SLOTS-1:0][7:0] tage_bp_writes_s1;
 
   logic s2_valid_q;
   block_t s2_q;
@@ -84,6 +85,7 @@ module clw_bp
   logic [1:0] s2_btb_way_q;
   clw_slot_t [BTB_SLOTS-1:0] s2_slots_q;
   logic [BTB_SLOTS-1:0][1:0] s2_ctr_q;
+  logic [BTB_SLOTS-1:0][7:0] s2_writes_q;
 
   logic live_s2;
   logic override_s2;
@@ -194,6 +196,7 @@ module clw_bp
       .bp_tage_req_s0      (read_s0),
       .bp_tage_pc_s0       (npc_bp_pc_s0),
       .tage_bp_ctr_s1      (tage_bp_ctr_s1),
+      .tage_bp_writes_s1   (tage_bp_writes_s1),
       .bp_tage_update      (update_fire),
       .ftq_bp_update       (ftq_bp_update),
       .btb_bp_insert       (btb_bp_insert),
@@ -243,6 +246,7 @@ module clw_bp
       s2_btb_way_q <= btb_bp_way_s1;
       s2_slots_q <= btb_bp_slots_s1;
       s2_ctr_q <= tage_bp_ctr_s1;
+      s2_writes_q <= tage_bp_writes_s1;
     end
   end
 
@@ -292,6 +296,7 @@ module clw_bp
     bp_ftq_pred_s2.btb_hit = s2_btb_hit_q;
     bp_ftq_pred_s2.btb_way = s2_btb_way_q;
     bp_ftq_pred_s2.meta[2*BTB_SLOTS-1:0] = s2_ctr_q;
+    bp_ftq_pred_s2.meta[10*BTB_SLOTS-1:2*BTB_SLOTS] = s2_writes_q;
   end
 
   always_comb begin

@@ -11,6 +11,7 @@ module clw_tage
     input  logic                         bp_tage_req_s0,
     input  clw_pc_t                      bp_tage_pc_s0,
     output logic    [BTB_SLOTS-1:0][1:0] tage_bp_ctr_s1,
+    output logic    [BTB_SLOTS-1:0][7:0] tage_bp_writes_s1, // counter writes before the read
 
     // UPDATE
     input  logic           bp_tage_update,        // update accepted this cycle
@@ -32,10 +33,15 @@ module clw_tage
   localparam int unsigned WAIT_LIMIT = 16;
   localparam logic [1:0] WEAK_NOT_TAKEN = 2'd1;
   localparam logic [1:0] WEAK_TAKEN = 2'd2;
+  localparam int unsigned LOG_DEPTH = 8;
+  localparam int unsigned LOG_WIDTH = $clog2(LOG_DEPTH);
+  localparam int unsigned WRITES_WIDTH = 8;
 
   typedef logic [ROW_WIDTH-1:0] row_t;
   typedef logic [COLUMN_WIDTH-1:0] column_t;
   typedef logic [COLUMNS-1:0][1:0] row_data_t;
+  typedef logic [ROW_WIDTH+COLUMN_WIDTH-1:0] index_t;  // counter within its bank
+  typedef logic [WRITES_WIDTH-1:0] writes_t;
 
   typedef enum logic [1:0] {
     LANE_IDLE,
@@ -46,7 +52,7 @@ module clw_tage
 
   // The index hash takes the whole PC and uses some bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [ROW_WIDTH+COLUMN_WIDTH-1:0] index_of(clw_pc_t pc);
+  function automatic index_t index_of(clw_pc_t pc);
     return pc[12:1] ^ pc[24:13];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -74,7 +80,7 @@ module clw_tage
   assign tage_ifu_init_done = !sweep_q;
 
   // PREDICTION READ
-  logic [ROW_WIDTH+COLUMN_WIDTH-1:0] pred_index;
+  index_t pred_index;
   column_t pred_column_q;
   row_data_t [BTB_SLOTS-1:0] ram_rdata;
 
@@ -105,11 +111,15 @@ module clw_tage
     logic train;
     logic insert;
     logic [1:0] predicted;
+    writes_t since;
+    logic written;
     logic start;
     logic [1:0] current;
     logic [1:0] updated;
     row_data_t modified;
-    logic [ROW_WIDTH+COLUMN_WIDTH-1:0] update_index;
+    index_t update_index;
+    writes_t writes_q;
+    index_t [LOG_DEPTH-1:0] log_q;  // last counters written, newest at writes_q - 1
 
     logic ram_req;
     logic ram_we;
@@ -117,16 +127,31 @@ module clw_tage
     row_data_t ram_wdata;
 
     // The counter read at prediction comes back in the metadata and decides
-    // whether the row is read at all, so saturated counters cost no bank cycle.
+    // whether the row is read at all, so saturated counters cost no bank
+    // cycle. It is trusted only if no write to it has come since, which the
+    // write count taken with it and the log of recent writes show. A stale
+    // counter would otherwise skip the step back up after a loop exit.
     assign update_index = index_of(ftq_bp_update.start_pc);
     assign predicted = ftq_bp_update.meta[2*s+:2];
+    assign since = writes_q - ftq_bp_update.meta[2*BTB_SLOTS+WRITES_WIDTH*s+:WRITES_WIDTH];
+
+    always_comb begin
+      written = (since > writes_t'(LOG_DEPTH)) ||
+          ((state_q == LANE_WRITE) && ({row_q, column_q} == update_index));
+      for (int j = 0; j < LOG_DEPTH; j++) begin
+        if ((writes_t'(j) < since) && (log_q[3'(writes_q-writes_t'(j+1))] == update_index)) begin
+          written = 1'b1;
+        end
+      end
+    end
+
     assign train = ftq_bp_update.slots[s].valid && (ftq_bp_update.slots[s].kind == CTI_COND) &&
         ftq_bp_update.slot_exec[s];
     assign insert = btb_bp_insert && (btb_bp_insert_slot == 1'(s)) &&
         (ftq_bp_update.end_kind == CTI_COND);
-    assign start = insert ? (predicted != WEAK_TAKEN) : (train && (step(
+    assign start = insert ? (written || (predicted != WEAK_TAKEN)) : (train && (written || (step(
         predicted, ftq_bp_update.slot_taken[s]
-    ) != predicted));
+    ) != predicted)));
 
     assign grant = !sweep_q && !bp_tage_req_s0;
     assign lane_ready[s] = !sweep_q &&
@@ -144,9 +169,12 @@ module clw_tage
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        state_q <= LANE_IDLE;
-        wait_q  <= '0;
+        state_q  <= LANE_IDLE;
+        wait_q   <= '0;
+        writes_q <= '0;
       end else begin
+        if ((state_q == LANE_WRITE) && grant) writes_q <= writes_q + writes_t'(1);
+
         case (state_q)
           LANE_READ: if (grant) state_q <= LANE_MODIFY;
           LANE_MODIFY: state_q <= (updated == current) ? LANE_IDLE : LANE_WRITE;
@@ -172,6 +200,7 @@ module clw_tage
         taken_q <= ftq_bp_update.slot_taken[s];
       end
       if (state_q == LANE_MODIFY) data_q <= modified;
+      if ((state_q == LANE_WRITE) && grant) log_q[LOG_WIDTH'(writes_q)] <= {row_q, column_q};
     end
 
     // BANK REQUEST
@@ -209,6 +238,7 @@ module clw_tage
     );
 
     assign tage_bp_ctr_s1[s] = ram_rdata[s][pred_column_q];
+    assign tage_bp_writes_s1[s] = writes_q;
   end
 
   assign tage_bp_update_ready = &lane_ready;

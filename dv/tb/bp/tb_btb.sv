@@ -20,6 +20,7 @@ module tb_btb;
   logic [1:0] btb_bp_way_s1;
   slots_t btb_bp_slots_s1;
   logic [BTB_SLOTS-1:0][1:0] tage_bp_ctr_s1;
+  logic [BTB_SLOTS-1:0][7:0] tage_bp_writes_s1;
   logic update_valid;
   logic update_fire;
   clw_bp_update_t ftq_bp_update;
@@ -59,6 +60,7 @@ module tb_btb;
       .bp_tage_req_s0      (req_s0),
       .bp_tage_pc_s0       (pc_s0),
       .tage_bp_ctr_s1      (tage_bp_ctr_s1),
+      .tage_bp_writes_s1   (tage_bp_writes_s1),
       .bp_tage_update      (update_fire),
       .ftq_bp_update       (ftq_bp_update),
       .btb_bp_insert       (btb_bp_insert),
@@ -180,13 +182,23 @@ module tb_btb;
       position = 1 - position;
     end
 
+    // A hit that changes nothing is not written. A miss reuses a way that
+    // already holds its tag, as an older update of a block still in flight
+    // may have allocated it.
     set = set_of(u.start_pc);
     if (u.btb_hit) begin
-      ref_slots[set][u.btb_way] = result;
-      ref_tag[set][u.btb_way]   = tag_of(u.start_pc);
+      slots_t predicted;
+      for (int s = 0; s < BTB_SLOTS; s++) predicted[s] = clean(u.slots[s]);
+      if (result != predicted) begin
+        ref_slots[set][u.btb_way] = result;
+        ref_tag[set][u.btb_way]   = tag_of(u.start_pc);
+      end
     end else if (inserted) begin
       way = -1;
       for (int w = BTB_WAYS - 1; w >= 0; w--) if (!ref_valid(set, w)) way = w;
+      for (int w = BTB_WAYS - 1; w >= 0; w--) begin
+        if (ref_valid(set, w) && ref_tag[set][w] == tag_of(u.start_pc)) way = w;
+      end
       if (way < 0) begin
         way = int'(ref_victim);
         ref_victim = ref_victim + 2'd1;
@@ -225,7 +237,8 @@ module tb_btb;
   // The bench drives on the falling edge and samples one time unit later, so
   // the DUT sees settled inputs and the bench sees settled outputs.
   task automatic predict(input clw_pc_t a, output logic hit, output logic [1:0] way,
-                         output slots_t slots, output logic [BTB_SLOTS-1:0][1:0] counters);
+                         output slots_t slots, output logic [BTB_SLOTS-1:0][1:0] counters,
+                         output logic [BTB_SLOTS-1:0][7:0] writes);
     @(negedge clk);
     req_s0 = 1'b1;
     pc_s0  = a;
@@ -236,6 +249,7 @@ module tb_btb;
     way = btb_bp_way_s1;
     slots = btb_bp_slots_s1;
     counters = tage_bp_ctr_s1;
+    writes = tage_bp_writes_s1;
   endtask
 
   // Send one update and wait until both units are idle again. With stall set
@@ -266,15 +280,97 @@ module tb_btb;
     if (cycles > 80) fail($sformatf("update took %0d cycles", cycles));
   endtask
 
+  task automatic check_prediction(int n, clw_pc_t a, logic hit, logic [1:0] way, slots_t slots,
+                                  logic [BTB_SLOTS-1:0][1:0] counters);
+    logic ref_hit;
+    int ref_way;
+    slots_t ref_found;
+    ref_lookup(a, ref_hit, ref_way, ref_found);
+    if (hit != ref_hit || (hit && (int'(way) != ref_way || slots != ref_found))) begin
+      fail($sformatf(
+           "prediction %0d of %h: hit %b way %0d %p, expected %b %0d %p",
+           n,
+           a,
+           hit,
+           way,
+           slots,
+           ref_hit,
+           ref_way,
+           ref_found
+           ));
+    end
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      if (counters[s] != ref_counter[counter_index(a, s)]) begin
+        fail($sformatf(
+             "prediction %0d of %h: counter %0d is %0d, expected %0d",
+             n,
+             a,
+             s,
+             counters[s],
+             ref_counter[counter_index(
+                 a, s
+             )]
+             ));
+      end
+    end
+    if (hit) hits++;
+  endtask
+
+  // A random outcome for the block as predicted.
+  function automatic clw_bp_update_t random_update(
+      clw_pc_t a, logic hit, logic [1:0] way, slots_t slots, logic [BTB_SLOTS-1:0][1:0] counters,
+      logic [BTB_SLOTS-1:0][7:0] writes);
+    clw_bp_update_t u;
+    u = '0;
+    u.start_pc = a;
+    u.meta = BP_META_WIDTH'({writes, counters});
+    u.slots = slots;
+    u.btb_hit = hit;
+    u.btb_way = way;
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      u.slot_false[s] = slots[s].valid && $urandom_range(0, 9) == 0;
+      u.slot_exec[s]  = slots[s].valid && !u.slot_false[s] && $urandom_range(0, 1) == 1;
+      u.slot_taken[s] = u.slot_exec[s] && $urandom_range(0, 2) != 0;
+    end
+    u.end_taken = $urandom_range(0, 9) < 6;
+    if (u.end_taken) begin
+      if (slots[0].valid && $urandom_range(0, 1) == 1) begin
+        u.end_offset = slots[$urandom_range(0, slots[1].valid?1 : 0)].offset;
+      end else begin
+        u.end_offset = 5'($urandom_range(int'(a[4:1]), 16));
+      end
+      u.end_kind = clw_cti_kind_e'($urandom_range(1, 7));
+      if ($urandom_range(0, 1) == 1) u.end_kind = CTI_COND;
+      u.end_target = canonical({$urandom, $urandom});
+    end else begin
+      u.end_offset = 5'd15;
+      u.end_kind   = CTI_NONE;
+    end
+    if (!hit && u.end_taken) begin
+      inserts++;
+      if (ref_valid(
+              set_of(a), 0
+          ) && ref_valid(
+              set_of(a), 1
+          ) && ref_valid(
+              set_of(a), 2
+          ) && ref_valid(
+              set_of(a), 3
+          )) begin
+        replacements++;
+      end
+    end
+    return u;
+  endfunction
+
   initial begin
     logic hit;
     logic [1:0] way;
     slots_t slots;
     logic [BTB_SLOTS-1:0][1:0] counters;
-    logic ref_hit;
-    int ref_way;
-    slots_t ref_found;
-    clw_bp_update_t u;
+    logic [BTB_SLOTS-1:0][7:0] writes;
+    clw_bp_update_t batch[3];
+    int group;
     clw_pc_t a;
     int base_set;
 
@@ -313,79 +409,22 @@ module tb_btb;
     rst_n = 1'b1;
     while (!(btb_ifu_init_done && tage_ifu_init_done)) @(negedge clk);
 
-    for (int n = 0; n < TRANSACTIONS; n++) begin
-      a = pool[$urandom_range(0, POOL-1)];
-      predict(a, hit, way, slots, counters);
-      ref_lookup(a, ref_hit, ref_way, ref_found);
-      if (hit != ref_hit || (hit && (int'(way) != ref_way || slots != ref_found)))
-        fail($sformatf(
-             "transaction %0d: entry of %h differs: hit %b way %0d %p, expected %b %0d %p",
-             n,
-             a,
-             hit,
-             way,
-             slots,
-             ref_hit,
-             ref_way,
-             ref_found
-             ));
-      for (int s = 0; s < BTB_SLOTS; s++) begin
-        if (counters[s] != ref_counter[counter_index(a, s)])
-          fail($sformatf(
-               "transaction %0d: counter %0d of %h is %0d, expected %0d",
-               n,
-               s,
-               a,
-               counters[s],
-               ref_counter[counter_index(
-                   a, s
-               )]
-               ));
+    // Blocks are predicted one at a time, and in the last third in groups of
+    // three before any of their updates, so that updates meet counters and
+    // entries written after their prediction.
+    for (int n = 0; n < TRANSACTIONS; n += group) begin
+      group = (n >= 2 * TRANSACTIONS / 3) ? 3 : 1;
+      for (int g = 0; g < group; g++) begin
+        a = (g > 0 && $urandom_range(0, 1) == 1) ? batch[0].start_pc :
+            pool[$urandom_range(0, POOL-1)];
+        predict(a, hit, way, slots, counters, writes);
+        check_prediction(n + g, a, hit, way, slots, counters);
+        batch[g] = random_update(a, hit, way, slots, counters, writes);
       end
-      if (hit) hits++;
-
-      // random outcome for the block as predicted
-      u = '0;
-      u.start_pc = a;
-      u.meta = BP_META_WIDTH'(counters);
-      u.slots = slots;
-      u.btb_hit = hit;
-      u.btb_way = way;
-      for (int s = 0; s < BTB_SLOTS; s++) begin
-        u.slot_false[s] = slots[s].valid && $urandom_range(0, 9) == 0;
-        u.slot_exec[s]  = slots[s].valid && !u.slot_false[s] && $urandom_range(0, 1) == 1;
-        u.slot_taken[s] = u.slot_exec[s] && $urandom_range(0, 2) != 0;
+      for (int g = 0; g < group; g++) begin
+        send(batch[g], n >= TRANSACTIONS / 3 && n < 2 * TRANSACTIONS / 3 && n % 4 == 0);
+        ref_update(batch[g]);
       end
-      u.end_taken = $urandom_range(0, 9) < 6;
-      if (u.end_taken) begin
-        if (slots[0].valid && $urandom_range(0, 1) == 1) begin
-          u.end_offset = slots[$urandom_range(0, slots[1].valid?1 : 0)].offset;
-        end else begin
-          u.end_offset = 5'($urandom_range(int'(a[4:1]), 16));
-        end
-        u.end_kind = clw_cti_kind_e'($urandom_range(1, 7));
-        if ($urandom_range(0, 1) == 1) u.end_kind = CTI_COND;
-        u.end_target = canonical({$urandom, $urandom});
-      end else begin
-        u.end_offset = 5'd15;
-        u.end_kind   = CTI_NONE;
-      end
-
-      if (!hit && u.end_taken) begin
-        inserts++;
-        if (ref_valid(
-                set_of(a), 0
-            ) && ref_valid(
-                set_of(a), 1
-            ) && ref_valid(
-                set_of(a), 2
-            ) && ref_valid(
-                set_of(a), 3
-            ))
-          replacements++;
-      end
-      send(u, n >= TRANSACTIONS / 2 && n % 4 == 0);
-      ref_update(u);
     end
 
     $display("transactions %0d, hits %0d, inserts %0d, replacements %0d, forced cycles %0d",
