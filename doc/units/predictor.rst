@@ -114,7 +114,11 @@ and pushes ``window + 2 * (end + 1)``.
      - base counter of slot 0 as read at prediction
    * - 3:2
      - base counter of slot 1 as read at prediction
-   * - 63:4
+   * - 11:4
+     - writes of the slot 0 base lane before that read, modulo 256
+   * - 19:12
+     - writes of the slot 1 base lane before that read, modulo 256
+   * - 63:20
      - zero, reserved for the tagged tables
 
 History
@@ -169,7 +173,9 @@ Micro-BTB
 Each of the 32 entries holds a valid bit, a 2-bit useful counter, the tag
 ``a[23:1]``, the end offset, target bits 63 to 1, and ``b[16:1]`` of the
 taken transfer, so s0 forms the history update without an adder. We keep no
-kind, because nothing in s0 uses it.
+kind, because nothing in s0 uses it. Training allocates only on a miss, so
+at most one tag matches, and s0 reads the hit entry through an AND-OR tree
+without a priority encoder. The checker asserts that the match is one-hot.
 
 Training runs one cycle after s2, from a register, to keep the CAM compare
 off the s2 path. It looks the block up again, so an entry changed by an older
@@ -229,6 +235,15 @@ change. A lane starts only when the counter in the metadata would change,
 so a trained loop costs no bank cycles. An insertion of a conditional into
 slot ``p`` sets counter ``p`` to 2 and wins over training of the same slot.
 
+The counter in the metadata can be stale. In a loop, every block in flight
+reads the counter at 3, the exit moves it to 2, and the updates of the
+iterations after the exit would then skip the step back to 3, because their
+metadata still says 3. Each lane therefore counts its writes and keeps the
+last 8 counters written. The metadata carries the count seen by the read.
+The counter is trusted only if no write since then (counted modulo 256, which
+is more than the blocks in flight) names it. Otherwise the lane reads the
+row, or conservatively does so when more than 8 writes have passed.
+
 Bank arbitration
 ----------------
 
@@ -281,9 +296,11 @@ directly. It predicts one block at a time from a pool of 24 start PCs, 14 of
 them in one set, applies a random outcome as an update, and waits until both
 units are idle. A reference of the update rules, written from the
 prediction notes, must then give the same hit, way, slots and counters at
-the next prediction of every block. In the second half every fourth update
+the next prediction of every block. In the middle third every fourth update
 runs against a prediction read of its own bank in every cycle, so that only
-the 16-cycle force lets it through.
+the 16-cycle force lets it through. In the last third the bench predicts
+three blocks, often the same one, before their three updates, so updates
+meet state written after their prediction.
 
 ``make test_bp SEED=1`` gave the following counts.
 
