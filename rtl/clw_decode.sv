@@ -23,31 +23,25 @@ module clw_decode
   localparam int unsigned LANE_SUM_WIDTH = 4;  // up to 12 micro-ops from six AMOs
 
   // INSTRUCTION BUFFER
-  clw_pd_inst_t [IBUF_ENTRIES-1:0] ibuf_entry_q;
-  logic [IBUF_PTR_WIDTH-1:0] ibuf_head_q;
-  logic [IBUF_COUNT_WIDTH-1:0] ibuf_count_q;
-  logic stopped_q;  // an exception micro-op went out, wait for a kill
-
-  logic [IBUF_PTR_WIDTH-1:0] ibuf_tail;
+  logic [IBUF_COUNT_WIDTH-1:0] ibuf_count;
+  clw_pd_inst_t [DECODE_WIDTH-1:0] ibuf_head_inst;
   logic [IBUF_COUNT_WIDTH-1:0] pop_count;
-  logic [IBUF_COUNT_WIDTH-1:0] push_count;
+  logic stopped_q;  // an exception micro-op went out, wait for a kill
   logic ibuf_clear;
-  logic ibuf_push;
-
-  assign ibuf_tail = ibuf_head_q + IBUF_PTR_WIDTH'(ibuf_count_q);
 
   // The predecode slot count is registered, so ready only needs the count.
-  assign dec_pd_ready = stopped_q || (ibuf_count_q <= IBUF_COUNT_WIDTH'(IBUF_ENTRIES - PD_SLOTS));
-  assign ibuf_push = !stopped_q && !ibuf_clear;
-  assign push_count = ibuf_push ? IBUF_COUNT_WIDTH'(pd_dec_count) : '0;
+  assign dec_pd_ready = stopped_q || (ibuf_count <= IBUF_COUNT_WIDTH'(IBUF_ENTRIES - PD_SLOTS));
 
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < PD_SLOTS; slot++) begin
-      if (ibuf_push && (slot < 32'(pd_dec_count))) begin
-        ibuf_entry_q[ibuf_tail+IBUF_PTR_WIDTH'(slot)] <= pd_dec_inst[slot];
-      end
-    end
-  end
+  clw_decode_buffer u_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .buf_clear(ibuf_clear || stopped_q),
+      .buf_push_count(pd_dec_count),
+      .buf_push_inst(pd_dec_inst),
+      .buf_pop_count(pop_count),
+      .buf_head_inst(ibuf_head_inst),
+      .buf_count(ibuf_count)
+  );
 
   // DECODER LANES
   clw_pd_inst_t [DECODE_WIDTH-1:0] lane_inst;
@@ -62,8 +56,8 @@ module clw_decode
   logic [DECODE_WIDTH-1:0][4:0] lane_rs1_index;
 
   for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane
-    assign lane_inst[lane]  = ibuf_entry_q[ibuf_head_q+IBUF_PTR_WIDTH'(lane)];
-    assign lane_avail[lane] = (ibuf_count_q > IBUF_COUNT_WIDTH'(lane));
+    assign lane_inst[lane]  = ibuf_head_inst[lane];
+    assign lane_avail[lane] = (ibuf_count > IBUF_COUNT_WIDTH'(lane));
 
     clw_decoder u_decoder (
         .dec_inst(lane_inst[lane]),
@@ -177,20 +171,49 @@ module clw_decode
   assign ibuf_clear = rec_ifu_kill || take_exception;
 
   // LANE PACKING
+  // Each output lane picks one decoder lane, and the store half of an AMO
+  // differs from its load half in a few fields only.
+  clw_uop_t [DECODE_WIDTH-1:0] lane_out;
   logic [UOP_LANES-1:0] pack_valid;
+  logic [UOP_LANES-1:0][2:0] pack_source;
+  logic [UOP_LANES-1:0] pack_second;
   clw_uop_t [UOP_LANES-1:0] pack_uop;
 
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_out
+    assign lane_out[lane] = fuse_pair[lane] ? fused_uop[lane] : lane_uop[lane];
+  end
+
   always_comb begin
-    pack_valid = '0;
-    pack_uop   = '0;
-    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
-      if (lane_take[lane] && !fuse_second[lane]) begin
-        pack_valid[lane_first[lane][2:0]] = 1'b1;
-        pack_uop[lane_first[lane][2:0]]   = fuse_pair[lane] ? fused_uop[lane] : lane_uop[lane];
-        if (lane_cracked[lane]) begin
-          pack_valid[lane_first[lane][2:0]+3'd1] = 1'b1;
-          pack_uop[lane_first[lane][2:0]+3'd1]   = lane_uop_second[lane];
+    pack_valid  = '0;
+    pack_source = '0;
+    pack_second = '0;
+    for (int unsigned out = 0; out < UOP_LANES; out++) begin
+      for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+        if (lane_take[lane] && !fuse_second[lane]) begin
+          if (lane_first[lane] == LANE_SUM_WIDTH'(out)) begin
+            pack_valid[out]  = 1'b1;
+            pack_source[out] = 3'(lane);
+          end
+          if (lane_cracked[lane] && (lane_first[lane] + 4'd1 == LANE_SUM_WIDTH'(out))) begin
+            pack_valid[out]  = 1'b1;
+            pack_source[out] = 3'(lane);
+            pack_second[out] = 1'b1;
+          end
         end
+      end
+    end
+
+    for (int unsigned out = 0; out < UOP_LANES; out++) begin
+      pack_uop[out] = lane_out[pack_source[out]];
+      if (pack_second[out]) begin
+        pack_uop[out].uop_class  = UC_AMO_STORE;
+        pack_uop[out].inst_count = 2'd0;
+        pack_uop[out].eob        = lane_uop_second[pack_source[out]].eob;
+        pack_uop[out].rd         = lane_uop_second[pack_source[out]].rd;
+        pack_uop[out].rs2        = lane_uop_second[pack_source[out]].rs2;
+      end
+      if (!pack_valid[out]) begin
+        pack_uop[out] = '0;
       end
     end
   end
@@ -198,19 +221,9 @@ module clw_decode
   // STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ibuf_head_q <= '0;
-      ibuf_count_q <= '0;
       stopped_q <= 1'b0;
       dec_uopq_valid <= '0;
     end else begin
-      if (ibuf_clear) begin
-        ibuf_head_q  <= '0;
-        ibuf_count_q <= '0;
-      end else begin
-        ibuf_head_q  <= ibuf_head_q + IBUF_PTR_WIDTH'(pop_count);
-        ibuf_count_q <= ibuf_count_q - pop_count + push_count;
-      end
-
       if (rec_ifu_kill) begin
         stopped_q <= 1'b0;
       end else if (take_exception) begin

@@ -27,6 +27,7 @@ clw_recover.sv
 clw_uopq.sv
 clw_rvc_expand.sv
 clw_decoder.sv
+clw_decode_buffer.sv
 clw_predecode.sv
 clw_decode.sv
 clw_ifu.sv

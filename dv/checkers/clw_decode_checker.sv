@@ -11,7 +11,7 @@ module clw_decode_checker
     input clw_uop_t [UOP_LANES-1:0] dec_uopq_uop,
     input logic uopq_dec_ready,
     input logic rec_ifu_kill,
-    input logic [IBUF_COUNT_WIDTH-1:0] ibuf_count_q,
+    input logic [IBUF_COUNT_WIDTH-1:0] ibuf_count,
     input logic stopped_q
 );
 
@@ -57,8 +57,8 @@ module clw_decode_checker
 
   // INSTRUCTION BUFFER
   assert property (@(posedge clk) disable iff (!rst_n)
-    ibuf_count_q <= IBUF_COUNT_WIDTH'(IBUF_ENTRIES))
-  else $error("instruction buffer overflow: %0d", ibuf_count_q);
+    ibuf_count <= IBUF_COUNT_WIDTH'(IBUF_ENTRIES))
+  else $error("instruction buffer overflow: %0d", ibuf_count);
 
   assert property (@(posedge clk) disable iff (!rst_n) pd_dec_count <= 5'(PD_SLOTS))
   else $error("predecode wrote %0d records", pd_dec_count);
@@ -66,7 +66,7 @@ module clw_decode_checker
   assert property (@(posedge clk) disable iff (!rst_n) (pd_dec_count != '0) |-> dec_pd_ready)
   else $error("predecode wrote while the buffer was not ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> ibuf_count_q == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> ibuf_count == '0)
   else $error("instruction buffer holds records after an exception");
 
   /* verilator lint_on SYNCASYNCNET */
@@ -82,6 +82,6 @@ bind clw_decode clw_decode_checker u_decode_checker (
     .dec_uopq_uop(dec_uopq_uop),
     .uopq_dec_ready(uopq_dec_ready),
     .rec_ifu_kill(rec_ifu_kill),
-    .ibuf_count_q(ibuf_count_q),
+    .ibuf_count(ibuf_count),
     .stopped_q(stopped_q)
 );

@@ -2,7 +2,7 @@ include dv/model/model.mk
 
 DECODE_TB_DIR := $(BUILD)/tb/decode
 DECODE_TB_RTL := $(RTL)/clw_pkg.sv $(RTL)/clw_decode_pkg.sv $(RTL)/clw_rvc_expand.sv \
-  $(RTL)/clw_decoder.sv $(RTL)/clw_decode.sv dv/checkers/clw_decode_checker.sv
+  $(RTL)/clw_decoder.sv $(RTL)/clw_decode_buffer.sv $(RTL)/clw_decode.sv dv/checkers/clw_decode_checker.sv
 DECODE_TB_SOURCES := $(DECODE_TB_RTL) dv/tb/decode/tb_decode.cc
 
 .PHONY: test_decode

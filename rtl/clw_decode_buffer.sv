@@ -1,0 +1,107 @@
+// Instruction buffer between predecode and the decoders, 16 banks of 2 rows.
+module clw_decode_buffer
+  import clw_pkg::*;
+  import clw_decode_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic buf_clear,
+    input clw_slot_count_t buf_push_count,
+    input clw_pd_inst_t [PD_SLOTS-1:0] buf_push_inst,
+    input logic [IBUF_COUNT_WIDTH-1:0] buf_pop_count,
+    output clw_pd_inst_t [DECODE_WIDTH-1:0] buf_head_inst,
+    output logic [IBUF_COUNT_WIDTH-1:0] buf_count
+);
+
+  localparam int unsigned BANKS = PD_SLOTS;
+  localparam int unsigned ROWS = IBUF_ENTRIES / BANKS;
+  localparam int unsigned BANK_WIDTH = $clog2(BANKS);
+  localparam int unsigned STAGES = BANK_WIDTH;
+
+  // Entry e sits in bank e % 16, row e / 16. Slot k of a write goes to
+  // entry tail + k, so a rotation by the tail's bank lines slots up with
+  // banks, and a rotation by the head's bank lines banks up with lanes.
+  // Both rotations are log-depth shifters rather than 16-way muxes.
+
+  clw_pd_inst_t [ROWS-1:0][BANKS-1:0] entry_q;
+  logic [IBUF_PTR_WIDTH-1:0] head_q;
+  logic [IBUF_COUNT_WIDTH-1:0] count_q;
+  logic [IBUF_PTR_WIDTH-1:0] tail;
+
+  assign tail = head_q + IBUF_PTR_WIDTH'(count_q);
+  assign buf_count = count_q;
+
+  // WRITE ROTATION
+  clw_pd_inst_t [STAGES:0][BANKS-1:0] write_stage;
+  logic [BANK_WIDTH-1:0] tail_bank;
+
+  assign tail_bank = tail[BANK_WIDTH-1:0];
+  assign write_stage[0] = buf_push_inst;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_write_stage
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign write_stage[stage+1][bank] = tail_bank[stage] ?
+          write_stage[stage][(bank+BANKS-(1<<stage))%BANKS] : write_stage[stage][bank];
+    end
+  end
+
+  // BANK WRITES
+  logic [BANKS-1:0][BANK_WIDTH-1:0] write_slot;
+  logic [BANKS-1:0][BANK_WIDTH:0] write_entry;  // tail bank plus slot, the top bit is the row wrap
+  logic [BANKS-1:0] write_enable;
+  logic [BANKS-1:0] write_row;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_write
+    assign write_slot[bank] = BANK_WIDTH'(bank) - tail_bank;
+    assign write_entry[bank] = {1'b0, tail_bank} + {1'b0, write_slot[bank]};
+    assign write_enable[bank] = !buf_clear && ({1'b0, write_slot[bank]} < buf_push_count);
+    assign write_row[bank] = tail[BANK_WIDTH] ^ write_entry[bank][BANK_WIDTH];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (write_enable[bank]) begin
+        entry_q[write_row[bank]][bank] <= write_stage[STAGES][bank];
+      end
+    end
+  end
+
+  // READ ROTATION
+  logic [BANK_WIDTH-1:0] head_bank;
+  clw_pd_inst_t [STAGES:0][BANKS-1:0] read_stage;
+
+  assign head_bank = head_q[BANK_WIDTH-1:0];
+
+  logic [BANKS-1:0][BANK_WIDTH:0] read_entry;  // head bank plus distance, the top bit is the row wrap
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_read_row
+    assign read_entry[bank] = {1'b0, head_bank} + {1'b0, BANK_WIDTH'(bank) - head_bank};
+    assign read_stage[0][bank] = entry_q[head_q[BANK_WIDTH]^read_entry[bank][BANK_WIDTH]][bank];
+  end
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_read_stage
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign read_stage[stage+1][bank] = head_bank[stage] ?
+          read_stage[stage][(bank+(1<<stage))%BANKS] : read_stage[stage][bank];
+    end
+  end
+
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane
+    assign buf_head_inst[lane] = read_stage[STAGES][lane];
+  end
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else if (buf_clear) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else begin
+      head_q  <= head_q + IBUF_PTR_WIDTH'(buf_pop_count);
+      count_q <= count_q - buf_pop_count + IBUF_COUNT_WIDTH'(buf_push_count);
+    end
+  end
+
+endmodule
