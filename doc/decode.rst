@@ -831,10 +831,14 @@ halfword. Decode expands RVC itself, so predecode scans the raw bits for
 control transfers with a small decoder of its own. Both follow the same
 kind rules.
 
-The instruction buffer holds 32 records. Predecode writes at most 16 per
-cycle, so ``dec_pd_ready`` needs only the registered count. With six reads a
-cycle and a write whenever 16 records fit, the buffer never runs dry on
-straight-line code, and decode delivers six micro-ops a cycle.
+The instruction buffer (``clw_decode_buffer``) holds 32 records in 16 banks
+of 2 rows. Record ``e`` sits in bank ``e % 16``. A write rotates the 16 slots
+by the tail's bank and a read rotates the banks by the head's bank, both
+through 4-stage shifters, so no entry needs a 16-way or 32-way mux.
+Predecode writes at most 16 records per cycle, so ``dec_pd_ready`` needs
+only the registered count. With six reads a cycle and a write whenever 16
+records fit, the buffer never runs dry on straight-line code, and decode
+delivers six micro-ops a cycle.
 
 Notes on timing:
 
