@@ -111,6 +111,7 @@ module clw_tage
     logic train;
     logic insert;
     logic [1:0] predicted;
+    logic [1:0] stepped;
     writes_t since;
     logic written;
     logic start;
@@ -139,7 +140,7 @@ module clw_tage
       written = (since > writes_t'(LOG_DEPTH)) ||
           ((state_q == LANE_WRITE) && ({row_q, column_q} == update_index));
       for (int j = 0; j < LOG_DEPTH; j++) begin
-        if ((writes_t'(j) < since) && (log_q[3'(writes_q-writes_t'(j+1))] == update_index)) begin
+        if ((writes_t'(j) < since) && (log_q[LOG_WIDTH'(writes_q-writes_t'(j+1))] == update_index)) begin
           written = 1'b1;
         end
       end
@@ -149,9 +150,9 @@ module clw_tage
         ftq_bp_update.slot_exec[s];
     assign insert = btb_bp_insert && (btb_bp_insert_slot == 1'(s)) &&
         (ftq_bp_update.end_kind == CTI_COND);
-    assign start = insert ? (written || (predicted != WEAK_TAKEN)) : (train && (written || (step(
-        predicted, ftq_bp_update.slot_taken[s]
-    ) != predicted)));
+    assign stepped = step(predicted, ftq_bp_update.slot_taken[s]);
+    assign start = insert ? (written || (predicted != WEAK_TAKEN)) :
+        (train && (written || (stepped != predicted)));
 
     assign grant = !sweep_q && !bp_tage_req_s0;
     assign lane_ready[s] = !sweep_q &&
