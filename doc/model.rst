@@ -180,9 +180,9 @@ the CSR address are not checked, rounding modes 101 and 110 are illegal,
 ``fcvt.d.s`` and ``fcvt.d.w`` accept any other rounding mode.
 
 A second, separately written version of the block rules in Python was run
-once on six of the team's traces (calls, loops_short, sv39, page_fault, smc
-and illegal) and gave the same conditional mispredict and block counts as
-the library.
+once on the commit traces of 19 of the team's programs (all but indirect,
+which is too long for it) and gave the same conditional mispredict and
+block counts as the library on every one.
 
 ``make test_decode`` (seed 1) compared 28,691 micro-ops of the RTL decoder
 with the group decoder and found no difference.
