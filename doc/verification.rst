@@ -84,6 +84,9 @@ run looks like this::
      - cycles from rename to completion or resolution, 1:6 by default
    * - ``--retire-random``
      - retires 1 to 8 micro-ops a cycle instead of up to 8
+   * - ``--wrong-path-resolve``
+     - also resolves wrong-path control transfers, with outcomes of their
+       own, before the real redirect
    * - ``--axi-latency MIN:MAX``
      - cycles from AR to the first beat, 4 by default
    * - ``--axi-random``
@@ -135,6 +138,13 @@ A micro-op that mispredicts, traps, or precedes a flush ends the path.
 Every micro-op taken after it is discarded until its redirect is sent, and
 so is every lane taken in the cycle of any mispredict or flush (Interface,
 Rename lanes).
+
+With ``--wrong-path-resolve``, control transfers taken behind a path end
+are held too and resolved with a random direction and target, as a back end
+running ahead on the wrong path would. They never retire. A wrong-path
+mispredict redirects the front end to another wrong path, and no younger
+wrong-path resolution follows it. None is sent in the cycle of a
+correct-path mispredict, and all are dropped at the real redirect.
 
 Each micro-op completes a random number of cycles after rename. Control
 transfers are resolved in random order, at most two a cycle, no later than
@@ -338,9 +348,9 @@ described with their sources.
        except ``loops``, which runs only as the throughput target
    * - ``top_stress_*``
      - rename backpressure, random retire width and execute delay, random
-       and interleaved AXI with latency up to 60, random L2 TLB latency and
-       interrupts, on ``calls``, ``indirect``, ``smc``, ``sv39``, ``sv48``
-       and ``page_fault``
+       and interleaved AXI with latency up to 60, random L2 TLB latency,
+       wrong-path resolutions and interrupts, on ``calls``, ``indirect``,
+       ``smc``, ``sv39``, ``sv48`` and ``page_fault``
    * - ``top_interrupt_indirect_1``
      - 40 interrupts on ``indirect``
    * - ``top_rresp_entry_1``

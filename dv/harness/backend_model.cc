@@ -66,6 +66,8 @@ void BackendModel::trim_states() {
 // RESET IN MID-TRAFFIC
 void BackendModel::reset_mid_run() {
   rob_.clear();
+  shadow_.clear();
+  shadow_closed_ = false;
   deliver_item_ = retire_item_;
   squashing_ = false;
   kill_ = false;
@@ -94,38 +96,83 @@ void BackendModel::plan(uint64_t cycle, BackendDrive& drive) {
 }
 
 void BackendModel::resolve(uint64_t cycle, BackendDrive& drive) {
-  std::vector<size_t> ready;
-  for (size_t index = 0; index < rob_.size(); ++index) {
-    const Held& held = rob_[index];
+  std::vector<Held*> ready;
+  for (Held& held : rob_) {
     if (held.cti && !held.resolved && held.ready_cycle <= cycle) {
-      ready.push_back(index);
+      ready.push_back(&held);
+    }
+  }
+  size_t correct_path = ready.size();
+  for (Held& held : shadow_) {
+    if (!held.resolved && held.ready_cycle <= cycle) {
+      ready.push_back(&held);
     }
   }
 
-  // Random order, at most two a cycle. Nothing younger than a mispredicting
-  // branch is held, so the port rule on same-cycle ages keeps itself.
+  // Random order, at most two a cycle. Nothing on the correct path is
+  // younger than a mispredicting branch, and a wrong-path resolution never
+  // shares a cycle with a correct-path mispredict, so the port rule on
+  // same-cycle ages keeps itself.
+  std::array<Held*, kResolvePorts> picked{};
+  std::array<bool, kResolvePorts> wrong_path{};
+  bool real_mispredict = false;
   for (int port = 0; port < kResolvePorts && !ready.empty(); ++port) {
     const size_t pick = random_.below(ready.size());
-    Held& held = rob_[ready[pick]];
+    picked[port] = ready[pick];
+    wrong_path[port] = pick >= correct_path;
+    real_mispredict |= !wrong_path[port] && picked[port]->mispredict;
     ready.erase(ready.begin() + static_cast<long>(pick));
-    held.resolved = true;
+    if (!wrong_path[port]) {
+      --correct_path;
+    }
+  }
+
+  // Of two wrong-path picks, the younger waits when the older mispredicts
+  if (wrong_path[0] && wrong_path[1]) {
+    const int older = picked[0] < picked[1] ? 0 : 1;
+    if (picked[older]->mispredict) {
+      picked[1 - older] = nullptr;
+    }
+  }
+
+  for (int port = 0; port < kResolvePorts; ++port) {
+    Held* held = picked[port];
+    if (!held || (wrong_path[port] && (real_mispredict || shadow_closed_))) {
+      continue;
+    }
+    held->resolved = true;
 
     BackendDrive::Resolve& out = drive.resolve[port];
     out.valid = true;
-    out.ftq_idx = held.uop.ftq_idx;
-    out.offset = held.uop.offset;
-    out.kind = held.uop.cti_kind;
-    out.taken = held.taken;
-    out.target = held.target;
-    out.mispredict = held.mispredict;
-    if (held.mispredict) {
+    out.ftq_idx = held->uop.ftq_idx;
+    out.offset = held->uop.offset;
+    out.kind = held->uop.cti_kind;
+    out.taken = held->taken;
+    out.target = held->target;
+    out.mispredict = held->mispredict;
+
+    // A wrong-path mispredict redirects the front end to another wrong path.
+    // Everything after it stays discarded until the real redirect.
+    if (wrong_path[port]) {
+      ++figures_.wrong_path_resolutions;
+      if (held->mispredict) {
+        ++figures_.wrong_path_mispredicts;
+        kill_ = true;
+        shadow_closed_ = true;
+      }
+      continue;
+    }
+
+    if (held->mispredict) {
       ++figures_.mispredicts_sent;
       kill_ = true;
       squashing_ = false;
       chain_valid_ = false;
-      const ClwOutcome& outcome = trace_.info[held.last_commit].outcome;
-      start_redirect(cycle, held.taken ? held.target : outcome.successor, state_after(held.last_commit),
-                     "mispredict", held.last_commit);
+      shadow_.clear();
+      shadow_closed_ = false;
+      const ClwOutcome& outcome = trace_.info[held->last_commit].outcome;
+      start_redirect(cycle, held->taken ? held->target : outcome.successor, state_after(held->last_commit),
+                     "mispredict", held->last_commit);
     }
   }
 }
@@ -239,6 +286,8 @@ void BackendModel::send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind
   ++figures_.flushes[kind];
 
   rob_.clear();
+  shadow_.clear();
+  shadow_closed_ = false;
   deliver_item_ = restart_item;
   squashing_ = false;
   amo_pending_ = false;
@@ -280,6 +329,9 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
     // Lanes of a kill cycle and every lane behind a path end are the old path
     if (kill_ || squashing_ || diverged_) {
       ++figures_.discarded;
+      if (!kill_ && squashing_ && !diverged_ && !shadow_closed_ && settings_.wrong_path_resolve) {
+        hold_wrong_path(cycle, uop);
+      }
       continue;
     }
     if (!figures_.accepted_any) {
@@ -318,6 +370,24 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
       watch_.active = false;
     }
   }
+}
+
+// Wrong-path control transfers get an outcome of their own, as a back end
+// executing down the wrong path would compute one
+void BackendModel::hold_wrong_path(uint64_t cycle, const ClwUop& uop) {
+  if (uop.cti_kind == CLW_CTI_NONE || uop.exc_valid) {
+    return;
+  }
+  Held held;
+  held.uop = uop;
+  held.cti = true;
+  held.ready_cycle = cycle + random_.range(settings_.execute_min, settings_.execute_max);
+  const uint64_t successor = (uop.pc & ~uint64_t{31}) + 2 * (uop.offset + 1);
+  held.taken = uop.cti_kind == CLW_CTI_COND ? random_.chance(0.5) : true;
+  held.target = held.taken ? (random_.chance(0.5) && uop.pred_taken ? uop.pred_target : uop.pc + 2 * random_.range(1, 64))
+                           : successor;
+  held.mispredict = uop.pred_taken != held.taken || (held.taken && uop.pred_target != held.target);
+  shadow_.push_back(held);
 }
 
 BackendModel::Match BackendModel::match(uint64_t cycle, const ClwUop& uop, Held& held) {

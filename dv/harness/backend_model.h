@@ -36,6 +36,7 @@ struct BackendSettings {
   uint32_t execute_min = 1;
   uint32_t execute_max = 6;
   bool retire_random = false;
+  bool wrong_path_resolve = false;
   uint32_t rob_entries = 192;
 };
 
@@ -91,6 +92,8 @@ struct BackendFigures {
   uint64_t cond_retired = 0;
   uint64_t cond_mispredicted = 0;
   uint64_t mispredicts_sent = 0;
+  uint64_t wrong_path_resolutions = 0;
+  uint64_t wrong_path_mispredicts = 0;
   std::array<uint64_t, 6> flushes{};
   uint64_t rresp_restarts = 0;
   uint64_t first_accept_cycle = 0;
@@ -182,6 +185,7 @@ class BackendModel {
   std::string describe(const Pending& pending) const;
 
   Match match(uint64_t cycle, const ClwUop& uop, Held& held);
+  void hold_wrong_path(uint64_t cycle, const ClwUop& uop);
   void compare_fields(uint64_t cycle, const ClwUop& expected, const ClwUop& actual, uint32_t commit);
   void check_bytes(uint64_t cycle, const ClwUop& uop);
   bool translation_on() const;
@@ -198,6 +202,8 @@ class BackendModel {
   uint64_t satp_ = 0;
 
   std::deque<Held> rob_;
+  std::vector<Held> shadow_;  // wrong-path control transfers that may still be resolved
+  bool shadow_closed_ = false;
   uint32_t deliver_item_ = 0;
   uint32_t retire_item_ = 0;
   bool squashing_ = false;

@@ -27,12 +27,12 @@ $(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) 
 HARNESS_PROGRAM_RUNS = $(foreach program,$(filter-out loops,$(SW_PROGRAMS)),top_$(program)_1:$(program):--seed~1)
 
 HARNESS_TESTS = $(HARNESS_PROGRAM_RUNS) \
-  top_stress_calls_2:calls:--seed~2~--rename-backpressure~--retire-random~--execute-delay~1:20~--axi-random~--axi-interleave~--axi-latency~2:40~--interrupts~40 \
-  top_stress_indirect_3:indirect:--seed~3~--rename-backpressure~--retire-random~--execute-delay~1:20~--axi-random~--axi-interleave~--axi-latency~2:40~--interrupts~40 \
+  top_stress_calls_2:calls:--seed~2~--wrong-path-resolve~--rename-backpressure~--retire-random~--execute-delay~1:20~--axi-random~--axi-interleave~--axi-latency~2:40~--interrupts~40 \
+  top_stress_indirect_3:indirect:--seed~3~--wrong-path-resolve~--rename-backpressure~--retire-random~--execute-delay~1:20~--axi-random~--axi-interleave~--axi-latency~2:40~--interrupts~40 \
   top_stress_smc_4:smc:--seed~4~--rename-backpressure~--retire-random~--execute-delay~1:12~--axi-random~--axi-interleave~--axi-latency~2:60~--interrupts~10 \
-  top_stress_sv39_5:sv39:--seed~5~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
+  top_stress_sv39_5:sv39:--seed~5~--wrong-path-resolve~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
   top_stress_sv48_6:sv48:--seed~6~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
-  top_stress_page_fault_7:page_fault:--seed~7~--rename-backpressure~--retire-random~--axi-random~--axi-interleave~--tlb-random~--tlb-latency~1:30 \
+  top_stress_page_fault_7:page_fault:--seed~7~--wrong-path-resolve~--rename-backpressure~--retire-random~--axi-random~--axi-interleave~--tlb-random~--tlb-latency~1:30 \
   top_interrupt_indirect_1:indirect:--seed~1~--interrupts~40 \
   top_target_upc_loops_7:loops:--seed~7~--min-uops-per-cycle~7.2 \
   top_rresp_entry_1:calls:--seed~1~--rresp-error~0x80000000:2 \

@@ -51,6 +51,7 @@ void usage() {
       "  --rename-backpressure    random rename ready instead of always ready\n"
       "  --execute-delay MIN:MAX  cycles from rename to resolution or completion (default 1:6)\n"
       "  --retire-random          retire a random 1 to 8 micro-ops a cycle\n"
+      "  --wrong-path-resolve     resolve wrong-path control transfers before the real redirect\n"
       "  --axi-latency MIN:MAX    cycles from AR to the first beat (default 4:4)\n"
       "  --axi-random             random AR ready and gaps between beats\n"
       "  --axi-interleave         interleave beats of different IDs\n"
@@ -109,6 +110,8 @@ bool parse_options(int argc, char** argv, Options& options) {
       if (!needs_value() || !parse_range(value, options.backend.execute_min, options.backend.execute_max)) {
         return false;
       }
+    } else if (option == "--wrong-path-resolve") {
+      options.backend.wrong_path_resolve = true;
     } else if (option == "--retire-random") {
       options.backend.retire_random = true;
     } else if (option == "--axi-latency") {
@@ -535,7 +538,8 @@ int main(int argc, char** argv) {
               model_stats.cond_mpki());
   std::printf("conditional counts          rtl %" PRIu64 " model %" PRIu64 " instructions %" PRIu64 "\n",
               figures.cond_mispredicted, model_stats.cond_mispredicts, model_stats.instructions);
-  std::printf("mispredicts sent            %" PRIu64 "\n", figures.mispredicts_sent);
+  std::printf("mispredicts sent            %" PRIu64 ", and %" PRIu64 " of %" PRIu64 " wrong-path resolutions\n",
+              figures.mispredicts_sent, figures.wrong_path_mispredicts, figures.wrong_path_resolutions);
   std::printf("flushes                     exception %" PRIu64 ", interrupt %" PRIu64 ", privilege %" PRIu64
               ", fence.i %" PRIu64 ", sfence.vma %" PRIu64 ", satp %" PRIu64 "\n",
               figures.flushes[0], figures.flushes[1], figures.flushes[2], figures.flushes[3], figures.flushes[4],
