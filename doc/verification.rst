@@ -359,6 +359,8 @@ described with their sources.
      - AXI errors on two lines of ``loops_short`` with interleaving
    * - ``top_reset_*``
      - reset in mid-traffic on ``loops_short`` and ``calls``
+   * - ``model_calls_1``
+     - ``--model-only`` on ``calls``
    * - ``top_target_upc_loops_7``
      - ``loops`` over about 150,000 cycles with rename always ready, at
        least 7.2 micro-ops per cycle

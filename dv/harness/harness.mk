@@ -34,6 +34,7 @@ HARNESS_TESTS = $(HARNESS_PROGRAM_RUNS) \
   top_stress_sv48_6:sv48:--seed~6~--rename-backpressure~--axi-random~--axi-interleave~--axi-latency~2:40~--tlb-random~--tlb-latency~1:30~--interrupts~20 \
   top_stress_page_fault_7:page_fault:--seed~7~--wrong-path-resolve~--rename-backpressure~--retire-random~--axi-random~--axi-interleave~--tlb-random~--tlb-latency~1:30 \
   top_interrupt_indirect_1:indirect:--seed~1~--interrupts~40 \
+  model_calls_1:calls:--model-only \
   top_target_upc_loops_7:loops:--seed~7~--min-uops-per-cycle~7.2 \
   top_rresp_entry_1:calls:--seed~1~--rresp-error~0x80000000:2 \
   top_rresp_interleave_8:loops_short:--seed~8~--axi-interleave~--axi-latency~2:30~--rresp-error~0x80002000~--rresp-error~0x80002040 \
