@@ -133,6 +133,7 @@ module tb_icache;
   int unsigned ptw_delay_min = 0;
   int unsigned ptw_delay_max = 8;
   int unsigned pd_ready_percent = 85;
+  logic axi_eager = 1'b0;  // AR always ready and no gaps between beats
   mapping_t mappings[$];
   logic trace = 1'b0;
 
@@ -320,7 +321,7 @@ module tb_icache;
         bursts.push_back(burst);
         ar_count++;
       end
-      axi_arready <= $urandom_range(3) != 0;
+      axi_arready <= axi_eager || $urandom_range(3) != 0;
 
       foreach (bursts[i]) if (bursts[i].delay > 0) bursts[i].delay--;
 
@@ -328,7 +329,7 @@ module tb_icache;
       ready.delete();
       if (!axi_rvalid || axi_rready) begin
         foreach (bursts[i]) if (bursts[i].delay == 0) ready.push_back(i);
-        if (ready.size() > 0 && $urandom_range(4) != 0) begin
+        if (ready.size() > 0 && (axi_eager || $urandom_range(4) != 0)) begin
           int pick;
           clw_paddr_t beat_addr;
           pick = ready[$urandom_range(ready.size() - 1)];
@@ -355,7 +356,8 @@ module tb_icache;
   int unsigned faults_delivered = 0;
   int unsigned next_fields_checked = 0;
   logic halted = 1'b0;
-  int unsigned idle_cycles = 0;
+  int unsigned head_age = 0;  // cycles the oldest accepted block has waited
+  int unsigned head_age_max = 0;
 
   function automatic void check_delivery(clw_fetch_block_t got);
     clw_ftq_fetch_t want;
@@ -452,8 +454,12 @@ module tb_icache;
         halted = 1'b0;
       end
 
-      idle_cycles = (icache_pd_valid || expect_q.size() == 0) ? 0 : idle_cycles + 1;
-      if (idle_cycles == 4000) error("no block delivered for 4000 cycles");
+      // Kills drop blocks often, so a block that is never completed would go
+      // unseen without a bound on the wait of each one.
+      if (expect_q.size() == 0 || (icache_pd_valid && pd_icache_ready)) head_age = 0;
+      else head_age++;
+      if (head_age > head_age_max) head_age_max = head_age;
+      if (head_age == 400) error("oldest block not delivered within 400 cycles");
 
       ftq_fetch_valid <= ftq_q.size() > 0;
       ftq_fetch_block <= (ftq_q.size() > 0) ? ftq_q[0] : '0;
@@ -532,6 +538,37 @@ module tb_icache;
         cmd_busy = 1'b0;
       end
     end
+  end
+
+  // Cover points read from inside the design.
+  int unsigned cover_fb_serve = 0;  // f1 takes a finished fill buffer
+  int unsigned cover_fb_serve_next = 0;  // the same, with the next halfword
+  int unsigned cover_fb_join = 0;  // f1 waits on a fill already in flight
+  int unsigned cover_no_fb = 0;  // every fill buffer busy
+  int unsigned cover_tlb_replay = 0;
+  int unsigned cover_extra = 0;  // extra access for the next line
+  int unsigned cover_fence_fill = 0;  // fence.i with a fill buffer in use
+  int unsigned cover_fence_write = 0;  // fence.i drops a pending line write
+  int unsigned cover_kill_fill = 0;  // kill with a fill buffer in use
+  int unsigned cover_rq_full = 0;
+  int unsigned cover_extra_replay = 0;  // a replay waits behind an extra access
+
+  always @(posedge clk) begin
+    if (rst_n && u_icache.f1_live && !itlb_icache_miss_f1 && !itlb_icache_exc_valid_f1 && !u_icache.f1_hit) begin
+      if (u_icache.f1_fb_found && u_icache.fb_done[u_icache.f1_fb_idx]) begin
+        cover_fb_serve++;
+        if (u_icache.f1_q.read_next) cover_fb_serve_next++;
+      end
+      if (u_icache.f1_fb_found && !u_icache.fb_done[u_icache.f1_fb_idx]) cover_fb_join++;
+      if (!u_icache.f1_fb_found && !u_icache.fb_free_found) cover_no_fb++;
+    end
+    if (rst_n && u_icache.f1_live && itlb_icache_miss_f1) cover_tlb_replay++;
+    if (rst_n && u_icache.extra_go) cover_extra++;
+    if (rst_n && u_icache.fence_i && |u_icache.fb_valid) cover_fence_fill++;
+    if (rst_n && u_icache.fence_i && u_icache.write_found) cover_fence_write++;
+    if (rst_n && rec_ifu_kill && |u_icache.fb_valid) cover_kill_fill++;
+    if (rst_n && u_icache.rq_count_q == 4'd8) cover_rq_full++;
+    if (rst_n && u_icache.extra_go && u_icache.replay_found) cover_extra_replay++;
   end
 
   // TEST STEPS
@@ -937,6 +974,49 @@ module tb_icache;
     end_case("icache_hit_throughput");
   endtask
 
+  // A miss, then a second block on the same line after a swept gap, so that
+  // the second block is in f1 in the cycle the fill buffer holds the whole
+  // line and is written. Half of the second blocks also take the next
+  // halfword from the buffer.
+  task automatic case_buffer_serve();
+    int unsigned served;
+    int unsigned served_next;
+    int unsigned line;
+    start_case("icache_fill_buffer_serve");
+    clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    pd_ready_percent = 100;
+    axi_eager = 1'b1;
+    served = cover_fb_serve;
+    served_next = cover_fb_serve_next;
+    line = 0;
+    for (int unsigned delay = 0; delay < 4; delay++) begin
+      axi_delay_min = delay;
+      axi_delay_max = delay;
+      for (int unsigned gap = 0; gap < 16; gap++) begin
+        for (int unsigned kind = 0; kind < 2; kind++) begin
+          clw_pc_t base;
+          base = 64'h0000_0000_0030_0000 + 64'(line * 64);
+          line++;
+          send_block(base + 64'h20 + 64'(2 * $urandom_range(15)), 5'd15);
+          repeat (gap) @(posedge clk);
+          if (kind == 0) send_block(base + 64'(2 * $urandom_range(15)), 5'd16);
+          else send_block(base + 64'h20 + 64'(2 * $urandom_range(15)), 5'd15);
+          wait_idle();
+        end
+      end
+    end
+    axi_delay_min = 0;
+    axi_delay_max = 8;
+    axi_eager = 1'b0;
+    pd_ready_percent = 85;
+    $display("icache_fill_buffer_serve: %0d blocks served in f1 from a finished buffer, %0d with %s",
+             cover_fb_serve - served, cover_fb_serve_next - served_next, "the next halfword");
+    if (cover_fb_serve - served < 4 || cover_fb_serve_next == served_next) begin
+      error("too few blocks served from a finished fill buffer in f1");
+    end
+    end_case("icache_fill_buffer_serve");
+  endtask
+
   // RANDOM TRAFFIC
   clw_pc_t pool[$];
 
@@ -1051,31 +1131,6 @@ module tb_icache;
   int unsigned itlb_misses = 0;
   int unsigned evictions = 0;
 
-  // Cover points read from inside the design.
-  int unsigned cover_fb_serve = 0;  // f1 takes a finished fill buffer
-  int unsigned cover_fb_join = 0;  // f1 waits on a fill already in flight
-  int unsigned cover_no_fb = 0;  // every fill buffer busy
-  int unsigned cover_tlb_replay = 0;
-  int unsigned cover_extra = 0;  // extra access for the next line
-  int unsigned cover_fence_fill = 0;  // fence.i with a fill buffer in use
-  int unsigned cover_fence_write = 0;  // fence.i drops a pending line write
-  int unsigned cover_kill_fill = 0;  // kill with a fill buffer in use
-  int unsigned cover_rq_full = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && u_icache.f1_live && !itlb_icache_miss_f1 && !itlb_icache_exc_valid_f1 && !u_icache.f1_hit) begin
-      if (u_icache.f1_fb_found && u_icache.fb_done[u_icache.f1_fb_idx]) cover_fb_serve++;
-      if (u_icache.f1_fb_found && !u_icache.fb_done[u_icache.f1_fb_idx]) cover_fb_join++;
-      if (!u_icache.f1_fb_found && !u_icache.fb_free_found) cover_no_fb++;
-    end
-    if (rst_n && u_icache.f1_live && itlb_icache_miss_f1) cover_tlb_replay++;
-    if (rst_n && u_icache.extra_go) cover_extra++;
-    if (rst_n && u_icache.fence_i && |u_icache.fb_valid) cover_fence_fill++;
-    if (rst_n && u_icache.fence_i && u_icache.write_found) cover_fence_write++;
-    if (rst_n && rec_ifu_kill && |u_icache.fb_valid) cover_kill_fill++;
-    if (rst_n && u_icache.rq_count_q == 4'd8) cover_rq_full++;
-  end
-
   always @(posedge clk) begin
     cycle++;
     if (perf_icache_miss) icache_misses++;
@@ -1098,6 +1153,7 @@ module tb_icache;
     repeat (2) @(posedge clk);
 
     if (only == "" || only == "throughput") case_throughput();
+    if (only == "" || only == "serve") case_buffer_serve();
     if (only == "" || only == "flush") case_flush_fill();
     if (only == "" || only == "fence") case_fence_fill();
     if (only == "" || only == "straddle") case_straddle();
@@ -1122,6 +1178,8 @@ module tb_icache;
              cover_fb_serve, cover_fb_join, cover_no_fb, cover_tlb_replay, cover_extra);
     $display("icache: cover fence_fill %0d fence_write %0d kill_fill %0d rq_full %0d resets %0d",
              cover_fence_fill, cover_fence_write, cover_kill_fill, cover_rq_full, resets);
+    $display("icache: cover extra_replay %0d, longest wait of the oldest block %0d cycles",
+             cover_extra_replay, head_age_max);
     if (only == "" && (cover_fb_serve == 0 || cover_fb_join == 0 || cover_no_fb == 0
         || cover_tlb_replay == 0 || cover_extra == 0 || cover_fence_fill == 0
         || cover_kill_fill == 0 || cover_rq_full == 0)) begin
