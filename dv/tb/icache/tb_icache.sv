@@ -540,6 +540,19 @@ module tb_icache;
     end
   end
 
+  // EVENT COUNTS
+  int unsigned cycle = 0;
+  int unsigned icache_misses = 0;
+  int unsigned itlb_misses = 0;
+  int unsigned evictions = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (perf_icache_miss) icache_misses++;
+    if (perf_itlb_miss) itlb_misses++;
+    if (icache_uopc_evict_valid) evictions++;
+  end
+
   // Cover points read from inside the design.
   int unsigned cover_fb_serve = 0;  // f1 takes a finished fill buffer
   int unsigned cover_fb_serve_next = 0;  // the same, with the next halfword
@@ -1106,12 +1119,20 @@ module tb_icache;
                               int unsigned pages, logic with_resets = 1'b0);
     int unsigned target;
     int unsigned faults;
+    int unsigned misses;
+    int unsigned ars;
+    int unsigned tlb_misses;
+    int unsigned walks;
     start_case(name);
     errors_enabled = 1'b0;
     clean_start(priv, satp);
     errors_enabled = 1'b1;
     build_pool(priv, satp, pages);
     faults = faults_delivered;
+    misses = icache_misses;
+    ars = ar_count;
+    tlb_misses = itlb_misses;
+    walks = walk_count;
     target = delivered + blocks;
     while (delivered < target && case_errors == 0) begin
       @(posedge clk);
@@ -1120,24 +1141,23 @@ module tb_icache;
       if (with_resets && $urandom_range(999) == 0 && cmd_q.size() == 0 && !cmd_busy) reset_pulse();
     end
     wait_idle();
+    while (|u_icache.fb_valid || walk_busy || walk_seen) @(posedge clk);
+    repeat (2) @(posedge clk);
     errors_enabled = 1'b0;
     $display("%s: %0d blocks, %0d faults", name, blocks, faults_delivered - faults);
+    // A reset can drop a miss before its request leaves, so the counts are
+    // compared only in phases without one.
+    if (!with_resets && icache_misses - misses != ar_count - ars) begin
+      error($sformatf("%0d I-cache miss pulses for %0d bursts", icache_misses - misses, ar_count - ars));
+    end
+    if (!with_resets && itlb_misses - tlb_misses != walk_count - walks) begin
+      error($sformatf("%0d ITLB miss pulses for %0d walks", itlb_misses - tlb_misses,
+                      walk_count - walks));
+    end
     end_case(name);
   endtask
 
   // SEQUENCE
-  int unsigned cycle = 0;
-  int unsigned icache_misses = 0;
-  int unsigned itlb_misses = 0;
-  int unsigned evictions = 0;
-
-  always @(posedge clk) begin
-    cycle++;
-    if (perf_icache_miss) icache_misses++;
-    if (perf_itlb_miss) itlb_misses++;
-    if (icache_uopc_evict_valid) evictions++;
-  end
-
   initial begin
     string only;
     // Start high so that reset is entered by a real edge.
