@@ -312,6 +312,10 @@ may hold and check the number of walks after every block.
      - what it checks
    * - ``icache_hit_throughput``
      - 400 hit blocks delivered in 401 cycles
+   * - ``icache_fill_buffer_serve``
+     - a second block on a missing line, sent after a swept gap, reaches f1
+       in the cycle the buffer completes and takes the window and the next
+       halfword from the buffer
    * - ``icache_flush_during_fill``
      - a flush while a fill is in flight, the fill returning afterwards and
        the line then hitting without a new burst
@@ -342,7 +346,18 @@ may hold and check the number of walks after every block.
      - the same traffic with resets in mid-traffic and fetch in the first
        cycle after reset
 
-The random phases also count cover points (buffer hits, joins of a fill in
-flight, all buffers busy, ITLB replays, extra accesses, fence.i and kills
-with fills in flight, a full return queue) and fail if any stays at zero.
-Every case passed with seeds 1 to 8 and 11 to 14.
+Every accepted block must be delivered within 400 cycles unless a kill or
+redirect drops it first. Without this bound a block that never completes
+would be hidden by the next kill. In phases without a reset, the number of
+``perf_icache_miss`` pulses must equal the number of bursts and the number of
+``perf_itlb_miss`` pulses the number of walks. The random phases also count
+cover points (buffer hits, joins of a fill in flight, all buffers busy, ITLB
+replays, extra accesses, fence.i and kills with fills in flight, a full
+return queue) and fail if any stays at zero.
+
+Every case passed with seeds 1 to 8 and 11 to 14. Ten one-line faults were
+put into copies of the RTL by hand (no poison at fence.i, line write in the
+fence.i cycle, ASID ignored in the match, global bit ignored by sfence.vma,
+stale walk response filled, poisoned buffer matched, U check dropped in
+S-mode, wrong Sv39 canonical bit, wrong next halfword from a finished
+buffer, replay issued behind an extra access) and each made seed 1 fail.
