@@ -97,13 +97,41 @@ module clw_predecode
   logic wait_redirect_q;  // early redirect raised, drop blocks until it is applied
   logic stopped_q;  // exception delivered, drop blocks until a kill
 
-  // HANDSHAKE
+  // INPUT REGISTER
+  // The I-cache hands over its f1 result in the same cycle, so the window is
+  // registered here and predecode works on it in the next cycle. Nothing is
+  // loaded while a redirect is applied, because f0 and f1 still hold the old
+  // path in that cycle.
+  logic fetch_valid_q;
+  clw_fetch_block_t fetch_q;
   logic drop_block;
+  logic fetch_take;  // the registered block is processed or dropped this cycle
+  logic fetch_load;
   logic accept_block;
 
   assign drop_block = wait_redirect_q || stopped_q || rec_ifu_redirect_valid;
-  assign pd_icache_ready = drop_block || dec_pd_ready;
-  assign accept_block = icache_pd_valid && !drop_block && dec_pd_ready;
+  assign fetch_take = fetch_valid_q && (drop_block || dec_pd_ready);
+  assign pd_icache_ready = !rec_ifu_redirect_valid && (!fetch_valid_q || fetch_take);
+  assign fetch_load = icache_pd_valid && pd_icache_ready;
+  assign accept_block = fetch_valid_q && !drop_block && dec_pd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+    end else if (rec_ifu_kill) begin
+      fetch_valid_q <= 1'b0;
+    end else if (fetch_load) begin
+      fetch_valid_q <= 1'b1;
+    end else if (fetch_take) begin
+      fetch_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_load) begin
+      fetch_q <= icache_pd_block;
+    end
+  end
 
   // WINDOW
   // Predecode finds the kind of the taken transfer itself.
@@ -116,16 +144,16 @@ module clw_predecode
   logic [3:0] limit_pos;
   logic carry_in;
 
-  assign block = icache_pd_block.block;
+  assign block = fetch_q.block;
   assign window = {block.start_pc[XLEN-1:5], 5'b00000};
   assign carry_in = (straddle_q == STRADDLE_CARRY);
   assign first_pos = (straddle_q != STRADDLE_NONE) ? 4'd1 : block.start_pc[4:1];
   assign limit_pos = block.end_offset[4] ? 4'd15 : block.end_offset[3:0];
 
   for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_halfword
-    assign halfword[pos] = icache_pd_block.data[16*pos+:16];
+    assign halfword[pos] = fetch_q.data[16*pos+:16];
   end
-  assign halfword[POSITIONS] = icache_pd_block.next_data;
+  assign halfword[POSITIONS] = fetch_q.next_data;
 
   // INSTRUCTION STARTS
   logic [POSITIONS-1:0] wide;
@@ -177,7 +205,7 @@ module clw_predecode
 
   assign any_kept = |kept;
   assign straddle_last = kept[POSITIONS-1] && wide[POSITIONS-1];
-  assign next_fault = straddle_last && icache_pd_block.next_valid && icache_pd_block.next_exc_valid;
+  assign next_fault = straddle_last && fetch_q.next_valid && fetch_q.next_exc_valid;
 
   always_comb begin
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
@@ -202,7 +230,7 @@ module clw_predecode
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
       jal_found[pos] = kept[pos] && scan[pos].jal && !(last[pos] && slot_end[pos]) &&
           !((pos == POSITIONS - 1) && wide[pos] &&
-            (!icache_pd_block.next_valid || icache_pd_block.next_exc_valid));
+            (!fetch_q.next_valid || fetch_q.next_exc_valid));
       before_jal[pos] = !seen;
       jal_first[pos] = jal_found[pos] && !seen;
       seen = seen || jal_found[pos];
@@ -224,7 +252,7 @@ module clw_predecode
   assign carry_word = {halfword[0], carry_half_q};
   assign carry_scan = scan_cti(carry_word);
   assign carry_target = carry_pc_q + {{(XLEN - 21) {carry_scan.offset[20]}}, carry_scan.offset};
-  assign carry_fault = carry_in && icache_pd_block.exc_valid;
+  assign carry_fault = carry_in && fetch_q.exc_valid;
   assign carry_jal = carry_in && !carry_fault && carry_scan.jal;
   assign carry_ends_block = carry_fault || carry_jal;
 
@@ -241,7 +269,7 @@ module clw_predecode
   block_end_e block_end;
   logic window_fault;
 
-  assign window_fault = icache_pd_block.exc_valid && !carry_in;
+  assign window_fault = fetch_q.exc_valid && !carry_in;
 
   always_comb begin
     block_end = END_PLAIN;
@@ -250,7 +278,7 @@ module clw_predecode
     end else if (block.taken) begin
       if (!any_kept) begin
         block_end = END_EMPTY;
-      end else if (straddle_last && !icache_pd_block.next_valid) begin
+      end else if (straddle_last && !fetch_q.next_valid) begin
         block_end = END_NO_NEXT;
       end else if (next_fault) begin
         block_end = END_PLAIN;
@@ -269,7 +297,7 @@ module clw_predecode
   logic slot_taken;  // last instruction is the predicted-taken transfer
 
   assign carry_hold = !window_fault && !carry_ends_block && !jal_any && straddle_last &&
-      !icache_pd_block.next_valid;
+      !fetch_q.next_valid;
   assign slot_taken = block.taken && slot_match && (block_end == END_PLAIN || block_end == END_TARGET);
 
   always_comb begin
@@ -306,7 +334,7 @@ module clw_predecode
       end
       if ((pos == POSITIONS - 1) && next_fault) begin
         position_inst[pos].exc_valid  = 1'b1;
-        position_inst[pos].exc_cause  = icache_pd_block.next_exc_cause;
+        position_inst[pos].exc_cause  = fetch_q.next_exc_cause;
         position_inst[pos].exc_second = 1'b1;
       end
     end
@@ -321,7 +349,7 @@ module clw_predecode
     carry_inst.raw = carry_word;
     if (carry_fault) begin
       carry_inst.exc_valid  = 1'b1;
-      carry_inst.exc_cause  = icache_pd_block.exc_cause;
+      carry_inst.exc_cause  = fetch_q.exc_cause;
       carry_inst.exc_second = 1'b1;
     end else if (carry_jal) begin
       carry_inst.pred_taken  = 1'b1;
@@ -336,7 +364,7 @@ module clw_predecode
     fault_inst.offset = {1'b0, first_pos};
     fault_inst.eob = 1'b1;
     fault_inst.exc_valid = 1'b1;
-    fault_inst.exc_cause = icache_pd_block.exc_cause;
+    fault_inst.exc_cause = fetch_q.exc_cause;
   end
 
   // COMPACTION

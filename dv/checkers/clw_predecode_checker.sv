@@ -5,10 +5,10 @@ module clw_predecode_checker
 (
     input logic clk,
     input logic rst_n,
-    input logic icache_pd_valid,
+    input logic fetch_valid,
     // Only a few fields of the block and redirect records are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input clw_fetch_block_t icache_pd_block,
+    input clw_fetch_block_t fetch_block,
     input logic pd_icache_ready,
     input clw_slot_count_t pd_dec_count,
     input clw_early_redirect_t pd_rec_early,
@@ -29,16 +29,16 @@ module clw_predecode_checker
   // A carried or skipped halfword must be followed by the next window.
   assert property (@(posedge clk) disable iff (!rst_n)
     accept_block && !rec_ifu_kill && (straddle_q == 2'd2) |->
-      (icache_pd_block.block.start_pc == {carry_pc_q[XLEN-1:5] + (XLEN - 5)'(1), 5'b00000}))
-  else $error("block after a straddle is not the next window: %h", icache_pd_block.block.start_pc);
+      (fetch_block.block.start_pc == {carry_pc_q[XLEN-1:5] + (XLEN - 5)'(1), 5'b00000}))
+  else $error("block after a straddle is not the next window: %h", fetch_block.block.start_pc);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept_block && !rec_ifu_kill && (straddle_q != 2'd0) |-> icache_pd_block.block.start_pc[4:0] == '0)
+    accept_block && !rec_ifu_kill && (straddle_q != 2'd0) |-> fetch_block.block.start_pc[4:0] == '0)
   else $error("block after a straddle does not start at its window base");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept_block && icache_pd_block.block.taken && (icache_pd_block.block.end_offset == 5'd16)
-      && !icache_pd_block.exc_valid |-> icache_pd_block.next_valid)
+    accept_block && fetch_block.block.taken && (fetch_block.block.end_offset == 5'd16)
+      && !fetch_block.exc_valid |-> fetch_block.next_valid)
   else $error("taken block ending at halfword 16 came without the next halfword");
 
   // REDIRECT AND STOP
@@ -50,14 +50,14 @@ module clw_predecode_checker
   else $error("predecode delivered a block it should drop");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (wait_redirect_q || stopped_q) |-> pd_icache_ready)
+    (wait_redirect_q || stopped_q) && !rec_ifu_redirect_valid |-> pd_icache_ready)
   else $error("predecode stalls the I-cache while dropping");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_ifu_kill |=> !pd_rec_early.valid && !wait_redirect_q && !stopped_q)
   else $error("predecode state survived a kill");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !icache_pd_valid |-> pd_dec_count == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !fetch_valid |-> pd_dec_count == '0)
   else $error("predecode delivered records without a block");
 
   /* verilator lint_on SYNCASYNCNET */
@@ -67,8 +67,8 @@ endmodule
 bind clw_predecode clw_predecode_checker u_predecode_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .icache_pd_valid(icache_pd_valid),
-    .icache_pd_block(icache_pd_block),
+    .fetch_valid(fetch_valid_q),
+    .fetch_block(fetch_q),
     .pd_icache_ready(pd_icache_ready),
     .pd_dec_count(pd_dec_count),
     .pd_rec_early(pd_rec_early),

@@ -624,21 +624,32 @@ class Testbench {
     pending_early_ = Early();
   }
 
-  // Presents a block until predecode takes it, then checks its records
+  // Hands a block over, then checks its records in the cycle predecode processes it
   void deliver(const Block& block, const Reference::Result& expected) {
     drive_block(block);
     top_->icache_pd_valid = 1;
+    top_->dec_pd_ready = chance(80);
+    top_->eval();
+    if (!top_->pd_icache_ready) {
+      error("predecode refuses a block with its input register empty");
+    }
+    if (top_->pd_dec_count != 0) {
+      error("records written with no block registered");
+    }
+    clock();
+    top_->icache_pd_valid = 0;
+
     for (;;) {
       top_->dec_pd_ready = chance(80);
       top_->eval();
-      if (top_->pd_icache_ready != top_->dec_pd_ready) {
-        error("pd_icache_ready does not follow the buffer room");
-      }
-      if (top_->pd_icache_ready) {
+      if (top_->dec_pd_ready) {
         break;
       }
       if (top_->pd_dec_count != 0) {
         error("records written while the buffer is full");
+      }
+      if (top_->pd_icache_ready) {
+        error("predecode takes a block while its register is held");
       }
       clock();
     }
@@ -658,7 +669,6 @@ class Testbench {
     records_ += static_cast<uint64_t>(count);
     pending_early_ = expected.early;
     clock();
-    top_->icache_pd_valid = 0;
     idle(static_cast<int>(random_below(2)));
   }
 
@@ -690,7 +700,7 @@ class Testbench {
     top_->icache_pd_valid = 0;
   }
 
-  // The applied early redirect, with an old block presented in the same cycle
+  // The applied redirect, with an old block presented in the same cycle
   void redirect() {
     Block block = make_block(kCodeBase, false);
     drive_block(block);
@@ -700,6 +710,9 @@ class Testbench {
     top_->eval();
     if (top_->pd_dec_count != 0) {
       error("predecode delivered a block in the redirect cycle");
+    }
+    if (top_->pd_icache_ready) {
+      error("predecode takes a block in the redirect cycle");
     }
     clock();
     top_->rec_ifu_redirect_valid = 0;
