@@ -755,8 +755,15 @@ Implementation
 --------------
 
 Both units sit in the ``PREDECODE AND DECODE`` section of ``clw_ifu``. The
-instruction buffer is the pipeline register between them, so a block that
-predecode accepts in one cycle can be decoded in the next.
+I-cache hands over a window in the cycle of its f1 tag compare, so predecode
+registers the window first and works on it in the next cycle. This keeps the
+SRAM read and the aligner in separate cycles and matches the redirect timing
+of the microarchitecture notes (predecode in c7, decode in c8, queue write in
+c9). The instruction buffer is the pipeline register between predecode and
+decode. The input register takes a new window whenever it is empty or its
+window leaves in the same cycle, so one window a cycle flows through. It
+takes nothing in a cycle of ``rec_ifu_redirect``, because f0 and f1 still
+hold the old path then.
 
 .. list-table:: ``clw_predecode`` ports
    :header-rows: 1
