@@ -47,10 +47,18 @@ module clw_btb
 
   localparam int unsigned ENTRY_WIDTH = $bits(btb_entry_t);
 
+  typedef btb_slot_t [BTB_SLOTS-1:0] slots_t;
+
+  typedef struct packed {
+    slots_t slots;
+    logic   insert;       // the taken transfer matched no slot
+    logic   insert_slot;  // where it went
+  } rewrite_t;
+
   typedef enum logic [1:0] {
     UPDATE_IDLE,
-    UPDATE_READ,  // allocation waits to read its set
-    UPDATE_PICK,  // set data returns, choose the way
+    UPDATE_READ,  // waits to read the set
+    UPDATE_PICK,  // set data returns, rewrite and choose the way
     UPDATE_WRITE
   } update_state_e;
 
@@ -176,88 +184,106 @@ module clw_btb
   end
 
   // ENTRY REWRITE
-  // Computed from the update record as it arrives. Predicted slots are
-  // already in offset order, so the rewrite only needs one final swap.
-  btb_slot_t [BTB_SLOTS-1:0] old_slots;
-  btb_slot_t [BTB_SLOTS-1:0] kept_slots;
-  btb_slot_t [BTB_SLOTS-1:0] new_slots;
-  btb_slot_t end_slot;
-  logic [BTB_SLOTS-1:0] end_match;
-  logic insert;
-  logic insert_slot;
-  btb_entry_t new_entry;
-  logic entry_changed;
-
-  always_comb begin
-    end_slot.valid  = 1'b1;
-    end_slot.offset = ftq_bp_update.end_offset;
-    end_slot.kind   = ftq_bp_update.end_kind;
-    end_slot.target = ftq_bp_update.end_target[VA_WIDTH-1:1];
+  // The four steps of the prediction notes, on slots kept in offset order.
+  function automatic rewrite_t rewrite(slots_t base, logic [BTB_SLOTS-1:0] drop, logic end_taken,
+                                       btb_slot_t end_slot);
+    rewrite_t result;
+    slots_t kept;
+    logic [BTB_SLOTS-1:0] end_match;
 
     // drop slots that predecode found empty, refresh the taken one
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      old_slots[s] = ftq_bp_update.btb_hit ? pack_slot(ftq_bp_update.slots[s]) : '0;
-      kept_slots[s] = ftq_bp_update.slot_false[s] ? '0 : old_slots[s];
-      end_match[s] = ftq_bp_update.end_taken && kept_slots[s].valid &&
-          (kept_slots[s].offset == ftq_bp_update.end_offset);
+      kept[s] = drop[s] ? '0 : base[s];
+      end_match[s] = end_taken && kept[s].valid && (kept[s].offset == end_slot.offset);
       if (end_match[s]) begin
-        kept_slots[s].kind   = end_slot.kind;
-        kept_slots[s].target = end_slot.target;
+        kept[s].kind   = end_slot.kind;
+        kept[s].target = end_slot.target;
       end
     end
-    insert = ftq_bp_update.end_taken && !(|end_match);
+    result.insert = end_taken && !(|end_match);
 
     // pack the kept slots from slot 0
-    if (!kept_slots[0].valid) begin
-      kept_slots[0] = kept_slots[1];
-      kept_slots[1] = '0;
+    if (!kept[0].valid) begin
+      kept[0] = kept[1];
+      kept[1] = '0;
     end
 
     // insert into a free slot, or push out slot 1
-    new_slots   = kept_slots;
-    insert_slot = 1'b0;
-    if (insert) begin
-      if (!kept_slots[0].valid) begin
-        new_slots[0] = end_slot;
-      end else if (end_slot.offset > kept_slots[0].offset) begin
-        new_slots[1] = end_slot;
-        insert_slot  = 1'b1;
+    result.slots = kept;
+    result.insert_slot = 1'b0;
+    if (result.insert) begin
+      if (!kept[0].valid) begin
+        result.slots[0] = end_slot;
+      end else if (end_slot.offset > kept[0].offset) begin
+        result.slots[1] = end_slot;
+        result.insert_slot = 1'b1;
       end else begin
-        new_slots[0] = end_slot;
-        new_slots[1] = kept_slots[0];
+        result.slots[0] = end_slot;
+        result.slots[1] = kept[0];
       end
     end
 
     // keep offset order
-    if (new_slots[0].valid && new_slots[1].valid && (new_slots[0].offset > new_slots[1].offset)) begin
-      new_slots   = {new_slots[0], new_slots[1]};
-      insert_slot = !insert_slot;
+    if (result.slots[0].valid && result.slots[1].valid &&
+        (result.slots[0].offset > result.slots[1].offset)) begin
+      result.slots = {result.slots[0], result.slots[1]};
+      result.insert_slot = !result.insert_slot;
     end
+    return result;
+  endfunction
 
-    new_entry = '0;
-    if (new_slots[0].valid || new_slots[1].valid) begin
-      new_entry.tag   = tag_of(ftq_bp_update.start_pc);
-      new_entry.slots = new_slots;
+  // UPDATE DECISION
+  // The rewrite of the entry as predicted decides whether the update needs
+  // the SRAM at all, and where the base table sets a new counter.
+  slots_t update_slots;
+  btb_slot_t update_end;
+  rewrite_t predicted_rewrite;
+
+  always_comb begin
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      update_slots[s] = ftq_bp_update.btb_hit ? pack_slot(ftq_bp_update.slots[s]) : '0;
     end
-    entry_changed = new_slots != old_slots;
+    update_end.valid  = 1'b1;
+    update_end.offset = ftq_bp_update.end_offset;
+    update_end.kind   = ftq_bp_update.end_kind;
+    update_end.target = ftq_bp_update.end_target[VA_WIDTH-1:1];
   end
 
-  assign btb_bp_insert = insert;
-  assign btb_bp_insert_slot = insert_slot;
+  assign predicted_rewrite = rewrite(
+      update_slots, ftq_bp_update.slot_false, ftq_bp_update.end_taken, update_end
+  );
+  assign btb_bp_insert = predicted_rewrite.insert;
+  assign btb_bp_insert_slot = predicted_rewrite.insert_slot;
 
   // UPDATE STATE
   update_state_e state_q;
   set_t update_set_q;
+  logic [TAG_WIDTH-1:0] update_tag_q;
+  logic update_hit_q;
   logic [1:0] update_way_q;
-  btb_entry_t update_entry_q;
+  slots_t update_slots_q;
+  logic [BTB_SLOTS-1:0] update_false_q;
+  logic update_end_taken_q;
+  btb_slot_t update_end_q;
+  btb_entry_t write_entry_q;
   logic [4:0] wait_q;
   logic [1:0] victim_q;
   logic update_bank;
   logic update_grant;
   logic [BTB_WAYS-1:0] pick_match;
   logic [BTB_WAYS-1:0] pick_free;
+  logic pick_found;
   logic [1:0] pick_way;
   logic pick_victim;
+  slots_t pick_base;
+  logic [BTB_SLOTS-1:0] pick_drop;
+  // The base table takes its insertion from the rewrite of the entry as
+  // predicted, so the insert fields of this one go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rewrite_t pick_rewrite;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pick_write;
+  btb_entry_t pick_entry;
 
   assign update_bank = update_set_q[0];
   assign update_grant = !sweep_q && !(bp_btb_req_s0 && (pred_bank == update_bank));
@@ -266,18 +292,23 @@ module clw_btb
   assign btb_bp_force = ((state_q == UPDATE_READ) || (state_q == UPDATE_WRITE)) &&
       (wait_q == 5'(WAIT_LIMIT));
 
-  // A missed block may have been allocated by an older update since it was
-  // predicted. Its tag is then reused so that one set never holds it twice.
+  // Blocks in flight together predict from the same entry, so the entry as
+  // predicted can miss the slots that older updates added. The rewrite is
+  // therefore applied again to the entry as read, found by its tag, which
+  // also keeps a missed block that an older update allocated from taking a
+  // second way. Slots found false are matched by offset.
   always_comb begin
-    pick_way = victim_q;
-    pick_victim = 1'b1;
     for (int w = 0; w < BTB_WAYS; w++) begin
       pick_match[w] = entry_valid(ram_rdata[update_bank][w]) &&
-          (ram_rdata[update_bank][w].tag == update_entry_q.tag);
+          (ram_rdata[update_bank][w].tag == update_tag_q);
       pick_free[w] = !entry_valid(ram_rdata[update_bank][w]);
     end
+    pick_found = |pick_match;
+
+    pick_way = update_hit_q ? update_way_q : victim_q;
+    pick_victim = !update_hit_q;
     for (int w = BTB_WAYS - 1; w >= 0; w--) begin
-      if (pick_free[w]) begin
+      if (!update_hit_q && pick_free[w]) begin
         pick_way = 2'(w);
         pick_victim = 1'b0;
       end
@@ -288,6 +319,26 @@ module clw_btb
         pick_victim = 1'b0;
       end
     end
+
+    pick_base = pick_found ? ram_rdata[update_bank][pick_way].slots : update_slots_q;
+    for (int b = 0; b < BTB_SLOTS; b++) begin
+      pick_drop[b] = 1'b0;
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        if (update_false_q[s] && update_slots_q[s].valid && pick_base[b].valid &&
+            (update_slots_q[s].offset == pick_base[b].offset)) begin
+          pick_drop[b] = 1'b1;
+        end
+      end
+    end
+    pick_rewrite = rewrite(pick_base, pick_drop, update_end_taken_q, update_end_q);
+
+    pick_entry   = '0;
+    if (pick_rewrite.slots[0].valid || pick_rewrite.slots[1].valid) begin
+      pick_entry.tag   = update_tag_q;
+      pick_entry.slots = pick_rewrite.slots;
+    end
+    pick_write = pick_found ? (pick_rewrite.slots != pick_base) :
+        (pick_entry.slots[0].valid || pick_entry.slots[1].valid);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -298,15 +349,12 @@ module clw_btb
     end else begin
       case (state_q)
         UPDATE_READ: if (update_grant) state_q <= UPDATE_PICK;
-        UPDATE_PICK: state_q <= UPDATE_WRITE;
+        UPDATE_PICK: state_q <= pick_write ? UPDATE_WRITE : UPDATE_IDLE;
         UPDATE_WRITE: if (update_grant) state_q <= UPDATE_IDLE;
         default: ;
       endcase
 
-      if (bp_btb_update) begin
-        if (ftq_bp_update.btb_hit && entry_changed) state_q <= UPDATE_WRITE;
-        else if (!ftq_bp_update.btb_hit && insert) state_q <= UPDATE_READ;
-      end
+      if (bp_btb_update && (predicted_rewrite.slots != update_slots)) state_q <= UPDATE_READ;
 
       if (((state_q == UPDATE_READ) || (state_q == UPDATE_WRITE)) && !update_grant) begin
         wait_q <= wait_q + 5'd1;
@@ -314,17 +362,24 @@ module clw_btb
         wait_q <= '0;
       end
 
-      if ((state_q == UPDATE_PICK) && pick_victim) victim_q <= victim_q + 2'd1;
+      if ((state_q == UPDATE_PICK) && pick_write && pick_victim) victim_q <= victim_q + 2'd1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (bp_btb_update) begin
-      update_set_q   <= set_of(ftq_bp_update.start_pc);
-      update_way_q   <= ftq_bp_update.btb_way;
-      update_entry_q <= new_entry;
-    end else if (state_q == UPDATE_PICK) begin
-      update_way_q <= pick_way;
+      update_set_q <= set_of(ftq_bp_update.start_pc);
+      update_tag_q <= tag_of(ftq_bp_update.start_pc);
+      update_hit_q <= ftq_bp_update.btb_hit;
+      update_way_q <= ftq_bp_update.btb_way;
+      update_slots_q <= update_slots;
+      update_false_q <= ftq_bp_update.slot_false;
+      update_end_taken_q <= ftq_bp_update.end_taken;
+      update_end_q <= update_end;
+    end
+    if (state_q == UPDATE_PICK) begin
+      update_way_q  <= pick_way;
+      write_entry_q <= pick_entry;
     end
   end
 
@@ -335,7 +390,7 @@ module clw_btb
       ram_req[b] = '0;
       ram_we[b] = '0;
       ram_addr[b] = update_set_q[SET_WIDTH-1:1];
-      ram_wdata[b] = update_entry_q;
+      ram_wdata[b] = write_entry_q;
       if (sweep_q) begin
         ram_req[b] = '1;
         ram_we[b] = '1;

@@ -124,19 +124,21 @@ module tb_btb;
     return (counter == 2'd0) ? counter : counter - 2'd1;
   endfunction
 
-  // The four steps of the prediction notes, followed by allocation.
-  task automatic ref_update(clw_bp_update_t u);
+  // The four steps of the prediction notes on a base entry. Base slots at the
+  // offset of a predicted slot found false are removed.
+  task automatic ref_rewrite(input slots_t base, input clw_bp_update_t u, output slots_t result,
+                             output logic inserted, output int position);
     slots_t kept;
-    slots_t result;
     clw_slot_t taken_slot;
     logic matched;
-    logic inserted;
-    int position;
-    int set;
-    int way;
-
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      kept[s] = (u.btb_hit && !u.slot_false[s]) ? clean(u.slots[s]) : '0;
+    for (int b = 0; b < BTB_SLOTS; b++) begin
+      kept[b] = base[b];
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        if (u.btb_hit && u.slot_false[s] && u.slots[s].valid && base[b].valid &&
+            u.slots[s].offset == base[b].offset) begin
+          kept[b] = '0;
+        end
+      end
     end
     taken_slot = '{
         valid: 1'b1,
@@ -181,30 +183,49 @@ module tb_btb;
       result[1] = swap;
       position = 1 - position;
     end
+  endtask
 
-    // A hit that changes nothing is not written. A miss reuses a way that
-    // already holds its tag, as an older update of a block still in flight
-    // may have allocated it.
+  // The rewrite of the entry as predicted decides whether the BTB changes and
+  // where a new counter goes. The BTB then applies it to the entry that holds
+  // the block's tag, as it is now, so the updates of blocks that were in
+  // flight together add up. Otherwise a hit writes its own way and a miss
+  // takes the lowest invalid way or the round-robin way.
+  task automatic ref_update(clw_bp_update_t u);
+    slots_t predicted;
+    slots_t result;
+    slots_t base;
+    slots_t merged;
+    logic inserted;
+    logic merged_inserted;
+    int position;
+    int merged_position;
+    int set;
+    int way;
+    int found;
+
+    for (int s = 0; s < BTB_SLOTS; s++) predicted[s] = u.btb_hit ? clean(u.slots[s]) : '0;
+    ref_rewrite(predicted, u, result, inserted, position);
+
     set = set_of(u.start_pc);
-    if (u.btb_hit) begin
-      slots_t predicted;
-      for (int s = 0; s < BTB_SLOTS; s++) predicted[s] = clean(u.slots[s]);
-      if (result != predicted) begin
-        ref_slots[set][u.btb_way] = result;
-        ref_tag[set][u.btb_way]   = tag_of(u.start_pc);
-      end
-    end else if (inserted) begin
-      way = -1;
-      for (int w = BTB_WAYS - 1; w >= 0; w--) if (!ref_valid(set, w)) way = w;
+    if (result != predicted) begin
+      found = -1;
       for (int w = BTB_WAYS - 1; w >= 0; w--) begin
-        if (ref_valid(set, w) && ref_tag[set][w] == tag_of(u.start_pc)) way = w;
+        if (ref_valid(set, w) && ref_tag[set][w] == tag_of(u.start_pc)) found = w;
       end
-      if (way < 0) begin
-        way = int'(ref_victim);
-        ref_victim = ref_victim + 2'd1;
+      base = (found >= 0) ? ref_slots[set][found] : predicted;
+      ref_rewrite(base, u, merged, merged_inserted, merged_position);
+      if (found >= 0) begin
+        ref_slots[set][found] = merged;
+      end else if (merged[0].valid || merged[1].valid) begin
+        way = u.btb_hit ? int'(u.btb_way) : -1;
+        if (way < 0) for (int w = BTB_WAYS - 1; w >= 0; w--) if (!ref_valid(set, w)) way = w;
+        if (way < 0) begin
+          way = int'(ref_victim);
+          ref_victim = ref_victim + 2'd1;
+        end
+        ref_slots[set][way] = merged;
+        ref_tag[set][way]   = tag_of(u.start_pc);
       end
-      ref_slots[set][way] = result;
-      ref_tag[set][way]   = tag_of(u.start_pc);
     end
 
     for (int s = 0; s < BTB_SLOTS; s++) begin
