@@ -189,8 +189,8 @@ Branch target buffer
 --------------------
 
 The 1,024 sets are split by set bit 0 into two banks of 512 rows. Each bank
-has one ``clw_ram_1p`` per way, so a hit that changes its entry is written
-without a read. An entry is 130 bits.
+has one ``clw_ram_1p`` per way, so a write touches one way and leaves the
+other three as they are. An entry is 130 bits.
 
 .. list-table::
    :header-rows: 1
@@ -209,19 +209,27 @@ without a read. An entry is 130 bits.
 An entry is valid when either slot is. Invalid slots are stored as zero,
 so the sweep writes zero everywhere.
 
-The rewrite is computed from ``ftq_bp_update`` as it is accepted. We read
-"slots are kept in offset order" as valid slots first, so after false slots
-are removed a lone slot moves to slot 0. Base counters stay with their slot
-index. An update then takes one of three paths:
+We read "slots are kept in offset order" as valid slots first, so after
+false slots are removed a lone slot moves to slot 0. Base counters stay with
+their slot index.
 
-- nothing changed, or a miss with no insertion: accepted at once, no bank
-  cycle
-- a hit whose entry changed: one write to its own way
-- a miss with an insertion: a read of the set, then a write to the way that
-  already holds the tag, the lowest invalid way or the round-robin way, in
-  that order. Only the last case advances the round-robin counter. The tag
-  is checked again because an older update may have allocated the same
-  block after it was predicted, and a set must never hold a tag twice.
+The rewrite of the entry as predicted is computed from ``ftq_bp_update`` as
+it is accepted. When it changes nothing, the update is done in that cycle
+and takes no bank cycle. Otherwise the set is read and the rewrite is applied
+again, to the entry that holds the block's tag as read. Slots that predecode
+found false are then matched by offset. Blocks that were in flight together
+all predict from the same entry, so without this second rewrite the update
+of a later block would undo a slot that an earlier one inserted. The model
+updates with no delay and never sees this case. The entry is written
+
+- into the way that holds the tag, unless the rewrite leaves it unchanged
+- into its own way for a hit whose tag has gone since
+- for a miss, into the lowest invalid way or else the round-robin way, which
+  alone advances the round-robin counter
+
+Finding the tag first also keeps a missed block that an older update has
+just allocated from taking a second way, so a set never holds a tag twice.
+A changed entry therefore costs a read and a write.
 
 Base table
 ----------
