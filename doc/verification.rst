@@ -358,7 +358,8 @@ described with their sources.
    * - ``top_rresp_interleave_8``
      - AXI errors on two lines of ``loops_short`` with interleaving
    * - ``top_reset_*``
-     - reset in mid-traffic on ``loops_short`` and ``calls``
+     - reset in mid-traffic on ``loops_short`` and ``calls``, and during
+       the init sweep on ``calls``
    * - ``model_calls_1``
      - ``--model-only`` on ``calls``
    * - ``top_target_upc_loops_7``

@@ -39,7 +39,8 @@ HARNESS_TESTS = $(HARNESS_PROGRAM_RUNS) \
   top_rresp_entry_1:calls:--seed~1~--rresp-error~0x80000000:2 \
   top_rresp_interleave_8:loops_short:--seed~8~--axi-interleave~--axi-latency~2:30~--rresp-error~0x80002000~--rresp-error~0x80002040 \
   top_reset_loops_short_9:loops_short:--seed~9~--reset-at~random \
-  top_reset_calls_10:calls:--seed~10~--reset-at~random~--axi-latency~2:40~--axi-interleave~--interrupts~10
+  top_reset_calls_10:calls:--seed~10~--reset-at~random~--axi-latency~2:40~--axi-interleave~--interrupts~10 \
+  top_reset_sweep_calls_11:calls:--seed~11~--reset-at~300
 
 # Programs whose conditional mispredicts count towards the suite's MPKI
 HARNESS_MPKI_RUNS = $(foreach test,$(HARNESS_PROGRAM_RUNS),$(firstword $(subst :, ,$(test))))
