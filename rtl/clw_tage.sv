@@ -81,16 +81,16 @@ module clw_tage
 
   // PREDICTION READ
   index_t pred_index;
-  column_t pred_column_q;
+  index_t pred_index_q;
   row_data_t [BTB_SLOTS-1:0] ram_rdata;
 
   assign pred_index = index_of(bp_tage_pc_s0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pred_column_q <= '0;
+      pred_index_q <= '0;
     end else if (bp_tage_req_s0) begin
-      pred_column_q <= pred_index[COLUMN_WIDTH-1:0];
+      pred_index_q <= pred_index;
     end
   end
 
@@ -112,6 +112,9 @@ module clw_tage
     logic insert;
     logic [1:0] predicted;
     logic [1:0] stepped;
+    logic [1:0] value_q;  // counter the lane will write
+    logic known_q;  // value_q is final
+    logic bypass;
     writes_t since;
     logic written;
     logic start;
@@ -173,6 +176,7 @@ module clw_tage
         state_q  <= LANE_IDLE;
         wait_q   <= '0;
         writes_q <= '0;
+        known_q  <= 1'b0;
       end else begin
         if ((state_q == LANE_WRITE) && grant) writes_q <= writes_q + writes_t'(1);
 
@@ -183,7 +187,12 @@ module clw_tage
           default: ;
         endcase
 
-        if (bp_tage_update && start) state_q <= LANE_READ;
+        if (bp_tage_update && start) begin
+          state_q <= LANE_READ;
+          known_q <= insert || !written;
+        end else if (state_q == LANE_MODIFY) begin
+          known_q <= 1'b1;
+        end
 
         if (((state_q == LANE_READ) || (state_q == LANE_WRITE)) && !grant) begin
           wait_q <= wait_q + 5'd1;
@@ -198,9 +207,13 @@ module clw_tage
         row_q <= update_index[ROW_WIDTH+COLUMN_WIDTH-1:COLUMN_WIDTH];
         column_q <= update_index[COLUMN_WIDTH-1:0];
         set_q <= insert;
+        value_q <= insert ? WEAK_TAKEN : stepped;
         taken_q <= ftq_bp_update.slot_taken[s];
       end
-      if (state_q == LANE_MODIFY) data_q <= modified;
+      if (state_q == LANE_MODIFY) begin
+        data_q  <= modified;
+        value_q <= updated;
+      end
       if ((state_q == LANE_WRITE) && grant) log_q[LOG_WIDTH'(writes_q)] <= {row_q, column_q};
     end
 
@@ -238,7 +251,11 @@ module clw_tage
         .rdata(ram_rdata[s])
     );
 
-    assign tage_bp_ctr_s1[s] = ram_rdata[s][pred_column_q];
+    // A prediction that reads the counter of a lane still waiting for its
+    // bank takes the value the lane will write. New conditionals would
+    // otherwise predict from the old counter until the write finds a bubble.
+    assign bypass = (state_q != LANE_IDLE) && known_q && ({row_q, column_q} == pred_index_q);
+    assign tage_bp_ctr_s1[s] = bypass ? value_q : ram_rdata[s][pred_index_q[COLUMN_WIDTH-1:0]];
     assign tage_bp_writes_s1[s] = writes_q;
   end
 

@@ -242,6 +242,7 @@ module tb_btb;
   clw_pc_t pool[POOL];
   int errors;
   int forced;
+  int bypass_reads;
   int hits;
   int inserts;
   int replacements;
@@ -275,8 +276,13 @@ module tb_btb;
 
   // Send one update and wait until both units are idle again. With stall set
   // the prediction port reads the update's bank in every cycle it may.
+  // Send one update and wait until both units are idle again. With stall set
+  // the prediction port reads the update's block in every cycle it may, and
+  // every counter read after the update was taken must already be the new
+  // one, which the reference holds by then.
   task automatic send(clw_bp_update_t u, logic stall);
-    int cycles;
+    int   cycles;
+    logic read;
     @(negedge clk);
     ftq_bp_update = u;
     update_valid  = 1'b1;
@@ -288,10 +294,30 @@ module tb_btb;
     @(negedge clk);
     update_valid = 1'b0;
     cycles = 0;
+    read = 1'b0;
     while (!(btb_bp_update_ready && tage_bp_update_ready) || cycles < 3) begin
+      if (read) begin
+        for (int s = 0; s < BTB_SLOTS; s++) begin
+          if (tage_bp_ctr_s1[s] != ref_counter[counter_index(u.start_pc, s)]) begin
+            fail($sformatf(
+                 "counter %0d of %h read during its update is %0d, expected %0d",
+                 s,
+                 u.start_pc,
+                 tage_bp_ctr_s1[s],
+                 ref_counter[counter_index(
+                     u.start_pc, s
+                 )]
+                 ));
+          end
+        end
+        bypass_reads++;
+      end
+      read = 1'b0;
       if (stall) begin
         req_s0 = !(btb_bp_force || tage_bp_force);
         pc_s0  = u.start_pc;
+        pc_s1  = u.start_pc;
+        read   = req_s0;
       end
       if (btb_bp_force || tage_bp_force) forced++;
       @(negedge clk);
@@ -397,6 +423,7 @@ module tb_btb;
 
     errors = 0;
     forced = 0;
+    bypass_reads = 0;
     hits = 0;
     inserts = 0;
     replacements = 0;
@@ -443,13 +470,14 @@ module tb_btb;
         batch[g] = random_update(a, hit, way, slots, counters, writes);
       end
       for (int g = 0; g < group; g++) begin
-        send(batch[g], n >= TRANSACTIONS / 3 && n < 2 * TRANSACTIONS / 3 && n % 4 == 0);
         ref_update(batch[g]);
+        send(batch[g], n >= TRANSACTIONS / 3 && n < 2 * TRANSACTIONS / 3 && n % 4 == 0);
       end
     end
 
     $display("transactions %0d, hits %0d, inserts %0d, replacements %0d, forced cycles %0d",
              TRANSACTIONS, hits, inserts, replacements, forced);
+    $display("counter reads during an update %0d", bypass_reads);
     if (replacements < 20) fail("too few round-robin replacements");
     if (forced == 0) fail("no update was ever forced");
     if (errors == 0) begin
