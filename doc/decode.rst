@@ -901,3 +901,32 @@ transfer kinds from the model decoder. Each path of blocks follows the
 redirects, sends wrong-path blocks that must be dropped, and ends in an
 exception or a kill. Every early redirect case, a carried straddle and an
 exception must each be reached.
+
+Results
+~~~~~~~
+
+Measured with seed 1 under ``make test`` and with the top-level harness on
+the team's programs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - measurement
+     - result
+     - target
+   * - decode throughput, straight-line 32-bit code, queue always ready
+     - 5.93 micro-ops a cycle
+     - 6
+   * - decode throughput, straight-line RVC code, queue always ready
+     - 5.96 micro-ops a cycle
+     - 6
+   * - ``straight`` program at the top level
+     - 5.95 micro-ops a cycle
+     - 6
+   * - redirect to rename through the decoders, I-cache hit, worst case
+     - 10 cycles (11 in ``illegal``)
+     - 12
+
+The unit throughput includes the pipeline fill and drain of each run.
+
