@@ -198,6 +198,8 @@ module clw_ftq
   ftq_count_t used_count;
   logic full;
   logic alloc_write;
+  ftq_count_t pred_age;
+  ftq_count_t unfetched_count;
   logic pred_live;
   logic pred_write;
   clw_ftq_idx_t alloc_idx;
@@ -211,11 +213,9 @@ module clw_ftq
 
   // Stale s2 records from a killed predictor pipeline land outside the
   // unfetched range or on a final entry and are ignored.
-  assign pred_live = (idx_dist(
-      bp_ftq_pred_s2.ftq_idx, fetch_ptr.idx
-  ) < ptr_dist(
-      alloc_ptr, fetch_ptr
-  )) && !entry_final[bp_ftq_pred_s2.ftq_idx];
+  assign pred_age = idx_dist(bp_ftq_pred_s2.ftq_idx, fetch_ptr.idx);
+  assign unfetched_count = ptr_dist(alloc_ptr, fetch_ptr);
+  assign pred_live = pred_age < unfetched_count && !entry_final[bp_ftq_pred_s2.ftq_idx];
   assign pred_write = ifu_init_done && !rec_ftq_hold && bp_ftq_pred_s2.valid && pred_live;
 
   // FETCH
@@ -253,6 +253,7 @@ module clw_ftq
   logic flush_complete;
   logic flush_cut;
   logic flush_mispredict_match;
+  logic [XLEN-1:5] flush_window;
   clw_pc_t flush_target;
 
   always_comb begin
@@ -268,9 +269,8 @@ module clw_ftq
   assign flush_complete = last_eob_next || flush_mispredict_match
       || (entry_cut[last_idx_next] && last_offset_next >= entry_end_offset[last_idx_next]);
   assign flush_cut = rec_ftq_flush && last_live_next && !flush_complete;
-  assign flush_target = halfword_pc(
-      entry_start_pc[last_idx_next][XLEN-1:5], last_offset_next + 1'b1
-  );
+  assign flush_window = entry_start_pc[last_idx_next][XLEN-1:5];
+  assign flush_target = halfword_pc(flush_window, last_offset_next + 1'b1);
 
   // ENTRY UPDATE
   logic [ENTRIES-1:0] entry_alloc;

@@ -1,7 +1,11 @@
 // Return stack with a committed copy and exact repair from per-block checkpoints.
 module clw_ras
   import clw_pkg::*;
-(
+#(
+    // Smaller only for the formal proof
+    parameter int unsigned ENTRIES   = FTQ_ENTRIES,
+    parameter int unsigned RAS_DEPTH = 32
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,8 +34,8 @@ module clw_ras
     input clw_pc_t      rec_ras_restore_ret_addr
 );
 
-  localparam int unsigned RAS_DEPTH = 32;
-  localparam int unsigned TOS_WIDTH = 5;
+  localparam int unsigned TOS_WIDTH = $clog2(RAS_DEPTH);
+  localparam int unsigned ADDR_WIDTH = $clog2(ENTRIES);
 
   typedef logic [TOS_WIDTH-1:0] ras_tos_t;
 
@@ -49,7 +53,7 @@ module clw_ras
 
   function automatic logic [FTQ_IDX_WIDTH-1:0] idx_dist(clw_ftq_idx_t idx, clw_ftq_idx_t base);
     if (idx >= base) return idx - base;
-    return idx + clw_ftq_idx_t'(FTQ_ENTRIES) - base;
+    return idx + clw_ftq_idx_t'(ENTRIES) - base;
   endfunction
 
   // COMMITTED STACK
@@ -75,7 +79,7 @@ module clw_ras
   end
 
   // SPECULATIVE PUSHES
-  clw_pc_t spec_value[FTQ_ENTRIES];
+  clw_pc_t spec_value[ENTRIES];
   ras_ref_t [RAS_DEPTH-1:0] map;
   ras_tos_t tos;
 
@@ -89,15 +93,15 @@ module clw_ras
   end
 
   clw_ram_1r1w #(
-      .DEPTH(FTQ_ENTRIES),
+      .DEPTH(ENTRIES),
       .WIDTH($bits(ras_ckpt_t))
   ) u_ckpt_ram (
       .clk(clk),
       .rd_en(rec_ras_ckpt_read),
-      .rd_addr(rec_ras_ckpt_idx),
+      .rd_addr(rec_ras_ckpt_idx[ADDR_WIDTH-1:0]),
       .rd_data(ckpt_read),
       .wr_en(bp_ras_ckpt_valid_s2),
-      .wr_addr(bp_ras_ckpt_idx_s2),
+      .wr_addr(bp_ras_ckpt_idx_s2[ADDR_WIDTH-1:0]),
       .wr_data(ckpt_write)
   );
 

@@ -81,6 +81,7 @@ module clw_recover
   logic mispredict_any;
   logic port1_older;
   logic early_take;
+  ftq_count_t early_age;
   logic winner;
   ftq_count_t [RESOLVE_PORTS-1:0] age;
 
@@ -97,10 +98,9 @@ module clw_recover
   assign winner = port1_older;
 
   assign flush_take = ifu_init_done && flush_valid;
+  assign early_age = idx_dist(pd_rec_early.ftq_idx, ftq_rec_commit_idx);
   assign early_take = ifu_init_done && pd_rec_early.valid && !flush_take && !mispredict_any
-      && !request.valid && idx_dist(
-      pd_rec_early.ftq_idx, ftq_rec_commit_idx
-  ) < ftq_rec_fetched;
+      && !request.valid && early_age < ftq_rec_fetched;
 
   assign rec_ifu_kill = flush_take || mispredict_any;
 
