@@ -718,6 +718,83 @@ Cover points
      - reset with micro-ops in flight, reset with an AXI read outstanding,
        every ready input high in the first cycle after release
 
+Results
+-------
+
+The last ``make test_top`` run passed 32 runs and failed the two target
+runs. The micro-op cache is not built, so every redirect went through the
+decoders, and no micro-op cache figure exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - run
+     - micro-ops per cycle
+     - conditional MPKI
+     - model MPKI
+     - redirect worst / mean
+   * - ``top_target_upc_loops_7``
+     - 5.990
+     - 0.008
+     - 0.007
+     - 10 / 10.0
+   * - ``top_loops_short_1``
+     - 5.573
+     - 0.364
+     - 0.312
+     - 10 / 10.0
+   * - ``top_rvc_loop_1``
+     - 5.960
+     - 0.030
+     - 0.030
+     - 10 / 10.0
+   * - ``top_ubtb40_1``
+     - 5.407
+     - 0.161
+     - 0.146
+     - 10 / 10.0
+   * - ``top_calls_1``
+     - 1.670
+     - 2.521
+     - 2.521
+     - 10 / 10.0
+   * - ``top_indirect_1``
+     - 1.056
+     - 0.092
+     - 0.079
+     - 11 / 10.0
+   * - ``top_amo_1``
+     - 1.230
+     - 38.314
+     - 19.157
+     - 10 / 10.0
+   * - ``top_sv48_1``
+     - 1.034
+     - 28.698
+     - 23.967
+     - 10 / 10.0
+
+Redirect latencies are for the decoder path with an I-cache hit, in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - target
+     - result
+     - reason
+   * - 7.2 micro-ops per cycle on ``loops``
+     - 5.990, fails
+     - the decoders deliver at most 6 a cycle without the micro-op cache
+   * - suite conditional MPKI within 3% of the model
+     - 0.906 against 0.865 (4.7%), fails
+     - the largest differences are on ``amo``, ``sv39``, ``sv48`` and
+       ``noncanonical``, which are short and flush often
+   * - decoder redirect with an I-cache hit in at most 12 cycles
+     - worst 11, passes
+     - none needed
+
 Open points
 -----------
 
