@@ -245,8 +245,11 @@ Invariants
        block within 1,000 cycles is an error
    * - no stale bytes
      - every micro-op taken at rename, wrong path included, must carry an
-       ``inst`` that memory held at its pc at some point since the last
-       fence.i (checked while translation is off)
+       ``inst`` that memory held at its physical address at some point since
+       the last fence.i. With translation on, the harness walks the page
+       table itself and also requires an exception micro-op where the fetch
+       must fault. Translated fetches are not checked between a store to a
+       page-table page and the next sfence.vma or satp write
    * - redirect latency
      - from the cycle a mispredict or flush is sent to the first micro-op of
        the new path at rename. A decoder-path redirect with no I-cache or

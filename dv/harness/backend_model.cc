@@ -235,10 +235,12 @@ void BackendModel::retire(uint64_t cycle, BackendDrive& drive) {
           drive.flush.asid_valid = info.sfence_rs2 != 0;
           drive.flush.asid = static_cast<uint32_t>(info.sfence_asid & 0xffff);
           send_flush(cycle, drive, kFlushSfenceVma, restart, retire_item_);
+          memory_.tables_synced();
           break;
         case FlushAfter::kSatp:
           satp_ = info.satp;
           send_flush(cycle, drive, kFlushSatp, restart, retire_item_);
+          memory_.tables_synced();
           break;
         default:
           priv_ = trace_.records[done.last_commit + 1].priv;
@@ -563,14 +565,28 @@ void BackendModel::compare_fields(uint64_t cycle, const ClwUop& expected_in, con
 // DELIVERED BYTES
 bool BackendModel::translation_on() const { return priv_ != 3 && (satp_ >> 60) != 0; }
 
+bool BackendModel::fetch_address(uint64_t virtual_address, uint64_t& physical_address) const {
+  if (!translation_on()) {
+    physical_address = virtual_address;
+    return true;
+  }
+  return translate_fetch(memory_, static_cast<uint32_t>(satp_ >> 60), satp_ & ((uint64_t{1} << 44) - 1), priv_,
+                         virtual_address, physical_address);
+}
+
 void BackendModel::check_bytes(uint64_t cycle, const ClwUop& uop) {
-  // Wrong-path micro-ops are checked against memory only without translation,
-  // because their mapping may be one the harness cannot reconstruct
-  if (translation_on() || uop.exc_valid || !memory_.in_ram(uop.pc, 4)) {
+  // After a store to a page table the front end may still use the old
+  // mapping until sfence.vma, so translated fetches are not checked then
+  if (uop.exc_valid || (translation_on() && memory_.tables_changed())) {
+    return;
+  }
+  uint64_t low_address = 0;
+  if (!fetch_address(uop.pc, low_address) || !memory_.in_ram(low_address, 2)) {
+    fail(cycle, "micro-op at 0x%" PRIx64 " delivered without a fault from an address that must fault", uop.pc);
     return;
   }
   ++figures_.bytes_checked;
-  for (uint16_t low : memory_.halfword_versions(uop.pc)) {
+  for (uint16_t low : memory_.halfword_versions(low_address)) {
     if ((low & 3) != 3) {
       uint32_t expanded = 0;
       if (clw_rvc_expand(low, expanded) && expanded == uop.inst) {
@@ -578,7 +594,13 @@ void BackendModel::check_bytes(uint64_t cycle, const ClwUop& uop) {
       }
       continue;
     }
-    for (uint16_t high : memory_.halfword_versions(uop.pc + 2)) {
+    uint64_t high_address = low_address + 2;
+    if (((uop.pc + 2) & (MemoryModel::kPageBytes - 1)) == 0 &&
+        (!fetch_address(uop.pc + 2, high_address) || !memory_.in_ram(high_address, 2))) {
+      fail(cycle, "micro-op at 0x%" PRIx64 " delivered without a fault on its second page", uop.pc);
+      return;
+    }
+    for (uint16_t high : memory_.halfword_versions(high_address)) {
       if ((static_cast<uint32_t>(high) << 16 | low) == uop.inst) {
         return;
       }

@@ -189,6 +189,7 @@ class BackendModel {
   void compare_fields(uint64_t cycle, const ClwUop& expected, const ClwUop& actual, uint32_t commit);
   void check_bytes(uint64_t cycle, const ClwUop& uop);
   bool translation_on() const;
+  bool fetch_address(uint64_t virtual_address, uint64_t& physical_address) const;
   void fail(uint64_t cycle, const char* format, ...) __attribute__((format(printf, 3, 4)));
 
   TraceData& trace_;

@@ -74,6 +74,9 @@ uint64_t MemoryModel::read64(uint64_t address) const {
 
 void MemoryModel::write(uint64_t address, uint64_t value, int bytes) {
   const bool code = fetched_pages_.count(address / kPageBytes) != 0;
+  if (table_pages_.count(address / kPageBytes) != 0) {
+    tables_changed_ = true;
+  }
   for (int byte = 0; byte < bytes; ++byte) {
     const uint64_t target = address + byte;
     if (code) {

@@ -31,6 +31,11 @@ class MemoryModel {
   void fence_i();
   std::vector<uint16_t> halfword_versions(uint64_t address) const;
 
+  // Page-table pages: a store to one makes translations stale until the next sfence.vma or satp write
+  void note_table_page(uint64_t address) const { table_pages_.insert(address / kPageBytes); }
+  bool tables_changed() const { return tables_changed_; }
+  void tables_synced() { tables_changed_ = false; }
+
  private:
   uint8_t* page_for_write(uint64_t address);
 
@@ -39,6 +44,8 @@ class MemoryModel {
   std::unordered_map<uint64_t, std::array<uint8_t, kPageBytes>> pages_;
   std::unordered_set<uint64_t> fetched_pages_;
   std::unordered_map<uint64_t, std::vector<uint16_t>> older_versions_;
+  mutable std::unordered_set<uint64_t> table_pages_;
+  bool tables_changed_ = false;
 };
 
 #endif

@@ -25,6 +25,7 @@ WalkResult page_walk(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn
       result.access_fault = true;
       return result;
     }
+    memory.note_table_page(pte_address);
     const uint64_t pte = memory.read64(pte_address);
     const uint64_t ppn = (pte >> 10) & ((uint64_t{1} << 44) - 1);
     if (!(pte & kValid) || (!(pte & kRead) && (pte & kWrite)) || (pte & kReservedHigh)) {
@@ -60,6 +61,26 @@ bool translate(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn, uint
   const uint64_t vpn = (virtual_address >> 12) & ((uint64_t{1} << 36) - 1);
   const WalkResult walk = page_walk(memory, mode, root_ppn, vpn);
   if (walk.page_fault || walk.access_fault) {
+    return false;
+  }
+  const uint64_t page_mask = (uint64_t{1} << (12 + 9 * walk.level)) - 1;
+  physical_address = ((walk.ppn << 12) & ~page_mask) | (virtual_address & page_mask);
+  return true;
+}
+
+bool translate_fetch(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn, uint32_t priv,
+                     uint64_t virtual_address, uint64_t& physical_address) {
+  const int va_bits = mode == 9 ? 48 : 39;
+  const int64_t extended = static_cast<int64_t>(virtual_address << (64 - va_bits)) >> (64 - va_bits);
+  if (static_cast<uint64_t>(extended) != virtual_address) {
+    return false;
+  }
+  const uint64_t vpn = (virtual_address >> 12) & ((uint64_t{1} << 36) - 1);
+  const WalkResult walk = page_walk(memory, mode, root_ppn, vpn);
+  const bool execute = (walk.permissions >> 2) & 1;
+  const bool user = (walk.permissions >> 3) & 1;
+  const bool accessed = (walk.permissions >> 5) & 1;
+  if (walk.page_fault || walk.access_fault || !execute || !accessed || user != (priv == 0)) {
     return false;
   }
   const uint64_t page_mask = (uint64_t{1} << (12 + 9 * walk.level)) - 1;

@@ -22,6 +22,11 @@ WalkResult page_walk(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn
 bool translate(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn, uint64_t virtual_address,
                uint64_t& physical_address);
 
+// Translation of an instruction fetch, with the canonical, X, U and A checks
+// of the front end. False when the fetch must fault.
+bool translate_fetch(const MemoryModel& memory, uint32_t mode, uint64_t root_ppn, uint32_t priv,
+                     uint64_t virtual_address, uint64_t& physical_address);
+
 struct TlbSettings {
   uint32_t latency_min = 5;
   uint32_t latency_max = 5;
