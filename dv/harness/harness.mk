@@ -10,6 +10,7 @@ HARNESS_CXXFLAGS := -std=c++17 -O2 -Wall -I$(abspath dv/model) -I$(abspath dv/ha
 
 harness: $(HARNESS_BIN)
 
+# Lint runs on its own in make lint, so this build reports errors only
 $(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) $(HARNESS_RTL) $(RTL_F) $(MODEL_LIB)
 	@mkdir -p $(HARNESS_BUILD_DIR)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
@@ -20,8 +21,9 @@ $(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) 
 	  { tail -50 $(BUILD)/harness/build.log; exit 1; }
 
 # TOP-LEVEL TEST LIST
-# One run per line: name, program, then harness options. Every run prints its
-# own PASS or FAIL line, and the target fails when any run fails.
+# One run per line as name:program:options, with ~ for the spaces between
+# options. Every run prints its own PASS or FAIL line, and the target fails
+# when any run fails.
 # Every program of the suite runs once with default settings. The long loops
 # kernel runs only as the throughput target.
 HARNESS_PROGRAM_RUNS = $(foreach program,$(filter-out loops,$(SW_PROGRAMS)),top_$(program)_1:$(program):--seed~1)

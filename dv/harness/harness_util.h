@@ -62,8 +62,8 @@ class Random {
 };
 
 // FAILURES
-// Every check reports here. The first few are printed in full and the run
-// goes on to the end of the cycle, so related messages appear together.
+// Every check reports here. Only the first 20 are printed, and the first is
+// repeated above the result line.
 class Failures {
  public:
   void report(uint64_t cycle, const char* format, ...) __attribute__((format(printf, 3, 4))) {
