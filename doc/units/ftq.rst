@@ -383,13 +383,26 @@ properties are concurrent assertions in ``clw_ftq_checker`` and run at 48
 entries in both testbenches. Allowing an allocation at 49 held blocks, or a
 commit without a retired micro-op, makes the proof fail.
 
+``clw_ras`` takes ``ENTRIES`` and ``RAS_DEPTH`` parameters for the repair
+proof in ``dv/formal/ras/clw_ras_repair.sby``. Its top drives the stack from
+a free environment that pushes and pops for new blocks, commits the oldest,
+redirects any block in flight with a new op (including the one committing
+in the restore cycle) and restores the committed stack when nothing is in
+flight. In every cycle it asserts that ``ras_obs_tos``, ``ras_obs_stack``
+and ``ras_bp_top`` equal an architectural stack that commits every retired
+op and replays the ops in flight. With 2 FTQ entries and 2 stack entries,
+so that both the stack and the entry index wrap within a few cycles, the
+abc ``bmc3`` engine finds no failure to a depth of 12 cycles in about four
+minutes. This is a bounded proof. Dropping the range check of the restore
+makes it fail at step 5. The restore assertion of ``clw_ras_checker`` is the
+concurrent form and runs at full size in both testbenches.
+
 Known limitations
 -----------------
 
 - The prefetch pointer and the loop predictor overlay checkpoint are not
   built, because prefetch and the loop predictor are not built yet.
-- Return stack repair has no formal proof yet. It is covered by the restore
-  assertion and both testbenches.
+- The return stack proof is bounded at 12 cycles and a reduced size.
 - The FTQ trusts the back-end port rules. A resolution that arrives after
   its block committed, or a retirement of a block the FTQ dropped, corrupts
   the commit tracking. The back-end checker of the harness asserts these

@@ -6,7 +6,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -DFORMAL clw_pkg.sv clw_ram_1r1w.sv clw_ftq.sv clw_ftq_order_formal.sv --top clw_ftq -G ENTRIES=4
+read_slang clw_pkg.sv clw_ram_1r1w.sv clw_ftq.sv clw_ftq_order_formal.sv --top clw_ftq -G ENTRIES=4
 prep -top clw_ftq
 
 [files]

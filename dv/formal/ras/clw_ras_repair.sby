@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+abc bmc3
+
+[script]
+read_slang clw_pkg.sv clw_ram_1r1w.sv clw_ras.sv clw_ras_repair_formal.sv --top clw_ras_repair_formal
+prep -top clw_ras_repair_formal
+
+[files]
+../../../rtl/clw_pkg.sv
+../../../rtl/clw_ram_1r1w.sv
+../../../rtl/clw_ras.sv
+clw_ras_repair_formal.sv

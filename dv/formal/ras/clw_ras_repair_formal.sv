@@ -1,0 +1,219 @@
+// Return stack repair against an architectural stack, for the SymbiYosys proof.
+module clw_ras_repair_formal
+  import clw_pkg::*;
+#(
+    parameter int unsigned ENTRIES   = 2,
+    parameter int unsigned RAS_DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Free choices of the environment
+    input logic    env_op,
+    input logic    env_push,
+    input logic    env_pop,
+    input clw_pc_t env_ret_addr,
+    input logic    env_commit,
+    input logic    env_read,
+    input logic [$clog2(ENTRIES)-1:0] env_pick,
+    input logic    env_restore_push,
+    input logic    env_restore_pop,
+    input clw_pc_t env_restore_ret_addr,
+    input logic    env_flush
+);
+
+  localparam int unsigned TOS_WIDTH = $clog2(RAS_DEPTH);
+  localparam int unsigned POS_WIDTH = $clog2(ENTRIES);
+
+  typedef logic [TOS_WIDTH-1:0] tos_t;
+  typedef logic [POS_WIDTH-1:0] pos_t;
+  typedef logic [POS_WIDTH:0] count_t;
+
+  // RESET
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
+  end
+
+  // ENVIRONMENT STATE
+  // Blocks in flight sit in FTQ order from oldest, one op each.
+  pos_t oldest;
+  count_t count;
+  logic restore_pending;
+  pos_t restore_pos;
+  logic block_push[ENTRIES];
+  logic block_pop[ENTRIES];
+  clw_pc_t block_ret_addr[ENTRIES];
+  clw_pc_t model_stack[RAS_DEPTH];
+  tos_t model_tos;
+
+  function automatic pos_t at(pos_t base, count_t offset);
+    return pos_t'(count_t'(base) + offset);
+  endfunction
+
+  // DRIVE
+  logic op_fire;
+  logic commit_fire;
+  logic read_fire;
+  logic flush_fire;
+  pos_t op_idx;
+  pos_t read_idx;
+  pos_t restore_idx;
+  logic commit_push;
+  logic commit_pop;
+  clw_pc_t commit_ret_addr;
+
+  assign op_idx = at(oldest, count);
+  assign read_idx = at(oldest, count_t'(env_pick));
+  assign restore_idx = at(oldest, count_t'(restore_pos));
+  assign op_fire = rst_n && !restore_pending && !flush_fire && env_op && count < count_t'(ENTRIES);
+  assign commit_fire = rst_n && env_commit && count != '0;
+  assign read_fire = rst_n && !restore_pending && env_read && count != '0;
+  assign flush_fire = rst_n && !restore_pending && env_flush && count == '0;
+
+  // Return addresses differ only in their low bits, which keeps the
+  // solver small and still tells every push apart.
+  always_comb begin
+    assume (env_ret_addr[XLEN-1:4] == '0);
+    assume (env_restore_ret_addr[XLEN-1:4] == '0);
+  end
+
+  always_comb begin
+    if (read_fire) begin
+      assume (count_t'(env_pick) < count);
+      assume (!(commit_fire && env_pick == '0));
+    end
+  end
+
+  // The redirecting block commits with its new op
+  always_comb begin
+    commit_push = block_push[oldest];
+    commit_pop = block_pop[oldest];
+    commit_ret_addr = block_ret_addr[oldest];
+    if (restore_pending && restore_pos == '0) begin
+      commit_push = env_restore_push;
+      commit_pop = env_restore_pop;
+      commit_ret_addr = env_restore_ret_addr;
+    end
+  end
+
+  clw_ras_op_t bp_ras_op_s2;
+  clw_pc_t ras_bp_top;
+
+  always_comb begin
+    bp_ras_op_s2 = '0;
+    bp_ras_op_s2.valid = op_fire;
+    bp_ras_op_s2.ftq_idx = clw_ftq_idx_t'(op_idx);
+    bp_ras_op_s2.push = env_push;
+    bp_ras_op_s2.pop = env_pop;
+    bp_ras_op_s2.ret_addr = env_ret_addr;
+  end
+
+  clw_ras #(
+      .ENTRIES  (ENTRIES),
+      .RAS_DEPTH(RAS_DEPTH)
+  ) u_ras (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bp_ras_ckpt_valid_s2     (op_fire),
+      .bp_ras_ckpt_idx_s2       (clw_ftq_idx_t'(op_idx)),
+      .bp_ras_op_s2             (bp_ras_op_s2),
+      .ras_bp_top               (ras_bp_top),
+      .ftq_ras_oldest_idx       (clw_ftq_idx_t'(oldest)),
+      .ftq_ras_commit_valid     (commit_fire),
+      .ftq_ras_commit_idx       (clw_ftq_idx_t'(oldest)),
+      .ftq_ras_commit_push      (commit_push),
+      .ftq_ras_commit_pop       (commit_pop),
+      .ftq_ras_commit_ret_addr  (commit_ret_addr),
+      .rec_ras_ckpt_read        (read_fire),
+      .rec_ras_ckpt_idx         (clw_ftq_idx_t'(read_idx)),
+      .rec_ras_restore_valid    (restore_pending || flush_fire),
+      .rec_ras_restore_committed(flush_fire),
+      .rec_ras_restore_idx      (clw_ftq_idx_t'(restore_idx)),
+      .rec_ras_restore_push     (env_restore_push),
+      .rec_ras_restore_pop      (env_restore_pop),
+      .rec_ras_restore_ret_addr (env_restore_ret_addr)
+  );
+
+  // ENVIRONMENT UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      oldest <= '0;
+      count <= '0;
+      restore_pending <= 1'b0;
+      restore_pos <= '0;
+      model_tos <= '0;
+      for (int p = 0; p < RAS_DEPTH; p++) model_stack[p] <= '0;
+    end else begin
+      tos_t   tos;
+      count_t remaining;
+
+      // Committed stack follows the architectural rules
+      tos = model_tos;
+      if (commit_fire) begin
+        if (commit_pop) tos = tos - 1'b1;
+        if (commit_push) begin
+          tos = tos + 1'b1;
+          model_stack[tos] <= commit_ret_addr;
+        end
+        oldest <= oldest + 1'b1;
+      end
+      model_tos <= tos;
+
+      remaining = count - (commit_fire ? 1'b1 : 1'b0);
+      if (op_fire) begin
+        block_push[op_idx] <= env_push;
+        block_pop[op_idx] <= env_pop;
+        block_ret_addr[op_idx] <= env_ret_addr;
+        remaining = remaining + 1'b1;
+      end
+
+      // A restore keeps blocks up to the redirecting one and gives it a new op
+      if (restore_pending) begin
+        block_push[restore_idx] <= env_restore_push;
+        block_pop[restore_idx] <= env_restore_pop;
+        block_ret_addr[restore_idx] <= env_restore_ret_addr;
+        remaining = count_t'(restore_pos) + 1'b1 - (commit_fire ? 1'b1 : 1'b0);
+      end
+      count <= remaining;
+
+      restore_pending <= read_fire;
+      if (read_fire) restore_pos <= commit_fire ? env_pick - 1'b1 : env_pick;
+    end
+  end
+
+  // EXPECTED VIEW
+  // The committed stack with every op in flight replayed on top of it
+  clw_pc_t view_stack[RAS_DEPTH];
+  tos_t view_tos;
+
+  always_comb begin
+    view_stack = model_stack;
+    view_tos   = model_tos;
+    for (int i = 0; i < ENTRIES; i++) begin
+      pos_t idx;
+      idx = at(oldest, count_t'(i));
+      if (count_t'(i) < count) begin
+        if (block_pop[idx]) view_tos = view_tos - 1'b1;
+        if (block_push[idx]) begin
+          view_tos = view_tos + 1'b1;
+          view_stack[view_tos] = block_ret_addr[idx];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert (u_ras.ras_obs_tos == view_tos);
+      for (int p = 0; p < RAS_DEPTH; p++) assert (u_ras.ras_obs_stack[p] == view_stack[p]);
+      assert (ras_bp_top == view_stack[view_tos]);
+    end
+  end
+
+endmodule
