@@ -91,8 +91,8 @@ entries past the update pointer.
      - by one at an s0 allocation, to ``ftq_idx + 1`` at an override, to the
        kept block plus one at a mispredict, early redirect or flush
 
-``ftq_bp_full`` is set when 48 entries are held, during recovery and before
-``ifu_init_done``. An s2 record is written only to an entry between the fetch
+``ftq_bp_full`` is set when 48 entries are held, in a restart cycle and
+before ``ifu_init_done``. An s2 record is written only to an entry between the fetch
 and allocation pointers that is not yet final. A record that fails this test
 comes from a predictor pipeline killed by a restart and is ignored.
 
@@ -129,12 +129,12 @@ ports, gated by ``ifu_init_done``. Only one request is applied per cycle:
 1. a flush
 2. the older mispredict, by distance from the commit pointer and then by
    offset
-3. an early redirect from predecode, for a fetched entry, when no kill, no
-   pending request and no flush wait is present
+3. an early redirect from predecode, for a fetched entry, when there is no
+   kill and no request from the previous cycle
 
 Within the request cycle the FTQ applies retirements, then the outcomes of
 every resolution, then the cut of every mispredict (the lowest offset wins
-within an entry), then the drop. Each mispredict cuts its block at the
+within an entry), then the flush cut, then the drop. Each mispredict cuts its block at the
 branch with the resolution's direction, kind and target and clears the
 outcomes of younger slots. A younger mispredict in another block is cut and
 then dropped with that block.
@@ -229,8 +229,8 @@ The view is exact under overflow and wrong-path pushes because a pushed
 address is never overwritten while any live map names it. An entry's
 address slot is rewritten only when that FTQ entry is reused, and by then
 every map that named it has either committed the push or been dropped. A
-flush restore points every position at the committed stack and takes the
-committed ``tos`` after the commit of the same cycle.
+restore from the committed state points every position at the committed
+stack and takes the committed ``tos`` after the commit of the same cycle.
 
 ``ras_bp_top`` is read from the registered map and ``tos``, so it includes
 every op up to the previous cycle. ``ras_obs_tos`` and ``ras_obs_stack`` show
