@@ -116,6 +116,13 @@ are printed with their cycle, and the last line names the run.
 Back-end model
 --------------
 
+The harness reads the commit log that ``make programs`` writes: Spike's
+``-l --log-commits`` output from the ELF entry to the store to ``tohost``,
+with commit lines and exception lines only. A trap appears as an exception
+line with its epc after the last retired instruction, and a privilege change
+as a new privilege field on the next commit line. Stores, register writes
+and CSR writes are read from the commit lines.
+
 The trace is turned into the stream that rename must deliver: every
 retired instruction in order, and after a trap the instruction at the
 trap's epc, which is delivered but never retires. Each micro-op taken at
