@@ -129,12 +129,13 @@ module clw_itlb
   end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_compare
-    assign hit_vec[i] = entry_valid_q[i]
-        && entry_q[i].mode == csr_satp.mode
-        && (entry_q[i].g || entry_q[i].asid == csr_satp.asid)
-        && page_match(
-        entry_q[i].vpn, vpn, entry_q[i].level
-    );
+    logic asid_match;
+    logic vpn_match;
+
+    assign asid_match = entry_q[i].g || entry_q[i].asid == csr_satp.asid;
+    assign vpn_match = page_match(entry_q[i].vpn, vpn, entry_q[i].level);
+    assign hit_vec[i] = entry_valid_q[i] && entry_q[i].mode == csr_satp.mode && asid_match
+        && vpn_match;
   end
 
   // Two entries can match only after software changed a mapping without
