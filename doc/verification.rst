@@ -733,7 +733,9 @@ Results
 
 The last ``make test_top`` run passed 32 runs and failed the two target
 runs. The micro-op cache is not built, so every redirect went through the
-decoders, and no micro-op cache figure exists yet.
+decoders, and no micro-op cache figure exists yet. Redirect latencies below
+are for the decoder path with an I-cache hit, in cycles, with rename always
+ready.
 
 .. list-table::
    :header-rows: 1
@@ -745,12 +747,12 @@ decoders, and no micro-op cache figure exists yet.
      - model MPKI
      - redirect worst / mean
    * - ``top_target_upc_loops_7``
-     - 5.990
+     - 5.992
      - 0.008
      - 0.007
      - 10 / 10.0
    * - ``top_loops_short_1``
-     - 5.573
+     - 5.670
      - 0.364
      - 0.312
      - 10 / 10.0
@@ -760,32 +762,30 @@ decoders, and no micro-op cache figure exists yet.
      - 0.030
      - 10 / 10.0
    * - ``top_ubtb40_1``
-     - 5.407
+     - 5.405
      - 0.161
      - 0.146
      - 10 / 10.0
    * - ``top_calls_1``
-     - 1.670
+     - 2.634
      - 2.521
      - 2.521
      - 10 / 10.0
    * - ``top_indirect_1``
-     - 1.056
+     - 1.057
      - 0.092
      - 0.079
      - 11 / 10.0
    * - ``top_amo_1``
-     - 1.230
-     - 38.314
+     - 1.497
+     - 26.820
      - 19.157
      - 10 / 10.0
    * - ``top_sv48_1``
-     - 1.034
-     - 28.698
+     - 1.149
+     - 22.706
      - 23.967
      - 10 / 10.0
-
-Redirect latencies are for the decoder path with an I-cache hit, in cycles.
 
 .. list-table::
    :header-rows: 1
@@ -793,17 +793,19 @@ Redirect latencies are for the decoder path with an I-cache hit, in cycles.
 
    * - target
      - result
-     - reason
+     - note
    * - 7.2 micro-ops per cycle on ``loops``
-     - 5.990, fails
+     - 5.992, fails
      - the decoders deliver at most 6 a cycle without the micro-op cache
    * - suite conditional MPKI within 3% of the model
-     - 0.906 against 0.865 (4.7%), fails
-     - the largest differences are on ``amo``, ``sv39``, ``sv48`` and
-       ``noncanonical``, which are short and flush often
+     - 0.834 against 0.865 (-3.6%), fails
+     - the RTL mispredicts fewer conditional branches than the model on
+       ``sv39``, ``page_fault`` and ``noncanonical``, the programs with the
+       most traps and privilege flushes
    * - decoder redirect with an I-cache hit in at most 12 cycles
      - worst 11, passes
-     - none needed
+     - under rename backpressure the first micro-op is still shown within
+       12 cycles, and accepted within 17
 
 Open points
 -----------
