@@ -101,70 +101,109 @@ module clw_tage
   for (genvar s = 0; s < BTB_SLOTS; s++) begin : g_lane
     lane_state_e state_q;
     row_t row_q;
-    column_t column_q;
+    logic cached_q;  // data_q holds row_q as it stands, dirty in LANE_WRITE
+    row_data_t data_q;
+    column_t column_q;  // op waiting in LANE_READ and LANE_MODIFY
     logic set_q;  // set to weakly taken rather than step
     logic taken_q;
-    row_data_t data_q;
+    logic [1:0] value_q;  // counter the waiting op will write
+    logic known_q;  // value_q is final
     logic [4:0] wait_q;
+    writes_t writes_q;
+    index_t [LOG_DEPTH-1:0] log_q;  // last counters changed, newest at writes_q - 1
 
     logic grant;
+    logic piggyback;
     logic train;
     logic insert;
+    logic active;
+    index_t update_index;
+    row_t update_row;
+    column_t update_column;
+    logic hit;
     logic [1:0] predicted;
     logic [1:0] stepped;
-    logic [1:0] value_q;  // counter the lane will write
-    logic known_q;  // value_q is final
-    logic bypass;
     writes_t since;
     logic written;
     logic start;
+    logic accept;
+    logic [1:0] cached_value;
+    logic [1:0] applied;
+    logic apply_change;
     logic [1:0] current;
     logic [1:0] updated;
     row_data_t modified;
-    index_t update_index;
-    writes_t writes_q;
-    index_t [LOG_DEPTH-1:0] log_q;  // last counters written, newest at writes_q - 1
+    logic modify_change;
+    logic bypass_cached;
+    logic bypass_waiting;
 
     logic ram_req;
     logic ram_we;
     row_t ram_addr;
     row_data_t ram_wdata;
 
+    assign update_index = index_of(ftq_bp_update.start_pc);
+    assign update_row = update_index[ROW_WIDTH+COLUMN_WIDTH-1:COLUMN_WIDTH];
+    assign update_column = update_index[COLUMN_WIDTH-1:0];
+    assign train = ftq_bp_update.slots[s].valid && (ftq_bp_update.slots[s].kind == CTI_COND) &&
+        ftq_bp_update.slot_exec[s];
+    assign insert = btb_bp_insert && (btb_bp_insert_slot == 1'(s)) &&
+        (ftq_bp_update.end_kind == CTI_COND);
+    assign active = train || insert;
+
+    // CACHED ROW
+    // The lane keeps the last row it read or wrote. Only this lane writes the
+    // bank, so that copy is exact, and updates of the same row are applied
+    // to it at once and written back together.
+    assign hit = cached_q && (update_row == row_q) &&
+        ((state_q == LANE_IDLE) || (state_q == LANE_WRITE));
+    assign cached_value = data_q[update_column];
+    assign applied = insert ? WEAK_TAKEN : step(cached_value, ftq_bp_update.slot_taken[s]);
+    assign apply_change = bp_tage_update && active && hit && (applied != cached_value);
+
+    // OTHER ROWS
     // The counter read at prediction comes back in the metadata and decides
     // whether the row is read at all, so saturated counters cost no bank
-    // cycle. It is trusted only if no write to it has come since, which the
-    // write count taken with it and the log of recent writes show. A stale
+    // cycle. It is trusted only if no change to it has come since, which the
+    // change count taken with it and the log of recent changes show. A stale
     // counter would otherwise skip the step back up after a loop exit.
-    assign update_index = index_of(ftq_bp_update.start_pc);
     assign predicted = ftq_bp_update.meta[2*s+:2];
     assign since = writes_q - ftq_bp_update.meta[2*BTB_SLOTS+WRITES_WIDTH*s+:WRITES_WIDTH];
 
     always_comb begin
-      written = (since > writes_t'(LOG_DEPTH)) ||
-          ((state_q == LANE_WRITE) && ({row_q, column_q} == update_index));
+      written = since > writes_t'(LOG_DEPTH);
       for (int j = 0; j < LOG_DEPTH; j++) begin
-        if ((writes_t'(j) < since) && (log_q[LOG_WIDTH'(writes_q-writes_t'(j+1))] == update_index)) begin
+        if ((writes_t'(j) < since) &&
+            (log_q[LOG_WIDTH'(writes_q-writes_t'(j+1))] == update_index)) begin
           written = 1'b1;
         end
       end
     end
 
-    assign train = ftq_bp_update.slots[s].valid && (ftq_bp_update.slots[s].kind == CTI_COND) &&
-        ftq_bp_update.slot_exec[s];
-    assign insert = btb_bp_insert && (btb_bp_insert_slot == 1'(s)) &&
-        (ftq_bp_update.end_kind == CTI_COND);
     assign stepped = step(predicted, ftq_bp_update.slot_taken[s]);
-    assign start = insert ? (written || (predicted != WEAK_TAKEN)) :
-        (train && (written || (stepped != predicted)));
+    assign start = !hit && (insert ? (written || (predicted != WEAK_TAKEN)) :
+        (train && (written || (stepped != predicted))));
+
+    // A waiting op has not changed its counter yet, so an update of that
+    // counter cannot be judged from its metadata and waits.
+    always_comb begin
+      case (state_q)
+        LANE_IDLE: accept = 1'b1;
+        LANE_WRITE: accept = hit || !start;
+        default: accept = !start && !(active && (update_index == {row_q, column_q}));
+      endcase
+    end
 
     assign grant = !sweep_q && !bp_tage_req_s0;
-    assign lane_ready[s] = !sweep_q &&
-        ((state_q == LANE_IDLE) || ((state_q == LANE_WRITE) && grant));
+    assign piggyback = bp_tage_req_s0 && (pred_index[ROW_WIDTH+COLUMN_WIDTH-1:COLUMN_WIDTH] == row_q);
+    assign lane_ready[s] = !sweep_q && accept;
     assign lane_force[s] = ((state_q == LANE_READ) || (state_q == LANE_WRITE)) &&
         (wait_q == 5'(WAIT_LIMIT));
 
+    // ROW READ
     assign current = ram_rdata[s][column_q];
     assign updated = set_q ? WEAK_TAKEN : step(current, taken_q);
+    assign modify_change = updated != current;
 
     always_comb begin
       modified = ram_rdata[s];
@@ -174,27 +213,36 @@ module clw_tage
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q  <= LANE_IDLE;
+        cached_q <= 1'b0;
+        known_q  <= 1'b0;
         wait_q   <= '0;
         writes_q <= '0;
-        known_q  <= 1'b0;
       end else begin
-        if ((state_q == LANE_WRITE) && grant) writes_q <= writes_q + writes_t'(1);
-
         case (state_q)
-          LANE_READ: if (grant) state_q <= LANE_MODIFY;
-          LANE_MODIFY: state_q <= (updated == current) ? LANE_IDLE : LANE_WRITE;
-          LANE_WRITE: if (grant) state_q <= LANE_IDLE;
+          LANE_READ: if (grant || piggyback) state_q <= LANE_MODIFY;
+          LANE_MODIFY: begin
+            state_q  <= modify_change ? LANE_WRITE : LANE_IDLE;
+            cached_q <= 1'b1;
+            known_q  <= 1'b1;
+          end
+          LANE_WRITE: if (grant && !apply_change) state_q <= LANE_IDLE;
           default: ;
         endcase
 
-        if (bp_tage_update && start) begin
-          state_q <= LANE_READ;
-          known_q <= insert || !written;
-        end else if (state_q == LANE_MODIFY) begin
-          known_q <= 1'b1;
+        if (apply_change) begin
+          state_q <= LANE_WRITE;
+        end else if (bp_tage_update && start) begin
+          state_q  <= LANE_READ;
+          cached_q <= 1'b0;
+          known_q  <= insert || !written;
         end
 
-        if (((state_q == LANE_READ) || (state_q == LANE_WRITE)) && !grant) begin
+        if (apply_change || ((state_q == LANE_MODIFY) && modify_change)) begin
+          writes_q <= writes_q + writes_t'(1);
+        end
+
+        if (((state_q == LANE_READ) && !grant && !piggyback) ||
+            ((state_q == LANE_WRITE) && !grant)) begin
           wait_q <= wait_q + 5'd1;
         end else begin
           wait_q <= '0;
@@ -204,17 +252,21 @@ module clw_tage
 
     always_ff @(posedge clk) begin
       if (bp_tage_update && start) begin
-        row_q <= update_index[ROW_WIDTH+COLUMN_WIDTH-1:COLUMN_WIDTH];
-        column_q <= update_index[COLUMN_WIDTH-1:0];
+        row_q <= update_row;
+        column_q <= update_column;
         set_q <= insert;
-        value_q <= insert ? WEAK_TAKEN : stepped;
         taken_q <= ftq_bp_update.slot_taken[s];
+        value_q <= insert ? WEAK_TAKEN : stepped;
+      end
+      if (apply_change) begin
+        data_q[update_column] <= applied;
+        log_q[LOG_WIDTH'(writes_q)] <= update_index;
       end
       if (state_q == LANE_MODIFY) begin
         data_q  <= modified;
         value_q <= updated;
+        if (modify_change) log_q[LOG_WIDTH'(writes_q)] <= {row_q, column_q};
       end
-      if ((state_q == LANE_WRITE) && grant) log_q[LOG_WIDTH'(writes_q)] <= {row_q, column_q};
     end
 
     // BANK REQUEST
@@ -251,11 +303,21 @@ module clw_tage
         .rdata(ram_rdata[s])
     );
 
-    // A prediction that reads the counter of a lane still waiting for its
-    // bank takes the value the lane will write. New conditionals would
-    // otherwise predict from the old counter until the write finds a bubble.
-    assign bypass = (state_q != LANE_IDLE) && known_q && ({row_q, column_q} == pred_index_q);
-    assign tage_bp_ctr_s1[s] = bypass ? value_q : ram_rdata[s][pred_index_q[COLUMN_WIDTH-1:0]];
+    // PREDICTION BYPASS
+    // A prediction of the cached row takes the lane copy, which may not be
+    // written yet, and one of the counter a waiting op will set takes that
+    // value, so a new conditional does not predict from its old counter
+    // until the write finds a bubble.
+    assign bypass_cached = cached_q && (row_q == pred_index_q[ROW_WIDTH+COLUMN_WIDTH-1:COLUMN_WIDTH]);
+    assign bypass_waiting = ((state_q == LANE_READ) || (state_q == LANE_MODIFY)) && known_q &&
+        ({row_q, column_q} == pred_index_q);
+
+    always_comb begin
+      if (bypass_waiting) tage_bp_ctr_s1[s] = value_q;
+      else if (bypass_cached) tage_bp_ctr_s1[s] = data_q[pred_index_q[COLUMN_WIDTH-1:0]];
+      else tage_bp_ctr_s1[s] = ram_rdata[s][pred_index_q[COLUMN_WIDTH-1:0]];
+    end
+
     assign tage_bp_writes_s1[s] = writes_q;
   end
 

@@ -274,18 +274,54 @@ module tb_btb;
     writes = tage_bp_writes_s1;
   endtask
 
-  // Send one update and wait until both units are idle again. With stall set
-  // the prediction port reads the update's bank in every cycle it may.
-  // Send one update and wait until both units are idle again. With stall set
-  // the prediction port reads the update's block in every cycle it may, and
-  // every counter read after the update was taken must already be the new
-  // one, which the reference holds by then.
-  task automatic send(clw_bp_update_t u, logic stall);
-    int   cycles;
-    logic read;
+  // BUSY PREDICTION PORT
+  // While stall_mode is set the prediction port reads a block in every cycle
+  // that no update is forced, either the block being updated or another one
+  // of the pool. With check_reads set, every counter it reads must already
+  // match the reference, which holds the update by then.
+  logic stall_mode;
+  logic check_reads;
+  clw_pc_t stall_pc;
+  logic read_valid;
+  clw_pc_t read_pc;
+
+  always @(negedge clk) begin
+    if (read_valid && check_reads) begin
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        if (tage_bp_ctr_s1[s] != ref_counter[counter_index(read_pc, s)]) begin
+          fail($sformatf(
+               "counter %0d of %h read during an update is %0d, expected %0d",
+               s,
+               read_pc,
+               tage_bp_ctr_s1[s],
+               ref_counter[counter_index(
+                   read_pc, s
+               )]
+               ));
+        end
+      end
+      bypass_reads++;
+    end
+    read_valid = 1'b0;
+    if (stall_mode) begin
+      read_pc = ($urandom_range(0, 1) == 1) ? stall_pc : pool[$urandom_range(0, POOL-1)];
+      req_s0 = !(btb_bp_force || tage_bp_force);
+      pc_s0 = read_pc;
+      pc_s1 = read_pc;
+      read_valid = req_s0;
+    end
+    if (btb_bp_force || tage_bp_force) forced++;
+  end
+
+  // Send one update, and with drain set wait until both units are idle again.
+  task automatic send(clw_bp_update_t u, logic stall, logic drain, logic check);
+    int cycles;
+    stall_pc = u.start_pc;
+    check_reads = check;
     @(negedge clk);
+    stall_mode = stall;
     ftq_bp_update = u;
-    update_valid  = 1'b1;
+    update_valid = 1'b1;
     #1;
     while (!update_fire) begin
       @(negedge clk);
@@ -294,36 +330,15 @@ module tb_btb;
     @(negedge clk);
     update_valid = 1'b0;
     cycles = 0;
-    read = 1'b0;
-    while (!(btb_bp_update_ready && tage_bp_update_ready) || cycles < 3) begin
-      if (read) begin
-        for (int s = 0; s < BTB_SLOTS; s++) begin
-          if (tage_bp_ctr_s1[s] != ref_counter[counter_index(u.start_pc, s)]) begin
-            fail($sformatf(
-                 "counter %0d of %h read during its update is %0d, expected %0d",
-                 s,
-                 u.start_pc,
-                 tage_bp_ctr_s1[s],
-                 ref_counter[counter_index(
-                     u.start_pc, s
-                 )]
-                 ));
-          end
-        end
-        bypass_reads++;
-      end
-      read = 1'b0;
-      if (stall) begin
-        req_s0 = !(btb_bp_force || tage_bp_force);
-        pc_s0  = u.start_pc;
-        pc_s1  = u.start_pc;
-        read   = req_s0;
-      end
-      if (btb_bp_force || tage_bp_force) forced++;
+    while (drain && (!(btb_bp_update_ready && tage_bp_update_ready) || cycles < 3)) begin
       @(negedge clk);
       cycles++;
     end
-    req_s0 = 1'b0;
+    if (drain) begin
+      stall_mode = 1'b0;
+      req_s0 = 1'b0;
+      @(negedge clk);
+    end
     if (cycles > 80) fail($sformatf("update took %0d cycles", cycles));
   endtask
 
@@ -418,12 +433,18 @@ module tb_btb;
     logic [BTB_SLOTS-1:0][7:0] writes;
     clw_bp_update_t batch[3];
     int group;
+    logic stall;
     clw_pc_t a;
     int base_set;
 
     errors = 0;
     forced = 0;
     bypass_reads = 0;
+    stall_mode = 1'b0;
+    check_reads = 1'b0;
+    read_valid = 1'b0;
+    stall_pc = '0;
+    read_pc = '0;
     hits = 0;
     inserts = 0;
     replacements = 0;
@@ -459,7 +480,8 @@ module tb_btb;
 
     // Blocks are predicted one at a time, and in the last third in groups of
     // three before any of their updates, so that updates meet counters and
-    // entries written after their prediction.
+    // entries written after their prediction. The updates of a group follow
+    // each other without waiting for the units to drain.
     for (int n = 0; n < TRANSACTIONS; n += group) begin
       group = (n >= 2 * TRANSACTIONS / 3) ? 3 : 1;
       for (int g = 0; g < group; g++) begin
@@ -471,7 +493,8 @@ module tb_btb;
       end
       for (int g = 0; g < group; g++) begin
         ref_update(batch[g]);
-        send(batch[g], n >= TRANSACTIONS / 3 && n < 2 * TRANSACTIONS / 3 && n % 4 == 0);
+        stall = (group == 1) ? (n >= TRANSACTIONS / 3 && n % 4 == 0) : (n % 2 == 0);
+        send(batch[g], stall, g == group - 1, group == 1);
       end
     end
 
