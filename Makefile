@@ -20,6 +20,7 @@ PYTHON ?= python3
 SEED ?= 1
 JOBS ?= 2
 TEST_TIMEOUT ?= 1800
+TEST_JOBS ?= 2
 VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique --build-jobs $(JOBS)
 SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -77,11 +78,12 @@ include dv/model/model.mk
 test: tools
 	@rm -rf $(BUILD)/tests
 	@mkdir -p $(BUILD)/tests
-	@$(MAKE) --no-print-directory -k test-logs
+	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) test-logs
 	$(PYTHON) scripts/test_summary --logs $(BUILD)/tests --known $(KNOWN_ISSUES) $(TEST_STEPS) \
 	  | tee $(BUILD)/tests/summary.txt
 
-test-logs: $(TEST_STEPS:%=$(BUILD)/tests/%.log)
+# The top-level runs take longest, so they are started first.
+test-logs: $(BUILD)/tests/programs.log $(BUILD)/tests/test_top.log $(TEST_STEPS:%=$(BUILD)/tests/%.log)
 
 $(BUILD)/tests/test_top.log: $(BUILD)/tests/programs.log
 

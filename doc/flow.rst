@@ -113,8 +113,8 @@ followed by the test name. ``make test`` runs each step with its output in
 (1,800 by default), then ``scripts/test_summary`` prints one line per result
 and closes with ``N passed, N failed``. A step counts as failed when it
 prints ``FAIL``, exits non-zero, prints no result, times out or did not run,
-so a missing tool or fragment fails the target. Steps run in parallel with
-``make -j4 test``.
+so a missing tool or fragment fails the target. Two steps run at a time,
+and ``TEST_JOBS=N`` changes that.
 
 A test that fails for a known reason is listed in
 ``dv/tests/known_issues.txt``, one name and a reason per line. It still
@@ -142,8 +142,11 @@ run. Later draws only add rows. ``scripts/mutants run`` copies ``rtl/`` to
 ``build/mutants/<id>/``, applies the row and runs its test there with
 ``RTL`` and ``BUILD`` pointed at the copy. A test
 that prints ``FAIL``, stops on an assertion or trips its cycle watchdog
-kills the mutant. A wall-clock time-out is no kill. A row that does not
-build, or whose line is gone, leaves the table. Results go to
+kills the mutant. A wall-clock time-out (300 s) is no kill. A row whose
+fault does not build, or whose line is gone, leaves the table. A test that
+fails to build for another reason is reported as broken and counts as a
+survivor. Results go to
 ``dv/mutants/results.tsv``. A survivor that is equivalent to the design is
 listed in ``dv/mutants/waivers.txt`` with its reason. The run fails if any
-other mutant survives.
+other mutant survives. ``MUTANT_JOBS`` sets how many mutants run at once
+(2 by default, 4 in CI).
