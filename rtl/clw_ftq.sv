@@ -149,8 +149,10 @@ module clw_ftq
   logic commit_done;
 
   assign commit_idx = commit_ptr.idx;
-  assign commit_done = last_eob || (entry_cut[commit_idx] && last_offset >= entry_end_offset[commit_idx]);
-  assign commit_fire = last_live && (commit_ptr != alloc_ptr) && (last_idx != commit_idx || commit_done);
+  assign commit_done = last_eob
+      || (entry_cut[commit_idx] && last_offset >= entry_end_offset[commit_idx]);
+  assign commit_fire = last_live && (commit_ptr != alloc_ptr)
+      && (last_idx != commit_idx || commit_done);
   assign last_live_next = retire_any || (last_live && !(commit_fire && last_idx == commit_idx));
 
   always_ff @(posedge clk or negedge rst_n) begin
