@@ -236,21 +236,36 @@ Base table
 
 Bank ``s`` holds the counters of slot ``s``, 16 to a row, so index
 ``{a[12:1] ^ a[24:13], s}`` selects bank ``s``, row ``idx[11:4]`` and column
-``idx[3:0]``. Both banks are read by every prediction. Each bank has an
-update lane that reads the row, steps or sets the counter from its current
-value and writes the row back, skipping the write when the counter did not
-change. A lane starts only when the counter in the metadata would change,
-so a trained loop costs no bank cycles. An insertion of a conditional into
-slot ``p`` sets counter ``p`` to 2 and wins over training of the same slot.
+``idx[3:0]``. Both banks are read by every prediction, so an update gets a
+bank only in a cycle that s0 leaves free or takes by force. Each bank has an
+update lane built to need as few of those cycles as it can.
+
+- The lane keeps the last row it read or wrote, with its changes. Only the
+  lane writes its bank, so this copy is exact. An update of that row is
+  applied to the copy in the cycle it is accepted, and the row is written
+  back once for all of them.
+- An update of another row starts only when the counter in the metadata
+  would change, so a trained loop costs no bank cycles. The lane then writes
+  back its dirty row, if any, and reads the new one. A prediction read of the
+  same row serves as that read.
+- A prediction of the lane row takes the counter from the lane copy, and a
+  prediction of a counter whose new value is known while its row is being
+  read takes that value. A new conditional thus predicts from its new
+  counter at once, as it does in the model.
+
+An insertion of a conditional into slot ``p`` sets counter ``p`` to 2 and
+wins over training of the same slot.
 
 The counter in the metadata can be stale. In a loop, every block in flight
 reads the counter at 3, the exit moves it to 2, and the updates of the
 iterations after the exit would then skip the step back to 3, because their
-metadata still says 3. Each lane therefore counts its writes and keeps the
-last 8 counters written. The metadata carries the count seen by the read.
-The counter is trusted only if no write since then (counted modulo 256, which
-is more than the blocks in flight) names it. Otherwise the lane reads the
-row, or conservatively does so when more than 8 writes have passed.
+metadata still says 3. Each lane therefore counts its counter changes and
+keeps the last 8 counters changed. The metadata carries the count seen by the
+read. The counter is trusted only if no change since then (counted modulo
+256, which is more than the blocks in flight) names it. Otherwise the lane
+reads the row, which it also does when more than 8 changes have passed. An
+update of a counter that a waiting update has not changed yet is held back
+until that one is done.
 
 Bank arbitration
 ----------------
@@ -259,8 +274,10 @@ The init sweep owns every bank after reset. Then a prediction read wins over
 an update. An update read or write that has waited 16 cycles asserts a
 force, which holds s0 for one cycle and frees every bank.
 ``bp_ftq_update_ready`` is set when the BTB state machine and both lanes can
-take a new block. A waiting BTB write and both lanes each accept the next
-update in the cycle they finish.
+take the block. A waiting BTB write accepts the next update in the cycle it
+finishes. A lane with a dirty row accepts updates of that row, and updates
+that need no bank, at any time. Note that the ready of a lane depends on
+the update it is offered.
 
 Verification
 ------------
