@@ -336,19 +336,21 @@ meet state written after their prediction.
    * - result
      - count
    * - correct-path blocks checked
-     - 7,995
+     - 8,328
    * - allocations checked
-     - 10,689
+     - 11,826
    * - restarts checked (mispredicts and flushes)
-     - 375
+     - 350
    * - blocks after reset checked at ``boot_pc``
      - 2
    * - allocations in the 400-cycle trained window
      - 400, with no override
    * - BTB and base table updates checked
-     - 4,000, of which 966 round-robin replacements
+     - 4,000, of which 919 round-robin replacements
+   * - counters read during an update and checked
+     - 3,604
    * - cycles with an update forced
-     - 578
+     - 202
 
 Known limits
 ------------
