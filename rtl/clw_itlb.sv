@@ -226,7 +226,10 @@ module clw_itlb
         WALK_IDLE: if (walk_start) walk_state_q <= WALK_REQ;
         WALK_REQ:  if (ptw_req_ready) walk_state_q <= WALK_WAIT;
         WALK_WAIT: if (ptw_resp_valid) walk_state_q <= WALK_IDLE;
+        // The fourth encoding is never entered.
+        /* verilator coverage_off */
         default:   walk_state_q <= WALK_IDLE;
+        /* verilator coverage_on */
       endcase
 
       if (walk_start) begin

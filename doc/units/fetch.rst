@@ -340,7 +340,7 @@ may hold and check the number of walks after every block.
      - a walk answered after an exception flush fills the ITLB, and one
        answered after sfence.vma or a satp write does not
    * - ``icache_random_bare``, ``_sv39``, ``_sv48``
-     - 6,000 random blocks each with random backpressure, mispredicts,
+     - 15,000 random blocks each with random backpressure, mispredicts,
        early redirects, fence.i, sfence.vma, satp writes and flushes
    * - ``icache_random_reset``
      - the same traffic with resets in mid-traffic and fetch in the first

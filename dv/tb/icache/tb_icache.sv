@@ -1183,10 +1183,10 @@ module tb_icache;
     if (only == "" || only == "sfence") case_sfence();
     if (only == "" || only == "late") case_late_response();
     if (only == "" || only == "random") begin
-      random_phase("icache_random_bare", PRIV_M, satp_of(SATP_MODE_BARE, 0), 6000, 40);
-      random_phase("icache_random_sv39", PRIV_U, satp_of(SATP_MODE_SV39, 1), 6000, 40);
-      random_phase("icache_random_sv48", PRIV_S, satp_of(SATP_MODE_SV48, 2), 6000, 40);
-      random_phase("icache_random_reset", PRIV_U, satp_of(SATP_MODE_SV39, 1), 6000, 40, 1'b1);
+      random_phase("icache_random_bare", PRIV_M, satp_of(SATP_MODE_BARE, 0), 15000, 40);
+      random_phase("icache_random_sv39", PRIV_U, satp_of(SATP_MODE_SV39, 1), 15000, 40);
+      random_phase("icache_random_sv48", PRIV_S, satp_of(SATP_MODE_SV48, 2), 15000, 40);
+      random_phase("icache_random_reset", PRIV_U, satp_of(SATP_MODE_SV39, 1), 15000, 40, 1'b1);
       if (resets == 0) error("random traffic saw no reset");
     end
 
