@@ -324,33 +324,36 @@ committed state when nothing is kept.
      - count
      - result
    * - two mispredicts in one cycle, the older applied
-     - 99
+     - 90
+     - pass
+   * - of those, the older one on port 1
+     - 37
      - pass
    * - mispredict clearing an executed younger slot
-     - 133
+     - 155
      - pass
    * - resolution and retirement in one cycle
-     - 10,395
+     - 10,188
      - pass
    * - cycles with 48 entries held and the update stalled
-     - 4,629
+     - 4,800
      - pass
    * - flush with 48 entries held
-     - 29
+     - 43
      - pass
    * - flush with a mispredicted branch retiring in the same cycle
-     - 15
+     - 18
      - pass
    * - flushes of all six kinds
      - all
      - pass
    * - committed return stack overflows
-     - 62
+     - 64
      - pass
 
 Seeds 1 to 16 of ``test_ftq`` and 1 to 4 of ``test_ras`` pass. One-line
-faults in the flush cut, the age compare, the slot clearing and the
-``eob`` commit rule each made ``test_ftq`` fail, and faults in the restore
+faults in the flush cut, the age compare, the port choice, the slot clearing
+and the ``eob`` commit rule each made ``test_ftq`` fail, and faults in the restore
 range check and the commit cleanup each made ``test_ras`` fail.
 
 The checkers assert the pointer order, that no entry is allocated while 48

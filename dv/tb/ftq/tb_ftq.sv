@@ -244,6 +244,7 @@ module tb_ftq;
   int restarts_early;
   int restarts_flush;
   int double_mispredicts;
+  int older_on_port1;
   int flush_with_mispredict_retire;
   int flush_when_full;
   int full_cycles;
@@ -567,6 +568,18 @@ module tb_ftq;
       end
     end
 
+    // Either port may carry the older resolution
+    if ($urandom_range(0, 1) == 0) begin
+      clw_resolve_t swap_resolve;
+      int swap_pos;
+      swap_resolve = resolve[0];
+      resolve[0] = resolve[1];
+      resolve[1] = swap_resolve;
+      swap_pos = resolve_pos[0];
+      resolve_pos[0] = resolve_pos[1];
+      resolve_pos[1] = swap_pos;
+    end
+
     // Nothing younger than a mispredict retires
     if (mispredict_pos >= 0 && mispredict_pos < retire_count - 1) begin
       retire_count = mispredict_pos + 1;
@@ -768,6 +781,7 @@ module tb_ftq;
           || (mispredict_seq[1] == mispredict_seq[0] && resolve[1].offset < resolve[0].offset))) begin
         win = 1;
       end
+      if (win == 1 && mispredict_seq[0] >= 0) older_on_port1++;
       b   = blocks[mispredict_seq[win]];
       pos = seq_pos(b.seq);
       drop_after(pos);
@@ -1070,15 +1084,16 @@ module tb_ftq;
       $display(
           "tb_ftq: %0d cycles, %0d commits, %0d updates, restarts %0d mispredict %0d early %0d flush",
           cycle, commits, updates, restarts_mispredict, restarts_early, restarts_flush);
-      $display("tb_ftq: double mispredicts %0d, younger slot cleared %0d, resolve with retire %0d",
-               double_mispredicts, younger_slot_cleared, resolve_with_retire);
+      $display("tb_ftq: double mispredicts %0d, older on port 1 %0d, younger slot cleared %0d",
+               double_mispredicts, older_on_port1, younger_slot_cleared);
+      $display("tb_ftq: resolve with retire %0d", resolve_with_retire);
       $display("tb_ftq: full cycles %0d, update stalled while full %0d, flush when full %0d",
                full_cycles, update_stall_full, flush_when_full);
       $display(
           "tb_ftq: flush with mispredict retiring %0d, flush kinds %b, return stack overflows %0d",
           flush_with_mispredict_retire, flush_kinds_seen, ras_overflows);
       if (restarts_mispredict == 0 || restarts_early == 0 || restarts_flush == 0
-          || double_mispredicts == 0 || younger_slot_cleared == 0 || resolve_with_retire == 0
+          || double_mispredicts == 0 || older_on_port1 == 0 || younger_slot_cleared == 0 || resolve_with_retire == 0
           || update_stall_full == 0 || flush_when_full == 0 || flush_with_mispredict_retire == 0
           || flush_kinds_seen != '1 || ras_overflows == 0) begin
         fail("a directed case was not reached");
