@@ -248,3 +248,20 @@ predictor units. These internal signals carry fixed names.
 
 In the cycle ``bp_obs_restart_s0`` is set, these values must equal the
 model's state after the redirecting instruction.
+
+Rules for units not built yet
+-----------------------------
+
+These rules hold for the micro-op cache and the prefetch buffers when they
+are built, and their tests join the run list then.
+
+- A predicted-taken block hits in the micro-op cache only if its cached
+  micro-ops end with a control transfer of the predicted kind whose last
+  halfword is exactly the predicted end. Otherwise the lookup counts as a
+  miss and the block goes through predecode, which raises the early redirect.
+  Without this check a stale BTB slot over code that changed under the same
+  address (after a satp write, for example) would deliver a non-branch
+  followed by the wrong path, and the back end would see no control transfer
+  to resolve.
+- fence.i invalidates every fill and prefetch buffer, completed or in flight,
+  including one being written into the I-cache in that cycle.
