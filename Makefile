@@ -29,7 +29,7 @@ UNIT_TESTS := $(sort $(patsubst dv/tb/%/run.mk,test_%,$(wildcard dv/tb/*/run.mk)
 TEST_STEPS := programs $(UNIT_TESTS) test_model test_top
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-logs mutants mutants-ci clean tools
+.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci clean tools
 
 all: lint elab test
 
@@ -93,6 +93,24 @@ $(BUILD)/tests/%.log:
 	@echo "running $*"
 	@rc=0; timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $@ 2>&1 || rc=$$?; \
 	  echo $$rc > $(BUILD)/tests/$*.rc
+
+# FORMAL
+# Each task reads its sources relative to its own folder.
+FORMAL_TASKS := $(sort $(wildcard dv/formal/*/*.sby))
+
+formal: tools
+	@mkdir -p $(BUILD)
+	@status=0; \
+	for task in $(FORMAL_TASKS); do \
+	  name=$$(basename $$task .sby); \
+	  if (cd $$(dirname $$task) && sby -f -d $(abspath $(BUILD))/formal/$$name $$(basename $$task)) \
+	      > $(BUILD)/formal-$$name.log 2>&1; then \
+	    echo "PASS $$name"; \
+	  else \
+	    echo "FAIL $$name, see $(BUILD)/formal-$$name.log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # MUTANTS
 mutants: tools

@@ -22,6 +22,9 @@ RISC-V compiler and Spike are installed by ``.ci/run``.
    * - ``make test``
      - the programs, the reference model self-test, every unit testbench and
        the top-level runs, then the summary
+   * - ``make formal``
+     - every SymbiYosys task in ``dv/formal/<unit>/``, run from its own
+       folder, one ``PASS`` or ``FAIL`` line each
    * - ``make mutants``
      - every row of the mutant table against its test
    * - ``make mutants-ci``
