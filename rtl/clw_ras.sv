@@ -42,7 +42,7 @@ module clw_ras
   // A stack position reads either the committed copy or the push of an
   // in-flight block, named by its FTQ entry.
   typedef struct packed {
-    logic spec;
+    logic in_flight;
     clw_ftq_idx_t idx;
   } ras_ref_t;
 
@@ -79,7 +79,7 @@ module clw_ras
   end
 
   // SPECULATIVE PUSHES
-  clw_pc_t spec_value[ENTRIES];
+  clw_pc_t pushed_addr[ENTRIES];
   ras_ref_t [RAS_DEPTH-1:0] map;
   ras_tos_t tos;
 
@@ -135,7 +135,7 @@ module clw_ras
       for (int p = 0; p < RAS_DEPTH; p++) begin
         map_next[p] = ckpt_read.map[p];
         if (idx_dist(ckpt_read.map[p].idx, ftq_ras_oldest_idx) > restore_age) begin
-          map_next[p].spec = 1'b0;
+          map_next[p].in_flight = 1'b0;
         end
       end
       tos_next = ckpt_read.tos;
@@ -154,13 +154,13 @@ module clw_ras
     if (op_apply && op_pop) tos_next = tos_next - 1'b1;
     if (op_apply && op_push) begin
       tos_next = tos_next + 1'b1;
-      map_next[tos_next] = '{spec: 1'b1, idx: op_idx};
+      map_next[tos_next] = '{in_flight: 1'b1, idx: op_idx};
     end
 
     // Committed block
     if (ftq_ras_commit_valid) begin
       for (int p = 0; p < RAS_DEPTH; p++) begin
-        if (map_next[p].idx == ftq_ras_commit_idx) map_next[p].spec = 1'b0;
+        if (map_next[p].idx == ftq_ras_commit_idx) map_next[p].in_flight = 1'b0;
       end
     end
   end
@@ -176,14 +176,14 @@ module clw_ras
   end
 
   always_ff @(posedge clk) begin
-    if (op_apply && op_push) spec_value[op_idx] <= op_ret_addr;
+    if (op_apply && op_push) pushed_addr[op_idx] <= op_ret_addr;
   end
 
   // TOP
   ras_ref_t top_ref;
 
   assign top_ref = map[tos];
-  assign ras_bp_top = top_ref.spec ? spec_value[top_ref.idx] : committed_stack[tos];
+  assign ras_bp_top = top_ref.in_flight ? pushed_addr[top_ref.idx] : committed_stack[tos];
 
   // OBSERVATION POINTS
   // Read only by the bound checker, so synthesis removes the stack view.
@@ -196,7 +196,7 @@ module clw_ras
 
   always_comb begin
     for (int p = 0; p < RAS_DEPTH; p++) begin
-      ras_obs_stack[p] = map[p].spec ? spec_value[map[p].idx] : committed_stack[p];
+      ras_obs_stack[p] = map[p].in_flight ? pushed_addr[map[p].idx] : committed_stack[p];
     end
   end
 
