@@ -15,13 +15,15 @@ MODEL_TEST := $(MODEL_BUILD_DIR)/test_model
 
 model_lib: $(MODEL_LIB)
 
+# Several test steps build the library in parallel make runs, so every
+# output is written under a temporary name and renamed into place.
 $(MODEL_BUILD_DIR)/%.o: $(MODEL_SRC_DIR)/%.cc
 	@mkdir -p $(MODEL_BUILD_DIR)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) -c $< -o $@
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -MT $@ -MF $(@:.o=.d).$$$$ -c $< -o $@.$$$$ && \
+	  mv -f $(@:.o=.d).$$$$ $(@:.o=.d) && mv -f $@.$$$$ $@
 
 $(MODEL_LIB): $(MODEL_LIB_OBJECTS)
-	rm -f $@
-	ar rcs $@ $^
+	ar rcs $@.$$$$ $^ && mv -f $@.$$$$ $@
 
 $(MODEL_TEST): $(MODEL_BUILD_DIR)/test_model.o $(MODEL_LIB)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $^ -o $@
