@@ -50,7 +50,10 @@ Path history ``p`` is 16 bits and changes at the same events:
 ``p' = ((p << 1) ^ b[16:1]) mod 2^16``.
 
 Both start at zero after reset. Not-taken branches change neither, so a
-conditional branch that falls through never needs a history repair.
+conditional branch that falls through never needs a history repair. A taken
+conditional branch whose target is its own sequential successor cannot be told
+from a not-taken one in a commit trace, so the testbench resolves it as not
+taken and the model leaves history unchanged.
 
 The RTL holds global history in a 1,024-bit circular buffer, of which 640
 bits are used by the longest table.
@@ -119,7 +122,8 @@ Counters start at 1 (weakly not taken) after the init sweep.
 When a block retires, each valid predicted slot whose conditional branch was
 resolved moves its counter one step towards the outcome, saturating at 0 and
 3. A conditional branch newly inserted into slot ``s`` sets counter ``s`` to
-2 (weakly taken).
+2 (weakly taken). Counters belong to the slot position, so a branch that moves
+from slot 0 to slot 1 does not take its counter along.
 
 Branch target buffer
 --------------------
@@ -132,8 +136,9 @@ start PC.
 - slot: valid, offset of the branch's last halfword (0 to 16), kind, and
   target bits 47 to 1. A predicted target is sign-extended from bit 47.
 
-Two valid slots are kept in increasing offset order. When a block retires its
-entry is rewritten from the entry as predicted:
+Valid slots come first and are kept in increasing offset order, so a lone
+slot sits in slot 0. When a block retires its entry is rewritten from the
+entry as predicted:
 
 1. A slot that predecode found holding no such branch is removed.
 2. If the block ended with a taken transfer whose offset matches a slot, that
@@ -144,11 +149,16 @@ entry is rewritten from the entry as predicted:
    to slot 1) when it is below.
 4. Slots are kept in offset order.
 
+Only the retired part of a block counts. A slot past the point where a
+mispredict cut the block is kept as it is, and so is a slot whose branch has
+another kind than recorded, unless the block ends with a taken transfer at
+its offset (rule 2).
+
 An entry that hit is written back in its own way, and skipped when nothing
 changed. An entry that missed is allocated only when a transfer is inserted,
 into the lowest invalid way of the set, or else into the way named by a 2-bit
-round-robin counter shared by all sets, which advances after every such
-replacement. An entry left with no valid slot is invalidated.
+round-robin counter shared by all sets, which starts at zero after reset and
+advances after every such replacement. An entry left with no valid slot is invalidated.
 
 Micro-BTB
 ---------
