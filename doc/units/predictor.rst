@@ -115,9 +115,9 @@ and pushes ``window + 2 * (end + 1)``.
    * - 3:2
      - base counter of slot 1 as read at prediction
    * - 11:4
-     - writes of the slot 0 base lane before that read, modulo 256
+     - counter changes made by the slot 0 base lane before that read, modulo 256
    * - 19:12
-     - writes of the slot 1 base lane before that read, modulo 256
+     - counter changes made by the slot 1 base lane before that read, modulo 256
    * - 63:20
      - zero, reserved for the tagged tables
 
@@ -163,9 +163,10 @@ The speculative state takes, in priority order:
      - the s0 state with the assumed transfer
 
 The committed copy (pointer, path and folds) moves on every
-``ftq_bp_commit`` with ``taken`` set. The recovery unit restarts a flush only
-after every kept block has committed, so the committed copy then equals the
-state after the last retired micro-op.
+``ftq_bp_commit`` with ``taken`` set. The recovery unit sets
+``use_committed`` for a flush that keeps no uncommitted block, and the
+committed copy then equals the state after the last retired micro-op. Other
+flushes come with the checkpoint and end of the last kept block.
 
 Micro-BTB
 ---------
