@@ -466,7 +466,8 @@ module clw_icache
     end else if (f1_hit) begin
       f1_touch = 1'b1;
     end else if (f1_fb_found) begin
-      f1_data = f1_q.half ? f1_fb_line_data[LINE_BITS-1-:HALF_BITS] : f1_fb_line_data[HALF_BITS-1:0];
+      f1_data = f1_q.half ? f1_fb_line_data[LINE_BITS-1-:HALF_BITS]
+          : f1_fb_line_data[HALF_BITS-1:0];
       f1_next_data = f1_fb_line_data[HALF_BITS+:16];
       if (!fb_done[f1_fb_idx]) begin
         f1_part.state = PART_FILL;
@@ -658,6 +659,23 @@ module clw_icache
   end
 
   // LINE VALID AND REPLACEMENT
+  logic [SETS-1:0][PLRU_BITS-1:0] plru_next;
+  logic hit_touch;
+
+  assign hit_touch = f1_live && f1_touch;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SETS; s++) begin
+      plru_next[s] = plru_q[s];
+      if (hit_touch && f1_q.set == SET_WIDTH'(s)) begin
+        plru_next[s] = plru_touch(plru_next[s], f1_hit_way);
+      end
+      if (write_now && write_set == SET_WIDTH'(s)) begin
+        plru_next[s] = plru_touch(plru_next[s], write_way);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_q <= '0;
@@ -668,14 +686,7 @@ module clw_icache
       end else if (write_now) begin
         line_valid_q[write_set][write_way] <= 1'b1;
       end
-
-      for (int unsigned s = 0; s < SETS; s++) begin
-        logic [PLRU_BITS-1:0] state;
-        state = plru_q[s];
-        if (f1_live && f1_touch && f1_q.set == SET_WIDTH'(s)) state = plru_touch(state, f1_hit_way);
-        if (write_now && write_set == SET_WIDTH'(s)) state = plru_touch(state, write_way);
-        plru_q[s] <= state;
-      end
+      plru_q <= plru_next;
     end
   end
 
@@ -692,12 +703,14 @@ module clw_icache
 
   assign perf_icache_miss = perf_miss_q;
 
-  // Flush fields other than its kind belong to recovery and the ITLB.
+  // Flush operands and redirect fields belong to recovery and the ITLB. The
+  // buffer number of a delivered part is no longer needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_flush;
-  assign unused_flush = ^{flush.pc, flush.vaddr, flush.vaddr_valid, flush.asid, flush.asid_valid,
-                          rec_ifu_redirect.src, rec_ifu_redirect.ftq_idx, rec_ifu_redirect.keep_none,
-                          rec_ifu_redirect.pc, view_main.fb, view_next.fb};
+  logic unused_fields;
+  assign unused_fields = ^{flush.pc, flush.vaddr, flush.vaddr_valid, flush.asid, flush.asid_valid,
+                           rec_ifu_redirect.src, rec_ifu_redirect.ftq_idx,
+                           rec_ifu_redirect.keep_none, rec_ifu_redirect.pc, view_main.fb,
+                           view_next.fb};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

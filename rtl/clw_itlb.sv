@@ -357,10 +357,11 @@ module clw_itlb
   // Dirty, writable and readable bits play no part in instruction fetch.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = ^{ptw_resp.d, ptw_resp.w, ptw_resp.r, flush.pc, flush.vaddr[XLEN-1:PA_WIDTH],
-                           flush.vaddr[11:0], vaddr[11:0], csr_satp.ppn, rec_ifu_redirect.src,
-                           rec_ifu_redirect.ftq_idx, rec_ifu_redirect.keep_none, rec_ifu_redirect.pc,
-                           hit_entry.vpn, hit_entry.asid, hit_entry.mode, hit_entry.g};
+  assign unused_fields = ^{ptw_resp.d, ptw_resp.w, ptw_resp.r, flush.pc, flush.vaddr[11:0],
+                           flush.vaddr[XLEN-1:PA_WIDTH], vaddr[11:0], csr_satp.ppn,
+                           rec_ifu_redirect.src, rec_ifu_redirect.ftq_idx,
+                           rec_ifu_redirect.keep_none, rec_ifu_redirect.pc, hit_entry.vpn,
+                           hit_entry.asid, hit_entry.mode, hit_entry.g};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

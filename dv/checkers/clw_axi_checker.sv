@@ -86,7 +86,8 @@ module clw_axi_checker
   else $error("AR is not a wrapping 4-beat burst of 16 bytes");
 
   ar_fill_id :
-  assert property (@(posedge clk) disable iff (!active_q) axi_arvalid |-> 32'(axi_arid) < FILL_BUFFERS)
+  assert property (@(posedge clk) disable iff (!active_q)
+      axi_arvalid |-> 32'(axi_arid) < FILL_BUFFERS)
   else $error("ARID %0d is not a fill buffer", axi_arid);
 
   ar_id_free :
@@ -126,7 +127,8 @@ module clw_axi_checker
   end
 
   alloc_free :
-  assert property (@(posedge clk) disable iff (!active_q) fill_alloc_valid |-> !fb_valid[fill_alloc_idx])
+  assert property (@(posedge clk) disable iff (!active_q)
+      fill_alloc_valid |-> !fb_valid[fill_alloc_idx])
   else $error("fill buffer %0d allocated while busy", fill_alloc_idx);
 
 
@@ -139,7 +141,8 @@ module clw_axi_checker
     for (genvar b = a + 1; b < FILL_BUFFERS; b++) begin : g_other
       line_unique :
       assert property (@(posedge clk) disable iff (!active_q)
-          !(fb_valid[a] && fb_valid[b] && !fb_poison[a] && !fb_poison[b] && fb_line[a] == fb_line[b]))
+          !(fb_valid[a] && fb_valid[b] && !fb_poison[a] && !fb_poison[b]
+          && fb_line[a] == fb_line[b]))
       else $error("buffers %0d and %0d fill the same line", a, b);
     end
   end

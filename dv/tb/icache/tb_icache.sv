@@ -148,7 +148,9 @@ module tb_icache;
                                          logic [VPN_WIDTH-1:0] vpn);
     for (int i = mappings.size() - 1; i >= 0; i--) begin
       if (mappings[i].mode == mode && (mappings[i].resp.g || mappings[i].asid == asid)
-          && ((mappings[i].vpn ^ vpn) & page_mask(mappings[i].level)) == 0) begin
+          && ((mappings[i].vpn ^ vpn) & page_mask(
+              mappings[i].level
+          )) == 0) begin
         return mappings[i].resp;
       end
     end
@@ -172,7 +174,9 @@ module tb_icache;
                                     logic [VPN_WIDTH-1:0] vpn, output clw_ptw_resp_t resp);
     foreach (tlb_model[i]) begin
       if (tlb_model[i].mode == mode && (tlb_model[i].resp.g || tlb_model[i].asid == asid)
-          && ((tlb_model[i].vpn ^ vpn) & page_mask(tlb_model[i].resp.level)) == 0) begin
+          && ((tlb_model[i].vpn ^ vpn) & page_mask(
+              tlb_model[i].resp.level
+          )) == 0) begin
         resp = tlb_model[i].resp;
         return 1'b1;
       end
@@ -186,8 +190,8 @@ module tb_icache;
     foreach (tlb_model[i]) begin
       logic addr_match;
       logic asid_match;
-      addr_match = !f.vaddr_valid
-          || ((tlb_model[i].vpn ^ f.vaddr[47:12]) & page_mask(tlb_model[i].resp.level)) == 0;
+      addr_match = !f.vaddr_valid ||
+          ((tlb_model[i].vpn ^ f.vaddr[47:12]) & page_mask(tlb_model[i].resp.level)) == 0;
       asid_match = !f.asid_valid || (!tlb_model[i].resp.g && tlb_model[i].asid == f.asid);
       if (!(addr_match && asid_match)) kept.push_back(tlb_model[i]);
     end
@@ -240,15 +244,15 @@ module tb_icache;
       ptw_req_ready <= 1'b0;
       ptw_resp_valid <= 1'b0;
       ptw_resp <= '0;
-      walk_busy = 1'b0;
-      walk_seen = 1'b0;
+      walk_busy  = 1'b0;
+      walk_seen  = 1'b0;
       walk_stale = 1'b0;
     end else begin
       logic sfence_now;
       sfence_now = flush.valid && (flush.kind == FLUSH_SFENCE_VMA || flush.kind == FLUSH_SATP);
 
       if (ptw_req_valid && !walk_seen) begin
-        walk_seen = 1'b1;
+        walk_seen  = 1'b1;
         walk_stale = 1'b0;
       end
       if (walk_seen && sfence_now) walk_stale = 1'b1;
@@ -274,8 +278,8 @@ module tb_icache;
       if (ptw_req_valid && ptw_req_ready) begin
         walk_busy = 1'b1;
         walk_count++;
-        walk_req = ptw_req;
-        walk_resp = walk(ptw_req.mode, ptw_req.asid, ptw_req.vpn);
+        walk_req   = ptw_req;
+        walk_resp  = walk(ptw_req.mode, ptw_req.asid, ptw_req.vpn);
         walk_timer = $urandom_range(ptw_delay_max, ptw_delay_min);
       end
       ptw_req_ready <= $urandom_range(3) != 0;
@@ -332,10 +336,11 @@ module tb_icache;
         if (ready.size() > 0 && (axi_eager || $urandom_range(4) != 0)) begin
           int pick;
           clw_paddr_t beat_addr;
-          pick = ready[$urandom_range(ready.size() - 1)];
+          pick = ready[$urandom_range(ready.size()-1)];
           if (trace) $display("%0t R id %0d beat %0d", $time, bursts[pick].id, bursts[pick].sent);
-          beat_addr = {bursts[pick].addr[PA_WIDTH-1:6], bursts[pick].addr[5:4] + 2'(bursts[pick].sent),
-                       4'b0};
+          beat_addr = {
+            bursts[pick].addr[PA_WIDTH-1:6], bursts[pick].addr[5:4] + 2'(bursts[pick].sent), 4'b0
+          };
           axi_rvalid <= 1'b1;
           axi_rid <= bursts[pick].id;
           axi_rdata <= mem_beat(beat_addr, bursts[pick].generation);
@@ -374,10 +379,23 @@ module tb_icache;
     end
     want = expect_q.pop_front();
     delivered++;
-    if (trace) $display("%0t deliver ftq %0d pc %h end %0d exc %0b", $time, got.block.ftq_idx, got.block.start_pc, got.block.end_offset, got.exc_valid);
+    if (trace)
+      $display(
+          "%0t deliver ftq %0d pc %h end %0d exc %0b",
+          $time,
+          got.block.ftq_idx,
+          got.block.start_pc,
+          got.block.end_offset,
+          got.exc_valid
+      );
     if (got.block != want) begin
-      error($sformatf("block out of order: got ftq %0d pc %h, want ftq %0d pc %h", got.block.ftq_idx,
-                      got.block.start_pc, want.ftq_idx, want.start_pc));
+      error($sformatf(
+            "block out of order: got ftq %0d pc %h, want ftq %0d pc %h",
+            got.block.ftq_idx,
+            got.block.start_pc,
+            want.ftq_idx,
+            want.start_pc
+            ));
       return;
     end
 
@@ -388,17 +406,29 @@ module tb_icache;
     end
     main_fault = main.exc_valid;
     if (got.exc_valid != main.exc_valid || (main.exc_valid && got.exc_cause != main.exc_cause)) begin
-      error($sformatf("pc %h: fault %0b cause %0d, want %0b cause %0d", want.start_pc, got.exc_valid,
-                      got.exc_cause, main.exc_valid, main.exc_cause));
+      error($sformatf(
+            "pc %h: fault %0b cause %0d, want %0b cause %0d",
+            want.start_pc,
+            got.exc_valid,
+            got.exc_cause,
+            main.exc_valid,
+            main.exc_cause
+            ));
     end else if (!main.exc_valid && got.data != mem_window(main.pa, mem_generation)) begin
-      error($sformatf("pc %h pa %h: window data differs from memory (older generation %0b)",
-                      want.start_pc, main.pa,
-                      mem_generation > 0 && got.data == mem_window(main.pa, mem_generation - 1)));
+      error($sformatf(
+            "pc %h pa %h: window data differs from memory (older generation %0b)",
+            want.start_pc,
+            main.pa,
+            mem_generation > 0 && got.data == mem_window(
+                main.pa, mem_generation - 1
+            )
+            ));
     end
 
     next_fault = 1'b0;
     if (want.end_offset == 5'd16) begin
-      if (!got.next_valid) error($sformatf("pc %h: end offset 16 without the next halfword", want.start_pc));
+      if (!got.next_valid)
+        error($sformatf("pc %h: end offset 16 without the next halfword", want.start_pc));
       if (!main_fault) begin
         next_va = {want.start_pc[XLEN-1:5] + 1'b1, 5'b0};
         next = expect_xlate(next_va);
@@ -410,11 +440,25 @@ module tb_icache;
         next_fields_checked++;
         if (got.next_exc_valid != next.exc_valid
             || (next.exc_valid && got.next_exc_cause != next.exc_cause)) begin
-          error($sformatf("pc %h: next fault %0b cause %0d, want %0b cause %0d", want.start_pc,
-                          got.next_exc_valid, got.next_exc_cause, next.exc_valid, next.exc_cause));
-        end else if (!next.exc_valid && got.next_data != mem_halfword(next.pa, mem_generation)) begin
-          error($sformatf("pc %h: next halfword %h, want %h", want.start_pc, got.next_data,
-                          mem_halfword(next.pa, mem_generation)));
+          error($sformatf(
+                "pc %h: next fault %0b cause %0d, want %0b cause %0d",
+                want.start_pc,
+                got.next_exc_valid,
+                got.next_exc_cause,
+                next.exc_valid,
+                next.exc_cause
+                ));
+        end else if (!next.exc_valid && got.next_data != mem_halfword(
+                next.pa, mem_generation
+            )) begin
+          error($sformatf(
+                "pc %h: next halfword %h, want %h",
+                want.start_pc,
+                got.next_data,
+                mem_halfword(
+                    next.pa, mem_generation
+                )
+                ));
         end
       end
     end
@@ -475,10 +519,10 @@ module tb_icache;
   } cmd_kind_e;
 
   typedef struct {
-    cmd_kind_e kind;
+    cmd_kind_e  kind;
     clw_flush_t flush;
-    clw_priv_e priv;
-    clw_satp_t satp;
+    clw_priv_e  priv;
+    clw_satp_t  satp;
   } cmd_t;
 
   cmd_t cmd_q[$];
@@ -514,7 +558,7 @@ module tb_icache;
         if (trace) $display("%0t command %s flush %0d", $time, cmd.kind.name(), cmd.flush.kind);
         if (cmd.kind == CMD_EARLY) begin
           rec_ifu_redirect.valid <= 1'b1;
-          rec_ifu_redirect.src <= REDIRECT_EARLY;
+          rec_ifu_redirect.src   <= REDIRECT_EARLY;
           @(posedge clk);
           rec_ifu_redirect.valid <= 1'b0;
         end else begin
@@ -613,7 +657,7 @@ module tb_icache;
     clw_satp_t satp;
     satp.mode = mode;
     satp.asid = asid;
-    satp.ppn = '0;
+    satp.ppn  = '0;
     return satp;
   endfunction
 
@@ -644,7 +688,7 @@ module tb_icache;
   task automatic fetch_one(clw_pc_t pc, clw_offset_t end_offset = 5'd15);
     int unsigned walks_before;
     int unsigned walks_expected;
-    walks_before = walk_count;
+    walks_before   = walk_count;
     walks_expected = 32'(needs_walk(pc));
     if (end_offset == 5'd16 && pc[11:5] == 7'h7f) begin
       walks_expected += 32'(needs_walk({pc[XLEN-1:12] + 1'b1, 12'b0}));
@@ -652,8 +696,8 @@ module tb_icache;
     send_block(pc, end_offset);
     wait_idle();
     if (tlb_model_enabled && walk_count - walks_before != walks_expected) begin
-      error($sformatf("pc %h: %0d walks, model expects %0d", pc, walk_count - walks_before,
-                      walks_expected));
+      error($sformatf(
+            "pc %h: %0d walks, model expects %0d", pc, walk_count - walks_before, walks_expected));
     end
   endtask
 
@@ -869,7 +913,8 @@ module tb_icache;
   endtask
 
   // Pages of the default tables that fetch can use in U-mode.
-  function automatic clw_pc_t user_page(logic [ASID_WIDTH-1:0] asid, logic want_global, int unsigned seed);
+  function automatic clw_pc_t user_page(logic [ASID_WIDTH-1:0] asid, logic want_global,
+                                        int unsigned seed);
     for (int unsigned i = 0; i < 100000; i++) begin
       clw_pc_t va;
       clw_ptw_resp_t resp;
@@ -972,8 +1017,8 @@ module tb_icache;
     start_count = delivered;
     for (int unsigned b = 0; b < blocks; b++) begin
       clw_pc_t pc;
-      pc = 64'h0000_0000_0020_0000 + 64'($urandom_range(31) * 64 + $urandom_range(1) * 32
-          + $urandom_range(15) * 2);
+      pc = 64'h0000_0000_0020_0000 +
+          64'($urandom_range(31) * 64 + $urandom_range(1) * 32 + $urandom_range(15) * 2);
       send_block(pc, (pc[5] || $urandom_range(3) != 0) ? 5'd15 : 5'd16);
     end
     while (!(ftq_fetch_valid && fetch_ftq_ready)) @(posedge clk);
@@ -1022,8 +1067,9 @@ module tb_icache;
     axi_delay_max = 8;
     axi_eager = 1'b0;
     pd_ready_percent = 85;
-    $display("icache_fill_buffer_serve: %0d blocks served in f1 from a finished buffer, %0d with %s",
-             cover_fb_serve - served, cover_fb_serve_next - served_next, "the next halfword");
+    $display(
+        "icache_fill_buffer_serve: %0d blocks served in f1 from a finished buffer, %0d with %s",
+        cover_fb_serve - served, cover_fb_serve_next - served_next, "the next halfword");
     if (cover_fb_serve - served < 4 || cover_fb_serve_next == served_next) begin
       error("too few blocks served from a finished fill buffer in f1");
     end
@@ -1051,7 +1097,8 @@ module tb_icache;
         result = apply_leaf(page, priv, walk(satp.mode, satp.asid, page[47:12]));
         if (!translating(priv, satp) || !result.exc_valid || $urandom_range(15) == 0) break;
       end
-      for (int unsigned l = 0; l < 12; l++) pool.push_back(page + clw_pc_t'($urandom_range(63) * 64));
+      for (int unsigned l = 0; l < 12; l++)
+      pool.push_back(page + clw_pc_t'($urandom_range(63) * 64));
     end
   endfunction
 
@@ -1059,11 +1106,11 @@ module tb_icache;
     clw_pc_t pc;
     int unsigned start;
     int unsigned stop;
-    pc = pool[$urandom_range(pool.size() - 1)];
+    pc = pool[$urandom_range(pool.size()-1)];
     if ($urandom_range(31) == 0) pc[11:6] = 6'h3f;
     if ($urandom_range(63) == 0) pc = {$urandom(), $urandom()};
     start = $urandom_range(15);
-    stop = $urandom_range(15, start);
+    stop  = $urandom_range(15, start);
     if ($urandom_range(5) == 0) stop = 16;
     pc[5:0] = {pc[5] ^ 1'($urandom_range(1)), 4'(start), 1'b0};
     send_block(pc, 5'(stop));
@@ -1086,12 +1133,12 @@ module tb_icache;
     end else if (pick < 75) begin
       cmd.flush.kind = FLUSH_SFENCE_VMA;
       cmd.flush.vaddr_valid = 1'($urandom_range(1));
-      cmd.flush.vaddr = pool[$urandom_range(pool.size() - 1)];
+      cmd.flush.vaddr = pool[$urandom_range(pool.size()-1)];
       cmd.flush.asid_valid = 1'($urandom_range(1));
       cmd.flush.asid = 16'($urandom_range(3));
     end else if (pick < 85) begin
       cmd.flush.kind = FLUSH_SATP;
-      cmd.satp.asid = 16'($urandom_range(3));
+      cmd.satp.asid  = 16'($urandom_range(3));
     end else if (pick < 90) begin
       cmd.flush.kind = FLUSH_INTERRUPT;
     end else begin
@@ -1148,11 +1195,12 @@ module tb_icache;
     // A reset can drop a miss before its request leaves, so the counts are
     // compared only in phases without one.
     if (!with_resets && icache_misses - misses != ar_count - ars) begin
-      error($sformatf("%0d I-cache miss pulses for %0d bursts", icache_misses - misses, ar_count - ars));
+      error($sformatf(
+            "%0d I-cache miss pulses for %0d bursts", icache_misses - misses, ar_count - ars));
     end
     if (!with_resets && itlb_misses - tlb_misses != walk_count - walks) begin
-      error($sformatf("%0d ITLB miss pulses for %0d walks", itlb_misses - tlb_misses,
-                      walk_count - walks));
+      error($sformatf(
+            "%0d ITLB miss pulses for %0d walks", itlb_misses - tlb_misses, walk_count - walks));
     end
     end_case(name);
   endtask

@@ -105,7 +105,7 @@ package tb_icache_pkg;
     xlate_t result;
     logic [VPN_WIDTH-1:0] mask;
     result = '0;
-    mask = page_mask(resp.level);
+    mask   = page_mask(resp.level);
     if (resp.page_fault) begin
       result.exc_valid = 1'b1;
       result.exc_cause = EXC_INST_PAGE_FAULT;
