@@ -382,8 +382,9 @@ asserts as immediate assertions:
 SymbiYosys with smtbmc and yices proves all of them by k-induction at depth
 8, so the proof is unbounded. ``make formal`` runs it with the other
 proofs. The same properties are concurrent assertions in
-``clw_ftq_checker`` and run at 48 entries in both testbenches. Allowing an allocation at 49 held blocks, or a
-commit without a retired micro-op, makes the proof fail.
+``clw_ftq_checker`` and run at 48 entries in both testbenches. Allowing an
+allocation at 49 held blocks, or a commit without a retired micro-op, makes
+the proof fail.
 
 ``clw_ras`` takes ``ENTRIES`` and ``RAS_DEPTH`` parameters for the repair
 proof in ``dv/formal/ras/clw_ras_repair.sby``. Its top drives the stack from
