@@ -353,6 +353,16 @@ meet state written after their prediction.
    * - cycles with an update forced
      - 202
 
+With the whole front end, ``make test_top`` passed every functional run.
+Its suite conditional MPKI was 0.834 against 0.865 for the model, a gap of
+-3.6%, so the two-sided 3% check failed. Per branch, most of the gap is one
+loop branch in ``pt_slot`` of the Sv39 program (``0x8000f066``) that
+alternates taken and not taken. The model, updating at once, moves its
+counter between 1 and 2 and mispredicts 45 of 48 times. The update at commit
+lags by one outcome and mispredicts 25 times. Before the base table lanes
+kept their row and bypassed pending writes, updates waited so long that the
+gap was +4.7%.
+
 Known limits
 ------------
 
