@@ -1,4 +1,11 @@
 // I-cache and ITLB testbench with AXI and L2 TLB models.
+// The models keep their state in variables updated with blocking assignments
+// at the clock edge, start from declared values, and read only some bits of
+// the addresses they are given.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
 module tb_icache;
   import clw_pkg::*;
   import tb_icache_pkg::*;
@@ -127,7 +134,6 @@ module tb_icache;
   int unsigned pt_version = 0;
   logic errors_enabled = 1'b0;
   logic tlb_model_enabled = 1'b0;
-  logic random_events = 1'b0;
   int unsigned axi_delay_min = 0;
   int unsigned axi_delay_max = 8;
   int unsigned ptw_delay_min = 0;

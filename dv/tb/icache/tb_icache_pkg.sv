@@ -1,4 +1,6 @@
 // Memory image, page tables and translation rules of the I-cache testbench.
+// Hash and translation functions read only some bits of their arguments.
+/* verilator lint_off UNUSEDSIGNAL */
 package tb_icache_pkg;
   import clw_pkg::*;
 
