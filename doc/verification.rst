@@ -155,7 +155,8 @@ correct-path mispredict, and all are dropped at the real redirect.
 
 Each micro-op completes a random number of cycles after rename. Control
 transfers are resolved in random order, at most two a cycle, no later than
-the cycle of their retirement. Retirement is in order, up to 8 lanes a cycle,
+the cycle of their retirement. Port 0 takes the oldest ready one in half the
+cycles, so the retirement head does not starve. Retirement is in order, up to 8 lanes a cycle,
 and takes both halves of a cracked AMO together. Stores of a retired
 instruction are written to memory from the trace.
 
@@ -344,40 +345,12 @@ mispredict counts, its conditional MPKI and its fusion and cracking counts.
 Test list
 ---------
 
-``make test_top`` runs these, each as its own result. The programs are
-described with their sources.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - run
-     - setting
-   * - ``top_PROGRAM_1``
-     - every program that ``make programs`` builds, with default settings,
-       except ``loops``, which runs only as the throughput target
-   * - ``top_stress_*``
-     - rename backpressure, random retire width and execute delay, random
-       and interleaved AXI with latency up to 60, random L2 TLB latency,
-       wrong-path resolutions and interrupts, on ``calls``, ``indirect``,
-       ``smc``, ``sv39``, ``sv48`` and ``page_fault``
-   * - ``top_interrupt_indirect_1``
-     - 40 interrupts on ``indirect``
-   * - ``top_rresp_entry_1``
-     - two AXI errors on the boot line of ``calls``
-   * - ``top_rresp_interleave_8``
-     - AXI errors on two lines of ``loops_short`` with interleaving
-   * - ``top_reset_*``
-     - reset in mid-traffic on ``loops_short`` and ``calls``, and during
-       the init sweep on ``calls``
-   * - ``model_calls_1``
-     - ``--model-only`` on ``calls``
-   * - ``top_target_upc_loops_7``
-     - ``loops`` over about 150,000 cycles with rename always ready, at
-       least 7.2 micro-ops per cycle
-   * - ``top_target_mpki``
-     - suite conditional MPKI of the ``top_PROGRAM_1`` runs within 3% of
-       the model's
+``make test_top`` runs every line of the run list described under Programs
+(``dv/tests/cases/top.list``), each as its own result, and keeps each run's
+output in ``build/harness/runs/``. The runs with default traffic, with or
+without ``--min-uops-per-cycle``, then form the suite for
+``top_target_mpki``, which passes when the suite's conditional MPKI is
+within 3% of the model's over the same runs.
 
 Programs
 --------
@@ -731,8 +704,9 @@ Cover points
 Results
 -------
 
-The last ``make test_top`` run passed 32 runs and failed the two target
-runs. The micro-op cache is not built, so every redirect went through the
+The last ``make test_top`` run passed 56 of the 60 runs of the list. The
+four that failed are the throughput targets (``loops``, ``ubtb16``,
+``ubtb32`` and ``rvc_loop``), and ``top_target_mpki`` failed as well. The micro-op cache is not built, so every redirect went through the
 decoders, and no micro-op cache figure exists yet. Redirect latencies below
 are for the decoder path with an I-cache hit, in cycles, with rename always
 ready.
@@ -746,43 +720,43 @@ ready.
      - conditional MPKI
      - model MPKI
      - redirect worst / mean
-   * - ``top_target_upc_loops_7``
+   * - ``loops``
      - 5.992
      - 0.008
      - 0.007
      - 10 / 10.0
-   * - ``top_loops_short_1``
-     - 5.670
+   * - ``loops_short``
+     - 5.661
      - 0.364
      - 0.312
      - 10 / 10.0
-   * - ``top_rvc_loop_1``
+   * - ``rvc_loop``
      - 5.960
      - 0.030
      - 0.030
      - 10 / 10.0
-   * - ``top_ubtb40_1``
+   * - ``ubtb40``
      - 5.405
      - 0.161
      - 0.146
      - 10 / 10.0
-   * - ``top_calls_1``
-     - 2.634
+   * - ``calls``
+     - 2.675
      - 2.521
      - 2.521
      - 10 / 10.0
-   * - ``top_indirect_1``
-     - 1.057
+   * - ``indirect``
+     - 1.059
      - 0.092
      - 0.079
-     - 11 / 10.0
-   * - ``top_amo_1``
-     - 1.497
+     - 10 / 10.0
+   * - ``amo``
+     - 1.482
      - 26.820
      - 19.157
      - 10 / 10.0
-   * - ``top_sv48_1``
-     - 1.149
+   * - ``sv48``
+     - 1.156
      - 22.706
      - 23.967
      - 10 / 10.0
@@ -794,18 +768,19 @@ ready.
    * - target
      - result
      - note
-   * - 7.2 micro-ops per cycle on ``loops``
-     - 5.992, fails
+   * - 7.2 micro-ops per cycle on ``loops``, ``ubtb16``, ``ubtb32`` and
+       ``rvc_loop``
+     - 5.9 to 6.0, fails
      - the decoders deliver at most 6 a cycle without the micro-op cache
    * - suite conditional MPKI within 3% of the model
-     - 0.834 against 0.865 (-3.6%), fails
+     - 0.470 against 0.492 (-4.3%), fails
      - the RTL mispredicts fewer conditional branches than the model on
        ``sv39``, ``page_fault`` and ``noncanonical``, the programs with the
        most traps and privilege flushes
    * - decoder redirect with an I-cache hit in at most 12 cycles
      - worst 11, passes
      - under rename backpressure the first micro-op is still shown within
-       12 cycles, and accepted within 17
+       12 cycles, and accepted within 20
 
 Open points
 -----------

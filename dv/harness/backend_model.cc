@@ -116,8 +116,10 @@ void BackendModel::resolve(uint64_t cycle, BackendDrive& drive) {
   std::array<Held*, kResolvePorts> picked{};
   std::array<bool, kResolvePorts> wrong_path{};
   bool real_mispredict = false;
+  // Port 0 takes the oldest in half the cycles, so the retirement head
+  // never starves behind a long list of ready branches
   for (int port = 0; port < kResolvePorts && !ready.empty(); ++port) {
-    const size_t pick = random_.below(ready.size());
+    const size_t pick = port == 0 && random_.chance(0.5) ? 0 : random_.below(ready.size());
     picked[port] = ready[pick];
     wrong_path[port] = pick >= correct_path;
     real_mispredict |= !wrong_path[port] && picked[port]->mispredict;
