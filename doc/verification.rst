@@ -265,6 +265,9 @@ Invariants
        show that micro-op within 12 cycles
    * - progress
      - a retirement at least every ``--watchdog`` cycles
+   * - mispredict events
+     - in a run without a reset, ``perf_mispredict`` pulses once for every
+       mispredict sent outside a flush cycle, wrong-path ones included
 
 The lockstep model is stepped when an instruction is first delivered, and
 keeps the state after every record that is delivered and not yet retired.

@@ -93,6 +93,11 @@ void BackendModel::plan(uint64_t cycle, BackendDrive& drive) {
                        (!settings_.rename_random || random_.chance(settings_.rename_ready_rate));
   resolve(cycle, drive);
   retire(cycle, drive);
+  if (!drive.flush.valid) {
+    for (const BackendDrive::Resolve& resolve : drive.resolve) {
+      figures_.mispredicts_applied += resolve.valid && resolve.mispredict;
+    }
+  }
 }
 
 void BackendModel::resolve(uint64_t cycle, BackendDrive& drive) {

@@ -94,6 +94,7 @@ struct BackendFigures {
   uint64_t mispredicts_sent = 0;
   uint64_t wrong_path_resolutions = 0;
   uint64_t wrong_path_mispredicts = 0;
+  uint64_t mispredicts_applied = 0;  // not overtaken by a flush of the same cycle
   std::array<uint64_t, 6> flushes{};
   uint64_t rresp_restarts = 0;
   uint64_t first_accept_cycle = 0;

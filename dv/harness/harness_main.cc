@@ -326,6 +326,7 @@ int main(int argc, char** argv) {
   uint64_t retired_before = 0;
   int assertion_errors = 0;
   uint64_t overrides = 0;
+  uint64_t mispredict_pulses = 0;
   uint64_t early_redirects = 0;
   uint64_t icache_misses = 0;
   uint64_t itlb_misses = 0;
@@ -443,6 +444,7 @@ int main(int argc, char** argv) {
       if (ptw_response) {
         tlb.response_sent(cycle);
       }
+      mispredict_pulses += top->perf_mispredict;
       overrides += top->perf_override;
       early_redirects += top->perf_early_redirect;
       icache_misses += top->perf_icache_miss;
@@ -561,6 +563,8 @@ int main(int argc, char** argv) {
     std::printf("micro-op cache hit rate     %.2f%% (%" PRIu64 " hits, %" PRIu64 " misses)\n",
                 100.0 * uopc_hits / (uopc_hits + uopc_misses), uopc_hits, uopc_misses);
   }
+  std::printf("mispredict events            %" PRIu64 " pulses for %" PRIu64 " mispredicts applied\n",
+              mispredict_pulses, figures.mispredicts_applied);
   std::printf("override bubbles            %" PRIu64 " (%" PRIu64 " overrides)\n", 2 * overrides, overrides);
   std::printf("micro-BTB hit rate          not observable at the ports\n");
   std::printf("early redirects             %" PRIu64 "\n", early_redirects);
@@ -573,6 +577,10 @@ int main(int argc, char** argv) {
   if (options.min_uops_per_cycle > 0.0 && per_cycle(figures.uops_retired) < options.min_uops_per_cycle) {
     failures.report(cycle, "%.3f micro-ops per cycle, below the target of %.2f", per_cycle(figures.uops_retired),
                     options.min_uops_per_cycle);
+  }
+  if (resets == 0 && mispredict_pulses != figures.mispredicts_applied) {
+    failures.report(cycle, "perf_mispredict pulsed %" PRIu64 " times for %" PRIu64 " mispredicts applied",
+                    mispredict_pulses, figures.mispredicts_applied);
   }
   if ((options.reset_random || options.reset_at != 0) && resets == 0) {
     failures.report(cycle, "the run ended before the reset in mid-traffic");
