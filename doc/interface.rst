@@ -246,9 +246,8 @@ Flush
 -----
 
 A flush carries its kind and the restart PC. It must arrive after, or in the
-same cycle as, the retirement of the last micro-op it follows. Retirements of
-that cycle are applied first, then any resolution of that cycle, then the
-flush. The flush has priority over both resolution ports, so a mispredict in
+same cycle as, the retirement of the last micro-op it follows. Resolutions
+of that cycle are applied first, then its retirements, then the flush. The flush has priority over both resolution ports, so a mispredict in
 the same cycle only updates the FTQ outcome before the flush drops every
 younger block.
 
@@ -351,9 +350,9 @@ Meeting requests
    * - two mispredicts
      - the older is applied, the younger dropped
    * - mispredict and a retirement of the same or an older micro-op
-     - retirement first, then the mispredict
+     - the resolution is applied first, then the retirement
    * - flush, retirements and resolutions
-     - retirements, then resolutions (outcomes only), then the flush
+     - resolutions (outcomes only), then retirements, then the flush
    * - flush while an AXI fill is in flight
      - the fill completes and writes the I-cache (not after fence.i)
    * - flush while an L2 TLB request is outstanding
