@@ -788,8 +788,6 @@ ready.
 Open points
 -----------
 
-- The Interface notes give two orders for a resolution, the retirement of
-  the same micro-op and a flush in one cycle. Retirements says the
-  resolution is applied first, Flush says retirements come first. The
-  harness sends all three together. The model's state after the flush
-  includes the resolved target.
+None at present. The order of a resolution, the retirement of the same
+micro-op and a flush in one cycle is settled in the Interface notes
+(Flush): resolutions, then retirements, then the flush.
