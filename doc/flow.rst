@@ -142,14 +142,15 @@ fault to each line, picked at random from a fixed list:
 
 The rows go to ``dv/mutants/mutants.tsv`` and are committed before they are
 run. Later draws only add rows. ``scripts/mutants run`` copies ``rtl/`` to
-``build/mutants/<id>/``, applies the row and runs its test there with
-``RTL`` and ``BUILD`` pointed at the copy. A test
-that prints ``FAIL``, stops on an assertion or trips its cycle watchdog
-kills the mutant. A wall-clock time-out (300 s) is no kill. A row whose
-fault does not build, or whose line is gone, leaves the table. A test that
-fails to build for another reason is reported as broken and counts as a
-survivor. Results go to
-``dv/mutants/results.tsv``. A survivor that is equivalent to the design is
-listed in ``dv/mutants/waivers.txt`` with its reason. The run fails if any
-other mutant survives. ``MUTANT_JOBS`` sets how many mutants run at once
-(2 by default, 4 in CI).
+``build/mutants/<id>/``, applies the row and runs its test with ``RTL`` and
+``BUILD`` pointed at the copy. A test that prints ``FAIL``, stops on an
+assertion or trips its cycle watchdog kills the mutant. A wall-clock
+time-out (300 s) is no kill. A row whose fault does not build, or whose line
+is gone, leaves the table. A testbench that fails to build for another
+reason is reported as broken and counts as a survivor. Results go to
+``dv/mutants/results.tsv``.
+
+A survivor gets a new test, or is listed in ``dv/mutants/waivers.txt`` with
+the reason it is equivalent. A unit joins ``dv/mutants/ci_tests.txt``, and
+so CI, once its own tests pass and none of its rows survives. ``MUTANT_JOBS``
+sets how many mutants run at once (2 by default, 4 in CI).
