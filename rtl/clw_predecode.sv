@@ -156,20 +156,46 @@ module clw_predecode
   assign halfword[POSITIONS] = fetch_q.next_data;
 
   // INSTRUCTION STARTS
+  // Starts come from a log-depth parity scan rather than a 16-stage ripple.
+  // A narrow or inactive position clears the parity and a wide one toggles it.
+  localparam int unsigned SCAN_LEVELS = $clog2(POSITIONS);
+
   logic [POSITIONS-1:0] wide;
+  logic [POSITIONS-1:0] active;
+  // The set flags of the last level are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SCAN_LEVELS:0][POSITIONS-1:0] scan_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SCAN_LEVELS:0][POSITIONS-1:0] scan_parity;
   logic [POSITIONS-1:0] starts;
   logic [POSITIONS-1:0] kept;
   logic [POSITIONS-1:0] last;
 
+  assign active = {POSITIONS{1'b1}} << first_pos;
+
+  for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_scan_input
+    assign wide[pos] = (halfword[pos][1:0] == 2'b11);
+    assign scan_set[0][pos] = !(active[pos] && wide[pos]);
+    assign scan_parity[0][pos] = active[pos] && wide[pos];
+  end
+
+  for (genvar level = 0; level < SCAN_LEVELS; level++) begin : g_scan_level
+    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_pos
+      if (pos >= (1 << level)) begin : g_combine
+        assign scan_set[level+1][pos] = scan_set[level][pos] || scan_set[level][pos-(1<<level)];
+        assign scan_parity[level+1][pos] = scan_set[level][pos] ? scan_parity[level][pos] :
+            (scan_parity[level][pos] ^ scan_parity[level][pos-(1<<level)]);
+      end else begin : g_pass
+        assign scan_set[level+1][pos] = scan_set[level][pos];
+        assign scan_parity[level+1][pos] = scan_parity[level][pos];
+      end
+    end
+  end
+
+  assign starts = active & ~{scan_parity[SCAN_LEVELS][POSITIONS-2:0], 1'b0};
+
   always_comb begin
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
-      wide[pos] = (halfword[pos][1:0] == 2'b11);
-      if (pos == 0) begin
-        starts[pos] = (first_pos == 4'd0);
-      end else begin
-        starts[pos] = (4'(pos) == first_pos) ||
-            ((4'(pos) > first_pos) && !(starts[pos-1] && wide[pos-1]));
-      end
       kept[pos] = starts[pos] && (4'(pos) <= limit_pos);
     end
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
