@@ -251,18 +251,18 @@ module clw_predecode
   logic jal_any;
 
   always_comb begin
-    logic seen;
-    seen = 1'b0;
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
       jal_found[pos] = kept[pos] && scan[pos].jal && !(last[pos] && slot_end[pos]) &&
           !((pos == POSITIONS - 1) && wide[pos] &&
             (!fetch_q.next_valid || fetch_q.next_exc_valid));
-      before_jal[pos] = !seen;
-      jal_first[pos] = jal_found[pos] && !seen;
-      seen = seen || jal_found[pos];
     end
-    jal_any = seen;
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      before_jal[pos] = ((jal_found << (POSITIONS - pos)) == '0);
+    end
   end
+
+  assign jal_first = jal_found & before_jal;
+  assign jal_any   = |jal_found;
 
   // CARRIED INSTRUCTION
   logic [31:0] carry_word;
