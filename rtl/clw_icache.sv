@@ -686,7 +686,7 @@ module clw_icache
       end else if (write_now) begin
         line_valid_q[write_set][write_way] <= 1'b1;
       end
-      plru_q <= plru_next;
+      if (hit_touch || write_now) plru_q <= plru_next;
     end
   end
 
