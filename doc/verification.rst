@@ -526,6 +526,34 @@ Program list
        or rs2, rd x0, six AMOs in a row, an AMO last in its window and
        before a taken branch, and an LR and SC loop
      - 261
+   * - ``sort``
+     - quicksort of 600 keys with insertion sort below 8 keys, checked for
+       order and against the sum and exclusive or of the keys
+     - 64,620
+   * - ``search``
+     - 1,500 binary searches over 512 sorted keys and 1,500 lookups in a
+       1,024-slot linear-probing hash table, about half of each missing,
+       checked against the expected hit count
+     - 221,614
+   * - ``interp``
+     - a stack bytecode interpreter with switch dispatch running Collatz
+       step counts and gcd by subtraction, checked against the same
+       results computed in C
+     - 252,929
+   * - ``runs``
+     - run-length encoding of 6,000 skewed bytes, decoded and compared,
+       with the run count checked against the byte changes
+     - 255,133
+   * - ``tree``
+     - a binary search tree of 400 keys, 1,000 lookups checked against a
+       bitmap, and an in-order walk that threads the nodes into a list,
+       which is then walked
+     - 130,445
+
+The last five programs are ordinary C over data from a fixed-seed xorshift
+generator (``sw/random.h``), so the suite MPKI also measures the predictor
+on data-dependent branches rather than only on loop kernels and set-up
+code. Each one checks its result a second way before it writes ``tohost``.
 
 ``sv39``, ``sv48``, ``page_fault`` and ``noncanonical`` run their cases as
 phases. M-mode enters each phase with mret and checks the trap that ends it
