@@ -49,6 +49,12 @@ Units
 The statistical corrector, loop predictor, indirect predictor, micro-op cache
 and prefetch buffers are not built yet.
 
+``clw_npc``, ``clw_btb`` and ``clw_tage`` are instantiated inside
+``clw_bp`` rather than in ``clw_ifu``. Every link between them is internal to
+one predictor stage, and keeping them in one module keeps the stage timing in
+one place. ``clw_bp`` passes their init-done outputs up to the top level. The
+other units sit in ``clw_ifu`` as planned.
+
 Links between units
 -------------------
 
@@ -159,6 +165,23 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - every unit
      - every sweep has ended
 
+The units also have links inside their own area, declared in the section of
+``clw_ifu`` that instantiates them and described in the unit notes:
+
+- the FTQ, return stack and recovery unit exchange the checkpoint read, the
+  cut and drop of blocks, and the commit of return-stack operations
+  (``rec_ftq_*``, ``ftq_rec_*``, ``ftq_ras_*``, ``rec_ras_*``), see FTQ,
+  return stack and recovery
+- the I-cache looks up the ITLB in f0 and receives the PPN or the fault in f1
+  (``icache_itlb_*_f0``, ``itlb_icache_*_f1``, ``itlb_icache_busy``), see
+  Fetch, I-cache and ITLB
+- predecode hands up to six aligned instructions a cycle to decode
+  (``pd_dec_count``, ``pd_dec_inst``, ``dec_pd_ready``), see Predecode and
+  decode
+- the I-cache reports every eviction with its set and way
+  (``icache_uopc_evict_*``) for the micro-op cache, which is not built yet, so
+  the report is left unconnected
+
 An early redirect is killed by a mispredict or flush in the same cycle. After
 raising one, predecode drops every younger block it receives until
 ``rec_ifu_redirect`` arrives, so decode never sees a block behind it.
@@ -210,7 +233,9 @@ Redirect timing
    * - c10
      - ``rename_valid`` with the first correct-path micro-op
 
-The budget is 12 cycles through the decoders. The harness measures every
+Predecode registers the fetched window at its input, so f1 and the
+alignment sit in separate cycles and the first micro-op shows at rename in
+c10 or c11. The budget is 12 cycles through the decoders. The harness measures every
 redirect from the cycle of the request to the first correct-path micro-op
 accepted at rename.
 
