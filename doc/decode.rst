@@ -849,10 +849,10 @@ delivers six micro-ops a cycle.
 
 Notes on timing:
 
-- The start of each instruction depends on the previous halfword, a chain of
-  16 simple gates. The 16 target adders and the compare against the
-  predicted target run in parallel with it, and only the selection of the
-  first jump waits for the chain.
+- Instruction starts come from a log-depth scan of the parity of wide
+  halfwords, not a 16-stage ripple. The 16 target adders and the compares
+  against the predicted target run in parallel with it, and only the
+  selections of the first jump and of the last instruction wait for it.
 - ``pd_rec_early`` is registered to keep the recovery arbitration off the
   predecode path. Predecode already drops blocks from the cycle after the
   redirect is raised, so the register costs no wrong-path micro-op.
