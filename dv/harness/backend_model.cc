@@ -75,6 +75,8 @@ void BackendModel::reset_mid_run() {
   chain_valid_ = false;
   pending_.clear();
   watch_ = Watch{};
+  delivered_valid_ = false;
+  ftq_hold_start_ = 0;
 
   // The front end restarts with cleared history and tables, so the model does too
   const StreamItem& item = trace_.stream[retire_item_];
@@ -89,21 +91,39 @@ void BackendModel::reset_mid_run() {
 void BackendModel::plan(uint64_t cycle, BackendDrive& drive) {
   drive = BackendDrive{};
   kill_ = false;
-  drive.rename_ready = rob_.size() + kRenameLanes <= settings_.rob_entries &&
+  // Rename stays open while an interrupt waits for a full FTQ, because 48
+  // blocks can hold more micro-ops than the reorder buffer
+  drive.rename_ready = (rob_.size() + kRenameLanes <= settings_.rob_entries || ftq_hold_start_ != 0) &&
                        (!settings_.rename_random || random_.chance(settings_.rename_ready_rate));
-  resolve(cycle, drive);
-  retire(cycle, drive);
-  if (!drive.flush.valid) {
-    for (const BackendDrive::Resolve& resolve : drive.resolve) {
-      figures_.mispredicts_applied += resolve.valid && resolve.mispredict;
-    }
+
+  // Branches that resolve at retirement take their ports first, and the
+  // rest of the cycle's resolutions fill what is left
+  if (settings_.resolve_at_retire || settings_.flush_at_mispredict_retire != 0) {
+    retire(cycle, drive);
+    resolve(cycle, drive);
+  } else {
+    resolve(cycle, drive);
+    retire(cycle, drive);
   }
+
+  // Of two mispredicts in one cycle only the older is applied
+  bool mispredict = false;
+  for (const BackendDrive::Resolve& resolve : drive.resolve) {
+    mispredict |= resolve.valid && resolve.mispredict;
+  }
+  if (!drive.flush.valid && mispredict) {
+    ++figures_.mispredicts_applied;
+  }
+}
+
+bool BackendModel::waits_for_retire(const Held& held) const {
+  return settings_.resolve_at_retire || (settings_.flush_at_mispredict_retire != 0 && held.mispredict);
 }
 
 void BackendModel::resolve(uint64_t cycle, BackendDrive& drive) {
   std::vector<Held*> ready;
   for (Held& held : rob_) {
-    if (held.cti && !held.resolved && held.ready_cycle <= cycle) {
+    if (held.cti && !held.resolved && held.ready_cycle <= cycle && !waits_for_retire(held)) {
       ready.push_back(&held);
     }
   }
@@ -115,15 +135,20 @@ void BackendModel::resolve(uint64_t cycle, BackendDrive& drive) {
   }
 
   // Random order, at most two a cycle. Nothing on the correct path is
-  // younger than a mispredicting branch, and a wrong-path resolution never
-  // shares a cycle with a correct-path mispredict, so the port rule on
-  // same-cycle ages keeps itself.
+  // younger than a mispredicting branch, and a wrong-path resolution shares
+  // a cycle with a correct-path mispredict only under --double-mispredict.
   std::array<Held*, kResolvePorts> picked{};
   std::array<bool, kResolvePorts> wrong_path{};
   bool real_mispredict = false;
+  for (const BackendDrive::Resolve& resolve : drive.resolve) {
+    real_mispredict |= resolve.valid && resolve.mispredict;
+  }
   // Port 0 takes the oldest in half the cycles, so the retirement head
   // never starves behind a long list of ready branches
   for (int port = 0; port < kResolvePorts && !ready.empty(); ++port) {
+    if (drive.resolve[port].valid) {
+      continue;
+    }
     const size_t pick = port == 0 && random_.chance(0.5) ? 0 : random_.below(ready.size());
     picked[port] = ready[pick];
     wrong_path[port] = pick >= correct_path;
@@ -142,46 +167,93 @@ void BackendModel::resolve(uint64_t cycle, BackendDrive& drive) {
     }
   }
 
+  // A wrong-path branch may mispredict beside the correct-path mispredict
+  // that it sits behind. Pick it before that mispredict drops the shadow.
+  int double_port = -1;
+  Held double_held;
+  if (settings_.double_mispredict && real_mispredict && !shadow_closed_) {
+    for (int port = 0; port < kResolvePorts; ++port) {
+      const bool free = !drive.resolve[port].valid && (!picked[port] || wrong_path[port]);
+      if (free && double_port < 0) {
+        for (const Held& held : shadow_) {
+          if (!held.resolved) {
+            double_port = port;
+            double_held = held;
+            break;
+          }
+        }
+      }
+    }
+  }
+
   for (int port = 0; port < kResolvePorts; ++port) {
     Held* held = picked[port];
     if (!held || (wrong_path[port] && (real_mispredict || shadow_closed_))) {
       continue;
     }
-    held->resolved = true;
-
-    BackendDrive::Resolve& out = drive.resolve[port];
-    out.valid = true;
-    out.ftq_idx = held->uop.ftq_idx;
-    out.offset = held->uop.offset;
-    out.kind = held->uop.cti_kind;
-    out.taken = held->taken;
-    out.target = held->target;
-    out.mispredict = held->mispredict;
-
-    // A wrong-path mispredict redirects the front end to another wrong path.
-    // Everything after it stays discarded until the real redirect.
-    if (wrong_path[port]) {
-      ++figures_.wrong_path_resolutions;
-      if (held->mispredict) {
-        ++figures_.wrong_path_mispredicts;
-        kill_ = true;
-        shadow_closed_ = true;
-      }
-      continue;
-    }
-
-    if (held->mispredict) {
-      ++figures_.mispredicts_sent;
-      kill_ = true;
-      squashing_ = false;
-      chain_valid_ = false;
-      shadow_.clear();
-      shadow_closed_ = false;
-      const ClwOutcome& outcome = trace_.info[held->last_commit].outcome;
-      start_redirect(cycle, held->taken ? held->target : outcome.successor, state_after(held->last_commit),
-                     "mispredict", held->last_commit);
-    }
+    send_resolution(cycle, drive.resolve[port], *held, wrong_path[port]);
   }
+  if (double_port >= 0) {
+    send_double_mispredict(drive.resolve[double_port], double_held);
+  }
+}
+
+void BackendModel::send_resolution(uint64_t cycle, BackendDrive::Resolve& out, Held& held, bool wrong_path) {
+  held.resolved = true;
+  out.valid = true;
+  out.ftq_idx = held.uop.ftq_idx;
+  out.offset = held.uop.offset;
+  out.kind = held.uop.cti_kind;
+  out.taken = held.taken;
+  out.target = held.target;
+  out.mispredict = held.mispredict;
+
+  // A wrong-path mispredict redirects the front end to another wrong path.
+  // Everything after it stays discarded until the real redirect.
+  if (wrong_path) {
+    ++figures_.wrong_path_resolutions;
+    if (held.mispredict) {
+      ++figures_.wrong_path_mispredicts;
+      kill_ = true;
+      shadow_closed_ = true;
+      delivered_valid_ = false;
+    }
+    return;
+  }
+
+  if (held.mispredict) {
+    ++figures_.mispredicts_sent;
+    kill_ = true;
+    delivered_valid_ = false;
+    squashing_ = false;
+    chain_valid_ = false;
+    shadow_.clear();
+    shadow_closed_ = false;
+    const ClwOutcome& outcome = trace_.info[held.last_commit].outcome;
+    start_redirect(cycle, held.taken ? held.target : outcome.successor, state_after(held.last_commit), "mispredict",
+                   held.last_commit);
+  }
+}
+
+// The outcome is chosen so that the younger branch mispredicts as well
+void BackendModel::send_double_mispredict(BackendDrive::Resolve& out, Held held) {
+  const ClwUop& uop = held.uop;
+  const uint64_t successor = (uop.pc & ~uint64_t{31}) + 2 * (uop.offset + 1);
+  held.taken = uop.cti_kind == CLW_CTI_COND ? !uop.pred_taken : true;
+  held.target = held.taken ? uop.pc + 2 * random_.range(1, 64) : successor;
+  if (held.taken && uop.pred_taken && held.target == uop.pred_target) {
+    held.target += 2;
+  }
+  out.valid = true;
+  out.ftq_idx = uop.ftq_idx;
+  out.offset = uop.offset;
+  out.kind = uop.cti_kind;
+  out.taken = held.taken;
+  out.target = held.target;
+  out.mispredict = true;
+  ++figures_.double_mispredicts;
+  ++figures_.wrong_path_resolutions;
+  ++figures_.wrong_path_mispredicts;
 }
 
 void BackendModel::retire(uint64_t cycle, BackendDrive& drive) {
@@ -189,8 +261,25 @@ void BackendModel::retire(uint64_t cycle, BackendDrive& drive) {
                                                  : kRetireLanes;
   uint32_t lane = 0;
   while (!rob_.empty() && lane < width) {
-    const Held& head = rob_.front();
-    if (head.ready_cycle > cycle || (head.cti && !head.resolved)) {
+    Held& head = rob_.front();
+    if (head.ready_cycle > cycle) {
+      break;
+    }
+    if (head.cti && !head.resolved) {
+      int port = -1;
+      for (int free = 0; free < kResolvePorts && waits_for_retire(head); ++free) {
+        if (!drive.resolve[free].valid) {
+          port = free;
+          break;
+        }
+      }
+      if (port < 0) {
+        break;
+      }
+      ++figures_.resolved_at_retire;
+      send_resolution(cycle, drive.resolve[port], head, false);
+    }
+    if (settings_.interrupt_ftq_full && trace_.interrupt_after(head.last_commit) && hold_for_full_ftq(cycle, head)) {
       break;
     }
 
@@ -256,11 +345,37 @@ void BackendModel::retire(uint64_t cycle, BackendDrive& drive) {
       }
       return;
     }
+    if (done.mispredict && settings_.flush_at_mispredict_retire != 0 && retire_item_ < trace_.stream.size() &&
+        ++retire_mispredicts_ % settings_.flush_at_mispredict_retire == 0) {
+      ++figures_.mispredict_retire_flushes;
+      send_flush(cycle, drive, kFlushInterrupt, restart, retire_item_);
+      return;
+    }
     if (trace_.interrupt_after(done.last_commit) && retire_item_ < trace_.stream.size()) {
       send_flush(cycle, drive, kFlushInterrupt, restart, retire_item_);
       return;
     }
   }
+}
+
+// The harness cannot see the FTQ. With the head block unretired, a block
+// delivered 47 entries after it means all 48 entries are allocated.
+bool BackendModel::hold_for_full_ftq(uint64_t cycle, const Held& head) {
+  const uint32_t span = delivered_valid_ ? (delivered_ftq_ + kFtqEntries - head.uop.ftq_idx) % kFtqEntries + 1 : 0;
+  if (span >= kFtqEntries) {
+    ++figures_.ftq_full_flushes;
+    ftq_hold_start_ = 0;
+    return false;
+  }
+  if (ftq_hold_start_ == 0) {
+    ftq_hold_start_ = cycle;
+  }
+  if (cycle - ftq_hold_start_ >= settings_.ftq_full_wait) {
+    ++figures_.ftq_full_timeouts;
+    ftq_hold_start_ = 0;
+    return false;
+  }
+  return true;
 }
 
 void BackendModel::retire_one(uint64_t cycle, const Held& held, BackendDrive::Retire& lane) {
@@ -302,6 +417,7 @@ void BackendModel::send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind
   amo_pending_ = false;
   chain_valid_ = false;
   kill_ = true;
+  delivered_valid_ = false;
   start_redirect(cycle, pc, retired_state(), kFlushNames[kind],
                  retired_since_reset_ ? static_cast<int64_t>(last_retired_commit_) : -1);
 }
@@ -333,6 +449,8 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
     // flushes in this cycle has already been applied to memory
     if (!kill_) {
       check_bytes(cycle, uop);
+      delivered_valid_ = true;
+      delivered_ftq_ = uop.ftq_idx;
     }
 
     // Lanes of a kill cycle and every lane behind a path end are the old path

@@ -37,6 +37,11 @@ struct BackendSettings {
   uint32_t execute_max = 6;
   bool retire_random = false;
   bool wrong_path_resolve = false;
+  bool resolve_at_retire = false;
+  uint32_t flush_at_mispredict_retire = 0;  // every Nth mispredict, 0 never
+  bool interrupt_ftq_full = false;
+  bool double_mispredict = false;
+  uint64_t ftq_full_wait = 4000;  // cycles an interrupt waits for a full FTQ
   uint32_t rob_entries = 192;
 };
 
@@ -105,6 +110,11 @@ struct BackendFigures {
   LatencyFigures uopc;
   uint64_t restarts_checked = 0;
   uint64_t bytes_checked = 0;
+  uint64_t resolved_at_retire = 0;
+  uint64_t mispredict_retire_flushes = 0;
+  uint64_t ftq_full_flushes = 0;
+  uint64_t ftq_full_timeouts = 0;
+  uint64_t double_mispredicts = 0;
 };
 
 // Replays the commit trace as the core's back end: takes micro-ops from the
@@ -179,6 +189,10 @@ class BackendModel {
   void trim_states();
 
   void resolve(uint64_t cycle, BackendDrive& drive);
+  void send_resolution(uint64_t cycle, BackendDrive::Resolve& out, Held& held, bool wrong_path);
+  void send_double_mispredict(BackendDrive::Resolve& out, Held held);
+  bool waits_for_retire(const Held& held) const;
+  bool hold_for_full_ftq(uint64_t cycle, const Held& head);
   void retire(uint64_t cycle, BackendDrive& drive);
   void retire_one(uint64_t cycle, const Held& held, BackendDrive::Retire& lane);
   void send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind, uint64_t pc, uint32_t restart_item);
@@ -228,6 +242,12 @@ class BackendModel {
   uint32_t states_base_ = 0;
   bool retired_since_reset_ = false;
   uint32_t last_retired_commit_ = 0;
+
+  // Newest block delivered on a live path, for the full-FTQ hold
+  bool delivered_valid_ = false;
+  uint32_t delivered_ftq_ = 0;
+  uint64_t ftq_hold_start_ = 0;
+  uint64_t retire_mispredicts_ = 0;
 
   std::vector<Pending> pending_;
   Watch watch_;

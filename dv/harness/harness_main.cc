@@ -35,6 +35,7 @@ struct Options {
   uint32_t interrupts = 0;
   bool reset_random = false;
   uint64_t reset_at = 0;
+  bool ready_after_reset = false;
   uint64_t watchdog = 20000;
   uint64_t max_cycles = 20000000;
   uint64_t ram_base = 0x80000000;
@@ -52,6 +53,12 @@ void usage() {
       "  --execute-delay MIN:MAX  cycles from rename to resolution or completion (default 1:6)\n"
       "  --retire-random          retire a random 1 to 8 micro-ops a cycle\n"
       "  --wrong-path-resolve     resolve wrong-path control transfers before the real redirect\n"
+      "  --double-mispredict      with --wrong-path-resolve, a wrong-path mispredict beside every\n"
+      "                           correct-path mispredict that has one behind it\n"
+      "  --resolve-at-retire      resolve every control transfer in the cycle it retires\n"
+      "  --flush-at-mispredict-retire N\n"
+      "                           every Nth mispredict resolves and retires with an interrupt flush\n"
+      "  --interrupt-ftq-full     each interrupt waits until the FTQ must be full\n"
       "  --axi-latency MIN:MAX    cycles from AR to the first beat (default 4:4)\n"
       "  --axi-random             random AR ready and gaps between beats\n"
       "  --axi-interleave         interleave beats of different IDs\n"
@@ -60,7 +67,8 @@ void usage() {
       "  --tlb-random             random L2 TLB request ready\n"
       "  --interrupts N           N interrupt flushes at random instructions\n"
       "  --reset-at CYCLE|random  reset in mid-traffic, then resume at the next instruction\n"
-      "                           (random: soon after a record from 10% to 60% of the trace retires)\n"
+      "                           (random: soon after a record from 10%% to 60%% of the trace retires)\n"
+      "  --ready-after-reset      every ready input high from reset until each port's first transfer\n"
       "  --watchdog N             fail after N cycles without a retirement (default 20000)\n"
       "  --max-cycles N           fail after N cycles (default 20000000)\n"
       "  --min-uops-per-cycle X   fail when micro-ops per cycle fall below X\n");
@@ -112,6 +120,18 @@ bool parse_options(int argc, char** argv, Options& options) {
       }
     } else if (option == "--wrong-path-resolve") {
       options.backend.wrong_path_resolve = true;
+    } else if (option == "--double-mispredict") {
+      options.backend.double_mispredict = true;
+    } else if (option == "--resolve-at-retire") {
+      options.backend.resolve_at_retire = true;
+    } else if (option == "--flush-at-mispredict-retire") {
+      if (!needs_value()) return false;
+      options.backend.flush_at_mispredict_retire = static_cast<uint32_t>(std::strtoul(value, nullptr, 0));
+      if (options.backend.flush_at_mispredict_retire == 0) return false;
+    } else if (option == "--interrupt-ftq-full") {
+      options.backend.interrupt_ftq_full = true;
+    } else if (option == "--ready-after-reset") {
+      options.ready_after_reset = true;
     } else if (option == "--retire-random") {
       options.backend.retire_random = true;
     } else if (option == "--axi-latency") {
@@ -159,6 +179,10 @@ bool parse_options(int argc, char** argv, Options& options) {
       std::printf("error: unknown option %s\n", option.c_str());
       return false;
     }
+  }
+  if (options.backend.double_mispredict && !options.backend.wrong_path_resolve) {
+    std::printf("error: --double-mispredict needs --wrong-path-resolve\n");
+    return false;
   }
   if (options.elf.empty() || options.commits.empty()) {
     std::printf("error: --elf and --commits are required\n");
@@ -336,6 +360,14 @@ int main(int argc, char** argv) {
   uint64_t resets = 0;
   BackendDrive drive;
 
+  // First transfer of each port after the latest reset, for --ready-after-reset
+  enum Port { kRename, kAddress, kWalk, kPorts };
+  const char* port_names[kPorts] = {"rename", "AR", "L2 TLB"};
+  std::array<bool, kPorts> ready_window{};
+  std::array<uint64_t, kPorts> first_offer{};
+  uint64_t release_at = 0;
+  ready_window.fill(options.ready_after_reset);
+
   // Reset is released once first, so that asserting it is an edge the
   // asynchronous reset of every flop sees
   top->rst_n = 1;
@@ -348,6 +380,8 @@ int main(int argc, char** argv) {
     if (reset_at != 0 && cycle == reset_at) {
       reset_cycles = 4;
       ++resets;
+      ready_window.fill(options.ready_after_reset);
+      first_offer.fill(0);
       std::printf("reset asserted in cycle %" PRIu64 " at %s\n", cycle, backend.position().c_str());
     }
     const bool in_reset = reset_cycles > 0;
@@ -369,7 +403,7 @@ int main(int argc, char** argv) {
     top->csr_satp_mode = static_cast<uint8_t>(backend.satp() >> 60);
     top->csr_satp_asid = static_cast<uint16_t>(backend.satp() >> 44);
     top->csr_satp_ppn = backend.satp() & ((uint64_t{1} << 44) - 1);
-    top->rename_ready = ready_all || drive.rename_ready;
+    top->rename_ready = ready_all || ready_window[kRename] || drive.rename_ready;
     for (int port = 0; port < kResolvePorts; ++port) {
       const BackendDrive::Resolve& resolve = drive.resolve[port];
       set_field(top->resolve_valid, port, 1, resolve.valid);
@@ -395,7 +429,7 @@ int main(int argc, char** argv) {
     top->flush_asid_valid = drive.flush.asid_valid;
     top->flush_asid = drive.flush.asid;
 
-    const bool arready = ready_all || axi.arready();
+    const bool arready = ready_all || ready_window[kAddress] || axi.arready();
     top->axi_arready = arready;
     const AxiBeat beat = in_reset ? AxiBeat{} : axi.beat(cycle);
     top->axi_rvalid = beat.valid;
@@ -406,7 +440,7 @@ int main(int argc, char** argv) {
     top->axi_rresp = beat.resp;
     top->axi_rlast = beat.last;
 
-    const bool ptw_ready = ready_all || tlb.ready();
+    const bool ptw_ready = ready_all || ready_window[kWalk] || tlb.ready();
     top->ptw_req_ready = ptw_ready;
     WalkResult walk;
     const bool ptw_response = !in_reset && tlb.response(cycle, walk);
@@ -432,6 +466,14 @@ int main(int argc, char** argv) {
     }
     const bool ar_fire = top->axi_arvalid && arready;
     if (!in_reset) {
+      const std::array<bool, kPorts> offered = {valid_lanes > 0, static_cast<bool>(top->axi_arvalid),
+                                                static_cast<bool>(top->ptw_req_valid)};
+      for (int port = 0; port < kPorts; ++port) {
+        if (offered[port] && ready_window[port]) {
+          ready_window[port] = false;
+          first_offer[port] = cycle;
+        }
+      }
       if (ar_fire) {
         axi.accept_ar(cycle, top->axi_arid, top->axi_araddr, top->axi_arlen, top->axi_arsize, top->axi_arburst);
       }
@@ -488,6 +530,7 @@ int main(int argc, char** argv) {
       --reset_cycles;
       if (reset_cycles == 0) {
         release_cycle = true;
+        release_at = cycle;
         last_progress = cycle;
         if (cycle > 10) {
           backend.reset_mid_run();
@@ -574,6 +617,44 @@ int main(int argc, char** argv) {
   std::printf("restarts checked            %" PRIu64 ", bytes checked on %" PRIu64 " micro-ops, resets %" PRIu64
               ", access-fault restarts %" PRIu64 "\n",
               figures.restarts_checked, figures.bytes_checked, resets, figures.rresp_restarts);
+  if (options.backend.resolve_at_retire || options.backend.flush_at_mispredict_retire != 0) {
+    std::printf("resolved at retirement      %" PRIu64 ", with an interrupt flush %" PRIu64 "\n",
+                figures.resolved_at_retire, figures.mispredict_retire_flushes);
+  }
+  if (options.backend.interrupt_ftq_full) {
+    std::printf("interrupts at a full FTQ    %" PRIu64 ", %" PRIu64 " gave up after %" PRIu64 " cycles\n",
+                figures.ftq_full_flushes, figures.ftq_full_timeouts, options.backend.ftq_full_wait);
+  }
+  if (options.backend.double_mispredict) {
+    std::printf("double mispredicts          %" PRIu64 "\n", figures.double_mispredicts);
+  }
+  if (options.ready_after_reset) {
+    for (int port = 0; port < kPorts; ++port) {
+      if (first_offer[port] != 0) {
+        std::printf("first %-6s after reset    %" PRIu64 " cycles after release, taken at once\n", port_names[port],
+                    first_offer[port] - release_at);
+      } else {
+        std::printf("first %-6s after reset    none\n", port_names[port]);
+      }
+    }
+    if (first_offer[kRename] == 0 || first_offer[kAddress] == 0) {
+      failures.report(cycle, "no rename or AR transfer after the last reset");
+    }
+  }
+
+  // Each directed option must have made its case at least once
+  if (options.backend.resolve_at_retire && figures.resolved_at_retire == 0) {
+    failures.report(cycle, "no control transfer resolved at its retirement");
+  }
+  if (options.backend.flush_at_mispredict_retire != 0 && figures.mispredict_retire_flushes == 0) {
+    failures.report(cycle, "no mispredict resolved and retired with an interrupt flush");
+  }
+  if (options.backend.interrupt_ftq_full && figures.ftq_full_flushes == 0) {
+    failures.report(cycle, "no interrupt flush found the FTQ full");
+  }
+  if (options.backend.double_mispredict && figures.double_mispredicts == 0) {
+    failures.report(cycle, "no cycle carried two mispredicts");
+  }
   if (options.min_uops_per_cycle > 0.0 && per_cycle(figures.uops_retired) < options.min_uops_per_cycle) {
     failures.report(cycle, "%.3f micro-ops per cycle, below the target of %.2f", per_cycle(figures.uops_retired),
                     options.min_uops_per_cycle);
