@@ -87,6 +87,18 @@ run looks like this::
    * - ``--wrong-path-resolve``
      - also resolves wrong-path control transfers, with outcomes of their
        own, before the real redirect
+   * - ``--double-mispredict``
+     - with ``--wrong-path-resolve``, sends a wrong-path mispredict beside
+       each correct-path mispredict that has a wrong-path control transfer
+       behind it
+   * - ``--resolve-at-retire``
+     - resolves every control transfer in the cycle it retires
+   * - ``--flush-at-mispredict-retire N``
+     - resolves every mispredict in the cycle it retires, and sends an
+       interrupt flush to the next instruction with every Nth
+   * - ``--interrupt-ftq-full``
+     - holds the retirement of each interrupted instruction until the FTQ
+       must be full
    * - ``--axi-latency MIN:MAX``
      - cycles from AR to the first beat, 4 by default
    * - ``--axi-random``
@@ -103,6 +115,9 @@ run looks like this::
      - reset in mid-traffic at CYCLE, or with ``random`` up to 20 cycles
        after a random record from 10% to 60% of the trace retires. A run
        that ends before its reset fails
+   * - ``--ready-after-reset``
+     - keeps ``rename_ready``, ``axi_arready`` and ``ptw_req_ready`` high
+       from each reset until that port's first transfer
    * - ``--watchdog N``
      - fails after N cycles without a retirement, 20,000 by default
    * - ``--max-cycles N``
@@ -212,6 +227,44 @@ cycle and in the first cycle after release, ``rename_ready``,
 ``axi_arready`` and ``ptw_req_ready`` are high, so any transfer the front
 end offered would be taken and flagged.
 
+Directed back-end cases
+-----------------------
+
+Four options place cases from the design review and the Interface notes
+(Meeting requests) at the top level. Each run that uses one fails when the
+case never occurred.
+
+- ``--resolve-at-retire`` keeps every control transfer unresolved until it
+  reaches the head of the back end, then sends its resolution on a free
+  port in the cycle it retires. With ``--flush-at-mispredict-retire`` only
+  mispredicts wait, and every Nth of them retires together with an
+  interrupt flush. That flush has the same restart pc and expected state as
+  the mispredict, so the state check covers history, path history and the
+  return stack after it. These flushes are not marked on the commit
+  records, which only changes the block boundaries of the model, never its
+  history or return stack.
+- ``--interrupt-ftq-full`` stops retirement at an interrupted instruction.
+  The harness cannot see the FTQ, so it counts delivered blocks instead.
+  Once a block 47 entries after the head's block has been delivered, while
+  the head block is unretired, all 48 entries are allocated. The
+  instruction then retires and the interrupt flush follows. Rename is not
+  limited by the reorder buffer while it waits, and it gives up after
+  4,000 cycles, which is counted and printed.
+- ``--double-mispredict`` resolves the oldest wrong-path control transfer
+  held, with an outcome chosen to mispredict, in the cycle of a
+  correct-path mispredict. The older must win, so the stream and state
+  checks fail if the design follows the younger. Note that this breaks the
+  port rule against a resolution younger than a mispredict of the same
+  cycle, which ``resolve_not_younger`` reports, although the same notes give
+  the outcome of two mispredicts in one cycle.
+- ``--ready-after-reset`` holds every ready input high through reset and
+  the init sweep, so the first transfer offered on each port after a reset
+  is taken in that cycle. The back end holds nothing after a reset, so no
+  resolution, retirement or flush is sent then. The harness fails a run
+  when anything is offered while ``rst_n`` is low, and the port checker
+  fails one that offers before the sweep ends. The cycle of each port's
+  first transfer after the last reset is printed.
+
 Memory, AXI and L2 TLB models
 -----------------------------
 
@@ -267,7 +320,7 @@ Invariants
      - a retirement at least every ``--watchdog`` cycles
    * - mispredict events
      - in a run without a reset, ``perf_mispredict`` pulses once for every
-       mispredict sent outside a flush cycle, wrong-path ones included
+       cycle with a mispredict and no flush, wrong-path ones included
 
 The lockstep model is stepped when an instruction is first delivered, and
 keeps the state after every record that is delivered and not yet retired.
