@@ -85,7 +85,11 @@ them.
        assertion fires on a late resolution.
      - ``resolve_at_retire``, where every micro-op completes one cycle
        after rename, so a branch at the head of the back end resolves in
-       the cycle it retires.
+       the cycle it retires. ``resolve_at_retire_calls``,
+       ``resolve_at_retire_indirect`` and ``resolve_at_retire_loop_exit``
+       resolve every branch in the cycle it retires, and the
+       ``mispredict_retire_flush`` runs add an interrupt flush to that
+       cycle.
    * - 7
      - A flush names the FTQ index of the last retired micro-op. That entry
        was already committed, freed and reused by the youngest wrong-path
@@ -94,7 +98,10 @@ them.
      - high
      - The flush names no FTQ entry. The IFU tracks the last retired
        micro-op from the retire lanes and cuts and drops from there.
-     - ``flush_ftq_full`` and ``fault_first_after_reset``.
+     - ``flush_ftq_full`` and ``fault_first_after_reset``. The
+       ``ftq_full_interrupt`` runs hold retirement until the FTQ must be
+       full before each interrupt flush, and the ``reset_first_access``
+       runs offer a transfer on every port in the first cycle after reset.
    * - 8
      - Stale micro-ops sit in the micro-op cache fill buffer when fence.i
        invalidates both caches. They are written a cycle later, and the
@@ -195,5 +202,5 @@ them.
        flush after that cycle's retirements and resolutions.
      - ``indirect_interrupts``, ``loops_short_interrupts``,
        ``fused_call_interrupt`` and ``main_call_interrupt`` (an interrupt
-       right after a fused call), and every trap in ``page_fault``,
-       ``noncanonical`` and ``illegal``.
+       right after a fused call), the ``mispredict_retire_flush`` runs, and
+       every trap in ``page_fault``, ``noncanonical`` and ``illegal``.
