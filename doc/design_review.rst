@@ -101,7 +101,8 @@ them.
      - ``flush_ftq_full`` and ``fault_first_after_reset``. The
        ``ftq_full_interrupt`` runs hold retirement until the FTQ must be
        full before each interrupt flush, and the ``reset_first_access``
-       runs offer a transfer on every port in the first cycle after reset.
+       runs keep every ready input high from reset until each port's first
+       transfer.
    * - 8
      - Stale micro-ops sit in the micro-op cache fill buffer when fence.i
        invalidates both caches. They are written a cycle later, and the
