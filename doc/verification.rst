@@ -230,7 +230,7 @@ end offered would be taken and flagged.
 Directed back-end cases
 -----------------------
 
-Four options place cases from the design review and the Interface notes
+Five options place cases from the design review and the Interface notes
 (Meeting requests) at the top level. Each run that uses one fails when the
 case never occurred.
 
