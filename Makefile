@@ -27,7 +27,7 @@ SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # TEST LIST
 UNIT_TESTS := $(sort $(patsubst dv/tb/%/run.mk,test_%,$(wildcard dv/tb/*/run.mk)))
 TEST_STEPS := programs $(UNIT_TESTS) test_model test_top
-KNOWN_ISSUES := dv/tests/known_issues.txt
+KNOWN_ISSUES := doc/known_issues.rst
 
 .PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci clean tools
 
@@ -74,6 +74,7 @@ elab: tools
 include dv/model/model.mk
 -include dv/harness/harness.mk
 -include sw/sw.mk
+-include dv/coverage/coverage.mk
 
 test: tools
 	@rm -rf $(BUILD)/tests

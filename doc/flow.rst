@@ -119,10 +119,10 @@ prints ``FAIL``, exits non-zero, prints no result, times out or did not run,
 so a missing tool or fragment fails the target. Two steps run at a time,
 and ``TEST_JOBS=N`` changes that.
 
-A test that fails for a known reason is listed in
-``dv/tests/known_issues.txt``, one name and a reason per line. It still
-runs, its failure is printed as ``KNOWN`` with the reason, and it does not
-count as failed.
+A test that fails for a known reason is a row of kind ``failing test`` in
+the Known issues list (``doc/known_issues.rst``). It still runs, its failure
+is printed as ``KNOWN`` with the reason, and it does not count as failed. A
+missing list fails the target.
 
 Mutants
 -------

@@ -1,0 +1,64 @@
+Known issues
+============
+
+This is the one list of failing tests, missed targets, features not built yet
+and weaknesses found so far. ``make test`` reads the rows of kind
+``failing test``: those tests still run and print ``KNOWN`` with the reason
+when they fail, and they do not fail the target. Every other failure does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - item
+     - kind
+     - reason
+   * - ``loops``
+     - failing test
+     - the throughput kernel reaches 5.99 micro-ops a cycle against the
+       target of 7.2, because the decoders deliver at most six a cycle and
+       the micro-op cache is not built
+   * - ``ubtb16``
+     - failing test
+     - 16-block loop, below 7.2 micro-ops a cycle for the same reason
+   * - ``ubtb32``
+     - failing test
+     - 32-block loop, below 7.2 micro-ops a cycle for the same reason
+   * - ``rvc_loop``
+     - failing test
+     - RVC loop with 9 to 12 micro-ops a block, below 7.2 micro-ops a cycle
+       for the same reason
+   * - 7.2 micro-ops a cycle
+     - missed target
+     - best figure 5.99 (``make test``, run ``loops``), limited by the
+       decoder path until the micro-op cache exists
+   * - redirect within 8 cycles on a micro-op cache hit
+     - not measured
+     - the micro-op cache is not built
+   * - 90% micro-op cache hit rate
+     - not measured
+     - the micro-op cache is not built
+   * - micro-op cache
+     - not built
+     - ``perf_uopc_hit`` and ``perf_uopc_miss`` are held low, and the
+       I-cache eviction report is left unconnected
+   * - tagged TAGE tables
+     - not built
+     - only the base table predicts directions. The folded histories of the
+       ten tables are kept and checkpointed already
+   * - statistical corrector, loop predictor, indirect predictor
+     - not built
+     - returns use the return stack and other indirect jumps the BTB target.
+       No loop overlay is checkpointed yet
+   * - prefetch buffers and prefetch pointer
+     - not built
+     - the fence.i rule for completed buffers is written in the
+       Microarchitecture notes (Rules for units not built yet)
+   * - coverage, formal in CI and ``make pnr``
+     - not built
+     - these CI stages come once every unit runs at the top level. ``make
+       formal`` runs three proofs outside CI
+   * - fetch after s2
+     - deviation
+     - fetch starts a block after its s2, which costs two cycles of redirect
+       latency (Microarchitecture, Fetch start)
