@@ -788,10 +788,12 @@ Cover points
 Results
 -------
 
-The last ``make test_top`` run passed 56 of the 60 runs of the list. The
-four that failed are the throughput targets (``loops``, ``ubtb16``,
-``ubtb32`` and ``rvc_loop``), and ``top_target_mpki`` failed as well. The micro-op cache is not built, so every redirect went through the
-decoders, and no micro-op cache figure exists yet. Redirect latencies below
+The last ``make test_top`` run passed 76 of the 82 runs of the list and
+``top_target_mpki``. The throughput targets (``loops``, ``ubtb16``,
+``ubtb32`` and ``rvc_loop``) failed, and so did ``double_mispredict_calls``
+and ``double_mispredict_indirect`` on the port rule given under Directed
+back-end cases. The micro-op cache is not built, so every redirect went
+through the decoders, and no micro-op cache figure exists yet. Redirect latencies below
 are for the decoder path with an I-cache hit, in cycles, with rename always
 ready.
 
@@ -857,10 +859,10 @@ ready.
      - 5.9 to 6.0, fails
      - the decoders deliver at most 6 a cycle without the micro-op cache
    * - suite conditional MPKI within 3% of the model
-     - 0.470 against 0.492 (-4.3%), fails
-     - the RTL mispredicts fewer conditional branches than the model on
-       ``sv39``, ``page_fault`` and ``noncanonical``, the programs with the
-       most traps and privilege flushes
+     - 11.271 against 11.204 (+0.6%), passes
+     - the suite now includes the branch-heavy kernels, whose
+       mispredictions outweigh the trap-heavy programs on which the RTL
+       mispredicts fewer conditional branches than the model
    * - decoder redirect with an I-cache hit in at most 12 cycles
      - worst 11, passes
      - under rename backpressure the first micro-op is still shown within
