@@ -860,9 +860,10 @@ ready.
      - the decoders deliver at most 6 a cycle without the micro-op cache
    * - suite conditional MPKI within 3% of the model
      - 11.271 against 11.204 (+0.6%), passes
-     - the suite now includes the branch-heavy kernels, whose
-       mispredictions outweigh the trap-heavy programs on which the RTL
-       mispredicts fewer conditional branches than the model
+     - the branch-heavy kernels now dominate the suite's counts
+       (``interp`` has 1,114 mispredicted against the model's 1,092), so
+       ``sv39``, ``page_fault`` and ``noncanonical``, where the RTL
+       mispredicts fewer than the model, weigh little
    * - decoder redirect with an I-cache hit in at most 12 cycles
      - worst 11, passes
      - under rename backpressure the first micro-op is still shown within
