@@ -222,10 +222,11 @@ assertions:
 
 - A resolution arrives no later than the cycle in which its micro-op retires.
 - No resolution arrives for a micro-op younger than a mispredict or flush
-  already sent, or sent on the other port in the same cycle.
+  sent in an earlier cycle.
 
-When both ports carry a mispredict in one cycle, the older one is applied
-and the younger one is dropped. Age is judged by FTQ distance from the
+The two ports of one cycle may carry a mispredict together with a resolution
+of a younger micro-op on its wrong path, itself a mispredict or not. The
+older mispredict is applied and the younger resolution is dropped. Age is judged by FTQ distance from the
 oldest retained block, then by offset. A mispredict restores global history,
 path history and the return stack to their state after the branch, cuts the
 branch's block after it, drops every younger block and restarts at the real

@@ -28,16 +28,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - failing test
      - RVC loop with 9 to 12 micro-ops a block, below 7.2 micro-ops a cycle
        for the same reason
-   * - ``double_mispredict_calls``
-     - failing test
-     - ``resolve_not_younger`` fires in every cycle with two mispredicts,
-       because the Interface notes give the outcome of that case but also
-       forbid a resolution younger than a mispredict of the same cycle. The
-       older mispredict is applied and every other check passes
-   * - ``double_mispredict_indirect``
-     - failing test
-     - the same conflict in the Interface notes as
-       ``double_mispredict_calls``
    * - 7.2 micro-ops a cycle
      - missed target
      - best figure 5.99 (``make test``, run ``loops``), limited by the

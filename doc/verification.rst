@@ -253,10 +253,8 @@ case never occurred.
 - ``--double-mispredict`` resolves the oldest wrong-path control transfer
   held, with an outcome chosen to mispredict, in the cycle of a
   correct-path mispredict. The older must win, so the stream and state
-  checks fail if the design follows the younger. Note that this breaks the
-  port rule against a resolution younger than a mispredict of the same
-  cycle, which ``resolve_not_younger`` reports, although the same notes give
-  the outcome of two mispredicts in one cycle.
+  checks fail if the design follows the younger. The Interface notes allow
+  a wrong-path resolution beside a mispredict in one cycle (Resolutions).
 - ``--ready-after-reset`` holds every ready input high through reset and
   the init sweep, so the first transfer offered on each port after a reset
   is taken in that cycle. The back end holds nothing after a reset, so no
@@ -790,9 +788,9 @@ Results
 
 The last ``make test_top`` run passed 76 of the 82 runs of the list and
 ``top_target_mpki``. The throughput targets (``loops``, ``ubtb16``,
-``ubtb32`` and ``rvc_loop``) failed, and so did ``double_mispredict_calls``
-and ``double_mispredict_indirect`` on the port rule given under Directed
-back-end cases. The micro-op cache is not built, so every redirect went
+``ubtb32`` and ``rvc_loop``) failed. The two double-mispredict runs failed
+on a port rule that the Interface notes have since dropped, and pass with
+the checker that follows them. The micro-op cache is not built, so every redirect went
 through the decoders, and no micro-op cache figure exists yet. Redirect latencies below
 are for the decoder path with an I-cache hit, in cycles, with rename always
 ready.

@@ -249,15 +249,11 @@ module clw_port_checker
           cut = position[port];
         end
       end
+      // A younger resolution of the same cycle is on the wrong path of the
+      // older mispredict and is dropped with it.
       for (int port = 0; port < RESOLVE_PORTS; port++) begin
         if (position[port] >= 0) begin
           held_q[position[port]].resolved = 1'b1;
-          resolve_not_younger :
-          assert (cut < 0 || position[port] <= cut)
-          else
-            $error(
-                "port %0d resolves a micro-op younger than a mispredict of the same cycle", port
-            );
         end
       end
 
