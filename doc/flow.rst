@@ -154,3 +154,51 @@ A survivor gets a new test, or is listed in ``dv/mutants/waivers.txt`` with
 the reason it is equivalent. A unit joins ``dv/mutants/ci_tests.txt``, and
 so CI, once its own tests pass and none of its rows survives. ``MUTANT_JOBS``
 sets how many mutants run at once (2 by default, 4 in CI).
+
+Coverage
+--------
+
+``make coverage`` builds the harness again in ``build/coverage/`` with
+``--coverage-line`` and ``--coverage-user``, runs every line of the
+top-level run list with the counters on, merges the data with
+``verilator_coverage`` and prints lines and branches hit for each file under
+``rtl/``. Verilator places a line point on each branch of an ``if`` or
+``case``, so the same data gives both figures. Toggle coverage is off. The
+harness does not save coverage itself, so ``dv/coverage/clw_coverage_dump.sv``
+is bound into ``clw_tb_top`` and its final block writes the counters through
+DPI. Runs with ``--model-only`` are left out because they build no design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - output in ``build/coverage/``
+     - contents
+   * - ``data/<run>.dat``, ``.log``, ``.rc``
+     - counters, output and exit code of each run
+   * - ``merged.dat``, ``merged.info``
+     - all runs merged, and the same in lcov format
+   * - ``annotated/``
+     - each source with its counts, unhit lines marked with ``%``
+   * - ``summary.txt``
+     - the per-file table, the totals against the threshold and the runs
+       that failed their own checks
+
+A run that fails its own checks still adds its counters and is listed in the
+summary. A run that writes no data fails the target. ``COVERAGE_LIST=FILE``
+runs another list in the same format.
+
+The 90% threshold on lines and branches is printed next to the totals but
+not enforced. It joins CI once every unit runs at the top level, because the
+corrector, the loop and indirect predictors, the micro-op cache and the
+prefetch buffers are not built yet and the figure covers only part of the
+design. Unit testbenches are not merged in. Their fragments take
+``$(VERILATOR_FLAGS)`` from the command line, but a unit with two benches
+runs both with one ``$(SIM_FLAGS)``, so one data file would overwrite the
+other.
+
+Note that Verilator 5.052 does not count an ``if`` branch or ``case`` item
+inside a function that ends in ``return``, so it reads zero even when the run
+takes it (the FTQ pointer wrap in ``ptr_inc`` is one). The functions that
+size the RAM wrappers run only at elaboration and read zero as well. Both are
+candidates for exclusion, each with its reason.
