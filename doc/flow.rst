@@ -192,10 +192,10 @@ The 90% threshold on lines and branches is printed next to the totals but
 not enforced. It joins CI once every unit runs at the top level, because the
 corrector, the loop and indirect predictors, the micro-op cache and the
 prefetch buffers are not built yet and the figure covers only part of the
-design. Unit testbenches are not merged in. Their fragments take
-``$(VERILATOR_FLAGS)`` from the command line, but a unit with two benches
-runs both with one ``$(SIM_FLAGS)``, so one data file would overwrite the
-other.
+design. Unit testbenches are not merged in yet. Their fragments take
+``$(VERILATOR_FLAGS)`` and ``$(SIM_FLAGS)`` from the command line, which is
+enough for a coverage build, but ``test_bp`` runs its three benches with one
+``$(SIM_FLAGS)``, so their data files would overwrite each other.
 
 Note that Verilator 5.052 does not count an ``if`` branch or ``case`` item
 inside a function that ends in ``return``, so it reads zero even when the run
