@@ -28,16 +28,24 @@ HARNESS_LIST := dv/tests/cases/top.list
 HARNESS_RUNS_DIR := $(BUILD)/harness/runs
 HARNESS_MPKI_TOLERANCE := 3
 
+# Runs go side by side, one per core, and their logs are printed in list order.
+HARNESS_JOBS ?= $(shell nproc)
+
 test_top: $(HARNESS_BIN) $(HARNESS_LIST)
 	@rm -rf $(HARNESS_RUNS_DIR)
 	@mkdir -p $(HARNESS_RUNS_DIR)
+	@grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$$' $(HARNESS_LIST) | \
+	  xargs -P $(HARNESS_JOBS) -L 1 sh -c 'name=$$0 program=$$1 seed=$$2; shift 2; \
+	    $(HARNESS_BIN) --name $$name --elf sw/$$program.elf --commits sw/$$program.commits \
+	      --seed $$seed "$$@" < /dev/null > $(HARNESS_RUNS_DIR)/$$name.log 2>&1; \
+	    echo $$? > $(HARNESS_RUNS_DIR)/$$name.rc' || true
 	@failed=0; suite=""; \
 	while read -r name program seed options; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
 	  echo "== $$name"; \
-	  $(HARNESS_BIN) --name $$name --elf sw/$$program.elf --commits sw/$$program.commits --seed $$seed \
-	    $$options < /dev/null > $(HARNESS_RUNS_DIR)/$$name.log 2>&1 || failed=1; \
+	  if [ ! -f $(HARNESS_RUNS_DIR)/$$name.rc ]; then echo "FAIL $$name: the run did not finish"; failed=1; continue; fi; \
 	  cat $(HARNESS_RUNS_DIR)/$$name.log; \
+	  [ "$$(cat $(HARNESS_RUNS_DIR)/$$name.rc)" = 0 ] || failed=1; \
 	  if [ -z "$$options" ] || [[ "$$options" =~ ^--min-uops-per-cycle\ [0-9.]+$$ ]]; then \
 	    suite="$$suite $(HARNESS_RUNS_DIR)/$$name.log"; \
 	  fi; \
