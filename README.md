@@ -1,0 +1,118 @@
+# Clewiston-IFU
+
+Clewiston-IFU is the instruction front end of an 8-wide out-of-order RV64GC
+core. It predicts one 32-byte fetch block a cycle, queues the blocks in a
+48-entry fetch target queue, and fetches, predecodes and decodes them into the
+core's own micro-ops, which it hands to rename on eight lanes. It is written in
+SystemVerilog, with a C++ Verilator harness and a C++ transaction-level
+reference model.
+
+```
+                 resolve x2, retire x8, flush
+                              |
+             +----------------v-----------------+
+             |  clw_recover        clw_ras       |
+             +----+------------------------^----+
+                  | restart                | push/pop
+   +--------------v----------------+       |
+   | clw_bp  s0: clw_npc (uBTB)    |-------+
+   |         s1: clw_btb, clw_tage |
+   |         s2: block, override   |
+   +--------------+----------------+
+                  | one block a cycle
+           +------v------+   update, commit
+           |   clw_ftq   |----------------> predictor training
+           +------+------+
+                  | fetch pointer
+   +--------------v----------------+        AXI4 read, 128 bit
+   | clw_icache f0/f1 + clw_itlb   |<------------------------> L2
+   +--------------+----------------+  L2 TLB request/response
+                  | 32-byte window
+           +------v--------+
+           | clw_predecode |--- early redirect ---> clw_recover
+           +------+--------+
+           +------v--------+
+           | clw_decode x6 |
+           +------+--------+
+           +------v--------+
+           |   clw_uopq    |==== 8 rename lanes ====> back end
+           +---------------+
+```
+
+## Features
+
+Built and running at the top level:
+
+- Three-stage block predictor with a 32-entry micro-BTB for zero-bubble taken
+  blocks, a 4,096-entry 4-way block BTB with two branch slots per block, an
+  8K-entry bimodal base table, 1,024-bit taken-only global history, 16-bit
+  path history and the folded histories of ten tagged tables.
+- 32-entry return stack with a committed copy and exact repair from per-block
+  checkpoints.
+- 48-entry FTQ with allocation at s0, commit from the retire lanes and
+  predictor training once per block in commit order.
+- Recovery from two resolution ports, early redirects from predecode and every
+  flush kind (exception, interrupt, privilege change, fence.i, sfence.vma,
+  satp write).
+- 48-entry fully associative ITLB for Sv39 and Sv48 with four page sizes,
+  ASIDs and an L2 TLB port.
+- 32 KiB 8-way VIPT I-cache with four fill buffers on a 128-bit AXI4 read
+  port.
+- Predecode with RVC expansion and blocks and pages crossed by 32-bit
+  instructions, six RV64GC decoders with Zba, Zbb and Zbs, AMO cracking and
+  lui+addi and auipc+jalr fusion.
+- 64-entry micro-op queue feeding eight rename lanes.
+
+Not built yet: the tagged TAGE tables, the statistical corrector, the loop and
+indirect predictors, the micro-op cache and the prefetch buffers. See
+[Known issues](doc/known_issues.rst).
+
+## Build and test
+
+```
+make test        # every self-checking test, closing with "N passed, N failed"
+make lint        # Verilator -Wall and slang
+make elab        # Yosys: no latch, loop, undriven or multiply driven net
+make mutants     # planted faults against their tests
+```
+
+`.ci/run` installs what the flow needs and runs lint, elab, the mutants of
+units whose tests pass, and `make test`. One program through the front end:
+
+```
+make programs harness
+build/clw_harness --elf sw/loops.elf --commits sw/loops.commits --seed 7
+build/clw_harness --model-only --elf sw/loops.elf --commits sw/loops.commits
+```
+
+The programs are built with `gcc-riscv64-unknown-elf` from Debian. Their
+commit traces come from Spike, which is taken from the PyPI package `spike`
+(the simulator binary ships inside the package). Spike also needs `dtc` from
+Debian's `device-tree-compiler`.
+
+Documents: [interface](doc/interface.rst),
+[microarchitecture](doc/microarchitecture.rst),
+[prediction](doc/prediction.rst), [decode](doc/decode.rst),
+[verification](doc/verification.rst), [design review](doc/design_review.rst),
+[flow](doc/flow.rst).
+
+## Measured results
+
+Figures from one `make test` run on the committed design, each naming the run
+of the top-level list that measured it (`build/tests/test_top.log` holds
+every run's figures). Targets are those of the requirements.
+
+| figure | target | measured | run |
+| --- | --- | --- | --- |
+| micro-ops per cycle, loop kernel, rename always ready | 7.2 | 5.99, missed | `loops` |
+| micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 5.94, 5.90, 5.41 | `ubtb16`, `ubtb32`, `ubtb40` |
+| micro-ops per cycle from the decoders, straight-line code | 6 | 5.95 | `straight` |
+| conditional MPKI over the program suite against the model | within 3% | 11.271 against 11.204 (+0.6%) | `top_target_mpki` |
+| redirect to first correct-path micro-op, decoders, I-cache hit | 12 cycles | worst 10 | every run |
+| redirect to first correct-path micro-op, micro-op cache hit | 8 cycles | not measured, no micro-op cache | |
+| micro-op cache hit rate | 90% | not measured, no micro-op cache | |
+
+The throughput target is missed because the decoders deliver at most six
+micro-ops a cycle and the micro-op cache is not built yet. `make coverage`
+reached 96.8% of RTL lines and 87.9% of branches over the top-level list. The
+90% threshold is printed but not yet enforced.
