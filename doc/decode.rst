@@ -859,6 +859,12 @@ Notes on timing:
 - The micro-op lanes are registered and load only when the queue is ready,
   so ``uopq_dec_ready`` is an enable and no combinational path runs from
   the queue back into the buffer pointers.
+- Timing is not closed. A standalone placement of each unit at the slow
+  corner, with design repair but without timing repair, leaves predecode
+  3.2 ns short (fetch register to the buffer write port) and decode 6.4 ns
+  short (head pointer fanout through the read rotation and the decoders).
+  About half of each path is wire buffering of a small, pin-bound die, so
+  the numbers only rank the paths.
 
 Verification
 ------------
