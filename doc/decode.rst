@@ -863,7 +863,7 @@ Notes on timing:
   corner, with design repair but without timing repair, leaves predecode
   3.2 ns short (fetch register to the buffer write port) and decode 6.4 ns
   short (head pointer fanout through the read rotation and the decoders).
-  About half of each path is wire buffering of a small, pin-bound die, so
+  A third or more of each path is wire buffering on a pin-bound die, so
   the numbers only rank the paths.
 
 Verification
