@@ -58,6 +58,27 @@ when they fail, and they do not fail the target. Every other failure does.
      - not built
      - these CI stages come once every unit runs at the top level. ``make
        formal`` runs three proofs outside CI
+   * - timing at 2.6 ns
+     - weakness
+     - no ``make synth`` exists yet. Placement of single units with
+       OpenROAD at the slow corner, without timing repair, left predecode
+       about 3.2 ns and decode about 6.4 ns short of the clock (the head
+       pointer fanout through the instruction buffer's read rotation). The
+       decode cycle, f0 (FTQ read, ITLB compare and permission checks) and
+       the paths from the resolution and retirement ports into FTQ state
+       are the long paths found by reading
+   * - area of history reads
+     - weakness
+     - the folded-history rebuild reads the 1,024-bit circular buffer
+       through 40 multiplexers of 512 inputs
+   * - micro-BTB training delay
+     - weakness
+     - training runs one cycle after s2, so a one-block loop takes two
+       overrides before the micro-BTB hits
+   * - one ITLB walk at a time
+     - weakness
+     - blocks on other pages wait for an outstanding walk, and a completed
+       line write takes one f0 cycle per miss
    * - fetch after s2
      - deviation
      - fetch starts a block after its s2, which costs two cycles of redirect
