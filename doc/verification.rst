@@ -577,6 +577,12 @@ Program list
        or rs2, rd x0, six AMOs in a row, an AMO last in its window and
        before a taken branch, and an LR and SC loop
      - 261
+   * - ``isa``
+     - every RV64IMAFD, Zba, Zbb and Zbs instruction and every RVC form
+       that is legal in M-mode except c.ebreak, each with its result
+       checked, csrrw to csrrci on mscratch, the fences, and ecall and
+       ebreak through a handler of its own
+     - 1,605, 2 traps
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys

@@ -13,7 +13,7 @@ SW_SPIKE_FLAGS := -l --log-commits --isa=$(SW_ISA) -m0x80000000:0x10000000
 
 SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rvc smc \
 	sv39 sv48 page_fault noncanonical illegal fusion uop3k straight loop_exit amo \
-	sort search interp runs tree
+	sort search interp runs tree isa
 
 SW_START := sw/start.S
 SW_VM := sw/runner.S sw/vm_pages.S sw/pagetable.c
@@ -41,6 +41,7 @@ sw/uop3k.elf: sw/uop3k.S
 sw/straight.elf: sw/straight.S
 sw/loop_exit.elf: sw/loop_exit.S
 sw/amo.elf: sw/amo.S
+sw/isa.elf: sw/isa.S
 sw/sort.elf: sw/sort.c sw/random.h
 sw/search.elf: sw/search.c sw/random.h
 sw/interp.elf: sw/interp.c sw/random.h
