@@ -109,6 +109,10 @@ run looks like this::
      - SLVERR on one random beat of the first N reads of the line at ADDR
    * - ``--tlb-latency MIN:MAX``, ``--tlb-random``
      - L2 TLB response latency, 5 by default, and random request ready
+   * - ``--tlb-access-fault VA[:N]``
+     - access fault instead of a translation on the first N walks of the
+       page at VA (1 by default). The run fails if no such fault reaches
+       rename
    * - ``--interrupts N``
      - interrupt flushes after N instructions chosen at random
    * - ``--reset-at CYCLE``
@@ -203,7 +207,8 @@ instruction are written to memory from the trace.
    * - ``--interrupts``
      - interrupt
      - after the chosen instruction retires, to the next instruction
-   * - access fault on a line given to ``--rresp-error``
+   * - access fault on a line given to ``--rresp-error`` or a page given
+       to ``--tlb-access-fault``
      - exception
      - when the exception micro-op reaches the head, to its own pc
 
@@ -568,6 +573,10 @@ Program list
      - jumps to non-canonical PCs and fall-through into the hole under Sv39
        and Sv48, and PCs at or above 2^48 in M-mode and under Bare
      - 4,834, 10 traps
+   * - ``itlb_sweep``
+     - S-mode calls to one function on each of 64 pages mapped by 4 KiB
+       leaves, twice over, so the 48-entry ITLB must replace entries
+     - 1,227
    * - ``illegal``
      - reserved 32-bit and RVC encodings, Zbc and Q instructions, an illegal
        word across a line end and one at a branch target
@@ -648,6 +657,15 @@ physical address (``0xffff_ffc0_0000_0000 + PA`` under Sv39 and
    * - 0x3f_ffff_f000 (Sv39), 0x7fff_ffff_f000 (Sv48)
      - the last page below the canonical hole, as 0x1000_c000 and
        0x1000_a000
+
+``itlb_sweep`` builds its own Sv39 table instead. Its kernel runs at its
+physical address under one global 1 GiB page, and page i of the sweep is
+mapped at ``0x4000_0000 + i * 0x1000``, with its function at offset
+``i * 64``. In ``itlb_sweep_walk_fault`` the first two walks of
+0x4000_5000 answer with an access fault, so the exception micro-op must
+come at 0x4000_5140 with that tval, and the back end restarts there as for
+an AXI error. ``sv39_walk_fault_straddle`` does the same for the second page
+of the ``sv39`` straddle (0x1000_1000), where tval is pc + 2.
 
 Run list
 ~~~~~~~~
@@ -749,6 +767,8 @@ Cover points
    * - ``itlb_superpage``, ``itlb_asid_switch``, ``itlb_global``
      - a hit on a 2 MiB, 1 GiB or 512 GiB page, a satp write to another
        ASID, a hit on a global entry under a second ASID
+   * - ``itlb_replace``
+     - an ITLB fill that replaces a valid entry of a full ITLB
    * - ``early_redirect_false_slot``
      - a predicted-taken slot that holds no control transfer
    * - ``exc_page_fault``, ``exc_access_fault``, ``exc_illegal``,
@@ -782,8 +802,9 @@ Cover points
        ``ptw_backpressure``, ``axi_interleave``
      - valid lanes held by a low ready, an AR or L2 TLB request held, R
        beats of two IDs interleaved
-   * - ``axi_error_fault``
-     - an access fault from an R beat with an error response
+   * - ``axi_error_fault``, ``exc_walk_access_fault``
+     - an access fault from an R beat with an error response, and from an
+       L2 TLB response
    * - ``reset_mid_traffic``, ``reset_fill_in_flight``,
        ``access_first_cycle_after_reset``
      - reset with micro-ops in flight, reset with an AXI read outstanding,

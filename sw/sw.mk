@@ -13,7 +13,7 @@ SW_SPIKE_FLAGS := -l --log-commits --isa=$(SW_ISA) -m0x80000000:0x10000000
 
 SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rvc smc \
 	sv39 sv48 page_fault noncanonical illegal fusion uop3k straight loop_exit amo \
-	sort search interp runs tree isa
+	sort search interp runs tree itlb_sweep isa
 
 SW_START := sw/start.S
 SW_VM := sw/runner.S sw/vm_pages.S sw/pagetable.c
@@ -35,6 +35,7 @@ sw/sv39.elf: SW_DEFINES := -DLEVELS=3
 sw/sv48.elf: SW_DEFINES := -DLEVELS=4
 sw/page_fault.elf: sw/page_fault.S $(SW_VM)
 sw/noncanonical.elf: sw/noncanonical.S $(SW_VM)
+sw/itlb_sweep.elf: sw/itlb_sweep.S sw/runner.S
 sw/illegal.elf: sw/illegal.S
 sw/fusion.elf: sw/fusion.S
 sw/uop3k.elf: sw/uop3k.S

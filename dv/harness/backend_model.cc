@@ -15,9 +15,10 @@ int instruction_bytes(uint32_t raw) { return (raw & 3) == 3 ? 4 : 2; }
 
 }  // namespace
 
-BackendModel::BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi, Random& random,
+BackendModel::BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi, const TlbModel& tlb, Random& random,
                            Failures& failures, const BackendSettings& settings)
-    : trace_(trace), memory_(memory), axi_(axi), random_(random), failures_(failures), settings_(settings) {
+    : trace_(trace), memory_(memory), axi_(axi), tlb_(tlb), random_(random), failures_(failures),
+      settings_(settings) {
   model_.reset();
   priv_ = trace_.records.front().priv;
 }
@@ -589,14 +590,18 @@ BackendModel::Match BackendModel::match(uint64_t cycle, const ClwUop& uop, Held&
   const uint32_t commit = item.commit;
   const ClwCommit& record = trace_.records[commit];
 
-  // Exception micro-op where Spike retired the instruction: only an injected AXI error may do this
+  // Exception micro-op where Spike retired the instruction: only an injected AXI error or L2 TLB
+  // access fault may do this
   if (uop.exc_valid) {
     uint64_t physical = uop.exc_tval;
     if (translation_on() && !translate(memory_, static_cast<uint32_t>(satp_ >> 60), satp_ & ((uint64_t{1} << 44) - 1),
                                        uop.exc_tval, physical)) {
       physical = ~uint64_t{0};
     }
-    if (uop.exc_cause == CLW_EXC_INST_ACCESS_FAULT && axi_.line_failed(physical)) {
+    const bool second_page = uop.exc_tval == uop.pc + 2 && (uop.exc_tval >> 12) != (uop.pc >> 12);
+    const bool walk_fault = tlb_.page_failed(uop.exc_tval) && (uop.exc_tval == uop.pc || second_page);
+    const bool injected = axi_.line_failed(physical) || walk_fault;
+    if (uop.exc_cause == CLW_EXC_INST_ACCESS_FAULT && injected) {
       held.items = 0;
       held.last_commit = commit;
       held.end = End::kRetry;

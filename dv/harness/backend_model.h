@@ -12,6 +12,7 @@
 #include "clw_model.h"
 #include "harness_util.h"
 #include "memory_model.h"
+#include "tlb_model.h"
 #include "trace_data.h"
 
 constexpr int kRenameLanes = 8;
@@ -121,8 +122,8 @@ struct BackendFigures {
 // rename lanes, checks them against the trace, resolves, retires and flushes.
 class BackendModel {
  public:
-  BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi, Random& random, Failures& failures,
-               const BackendSettings& settings);
+  BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi, const TlbModel& tlb, Random& random,
+               Failures& failures, const BackendSettings& settings);
 
   // CSR state driven on the ports
   uint32_t priv() const { return priv_; }
@@ -210,6 +211,7 @@ class BackendModel {
   TraceData& trace_;
   MemoryModel& memory_;
   AxiModel& axi_;
+  const TlbModel& tlb_;
   Random& random_;
   Failures& failures_;
   BackendSettings settings_;

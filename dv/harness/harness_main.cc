@@ -32,6 +32,7 @@ struct Options {
   AxiSettings axi;
   TlbSettings tlb;
   std::vector<std::pair<uint64_t, uint32_t>> rresp_errors;
+  std::vector<std::pair<uint64_t, uint32_t>> tlb_access_faults;
   uint32_t interrupts = 0;
   bool reset_random = false;
   uint64_t reset_at = 0;
@@ -65,6 +66,8 @@ void usage() {
       "  --rresp-error ADDR[:N]   SLVERR on one beat of the first N reads of the line (default 1)\n"
       "  --tlb-latency MIN:MAX    cycles from L2 TLB request to response (default 5:5)\n"
       "  --tlb-random             random L2 TLB request ready\n"
+      "  --tlb-access-fault VA[:N]\n"
+      "                           access fault on the first N walks of the page at VA (default 1)\n"
       "  --interrupts N           N interrupt flushes at random instructions\n"
       "  --reset-at CYCLE|random  reset in mid-traffic, then resume at the next instruction\n"
       "                           (random: soon after a record from 10%% to 60%% of the trace retires)\n"
@@ -151,6 +154,12 @@ bool parse_options(int argc, char** argv, Options& options) {
       if (!needs_value() || !parse_range(value, options.tlb.latency_min, options.tlb.latency_max)) return false;
     } else if (option == "--tlb-random") {
       options.tlb.ready_rate = 0.5;
+    } else if (option == "--tlb-access-fault") {
+      if (!needs_value()) return false;
+      char* end = nullptr;
+      const uint64_t address = std::strtoull(value, &end, 0);
+      const uint32_t count = *end == ':' ? static_cast<uint32_t>(std::strtoul(end + 1, nullptr, 0)) : 1;
+      options.tlb_access_faults.emplace_back(address, count);
     } else if (option == "--interrupts") {
       if (!needs_value()) return false;
       options.interrupts = static_cast<uint32_t>(std::strtoul(value, nullptr, 0));
@@ -333,7 +342,10 @@ int main(int argc, char** argv) {
     axi.inject_error(line, count);
   }
   TlbModel tlb(memory, random, failures, options.tlb);
-  BackendModel backend(trace, memory, axi, random, failures, options.backend);
+  for (const auto& [address, count] : options.tlb_access_faults) {
+    tlb.inject_access_fault(address, count);
+  }
+  BackendModel backend(trace, memory, axi, tlb, random, failures, options.backend);
 
   // A random reset comes a few cycles after a record between 10% and 60% of
   // the trace retires, so that traffic is in flight whatever the run length
@@ -613,7 +625,8 @@ int main(int argc, char** argv) {
   std::printf("early redirects             %" PRIu64 "\n", early_redirects);
   std::printf("I-cache misses              %" PRIu64 ", AXI reads %" PRIu64 " (%" PRIu64 " with an error)\n",
               icache_misses, axi.reads(), axi.error_reads());
-  std::printf("ITLB misses                 %" PRIu64 ", L2 TLB walks %" PRIu64 "\n", itlb_misses, tlb.walks());
+  std::printf("ITLB misses                 %" PRIu64 ", L2 TLB walks %" PRIu64 " (%" PRIu64 " with an access fault)\n",
+              itlb_misses, tlb.walks(), tlb.access_faults());
   std::printf("restarts checked            %" PRIu64 ", bytes checked on %" PRIu64 " micro-ops, resets %" PRIu64
               ", access-fault restarts %" PRIu64 "\n",
               figures.restarts_checked, figures.bytes_checked, resets, figures.rresp_restarts);
@@ -654,6 +667,10 @@ int main(int argc, char** argv) {
   }
   if (options.backend.double_mispredict && figures.double_mispredicts == 0) {
     failures.report(cycle, "no cycle carried two mispredicts");
+  }
+  if (!options.tlb_access_faults.empty() && (tlb.access_faults() == 0 || figures.rresp_restarts == 0)) {
+    failures.report(cycle, "no injected L2 TLB access fault reached rename (%" PRIu64 " walks answered with one)",
+                    tlb.access_faults());
   }
   if (options.min_uops_per_cycle > 0.0 && per_cycle(figures.uops_retired) < options.min_uops_per_cycle) {
     failures.report(cycle, "%.3f micro-ops per cycle, below the target of %.2f", per_cycle(figures.uops_retired),

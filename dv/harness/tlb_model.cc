@@ -106,7 +106,20 @@ void TlbModel::accept(uint64_t cycle, uint64_t vpn, uint32_t mode, uint64_t root
   if (mode != 8 && mode != 9) {
     failures_.report(cycle, "L2 TLB request with satp mode %u", mode);
   }
-  result_ = page_walk(memory_, mode, root_ppn, mode == 8 ? vpn & ((uint64_t{1} << 27) - 1) : vpn);
+  const uint64_t vpn_mask = (uint64_t{1} << (mode == 8 ? 27 : 36)) - 1;
+  result_ = page_walk(memory_, mode, root_ppn, vpn & vpn_mask);
+
+  // Injected access fault
+  for (auto& [page, count] : fault_pages_) {
+    if (count != 0 && (page & vpn_mask) == (vpn & vpn_mask)) {
+      --count;
+      result_ = WalkResult{};
+      result_.access_fault = true;
+      failed_pages_.insert(page);
+      ++access_faults_;
+      break;
+    }
+  }
   busy_ = true;
   response_cycle_ = cycle + random_.range(settings_.latency_min, settings_.latency_max);
   ++walks_;

@@ -2,6 +2,8 @@
 #define TLB_MODEL_H
 
 #include <cstdint>
+#include <map>
+#include <set>
 
 #include "harness_util.h"
 #include "memory_model.h"
@@ -40,6 +42,7 @@ class TlbModel {
       : memory_(memory), random_(random), failures_(failures), settings_(settings) {}
 
   void reset() { busy_ = false; }
+  void inject_access_fault(uint64_t virtual_address, uint32_t count) { fault_pages_[virtual_address >> 12] += count; }
 
   // Inputs of the coming clock edge
   bool ready();
@@ -50,6 +53,8 @@ class TlbModel {
   void response_sent(uint64_t cycle);
 
   uint64_t walks() const { return walks_; }
+  uint64_t access_faults() const { return access_faults_; }
+  bool page_failed(uint64_t virtual_address) const { return failed_pages_.count(virtual_address >> 12) != 0; }
 
  private:
   const MemoryModel& memory_;
@@ -60,6 +65,9 @@ class TlbModel {
   uint64_t response_cycle_ = 0;
   WalkResult result_;
   uint64_t walks_ = 0;
+  std::map<uint64_t, uint32_t> fault_pages_;  // by virtual page number
+  std::set<uint64_t> failed_pages_;
+  uint64_t access_faults_ = 0;
 };
 
 #endif
