@@ -111,8 +111,8 @@ run looks like this::
      - L2 TLB response latency, 5 by default, and random request ready
    * - ``--tlb-access-fault VA[:N]``
      - access fault instead of a translation on the first N walks of the
-       page at VA (1 by default). The run fails if no such fault reaches
-       rename
+       page at VA (1 by default). The run fails unless one of them ends in
+       a restart
    * - ``--interrupts N``
      - interrupt flushes after N instructions chosen at random
    * - ``--reset-at CYCLE``
@@ -666,6 +666,13 @@ mapped at ``0x4000_0000 + i * 0x1000``, with its function at offset
 come at 0x4000_5140 with that tval, and the back end restarts there as for
 an AXI error. ``sv39_walk_fault_straddle`` does the same for the second page
 of the ``sv39`` straddle (0x1000_1000), where tval is pc + 2.
+
+A wrong-path fetch can take one of the N faults. In the first pass the
+``ret`` of each sweep page mispredicts, and with seed 9 the walk of page 60
+was accepted in the cycle that the ``ret`` of page 59 mispredicted, before
+any correct-path fetch of page 60. A single fault on pages 60 to 63, whose
+functions lie within 256 bytes of the page end, was spent on the wrong path
+in every run tried, so such a run must name a larger N.
 
 Run list
 ~~~~~~~~

@@ -669,7 +669,7 @@ int main(int argc, char** argv) {
     failures.report(cycle, "no cycle carried two mispredicts");
   }
   if (!options.tlb_access_faults.empty() && (tlb.access_faults() == 0 || figures.rresp_restarts == 0)) {
-    failures.report(cycle, "no injected L2 TLB access fault reached rename (%" PRIu64 " walks answered with one)",
+    failures.report(cycle, "no injected L2 TLB access fault ended in a restart (%" PRIu64 " walks answered with one)",
                     tlb.access_faults());
   }
   if (options.min_uops_per_cycle > 0.0 && per_cycle(figures.uops_retired) < options.min_uops_per_cycle) {

@@ -1,5 +1,8 @@
 #include "tlb_model.h"
 
+#include <cinttypes>
+#include <cstdio>
+
 namespace {
 
 constexpr uint64_t kValid = 1 << 0;
@@ -117,6 +120,7 @@ void TlbModel::accept(uint64_t cycle, uint64_t vpn, uint32_t mode, uint64_t root
       result_.access_fault = true;
       failed_pages_.insert(page);
       ++access_faults_;
+      std::printf("L2 TLB access fault injected for VPN 0x%" PRIx64 " in cycle %" PRIu64 "\n", vpn, cycle);
       break;
     }
   }
