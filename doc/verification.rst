@@ -696,8 +696,9 @@ The error lines are physical line addresses from the program listings
 (``sw/NAME.dump``). ``0x80000000`` holds ``_start``, so an error there
 faults the first instruction after reset. ``0x80003000`` in ``sv39`` is the
 second page of the page straddle, and ``0x80002080`` in ``rvc`` holds the
-second half of a straddle across a line end. The 60 runs of the list
-took about 90 seconds of simulation in all, one run per core at a time.
+second half of a straddle across a line end. ``make test_top`` runs the
+list side by side, one run per core (``HARNESS_JOBS``). The 82 runs took
+29 seconds on 6 cores, or about 2.5 minutes of simulation in all.
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
