@@ -68,6 +68,7 @@ module clw_icache
   localparam int unsigned RQ_ENTRIES = 8;
   localparam int unsigned RQ_IDX_WIDTH = $clog2(RQ_ENTRIES);
   localparam int unsigned PLRU_BITS = WAYS - 1;
+  localparam clw_offset_t NEXT_WINDOW_OFFSET = clw_offset_t'(BLOCK_HALFWORDS);  // first halfword of the next window
 
   typedef enum logic [2:0] {
     PART_DONE,
@@ -318,7 +319,7 @@ module clw_icache
   assign new_go = ftq_fetch_valid && fetch_ftq_ready;
   assign f0_go = extra_go || replay_go || new_go;
 
-  assign new_need_next = ftq_fetch_block.end_offset == 5'd16;
+  assign new_need_next = ftq_fetch_block.end_offset == NEXT_WINDOW_OFFSET;
   assign new_separate = new_need_next && ftq_fetch_block.start_pc[5];
 
   always_comb begin

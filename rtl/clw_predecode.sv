@@ -23,6 +23,8 @@ module clw_predecode
 );
 
   localparam int unsigned POSITIONS = BLOCK_HALFWORDS;
+  localparam logic [3:0] LAST_POSITION = 4'(POSITIONS - 1);
+  localparam clw_offset_t NEXT_WINDOW_OFFSET = clw_offset_t'(POSITIONS);  // first halfword of the next window
 
   typedef enum logic [1:0] {
     STRADDLE_NONE  = 2'd0,
@@ -148,7 +150,7 @@ module clw_predecode
   assign window = {block.start_pc[XLEN-1:5], 5'b00000};
   assign carry_in = (straddle_q == STRADDLE_CARRY);
   assign first_pos = (straddle_q != STRADDLE_NONE) ? 4'd1 : block.start_pc[4:1];
-  assign limit_pos = block.end_offset[4] ? 4'd15 : block.end_offset[3:0];
+  assign limit_pos = block.end_offset[4] ? LAST_POSITION : block.end_offset[3:0];
 
   for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_halfword
     assign halfword[pos] = fetch_q.data[16*pos+:16];
@@ -370,7 +372,7 @@ module clw_predecode
     carry_inst = '0;
     carry_inst.pc = carry_pc_q;
     carry_inst.ftq_idx = carry_ftq_idx_q;
-    carry_inst.offset = 5'd16;
+    carry_inst.offset = NEXT_WINDOW_OFFSET;
     carry_inst.eob = 1'b1;
     carry_inst.raw = carry_word;
     if (carry_fault) begin
@@ -475,7 +477,7 @@ module clw_predecode
     end else if (carry_jal) begin
       early.valid = 1'b1;
       early.ftq_idx = carry_ftq_idx_q;
-      early.offset = 5'd16;
+      early.offset = NEXT_WINDOW_OFFSET;
       early.kind = carry_scan.kind;
       early.taken = 1'b1;
       early.target = carry_target;
@@ -496,7 +498,7 @@ module clw_predecode
         end
         END_NO_NEXT: begin
           early.valid  = 1'b1;
-          early.offset = 5'd16;
+          early.offset = NEXT_WINDOW_OFFSET;
           early.kind   = CTI_NONE;
           early.target = window + XLEN'(BLOCK_BYTES);
         end
