@@ -7,6 +7,8 @@ BP_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakera
 BTB_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
   $(RTL)/clw_btb.sv $(RTL)/clw_tage.sv dv/tb/bp/tb_btb.sv
 
+NPC_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_npc.sv dv/tb/bp/tb_npc.sv
+
 .PHONY: test_bp
 
 $(BP_TB_DIR)/Vtb_bp: $(BP_TB_SOURCES)
@@ -21,7 +23,14 @@ $(BP_TB_DIR)/btb/Vtb_btb: $(BTB_TB_SOURCES)
 	  -Mdir $(BP_TB_DIR)/btb $(BTB_TB_SOURCES) > $(BP_TB_DIR)/btb.build.log 2>&1 || \
 	  { cat $(BP_TB_DIR)/btb.build.log; exit 1; }
 
-# Both benches run even when the first fails, and either failure fails the target.
-test_bp: $(BP_TB_DIR)/Vtb_bp $(BP_TB_DIR)/btb/Vtb_btb
+$(BP_TB_DIR)/npc/Vtb_npc: $(NPC_TB_SOURCES)
+	@mkdir -p $(BP_TB_DIR)/npc
+	$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_npc \
+	  -Mdir $(BP_TB_DIR)/npc $(NPC_TB_SOURCES) > $(BP_TB_DIR)/npc.build.log 2>&1 || \
+	  { cat $(BP_TB_DIR)/npc.build.log; exit 1; }
+
+# Every bench runs even when an earlier one fails, and any failure fails the target.
+test_bp: $(BP_TB_DIR)/Vtb_bp $(BP_TB_DIR)/btb/Vtb_btb $(BP_TB_DIR)/npc/Vtb_npc
 	@rc=0; $(BP_TB_DIR)/Vtb_bp $(SIM_FLAGS) || rc=1; \
-	  $(BP_TB_DIR)/btb/Vtb_btb $(SIM_FLAGS) || rc=1; exit $$rc
+	  $(BP_TB_DIR)/btb/Vtb_btb $(SIM_FLAGS) || rc=1; \
+	  $(BP_TB_DIR)/npc/Vtb_npc $(SIM_FLAGS) || rc=1; exit $$rc

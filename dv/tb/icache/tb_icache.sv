@@ -603,6 +603,24 @@ module tb_icache;
     if (icache_uopc_evict_valid) evictions++;
   end
 
+  // WATCHDOG
+  // A fault that stops delivery leaves the sequence in one of its wait loops,
+  // so a long gap between delivered blocks ends the run as a failure.
+  localparam int unsigned WATCHDOG_CYCLES = 3000;
+  int unsigned delivery_gap = 0;
+  int unsigned delivery_gap_max = 0;
+
+  always @(posedge clk) begin
+    if (icache_pd_valid && pd_icache_ready) delivery_gap = 0;
+    else delivery_gap++;
+    if (delivery_gap > delivery_gap_max) delivery_gap_max = delivery_gap;
+    if (delivery_gap == WATCHDOG_CYCLES) begin
+      $display("FAIL test_icache: no block delivered for %0d cycles, %0d blocks pending",
+               WATCHDOG_CYCLES, ftq_q.size() + expect_q.size());
+      $fatal(1, "I-cache watchdog");
+    end
+  end
+
   // Cover points read from inside the design.
   int unsigned cover_fb_serve = 0;  // f1 takes a finished fill buffer
   int unsigned cover_fb_serve_next = 0;  // the same, with the next halfword
@@ -1254,6 +1272,7 @@ module tb_icache;
              cover_fence_fill, cover_fence_write, cover_kill_fill, cover_rq_full, resets);
     $display("icache: cover extra_replay %0d, longest wait of the oldest block %0d cycles",
              cover_extra_replay, head_age_max);
+    $display("icache: longest gap between delivered blocks %0d cycles", delivery_gap_max);
     if (only == "" && (cover_fb_serve == 0 || cover_fb_join == 0 || cover_no_fb == 0
         || cover_tlb_replay == 0 || cover_extra == 0 || cover_fence_fill == 0
         || cover_kill_fill == 0 || cover_rq_full == 0)) begin
