@@ -683,6 +683,12 @@ instruction takes the exception and the next block delivers nothing. After
 an exception micro-op predecode delivers nothing more until
 ``rec_ifu_kill``.
 
+Illegal instructions are found only by the decoders. Once decode has sent
+an exception micro-op it holds ``dec_pd_stop`` until ``rec_ifu_kill``.
+While it is set, predecode takes no block and delivers nothing, and the
+I-cache clears its return queue and starts no access. Blocks that predecode
+took before decode reached the illegal instruction are dropped by decode.
+
 Early redirect
 --------------
 
@@ -734,22 +740,46 @@ completes it. We do not restart at the instruction itself, because a block
 that starts there would look up the same BTB entry, get the same prediction
 and redirect again without end.
 
-``pd_rec_early`` is registered, so it is driven in the cycle the redirected
-block is in decode. From then on predecode drops every block it receives up
-to and including the cycle of ``rec_ifu_redirect``. An instruction that
-becomes an exception micro-op ends the scan, so no redirect is raised at or
-after it.
+An instruction that becomes an exception micro-op ends the scan, so no
+redirect is raised at or after it. For a fetch fault predecode knows this
+from the block. For an illegal instruction it does not, so an early redirect
+is held in predecode until decode reports on ``dec_pd_drained`` that it has
+taken every buffered record without an exception micro-op. Predecode writes
+nothing to the buffer while the redirect is held, so these are exactly the
+records up to the redirect point. If decode stops instead, the held
+redirect is discarded. The redirect is then raised on ``pd_rec_early``, which
+is registered, and from then on predecode drops every block it receives up
+to and including the cycle of ``rec_ifu_redirect``.
+
+We chose this over a legality check in predecode for three reasons:
+
+- Only an exact copy of the decoders' legality rules would do. A coarser
+  check by major opcode flags nearly every class, because almost every class
+  has illegal funct3 or funct7 values.
+- The illegal instruction can sit in an older block that is still in the
+  instruction buffer, which a check on the current block cannot see.
+- The cost is small. When the buffer is empty and the block fits in one
+  decode group, the redirect is raised in the cycle after the block is
+  written, one cycle later than a redirect raised at once. In the top-level
+  run the worst redirect latency through the decoders with an I-cache hit
+  stayed within 12 cycles on every program, and it rose from 10 to 11 cycles
+  only on ``indirect``.
+
+A ``lui`` or ``auipc`` left alone at the end of the buffer waiting for its
+fusion partner counts as drained, because it can never be an exception
+micro-op and its partner only arrives with the next block.
 
 Flow control and kill
 ---------------------
 
 ``pd_icache_ready`` is set when the instruction buffer holds at most 16
-records, and whenever predecode drops blocks. Decode loads a new set of
+records, and whenever predecode drops blocks. It is clear while an early
+redirect is held and while ``dec_pd_stop`` is set. Decode loads a new set of
 micro-ops into its output only when ``dec_uopq_valid`` is empty or
 ``uopq_dec_ready`` is set, and holds its output while ``uopq_dec_ready`` is
 clear. ``rec_ifu_kill`` empties the carry, the instruction buffer, the
-output lanes, the pending early redirect and both stop states at that clock
-edge.
+output lanes, the held and pending early redirects and every stop state at
+that clock edge.
 
 Implementation
 --------------
@@ -793,6 +823,15 @@ hold the old path then.
      - in
      - 1
      - the buffer has room for 16 records
+   * - ``dec_pd_stop``
+     - in
+     - 1
+     - decode sent an exception micro-op, set until ``rec_ifu_kill``
+   * - ``dec_pd_drained``
+     - in
+     - 1
+     - decode takes its last buffered record this cycle without an
+       exception micro-op
    * - ``pd_rec_early``
      - out
      - ``clw_early_redirect_t``
@@ -818,6 +857,10 @@ hold the old path then.
      - in, in, out
      - as above
      - buffer write port
+   * - ``dec_pd_stop``, ``dec_pd_drained``
+     - out
+     - 1, 1
+     - as above, ``dec_pd_stop`` also halts the I-cache
    * - ``dec_uopq_valid``, ``dec_uopq_uop``
      - out
      - 8, ``clw_uop_t [8]``
@@ -854,8 +897,11 @@ Notes on timing:
   against the predicted target run in parallel with it, and only the
   selections of the first jump and of the last instruction wait for it.
 - ``pd_rec_early`` is registered to keep the recovery arbitration off the
-  predecode path. Predecode already drops blocks from the cycle after the
-  redirect is raised, so the register costs no wrong-path micro-op.
+  predecode path. Predecode holds every block from the cycle after the
+  redirecting block is written, so the register costs no wrong-path
+  micro-op.
+- ``dec_pd_drained`` is combinational from the decode run selection and
+  only loads the ``pd_rec_early`` register. ``dec_pd_stop`` is a flop.
 - The micro-op lanes are registered and load only when the queue is ready,
   so ``uopq_dec_ready`` is an enable and no combinational path runs from
   the queue back into the buffer pointers.
@@ -906,7 +952,15 @@ Alignment, Fetch faults and Early redirect rules above, which takes control
 transfer kinds from the model decoder. Each path of blocks follows the
 redirects, sends wrong-path blocks that must be dropped, and ends in an
 exception or a kill. Every early redirect case, a carried straddle and an
-exception must each be reached.
+exception must each be reached. The testbench stands in for decode on
+``dec_pd_drained``, which it holds low for 0 to 2 cycles before each early
+redirect.
+
+A directed case runs first: an illegal word (``0x1234500b``) at
+``0x80000000``, then ``c.nop``, then a ``c.j`` that the block did not
+predict, followed by the next window. Decode reports its stop one cycle
+after the block is written. No early redirect may be raised, and no later
+block may be taken or delivered until the kill.
 
 Results
 ~~~~~~~

@@ -138,6 +138,17 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_predecode``
      - ``clw_recover``
      - early redirect request
+   * - ``dec_pd_stop`` (``dec_icache_stop`` at the I-cache)
+     - 1
+     - ``clw_decode``
+     - ``clw_predecode``, ``clw_icache``
+     - decode sent an exception micro-op, set until ``rec_ifu_kill``
+   * - ``dec_pd_drained``
+     - 1
+     - ``clw_decode``
+     - ``clw_predecode``
+     - decode takes its last buffered record this cycle without an exception
+       micro-op
    * - ``dec_uopq_valid``, ``dec_uopq_uop``, ``uopq_dec_ready``
      - ``logic [8]``, ``clw_uop_t [8]``
      - ``clw_decode``

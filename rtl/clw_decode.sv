@@ -10,6 +10,8 @@ module clw_decode
     input clw_slot_count_t pd_dec_count,
     input clw_pd_inst_t [PD_SLOTS-1:0] pd_dec_inst,
     output logic dec_pd_ready,
+    output logic dec_pd_stop,
+    output logic dec_pd_drained,
 
     // MICRO-OP QUEUE
     output logic [UOP_LANES-1:0] dec_uopq_valid,
@@ -21,6 +23,7 @@ module clw_decode
 );
 
   localparam int unsigned LANE_SUM_WIDTH = 4;  // up to 12 micro-ops from six AMOs
+  localparam int unsigned LANE_INDEX_WIDTH = $clog2(DECODE_WIDTH);
 
   // INSTRUCTION BUFFER
   logic [IBUF_COUNT_WIDTH-1:0] ibuf_count;
@@ -169,6 +172,19 @@ module clw_decode
   end
 
   assign ibuf_clear = rec_ifu_kill || take_exception;
+
+  // FEEDBACK TO PREDECODE
+  // A fusion head left alone at the end of the buffer counts as drained,
+  // because its successor only arrives with the next block and a lui or
+  // auipc never becomes an exception micro-op.
+  logic [IBUF_COUNT_WIDTH-1:0] left_count;
+  logic left_held;
+
+  assign left_count = ibuf_count - pop_count;
+  assign left_held = (left_count == IBUF_COUNT_WIDTH'(1)) &&
+      (pop_count < IBUF_COUNT_WIDTH'(DECODE_WIDTH)) && hold_head[pop_count[LANE_INDEX_WIDTH-1:0]];
+  assign dec_pd_stop = stopped_q;
+  assign dec_pd_drained = !stopped_q && !take_exception && ((left_count == '0) || left_held);
 
   // LANE PACKING
   // Each output lane picks one decoder lane, and the store half of an AMO

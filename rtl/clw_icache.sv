@@ -29,6 +29,9 @@ module clw_icache
     output clw_fetch_block_t icache_pd_block,
     input  logic             pd_icache_ready,
 
+    // DECODE
+    input logic dec_icache_stop,
+
     // ITLB
     output logic                               icache_itlb_valid_f0,
     output clw_pc_t                            icache_itlb_vaddr_f0,
@@ -311,7 +314,7 @@ module clw_icache
   logic new_need_next;
   logic new_separate;
 
-  assign f0_blocked = write_now || !ifu_init_done || halt_q || redirect_any;
+  assign f0_blocked = write_now || !ifu_init_done || halt_q || dec_icache_stop || redirect_any;
   assign extra_go = extra_pending_q && !f0_blocked;
   assign replay_go = replay_found && !extra_pending_q && !f0_blocked;
   assign fetch_ftq_ready = !f0_blocked && !extra_pending_q && !replay_found
@@ -544,7 +547,8 @@ module clw_icache
   assign icache_pd_block.next_exc_cause = view_next.exc_cause;
 
   assign pop = view_ready && pd_icache_ready;
-  assign halt_now = pop && view_fault;
+  // Decode stops after an illegal instruction, which the I-cache cannot see.
+  assign halt_now = (pop && view_fault) || dec_icache_stop;
   assign clear_all = redirect_any || halt_now;
 
   // RETURN QUEUE POINTERS

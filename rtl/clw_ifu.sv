@@ -252,6 +252,7 @@ module clw_ifu
   logic itlb_icache_exc_valid_f1;
   clw_exc_cause_e itlb_icache_exc_cause_f1;
   logic itlb_icache_busy;
+  logic dec_icache_stop;
   // The micro-op cache that will take I-cache evictions is not built yet.
   /* verilator lint_off UNUSEDSIGNAL */
   logic icache_uopc_evict_valid;
@@ -296,6 +297,7 @@ module clw_ifu
       .icache_pd_valid         (icache_pd_valid),
       .icache_pd_block         (icache_pd_block),
       .pd_icache_ready         (pd_icache_ready),
+      .dec_icache_stop         (dec_icache_stop),
       .icache_itlb_valid_f0    (icache_itlb_valid_f0),
       .icache_itlb_vaddr_f0    (icache_itlb_vaddr_f0),
       .itlb_icache_miss_f1     (itlb_icache_miss_f1),
@@ -326,6 +328,10 @@ module clw_ifu
   clw_decode_pkg::clw_slot_count_t pd_dec_count;
   clw_decode_pkg::clw_pd_inst_t [clw_decode_pkg::PD_SLOTS-1:0] pd_dec_inst;
   logic dec_pd_ready;
+  logic dec_pd_stop;
+  logic dec_pd_drained;
+
+  assign dec_icache_stop = dec_pd_stop;
 
   clw_predecode u_predecode (
       .clk                   (clk),
@@ -336,6 +342,8 @@ module clw_ifu
       .pd_dec_count          (pd_dec_count),
       .pd_dec_inst           (pd_dec_inst),
       .dec_pd_ready          (dec_pd_ready),
+      .dec_pd_stop           (dec_pd_stop),
+      .dec_pd_drained        (dec_pd_drained),
       .pd_rec_early          (pd_rec_early),
       .rec_ifu_kill          (rec_ifu_kill),
       .rec_ifu_redirect_valid(rec_ifu_redirect.valid)
@@ -347,6 +355,8 @@ module clw_ifu
       .pd_dec_count  (pd_dec_count),
       .pd_dec_inst   (pd_dec_inst),
       .dec_pd_ready  (dec_pd_ready),
+      .dec_pd_stop   (dec_pd_stop),
+      .dec_pd_drained(dec_pd_drained),
       .dec_uopq_valid(dec_uopq_valid),
       .dec_uopq_uop  (dec_uopq_uop),
       .uopq_dec_ready(uopq_dec_ready),

@@ -15,6 +15,8 @@ module clw_predecode
     output clw_slot_count_t pd_dec_count,
     output clw_pd_inst_t [PD_SLOTS-1:0] pd_dec_inst,
     input logic dec_pd_ready,
+    input logic dec_pd_stop,
+    input logic dec_pd_drained,
 
     // RECOVERY
     output clw_early_redirect_t pd_rec_early,
@@ -96,6 +98,8 @@ module clw_predecode
   logic [15:0] carry_half_q;
   clw_pc_t carry_pc_q;
   clw_ftq_idx_t carry_ftq_idx_q;
+  logic early_pending_q;  // early redirect found, wait until decode drains
+  clw_early_redirect_t early_q;
   logic wait_redirect_q;  // early redirect raised, drop blocks until it is applied
   logic stopped_q;  // exception delivered, drop blocks until a kill
 
@@ -103,7 +107,8 @@ module clw_predecode
   // The I-cache hands over its f1 result in the same cycle, so the window is
   // registered here and predecode works on it in the next cycle. Nothing is
   // loaded while a redirect is applied, because f0 and f1 still hold the old
-  // path in that cycle.
+  // path in that cycle. While an early redirect waits for decode, the
+  // registered block is held rather than dropped.
   logic fetch_valid_q;
   clw_fetch_block_t fetch_q;
   logic drop_block;
@@ -111,11 +116,12 @@ module clw_predecode
   logic fetch_load;
   logic accept_block;
 
-  assign drop_block = wait_redirect_q || stopped_q || rec_ifu_redirect_valid;
-  assign fetch_take = fetch_valid_q && (drop_block || dec_pd_ready);
-  assign pd_icache_ready = !rec_ifu_redirect_valid && (!fetch_valid_q || fetch_take);
+  assign drop_block = wait_redirect_q || stopped_q || dec_pd_stop || rec_ifu_redirect_valid;
+  assign fetch_take = fetch_valid_q && (drop_block || (dec_pd_ready && !early_pending_q));
+  assign pd_icache_ready = !rec_ifu_redirect_valid && !dec_pd_stop && !early_pending_q &&
+      (!fetch_valid_q || fetch_take);
   assign fetch_load = icache_pd_valid && pd_icache_ready;
-  assign accept_block = fetch_valid_q && !drop_block && dec_pd_ready;
+  assign accept_block = fetch_valid_q && !drop_block && dec_pd_ready && !early_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,27 +542,41 @@ module clw_predecode
   end
 
   // REGISTERS
+  // An early redirect is raised only once decode has taken every record up to
+  // it without an exception micro-op. An illegal instruction is only found by
+  // the decoders, and it may sit in the same block or in an older one.
+  logic early_raise;
+
+  assign early_raise = early_pending_q && dec_pd_drained;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       straddle_q <= STRADDLE_NONE;
+      early_pending_q <= 1'b0;
       wait_redirect_q <= 1'b0;
       stopped_q <= 1'b0;
       pd_rec_early <= '0;
     end else if (rec_ifu_kill) begin
       straddle_q <= STRADDLE_NONE;
+      early_pending_q <= 1'b0;
       wait_redirect_q <= 1'b0;
       stopped_q <= 1'b0;
       pd_rec_early <= '0;
     end else begin
-      pd_rec_early <= accept_block ? early : '0;
+      pd_rec_early <= early_raise ? early_q : '0;
       // A carry survives the redirect that predecode raised itself, because
       // that redirect restarts fetch at the next window to complete it.
       if (accept_block) begin
         straddle_q <= straddle_next;
-      end else if (rec_ifu_redirect_valid && !wait_redirect_q) begin
+      end else if (rec_ifu_redirect_valid && !wait_redirect_q && !early_pending_q) begin
         straddle_q <= STRADDLE_NONE;
       end
       if (accept_block && early.valid) begin
+        early_pending_q <= 1'b1;
+      end else if (early_raise || dec_pd_stop) begin
+        early_pending_q <= 1'b0;
+      end
+      if (early_raise) begin
         wait_redirect_q <= 1'b1;
       end else if (rec_ifu_redirect_valid) begin
         wait_redirect_q <= 1'b0;
@@ -568,6 +588,9 @@ module clw_predecode
   end
 
   always_ff @(posedge clk) begin
+    if (accept_block && early.valid) begin
+      early_q <= early;
+    end
     if (accept_block && (straddle_next == STRADDLE_CARRY)) begin
       carry_half_q <= halfword[POSITIONS-1];
       carry_pc_q <= inst_pc[POSITIONS-1];

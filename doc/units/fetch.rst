@@ -55,7 +55,8 @@ f0 takes one access a cycle, chosen in this order:
 
 ``fetch_ftq_ready`` is high only when the new block would win, the return
 queue has a free entry, ``ifu_init_done`` is set, fetch is not halted after
-a fault, and neither ``rec_ifu_kill`` nor ``rec_ifu_redirect.valid`` is set.
+a fault or by ``dec_icache_stop``, and neither ``rec_ifu_kill`` nor
+``rec_ifu_redirect.valid`` is set.
 A line write therefore costs one f0 cycle per miss.
 
 Return queue
@@ -89,7 +90,9 @@ A block is complete when both parts are done. ``rec_ifu_kill`` and
 entry at the clock edge, whatever the redirect source. After a block with a
 fault on the window or on the next halfword is taken by predecode, every
 younger entry is cleared and f0 takes nothing until the next kill or
-redirect.
+redirect. Decode stops the same way after an illegal instruction, which the
+I-cache cannot see. While ``dec_icache_stop`` is set, every entry is cleared
+and f0 takes nothing.
 
 Next halfword
 -------------

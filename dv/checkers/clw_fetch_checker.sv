@@ -10,6 +10,7 @@ module clw_fetch_checker
     input clw_fetch_block_t icache_pd_block,
     input logic pd_icache_ready,
     input logic redirect_any,
+    input logic dec_icache_stop,
     input logic [RQ_ENTRIES-1:0] rq_valid_q,
     input logic [$clog2(RQ_ENTRIES):0] rq_count_q
 );
@@ -20,14 +21,17 @@ module clw_fetch_checker
 
   // HANDSHAKE
   assert property (@(posedge clk) disable iff (!rst_n)
-    icache_pd_valid && !pd_icache_ready && !redirect_any |=> icache_pd_valid)
+    icache_pd_valid && !pd_icache_ready && !redirect_any && !dec_icache_stop |=> icache_pd_valid)
   else $error("offered block withdrawn before predecode took it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    icache_pd_valid && !pd_icache_ready && !redirect_any |=> $stable(
+    icache_pd_valid && !pd_icache_ready && !redirect_any && !dec_icache_stop |=> $stable(
       icache_pd_block
   ))
   else $error("offered block changed before predecode took it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dec_icache_stop |=> !icache_pd_valid)
+  else $error("block offered after decode stopped");
 
   // RETURN QUEUE
   assert property (@(posedge clk) disable iff (!rst_n) rq_count_q <= ($clog2(
@@ -55,6 +59,7 @@ bind clw_icache clw_fetch_checker #(
     .icache_pd_block(icache_pd_block),
     .pd_icache_ready(pd_icache_ready),
     .redirect_any(redirect_any),
+    .dec_icache_stop(dec_icache_stop),
     .rq_valid_q(rq_valid_q),
     .rq_count_q(rq_count_q)
 );

@@ -17,6 +17,8 @@ module clw_predecode_checker
     input logic [1:0] straddle_q,
     input clw_pc_t carry_pc_q,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic dec_pd_stop,
+    input logic early_pending_q,
     input logic wait_redirect_q,
     input logic stopped_q,
     input logic accept_block
@@ -46,15 +48,20 @@ module clw_predecode_checker
   else $error("two early redirects in consecutive cycles");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (wait_redirect_q || stopped_q || rec_ifu_redirect_valid) |-> pd_dec_count == '0)
+    (early_pending_q || wait_redirect_q || stopped_q || dec_pd_stop || rec_ifu_redirect_valid) |->
+      pd_dec_count == '0)
   else $error("predecode delivered a block it should drop");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (wait_redirect_q || stopped_q) && !rec_ifu_redirect_valid |-> pd_icache_ready)
+    (wait_redirect_q || stopped_q) && !dec_pd_stop && !rec_ifu_redirect_valid |-> pd_icache_ready)
   else $error("predecode stalls the I-cache while dropping");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_ifu_kill |=> !pd_rec_early.valid && !wait_redirect_q && !stopped_q)
+    dec_pd_stop |-> !pd_rec_early.valid && !pd_icache_ready)
+  else $error("predecode redirects or takes a block after decode stopped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_ifu_kill |=> !pd_rec_early.valid && !early_pending_q && !wait_redirect_q && !stopped_q)
   else $error("predecode state survived a kill");
 
   assert property (@(posedge clk) disable iff (!rst_n) !fetch_valid |-> pd_dec_count == '0)
@@ -76,6 +83,8 @@ bind clw_predecode clw_predecode_checker u_predecode_checker (
     .rec_ifu_redirect_valid(rec_ifu_redirect_valid),
     .straddle_q(straddle_q),
     .carry_pc_q(carry_pc_q),
+    .dec_pd_stop(dec_pd_stop),
+    .early_pending_q(early_pending_q),
     .wait_redirect_q(wait_redirect_q),
     .stopped_q(stopped_q),
     .accept_block(accept_block)

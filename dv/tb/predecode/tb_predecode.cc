@@ -359,6 +359,8 @@ class Testbench {
     top_->rst_n = 0;
     top_->icache_pd_valid = 0;
     top_->dec_pd_ready = 0;
+    top_->dec_pd_stop = 0;
+    top_->dec_pd_drained = 1;
     top_->rec_ifu_kill = 0;
     top_->rec_ifu_redirect_valid = 0;
     top_->eval();
@@ -667,10 +669,99 @@ class Testbench {
       }
     }
     records_ += static_cast<uint64_t>(count);
-    pending_early_ = expected.early;
     clock();
+    if (expected.early.valid) {
+      drain(expected.early);
+    }
     idle(static_cast<int>(random_below(2)));
   }
+
+  // Decode takes the buffered records before predecode raises the redirect
+  void drain(const Early& early) {
+    const int wait = static_cast<int>(random_below(3));
+    for (int cycle = 0; cycle <= wait; ++cycle) {
+      top_->dec_pd_drained = cycle == wait;
+      top_->dec_pd_ready = chance(80);
+      top_->eval();
+      if (top_->pd_icache_ready || top_->pd_dec_count != 0) {
+        error("predecode moves a block while an early redirect waits for decode");
+      }
+      if (cycle == wait) {
+        pending_early_ = early;
+      }
+      clock();
+    }
+    top_->dec_pd_drained = 1;
+  }
+
+ public:
+  // An illegal word, c.nop and an unpredicted c.j in one block. Decode takes
+  // the illegal word as soon as the block is written, so predecode must raise
+  // no redirect for the c.j and take no later block until the kill.
+  void illegal_before_jump() {
+    reference_.reset();
+    Block block;
+    block.ftq_idx = static_cast<uint8_t>(ftq_idx_);
+    ftq_idx_ = (ftq_idx_ + 1) % 48;
+    block.start_pc = kCodeBase;
+    for (int position = 0; position < 16; ++position) {
+      block.data[position] = 0x0001;  // c.nop
+    }
+    block.data[0] = 0x500b;  // 0x1234500b, custom-0 opcode
+    block.data[1] = 0x1234;
+    block.data[3] = 0xa021;  // c.j +8
+    block.next_data = 0x0001;
+    const Reference::Result expected = reference_.process(block);
+    if (!expected.early.valid) {
+      error("directed block raises no early redirect in the reference");
+    }
+
+    drive_block(block);
+    top_->icache_pd_valid = 1;
+    top_->dec_pd_ready = 1;
+    top_->eval();
+    clock();
+    top_->eval();
+    if (top_->pd_dec_count != static_cast<int>(expected.records.size())) {
+      error("directed block: " + std::to_string(top_->pd_dec_count) + " records, expected " +
+            std::to_string(expected.records.size()));
+    }
+    clock();
+
+    Block next = block;
+    next.ftq_idx = static_cast<uint8_t>(ftq_idx_);
+    ftq_idx_ = (ftq_idx_ + 1) % 48;
+    next.start_pc = kCodeBase + 32;
+    drive_block(next);
+    for (int cycle = 0; cycle < 6; ++cycle) {
+      top_->dec_pd_drained = 0;
+      top_->dec_pd_stop = cycle > 0;
+      top_->dec_pd_ready = 1;
+      top_->icache_pd_valid = 1;
+      top_->eval();
+      if (top_->pd_icache_ready) {
+        error("predecode takes a block after decode met an illegal instruction");
+      }
+      if (top_->pd_dec_count != 0) {
+        error("predecode delivers records after decode met an illegal instruction");
+      }
+      clock();
+    }
+
+    top_->rec_ifu_kill = 1;
+    top_->eval();
+    clock();
+    top_->rec_ifu_kill = 0;
+    top_->dec_pd_stop = 0;
+    top_->dec_pd_drained = 1;
+    top_->icache_pd_valid = 0;
+    ++directed_;
+    redirect();
+  }
+
+  uint64_t directed() const { return directed_; }
+
+ private:
 
   void idle(int cycles) {
     top_->icache_pd_valid = 0;
@@ -765,6 +856,7 @@ class Testbench {
   uint64_t carries_ = 0;
   uint64_t exceptions_ = 0;
   uint64_t resets_ = 0;
+  uint64_t directed_ = 0;
   uint64_t reasons_[Reference::kReasons] = {};
   int errors_ = 0;
   bool trace_ = false;
@@ -791,6 +883,7 @@ int main(int argc, char** argv) {
       tb.set_trace(true);
     }
   }
+  tb.illegal_before_jump();
   for (uint32_t path = 0; path < paths; ++path) {
     tb.run_path(1 + static_cast<int>(tb.random_below(40)));
   }
@@ -810,6 +903,7 @@ int main(int argc, char** argv) {
     tb.error("no carried straddle, exception or reset in traffic");
   }
   std::printf("  resets in traffic %" PRIu64 "\n", tb.resets());
+  std::printf("  illegal instruction before a jump %" PRIu64 "\n", tb.directed());
 #if VM_COVERAGE
   Verilated::threadContextp()->coveragep()->write("coverage.dat");
 #endif
