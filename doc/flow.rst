@@ -155,6 +155,26 @@ the reason it is equivalent. A unit joins ``dv/mutants/ci_tests.txt``, and
 so CI, once its own tests pass and none of its rows survives. ``MUTANT_JOBS``
 sets how many mutants run at once (2 by default, 4 in CI).
 
+Two rows are waived as equivalent, with the reasons below, which come from
+reading the RTL. eqy and a Yosys induction were tried on ``m030`` at full
+size and did not finish within 15 minutes, so neither waiver rests on a proof
+yet, and ``m020`` was not tried.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - row
+     - reason
+   * - ``m020``
+     - the default of ``fb_free_idx`` in ``clw_icache`` is read only when
+       ``fb_free_found`` is set, and then the search has overwritten it.
+       ``fill_alloc_idx`` is ignored by the fill buffers without
+       ``fill_alloc_valid``
+   * - ``m030``
+     - ``op_pop`` in ``clw_ras`` is read only together with ``op_apply``, and
+       both branches that set ``op_apply`` also set ``op_pop``
+
 Coverage
 --------
 

@@ -93,6 +93,7 @@ module tb_icache;
       .rst_n                   (rst_n),
       .ifu_init_done           (ifu_init_done),
       .flush                   (flush),
+      .dec_icache_stop         (1'b0),
       .rec_ifu_kill            (rec_ifu_kill),
       .rec_ifu_redirect        (rec_ifu_redirect),
       .ftq_fetch_valid         (ftq_fetch_valid),
