@@ -199,8 +199,10 @@ them.
      - A back-end flush had no correct source for restoring the histories
        and the return stack.
      - high
-     - Fixed. Committed copies advance at commit and are restored by a
-       flush after that cycle's retirements and resolutions.
+     - Fixed. A flush is applied after that cycle's resolutions and
+       retirements. It restores the kept block's checkpoint plus that
+       block's final end when the block has not committed yet, and the
+       committed copies, advanced at commit, when no block is kept.
      - ``indirect_interrupts``, ``loops_short_interrupts``,
        ``fused_call_interrupt`` and ``main_call_interrupt`` (an interrupt
        right after a fused call), the ``mispredict_retire_flush`` runs, and
