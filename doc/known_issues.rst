@@ -32,6 +32,11 @@ when they fail, and they do not fail the target. Every other failure does.
      - missed target
      - best figure 5.99 (``make test``, run ``loops``), limited by the
        decoder path until the micro-op cache exists
+   * - 6 micro-ops a cycle from the decoders
+     - missed target
+     - best figure 5.95 (``make test``, run ``straight``), averaged over the
+       whole run with its start-up and I-cache misses. The decoder
+       testbench measured 5.93 on 32-bit code and 5.96 on RVC code
    * - redirect within 8 cycles on a micro-op cache hit
      - not measured
      - the micro-op cache is not built

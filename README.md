@@ -106,7 +106,7 @@ every run's figures). Targets are those of the requirements.
 | --- | --- | --- | --- |
 | micro-ops per cycle, loop kernel, rename always ready | 7.2 | 5.99, missed | `loops` |
 | micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 5.94, 5.89, 5.40 | `ubtb16`, `ubtb32`, `ubtb40` |
-| micro-ops per cycle from the decoders, straight-line code | 6 | 5.95 | `straight` |
+| micro-ops per cycle from the decoders, straight-line code | 6 | 5.95 over the whole run, missed | `straight` |
 | conditional MPKI over the program suite against the model | within 3% | 11.329 against 11.225 (+0.9%) | `top_target_mpki` |
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 11 | every run without options |
 | redirect to first correct-path micro-op, micro-op cache hit | 8 cycles | not measured, no micro-op cache | |
