@@ -70,6 +70,15 @@ elab: tools
 	@echo "elab: no latch, loop, undriven or multiply driven net in $(TOP)"
 
 # TESTS
+# $(call sv_bench,TOP,DIR,SOURCES) builds a SystemVerilog bench into DIR and
+# prints its build log only when the build fails.
+define sv_bench
+@mkdir -p $(2)
+$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module $(1) \
+  -Mdir $(2) $(3) > $(2).build.log 2>&1 || \
+  { cat $(2).build.log; exit 1; }
+endef
+
 -include $(wildcard dv/tb/*/run.mk)
 include dv/model/model.mk
 -include dv/harness/harness.mk

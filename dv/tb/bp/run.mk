@@ -12,22 +12,13 @@ NPC_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_npc.sv dv/tb/bp/tb_npc.sv
 .PHONY: test_bp
 
 $(BP_TB_DIR)/Vtb_bp: $(BP_TB_SOURCES)
-	@mkdir -p $(BP_TB_DIR)
-	$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_bp \
-	  -Mdir $(BP_TB_DIR) $(BP_TB_SOURCES) > $(BP_TB_DIR).build.log 2>&1 || \
-	  { cat $(BP_TB_DIR).build.log; exit 1; }
+	$(call sv_bench,tb_bp,$(BP_TB_DIR),$(BP_TB_SOURCES))
 
 $(BP_TB_DIR)/btb/Vtb_btb: $(BTB_TB_SOURCES)
-	@mkdir -p $(BP_TB_DIR)/btb
-	$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_btb \
-	  -Mdir $(BP_TB_DIR)/btb $(BTB_TB_SOURCES) > $(BP_TB_DIR)/btb.build.log 2>&1 || \
-	  { cat $(BP_TB_DIR)/btb.build.log; exit 1; }
+	$(call sv_bench,tb_btb,$(BP_TB_DIR)/btb,$(BTB_TB_SOURCES))
 
 $(BP_TB_DIR)/npc/Vtb_npc: $(NPC_TB_SOURCES)
-	@mkdir -p $(BP_TB_DIR)/npc
-	$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_npc \
-	  -Mdir $(BP_TB_DIR)/npc $(NPC_TB_SOURCES) > $(BP_TB_DIR)/npc.build.log 2>&1 || \
-	  { cat $(BP_TB_DIR)/npc.build.log; exit 1; }
+	$(call sv_bench,tb_npc,$(BP_TB_DIR)/npc,$(NPC_TB_SOURCES))
 
 # Every bench runs even when an earlier one fails, and any failure fails the target.
 test_bp: $(BP_TB_DIR)/Vtb_bp $(BP_TB_DIR)/btb/Vtb_btb $(BP_TB_DIR)/npc/Vtb_npc

@@ -7,10 +7,7 @@ FTQ_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1r1w.sv $(wildcard $(RTL)/fak
 .PHONY: test_ftq
 
 $(FTQ_TB_DIR)/Vtb_ftq: $(FTQ_TB_SOURCES)
-	@mkdir -p $(FTQ_TB_DIR)
-	$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_ftq \
-	  -Mdir $(FTQ_TB_DIR) $(FTQ_TB_SOURCES) > $(FTQ_TB_DIR).build.log 2>&1 || \
-	  { cat $(FTQ_TB_DIR).build.log; exit 1; }
+	$(call sv_bench,tb_ftq,$(FTQ_TB_DIR),$(FTQ_TB_SOURCES))
 
 test_ftq: $(FTQ_TB_DIR)/Vtb_ftq
 	$(FTQ_TB_DIR)/Vtb_ftq $(SIM_FLAGS)

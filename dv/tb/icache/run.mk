@@ -7,10 +7,7 @@ ICACHE_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fa
 .PHONY: test_icache
 
 $(ICACHE_TB_DIR)/Vtb_icache: $(ICACHE_TB_SOURCES)
-	@mkdir -p $(ICACHE_TB_DIR)
-	$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_icache \
-	  -Mdir $(ICACHE_TB_DIR) $(ICACHE_TB_SOURCES) > $(ICACHE_TB_DIR).build.log 2>&1 || \
-	  { cat $(ICACHE_TB_DIR).build.log; exit 1; }
+	$(call sv_bench,tb_icache,$(ICACHE_TB_DIR),$(ICACHE_TB_SOURCES))
 
 test_icache: $(ICACHE_TB_DIR)/Vtb_icache
 	$(ICACHE_TB_DIR)/Vtb_icache $(SIM_FLAGS)

@@ -5,10 +5,7 @@ RAS_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1r1w.sv $(wildcard $(RTL)/fak
 .PHONY: test_ras
 
 $(RAS_TB_DIR)/Vtb_ras: $(RAS_TB_SOURCES)
-	@mkdir -p $(RAS_TB_DIR)
-	$(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_ras \
-	  -Mdir $(RAS_TB_DIR) $(RAS_TB_SOURCES) > $(RAS_TB_DIR).build.log 2>&1 || \
-	  { cat $(RAS_TB_DIR).build.log; exit 1; }
+	$(call sv_bench,tb_ras,$(RAS_TB_DIR),$(RAS_TB_SOURCES))
 
 test_ras: $(RAS_TB_DIR)/Vtb_ras
 	$(RAS_TB_DIR)/Vtb_ras $(SIM_FLAGS)
