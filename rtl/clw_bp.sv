@@ -295,8 +295,8 @@ module clw_bp
     end
     bp_ftq_pred_s2.btb_hit = s2_btb_hit_q;
     bp_ftq_pred_s2.btb_way = s2_btb_way_q;
-    bp_ftq_pred_s2.meta[2*BTB_SLOTS-1:0] = s2_ctr_q;
-    bp_ftq_pred_s2.meta[10*BTB_SLOTS-1:2*BTB_SLOTS] = s2_writes_q;
+    bp_ftq_pred_s2.meta.tage.base_ctr = s2_ctr_q;
+    bp_ftq_pred_s2.meta.tage.base_writes = s2_writes_q;
   end
 
   always_comb begin

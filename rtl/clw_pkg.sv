@@ -201,9 +201,17 @@ package clw_pkg;
   // PREDICTION RECORDS
   localparam int unsigned BTB_WAYS = 4;
   localparam int unsigned BTB_SLOTS = 2;
-  localparam int unsigned BP_META_WIDTH = 64;
+  localparam int unsigned BASE_WRITES_WIDTH = 8;
 
-  typedef logic [BP_META_WIDTH-1:0] clw_bp_meta_t;  // opaque to the FTQ
+  // PREDICTOR METADATA
+  // Each predictor keeps here what its update needs. The FTQ stores the
+  // record without looking into it.
+  typedef struct packed {
+    logic [BTB_SLOTS-1:0][1:0] base_ctr;  // base counters as read
+    logic [BTB_SLOTS-1:0][BASE_WRITES_WIDTH-1:0] base_writes;  // bank write counts at the read
+  } clw_tage_meta_t;
+
+  typedef struct packed {clw_tage_meta_t tage;} clw_bp_meta_t;
 
   typedef struct packed {
     logic valid;

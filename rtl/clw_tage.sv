@@ -167,8 +167,8 @@ module clw_tage
     // cycle. It is trusted only if no change to it has come since, which the
     // change count taken with it and the log of recent changes show. A stale
     // counter would otherwise skip the step back up after a loop exit.
-    assign predicted = ftq_bp_update.meta[2*s+:2];
-    assign since = writes_q - ftq_bp_update.meta[2*BTB_SLOTS+WRITES_WIDTH*s+:WRITES_WIDTH];
+    assign predicted = ftq_bp_update.meta.tage.base_ctr[s];
+    assign since = writes_q - ftq_bp_update.meta.tage.base_writes[s];
 
     always_comb begin
       written = since > writes_t'(LOG_DEPTH);
