@@ -285,6 +285,16 @@ predictor units. These internal signals carry fixed names.
 In the cycle ``bp_obs_restart_s0`` is set, these values must equal the
 model's state after the redirecting instruction.
 
+Micro-op cache
+--------------
+
+Not built yet.
+
+Prefetch
+--------
+
+Not built yet.
+
 Rules for units not built yet
 -----------------------------
 

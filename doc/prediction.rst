@@ -125,6 +125,26 @@ resolved moves its counter one step towards the outcome, saturating at 0 and
 2 (weakly taken). Counters belong to the slot position, so a branch that moves
 from slot 0 to slot 1 does not take its counter along.
 
+Tagged tables
+-------------
+
+Not built yet.
+
+Statistical corrector
+---------------------
+
+Not built yet.
+
+Loop predictor
+--------------
+
+Not built yet.
+
+Indirect predictor
+------------------
+
+Not built yet.
+
 Branch target buffer
 --------------------
 
