@@ -133,7 +133,102 @@ Not built yet.
 Statistical corrector
 ---------------------
 
-Not built yet.
+The corrector sums nine signed counters for each conditional slot and may
+reverse the direction that TAGE gives. Every counter is 6 bits, from -32 to
+31, and enters the sum centered as ``2c + 1``, so no counter is ever neutral
+and the sum ``S`` is always odd. Counters start at 0 after the init sweep.
+
+The nine counters of slot ``s`` (0 or 1) of the block at ``a`` come from the
+tables below. ``d`` is the TAGE direction of the slot and ``k`` its TAGE
+confidence. With ``c`` the signed counter that gave TAGE its direction,
+``k = c`` when ``c >= 0`` and ``k = -1 - c`` otherwise, which gives 0 to 3 for
+a tagged 3-bit counter. A base counter ``b`` is read as ``c = b - 2``, so it
+gives 0 (``b`` of 1 or 2) or 1 (``b`` of 0 or 3).
+
+With ``q = a[9:1] ^ a[18:10]`` and ``l`` the local history of the block
+(below), the indices are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - table
+     - entries
+     - entry of slot ``s``
+   * - bias 0
+     - 256 x 2 x 8
+     - row ``a[8:1]``, slot ``s``, column ``{d, k}``
+   * - bias 1
+     - 256 x 2 x 8
+     - row ``a[8:1] ^ p[7:0]``, slot ``s``, column ``{d, k}``
+   * - global 1 to 4
+     - 512 x 2 each
+     - ``q ^ F(h, L, 9)``, slot ``s``, with ``L`` of 6, 11, 22 and 40
+   * - local 1 to 3
+     - 512 x 2 each
+     - ``q ^ F(l, M, 9)``, slot ``s``, with ``M`` of 5, 10 and 16
+
+``F`` is the fold of the folded-history rules, applied to ``l`` in the same
+way as to ``h`` (``l[0]`` is the newest outcome). Both slots of a block use
+the same index and differ only in the slot, so a block reads one row of each
+table.
+
+Direction
+~~~~~~~~~
+
+Each bucket ``u`` of 16 has a threshold ``T[u]`` of 8 bits (0 to 255) and a
+7-bit signed counter ``C[u]`` (-64 to 63). Slot ``s`` of the block at ``a``
+uses bucket ``u = {a[7:5] ^ a[4:2], s}``, so the two slots of a block never
+share a bucket. After reset ``T`` is 35 and ``C`` is 0 in every bucket.
+
+The corrector direction is taken when ``S >= 0``. The sum clears the
+threshold when ``|S| > T[u]``, strictly greater. The slot's direction is then:
+
+- TAGE's direction ``d``, when the sum does not clear the threshold or the
+  corrector direction equals ``d``
+- the reverse of ``d``, when the sum clears the threshold and the corrector
+  direction differs from ``d``
+
+A sum exactly at the threshold never reverses TAGE. The loop predictor, when
+confident, overrides the result.
+
+Update
+~~~~~~
+
+When a block retires, each valid slot predicted as conditional whose branch
+was resolved trains the corrector, slot 0 before slot 1, with its outcome
+``t``. ``S``, ``d``, ``k`` and the indices are those of the
+prediction. The corrector was wrong when its direction (``S >= 0``) differs
+from ``t``. The sum was under threshold when ``|S| <= T[u]``, so a sum exactly
+at the threshold counts as under. When the corrector was wrong or the sum was
+under threshold:
+
+- each of the nine counters moves one step towards ``t`` (up when taken),
+  saturating at -32 and 31
+- ``C[u]`` counts up when the corrector was wrong and down otherwise
+
+``C[u]`` does not saturate. At 63, a count up sets it to 0 and raises
+``T[u]`` by one, unless ``T[u]`` is 255. At -64, a count down sets it to 0 and
+lowers ``T[u]`` by one, unless ``T[u]`` is 0. At either end ``C[u]`` returns
+to 0 even when ``T[u]`` cannot move. When the corrector was right and the sum
+cleared the threshold, nothing changes.
+
+Take a sum exactly at the threshold, ``|S| = T[u]``, in a bucket with ``C[u]``
+at one end of its range. The slot keeps TAGE's direction. If the corrector was
+wrong and ``C[u]`` is 63, the counters are trained, ``C[u]`` becomes 0 and
+``T[u]`` rises by one. If it was right and ``C[u]`` is -64, the counters are
+trained, ``C[u]`` becomes 0 and ``T[u]`` falls by one.
+
+Local history
+~~~~~~~~~~~~~
+
+The local history table holds 256 histories of 16 bits, one per block start,
+selected by ``a[8:1] ^ a[16:9]``. Every history starts at 0 after the init
+sweep. The prediction uses the history as it stands. When a block retires,
+each slot that trains the corrector shifts its outcome into the block's
+history, slot 0 first: ``l' = ((l << 1) | t) mod 2^16``. This happens whether
+or not the counters were trained. Global and path history are those of the
+previous sections, before the block.
 
 Loop predictor
 --------------
