@@ -101,10 +101,11 @@ Ports
      - leaf PPN, level, permissions, page fault, access fault
    * - ``perf_uopc_hit``, ``perf_uopc_miss``, ``perf_icache_miss``,
        ``perf_itlb_miss``, ``perf_mispredict``, ``perf_override``,
-       ``perf_early_redirect``
+       ``perf_early_redirect``, ``perf_prefetch_hit``
      - out
      - 1 each
-     - one-cycle event pulses for the core's counters
+     - one-cycle event pulses for the core's counters, see Performance
+       events
 
 Reset and init sweep
 --------------------
@@ -271,8 +272,11 @@ retired micro-op. The loop predictor's overlay is cleared.
      - the new ``csr_priv`` applies from the flush cycle on
    * - fence.i
      - every I-cache line and every micro-op cache line is invalidated,
-       every completed fill or prefetch buffer is emptied, and every fill or
-       prefetch buffer still in flight is poisoned so its data is never used
+       every completed fill or prefetch buffer is emptied (including one
+       writing its line into the cache in that cycle, whose write is
+       dropped), and every fill or prefetch buffer still in flight is
+       poisoned so its data is never used and its ID is reused only after
+       its last beat
    * - sfence.vma
      - ITLB entries matching the optional VA and ASID are invalidated, as for
        sfence.vma with those operands. The micro-op cache is invalidated
@@ -285,7 +289,10 @@ retired micro-op. The loop predictor's overlay is cleared.
 names them.
 
 A flush never cancels an AXI read or an L2 TLB request. An AXI fill in
-flight completes and writes the I-cache unless fence.i poisoned it. An L2 TLB
+flight completes and writes the I-cache unless fence.i poisoned it. A
+prefetch read in flight completes into its prefetch buffer, where a later
+demand miss can take it, unless fence.i poisoned it. The FTQ prefetch
+pointer restarts at the restart block with the fetch pointer. An L2 TLB
 response that arrives after a flush is accepted and fills the ITLB only if no
 sfence.vma or satp write came in between.
 
@@ -294,10 +301,43 @@ AXI4 read port
 
 Every read is a wrapping burst of 4 beats of 16 bytes (``arlen`` 3,
 ``arsize`` 4, ``arburst`` WRAP) for one 64-byte line, with the needed beat
-first. ``arid`` names the fill or prefetch buffer and is never reused before
-its last beat. Beats of different IDs can interleave. ``axi_rready`` is high
-in every cycle after reset. An ``rresp`` other than OKAY on any beat gives an
-instruction access fault on the line, and the line is not cached.
+first. ``arid`` names the buffer: 0 to 3 are the demand fill buffers and 4
+and 5 the prefetch buffers, which always start at beat 0. IDs 6 and 7 are
+never used. An ID is never reused before the last beat of its previous read,
+and at most one read per ID is outstanding. Beats of different IDs can
+interleave. ``axi_rready`` is high in every cycle after reset.
+
+An ``rresp`` other than OKAY on any beat of a demand read gives an
+instruction access fault on the line, and the line is not cached. An error on
+a prefetch read is never reported. The line is dropped, and a demand fetch of
+it reads the line again and faults only if that read fails.
+
+Performance events
+------------------
+
+Each event is a one-cycle pulse, at most one per cycle per output. The fetch
+events are counted as below. The predictor and recovery events are described
+with their units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - output
+     - pulses once for
+   * - ``perf_icache_miss``
+     - every demand read, that is every fill buffer allocated
+   * - ``perf_prefetch_hit``
+     - every prefetched line that a demand miss takes, at the first demand
+       access that finds it, whether the prefetch read is complete or still
+       in flight
+   * - ``perf_itlb_miss``
+     - every L2 TLB walk started by demand fetch
+
+A demand access that misses in the I-cache and finds its line in a fill
+buffer already allocated pulses neither ``perf_icache_miss`` nor
+``perf_prefetch_hit``. Demand misses that needed a read are the sum of the
+first two rows.
 
 L2 TLB port
 -----------
@@ -356,6 +396,14 @@ Meeting requests
      - resolutions (outcomes only), then retirements, then the flush
    * - flush while an AXI fill is in flight
      - the fill completes and writes the I-cache (not after fence.i)
+   * - flush while a prefetch read is in flight
+     - the read completes into its prefetch buffer (dropped after fence.i)
+   * - demand miss on a line whose prefetch read is in flight
+     - the demand waits for that read, and no second read is issued
+   * - demand miss and prefetch probe on one line in one cycle
+     - the demand read is issued, the prefetch is dropped
+   * - AXI error on a prefetch read
+     - not reported. A demand fetch of the line reads it again
    * - flush while an L2 TLB request is outstanding
      - the response is taken, and fills the ITLB unless sfence.vma or satp
        write intervened

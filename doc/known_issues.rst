@@ -57,8 +57,8 @@ when they fail, and they do not fail the target. Every other failure does.
        No loop overlay is checkpointed yet
    * - prefetch buffers and prefetch pointer
      - not built
-     - the fence.i rule for completed buffers is written in the
-       Microarchitecture notes (Rules for units not built yet)
+     - specified in Fetch, I-cache and ITLB (Prefetch) and in FTQ, return
+       stack and recovery (Pointers), with no RTL yet
    * - coverage, formal in CI and ``make pnr``
      - not built
      - these CI stages come once every unit runs at the top level. ``make

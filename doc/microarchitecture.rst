@@ -37,7 +37,8 @@ Units
    * - ``clw_itlb``
      - 48-entry ITLB and L2 TLB port
    * - ``clw_icache``
-     - fetch pipeline f0 and f1, 32 KiB I-cache, fill buffers, AXI4 master
+     - fetch pipeline f0 and f1, prefetch probe p0 and p1, 32 KiB I-cache,
+       fill and prefetch buffers, AXI4 master
    * - ``clw_predecode``
      - aligner, straddle, RVC expansion, control-transfer scan, early
        redirect
@@ -46,8 +47,8 @@ Units
    * - ``clw_uopq``
      - 64-entry micro-op queue and rename lanes
 
-The statistical corrector, loop predictor, indirect predictor, micro-op cache
-and prefetch buffers are not built yet.
+The statistical corrector, loop predictor, indirect predictor and micro-op
+cache are not built yet.
 
 ``clw_npc``, ``clw_btb`` and ``clw_tage`` are instantiated inside
 ``clw_bp`` rather than in ``clw_ifu``. Every link between them is internal to
@@ -128,6 +129,12 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_ftq``
      - ``clw_icache``
      - next predicted block at the fetch pointer
+   * - ``ftq_icache_prefetch_valid``, ``ftq_icache_prefetch_pc``,
+       ``ftq_icache_prefetch_idx``, ``icache_ftq_prefetch_ready``
+     - 1, ``clw_pc_t``, ``clw_ftq_idx_t``, 1
+     - ``clw_ftq``
+     - ``clw_icache``
+     - final block at the prefetch pointer
    * - ``icache_pd_valid``, ``icache_pd_block``, ``pd_icache_ready``
      - ``clw_fetch_block_t``
      - ``clw_icache``
@@ -184,8 +191,9 @@ The units also have links inside their own area, declared in the section of
   (``rec_ftq_*``, ``ftq_rec_*``, ``ftq_ras_*``, ``rec_ras_*``), see FTQ,
   return stack and recovery
 - the I-cache looks up the ITLB in f0 and receives the PPN or the fault in f1
-  (``icache_itlb_*_f0``, ``itlb_icache_*_f1``, ``itlb_icache_busy``), see
-  Fetch, I-cache and ITLB
+  (``icache_itlb_*_f0``, ``itlb_icache_*_f1``, ``itlb_icache_busy``), and
+  probes it for prefetch in p0 and p1 (``icache_itlb_probe_*``,
+  ``itlb_icache_probe_*``), see Fetch, I-cache and ITLB
 - predecode hands up to six aligned instructions a cycle to decode
   (``pd_dec_count``, ``pd_dec_inst``, ``dec_pd_ready``), see Predecode and
   decode
@@ -293,13 +301,36 @@ Not built yet.
 Prefetch
 --------
 
-Not built yet.
+Prefetch is driven by the FTQ. A prefetch pointer runs over the final blocks
+between the fetch and allocation pointers, and the I-cache probes the line of
+each block it is offered. A line that is not in the cache, a fill buffer or a
+prefetch buffer is read over AXI into one of two prefetch buffers. The line
+stays there until a demand miss takes it, which moves it into the cache, or
+until the buffer is reused.
+
+- The pointer only moves forward over final blocks. It never falls behind the
+  fetch pointer, and a redirect or flush moves it with the fetch pointer to
+  the restart block.
+- The probe has its own pipeline (p0 and p1) beside f0 and f1. It reads a
+  second copy of the tags and looks up the ITLB through a probe port, so it
+  never takes an f0 cycle from demand fetch.
+- The ITLB probe only reports a translation that is present and allowed. It
+  never starts a walk and never raises a fault. Anything else drops the
+  prefetch.
+- A prefetch is speculative. Its AXI error is never reported, and a fence.i
+  poisons it like a fill. A demand miss on a line whose prefetch is still in
+  flight waits for that read instead of issuing a second one.
+
+The rules, the buffer states and the outcome of every case in which demand
+fetch and prefetch meet on one line or buffer are given in Fetch, I-cache and
+ITLB (Prefetch). The pointer is described in FTQ, return stack and recovery
+(Pointers).
 
 Rules for units not built yet
 -----------------------------
 
-These rules hold for the micro-op cache and the prefetch buffers when they
-are built, and their tests join the run list then.
+These rules hold for the micro-op cache when it is built, and its tests join
+the run list then.
 
 - A predicted-taken block hits in the micro-op cache only if its cached
   micro-ops end with a control transfer of the predicted kind whose last
@@ -309,5 +340,3 @@ are built, and their tests join the run list then.
   address (after a satp write, for example) would deliver a non-branch
   followed by the wrong path, and the back end would see no control transfer
   to resolve.
-- fence.i invalidates every fill and prefetch buffer, completed or in flight,
-  including one being written into the I-cache in that cycle.

@@ -4,7 +4,8 @@ Fetch, I-cache and ITLB
 Fetch takes the final FTQ blocks in order and hands each one to predecode as
 a ``clw_fetch_block_t``: the whole aligned 32-byte window, its fault, and,
 for a block whose end offset is 16, the first halfword of the next window
-with its own fault. Three modules do the work.
+with its own fault. Beside it, a prefetch probe reads ahead the lines of the
+blocks that the FTQ prefetch pointer offers. Four modules do the work.
 
 .. list-table::
    :header-rows: 1
@@ -19,6 +20,8 @@ with its own fault. Three modules do the work.
      - f0 and f1, tag and data arrays, valid bits, pseudo-LRU, return queue
    * - ``clw_icache_fill``
      - 4 fill buffers and the AXI4 read master
+   * - ``clw_icache_prefetch``
+     - 2 prefetch buffers, their AXI requests and reuse
 
 ``clw_itlb`` is instantiated at the top level next to ``clw_icache``, as the
 unit table of the Microarchitecture notes shows, so there is no deviation to
@@ -46,8 +49,8 @@ only the head of the queue is offered.
 
 f0 takes one access a cycle, chosen in this order:
 
-1. a completed fill writing its line (the arrays are one-port and f0 reads
-   every way)
+1. a completed fill, or a prefetch buffer taken by a demand miss, writing
+   its line (the arrays are one-port and f0 reads every way)
 2. the extra access of the block accepted in the previous cycle
 3. a replay of the oldest return queue entry that is waiting for the ITLB
    or for a free fill buffer
@@ -148,12 +151,15 @@ lint waiver.
 Fill buffers and AXI
 --------------------
 
-Each of the 4 fill buffers owns one AXI ID, equal to its number. IDs 4 and 5
-are left for the prefetch buffers. A buffer is allocated in f1 for a line
+Buffers are numbered by their AXI ID. The 4 fill buffers are 0 to 3 and the
+2 prefetch buffers are 4 and 5 (see Prefetch). A return queue part that waits
+on a buffer holds this number. A fill buffer is allocated in f1 for a line
 that no other live buffer holds, and issues one wrapping burst of 4 beats of
 16 bytes (``arlen`` 3, ``arsize`` 4, ``arburst`` WRAP) starting at the beat
 that holds the block's first halfword (beat 0 for an extra access). The AR
-channel is a register that holds its request until ``axi_arready``.
+channel is a register that holds its request until ``axi_arready``. When it
+is free it takes the lowest fill buffer waiting to issue, and a prefetch
+buffer only when no fill buffer waits.
 ``axi_rready`` is low in reset and high from the first clock edge after it.
 
 .. list-table::
@@ -201,6 +207,133 @@ A fetch after fence.i therefore misses and allocates a new buffer, with a new
 ID if the poisoned one is still in flight, and sees only bytes read after the
 fence.i.
 
+Prefetch
+--------
+
+The FTQ offers the block at its prefetch pointer on
+``ftq_icache_prefetch_valid`` with ``ftq_icache_prefetch_pc`` and
+``ftq_icache_prefetch_idx``, and the I-cache takes it with
+``icache_ftq_prefetch_ready``. The probe runs in two stages of its own.
+
+- **p0.** The block is taken. If its line (``pc[63:6]``) equals the line of
+  the last block taken since the last redirect, it is dropped here.
+  Otherwise the ITLB probe port compares the address with the 48 entries,
+  and the second copy of the tags is read at ``pc[11:6]``.
+- **p1.** The 8 tags and valid bits are compared with the probed PPN, and the
+  line is compared with every live fill and prefetch buffer. A line that
+  misses everywhere allocates a prefetch buffer, which issues one wrapping
+  burst of 4 beats starting at beat 0.
+
+The tag copy is a ``clw_ram_1r1w`` per way, written by every line write
+together with the main tags, so the probe never takes an f0 cycle. The
+valid bits are shared with f0. ``icache_ftq_prefetch_ready`` is high when
+``ifu_init_done`` is set, there is no kill or redirect in the cycle, and
+more prefetch buffers can be allocated than p1 may take in the same cycle
+(one if p1 holds a block, else none).
+
+A block is dropped without a read in p1 when any of these holds:
+
+- the ITLB probe has no allowed translation (see ITLB, probe port)
+- a valid tag in the set matches
+- a live fill buffer or prefetch buffer holds the line (live means allocated
+  and not poisoned, and for a prefetch buffer also without an error)
+- f1 allocates a fill buffer for the same line in the same cycle
+- the line was written into the cache in the previous cycle, whose tag copy
+  write the p0 read did not see
+- no prefetch buffer can be allocated, because f1 took the last one
+- a kill or redirect is in the cycle
+
+Prefetch buffer states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - state
+     - meaning
+   * - ``PB_FREE``
+     - can be allocated
+   * - ``PB_REQ``
+     - waiting for the AR register
+   * - ``PB_RESP``
+     - burst issued, beats arriving
+   * - ``PB_DONE``
+     - every beat in. A clean buffer keeps the line until a demand miss
+       takes it or it is reused. A poisoned buffer or one with an error is
+       freed at the end of its first cycle in this state, without a write
+
+Each buffer also keeps four flags: poison (fence.i), error (an ``rresp``
+error on any beat), taken (a demand miss has used the line) and released
+(the line may be dropped for a new prefetch). A buffer is allocated in p1
+when it is ``PB_FREE``, or when it is ``PB_DONE``, clean, not taken and
+released and f1 does not match it in that cycle. The lowest free buffer is
+chosen first. A buffer is released when f0 takes a block with the FTQ index
+of the block that allocated it, or at any kill or redirect. Until then a
+completed line waits for the demand fetch that the prefetch ran ahead of.
+
+A demand access that misses in the cache looks for its line in the fill
+buffers first and then in the live prefetch buffers. The first demand access
+that finds a prefetch buffer sets its taken flag and pulses
+``perf_prefetch_hit`` in the next cycle.
+
+- A buffer in ``PB_DONE`` serves the access in f1 like a finished fill
+  buffer. Once taken, the buffer writes its line into the cache by the same
+  path and rules as a fill buffer, with eviction report, and is then freed.
+- A buffer still in flight holds the access in ``PART_FILL`` with the
+  buffer's number, and no second read is issued. At the last beat a clean
+  buffer completes the part with its data and is then written into the
+  cache. A buffer with an error sends the part back to ``PART_NOFB``, so it
+  replays, misses, allocates a fill buffer and reads the line again. Only an
+  error on that demand read gives the instruction access fault.
+
+``perf_icache_miss`` pulses for every fill buffer allocation, so the demand
+misses of a run are the sum of ``perf_icache_miss`` and
+``perf_prefetch_hit``.
+
+A redirect or flush never cancels a prefetch read. A read for a dropped
+block completes into its buffer, which is released, and its line can still
+serve a later demand miss until the buffer is reused. fence.i treats
+prefetch buffers like fill buffers. Every allocated buffer is poisoned in
+the fence.i cycle, whether its beats are still arriving, it is complete, or
+it is taken and writing its line in that cycle (the write is dropped). A
+poisoned buffer is never matched and never written, and is freed only after
+its last beat, so its ID is not reused while beats of the old read can
+still arrive.
+
+Meeting cases
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - demand fetch and prefetch in one cycle or on one line
+     - outcome
+   * - p1 and f1 miss on the same line in one cycle
+     - f1 allocates the fill buffer, p1 drops the block
+   * - p1 finds the line in a fill buffer, or f1 finds it in a prefetch
+       buffer
+     - no second read. f1 waits on or takes the prefetch buffer
+   * - f1 takes a prefetch buffer that p1 would reuse in that cycle
+     - the buffer is not reused, p1 takes another or drops the block
+   * - a fill buffer and a taken prefetch buffer both wait to write
+     - the lower buffer number writes first, one line per cycle
+   * - prefetch buffer in flight gets an error while a demand access waits
+       on it
+     - no fault, the access replays and reads the line again
+   * - prefetch buffer completes with an error and no demand waits
+     - freed, nothing reported
+   * - fence.i with a prefetch read outstanding
+     - poisoned, beats dropped, freed after the last beat, the ID then
+       reused
+   * - fence.i with a completed prefetch buffer, taken or not, or one
+       writing its line in that cycle
+     - poisoned and freed, the write is dropped
+   * - flush or mispredict with a prefetch read outstanding
+     - the read completes into its buffer and can serve later demand misses
+   * - a prefetch and a demand access both need the AR register
+     - the fill buffer goes first
+
 ITLB
 ----
 
@@ -241,6 +374,18 @@ A response with a page fault or access fault fills nothing. Its cause is
 kept in a one-entry fault record that the replaying access hits, and the
 record is cleared by any redirect or flush.
 
+Probe port
+~~~~~~~~~~
+
+The probe port compares its address with the same 48 entries in the same
+way, with its own comparators. It reports a hit only where a demand lookup
+would give a PPN without a fault or a miss: translation off with
+``va[63:48]`` zero, or a canonical address that hits an entry with every
+check passed and the PPN in range. Everything else, including a hit on the
+fault record, is a probe miss. A probe never starts a walk, never touches
+the fault record or the replacement pointer, and never pulses
+``perf_itlb_miss``. Its result is registered like the demand result.
+
 sfence.vma invalidates, in its cycle, every entry that matches both of its
 operands. Without ``vaddr_valid`` every address matches. With ``asid_valid``
 only non-global entries of that ASID match. A satp write keeps every entry,
@@ -275,6 +420,18 @@ Links between the ITLB and the I-cache
    * - ``itlb_icache_busy``
      - 1
      - a walk is in progress, accesses waiting for the ITLB do not replay
+   * - ``icache_itlb_probe_valid_p0``
+     - 1
+     - prefetch probe lookup in this cycle
+   * - ``icache_itlb_probe_vaddr_p0``
+     - 64
+     - virtual address of the probe
+   * - ``itlb_icache_probe_hit_p1``
+     - 1
+     - the probe has an allowed translation
+   * - ``itlb_icache_probe_ppn_p1``
+     - 36
+     - physical address bits 47 to 12 of the probe
 
 Assertions
 ----------

@@ -87,9 +87,21 @@ entries past the update pointer.
    * - fetch
      - by one when ``fetch_ftq_ready`` takes the block, and back to the
        allocation pointer at a drop
+   * - prefetch
+     - by one when ``icache_ftq_prefetch_ready`` takes the block, by one
+       with the fetch pointer when both point at the block fetch takes, and
+       to the allocation pointer at a drop
    * - allocation
      - by one at an s0 allocation, to ``ftq_idx + 1`` at an override, to the
        kept block plus one at a mispredict, early redirect or flush
+
+The prefetch pointer lies between the fetch and allocation pointers. It
+offers its block on ``ftq_icache_prefetch_valid`` when the block is final,
+with the block's start PC and index. It passes no block that is not yet
+final, so an override, which drops only entries younger than its s2 block,
+never drops an entry behind the prefetch pointer. The prefetch port has no
+effect on any other pointer or on fetch. When fetch and prefetch take the
+same block in one cycle, both pointers move by one.
 
 ``ftq_bp_full`` is set when 48 entries are held, in a restart cycle and
 before ``ifu_init_done``. An s2 record is written only to an entry between the fetch
@@ -403,8 +415,10 @@ concurrent form and runs at full size in both testbenches.
 Known limitations
 -----------------
 
-- The prefetch pointer and the loop predictor overlay checkpoint are not
-  built, because prefetch and the loop predictor are not built yet.
+- The loop predictor overlay checkpoint is not built, because the loop
+  predictor is not built yet.
+- The formal proof of the pointer order does not include the prefetch
+  pointer. Its order is asserted in ``clw_ftq_checker`` in simulation.
 - The return stack proof is bounded at 12 cycles and a reduced size.
 - The FTQ trusts the back-end port rules. A resolution that arrives after
   its block committed, or a retirement of a block the FTQ dropped, corrupts
