@@ -19,7 +19,8 @@ The predicted block is formed from the BTB entry of ``a`` as follows.
 
 - Slots of the entry with an offset below ``a[4:1]`` are ignored.
 - The remaining valid slots are taken in offset order. A conditional slot is
-  taken when its base counter is 2 or more. Every other kind is taken.
+  taken when its direction (Tagged tables, Direction of a slot) is taken.
+  Every other kind is taken.
 - The first taken slot ends the block. Its target is the RAS top for a return
   (``CTI_RET`` and ``CTI_RET_CALL``) and the slot's target otherwise.
 - With no taken slot the block ends at position 15 and the next block starts
@@ -108,9 +109,7 @@ as a ``W``-bit value. Each tagged table ``i`` keeps three folds:
 
 The RTL updates the folds incrementally. Shifting two bits in gives
 ``F' = (g1 << 1) ^ g0 ^ rotl2(F ^ (h[L-1] << ((L-1) mod W)) ^ (h[L-2] << ((L-2) mod W))``,
-where ``rotl2`` rotates left by two within ``W`` bits. The tagged tables
-themselves, with their index, tag, allocation and useful-bit rules, are not
-built yet. Their rules are added here with them.
+where ``rotl2`` rotates left by two within ``W`` bits.
 
 Base predictor
 --------------
@@ -128,7 +127,111 @@ from slot 0 to slot 1 does not take its counter along.
 Tagged tables
 -------------
 
-Not built yet.
+Ten tagged tables sit above the base table. Table ``i`` (1 to 10) uses the
+history length ``L_i`` and tag width ``T_i`` of the folded history table
+above and holds 2,048 entries. An entry has three fields:
+
+- ``tag``, ``T_i`` bits
+- ``ctr``, a signed 3-bit counter (-4 to 3), predicting taken when it is 0
+  or more
+- ``u``, a 2-bit useful counter (0 to 3)
+
+The init sweep clears every entry to ``tag = 0``, ``ctr = 0`` and ``u = 0``.
+Note that such an entry hits a block whose tag is zero, and the model
+keeps this.
+
+**Index and tag.** A block is looked up with its start ``a`` and the history
+and path before it, as kept in its checkpoint. With ``FI_i = F(h, L_i, 11)``,
+``FT0_i = F(h, L_i, T_i)`` and ``FT1_i = F(h, L_i, T_i - 1)``:
+
+- ``m_i = min(L_i, 16)`` and ``q_i = p mod 2^m_i``
+- path term ``Q_i = (q_i ^ (q_i >> 11)) mod 2^11``
+- block index ``H_i = a[11:1] ^ a[22:12] ^ FI_i ^ Q_i``, 11 bits
+- tag ``G_i = (a[12:1] ^ FT0_i ^ (FT1_i << 1)) mod 2^T_i``
+
+Slot ``s`` of the block uses entry ``I_i,s = H_i ^ s`` of table ``i``, and
+both slots compare against the same tag ``G_i``. Bit 0 of the index is the
+bank, so the two slots of a block always read different banks of a table.
+
+**Provider and alternate.** For each slot separately, table ``i`` hits when
+the tag of entry ``I_i,s`` equals ``G_i``. The provider ``P`` is the highest
+table that hits and the alternate ``A`` the highest table below ``P`` that
+hits. Either is 0 when there is none, and 0 stands for the base table. Let
+``c`` be the slot's base counter. Then
+
+- the provider prediction ``pp`` is ``ctr_P >= 0``, or ``c >= 2`` when ``P``
+  is 0
+- the alternate prediction ``ap`` is ``ctr_A >= 0``, or ``c >= 2`` when ``A``
+  is 0
+- the provider is new when ``P`` is above 0, ``u_P`` is 0 and ``ctr_P`` is
+  -1 or 0
+- the TAGE prediction ``tp`` is ``ap`` when the provider is new and the
+  use-alternate counter is 0 or more, and ``pp`` otherwise
+
+The use-alternate counter is one signed 4-bit counter (-8 to 7) for the
+whole predictor, zero after reset. It is read as it stands when the block is
+predicted and serves both slots.
+
+**Hand-over to the corrector.** Each slot passes four values on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - value
+     - meaning
+   * - ``taken``
+     - ``tp``
+   * - ``ctr``
+     - ``ctr_P`` when ``P`` is above 0, else ``c - 2`` (-2 to 1), signed
+       3 bits
+   * - ``weak``
+     - ``ctr`` is -1 or 0
+   * - ``conf``
+     - 0 when ``P`` is 0, 1 when ``ctr_P`` is -1 or 0, 2 when it is -3,
+       -2, 1 or 2, and 3 when it is -4 or 3
+
+Note that ``conf`` and ``weak`` describe the provider even when a new
+provider hands over the alternate's direction.
+
+**Update.** When a block retires, each valid predicted slot whose
+conditional branch was resolved is updated with its outcome ``t``, slot 0 before slot 1. The
+values in the rules are the ones read for the block's prediction (entries,
+base counter and use-alternate counter), which the model keeps from the
+prediction to the retirement. The two slots of a block touch different
+entries, so only the use-alternate counter and the allocation count carry
+from slot 0 to slot 1. The steps below all apply.
+
+1. When ``P`` is above 0, ``ctr_P`` moves one step towards ``t`` (up when
+   taken, down when not), saturating at -4 and 3.
+2. When ``P`` is above 0 and ``pp`` differs from ``ap``, ``u_P`` counts up
+   when ``pp`` equals ``t`` and down otherwise, saturating at 0 and 3.
+3. When the provider is new and ``pp`` differs from ``ap``, the
+   use-alternate counter counts up when ``ap`` equals ``t`` and down
+   otherwise, saturating at -8 and 7.
+4. When ``P`` and ``A`` are both above 0 and ``u_P`` is 0, ``ctr_A`` moves
+   one step towards ``t``.
+5. When ``tp`` differs from ``t`` and ``P`` is below 10, one allocation is
+   made. The lowest table ``j`` above ``P`` whose entry ``I_j,s`` has
+   ``u_j = 0`` receives ``tag = G_j``, ``ctr = 0`` when ``t`` is taken and
+   -1 when not, and ``u = 0``. When no table above ``P`` has ``u = 0``, the
+   ``u`` of entry ``I_j,s`` is decreased by one in every table ``j`` above
+   ``P`` instead.
+
+The base counters follow their own rule (Base predictor) whatever the
+tagged tables do.
+
+**Useful reset.** A 12-bit allocation count, zero after reset, counts the
+allocations of step 5, including those that only decreased ``u``. When a
+block's update carries the count past a multiple of 4,096 (it wraps), every
+``u`` of every table is halved (``u = u >> 1``) after that block's update
+and before the next block is predicted.
+
+**Direction of a slot.** The TAGE prediction of a conditional slot is
+passed to the statistical corrector, which may reverse it. A confident loop
+predictor entry then overrides both. The result is the direction used for
+block formation.
+
 
 Statistical corrector
 ---------------------

@@ -39,8 +39,20 @@ another unit. The observation points keep their names in ``clw_bp``.
      - 4,096-entry BTB, update state machine, init sweep
      - 8 ``clw_ram_1p`` of 512 x 130
    * - ``clw_tage``
+     - s0 hashes, s1 tag compare, s2 provider selection, metadata
+     - flops
+   * - ``clw_tage_base``
      - 8K base counters, two update lanes, init sweep
      - 2 ``clw_ram_1p`` of 256 x 32
+   * - ``clw_tage_table``
+     - one tagged table in two banks, bank request multiplexer
+     - 2 ``clw_ram_1p`` of 512 x 34
+   * - ``clw_tage_select``
+     - provider, alternate and hand-over of one slot
+     - none
+   * - ``clw_tage_update``
+     - tagged update engine, use-alternate counter, useful reset
+     - flops
 
 Ports
 -----
@@ -63,7 +75,7 @@ it has the following ports.
      - the BTB sweep has ended (512 cycles after reset)
    * - ``tage_ifu_init_done``
      - out
-     - the base table sweep has ended (256 cycles after reset)
+     - the base and tagged table sweeps have ended (512 cycles after reset)
    * - ``perf_override``
      - out
      - one-cycle pulse with each s2 override
@@ -92,9 +104,10 @@ Block formation
 
 The rules of the prediction notes apply as written. A slot is seen when the
 BTB hit, the slot is valid and its offset is at least ``a[4:1]``. A
-conditional slot is taken when bit 1 of its base counter is set. Every other
-seen slot is taken. The first taken slot by offset ends the block, and a
-return takes ``ras_bp_top`` as its target.
+conditional slot is taken when ``tage_bp_pred_s2[s].taken`` is set, after
+the corrector and the loop predictor have had their say. Every other seen
+slot is taken. The first taken slot by offset ends the block, and a return
+takes ``ras_bp_top`` as its target.
 
 The s2 block overrides when its direction differs from the s0 assumption,
 or when both are taken and the end offset or the target differs. A micro-BTB
@@ -102,24 +115,9 @@ miss assumes a not-taken block that ends at position 15.
 
 ``bp_ftq_pred_s2.slots`` carries the BTB slots as read, with ``taken`` set
 for seen slots predicted taken. ``bp_ras_op_s2`` is valid with every s2 block
-and pushes ``window + 2 * (end + 1)``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - meta bits
-     - contents
-   * - 1:0
-     - base counter of slot 0 as read at prediction
-   * - 3:2
-     - base counter of slot 1 as read at prediction
-   * - 11:4
-     - counter changes made by the slot 0 base lane before that read, modulo 256
-   * - 19:12
-     - counter changes made by the slot 1 base lane before that read, modulo 256
-   * - 63:20
-     - zero, reserved for the tagged tables
+and pushes ``window + 2 * (end + 1)``. ``bp_ftq_pred_s2.meta`` holds one
+record per predictor, and the FTQ returns it with the update without looking
+into it.
 
 History
 -------
@@ -268,14 +266,146 @@ reads the row, which it also does when more than 8 changes have passed. An
 update of a counter that a waiting update has not changed yet is held back
 until that one is done.
 
+Tagged tables
+-------------
+
+Each tagged table is two banks of 1,024 entries, one ``clw_ram_1p`` of
+512 rows by 34 bits each, which maps to two ``fakeram7_256x34`` macros. An
+entry is 17 bits, ``{tag, ctr, u}`` with the tag in 12 bits whatever the
+table's width (the unused high bits stay zero). Entry ``I`` sits in bank
+``I[0]``, row ``I[10:2]``, bits ``17 * I[1]`` upwards. The two slots of a
+block therefore read the same row in both banks of a table, and bank
+``H_i[0] ^ s`` serves slot ``s``.
+
+- **s0.** ``H_i`` and ``G_i`` of all ten tables are formed from the PC
+  register and the s0 checkpoint, and row ``H_i[10:2]`` is read in all 20
+  banks. These are XORs of registered values, so the banks see their address
+  after three gate levels.
+- **s1.** Each table picks the entry of each slot by ``H_i[1:0]`` and
+  compares its tag. The hit bits, counters and useful counters are
+  registered.
+- **s2.** ``clw_tage_select`` finds provider and alternate of each slot with
+  two priority encoders over the ten hit bits, and muxes counters by one-hot
+  AND-OR trees. The same module computes, for either outcome, whether the
+  update would change anything (the ``quiet`` bits below).
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - port
+     - dir
+     - meaning
+   * - ``tage_ifu_init_done``
+     - out
+     - both sweeps have ended
+   * - ``bp_tage_req_s0``
+     - in
+     - s0 reads every bank this cycle
+   * - ``bp_tage_pc_s0``
+     - in
+     - block start ``a``
+   * - ``bp_tage_hist_s0``
+     - in
+     - checkpoint before the block (path and folds are used)
+   * - ``bp_tage_valid_s1``
+     - in
+     - the s1 block moves to s2 (s2 register enable)
+   * - ``tage_bp_pred_s2``
+     - out
+     - per slot ``taken``, ``ctr``, ``weak`` and ``conf`` as the prediction
+       notes hand them to the corrector
+   * - ``tage_bp_meta_s2``
+     - out
+     - ``clw_tage_meta_t`` of the s2 block
+   * - ``bp_tage_update``
+     - in
+     - ``ftq_bp_update`` is accepted this cycle
+   * - ``ftq_bp_update``
+     - in
+     - update record with the metadata as given at s2
+   * - ``btb_bp_insert``, ``btb_bp_insert_slot``
+     - in
+     - the BTB inserts a branch, for the base counter rule
+   * - ``tage_bp_update_ready``
+     - out
+     - an update offered now can be accepted
+   * - ``tage_bp_force``
+     - out
+     - an update has waited 16 cycles for a bank
+   * - ``tage_bp_busy``
+     - out
+     - an accepted update or the useful reset still needs a bank
+
+A lookup gives exactly the model's values when no update is accepted and
+``tage_bp_busy`` stays low from its s0 cycle to its s2 cycle. Otherwise it
+may see tables that the model has already updated.
+
+Metadata
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field of ``clw_tage_meta_t``
+     - contents
+   * - ``base_ctr``, ``base_writes``
+     - base counters as read and the base lane change counts (Base table)
+   * - ``index``
+     - ``H_i`` of each table
+   * - ``tag``
+     - ``G_i`` of each table, zero-extended to 12 bits
+   * - ``writes``
+     - tagged row writes made before the read, modulo 256
+   * - ``taken``
+     - ``tp`` of each slot
+   * - ``quiet``
+     - per slot and outcome, set when update steps 1 to 5 change nothing
+
+Update engine
+~~~~~~~~~~~~~
+
+``clw_tage_update`` takes one block at a time and accepts a new one only
+when it is idle. A block whose trained slots all have their ``quiet`` bit
+set for the outcome, and whose ``writes`` equals the current count, is done
+in the cycle it is accepted. A trained loop therefore costs no bank cycles.
+Any other block goes through three steps:
+
+1. The engine reads the rows of both slots in all 20 banks in one cycle
+   that s0 leaves free.
+2. In the next cycle it compares the tags in the metadata against the rows
+   as read, finds provider and alternate again and applies the update rules
+   to the entries as read. ``tp`` comes from the metadata. The use-alternate
+   counter and the allocation count move in this cycle.
+3. Banks whose row changed are written together in a later free cycle. When
+   no row changed the engine is done.
+
+Every write adds one to the write count. When the count shows no write
+since the prediction, the rows read in step 1 are the ones the prediction
+saw, so the update equals the model's. Otherwise an entry may have been
+replaced or trained in the meantime. Finding the provider again keeps the
+update off an entry that another branch now owns.
+
+When the allocation count wraps, the engine halves the useful counters with
+a sweep of all 512 rows that reads and writes each row, taking free cycles
+like an update, and takes no block until it ends. With s0 reading in every
+cycle the sweep mostly runs on forced cycles, and the FTQ then fills and
+frees the banks. Predictions during the sweep see the counters that the
+sweep has not reached yet.
+
 Bank arbitration
 ----------------
 
 The init sweep owns every bank after reset. Then a prediction read wins over
 an update. An update read or write that has waited 16 cycles asserts a
-force, which holds s0 for one cycle and frees every bank.
-``bp_ftq_update_ready`` is set when the BTB state machine and both lanes can
-take the block. A waiting BTB write accepts the next update in the cycle it
+force, which holds s0 for one cycle and frees every bank. The BTB, the base
+lanes and the tagged engine all use this one mechanism.
+``bp_ftq_update_ready`` is set when the BTB state machine, both lanes and
+the tagged engine can take the block. A waiting BTB write accepts the next update in the cycle it
 finishes. A lane with a dirty row accepts updates of that row, and updates
 that need no bank, at any time. Note that the ready of a lane depends on
 the update it is offered.
