@@ -256,7 +256,8 @@ younger block.
 A flush keeps every block up to the last retired micro-op, cuts that block
 after it, and drops the rest. Global history, path history and the return
 stack are set to their committed values, that is, the state after the last
-retired micro-op. The loop predictor's overlay is cleared.
+retired micro-op. The loop predictor's overlay is rebuilt from the kept
+block, or emptied when no uncommitted block is kept.
 
 .. list-table::
    :header-rows: 1

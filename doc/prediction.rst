@@ -336,12 +336,209 @@ previous sections, before the block.
 Loop predictor
 --------------
 
-Not built yet.
+The loop predictor learns conditional branches that are taken a fixed number
+of times in a row and then fall through once. Taken continues the loop and
+not taken leaves it. We only track a conditional branch that sits in a BTB
+slot, so a branch is named by the block that holds it and its slot offset.
+
+The table has 64 entries in 16 sets of 4 ways, and entry ``e`` is
+``4 * set + way``. For a slot with offset ``o`` in the block that starts at
+``a``:
+
+- set: ``a[8:5]``
+- tag: ``{o, a[20:9] ^ a[32:21]}``, 17 bits with ``o`` on top
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - field
+     - bits
+     - meaning
+   * - valid
+     - 1
+     - the entry holds a branch
+   * - tag
+     - 17
+     - as above
+   * - trip
+     - 10
+     - taken outcomes between two exits, as last seen
+   * - iteration
+     - 10
+     - taken outcomes since the last exit or the allocation
+   * - confidence
+     - 2
+     - exits in a row that matched ``trip``, saturating at 3
+   * - age
+     - 3
+     - replacement protection
+
+After the init sweep every entry is invalid.
+
+Prediction
+~~~~~~~~~~
+
+A slot is tracked when it is considered for the block (valid, offset at least
+``a[4:1]``) and its kind is ``CTI_COND``. It hits entry ``e`` when ``e`` is
+in the slot's set, valid, and holds the slot's tag. The entry is confident
+when its confidence is 3. A confident entry predicts not taken when the
+speculative iteration equals ``trip`` and taken otherwise, and this direction
+replaces the one from the tagged tables and the corrector for that slot. An
+entry that is not confident leaves the direction alone.
+
+The model predicts from its own table, in which the iteration already counts
+every older branch. The RTL takes the speculative iteration from the overlay
+described below, or from the trained table when the overlay does not hold the
+entry.
+
+Update at retire
+~~~~~~~~~~~~~~~~
+
+A tracked slot whose branch was executed in the retired part of the block
+updates the table. When both slots of a block do, slot updates are applied
+one after the other in offset order, both in the same set. For a hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - outcome
+     - new state
+   * - taken, iteration 1023
+     - the entry becomes invalid
+   * - taken
+     - iteration + 1
+   * - not taken, iteration equal to ``trip``
+     - confidence + 1 (saturating at 3), age 7, iteration 0
+   * - not taken, iteration not equal to ``trip``
+     - ``trip`` takes the iteration, confidence 0, iteration 0
+
+A miss allocates only when the branch was not taken and its final prediction
+was taken, which is a loop exit predicted as one more pass. The victim is the
+lowest invalid way of the set, or else the lowest way with age 0. The new
+entry holds the tag, ``trip`` 0, iteration 0, confidence 0 and age 7. When
+there is no victim, the age of every way in the set goes down by one
+(saturating at 0) and nothing is allocated. A mispredict cuts its block, so a
+block allocates at most once.
+
+Speculative overlay
+~~~~~~~~~~~~~~~~~~~
+
+The RTL trains its table at commit, so the iterations of loops in flight are
+kept in a small overlay of 4 slots. Each slot holds a valid bit, an exact bit,
+the entry number, its tag and an iteration. Slots are kept in recency order,
+the newest first.
+
+Every block in s2 applies each tracked slot that hits and lies on the
+predicted path (offset at most the predicted end), in offset order:
+
+1. The base is the iteration of the overlay slot that names the entry, or
+   the trained iteration when none does.
+2. The new iteration is ``min(base + 1, 1023)`` for a taken prediction and 0
+   for a not-taken one.
+3. The overlay slot moves to the front with the new iteration. A new slot
+   enters at the front and the last one is dropped when all 4 are valid.
+   The exact bit is set by a not-taken prediction and otherwise kept. A new
+   slot starts with it clear.
+
+The overlay as it stood before the block, together with the block's tracked
+hits (entry, tag and offset), is checkpointed under the block's FTQ index. A
+mispredict, an early redirect or a flush that keeps a block X rebuilds the
+overlay from X's checkpoint:
+
+1. Slots whose entry is no longer valid with the same tag are dropped.
+2. X's tracked hits with an offset up to X's end after the cut are applied
+   as in s2. The hit at the end offset takes the block's end direction and
+   the others are not taken.
+
+A flush that keeps no uncommitted block empties the overlay. A trained entry
+that is allocated or invalidated drops the overlay slots naming it. The
+overlay only steers predictions, so a loop that drops out of it predicts
+from the trained iteration, which costs accuracy but nothing else.
+
+An exact slot has counted every taken prediction of its branch since a
+not-taken one, so it holds the iteration that the model has for the same
+branch. After every restart the check compares each overlay slot that is
+valid and exact, naming entry ``e`` with tag ``T`` and iteration ``i``, with
+the model's state after the redirecting branch. When the model's entry ``e``
+is valid, holds ``T`` and has a confidence of 1 or more, its iteration must
+be ``i``. Other slots are not compared, because the two tables can allocate
+at different times. The comparison assumes that the RTL and the model found
+the branch in a BTB slot of the same blocks, which holds once both have
+trained the loop.
 
 Indirect predictor
 ------------------
 
-Not built yet.
+The indirect predictor gives the target of an indirect jump (``CTI_IND``)
+or an indirect call (``CTI_IND_CALL``). Returns keep the return stack. It has
+four tagged tables of 512 entries, looked up with the block's start PC ``a``
+and the history before the block. Table ``i`` (1 to 4) uses the folds of
+tagged table ``j = 2i``, so its history lengths are 9, 25, 74 and 218. With
+``FI``, ``FT0`` and ``FT1`` the index and tag folds of table ``j`` and ``p``
+the path history:
+
+- index: ``a[9:1] ^ a[18:10] ^ FI[8:0] ^ FI[10:9] ^ p[i+7:i-1]``, 9 bits
+- tag: ``(a[18:10] ^ FT0 ^ (FT1 << 1)) mod 2^9``, 9 bits
+
+Narrower values are zero-extended before the exclusive or, and wider ones
+are cut to 9 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - field
+     - bits
+     - meaning
+   * - valid
+     - 1
+     - the entry holds a target
+   * - tag
+     - 9
+     - as above
+   * - target
+     - 47
+     - bits 47 to 1, sign-extended from bit 47 as in the BTB
+   * - counter
+     - 2
+     - confidence in the target, saturating at 3
+   * - useful
+     - 1
+     - the entry gave a correct target
+
+After the init sweep every entry is invalid.
+
+Prediction
+~~~~~~~~~~
+
+An entry hits when it is valid and holds the table's tag. The provider is
+the hitting table with the highest number. When the first taken slot of a
+block has kind ``CTI_IND`` or ``CTI_IND_CALL``, the block's target is the
+provider's target, or the slot's BTB target when no table hits. The counter
+does not gate the provider.
+
+Update at retire
+~~~~~~~~~~~~~~~~
+
+A block whose retired part ends with a taken ``CTI_IND`` or ``CTI_IND_CALL``
+transfer to ``t`` updates the tables. Provider, entries and useful bits are
+those read at the block's prediction. The predicted target of the transfer
+is the block's target when the block was predicted to end taken at the
+transfer's offset, and there is none otherwise.
+
+1. With a provider whose target is ``t``, its counter goes up by one
+   (saturating at 3) and its useful bit is set. With a provider whose target
+   differs and a counter of 0, the target becomes ``t``. With a provider
+   whose target differs and a higher counter, the counter goes down by one.
+2. When the predicted target is not ``t``, or there is none, one entry is
+   allocated in a table above the provider (any table without one). It goes
+   to the lowest such table whose entry is invalid or has a useful bit of 0,
+   and holds the tag, target ``t``, counter 0 and useful bit 0. When every
+   such table's entry is useful, their useful bits are cleared instead.
+
+The RTL skips a write that would not change an entry.
 
 Branch target buffer
 --------------------
@@ -442,3 +639,4 @@ The state at a control transfer or retired micro-op X is global history,
 path history and the return stack after every instruction up to and including
 X. After a mispredict of X, or a flush whose last retired micro-op is X, the
 RTL shows exactly this state when the first block of the new path is in s0.
+The loop overlay is compared with the model as given under Loop predictor.
