@@ -615,11 +615,49 @@ Program list
        bitmap, and an in-order walk that threads the nodes into a list,
        which is then walked
      - 130,445
+   * - ``correlate``
+     - 300 passes at each of four distances (8, 40, 100 and 200). A pass
+       branches twice on one random bit, with that many taken back-edges of
+       a counted loop in between
+     - 229,263
+   * - ``trips``
+     - 120 passes over counted loops of 24, 37 and 53 iterations, whose
+       bodies take a branch on fresh random data in about one iteration of
+       16
+     - 207,527
+   * - ``dispatch``
+     - a bytecode interpreter with a jump-table switch running a dot product
+       and a count below a threshold over 96 random elements, 8 rounds,
+       checked against the same results computed in C
+     - 234,654
+   * - ``bias``
+     - 3,000 passes over three branches taken with probabilities 230/256,
+       192/256 and 166/256 on fresh random bytes
+     - 80,252
 
-The last five programs are ordinary C over data from a fixed-seed xorshift
-generator (``sw/random.h``), so the suite MPKI also measures the predictor
-on data-dependent branches rather than only on loop kernels and set-up
-code. Each one checks its result a second way before it writes ``tohost``.
+The branch-heavy kernels from ``sort`` to ``tree`` are ordinary C over data
+from a fixed-seed xorshift generator (``sw/random.h``), so the suite MPKI
+also measures the predictor on data-dependent branches rather than only on
+loop kernels and set-up code. Each one checks its result a second way before
+it writes ``tohost``.
+
+The last four programs each need one part of the predictor:
+
+- ``correlate`` needs the long tagged tables. Its second branch repeats the
+  first, and 8, 40, 100 or 200 taken transfers (16 to 400 history bits)
+  lie between them, so only a table whose history reaches back past the
+  first branch predicts it.
+- ``trips`` needs the loop predictor. Random taken branches in the bodies
+  leave no history pattern at the exits, but the trip counts never change.
+- ``dispatch`` needs the indirect predictor. Its two bytecode loops reach
+  ``OP_LOAD`` from different opcodes and leave it to different ones, so the
+  target of the dispatch ``jr`` follows the path and not the last target.
+- ``bias`` needs the corrector. Its branches are random, so the best a
+  predictor can do is to follow each one's bias, and tagged entries
+  allocated on random histories only add noise.
+
+Every one of them counts its branch outcomes a second time without a branch
+and compares the two counts.
 
 ``sv39``, ``sv48``, ``page_fault`` and ``noncanonical`` run their cases as
 phases. M-mode enters each phase with mret and checks the trap that ends it

@@ -13,7 +13,7 @@ SW_SPIKE_FLAGS := -l --log-commits --isa=$(SW_ISA) -m0x80000000:0x10000000
 
 SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rvc smc \
 	sv39 sv48 page_fault noncanonical illegal fusion uop3k straight loop_exit amo \
-	sort search interp runs tree itlb_sweep isa
+	sort search interp runs tree itlb_sweep isa correlate trips dispatch bias
 
 SW_START := sw/start.S
 SW_VM := sw/runner.S sw/vm_pages.S sw/pagetable.c
@@ -48,6 +48,10 @@ sw/search.elf: sw/search.c sw/random.h
 sw/interp.elf: sw/interp.c sw/random.h
 sw/runs.elf: sw/runs.c sw/random.h
 sw/tree.elf: sw/tree.c sw/random.h
+sw/correlate.elf: sw/correlate.S
+sw/trips.elf: sw/trips.S
+sw/dispatch.elf: sw/dispatch.c sw/random.h
+sw/bias.elf: sw/bias.S
 
 .PHONY: programs
 programs: $(foreach p,$(SW_PROGRAMS),sw/$(p).elf sw/$(p).commits)
