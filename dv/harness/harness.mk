@@ -50,12 +50,15 @@ test_top: $(HARNESS_BIN) $(HARNESS_LIST)
 	    suite="$$suite $(HARNESS_RUNS_DIR)/$$name.log"; \
 	  fi; \
 	done < $(HARNESS_LIST); \
-	cat $$suite | awk -v limit=$(HARNESS_MPKI_TOLERANCE) ' \
-	  /^conditional counts/ { rtl += $$4; model += $$6; insts += $$8 } \
+	printf "%-30s %9s %9s\n" "conditional MPKI, suite run" design model; \
+	awk -v limit=$(HARNESS_MPKI_TOLERANCE) ' \
+	  /^conditional counts/ { name = FILENAME; sub(/.*\//, "", name); sub(/\.log$$/, "", name); \
+	    if ($$8 > 0) printf "  %-28s %9.3f %9.3f\n", name, 1000 * $$4 / $$8, 1000 * $$6 / $$8; \
+	    rtl += $$4; model += $$6; insts += $$8 } \
 	  END { if (insts == 0) { print "FAIL top_target_mpki: no suite run reported its counts"; exit 1 } \
 	    rtl_mpki = 1000 * rtl / insts; model_mpki = 1000 * model / insts; \
 	    gap = model_mpki > 0 ? 100 * (rtl_mpki - model_mpki) / model_mpki : 0; \
 	    printf "suite conditional MPKI %.3f, model %.3f, gap %.1f%%\n", rtl_mpki, model_mpki, gap; \
 	    result = (gap <= limit && gap >= -limit) ? "PASS" : "FAIL"; \
-	    printf "%s top_target_mpki\n", result; exit result == "FAIL" }' || failed=1; \
+	    printf "%s top_target_mpki\n", result; exit result == "FAIL" }' $$suite < /dev/null || failed=1; \
 	exit $$failed
