@@ -626,10 +626,11 @@ Program list
        16
      - 207,527
    * - ``dispatch``
-     - a bytecode interpreter with a jump-table switch running a dot product
-       and a count below a threshold over 96 random elements, 8 rounds,
-       checked against the same results computed in C
-     - 234,654
+     - a threaded accumulator machine, each handler ending in its own
+       jump through the handler table, running a dot product and a count
+       below a threshold over 96 random elements, 16 rounds, checked
+       against the same results computed in C
+     - 261,712
    * - ``bias``
      - 3,000 passes over three branches taken with probabilities 230/256,
        192/256 and 166/256 on fresh random bytes
@@ -649,9 +650,10 @@ The last four programs each need one part of the predictor:
   first branch predicts it.
 - ``trips`` needs the loop predictor. Random taken branches in the bodies
   leave no history pattern at the exits, but the trip counts never change.
-- ``dispatch`` needs the indirect predictor. Its two bytecode loops reach
-  ``OP_LOAD`` from different opcodes and leave it to different ones, so the
-  target of the dispatch ``jr`` follows the path and not the last target.
+- ``dispatch`` needs the indirect predictor. In the dot product the
+  ``OP_STORE`` handler jumps to three different opcodes in turn, and the
+  ``OP_IF_ZERO`` handler jumps to one of two after a data-dependent
+  branch, so those targets follow the path and not the last target.
 - ``bias`` needs the corrector. Its branches are random, so the best a
   predictor can do is to follow each one's bias, and tagged entries
   allocated on random histories only add noise.

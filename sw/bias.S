@@ -5,15 +5,6 @@
 
 #define PASSES 3000
 
-.macro random state, scratch
-  slli \scratch, \state, 13
-  xor \state, \state, \scratch
-  srli \scratch, \state, 7
-  xor \state, \state, \scratch
-  slli \scratch, \state, 17
-  xor \state, \state, \scratch
-.endm
-
 /* Taken when a fresh byte of s0 is below limit, so with probability
    limit / 256 and no relation to history. count is the taken count, and
    check counts the same event without a branch. */
@@ -44,7 +35,7 @@ main:
 
   # BIASED DRAWS
 bias_pass:
-  random s0, t2
+  xorshift s0, t2
   biased strong, 8, 230, s4, s7
   biased medium, 20, 192, s5, s8
   biased weak, 40, 166, s6, s9

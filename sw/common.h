@@ -85,6 +85,16 @@
   .org \base + \offset, 0
 .endm
 
+/* One xorshift64 step on \state, as random_next in random.h */
+.macro xorshift state, scratch
+  slli \scratch, \state, 13
+  xor \state, \state, \scratch
+  srli \scratch, \state, 7
+  xor \state, \state, \scratch
+  slli \scratch, \state, 17
+  xor \state, \state, \scratch
+.endm
+
 #endif
 
 #endif

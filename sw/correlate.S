@@ -5,23 +5,13 @@
 
 #define PASSES 300
 
-/* xorshift64 step on \state */
-.macro random state, scratch
-  slli \scratch, \state, 13
-  xor \state, \state, \scratch
-  srli \scratch, \state, 7
-  xor \state, \state, \scratch
-  slli \scratch, \state, 17
-  xor \state, \state, \scratch
-.endm
-
 /* One pass draws a bit r and branches on it twice, with exactly distance
    taken back-edges of a counted loop between the two branches. The second
    branch is therefore decided by history from 2 * distance bits back. */
 .macro phase name, distance
   li s1, PASSES
 \name\()_pass:
-  random s0, t2
+  xorshift s0, t2
   srli t0, s0, 37
   andi t0, t0, 1
   add s6, s6, t0

@@ -1,23 +1,20 @@
 #include "random.h"
 
 #define ELEMENTS 96
-#define ROUNDS 8
-#define STACK_DEPTH 8
-#define LOCALS 4
+#define ROUNDS 16
+#define REGISTERS 4
 
 enum opcode {
-  OP_PUSH,
+  OP_GET_A,
+  OP_MUL_B,
   OP_LOAD,
   OP_STORE,
-  OP_ELEMENT_A,
-  OP_ELEMENT_B,
   OP_ADD,
-  OP_MUL,
-  OP_LT,
-  OP_DEC,
-  OP_INC,
-  OP_JZ,
-  OP_JNZ,
+  OP_LESS,
+  OP_BUMP,
+  OP_STEP,
+  OP_IF_ZERO,
+  OP_LOOP,
   OP_HALT
 };
 
@@ -26,112 +23,120 @@ struct instruction {
   unsigned char arg;
 };
 
-/* Locals: 0 index, 1 result, 2 threshold. The LOADs in the loops are
-   followed by different opcodes, so the dispatch target after a LOAD can
-   only be told from the path that led to it. */
+/* Register 1 sums a * b, register 2 sums a and register 2 of the count
+   holds the threshold. OP_STORE is followed by three different opcodes in
+   each pass of the dot product, so the target of its dispatch depends on
+   the path that led there. */
 static const struct instruction dot_code[] = {
-  {OP_ELEMENT_A, 0}, {OP_ELEMENT_B, 0}, {OP_MUL, 0}, {OP_LOAD, 1}, {OP_ADD, 0}, {OP_STORE, 1},
-  {OP_DEC, 0}, {OP_LOAD, 0}, {OP_JNZ, 0},
-  {OP_LOAD, 1}, {OP_HALT, 0},
+  {OP_GET_A, 0}, {OP_STORE, 3}, {OP_MUL_B, 0}, {OP_ADD, 1}, {OP_STORE, 1},
+  {OP_LOAD, 3}, {OP_ADD, 2}, {OP_STORE, 2}, {OP_STEP, 0}, {OP_LOOP, 0},
+  {OP_LOAD, 1}, {OP_ADD, 2}, {OP_HALT, 0},
 };
 
-/* counts the elements of a below the threshold, a data-dependent JZ */
 static const struct instruction count_code[] = {
-  {OP_ELEMENT_A, 0}, {OP_LOAD, 2}, {OP_LT, 0}, {OP_JZ, 5}, {OP_INC, 1},
-  {OP_DEC, 0}, {OP_LOAD, 0}, {OP_JNZ, 0},
+  {OP_GET_A, 0}, {OP_LESS, 2}, {OP_IF_ZERO, 4}, {OP_BUMP, 1},
+  {OP_STEP, 0}, {OP_LOOP, 0},
   {OP_LOAD, 1}, {OP_HALT, 0},
 };
 
 static long element_a[ELEMENTS + 1];
 static long element_b[ELEMENTS + 1];
 
-static long run(const struct instruction *code, long *locals)
+/* An accumulator machine over element index i, which counts down to zero */
+static long run(const struct instruction *code, long *registers)
 {
-  long stack[STACK_DEPTH];
-  int top = -1;
-  int pc = 0;
+  static void *const handlers[] = {
+    [OP_GET_A] = &&get_a, [OP_MUL_B] = &&mul_b, [OP_LOAD] = &&load, [OP_STORE] = &&store,
+    [OP_ADD] = &&add, [OP_LESS] = &&less, [OP_BUMP] = &&bump, [OP_STEP] = &&step,
+    [OP_IF_ZERO] = &&if_zero, [OP_LOOP] = &&loop, [OP_HALT] = &&halt,
+  };
+  const struct instruction *inst = code;
+  long accumulator = 0;
+  long i = ELEMENTS;
 
-  for (;;) {
-    const struct instruction *inst = &code[pc++];
-    long right;
+next:
+  goto *handlers[inst->op];
 
-    switch (inst->op) {
-    case OP_PUSH:
-      stack[++top] = inst->arg;
-      break;
-    case OP_LOAD:
-      stack[++top] = locals[inst->arg];
-      break;
-    case OP_STORE:
-      locals[inst->arg] = stack[top--];
-      break;
-    case OP_ELEMENT_A:
-      stack[++top] = element_a[locals[0]];
-      break;
-    case OP_ELEMENT_B:
-      stack[++top] = element_b[locals[0]];
-      break;
-    case OP_ADD:
-      right = stack[top--];
-      stack[top] += right;
-      break;
-    case OP_MUL:
-      right = stack[top--];
-      stack[top] *= right;
-      break;
-    case OP_LT:
-      right = stack[top--];
-      stack[top] = stack[top] < right;
-      break;
-    case OP_DEC:
-      locals[inst->arg]--;
-      break;
-    case OP_INC:
-      locals[inst->arg]++;
-      break;
-    case OP_JZ:
-      if (stack[top--] == 0)
-        pc = inst->arg;
-      break;
-    case OP_JNZ:
-      if (stack[top--] != 0)
-        pc = inst->arg;
-      break;
-    case OP_HALT:
-      return stack[top];
-    default:
-      return -1;
-    }
+get_a:
+  accumulator = element_a[i];
+  inst++;
+  goto next;
+mul_b:
+  accumulator *= element_b[i];
+  inst++;
+  goto next;
+load:
+  accumulator = registers[inst->arg];
+  inst++;
+  goto next;
+store:
+  registers[inst->arg] = accumulator;
+  inst++;
+  goto next;
+add:
+  accumulator += registers[inst->arg];
+  inst++;
+  goto next;
+less:
+  accumulator = accumulator < registers[inst->arg];
+  inst++;
+  goto next;
+bump:
+  registers[inst->arg]++;
+  inst++;
+  goto next;
+step:
+  i--;
+  inst++;
+  goto next;
+if_zero:
+  if (accumulator == 0) {
+    inst = code + inst->arg;
+    goto next;
+  }
+  inst++;
+  goto next;
+loop:
+  if (i != 0) {
+    inst = code + inst->arg;
+    goto next;
+  }
+  inst++;
+  goto next;
+halt:
+  return accumulator;
+}
+
+static void fill(unsigned long *state)
+{
+  for (int i = 0; i <= ELEMENTS; i++) {
+    element_a[i] = random_below(state, 100);
+    element_b[i] = random_below(state, 100);
   }
 }
 
 int main(void)
 {
+  long registers[REGISTERS];
   unsigned long state = 0xbf58476d1ce4e5b9UL;
-  long locals[LOCALS];
-  long total = 0;
-  long expected = 0;
+  long total = 0, expected = 0;
 
   for (int round = 0; round < ROUNDS; round++) {
-    for (int i = 0; i <= ELEMENTS; i++) {
-      element_a[i] = random_below(&state, 100);
-      element_b[i] = random_below(&state, 100);
-    }
+    fill(&state);
 
-    /* DOT PRODUCT */
-    locals[0] = ELEMENTS;
-    locals[1] = 0;
-    total += run(dot_code, locals);
+    /* DOT PRODUCT AND SUM */
+    registers[1] = 0;
+    registers[2] = 0;
+    total += run(dot_code, registers);
     for (int i = ELEMENTS; i > 0; i--)
-      expected += element_a[i] * element_b[i];
+      expected += element_a[i] * element_b[i] + element_a[i];
 
     /* COUNT BELOW THRESHOLD */
     long threshold = 20 + 5 * round;
 
-    locals[0] = ELEMENTS;
-    locals[1] = 0;
-    locals[2] = threshold;
-    total += run(count_code, locals);
+    registers[1] = 0;
+    registers[2] = threshold;
+    total += run(count_code, registers);
     for (int i = ELEMENTS; i > 0; i--)
       expected += element_a[i] < threshold;
   }

@@ -5,22 +5,13 @@
 
 #define PASSES 120
 
-.macro random state, scratch
-  slli \scratch, \state, 13
-  xor \state, \state, \scratch
-  srli \scratch, \state, 7
-  xor \state, \state, \scratch
-  slli \scratch, \state, 17
-  xor \state, \state, \scratch
-.endm
-
 /* A counted loop of trips iterations. The body takes a branch on fresh
    random data in about one iteration of 16 and folds the data into s3, so
    global history at the exit differs from pass to pass. */
 .macro counted name, trips
   li t3, \trips
 \name\()_body:
-  random s0, t2
+  xorshift s0, t2
   srli t0, s0, 29
   andi t1, t0, 15
   seqz t4, t1
