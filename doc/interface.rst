@@ -107,6 +107,16 @@ Ports
      - one-cycle event pulses for the core's counters, see Performance
        events
 
+Performance events
+------------------
+
+Each event is a one-cycle pulse. ``perf_uopc_hit`` or ``perf_uopc_miss``
+pulses once for every fetch block taken from the FTQ, in the cycle it is
+taken, and never both. A miss includes a block that is sent to the
+decoders without a lookup (the first block after an early redirect, and a
+block whose first halfword predecode holds as a carried half). The other
+events are described with the units that raise them.
+
 Reset and init sweep
 --------------------
 

@@ -44,11 +44,15 @@ Units
        redirect
    * - ``clw_decode``
      - six decoders, cracking and fusion
+   * - ``clw_uopc``
+     - micro-op cache, lookup filter in front of the I-cache, fill buffer
+   * - ``clw_uopc_writer``
+     - staging buffer and queue writer in FTQ order
    * - ``clw_uopq``
      - 64-entry micro-op queue and rename lanes
 
-The statistical corrector, loop predictor, indirect predictor and micro-op
-cache are not built yet.
+The statistical corrector, loop predictor and indirect predictor are not
+built yet.
 
 ``clw_npc``, ``clw_btb`` and ``clw_tage`` are instantiated inside
 ``clw_bp`` rather than in ``clw_ifu``. Every link between them is internal to
@@ -127,7 +131,7 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
    * - ``ftq_fetch_valid``, ``ftq_fetch_block``, ``fetch_ftq_ready``
      - ``clw_ftq_fetch_t``
      - ``clw_ftq``
-     - ``clw_icache``
+     - ``clw_uopc``
      - next predicted block at the fetch pointer
    * - ``ftq_icache_prefetch_valid``, ``ftq_icache_prefetch_pc``,
        ``ftq_icache_prefetch_idx``, ``icache_ftq_prefetch_ready``
@@ -135,6 +139,12 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_ftq``
      - ``clw_icache``
      - final block at the prefetch pointer
+   * - ``uopc_icache_valid``, ``uopc_icache_block``, ``icache_uopc_ready``
+     - ``clw_ftq_fetch_t``
+     - ``clw_uopc``
+     - ``clw_icache``
+     - block that missed in the micro-op cache, with ``after_cache`` and
+       ``skip`` set
    * - ``icache_pd_valid``, ``icache_pd_block``, ``pd_icache_ready``
      - ``clw_fetch_block_t``
      - ``clw_icache``
@@ -159,8 +169,13 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
    * - ``dec_uopq_valid``, ``dec_uopq_uop``, ``uopq_dec_ready``
      - ``logic [8]``, ``clw_uop_t [8]``
      - ``clw_decode``
-     - ``clw_uopq``
+     - ``clw_uopc_writer``
      - up to 8 micro-ops a cycle, packed from lane 0
+   * - ``wr_uopq_valid``, ``wr_uopq_uop``, ``uopq_wr_ready``
+     - ``logic [8]``, ``clw_uop_t [8]``
+     - ``clw_uopc_writer``
+     - ``clw_uopq``
+     - up to 8 micro-ops a cycle in FTQ order, packed from lane 0
    * - ``rec_ifu_kill``
      - 1
      - ``clw_recover``
@@ -198,8 +213,10 @@ The units also have links inside their own area, declared in the section of
   (``pd_dec_count``, ``pd_dec_inst``, ``dec_pd_ready``), see Predecode and
   decode
 - the I-cache reports every eviction with its set and way
-  (``icache_uopc_evict_*``) for the micro-op cache, which is not built yet, so
-  the report is left unconnected
+  (``icache_uopc_evict_*``), predecode reports the straddle state it leaves
+  after each block (``pd_uopc_*``), and the micro-op cache hands hit blocks
+  to the writer, which returns the decoder micro-ops it writes for filling
+  (``uopc_wr_*``, ``wr_uopc_*``), see Micro-op cache
 
 An early redirect is killed by a mispredict or flush in the same cycle. After
 raising one, predecode drops every younger block it receives until
@@ -215,8 +232,10 @@ the allocation pointer back. Fetch, however, starts a block only after its s2
 has written the final end and target. We deviate from the plan here, which
 starts fetch at s0, to avoid a kill path from the s2 override into f0 and
 f1. The cost is two cycles of redirect latency, which still fits the 12-cycle
-budget through the decoders. The micro-op cache path will need the s2 result
-bypassed to fetch to meet its 8-cycle budget.
+budget through the decoders. The micro-op cache is looked up at the same
+point, in the cycle the FTQ presents the block, and its path reaches rename
+in c8 (see Micro-op cache, Timing), which meets the 8-cycle budget without a
+lookup at s0.
 
 Redirect timing
 ---------------
@@ -256,7 +275,8 @@ Predecode registers the fetched window at its input, so f1 and the
 alignment sit in separate cycles and the first micro-op shows at rename in
 c10 or c11. The budget is 12 cycles through the decoders. The harness measures every
 redirect from the cycle of the request to the first correct-path micro-op
-accepted at rename.
+accepted at rename. The micro-op cache path is given under Micro-op cache,
+Timing.
 
 Observation points
 ------------------
@@ -296,7 +316,248 @@ model's state after the redirecting instruction.
 Micro-op cache
 --------------
 
-Not built yet.
+The micro-op cache (``clw_uopc``) sits between the FTQ fetch pointer and the
+I-cache. Every block leaving the FTQ is looked up in the cycle it is
+presented. A hit is taken from the FTQ by the cache alone and never reaches
+the I-cache. A miss is passed on to the I-cache in the same cycle, so the
+decoder path gains no cycle. The queue writer (``clw_uopc_writer``) merges
+the cache path and the decoder path in FTQ order into ``clw_uopq``. Fills
+are taken from the decoder micro-ops that the writer hands to the queue.
+Ports and module split are given in the unit notes (Micro-op cache unit).
+
+Organisation
+~~~~~~~~~~~~
+
+There are 64 sets of 8 ways, and a line holds 8 micro-ops. The set index is
+bits 11 to 6 of the block's key, the I-cache set index. Every line of a
+block sits in the set of the block's key. A block of up to 8 micro-ops takes
+one line, and a block of 9 to 16 takes two. A block of 17 or more micro-ops
+is never filled.
+
+The key of a block is the address of its first decoded halfword:
+
+- the FTQ start PC, for a block that does not begin with a skip
+- the start PC plus 2, for a block whose first halfword belongs to the
+  previous block's last instruction (see Skip and carry below)
+
+A block decoded with the skip therefore never shares a key with one decoded
+without it. The key is compared on bits 47 to 12 and 5 to 1. Bits 63 to 48
+need no compare, because a block is looked up or filled only when they equal
+bit 47 (a key outside that range always misses and is never filled).
+
+Line fields
+~~~~~~~~~~~
+
+The fields of a line that the hit decision or an invalidation reads are held
+in flops. The micro-ops are held in ``clw_ram_1p`` macros, one per way, so
+every line of a block is read in one access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - field
+     - bits
+     - meaning
+   * - ``valid``
+     - 1
+     - line holds micro-ops
+   * - ``key``
+     - 41
+     - bits 47 to 12 and 5 to 1 of the block's key
+   * - ``priv``
+     - 2
+     - ``csr_priv`` at the fill
+   * - ``seq``
+     - 1
+     - line number in the block, 0 for micro-ops 0 to 7, 1 for 8 to 15
+   * - ``count``
+     - 4
+     - micro-ops in the line, 1 to 8
+   * - ``last``
+     - 1
+     - the line holds the block's last micro-op
+   * - ``end``
+     - 5
+     - ``offset`` of the block's last micro-op (0 to 16), valid with
+       ``last``
+   * - ``kind``
+     - 3
+     - ``cti_kind`` of the block's last micro-op, valid with ``last``
+   * - ``rrpv``
+     - 2
+     - re-reference value for replacement
+
+A line whose ``last`` is set, whose ``end`` is 16 and whose key bit 5 is set
+spills: its last instruction ends in the next I-cache line, in set index
+plus 1 (modulo 64).
+
+A stored micro-op keeps every field of ``clw_uop_t`` except those that the
+hit rebuilds: ``pc`` bits 4 to 1 are stored and the rest comes from the
+key, and ``ftq_idx``, ``eob``, ``pred_taken``, ``pred_target`` and the
+exception fields come from the FTQ record. A filled block never holds an
+exception micro-op.
+
+Lookup and hit rule
+~~~~~~~~~~~~~~~~~~~
+
+A lookup happens in the cycle the block is presented and taken (u0). It
+compares the key and ``csr_priv`` with every way of the set. A way matches
+when it is valid, its key and ``priv`` are equal, and it is not invalidated
+in the same cycle (an eviction report for its set, or for the next set when
+the line spills). The block hits when all of the following hold:
+
+- a matching way has ``last`` set, and the matching ways hold ``seq`` 0 and,
+  when the last line has ``seq`` 1, also ``seq`` 1
+- the coverage reaches the FTQ end. For a block predicted not taken the last
+  line's ``end`` is 15 or 16. For a block predicted taken ``end`` equals the
+  FTQ ``end_offset`` exactly
+- for a block predicted taken, ``kind`` equals the FTQ ``taken_kind``
+- for a block predicted not taken, ``kind`` is neither ``CTI_JUMP`` nor
+  ``CTI_CALL`` (predecode would raise an early redirect for that jump)
+
+Otherwise the block misses. A block that is not looked up at all (below)
+also counts as a miss. ``perf_uopc_hit`` or ``perf_uopc_miss`` pulses once
+for every block taken from the FTQ, in the cycle it is taken.
+
+The predicted target of a direct transfer is not compared with the
+instruction. A hit on a block whose BTB target is wrong delivers the BTB
+target in ``pred_target``, and the back end corrects it as a mispredict,
+where predecode would have raised an early redirect.
+
+A hit sets ``rrpv`` of its ways to 0. The micro-ops of a hit are read in u0
+and sit in the writer's staging buffer at the end of u1, with these fields
+rebuilt: ``pc`` from the key's window and the stored halfword position,
+``ftq_idx`` from the FTQ record, ``eob`` on the last micro-op, and
+``pred_taken`` and ``pred_target`` (the FTQ target) on the last micro-op of a
+block predicted taken. Every other micro-op has both clear.
+
+Skip and carry
+~~~~~~~~~~~~~~
+
+Whether a block begins with a skip depends on the block before it in fetch
+order (the previous block). The key is formed as follows.
+
+- After ``rec_ifu_kill``, or for a block whose previous block was predicted
+  taken, there is no skip.
+- The first block after an early redirect is not looked up. It goes to the
+  decoders, because predecode may hold a carried half instruction for it.
+- When the previous block hit, the block skips if the previous block was
+  predicted not taken and its last line has ``end`` 16.
+- When the previous block missed and was predicted not taken, the lookup
+  waits in u0 until predecode reports the straddle state it left after that
+  block (``pd_uopc_*``). A skip state gives the skip. A carry state means
+  that predecode holds the first half of an instruction for this block, so
+  the block is not looked up and goes to the decoders.
+
+A block passed to the I-cache after a hit carries ``after_cache`` and
+``skip`` in its fetch record. Predecode then uses ``skip`` in place of its
+own straddle state, which describes an older block.
+
+Fill
+~~~~
+
+The fill buffer takes the micro-ops that the writer hands to the queue from
+the decoder path, in order, and collects one block at a time. A block is
+filled when its micro-op with ``eob`` arrives and all of these hold:
+
+- it was passed to the I-cache with no eviction report since (see
+  Invalidation)
+- none of its micro-ops is an exception micro-op
+- it has 1 to 16 micro-ops
+- its key bits 63 to 48 equal bit 47
+
+The key of a filled block is the ``pc`` of its first micro-op, and ``priv``
+is ``csr_priv``. Lines are written in order, one a cycle, from a queue of
+4 lines. A block whose lines do not fit in the queue is dropped whole. The
+first line written of a block clears ``valid`` of every other way in the set
+with the same key and ``priv``, so there is never more than one copy of a
+block.
+
+Replacement
+~~~~~~~~~~~
+
+Replacement is static re-reference interval prediction with 2-bit values.
+The victim of a line write is chosen in its cycle among the ways of the set
+that are neither read by a hit in that cycle nor written earlier by the same
+block:
+
+1. the lowest-numbered invalid way, if any
+2. otherwise the lowest-numbered way with the largest ``rrpv``. When that
+   value is below 3, every way of the set has ``rrpv`` raised by
+   3 minus that value first (ageing)
+
+The written line gets ``rrpv`` 3, so a loop larger than a set replaces its
+newest lines rather than the ones that keep hitting. A hit in the same cycle
+as ageing sets its ways to 0.
+
+Invalidation and inclusion
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - event
+     - action, at the clock edge of its cycle
+   * - I-cache eviction of set s
+     - ``valid`` cleared for every line of set s and for every spilling
+       line of set s minus 1. The fill buffer and its line queue are
+       emptied, and no block passed to the I-cache before the eviction is
+       filled
+   * - fence.i, sfence.vma, satp write
+     - ``valid`` cleared for every line, fill buffer and queue emptied
+   * - any ``rec_ifu_kill``
+     - fill buffer and queue emptied, lookup pipeline cleared
+   * - early redirect applied
+     - lookup pipeline cleared, staged hit blocks younger than the
+       redirecting block dropped
+
+A lookup in the cycle of an invalidation does not hit the lines it clears.
+The eviction report names a way as well, but the lines do not record which
+I-cache way holds their bytes, so an eviction clears the whole set.
+
+Writer
+~~~~~~
+
+The writer packs up to 8 micro-ops a cycle into the queue, in FTQ order,
+from one source per cycle:
+
+- the staging buffer, which holds up to two hit blocks. Consecutive hit
+  blocks are packed across their boundary
+- the decoder lanes. Micro-ops that the writer cannot take in the cycle
+  decode offers them are kept in an 8-lane remainder, and decode is not
+  ready while the remainder holds any
+
+Each hit block records the decoder block that was fetched just before it,
+if any. The hit block is written only after the ``eob`` micro-op of that
+decoder block, and decoder micro-ops of later blocks wait until the hit
+block is written. No staged block is written in a cycle with an early
+redirect request or an applied early redirect.
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - action, mispredict at the ports with a micro-op cache hit
+   * - c0 to c4
+     - as on the decoder path, FTQ entry final at the end of c4
+   * - c5
+     - u0, FTQ presents the block, tag compare, hit, data read
+   * - c6
+     - u1, micro-ops rebuilt into the staging buffer
+   * - c7
+     - writer hands the block to the queue
+   * - c8
+     - ``rename_valid`` with the first correct-path micro-op
+
+The queue write comes two cycles after s2. The lookup waits in u0 only for
+the straddle report above, for a full staging buffer on a hit, and for the
+I-cache on a miss.
 
 Prefetch
 --------
@@ -325,18 +586,3 @@ The rules, the buffer states and the outcome of every case in which demand
 fetch and prefetch meet on one line or buffer are given in Fetch, I-cache and
 ITLB (Prefetch). The pointer is described in FTQ, return stack and recovery
 (Pointers).
-
-Rules for units not built yet
------------------------------
-
-These rules hold for the micro-op cache when it is built, and its tests join
-the run list then.
-
-- A predicted-taken block hits in the micro-op cache only if its cached
-  micro-ops end with a control transfer of the predicted kind whose last
-  halfword is exactly the predicted end. Otherwise the lookup counts as a
-  miss and the block goes through predecode, which raises the early redirect.
-  Without this check a stale BTB slot over code that changed under the same
-  address (after a satp write, for example) would deliver a non-branch
-  followed by the wrong path, and the back end would see no control transfer
-  to resolve.
