@@ -481,21 +481,7 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
 
     // Redirect latency ends at the first micro-op of the new path
     if (watch_.active && cycle > watch_.start) {
-      const uint64_t latency = cycle - watch_.start;
-      if (watch_.uopc_hit) {
-        figures_.uopc.add(latency);
-      } else if (watch_.miss) {
-        figures_.decoder_miss.add(latency);
-      } else {
-        figures_.decoder_hit.add(latency);
-        const uint64_t presented = watch_.presented ? watch_.present_cycle - watch_.start : latency;
-        if (presented > kDecoderRedirectLimit) {
-          fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " reached rename after %" PRIu64
-                      " cycles through the decoders with an I-cache hit (limit %u)",
-               watch_.what, watch_.start, watch_.pc, presented, kDecoderRedirectLimit);
-        }
-      }
-      watch_.active = false;
+      end_redirect(cycle);
     }
   }
 }
@@ -741,15 +727,47 @@ void BackendModel::check_bytes(uint64_t cycle, const ClwUop& uop) {
 }
 
 // REDIRECT LATENCY AND RESTORED STATE
-void BackendModel::observe_events(uint64_t cycle, bool rename_valid, bool miss_event, bool uopc_hit) {
+// The restart block is the first one looked up in the micro-op cache after the
+// redirect. It reaches s0 two cycles after the request at the earliest, so
+// lookups before that belong to blocks that the redirect kills.
+void BackendModel::observe_events(uint64_t cycle, bool rename_valid, bool miss_event, bool uopc_lookup,
+                                  bool uopc_hit) {
   if (!watch_.active || cycle <= watch_.start) {
     return;
   }
   watch_.miss |= miss_event;
-  watch_.uopc_hit |= uopc_hit;
+  if (uopc_lookup && !watch_.uopc_looked_up && cycle >= watch_.start + kRestartCycles) {
+    watch_.uopc_looked_up = true;
+    watch_.uopc_hit = uopc_hit;
+  }
   if (rename_valid && !watch_.presented) {
     watch_.presented = true;
     watch_.present_cycle = cycle;
+  }
+}
+
+// A restart that hit in the micro-op cache is held to its own limit whatever
+// the I-cache did, because the I-cache is not on its path
+void BackendModel::end_redirect(uint64_t cycle) {
+  const uint64_t latency = cycle - watch_.start;
+  const uint64_t presented = watch_.presented ? watch_.present_cycle - watch_.start : latency;
+  watch_.active = false;
+  if (watch_.uopc_hit) {
+    figures_.uopc.add(latency);
+    if (settings_.check_uopc_redirect && presented > kUopcRedirectLimit) {
+      fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " reached rename after %" PRIu64
+                  " cycles from a micro-op cache hit (limit %u)",
+           watch_.what, watch_.start, watch_.pc, presented, kUopcRedirectLimit);
+    }
+  } else if (watch_.miss) {
+    figures_.decoder_miss.add(latency);
+  } else {
+    figures_.decoder_hit.add(latency);
+    if (presented > kDecoderRedirectLimit) {
+      fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " reached rename after %" PRIu64
+                  " cycles through the decoders with an I-cache hit (limit %u)",
+           watch_.what, watch_.start, watch_.pc, presented, kDecoderRedirectLimit);
+    }
   }
 }
 

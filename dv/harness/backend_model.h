@@ -20,6 +20,7 @@ constexpr int kRetireLanes = 8;
 constexpr int kResolvePorts = 2;
 constexpr int kFtqEntries = 48;
 constexpr uint32_t kDecoderRedirectLimit = 12;
+constexpr uint32_t kUopcRedirectLimit = 8;
 constexpr uint64_t kRestartCycles = 2;
 
 enum FlushKind : uint32_t {
@@ -44,6 +45,7 @@ struct BackendSettings {
   bool double_mispredict = false;
   uint64_t ftq_full_wait = 4000;  // cycles an interrupt waits for a full FTQ
   uint32_t rob_entries = 192;
+  bool check_uopc_redirect = false;  // micro-op cache hit restarts within kUopcRedirectLimit
 };
 
 // What the back end drives in one cycle
@@ -134,7 +136,7 @@ class BackendModel {
   // the edge, then perf and restart reports of that edge are fed back.
   void plan(uint64_t cycle, BackendDrive& drive);
   void accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes);
-  void observe_events(uint64_t cycle, bool rename_valid, bool miss_event, bool uopc_hit);
+  void observe_events(uint64_t cycle, bool rename_valid, bool miss_event, bool uopc_lookup, bool uopc_hit);
   void restart_seen(uint64_t cycle, uint64_t start_pc, const std::array<uint64_t, 10>& ghist, uint16_t path,
                     bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras);
   void check_pending(uint64_t cycle);
@@ -180,6 +182,7 @@ class BackendModel {
     uint64_t pc = 0;
     const char* what = "";
     bool miss = false;
+    bool uopc_looked_up = false;  // the restart block's lookup has been seen
     bool uopc_hit = false;
     bool presented = false;
     uint64_t present_cycle = 0;
@@ -198,6 +201,7 @@ class BackendModel {
   void retire_one(uint64_t cycle, const Held& held, BackendDrive::Retire& lane);
   void send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind, uint64_t pc, uint32_t restart_item);
   void start_redirect(uint64_t cycle, uint64_t pc, const ClwState& state, const char* what, int64_t commit);
+  void end_redirect(uint64_t cycle);
   std::string describe(const Pending& pending) const;
 
   Match match(uint64_t cycle, const ClwUop& uop, Held& held);

@@ -42,6 +42,8 @@ struct Options {
   uint64_t ram_base = 0x80000000;
   uint64_t ram_size = 0x10000000;
   double min_uops_per_cycle = 0.0;
+  double min_uopc_hit_rate = 0.0;  // percent
+  uint64_t min_uopc_switches = 0;
 };
 
 void usage() {
@@ -74,7 +76,12 @@ void usage() {
       "  --ready-after-reset      every ready input high from reset until each port's first transfer\n"
       "  --watchdog N             fail after N cycles without a retirement (default 20000)\n"
       "  --max-cycles N           fail after N cycles (default 20000000)\n"
-      "  --min-uops-per-cycle X   fail when micro-ops per cycle fall below X\n");
+      "  --min-uops-per-cycle X   fail when micro-ops per cycle fall below X\n"
+      "  --min-uopc-hit-rate P    fail when the micro-op cache hit rate falls below P percent\n"
+      "  --min-uopc-switches N    fail when fewer than N micro-op cache lookups differ in outcome\n"
+      "                           from the lookup before them\n"
+      "  --check-uopc-redirect    fail when a restart that hits in the micro-op cache takes over 8\n"
+      "                           cycles to rename, or when no restart hits\n");
 }
 
 bool parse_range(const char* text, uint32_t& low, uint32_t& high) {
@@ -179,6 +186,14 @@ bool parse_options(int argc, char** argv, Options& options) {
     } else if (option == "--min-uops-per-cycle") {
       if (!needs_value()) return false;
       options.min_uops_per_cycle = std::strtod(value, nullptr);
+    } else if (option == "--min-uopc-hit-rate") {
+      if (!needs_value()) return false;
+      options.min_uopc_hit_rate = std::strtod(value, nullptr);
+    } else if (option == "--min-uopc-switches") {
+      if (!needs_value()) return false;
+      options.min_uopc_switches = std::strtoull(value, nullptr, 0);
+    } else if (option == "--check-uopc-redirect") {
+      options.backend.check_uopc_redirect = true;
     } else if (option == "--help" || option == "-h") {
       usage();
       std::exit(0);
@@ -251,6 +266,58 @@ ClwStats run_model(const TraceData& trace) {
     model.retire(record);
   }
   return model.stats();
+}
+
+// MICRO-OP CACHE FIGURES
+// Lookups pulse in FTQ order, so a lookup whose outcome differs from the one
+// before it is a switch between cache and decode mode. Lookups of killed
+// blocks can only add switches, never hide one.
+struct UopcSwitches {
+  uint64_t count = 0;
+  int last = -1;
+  void lookup(bool hit, bool miss) {
+    if (hit == miss) {
+      return;
+    }
+    count += last >= 0 && last != static_cast<int>(hit);
+    last = hit;
+  }
+};
+
+// A figure that was asked for and cannot be measured fails the run
+void report_uopc(const Options& options, const BackendFigures& figures, uint64_t hits, uint64_t misses,
+                 uint64_t conflicts, uint64_t switches, uint64_t cycle, Failures& failures) {
+  const bool measured = hits + misses != 0 && conflicts == 0;
+  if (conflicts != 0) {
+    std::printf("micro-op cache events       hit and miss pulsed together in %" PRIu64 " cycles, so not driven\n",
+                conflicts);
+  }
+  if (!measured) {
+    std::printf("redirect latency, uop cache not measured: the micro-op cache is not built yet\n");
+    std::printf("micro-op cache hit rate     not measured: the micro-op cache is not built yet\n");
+  } else {
+    std::printf("redirect latency, uop cache worst %" PRIu64 ", mean %.2f over %" PRIu64 " restarts that hit\n",
+                figures.uopc.worst, figures.uopc.mean(), figures.uopc.count);
+    std::printf("micro-op cache hit rate     %.2f%% (%" PRIu64 " hits, %" PRIu64 " misses)\n",
+                100.0 * hits / (hits + misses), hits, misses);
+    std::printf("micro-op cache mode switches %" PRIu64 "\n", switches);
+  }
+
+  if (options.min_uopc_hit_rate > 0.0) {
+    if (!measured) {
+      failures.report(cycle, "no micro-op cache hit rate to hold to %.1f%%", options.min_uopc_hit_rate);
+    } else if (100.0 * hits / (hits + misses) < options.min_uopc_hit_rate) {
+      failures.report(cycle, "micro-op cache hit rate %.2f%%, below the target of %.1f%%",
+                      100.0 * hits / (hits + misses), options.min_uopc_hit_rate);
+    }
+  }
+  if (options.min_uopc_switches != 0 && (!measured || switches < options.min_uopc_switches)) {
+    failures.report(cycle, "%" PRIu64 " switches between cache and decode mode, below the %" PRIu64 " the program makes",
+                    measured ? switches : 0, options.min_uopc_switches);
+  }
+  if (options.backend.check_uopc_redirect && (!measured || figures.uopc.count == 0)) {
+    failures.report(cycle, "no restart hit in the micro-op cache, so its redirect latency was not checked");
+  }
 }
 
 int finish(const Options& options, const Failures& failures) {
@@ -369,6 +436,7 @@ int main(int argc, char** argv) {
   uint64_t uopc_hits = 0;
   uint64_t uopc_misses = 0;
   uint64_t uopc_conflicts = 0;
+  UopcSwitches uopc_switches;
   uint64_t resets = 0;
   BackendDrive drive;
 
@@ -505,13 +573,15 @@ int main(int argc, char** argv) {
       itlb_misses += top->perf_itlb_miss;
       // Both pulses in one cycle means the outputs are not driven
       const bool uopc_hit = top->perf_uopc_hit && !top->perf_uopc_miss;
+      const bool uopc_miss = top->perf_uopc_miss && !top->perf_uopc_hit;
       uopc_hits += uopc_hit;
-      uopc_misses += top->perf_uopc_miss && !top->perf_uopc_hit;
+      uopc_misses += uopc_miss;
       uopc_conflicts += top->perf_uopc_hit && top->perf_uopc_miss;
+      uopc_switches.lookup(uopc_hit, uopc_miss);
       // A fill in flight may hold the restart line, so it counts as a miss
       backend.observe_events(cycle, valid_lanes > 0,
                              top->perf_icache_miss || top->perf_itlb_miss || ar_fire || axi.busy() || top->ptw_req_valid,
-                             uopc_hit);
+                             uopc_hit || uopc_miss, uopc_hit);
       if (top->rename_ready && valid_lanes > 0) {
         std::array<ClwUop, kRenameLanes> lanes;
         for (int lane = 0; lane < valid_lanes; ++lane) {
@@ -605,19 +675,7 @@ int main(int argc, char** argv) {
               " with an I-cache hit; worst %" PRIu64 ", mean %.2f over %" PRIu64 " with a miss\n",
               figures.decoder_hit.worst, figures.decoder_hit.mean(), figures.decoder_hit.count,
               figures.decoder_miss.worst, figures.decoder_miss.mean(), figures.decoder_miss.count);
-  if (uopc_conflicts != 0) {
-    std::printf("micro-op cache events       hit and miss pulsed together in %" PRIu64 " cycles, so not driven\n",
-                uopc_conflicts);
-  }
-  if (uopc_hits + uopc_misses == 0 || uopc_conflicts != 0) {
-    std::printf("redirect latency, uop cache not measured: the micro-op cache is not built yet\n");
-    std::printf("micro-op cache hit rate     not measured: the micro-op cache is not built yet\n");
-  } else {
-    std::printf("redirect latency, uop cache worst %" PRIu64 ", mean %.2f over %" PRIu64 "\n", figures.uopc.worst,
-                figures.uopc.mean(), figures.uopc.count);
-    std::printf("micro-op cache hit rate     %.2f%% (%" PRIu64 " hits, %" PRIu64 " misses)\n",
-                100.0 * uopc_hits / (uopc_hits + uopc_misses), uopc_hits, uopc_misses);
-  }
+  report_uopc(options, figures, uopc_hits, uopc_misses, uopc_conflicts, uopc_switches.count, cycle, failures);
   std::printf("mispredict events            %" PRIu64 " pulses for %" PRIu64 " mispredicts applied\n",
               mispredict_pulses, figures.mispredicts_applied);
   std::printf("override bubbles            %" PRIu64 " (%" PRIu64 " overrides)\n", 2 * overrides, overrides);
