@@ -28,10 +28,10 @@ them.
      - An instruction belongs to the block that holds its first halfword.
        Every delivered block reports its straddle, and the next block skips
        the halfword that was already used.
-     - ``rvc`` covers straddles at offset 30 through the decoders, in
-       straight-line code, inside a line, across a line, on a taken jump, on
-       a taken back-edge and at a jump target. No run alternates cache and
-       decode mode yet, because the micro-op cache is not built.
+     - ``uopc_straddle`` and ``uopc_straddle_stress`` switch from a cached
+       block to a decoded one across an instruction at offset 30, and back,
+       by evicting chosen I-cache lines in every round. ``rvc`` covers the
+       same straddles through the decoders alone.
    * - 2
      - A loop block is filled while its back-edge is predicted taken (3
        micro-ops). At the loop exit s2 extends the block to the window end,
@@ -41,10 +41,12 @@ them.
      - Tags record the offset just past the last instruction covered, and a
        hit needs coverage up to the s2 end. A fill replaces a line with the
        same key.
-     - ``loop_exit`` has a three-instruction loop block whose exit path
-       continues in the same window, with 400 exits. It runs through the
-       decoders now. The failing case needs the micro-op cache, which is not
-       built.
+     - ``uopc_loop_exit`` and ``uopc_loop_exit_stress`` refill three loop
+       blocks after every fourth fence.i while their back-edges are
+       predicted taken. The case arises only where s2 predicts the exit,
+       so it depends on the tagged tables or the loop predictor learning
+       the fixed trip counts. ``loop_exit`` runs 400 exits of varying trip
+       count.
    * - 3
      - Blocks of 10 micro-ops take two writer cycles each (8, then 2), so
        RVC loops run at 5 micro-ops a cycle.
@@ -53,8 +55,7 @@ them.
        staging buffer of two blocks, and the queue writer packs 8 lanes
        across block boundaries.
      - ``rvc_loop`` (9 to 12 micro-ops per block) with a floor of 7.2
-       micro-ops a cycle. It is limited to the decoders' 6 a cycle until the
-       micro-op cache is built.
+       micro-ops a cycle, and ``rvc_loop_uopc_hit_rate``.
    * - 4
      - A hot loop of 40 taken blocks thrashes a 32-entry micro-BTB under LRU,
        so every block pays a 2-bubble override (2.7 micro-ops a cycle).
@@ -73,8 +74,9 @@ them.
      - high
      - The last, partly filled line of a block may continue with the head
        of the next sequential block. Replacement resists thrashing.
-     - ``uop3k`` with a floor of 90% hit rate. It fails until the micro-op
-       cache is built and measures decode throughput meanwhile.
+     - ``uop3k_uopc_hit_rate``, a floor of 90% on ``uop3k`` (272 RVC
+       windows of 11 micro-ops, 30 passes), and the same floor on every
+       other loop kernel of up to 3,000 micro-ops.
    * - 6
      - A branch retires in cycle t and its resolution arrives at t+2. The
        block commits, trains on the predicted outcome, is freed and reused,
@@ -110,10 +112,12 @@ them.
      - high
      - fence.i, sfence.vma, satp writes and evictions empty or cancel the
        fill buffer, and any flush drops fills of the blocks it discards.
-     - ``smc`` and ``fence_i_slow_fill`` store to lines already fetched and
-       run, including the instruction right after the fence.i. They cover
-       the I-cache fill buffers now, and the micro-op cache fill buffer once
-       it is built.
+     - ``uopc_smc``, ``uopc_smc_fast`` (one-cycle execution, so the flush
+       follows the fetch closely) and ``uopc_smc_stress``. The patched
+       routines are held in the micro-op cache when the store comes, and
+       one loop decodes the block holding the stale word while the blocks
+       behind it hit, which holds off its fill until the flush. ``smc`` and
+       ``fence_i_slow_fill`` cover the I-cache fill buffers.
    * - 9
      - Under Sv39 a jalr to 0x0000_0040_0000_0000 (not canonical) was planned
        as an access fault. The privileged spec and Spike give an instruction
@@ -140,15 +144,17 @@ them.
      - medium
      - The queue write comes one cycle after s2. The redirect budget on a
        micro-op cache hit becomes 6 of 8 cycles.
-     - None yet. Redirect latency is measured on every run, but only
-       through the decoders until the micro-op cache is built.
+     - ``uopc_redirect`` (about 1,500 mispredicts into cached blocks) and
+       ``loop_exit_uopc_redirect`` check 8 cycles on every restart that hits
+       in the micro-op cache, and fail when none hits.
    * - 12
      - Micro-op cache tags of about 57 bits for 512 lines (29 Kbit) held in
        flops push ``clw_uopc`` past its cell budget.
      - low
      - Only the fields needed for a same-cycle invalidation sit in flops.
        VA tags may sit in macros.
-     - None yet, ``clw_uopc`` is not built.
+     - The cell count of ``clw_uopc`` in the synthesis report. No run
+       fails on it.
    * - 13
      - After a satp write changes the code at an address, a micro-op cache
        hit on a block predicted taken skips the check for a false taken
@@ -157,9 +163,12 @@ them.
      - Open until the micro-op cache is built. A hit on a predicted-taken
        block will also require a control-transfer micro-op of the predicted
        kind that ends exactly at the predicted end.
-     - ``sv39`` and ``sv48`` switch roots so that one address holds a
-       return at another offset, which reaches the false-slot early
-       redirect through the decoders. No run can hit the cache case yet.
+     - ``uopc_satp`` and ``uopc_satp_stress`` call 0x1000_5000 16 times
+       after each of 16 satp writes between two roots that hold its return
+       at offsets 4 and 8, so the page's block is refilled and looked up
+       again while the BTB still predicts the other root's return.
+       ``sv39`` and ``sv48`` reach the false-slot early redirect through
+       the decoders.
    * - 14
      - A completed prefetch buffer survives fence.i and later supplies stale
        code.

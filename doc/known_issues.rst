@@ -28,6 +28,87 @@ when they fail, and they do not fail the target. Every other failure does.
      - failing test
      - RVC loop with 9 to 12 micro-ops a block, below 7.2 micro-ops a cycle
        for the same reason
+   * - ``uopc_straddle``
+     - failing test
+     - micro-op cache not built yet (mode switches across a 32-bit instruction at window offset 30)
+   * - ``uopc_straddle_stress``
+     - failing test
+     - micro-op cache not built yet (the same under backpressure and interrupts)
+   * - ``uopc_loop_exit``
+     - failing test
+     - micro-op cache not built yet (loop blocks filled short, then extended at the exit)
+   * - ``uopc_loop_exit_stress``
+     - failing test
+     - micro-op cache not built yet (the same under backpressure and interrupts)
+   * - ``uopc_smc``
+     - failing test
+     - micro-op cache not built yet (fence.i after stores to code held in the micro-op cache)
+   * - ``uopc_smc_fast``
+     - failing test
+     - micro-op cache not built yet (the same with one-cycle execution)
+   * - ``uopc_smc_stress``
+     - failing test
+     - micro-op cache not built yet (the same under backpressure and interrupts)
+   * - ``uopc_satp``
+     - failing test
+     - micro-op cache not built yet (satp writes while the BTB holds the other root's return)
+   * - ``uopc_satp_stress``
+     - failing test
+     - micro-op cache not built yet (the same under backpressure and interrupts)
+   * - ``uopc_redirect``
+     - failing test
+     - micro-op cache not built yet (redirect latency on micro-op cache hits)
+   * - ``loop_exit_uopc_redirect``
+     - failing test
+     - micro-op cache not built yet (redirect latency on micro-op cache hits)
+   * - ``uop3k_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``loops_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``loops_short_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``ubtb16_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``ubtb32_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``ubtb40_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``rvc_loop_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``straight_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``loop_exit_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``calls_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``indirect_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``sort_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``search_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``interp_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``runs_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``tree_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
    * - 7.2 micro-ops a cycle
      - missed target
      - best figure 5.99 (``make test``, run ``loops``), limited by the
@@ -39,10 +120,12 @@ when they fail, and they do not fail the target. Every other failure does.
        testbench measured 5.93 on 32-bit code and 5.96 on RVC code
    * - redirect within 8 cycles on a micro-op cache hit
      - not measured
-     - the micro-op cache is not built
+     - the micro-op cache is not built, so ``uopc_redirect`` has no
+       restart that hits
    * - 90% micro-op cache hit rate
      - not measured
-     - the micro-op cache is not built
+     - the micro-op cache is not built, so the ``PROGRAM_uopc_hit_rate``
+       runs have no figure
    * - micro-op cache
      - not built
      - ``perf_uopc_hit`` and ``perf_uopc_miss`` are held low, and the

@@ -128,6 +128,15 @@ run looks like this::
      - fails after N cycles, 20,000,000 by default
    * - ``--min-uops-per-cycle X``
      - fails when the run delivers fewer micro-ops per cycle
+   * - ``--min-uopc-hit-rate P``
+     - fails when the micro-op cache hit rate is below P percent or cannot
+       be measured
+   * - ``--min-uopc-switches N``
+     - fails when fewer than N micro-op cache lookups differ in outcome from
+       the lookup before them, or when the events cannot be measured
+   * - ``--check-uopc-redirect``
+     - fails when a restart that hits in the micro-op cache reaches rename
+       after more than 8 cycles, or when no restart hits
 
 The process exits with 0 on ``PASS`` and 1 on ``FAIL``. The first 20 errors
 are printed with their cycle, and the last line names the run.
@@ -316,9 +325,12 @@ Invariants
        page-table page and the next sfence.vma or satp write
    * - redirect latency
      - from the cycle a mispredict or flush is sent to the first micro-op of
-       the new path at rename. A decoder-path redirect with no I-cache or
-       ITLB miss, AXI read in flight or L2 TLB request in its window must
-       show that micro-op within 12 cycles
+       the new path at rename. The restart block is the first block looked
+       up in the micro-op cache two or more cycles after the request, and
+       its outcome sorts the redirect. A restart that missed, with no
+       I-cache or ITLB miss, AXI read in flight or L2 TLB request in its
+       window, must show that micro-op within 12 cycles. With
+       ``--check-uopc-redirect`` a restart that hit must show it within 8
    * - progress
      - a retirement at least every ``--watchdog`` cycles
    * - mispredict events
@@ -395,6 +407,9 @@ Figures
    * - micro-op cache hit rate
      - from ``perf_uopc_hit`` and ``perf_uopc_miss``. Both pulsing in one
        cycle means they are not driven, and the harness says so
+   * - micro-op cache mode switches
+     - lookups whose outcome differs from the lookup before them. Lookups
+       pulse in FTQ order, and those of killed blocks can only add switches
    * - micro-BTB hit rate
      - not observable at the ports or observation points
 
@@ -592,6 +607,36 @@ Program list
        checked, csrrw to csrrci on mscratch, the fences, and ecall and
        ebreak through a handler of its own
      - 1,605, 2 traps
+   * - ``uopc_straddle``
+     - two pairs of windows joined by a 32-bit instruction at offset 30,
+       48 rounds. Before the first pair runs, 16 chunks 4 KiB apart evict
+       the line that its second window spills into, so a cached window
+       hands over to a decoded one. Before the second pair, 16 chunks
+       evict the first window's own line, so a decoded window hands over
+       to a cached one
+     - 5,651
+   * - ``uopc_loop_exit``
+     - loops of 3, 4 and 2 passes (32-bit, RVC, and a head in mid-window
+       whose exit path straddles), 256 times, with fence.i on every fourth
+       pass so that each loop block is filled again while its back-edge is
+       predicted taken
+     - 14,948
+   * - ``uopc_smc``
+     - stores to a 32-bit word, an RVC halfword and a straddling word of
+       routines that ran 8 times since the last patch, 16 patches. A loop
+       that patches the word right after its fence.i while the blocks
+       behind it hit, and one whose fence.i ends the window so that the
+       restart block starts with the patched word, 48 passes each
+     - 4,257
+   * - ``uopc_satp``
+     - 8 rounds of 16 S-mode calls to 0x1000_5000 under root A (return at
+       offset 4) and then root B (return at offset 8), with a satp write
+       before each
+     - 3,894
+   * - ``uopc_redirect``
+     - 3,000 passes of a loop that takes one of two paths on a xorshift
+       bit, so about half its branches mispredict into cached blocks
+     - 46,508
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -731,14 +776,19 @@ to hit. The runs fall into three groups:
   interrupts, error responses on chosen lines and resets in mid-traffic
 - one run for each design review finding that the built units can show,
   named after the finding, and interrupts right after a fused call
+- micro-op cache runs: the ``uopc_`` programs, each with the least number
+  of mode switches that its structure makes, the redirect latency check on
+  cache hits, and a hit-rate run with a floor of 90% for every loop kernel
+  of up to 3,000 micro-ops (``PROGRAM_uopc_hit_rate``). These duplicate
+  runs with default traffic, so they are left out of the MPKI suite
 
 The error lines are physical line addresses from the program listings
 (``sw/NAME.dump``). ``0x80000000`` holds ``_start``, so an error there
 faults the first instruction after reset. ``0x80003000`` in ``sv39`` is the
 second page of the page straddle, and ``0x80002080`` in ``rvc`` holds the
 second half of a straddle across a line end. ``make test_top`` runs the
-list side by side, one run per core (``HARNESS_JOBS``). The 82 runs took
-29 seconds on 6 cores, or about 2.5 minutes of simulation in all.
+list side by side, one run per core (``HARNESS_JOBS``). The 115 runs took
+65 seconds with ``HARNESS_JOBS=2``.
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -753,8 +803,8 @@ Corner cases and targets
        page
      - ``sv39``, ``sv48``, ``straddle_itlb_miss``, ``sv39_axi_errors``
    * - fence.i after a store to a line that the micro-op cache holds
-     - ``smc``, ``fence_i_slow_fill``, ``smc_random``, through the
-       I-cache until the micro-op cache is built
+     - ``uopc_smc``, ``uopc_smc_fast`` and ``uopc_smc_stress``, and
+       ``smc``, ``fence_i_slow_fill`` and ``smc_random``
    * - flush while an I-cache fill is in flight, fill returning afterwards
      - ``flush_fill_in_flight``
    * - corrector sum exactly at threshold while the threshold counter
@@ -767,9 +817,11 @@ Corner cases and targets
    * - conditional MPKI within 3% of the model
      - the runs with default traffic
    * - redirect latency of 8 and 12 cycles
-     - checked by the harness on every run
+     - 12 through the decoders on every run, 8 on a micro-op cache hit in
+       ``uopc_redirect`` and ``loop_exit_uopc_redirect``
    * - micro-op cache hit rate of 90% up to 3,000 micro-ops
-     - ``uop3k``, once the micro-op cache is built
+     - ``uop3k_uopc_hit_rate`` and the other ``PROGRAM_uopc_hit_rate``
+       runs
 
 Cover points
 ~~~~~~~~~~~~
@@ -857,6 +909,24 @@ Cover points
        ``access_first_cycle_after_reset``
      - reset with micro-ops in flight, reset with an AXI read outstanding,
        every ready input high in the first cycle after release
+   * - ``uopc_straddle_cache_to_decode``, ``uopc_straddle_decode_to_cache``
+     - a cached block ending in a 32-bit instruction at offset 30 followed
+       by a decoded block, and the reverse
+   * - ``uopc_evict_spill``
+     - an I-cache eviction of the line that a cached block's last
+       instruction spills into
+   * - ``uopc_extend_short_fill``
+     - a block that was filled while its loop back-edge was predicted taken,
+       looked up after s2 predicts the exit
+   * - ``uopc_fence_i_held_line``, ``uopc_fence_i_fill_pending``
+     - fence.i after a store to code held in the micro-op cache, and
+       fence.i while the fill buffer holds a block with the old bytes
+   * - ``uopc_satp_stale_btb``
+     - a lookup after a satp write while the BTB holds the other root's
+       return in that block
+   * - ``uopc_redirect_hit``, ``uopc_shared_line``
+     - a restart block that hits, and a line holding the tail of one block
+       and the head of the next
 
 Results
 -------
