@@ -109,6 +109,18 @@ when they fail, and they do not fail the target. Every other failure does.
    * - ``tree_uopc_hit_rate``
      - failing test
      - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``correlate_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``trips_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``dispatch_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
+   * - ``bias_uopc_hit_rate``
+     - failing test
+     - micro-op cache not built yet (hit-rate floor of 90%)
    * - 7.2 micro-ops a cycle
      - missed target
      - best figure 5.99 (``make test``, run ``loops``), limited by the
