@@ -146,7 +146,12 @@ when they fail, and they do not fail the target. Every other failure does.
      - not built
      - only the base table predicts directions. The folded histories of the
        ten tables are kept and checkpointed already
-   * - statistical corrector, loop predictor, indirect predictor
+   * - statistical corrector in the pipeline
+     - not built
+     - ``clw_sc`` is built but not yet placed in ``clw_bp``. The reference
+       model has no corrector yet, so the suite MPKI gap would measure the
+       corrector itself rather than the cost of delayed update
+   * - loop predictor, indirect predictor
      - not built
      - returns use the return stack and other indirect jumps the BTB target.
        No loop overlay is checkpointed yet

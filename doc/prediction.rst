@@ -242,11 +242,9 @@ reverse the direction that TAGE gives. Every counter is 6 bits, from -32 to
 and the sum ``S`` is always odd. Counters start at 0 after the init sweep.
 
 The nine counters of slot ``s`` (0 or 1) of the block at ``a`` come from the
-tables below. ``d`` is the TAGE direction of the slot and ``k`` its TAGE
-confidence. With ``c`` the signed counter that gave TAGE its direction,
-``k = c`` when ``c >= 0`` and ``k = -1 - c`` otherwise, which gives 0 to 3 for
-a tagged 3-bit counter. A base counter ``b`` is read as ``c = b - 2``, so it
-gives 0 (``b`` of 1 or 2) or 1 (``b`` of 0 or 3).
+tables below. ``d`` and ``k`` are the ``taken`` and ``conf`` values that the
+tagged tables hand over for the slot (Tagged tables, hand-over to the
+corrector).
 
 With ``q = a[9:1] ^ a[18:10]`` and ``l`` the local history of the block
 (below), the indices are:

@@ -23,6 +23,7 @@ module clw_hist_shift
   // POINTER AND PATH
   assign hist_next.ptr = hist.ptr + GHIST_PTR_WIDTH'(2);
   assign hist_next.path = {hist.path[PATH_WIDTH-2:0], 1'b0} ^ branch;
+  assign hist_next.recent = {hist.recent[SC_RECENT_BITS-3:0], bits[1], bits[0]};
 
   // FOLDS
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_table

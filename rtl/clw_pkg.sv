@@ -190,12 +190,15 @@ package clw_pkg;
   localparam int unsigned TAGE_INDEX_WIDTH = 11;
   localparam int unsigned TAGE_TAG_MAX_WIDTH = 12;
 
+  localparam int unsigned SC_RECENT_BITS = 40;  // newest bits, for the corrector
+
   typedef struct packed {
     logic [GHIST_PTR_WIDTH-1:0] ptr;  // buffer position of the newest bit
     logic [PATH_WIDTH-1:0] path;
     logic [TAGE_TABLES-1:0][TAGE_INDEX_WIDTH-1:0] fold_index;
     logic [TAGE_TABLES-1:0][TAGE_TAG_MAX_WIDTH-1:0] fold_tag0;
     logic [TAGE_TABLES-1:0][TAGE_TAG_MAX_WIDTH-2:0] fold_tag1;
+    logic [SC_RECENT_BITS-1:0] recent;  // h[39:0], bit 0 newest
   } clw_hist_ckpt_t;
 
   // PREDICTION RECORDS
@@ -211,7 +214,25 @@ package clw_pkg;
     logic [BTB_SLOTS-1:0][BASE_WRITES_WIDTH-1:0] base_writes;  // bank write counts at the read
   } clw_tage_meta_t;
 
-  typedef struct packed {clw_tage_meta_t tage;} clw_bp_meta_t;
+  localparam int unsigned SC_GLOBAL_TABLES = 4;
+  localparam int unsigned SC_INDEX_WIDTH = 9;
+  localparam int unsigned SC_BIAS_ROW_WIDTH = 8;
+  localparam int unsigned SC_LOCAL_WIDTH = 16;
+  localparam int unsigned SC_SUM_WIDTH = 11;
+
+  typedef struct packed {
+    logic [BTB_SLOTS-1:0][SC_SUM_WIDTH-1:0] centered_sum;  // as predicted
+    logic [BTB_SLOTS-1:0] dir;  // TAGE direction and confidence, the bias column
+    logic [BTB_SLOTS-1:0][1:0] conf;
+    logic [SC_GLOBAL_TABLES-1:0][SC_INDEX_WIDTH-1:0] global_index;
+    logic [SC_BIAS_ROW_WIDTH-1:0] bias_row;  // bias table 1, hashed with path history
+    logic [SC_LOCAL_WIDTH-1:0] local_hist;  // block's local history as read
+  } clw_sc_meta_t;
+
+  typedef struct packed {
+    clw_tage_meta_t tage;
+    clw_sc_meta_t   sc;
+  } clw_bp_meta_t;
 
   typedef struct packed {
     logic valid;
