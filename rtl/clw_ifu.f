@@ -20,6 +20,7 @@ clw_ghist.sv
 clw_npc.sv
 clw_btb.sv
 clw_tage.sv
+clw_sc_table.sv
 clw_sc.sv
 clw_bp.sv
 clw_ftq.sv

@@ -421,82 +421,38 @@ module clw_sc
 
   // TABLES
   for (genvar t = 0; t < BIAS_TABLES; t++) begin : g_bias
-    logic ram_req;
-    logic ram_we;
-    row_t ram_addr;
-    bias_data_t ram_wdata;
-
-    always_comb begin
-      ram_req   = 1'b0;
-      ram_we    = 1'b0;
-      ram_addr  = job_bias_row_q[t];
-      ram_wdata = job_bias_data_q[t];
-      if (sweep_q) begin
-        ram_req   = 1'b1;
-        ram_we    = 1'b1;
-        ram_addr  = sweep_row_q;
-        ram_wdata = '0;
-      end else if (bp_sc_req_s0) begin
-        ram_req  = 1'b1;
-        ram_addr = bias_row_s0[t];
-      end else if (job_state_q == JOB_READ) begin
-        ram_req = 1'b1;
-      end else if ((job_state_q == JOB_WRITE) && job_bias_changed_q[t]) begin
-        ram_req = 1'b1;
-        ram_we  = 1'b1;
-      end
-    end
-
-    clw_ram_1p #(
-        .DEPTH(ROWS),
+    clw_sc_table #(
+        .ROWS (ROWS),
         .WIDTH(BIAS_ROW_BITS)
-    ) u_ram (
-        .clk  (clk),
-        .req  (ram_req),
-        .we   (ram_we),
-        .addr (ram_addr),
-        .wdata(ram_wdata),
-        .rdata(bias_rdata[t])
+    ) u_table (
+        .clk      (clk),
+        .sweep    (sweep_q),
+        .sweep_row(sweep_row_q),
+        .pred_read(bp_sc_req_s0),
+        .pred_row (bias_row_s0[t]),
+        .job_read (job_state_q == JOB_READ),
+        .job_write((job_state_q == JOB_WRITE) && job_bias_changed_q[t]),
+        .job_row  (job_bias_row_q[t]),
+        .job_data (job_bias_data_q[t]),
+        .rdata    (bias_rdata[t])
     );
   end
 
   for (genvar t = 0; t < GEHL_TABLES; t++) begin : g_gehl
-    logic ram_req;
-    logic ram_we;
-    row_t ram_addr;
-    gehl_data_t ram_wdata;
-
-    always_comb begin
-      ram_req   = 1'b0;
-      ram_we    = 1'b0;
-      ram_addr  = job_gehl_index_q[t][SC_INDEX_WIDTH-1:1];
-      ram_wdata = job_gehl_data_q[t];
-      if (sweep_q) begin
-        ram_req   = 1'b1;
-        ram_we    = 1'b1;
-        ram_addr  = sweep_row_q;
-        ram_wdata = '0;
-      end else if (bp_sc_req_s0) begin
-        ram_req  = 1'b1;
-        ram_addr = gehl_index_s0[t][SC_INDEX_WIDTH-1:1];
-      end else if (job_state_q == JOB_READ) begin
-        ram_req = 1'b1;
-      end else if ((job_state_q == JOB_WRITE) && job_gehl_changed_q[t]) begin
-        ram_req = 1'b1;
-        ram_we  = 1'b1;
-      end
-    end
-
-    clw_ram_1p #(
-        .DEPTH(ROWS),
+    clw_sc_table #(
+        .ROWS (ROWS),
         .WIDTH(GEHL_ROW_BITS)
-    ) u_ram (
-        .clk  (clk),
-        .req  (ram_req),
-        .we   (ram_we),
-        .addr (ram_addr),
-        .wdata(ram_wdata),
-        .rdata(gehl_rdata[t])
+    ) u_table (
+        .clk      (clk),
+        .sweep    (sweep_q),
+        .sweep_row(sweep_row_q),
+        .pred_read(bp_sc_req_s0),
+        .pred_row (gehl_index_s0[t][SC_INDEX_WIDTH-1:1]),
+        .job_read (job_state_q == JOB_READ),
+        .job_write((job_state_q == JOB_WRITE) && job_gehl_changed_q[t]),
+        .job_row  (job_gehl_index_q[t][SC_INDEX_WIDTH-1:1]),
+        .job_data (job_gehl_data_q[t]),
+        .rdata    (gehl_rdata[t])
     );
   end
 
