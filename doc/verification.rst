@@ -924,9 +924,8 @@ Cover points
    * - ``uopc_satp_stale_btb``
      - a lookup after a satp write while the BTB holds the other root's
        return in that block
-   * - ``uopc_redirect_hit``, ``uopc_shared_line``
-     - a restart block that hits, and a line holding the tail of one block
-       and the head of the next
+   * - ``uopc_redirect_hit``
+     - a restart block that hits in the micro-op cache
 
 Results
 -------
