@@ -20,10 +20,13 @@
 \name\()_first_done:
 
   li t1, \distance + 1
+  .balign 32
 \name\()_spacer:
   addi t1, t1, -1
   bnez t1, \name\()_spacer
 
+  # The block of the spacer has no room for a third branch
+  .balign 32
   beqz t0, \name\()_second_done
   addi s5, s5, 1
 \name\()_second_done:

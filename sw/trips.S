@@ -10,6 +10,7 @@
    global history at the exit differs from pass to pass. */
 .macro counted name, trips
   li t3, \trips
+  .balign 32
 \name\()_body:
   xorshift s0, t2
   srli t0, s0, 29
