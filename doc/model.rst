@@ -8,7 +8,9 @@ stack, and trains every table as each block retires, with no delay. It also
 decodes instructions into micro-ops with the rules of the decode notes. The
 model is written from the Interface, Prediction and Predecode and decode
 notes alone. It has no timing, no FTQ and no speculative state, so it shows
-what the front end would predict with perfect update.
+what the front end would predict with perfect update. Directions come from
+the base table, the ten tagged tables, the statistical corrector and the loop
+predictor, and indirect targets from the indirect predictor.
 
 The library is built by ``dv/model/model.mk``:
 
@@ -107,6 +109,51 @@ slots found holding no control transfer inside the retired part of the
 block are removed, and the taken transfer is rewritten into its slot or
 inserted by the rules of Prediction, Branch target buffer.
 
+Directions and targets
+~~~~~~~~~~~~~~~~~~~~~~
+
+When a block opens with a considered conditional slot, the model looks up
+the tagged tables with the block start and the history as it stands, which
+is the history before the block. The corrector then takes each slot's TAGE
+direction, and a confident loop entry replaces the result. The indirect
+tables are read for every block, and an end slot of kind ``CTI_IND`` or
+``CTI_IND_CALL`` takes the provider's target when a table hits.
+
+Each predictor is a class of its own, so the unit testbenches can drive it
+without the block logic:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - class
+     - contents
+   * - ``ClwTage`` (``clw_tagged.h``)
+     - ten tables of 2,048 entries, the use-alternate counter and the
+       12-bit allocation count. ``lookup`` takes ``a``, a ``ClwTageHistory``
+       (path and the 30 folds) and both base counters, and returns the
+       indices, tags, entries as read and the hand-over of each slot.
+       ``update`` applies steps 1 to 5 to one slot and ``end_block`` does
+       the useful reset
+   * - ``ClwCorrector`` (``clw_corrector.h``)
+     - the nine counter tables, 16 thresholds and their counters, and the
+       256 local histories. ``lookup`` takes ``a``, the TAGE direction and
+       direction counter of each slot, path history and
+       ``F(h, L, 9)`` for the four global lengths
+   * - ``ClwLoopPredictor`` (``clw_loop.h``)
+     - 64 entries. ``lookup`` takes ``a`` and the slot offset, and
+       ``update`` takes the outcome and the slot's final direction
+   * - ``ClwIndirect`` (``clw_indirect.h``)
+     - four tables of 512 targets, looked up with the same
+       ``ClwTageHistory``
+
+Every class keeps what its lookup read in the block until the block closes,
+because the history has moved on by then. At close the slots train in slot
+order (base counter, tagged tables, corrector with its local history), the
+useful reset follows if the block wrapped the allocation count, the loop
+entries train in offset order, and a block whose retired part ends with a
+taken indirect jump or call trains the indirect tables.
+
 Counters are reported for the harness:
 
 .. list-table::
@@ -131,6 +178,14 @@ Counters are reported for the harness:
    * - ``uops``, ``fused_pairs``, ``cracked``
      - micro-ops, fused pairs and cracked AMOs, with one decode group per
        block
+   * - ``tage_wrong``, ``corrector_wrong``
+     - trained slots whose TAGE direction, and whose direction after the
+       corrector, was wrong
+   * - ``corrector_reversals``, ``loop_overrides``
+     - slots whose TAGE direction the corrector reversed, and whose
+       direction a confident loop entry changed
+   * - ``indirect_provided``
+     - indirect end slots whose target came from the indirect tables
 
 Decoder model
 -------------
@@ -167,6 +222,20 @@ Self-test
   the empty block when its taken slot lies below the first instruction
 - outcomes read from records with and without a trap, stack kinds of
   ``jalr``, the base table index, and the commit log reader
+- tagged table index and tag of a known start and history, allocation
+  above the provider, a new provider handing over the base direction, the
+  use-alternate counter, useful counters dropping when no entry is free, and
+  the halving after the 4,096th allocation
+- the corrector's threshold corner at both ends of the threshold counter:
+  a sum exactly at ``T[u]`` keeps TAGE's direction and trains, a wrong one
+  with the counter at 63 raises ``T[u]``, a right one at -64 lowers it, and
+  ``T[u]`` stays at 255 and falls to 0 at its own ends. A sum one above the
+  threshold reverses TAGE and, when right, trains nothing
+- loop entry set and tag, allocation on a missed exit only, a trip of 30
+  confirmed three times and predicted, ageing of a full set, and a 300-trip
+  loop whose exit only the loop entry gets right
+- indirect index and tag, allocation above the provider, target
+  replacement at counter 0 and a useful provider
 - fusion cases, including ``lui a0, X`` then ``addi a0, a1, 4``, which must
   not fuse, AMO cracking, register and immediate fields, exception
   micro-ops and packing
@@ -219,6 +288,15 @@ specification settles it.
   follow it, and the RTL can count mispredicts there that the model does
   not.
 - The round-robin BTB counter is assumed to be zero after reset.
+- The corrector confidence ``k`` is read as written in Prediction,
+  Statistical corrector: from ``ctr_A``, or the base counter as ``b - 2``,
+  when a new provider hands over the alternate's direction, and otherwise
+  from ``ctr_P`` or ``b - 2``. This differs from the ``conf`` that the
+  tagged tables hand over.
+- A confident loop entry with a trip of 0 follows a branch that falls
+  through many times and is taken once, and then mispredicts the first
+  fall-through after each taken outcome. The model keeps the rule as
+  written. In ``calls`` this costs about 150 mispredicts.
 - ``c.addi16sp`` expands to ``addi sp, sp, imm``, so ``lui sp, X``
   followed by ``c.addi16sp`` fuses in the model, although the fusion rule
   names only ``c.addi``.

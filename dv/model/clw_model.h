@@ -73,6 +73,11 @@ struct ClwStats {
   uint64_t redirects = 0;         // traps and flushes seen in the trace
   uint64_t fused_pairs = 0;
   uint64_t cracked = 0;
+  uint64_t tage_wrong = 0;           // trained slots whose TAGE direction was wrong
+  uint64_t corrector_wrong = 0;      // the same after the corrector
+  uint64_t corrector_reversals = 0;  // slots whose TAGE direction the corrector reversed
+  uint64_t loop_overrides = 0;       // slots whose direction a confident loop entry changed
+  uint64_t indirect_provided = 0;    // indirect block ends whose target came from the indirect tables
 
   double cond_mpki() const {
     return instructions ? 1000.0 * static_cast<double>(cond_mispredicts) / static_cast<double>(instructions) : 0.0;

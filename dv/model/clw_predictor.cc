@@ -75,6 +75,17 @@ uint32_t ClwHistory::fold_direct(int length, int width) const {
   return fold;
 }
 
+ClwTageHistory ClwHistory::tage_view() const {
+  ClwTageHistory view;
+  view.path = path_;
+  for (int table = 0; table < kTables; ++table) {
+    view.fold_index[table] = static_cast<uint16_t>(fold_index_[table]);
+    view.fold_tag0[table] = static_cast<uint16_t>(fold_tag0_[table]);
+    view.fold_tag1[table] = static_cast<uint16_t>(fold_tag1_[table]);
+  }
+  return view;
+}
+
 uint32_t ClwHistory::fold_step(uint32_t fold, int length, int width, bool g0, bool g1, bool oldest,
                                bool second_oldest) {
   const uint32_t mask = width_mask(width);
@@ -190,6 +201,10 @@ void ClwPredictor::reset() {
   ras.reset();
   base.reset();
   btb.reset();
+  tage.reset();
+  corrector.reset();
+  loop.reset();
+  indirect.reset();
   stats = ClwStats{};
   open_ = false;
   block_ = Block{};
@@ -213,6 +228,7 @@ void ClwPredictor::open_block(uint64_t pc) {
   for (int slot = 0; slot < 2; ++slot) {
     block_.considered[slot] = block_.entry.slots[slot].valid && block_.entry.slots[slot].offset >= first;
   }
+  predict_directions();
 
   // First taken slot in offset order
   std::array<int, 2> order = {0, 1};
@@ -224,11 +240,21 @@ void ClwPredictor::open_block(uint64_t pc) {
       continue;
     }
     const ClwBtbSlot& entry_slot = block_.entry.slots[slot];
-    const bool taken = entry_slot.kind != CLW_CTI_COND || base.get(block_.start, slot) >= 2;
+    const bool taken = entry_slot.kind != CLW_CTI_COND || block_.predicted_taken[slot];
     if (taken) {
       block_.end_slot = slot;
       block_.end_offset = entry_slot.offset;
       break;
+    }
+  }
+
+  // Indirect target of the end slot
+  if (block_.end_slot >= 0) {
+    const ClwBtbSlot& end = block_.entry.slots[block_.end_slot];
+    block_.indirect_target = end.target;
+    if ((end.kind == CLW_CTI_IND || end.kind == CLW_CTI_IND_CALL) && block_.indirect.provider > 0) {
+      block_.indirect_target = block_.indirect.entries[block_.indirect.provider - 1].target;
+      ++stats.indirect_provided;
     }
   }
 
@@ -238,14 +264,86 @@ void ClwPredictor::open_block(uint64_t pc) {
   ++stats.blocks;
 }
 
-void ClwPredictor::close_block(bool taken_end, int end_offset, uint8_t end_kind, uint64_t end_target) {
+// DIRECTIONS
+// Tagged tables, then the corrector, then a confident loop entry. The tables
+// are read with the history before the block, which is the history now.
+void ClwPredictor::predict_directions() {
   const uint64_t a = block_.start;
+  const ClwTageHistory view = history.tage_view();
+  block_.indirect = indirect.lookup(a, view);
 
-  // Base counters of resolved conditional slots
+  const bool conditional = (block_.considered[0] && block_.entry.slots[0].kind == CLW_CTI_COND) ||
+                           (block_.considered[1] && block_.entry.slots[1].kind == CLW_CTI_COND);
+  if (!conditional) {
+    return;
+  }
+  block_.tage = tage.lookup(a, view, {base.get(a, 0), base.get(a, 1)});
+  const std::array<bool, 2> tage_taken = {block_.tage.slots[0].taken, block_.tage.slots[1].taken};
+  const std::array<uint8_t, 2> confidence = {ClwCorrector::confidence_of(block_.tage.slots[0].direction_ctr),
+                                             ClwCorrector::confidence_of(block_.tage.slots[1].direction_ctr)};
+  block_.corrector =
+      corrector.lookup(a, tage_taken, confidence, history.path(), ClwCorrector::global_folds(history.recent()));
+
+  for (int slot = 0; slot < 2; ++slot) {
+    if (!block_.considered[slot] || block_.entry.slots[slot].kind != CLW_CTI_COND) {
+      continue;
+    }
+    bool taken = block_.corrector.slots[slot].taken;
+    if (block_.corrector.slots[slot].reversed) {
+      ++stats.corrector_reversals;
+    }
+    const ClwLoopHit hit = loop.lookup(a, block_.entry.slots[slot].offset);
+    if (hit.entry >= 0 && hit.confident) {
+      if (hit.taken != taken) {
+        ++stats.loop_overrides;
+      }
+      taken = hit.taken;
+    }
+    block_.predicted_taken[slot] = taken;
+  }
+}
+
+void ClwPredictor::train_directions() {
+  const uint64_t a = block_.start;
+  bool trained = false;
   for (int slot = 0; slot < 2; ++slot) {
     if (block_.considered[slot] && block_.entry.slots[slot].kind == CLW_CTI_COND && block_.executed[slot]) {
       base.train(a, slot, block_.taken[slot]);
+      if (block_.tage.slots[slot].taken != block_.taken[slot]) {
+        ++stats.tage_wrong;
+      }
+      if (block_.corrector.slots[slot].taken != block_.taken[slot]) {
+        ++stats.corrector_wrong;
+      }
+      tage.update(block_.tage, slot, block_.taken[slot]);
+      corrector.update(block_.corrector, slot, block_.taken[slot]);
+      trained = true;
     }
+  }
+  if (trained) {
+    tage.end_block();
+  }
+
+  // Loop entries in offset order
+  std::array<int, 2> order = {0, 1};
+  if (block_.entry.slots[1].offset < block_.entry.slots[0].offset) {
+    std::swap(order[0], order[1]);
+  }
+  for (int slot : order) {
+    if (block_.considered[slot] && block_.entry.slots[slot].kind == CLW_CTI_COND && block_.executed[slot]) {
+      loop.update(a, block_.entry.slots[slot].offset, block_.taken[slot], block_.predicted_taken[slot]);
+    }
+  }
+}
+
+void ClwPredictor::close_block(bool taken_end, int end_offset, uint8_t end_kind, uint64_t end_target) {
+  const uint64_t a = block_.start;
+  train_directions();
+
+  // Indirect tables
+  if (taken_end && (end_kind == CLW_CTI_IND || end_kind == CLW_CTI_IND_CALL)) {
+    const bool has_predicted = block_.end_slot >= 0 && block_.end_offset == end_offset;
+    indirect.update(block_.indirect, end_target, has_predicted, block_.predicted_target);
   }
 
   // Drop slots that hold no such branch
@@ -366,7 +464,8 @@ ClwRetireInfo ClwPredictor::retire(const ClwCommit& commit) {
     if (slot == block_.end_slot) {
       const ClwBtbSlot& entry_slot = block_.entry.slots[slot];
       info.pred_taken = true;
-      info.pred_target = is_return(entry_slot.kind) ? ras.top() : entry_slot.target;
+      info.pred_target = is_return(entry_slot.kind) ? ras.top() : block_.indirect_target;
+      block_.predicted_target = info.pred_target;
     }
   }
   block_.judged_upto = last;

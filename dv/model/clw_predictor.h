@@ -5,8 +5,12 @@
 #include <cstdint>
 #include <vector>
 
+#include "clw_corrector.h"
+#include "clw_indirect.h"
+#include "clw_loop.h"
 #include "clw_model.h"
 #include "clw_model_types.h"
+#include "clw_tagged.h"
 
 // GLOBAL AND PATH HISTORY
 class ClwHistory {
@@ -32,6 +36,8 @@ class ClwHistory {
   uint32_t fold_tag0(int table) const { return fold_tag0_[table]; }
   uint32_t fold_tag1(int table) const { return fold_tag1_[table]; }
   const std::array<uint64_t, kWords>& words() const { return words_; }
+  ClwTageHistory tage_view() const;
+  uint64_t recent() const { return words_[0] & ((uint64_t{1} << 40) - 1); }
 
   // F(h, L, W) from its definition, and the two-bit incremental step
   uint32_t fold_direct(int length, int width) const;
@@ -137,6 +143,10 @@ class ClwPredictor {
   ClwReturnStack ras;
   ClwBaseTable base;
   ClwBtb btb;
+  ClwTage tage;
+  ClwCorrector corrector;
+  ClwLoopPredictor loop;
+  ClwIndirect indirect;
   ClwStats stats;
 
  private:
@@ -153,7 +163,16 @@ class ClwPredictor {
     std::array<bool, 2> executed{};
     std::array<bool, 2> taken{};
     int judged_upto = -1;
+    std::array<bool, 2> predicted_taken{};  // final direction of each conditional slot
+    ClwTageLookup tage;
+    ClwScLookup corrector;
+    ClwIndirectLookup indirect;
+    uint64_t indirect_target = 0;
+    uint64_t predicted_target = 0;  // target of the end slot, set when its instruction retires
   };
+
+  void predict_directions();
+  void train_directions();
 
   void open_block(uint64_t pc);
   void close_block(bool taken_end, int end_offset, uint8_t end_kind, uint64_t end_target);

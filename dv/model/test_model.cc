@@ -186,7 +186,7 @@ const ClwBtbEntry* entry_of(const ClwPredictor& predictor, uint64_t a) {
 
 void test_btb_insertion() {
   std::printf("BTB insertion order\n");
-  const uint64_t a = 0x80000000;
+  const uint64_t a = 0x80000040;  // a nonzero tag, so the swept tagged entries miss
   const uint64_t far = a + 0x800;
   const uint64_t away = 0x80100000;
   auto jal_to = [&](int position, uint64_t target) {
@@ -317,19 +317,24 @@ void test_btb_replacement() {
 }
 
 // CONDITIONAL LOOP
-void test_loop_mpki() {
-  std::printf("conditional loop\n");
-  ClwModel model;
-  const uint64_t loop = 0x80000100;
-  const int iterations = 10;
+// nop and bne back to it, then a jal back to the nop after each pass
+Trace loop_trace(uint64_t loop, int iterations, int passes) {
   Trace trace;
-  for (int repeat = 0; repeat < 3; ++repeat) {
+  for (int pass = 0; pass < passes; ++pass) {
     for (int iteration = 0; iteration < iterations; ++iteration) {
       trace.add(loop, kNop);
       trace.add(loop + 4, bne(-4));
     }
     trace.add(loop + 8, jal(0, -8));
   }
+  return trace;
+}
+
+void test_loop_mpki() {
+  std::printf("conditional loop\n");
+  ClwModel model;
+  const uint64_t loop = 0x80000100;
+  Trace trace = loop_trace(loop, 10, 3);
   trace.add(loop, kNop);
   for (const ClwCommit& commit : trace.records) {
     model.retire(commit);
@@ -814,6 +819,249 @@ void test_packing() {
   check(((words[10] >> 24) & 1) == 1 && ((words[8] >> 25) & 1) == 1, "pc occupies bits 344 down to 281");
 }
 
+// TAGGED TABLES
+void test_tagged() {
+  std::printf("tagged tables\n");
+  ClwTageHistory history;
+  history.path = 0xabcd;
+  history.fold_index[0] = 0x155;
+  history.fold_tag0[0] = 0x3c;
+  history.fold_tag1[0] = 0x55;
+  // a[11:1] = 0x33c, a[22:12] = 0x345, a[12:1] = 0xb3c
+  const uint64_t a = 0x12345678;
+  check(ClwTage::index_of(1, a, history) == 0x121, "table 1 index with a 5-bit path term");
+  check(ClwTage::tag_of(1, a, history) == 0xaa, "table 1 tag cut to 8 bits");
+  check(ClwTage::index_of(10, a, history) == 0x3a1, "table 10 index folds 16 path bits to 11");
+  check(ClwTage::tag_of(10, a, history) == 0xb3c, "table 10 tag with zero folds");
+
+  // A miss allocates in table 1, which then hands over the base direction while new
+  ClwTage tage;
+  const ClwTageHistory zero;
+  const uint64_t b = 0x80000040;
+  ClwTageLookup first = tage.lookup(b, zero, {1, 1});
+  check(first.slots[0].provider == 0 && !first.slots[0].taken && first.slots[0].conf == 0, "no hit predicts from base");
+  tage.update(first, 0, true);
+  const ClwTageEntry& allocated = tage.entry(1, first.index[0]);
+  check(allocated.tag == first.tag[0] && allocated.ctr == 0 && allocated.u == 0, "allocation in table 1, ctr 0");
+  check(tage.allocations() == 1, "allocation counted");
+
+  ClwTageLookup second = tage.lookup(b, zero, {1, 1});
+  check(second.slots[0].provider == 1 && second.slots[0].new_provider, "new provider in table 1");
+  check(!second.slots[0].taken && second.slots[0].conf == 1 && second.slots[0].weak, "new provider hands over base");
+  check(second.slots[1].provider == 0, "slot 1 reads the other entry");
+  tage.update(second, 0, true);
+  check(tage.entry(1, second.index[0]).ctr == 1 && tage.entry(1, second.index[0]).u == 1, "provider trained and useful");
+  check(tage.use_alt() == -1, "use-alternate counts down when the alternate was wrong");
+  check(tage.entry(2, second.index[1]).tag == second.tag[1] && tage.allocations() == 2, "next allocation in table 2");
+
+  ClwTageLookup third = tage.lookup(b, zero, {1, 1});
+  check(third.slots[0].provider == 2 && third.slots[0].alternate == 1, "provider 2 over alternate 1");
+  check(third.slots[0].taken && third.slots[0].pp, "negative use-alternate keeps the new provider");
+  check(third.slots[0].direction_ctr == 0, "direction from the provider counter");
+
+  // No free entry above the provider: every u drops by one
+  ClwTage full;
+  const uint64_t c = 0x80000080;
+  for (int table = 1; table <= ClwTage::kTables; ++table) {
+    ClwTageEntry entry;
+    entry.tag = static_cast<uint16_t>(ClwTage::tag_of(table, c, zero) ^ 1);
+    entry.u = 2;
+    full.set_entry(table, ClwTage::index_of(table, c, zero), entry);
+  }
+  ClwTageLookup busy = full.lookup(c, zero, {0, 0});
+  full.update(busy, 0, true);
+  bool all_dropped = true;
+  for (int table = 1; table <= ClwTage::kTables; ++table) {
+    all_dropped = all_dropped && full.entry(table, busy.index[table - 1]).u == 1;
+  }
+  check(all_dropped && full.allocations() == 1, "useful counters drop and the allocation is counted");
+
+  // The 4,096th allocation halves every useful counter after its block
+  ClwTage wrap;
+  ClwTageEntry marked;
+  marked.tag = 0x55;
+  marked.u = 3;
+  wrap.set_entry(7, 100, marked);
+  std::mt19937_64 random(5);
+  for (int count = 0; count < ClwTage::kUsefulPeriod; ++count) {
+    const uint64_t pc = 0x80000000 + (random() & 0xffffe);
+    ClwTageLookup lookup = wrap.lookup(pc, zero, {0, 0});
+    wrap.update(lookup, 0, !lookup.slots[0].taken);
+    if (count + 1 < ClwTage::kUsefulPeriod) {
+      wrap.end_block();
+    }
+  }
+  check(wrap.useful_resets() == 0 && wrap.entry(7, 100).u == 3, "no reset before the block ends");
+  wrap.end_block();
+  check(wrap.useful_resets() == 1 && wrap.entry(7, 100).u == 1 && wrap.allocations() == 0, "halved at the wrap");
+}
+
+// STATISTICAL CORRECTOR
+// Sets the nine counters of slot 0 so that they sum to target, which must be odd
+void preset_sum(ClwCorrector& corrector, const ClwScLookup& lookup, int target) {
+  std::array<int, 9> values{};
+  int sum = 9;
+  for (int table = 0; table < 9 && sum != target; ++table) {
+    const int step = std::max(-32, std::min(31, (target - sum) / 2));
+    values[table] = step;
+    sum += 2 * step;
+  }
+  for (int table = 0; table < 9; ++table) {
+    corrector.set_counter(table, lookup.slots[0].index[table], static_cast<int8_t>(values[table]));
+  }
+}
+
+void test_corrector() {
+  std::printf("statistical corrector\n");
+  const uint64_t a = 0x80001234;
+  check(ClwCorrector::bucket_of(a, 0) == 8 && ClwCorrector::bucket_of(a, 1) == 9, "bucket {a[7:5] ^ a[4:2], s}");
+  check(ClwCorrector::local_index_of(a) == ((0x1au ^ 0x09u) & 0xff), "local history index a[8:1] ^ a[16:9]");
+  check(ClwCorrector::confidence_of(3) == 3 && ClwCorrector::confidence_of(-4) == 3 &&
+            ClwCorrector::confidence_of(-1) == 0 && ClwCorrector::confidence_of(1) == 1,
+        "confidence from the direction counter");
+  const ClwScGlobalFolds folds{};
+  const int bucket = ClwCorrector::bucket_of(a, 0);
+
+  struct Corner {
+    const char* name;
+    int sum;
+    uint8_t threshold;
+    int8_t count;
+    bool outcome;
+    uint8_t new_threshold;
+  };
+  const Corner corners[] = {
+      {"wrong at threshold with the count at 63 raises T", 35, 35, 63, false, 36},
+      {"right at threshold with the count at -64 lowers T", -35, 35, -64, false, 34},
+      {"T stays at 255 and the count wraps to 0", 255, 255, 63, false, 255},
+      {"right at threshold 1 with the count at -64 lowers T to 0", -1, 1, -64, false, 0},
+  };
+  for (const Corner& corner : corners) {
+    ClwCorrector corrector;
+    ClwScLookup lookup = corrector.lookup(a, {false, false}, {0, 0}, 0, folds);
+    preset_sum(corrector, lookup, corner.sum);
+    corrector.set_bucket(bucket, corner.threshold, corner.count);
+    lookup = corrector.lookup(a, {false, false}, {0, 0}, 0, folds);
+    const int8_t before = corrector.counter(0, lookup.slots[0].index[0]);
+    check(lookup.slots[0].sum == corner.sum && !lookup.slots[0].clears && !lookup.slots[0].reversed &&
+              !lookup.slots[0].taken,
+          "a sum at the threshold keeps the TAGE direction");
+    corrector.update(lookup, 0, corner.outcome);
+    check(corrector.threshold(bucket) == corner.new_threshold && corrector.threshold_counter(bucket) == 0, corner.name);
+    check(corrector.counter(0, lookup.slots[0].index[0]) == before - 1, "counters trained at the threshold");
+  }
+
+  // One above the threshold reverses, and a right reversal trains nothing
+  ClwCorrector corrector;
+  ClwScLookup lookup = corrector.lookup(a, {false, false}, {0, 0}, 0, folds);
+  preset_sum(corrector, lookup, 37);
+  lookup = corrector.lookup(a, {false, false}, {0, 0}, 0, folds);
+  check(lookup.slots[0].clears && lookup.slots[0].reversed && lookup.slots[0].taken, "a sum above T reverses TAGE");
+  const int8_t before = corrector.counter(0, lookup.slots[0].index[0]);
+  corrector.update(lookup, 0, true);
+  check(corrector.counter(0, lookup.slots[0].index[0]) == before && corrector.threshold_counter(bucket) == 0,
+        "a right corrector above T trains nothing");
+  check(corrector.local(ClwCorrector::local_index_of(a)) == 1, "local history takes the outcome anyway");
+}
+
+// LOOP PREDICTOR
+void test_loop_predictor() {
+  std::printf("loop predictor\n");
+  // a[8:5] = 0x3, a[20:9] = 0xa2b, a[32:21] = 0x091
+  const uint64_t a = 0x12345660;
+  check(ClwLoopPredictor::set_of(a) == 0x3, "set a[8:5]");
+  check(ClwLoopPredictor::tag_of(a, 7) == ((7u << 12) | 0xabau), "tag offset over a[20:9] ^ a[32:21]");
+
+  ClwLoopPredictor loop;
+  loop.update(a, 7, false, false);
+  check(loop.lookup(a, 7).entry < 0, "an exit predicted not taken does not allocate");
+  loop.update(a, 7, false, true);
+  const int entry = loop.lookup(a, 7).entry;
+  check(entry == 4 * 3, "a missed exit allocates the lowest way");
+  for (int pass = 0; pass < 4; ++pass) {
+    for (int iteration = 0; iteration < 30; ++iteration) {
+      loop.update(a, 7, true, true);
+    }
+    loop.update(a, 7, false, true);
+  }
+  check(loop.entry(entry).trip == 30 && loop.entry(entry).confidence == 3, "trip 30 confirmed three times");
+  bool body_taken = true;
+  for (int iteration = 0; iteration < 30; ++iteration) {
+    body_taken = body_taken && loop.lookup(a, 7).confident && loop.lookup(a, 7).taken;
+    loop.update(a, 7, true, true);
+  }
+  check(body_taken, "a confident entry predicts the body taken");
+  const ClwLoopHit exit = loop.lookup(a, 7);
+  check(exit.confident && !exit.taken, "and the exit not taken");
+
+  // A full set of young entries ages instead of allocating
+  ClwLoopPredictor full;
+  for (int offset = 0; offset < 4; ++offset) {
+    full.update(a, offset, false, true);
+  }
+  full.update(a, 9, false, true);
+  check(full.lookup(a, 9).entry < 0 && full.entry(4 * 3).age == 6, "no victim, every age drops by one");
+  int attempts = 0;
+  while (full.lookup(a, 9).entry < 0 && attempts < 10) {
+    full.update(a, 9, false, true);
+    ++attempts;
+  }
+  check(attempts == 7 && full.lookup(a, 9).entry == 4 * 3, "the lowest way replaced once its age reaches 0");
+}
+
+// INDIRECT PREDICTOR
+void test_indirect() {
+  std::printf("indirect predictor\n");
+  ClwTageHistory history;
+  history.path = 0x0f0f;
+  history.fold_index[1] = 0x6aa;  // table 2 of the tagged tables
+  history.fold_tag0[1] = 0x0f;
+  history.fold_tag1[1] = 0x81;
+  // a[9:1] = 0x13c, a[18:10] = 0x115
+  const uint64_t a = 0x12345678;
+  check(ClwIndirect::index_of(1, a, history) == ((0x13cu ^ 0x115u ^ 0x0aau ^ 0x3u ^ 0x10fu) & 0x1ff),
+        "table 1 index from a, FI of table 2 and p[8:0]");
+  check(ClwIndirect::tag_of(1, a, history) == ((0x115u ^ 0x0fu ^ 0x102u) & 0x1ff), "table 1 tag cut to 9 bits");
+
+  ClwIndirect indirect;
+  const uint64_t first = 0x80004000;
+  const uint64_t second = 0x80005000;
+  ClwIndirectLookup lookup = indirect.lookup(a, history);
+  indirect.update(lookup, first, true, 0x80009000);
+  lookup = indirect.lookup(a, history);
+  check(lookup.provider == 1 && lookup.entries[0].target == first && lookup.entries[0].counter == 0,
+        "a wrong target allocates in table 1");
+  indirect.update(lookup, second, true, first);
+  lookup = indirect.lookup(a, history);
+  check(lookup.provider == 2 && lookup.entries[0].target == second && lookup.entries[1].target == second,
+        "counter 0 takes the new target, and table 2 is allocated");
+  indirect.update(lookup, second, true, second);
+  lookup = indirect.lookup(a, history);
+  check(lookup.entries[1].counter == 1 && lookup.entries[1].useful && lookup.entries[0].counter == 0,
+        "a right provider counts up and becomes useful, no allocation");
+}
+
+// LOOP OVERRIDE IN THE MODEL
+// 300 taken back-edges are more than the longest history can tell apart, so only the loop entry predicts the exit
+void test_loop_override() {
+  std::printf("loop override\n");
+  ClwModel model;
+  const Trace trace = loop_trace(0x80000400, 301, 7);
+  uint64_t before_last = 0;
+  for (size_t k = 0; k < trace.records.size(); ++k) {
+    if (k == trace.records.size() - 603) {
+      before_last = model.stats().cond_mispredicts;
+    }
+    model.retire(trace.records[k]);
+  }
+  const ClwStats stats = model.stats();
+  check(stats.cond_mispredicts == before_last, "the last pass has no conditional mispredict");
+  check(stats.loop_overrides >= 1, "the exit came from the loop entry");
+  std::printf("  conditional mispredicts %llu, loop overrides %llu\n",
+              static_cast<unsigned long long>(stats.cond_mispredicts),
+              static_cast<unsigned long long>(stats.loop_overrides));
+}
+
 }  // namespace
 
 int main() {
@@ -823,6 +1071,11 @@ int main() {
   test_btb_insertion();
   test_btb_replacement();
   test_loop_mpki();
+  test_tagged();
+  test_corrector();
+  test_loop_predictor();
+  test_indirect();
+  test_loop_override();
   test_straddle();
   test_state();
   test_trace_rules();
