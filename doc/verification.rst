@@ -664,12 +664,12 @@ Program list
      - 300 passes at each of four distances (8, 40, 100 and 200). A pass
        branches twice on one random bit, with that many taken back-edges of
        a counted loop in between
-     - 229,263
+     - 240,963
    * - ``trips``
      - 120 passes over counted loops of 24, 37 and 53 iterations, whose
        bodies take a branch on fresh random data in about one iteration of
        16
-     - 207,527
+     - 208,487
    * - ``dispatch``
      - a threaded accumulator machine, each handler ending in its own
        jump through the handler table, running a dot product and a count
