@@ -255,6 +255,11 @@ void print_model_figures(const ClwStats& stats) {
   std::printf("model mispredicts           %" PRIu64 " of %" PRIu64 " control transfers\n", stats.mispredicts,
               stats.ctis);
   std::printf("model false slots           %" PRIu64 "\n", stats.false_slots);
+  std::printf("model wrong directions      %" PRIu64 " from TAGE, %" PRIu64 " after the corrector\n",
+              stats.tage_wrong, stats.corrector_wrong);
+  std::printf("model direction changes     %" PRIu64 " by the corrector, %" PRIu64 " by loop entries\n",
+              stats.corrector_reversals, stats.loop_overrides);
+  std::printf("model indirect targets      %" PRIu64 " from the indirect tables\n", stats.indirect_provided);
   std::printf("model fused pairs           %" PRIu64 ", cracked AMOs %" PRIu64 "\n", stats.fused_pairs,
               stats.cracked);
 }
