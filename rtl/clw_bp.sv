@@ -101,6 +101,15 @@ module clw_bp
   logic [PATH_WIDTH-1:0] branch_s2;  // b[16:1]
   clw_pc_t return_pc_s2;
 
+  // LOOP AND INDIRECT PREDICTORS
+  clw_loop_pred_t [BTB_SLOTS-1:0] loop_bp_pred_s2;
+  logic [BTB_SLOTS-1:0] direction_s2;  // conditional slot direction after the loop override
+  logic ittage_bp_hit_s2;
+  clw_pc_t ittage_bp_target_s2;
+  clw_ittage_meta_t ittage_bp_meta_s2;
+  logic ittage_bp_update_ready;
+  logic ittage_bp_force;
+
   // UPDATE SIGNALS
   logic update_fire;
   logic btb_bp_update_ready;
@@ -115,7 +124,7 @@ module clw_bp
   // or an override replaces the s0 block, which then allocates nothing. The
   // override comes too late to free the banks, the restart does not.
   assign restart = ifu_init_done && rec_bp_restart.valid;
-  assign force_update = btb_bp_force || tage_bp_force;
+  assign force_update = btb_bp_force || tage_bp_force || ittage_bp_force;
   assign read_s0 = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !force_update && !restart;
   assign alloc_s0 = read_s0 && !override_s2;
 
@@ -205,7 +214,49 @@ module clw_bp
       .tage_bp_force       (tage_bp_force)
   );
 
-  assign bp_ftq_update_ready = ifu_init_done && btb_bp_update_ready && tage_bp_update_ready;
+  // LOOP PREDICTOR
+  clw_loop u_loop (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bp_loop_valid_s0         (alloc_s0),
+      .bp_loop_pc_s0            (npc_bp_pc_s0),
+      .bp_loop_valid_s1         (s1_valid_q),
+      .btb_bp_hit_s1            (btb_bp_hit_s1),
+      .btb_bp_slots_s1          (btb_bp_slots_s1),
+      .loop_bp_pred_s2          (loop_bp_pred_s2),
+      .bp_loop_live_s2          (live_s2),
+      .bp_loop_ftq_idx_s2       (s2_q.ftq_idx),
+      .bp_loop_taken_s2         (direction_s2),
+      .bp_loop_end_s2           (end_s2),
+      .bp_loop_update           (update_fire),
+      .ftq_bp_update            (ftq_bp_update),
+      .bp_loop_restart          (restart),
+      .bp_loop_restart_committed(rec_bp_restart.use_committed),
+      .bp_loop_restart_idx      (rec_bp_restart.ftq_idx),
+      .bp_loop_restart_end      (rec_bp_restart.end_offset),
+      .bp_loop_restart_taken    (rec_bp_restart.apply_taken)
+  );
+
+  // INDIRECT PREDICTOR
+  clw_ittage u_ittage (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bp_ittage_req_s0      (read_s0),
+      .bp_ittage_valid_s0    (alloc_s0),
+      .bp_ittage_pc_s0       (npc_bp_pc_s0),
+      .bp_ittage_hist_s0     (ghist_bp_ckpt_s0),
+      .bp_ittage_valid_s1    (s1_valid_q),
+      .ittage_bp_hit_s2      (ittage_bp_hit_s2),
+      .ittage_bp_target_s2   (ittage_bp_target_s2),
+      .ittage_bp_meta_s2     (ittage_bp_meta_s2),
+      .bp_ittage_update      (update_fire),
+      .ftq_bp_update         (ftq_bp_update),
+      .ittage_bp_update_ready(ittage_bp_update_ready),
+      .ittage_bp_force       (ittage_bp_force)
+  );
+
+  assign bp_ftq_update_ready = ifu_init_done && btb_bp_update_ready && tage_bp_update_ready
+      && ittage_bp_update_ready;
   assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
 
   // S1
@@ -255,11 +306,18 @@ module clw_bp
   assign window_s2 = {s2_q.pc[XLEN-1:5], 5'b0};
   assign sequential_s2 = {s2_q.pc[XLEN-1:5] + 59'd1, 5'b0};
 
+  // A confident loop entry decides the direction of its slot.
+  always_comb begin
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      direction_s2[s] = loop_bp_pred_s2[s].confident ? loop_bp_pred_s2[s].taken : s2_ctr_q[s][1];
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < BTB_SLOTS; s++) begin
       slot_seen_s2[s] = s2_btb_hit_q && s2_slots_q[s].valid &&
           (s2_slots_q[s].offset >= {1'b0, s2_q.pc[4:1]});
-      slot_taken_s2[s] = slot_seen_s2[s] && ((s2_slots_q[s].kind != CTI_COND) || s2_ctr_q[s][1]);
+      slot_taken_s2[s] = slot_seen_s2[s] && ((s2_slots_q[s].kind != CTI_COND) || direction_s2[s]);
     end
     taken_index_s2 = !(slot_taken_s2[0] &&
         (!slot_taken_s2[1] || (s2_slots_q[0].offset <= s2_slots_q[1].offset)));
@@ -268,7 +326,9 @@ module clw_bp
     kind_s2 = taken_s2 ? s2_slots_q[taken_index_s2].kind : CTI_NONE;
     if (!taken_s2) target_s2 = sequential_s2;
     else if ((kind_s2 == CTI_RET) || (kind_s2 == CTI_RET_CALL)) target_s2 = ras_bp_top;
-    else target_s2 = s2_slots_q[taken_index_s2].target;
+    else if (((kind_s2 == CTI_IND) || (kind_s2 == CTI_IND_CALL)) && ittage_bp_hit_s2) begin
+      target_s2 = ittage_bp_target_s2;
+    end else target_s2 = s2_slots_q[taken_index_s2].target;
   end
 
   assign branch_s2 = end_s2[4] ? sequential_s2[16:1] : {s2_q.pc[16:5], end_s2[3:0]};
@@ -297,6 +357,7 @@ module clw_bp
     bp_ftq_pred_s2.btb_way = s2_btb_way_q;
     bp_ftq_pred_s2.meta.tage.base_ctr = s2_ctr_q;
     bp_ftq_pred_s2.meta.tage.base_writes = s2_writes_q;
+    bp_ftq_pred_s2.meta.ittage = ittage_bp_meta_s2;
   end
 
   always_comb begin

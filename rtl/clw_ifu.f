@@ -22,6 +22,9 @@ clw_btb.sv
 clw_tage.sv
 clw_sc_table.sv
 clw_sc.sv
+clw_loop.sv
+clw_ittage_table.sv
+clw_ittage.sv
 clw_bp.sv
 clw_ftq.sv
 clw_ras.sv

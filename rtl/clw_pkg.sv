@@ -229,9 +229,46 @@ package clw_pkg;
     logic [SC_LOCAL_WIDTH-1:0] local_hist;  // block's local history as read
   } clw_sc_meta_t;
 
+  // LOOP PREDICTOR
+  localparam int unsigned LOOP_SETS = 16;
+  localparam int unsigned LOOP_WAYS = 4;
+  localparam int unsigned LOOP_ENTRIES = LOOP_SETS * LOOP_WAYS;
+  localparam int unsigned LOOP_HASH_WIDTH = 12;
+  localparam int unsigned LOOP_TAG_WIDTH = 5 + LOOP_HASH_WIDTH;  // slot offset on top
+  localparam int unsigned LOOP_COUNT_WIDTH = 10;
+  localparam int unsigned LOOP_OVERLAY_SLOTS = 4;
+
   typedef struct packed {
-    clw_tage_meta_t tage;
-    clw_sc_meta_t   sc;
+    logic confident;  // the entry overrides the slot direction
+    logic taken;
+  } clw_loop_pred_t;
+
+  // INDIRECT PREDICTOR
+  localparam int unsigned ITTAGE_TABLES = 4;
+  localparam int unsigned ITTAGE_INDEX_WIDTH = 9;
+  localparam int unsigned ITTAGE_TAG_WIDTH = 9;
+  localparam int unsigned ITTAGE_TARGET_WIDTH = 47;  // target bits 47 to 1
+
+  typedef struct packed {
+    logic valid;
+    logic [ITTAGE_TAG_WIDTH-1:0] tag;
+    logic [ITTAGE_TARGET_WIDTH-1:0] target;
+    logic [1:0] ctr;
+  } clw_ittage_entry_t;
+
+  typedef struct packed {
+    logic [2:0] provider;  // table 1 to 4, 0 for none
+    logic [1:0] provider_ctr;
+    logic [ITTAGE_TARGET_WIDTH-1:0] provider_target;
+    logic [ITTAGE_TABLES-1:0] valid;  // entries as read
+    logic [ITTAGE_TABLES-1:0][ITTAGE_INDEX_WIDTH-1:0] index;
+    logic [ITTAGE_TABLES-1:0][ITTAGE_TAG_WIDTH-1:0] tag;
+  } clw_ittage_meta_t;
+
+  typedef struct packed {
+    clw_tage_meta_t   tage;
+    clw_sc_meta_t     sc;
+    clw_ittage_meta_t ittage;
   } clw_bp_meta_t;
 
   typedef struct packed {
@@ -296,6 +333,8 @@ package clw_pkg;
     logic valid;
     clw_pc_t pc;
     logic use_committed;  // flush: committed history, no checkpoint
+    clw_ftq_idx_t ftq_idx;  // block whose checkpoint is restored
+    clw_offset_t end_offset;  // its end after the cut
     clw_hist_ckpt_t ckpt;
     logic apply_taken;  // shift one taken transfer into ckpt
     clw_pc_t branch_pc;

@@ -175,6 +175,8 @@ module clw_recover
     rec_bp_restart.pc = restart_pc;
     rec_bp_restart.use_committed = from_committed;
     if (!from_committed) begin
+      rec_bp_restart.ftq_idx = request.ftq_idx;
+      rec_bp_restart.end_offset = ftq_rec_end_offset;
       rec_bp_restart.ckpt = ftq_rec_ckpt;
       rec_bp_restart.apply_taken = ftq_rec_end_taken;
       rec_bp_restart.branch_pc = branch_pc;

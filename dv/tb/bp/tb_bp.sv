@@ -298,6 +298,8 @@ module tb_bp;
       rec_bp_restart.valid <= 1'b1;
       rec_bp_restart.pc <= next_pc;
       rec_bp_restart.use_committed <= 1'b0;
+      rec_bp_restart.ftq_idx <= clw_ftq_idx_t'(index);
+      rec_bp_restart.end_offset <= e.end_offset;
       rec_bp_restart.ckpt <= e.ckpt;
       rec_bp_restart.apply_taken <= e.end_taken;
       rec_bp_restart.branch_pc <= branch_address(e.start_pc, e.end_offset);
