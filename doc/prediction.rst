@@ -407,10 +407,14 @@ one after the other in offset order, both in the same set. For a hit:
      - the entry becomes invalid
    * - taken
      - iteration + 1
-   * - not taken, iteration equal to ``trip``
+   * - not taken, iteration equal to ``trip``, ``trip`` above 0
      - confidence + 1 (saturating at 3), age 7, iteration 0
-   * - not taken, iteration not equal to ``trip``
+   * - not taken, otherwise
      - ``trip`` takes the iteration, confidence 0, iteration 0
+
+An entry with ``trip`` 0 never gains confidence, because a branch that falls
+through every time is no loop and one that is taken once in a while would
+then be predicted taken after each taken outcome.
 
 A miss allocates only when the branch was not taken and its final prediction
 was taken, which is a loop exit predicted as one more pass. The victim is the
@@ -521,10 +525,11 @@ Update at retire
 ~~~~~~~~~~~~~~~~
 
 A block whose retired part ends with a taken ``CTI_IND`` or ``CTI_IND_CALL``
-transfer to ``t`` updates the tables. Provider, entries and useful bits are
-those read at the block's prediction. The predicted target of the transfer
-is the block's target when the block was predicted to end taken at the
-transfer's offset, and there is none otherwise.
+transfer to ``t`` updates the tables. Provider and entries are those read
+at the block's prediction, and useful bits are read at the update. The model
+predicts and updates at retire, so for it the two are the same. The
+predicted target of the transfer is the block's target when the block was
+predicted to end taken at the transfer's offset, and there is none otherwise.
 
 1. With a provider whose target is ``t``, its counter goes up by one
    (saturating at 3) and its useful bit is set. With a provider whose target
