@@ -193,7 +193,7 @@ module clw_loop
       if (ways[hit_way].iteration == COUNT_MAX) result[hit_way].valid = 1'b0;
       else result[hit_way].iteration = ways[hit_way].iteration + count_t'(1);
     end else if (hit) begin
-      if (ways[hit_way].iteration == ways[hit_way].trip) begin
+      if (ways[hit_way].iteration == ways[hit_way].trip && ways[hit_way].trip != '0) begin
         if (ways[hit_way].confidence != CONFIDENT) begin
           result[hit_way].confidence = ways[hit_way].confidence + 2'd1;
         end
