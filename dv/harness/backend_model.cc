@@ -114,6 +114,7 @@ void BackendModel::plan(uint64_t cycle, BackendDrive& drive) {
   }
   if (!drive.flush.valid && mispredict) {
     ++figures_.mispredicts_applied;
+    figures_.last_mispredict_cycle = cycle;
   }
 }
 

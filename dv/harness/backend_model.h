@@ -103,6 +103,7 @@ struct BackendFigures {
   uint64_t wrong_path_resolutions = 0;
   uint64_t wrong_path_mispredicts = 0;
   uint64_t mispredicts_applied = 0;  // not overtaken by a flush of the same cycle
+  uint64_t last_mispredict_cycle = 0;  // cycle of the last one applied
   std::array<uint64_t, 6> flushes{};
   uint64_t rresp_restarts = 0;
   uint64_t first_accept_cycle = 0;

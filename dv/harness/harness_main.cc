@@ -739,7 +739,9 @@ int main(int argc, char** argv) {
     failures.report(cycle, "%.3f micro-ops per cycle, below the target of %.2f", per_cycle(figures.uops_retired),
                     options.min_uops_per_cycle);
   }
-  if (resets == 0 && mispredict_pulses != figures.mispredicts_applied) {
+  // A mispredict applied in the last cycle pulses after the run has ended
+  const uint64_t pulses_due = figures.mispredicts_applied - (figures.last_mispredict_cycle == cycle ? 1 : 0);
+  if (resets == 0 && mispredict_pulses != pulses_due) {
     failures.report(cycle, "perf_mispredict pulsed %" PRIu64 " times for %" PRIu64 " mispredicts applied",
                     mispredict_pulses, figures.mispredicts_applied);
   }
