@@ -166,10 +166,21 @@ when they fail, and they do not fail the target. Every other failure does.
      - ``clw_sc`` is built but not yet placed in ``clw_bp``. The reference
        model has no corrector yet, so the suite MPKI gap would measure the
        corrector itself rather than the cost of delayed update
-   * - loop predictor, indirect predictor
+   * - loop overlay compared after restarts
      - not built
-     - returns use the return stack and other indirect jumps the BTB target.
-       No loop overlay is checkpointed yet
+     - the harness does not yet compare ``loop_obs_overlay`` with the
+       model's loop entries after a restart, as Prediction (Loop predictor)
+       describes
+   * - loop overlay of four slots
+     - weakness
+     - a fifth loop in flight pushes the oldest out of the overlay. That loop
+       predicts from its trained iteration, which lags by the blocks in
+       flight, until its next exit
+   * - indirect update from prediction-time entries
+     - weakness
+     - blocks in flight that share an indirect entry all update from the
+       counter and target read at their prediction, so some steps are lost
+       where the model would take each one
    * - prefetch buffers and prefetch pointer
      - not built
      - specified in Fetch, I-cache and ITLB (Prefetch) and in FTQ, return

@@ -53,6 +53,15 @@ another unit. The observation points keep their names in ``clw_bp``.
    * - ``clw_tage_update``
      - tagged update engine, use-alternate counter, useful reset
      - flops
+   * - ``clw_loop``
+     - 64-entry loop predictor, overlay and its checkpoints
+     - flops, ``clw_ram_1r1w`` of 48 x 172
+   * - ``clw_ittage``
+     - indirect predictor hashes, provider, update and useful bits
+     - flops
+   * - ``clw_ittage_table``
+     - one indirect table in two banks with a waiting write
+     - 2 ``clw_ram_1p`` of 256 x 59
    * - ``clw_sc``
      - statistical corrector, local history, 16 threshold buckets, update
        job, init sweep
@@ -487,6 +496,102 @@ cycles before the next prediction.
 Thresholds are compared with the sum in the metadata when the block is
 accepted. The model compares at once, and the threshold may have moved in
 between. This can only change which blocks train, never the counter rule.
+
+Loop predictor
+--------------
+
+``clw_loop`` keeps the 64 trained entries in flops, 43 bits each, with the
+fields and rules of the prediction notes. It follows the predictor stages:
+
+- **s0.** The four ways of set ``a[8:5]`` are read and their hash part of
+  the tag (``a[20:9] ^ a[32:21]``) is compared, so s1 only compares offsets.
+- **s1.** Each way's offset is compared with the offset of each BTB slot as
+  it comes out of the BTB, for tracked slots only. The hit way and its trip
+  count, iteration and confidence are registered per slot.
+- **s2.** The overlay is searched for the hit entry (four 6-bit compares),
+  the speculative iteration is compared with the trip count, and
+  ``loop_bp_pred_s2`` gives ``confident`` and ``taken`` per slot. The slot
+  direction mux in ``clw_bp`` then takes the loop direction when
+  ``confident`` is set. The overlay advance uses the final direction and
+  the final end, and is written at the clock edge.
+
+Fields read in s0 may be trained before the block reaches s2. That only
+changes the prediction. Before an overlay advance, s2 checks that the entry
+still holds the branch, so the overlay never counts a branch under an entry
+that was reallocated in the meantime.
+
+Training reads the set directly when ``ftq_bp_update`` is accepted and
+applies slot 0 and then slot 1 in one cycle. The loop predictor is always
+ready, keeps no metadata in the FTQ, and trains on the table as it stands
+at the update, which is what the model does at retire.
+
+Overlay
+~~~~~~~
+
+The overlay has four slots of 35 bits (valid, exact, entry, tag,
+iteration). Its checkpoint (the overlay before the block, the set and hash,
+and per slot the hit, way and offset) is 172 bits, held in a
+``clw_ram_1r1w`` of 48 rows by FTQ index, written by every live s2 block.
+
+A restart reads the checkpoint of ``rec_bp_restart.ftq_idx`` in the restart
+cycle and rebuilds the overlay in the next one. The first block of the new
+path is in s0 in that cycle and reaches s2 two cycles later, so it always
+sees the rebuilt overlay. A restart with ``use_committed`` empties the
+overlay at once. ``clw_recover`` passes the kept block's FTQ index and its
+end after the cut in ``rec_bp_restart``, next to ``apply_taken``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - event in a cycle
+     - next overlay
+   * - restart with ``use_committed``
+     - empty
+   * - restart
+     - unchanged, checkpoint read
+   * - cycle after a restart
+     - the checkpoint, filtered and advanced by the kept block
+   * - live s2 block
+     - advanced by the block's tracked hits on the predicted path
+
+A training step that allocates or invalidates an entry drops the overlay
+slots naming it in the same cycle, whichever row of the table applies.
+
+For the harness, ``loop_obs_overlay`` in ``clw_loop`` shows the overlay.
+After a restart it holds the rebuilt overlay from the second cycle after
+``rec_bp_restart.valid``.
+
+Indirect predictor
+------------------
+
+``clw_ittage`` holds four tables. Each table (``clw_ittage_table``) is two
+banks of 256 rows selected by index bit 0, one ``clw_ram_1p`` of 256 x 59
+each, which maps to two ``fakeram7_256x32`` macros. An entry is
+``{valid, tag, target, ctr}``. The useful bits (4 x 512) sit in flops, so an
+allocation that clears them needs no table read.
+
+- **s0.** Index and tag of every table are formed from the PC register and
+  the s0 checkpoint, and each table reads the bank of its index bit 0. The
+  other bank is free for a write in the same cycle.
+- **s1.** Tags are compared and the highest hit gives the provider. The
+  metadata (``clw_ittage_meta_t``) is complete here and registered.
+- **s2.** ``ittage_bp_hit_s2`` and the sign-extended target come from that
+  register, so s2 adds one input to the target mux of ``clw_bp``.
+
+The update is computed from the metadata in the cycle the block is
+accepted. The provider's write and an allocation always fall into
+different tables, so every table takes at most one write per block, and a
+write that changes nothing is skipped. Each table keeps one waiting write.
+It goes out in the first cycle in which s0 reads the other bank or reads
+nothing, and after 16 cycles it raises ``ittage_bp_force``, which holds s0
+for one cycle. ``ittage_bp_update_ready`` is low while any write waits and
+during the init sweep, which clears all 256 rows of every bank in 256
+cycles. Reads during the sweep report no hit.
+
+The provider fields in the metadata are those of the prediction, so
+updates of several blocks in flight that share an entry each start from the
+same counter. The model sees every update before the next prediction.
 
 Bank arbitration
 ----------------
