@@ -23,6 +23,7 @@ clw_tage.sv
 clw_sc_table.sv
 clw_sc.sv
 clw_loop.sv
+clw_init_sweep.sv
 clw_ittage_table.sv
 clw_ittage.sv
 clw_bp.sv
