@@ -260,6 +260,8 @@ void print_model_figures(const ClwStats& stats) {
   std::printf("model direction changes     %" PRIu64 " by the corrector, %" PRIu64 " by loop entries\n",
               stats.corrector_reversals, stats.loop_overrides);
   std::printf("model indirect targets      %" PRIu64 " from the indirect tables\n", stats.indirect_provided);
+  std::printf("model threshold corners     %" PRIu64 " updates at the threshold with the counter wrapping\n",
+              stats.threshold_corners);
   std::printf("model fused pairs           %" PRIu64 ", cracked AMOs %" PRIu64 "\n", stats.fused_pairs,
               stats.cracked);
 }

@@ -14,6 +14,7 @@ void ClwCorrector::reset() {
   threshold_.fill(kThresholdReset);
   threshold_counter_.fill(0);
   local_.fill(0);
+  threshold_corners_ = 0;
 }
 
 // INDICES
@@ -99,6 +100,9 @@ void ClwCorrector::update(const ClwScLookup& lookup, int slot, bool taken) {
 
     int8_t& count = threshold_counter_[view.bucket];
     uint8_t& threshold = threshold_[view.bucket];
+    if (std::abs(view.sum) == view.threshold && count == (wrong ? 63 : -64)) {
+      ++threshold_corners_;
+    }
     if (wrong) {
       if (count == 63) {
         count = 0;

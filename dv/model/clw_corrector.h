@@ -64,12 +64,15 @@ class ClwCorrector {
     threshold_counter_[bucket] = counter;
   }
   uint16_t local(int index) const { return local_[index]; }
+  // updates with a sum exactly at the threshold while the bucket counter wraps
+  uint64_t threshold_corners() const { return threshold_corners_; }
 
  private:
   std::array<std::vector<int8_t>, kTables> counters_;
   std::array<uint8_t, kBuckets> threshold_{};
   std::array<int8_t, kBuckets> threshold_counter_{};
   std::array<uint16_t, kLocalEntries> local_{};
+  uint64_t threshold_corners_ = 0;
 };
 
 #endif

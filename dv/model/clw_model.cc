@@ -50,5 +50,6 @@ ClwStats ClwModel::stats() const {
   stats.uops = impl_->uops.total();
   stats.fused_pairs = impl_->uops.fused_pairs();
   stats.cracked = impl_->uops.cracked();
+  stats.threshold_corners = impl_->predictor.corrector.threshold_corners();
   return stats;
 }

@@ -78,6 +78,7 @@ struct ClwStats {
   uint64_t corrector_reversals = 0;  // slots whose TAGE direction the corrector reversed
   uint64_t loop_overrides = 0;       // slots whose direction a confident loop entry changed
   uint64_t indirect_provided = 0;    // indirect block ends whose target came from the indirect tables
+  uint64_t threshold_corners = 0;    // corrector updates at the threshold while the bucket counter wraps
 
   double cond_mpki() const {
     return instructions ? 1000.0 * static_cast<double>(cond_mispredicts) / static_cast<double>(instructions) : 0.0;
