@@ -809,7 +809,7 @@ Corner cases and targets
      - ``flush_fill_in_flight``
    * - corrector sum exactly at threshold while the threshold counter
        saturates
-     - none yet, the corrector is not built
+     - ``test_sc`` alone (see Predictor unit benches)
    * - return stack overflow under mispredicted nesting
      - ``calls``, ``calls_backpressure``, ``resolve_at_retire``
    * - 7.2 micro-ops a cycle on loop kernels
@@ -926,6 +926,67 @@ Cover points
        return in that block
    * - ``uopc_redirect_hit``
      - a restart block that hits in the micro-op cache
+
+Predictor unit benches
+----------------------
+
+``test_sc`` drives ``clw_sc`` alone through a thin wrapper with flat ports
+(``dv/tb/sc/tb_sc_top.sv``) from a C++ testbench that links the model's
+``ClwCorrector``. Every prediction that the bench compares must give the
+model's sum (``centered_sum`` of the metadata) and reverse bit for both
+slots. Table effects show up in the sums and reverse bits of later
+predictions, because every block is predicted against the model's tables.
+
+- Random batches. Up to four blocks are predicted back to back, from pools
+  of 48 start PCs, 12 paths and 24 histories, with random TAGE directions
+  and confidences. They are then updated in order with random valid,
+  conditional, executed and taken bits, while random reads compete for the
+  tables in two cycles of three. Blocks of a batch use different buckets,
+  so no threshold moves between a prediction and its update, and the
+  competing reads are not compared. After each batch the tables stay idle
+  for 24 cycles.
+- Upper corner. One bucket is brought to an odd threshold. A small pool of
+  lookups is trained towards taken until one of them sums exactly to the
+  threshold with the corrector against TAGE, and the bucket counter is then
+  moved to 63 with wrong outcomes on fresh histories. That lookup must keep
+  TAGE's direction, and its wrong outcome must raise the threshold and
+  clear the counter. The bench then moves the threshold on to an odd value
+  and reads a sum equal to it, which a design that missed the raise would
+  reverse.
+- Lower corner. The same with the counter at -64 and a right outcome, which
+  must lower the threshold. The probe reads a sum one above the new
+  threshold, which only the lowered threshold reverses.
+
+We add no top-level run for this corner. The harness sees neither the sum
+nor the threshold, and it compares the front end with the model only
+through the MPKI figures, so one wrong threshold step would change a few
+predictions among thousands. The model counts such updates
+(``threshold corners`` in ``clw_harness --model-only``). It meets one or
+two in ``trips``, ``sort``, ``search`` and ``tree``, and none in the
+other programs.
+
+``make test_sc SEED=1`` gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - result
+     - count
+   * - predictions compared
+     - 7,754
+   * - updates, and slots trained
+     - 7,754 and 9,548
+   * - reverse bits seen set
+     - 440
+   * - threshold moves in the model
+     - 6
+   * - cycles with a read held off by ``sc_bp_force``
+     - 3
+   * - upper corner (sum 35 at threshold 35, counter 63), probe at 37
+     - reached, threshold raised to 36
+   * - lower corner (sum 33 at threshold 33, counter -64), probe at 33
+     - reached, threshold lowered to 32
 
 Results
 -------
