@@ -129,13 +129,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - missed target
      - suite 10.788 against 8.914 for the model (+21.0%), ``make
        test_top``, until the RTL predicts with the same tables
-   * - loop entries with a trip of 0
-     - weakness
-     - a branch that falls through many times and is taken once gets a
-       confident loop entry with a trip of 0, which mispredicts the first
-       fall-through after every taken outcome. In ``calls`` the model makes
-       316 conditional mispredicts where its tagged tables and corrector
-       alone would make 164 (``clw_harness --model-only``)
    * - 7.2 micro-ops a cycle
      - missed target
      - best figure 5.99 (``make test``, run ``loops``), limited by the

@@ -232,8 +232,9 @@ Self-test
   ``T[u]`` stays at 255 and falls to 0 at its own ends. A sum one above the
   threshold reverses TAGE and, when right, trains nothing
 - loop entry set and tag, allocation on a missed exit only, a trip of 30
-  confirmed three times and predicted, ageing of a full set, and a 300-trip
-  loop whose exit only the loop entry gets right
+  confirmed three times and predicted, a trip of 0 that gains no
+  confidence, ageing of a full set, and a 300-trip loop whose exit only the
+  loop entry gets right
 - indirect index and tag, allocation above the provider, target
   replacement at counter 0 and a useful provider
 - fusion cases, including ``lui a0, X`` then ``addi a0, a1, 4``, which must
@@ -293,10 +294,6 @@ specification settles it.
   when a new provider hands over the alternate's direction, and otherwise
   from ``ctr_P`` or ``b - 2``. This differs from the ``conf`` that the
   tagged tables hand over.
-- A confident loop entry with a trip of 0 follows a branch that falls
-  through many times and is taken once, and then mispredicts the first
-  fall-through after each taken outcome. The model keeps the rule as
-  written. In ``calls`` this costs about 150 mispredicts.
 - ``c.addi16sp`` expands to ``addi sp, sp, imm``, so ``lui sp, X``
   followed by ``c.addi16sp`` fuses in the model, although the fusion rule
   names only ``c.addi``.

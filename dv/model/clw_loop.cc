@@ -34,7 +34,7 @@ void ClwLoopPredictor::update(uint64_t a, int offset, bool taken, bool predicted
       entry.valid = false;
     } else if (taken) {
       ++entry.iteration;
-    } else if (entry.iteration == entry.trip) {
+    } else if (entry.iteration == entry.trip && entry.trip > 0) {
       entry.confidence = entry.confidence < 3 ? entry.confidence + 1 : 3;
       entry.age = 7;
       entry.iteration = 0;

@@ -994,6 +994,15 @@ void test_loop_predictor() {
   const ClwLoopHit exit = loop.lookup(a, 7);
   check(exit.confident && !exit.taken, "and the exit not taken");
 
+  // A branch that always falls through keeps a trip of 0 and never becomes confident
+  ClwLoopPredictor straight;
+  for (int k = 0; k < 6; ++k) {
+    straight.update(a, 2, false, true);
+  }
+  const int flat = straight.lookup(a, 2).entry;
+  check(flat >= 0 && straight.entry(flat).trip == 0 && straight.entry(flat).confidence == 0,
+        "a trip of 0 gains no confidence");
+
   // A full set of young entries ages instead of allocating
   ClwLoopPredictor full;
   for (int offset = 0; offset < 4; ++offset) {
