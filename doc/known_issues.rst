@@ -123,12 +123,13 @@ when they fail, and they do not fail the target. Every other failure does.
      - micro-op cache not built yet (hit-rate floor of 90%)
    * - ``top_target_mpki``
      - failing test
-     - the model predicts with the tagged tables, the corrector and the
-       loop and indirect predictors, and the RTL with the base table alone
+     - the model predicts with the tagged tables and the corrector, which
+       the RTL does not use yet
    * - conditional MPKI within 3% of the model
      - missed target
-     - suite 10.788 against 8.914 for the model (+21.0%), ``make
-       test_top``, until the RTL predicts with the same tables
+     - suite 10.341 against 8.444 for the model (+22.5%), ``make
+       test_top``, with the loop and indirect predictors in the RTL but
+       neither the tagged tables nor the corrector
    * - 7.2 micro-ops a cycle
      - missed target
      - best figure 5.99 (``make test``, run ``loops``), limited by the
