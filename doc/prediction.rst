@@ -433,29 +433,31 @@ the entry number, its tag and an iteration. Slots are kept in recency order,
 the newest first.
 
 Every block in s2 applies each tracked slot that hits and lies on the
-predicted path (offset at most the predicted end), in offset order:
+predicted path (no slot before it is predicted taken), in offset order:
 
 1. The base is the iteration of the overlay slot that names the entry, or
    the trained iteration when none does.
 2. The new iteration is ``min(base + 1, 1023)`` for a taken prediction and 0
    for a not-taken one.
-3. The overlay slot moves to the front with the new iteration. A new slot
-   enters at the front and the last one is dropped when all 4 are valid.
-   The exact bit is set by a not-taken prediction and otherwise kept. A new
-   slot starts with it clear.
+3. The overlay slot that names the entry, or else the first invalid slot,
+   or else the last slot, is removed, the slots in front of it move back by
+   one place, and the entry takes the front slot with the new iteration. The
+   exact bit is set by a not-taken prediction and otherwise kept. A new slot
+   starts with it clear.
 
 The overlay as it stood before the block, together with the block's tracked
 hits (entry, tag and offset), is checkpointed under the block's FTQ index. A
 mispredict, an early redirect or a flush that keeps a block X rebuilds the
 overlay from X's checkpoint:
 
-1. Slots whose entry is no longer valid with the same tag are dropped.
+1. Slots whose entry is no longer valid with the same tag become invalid
+   where they stand.
 2. X's tracked hits with an offset up to X's end after the cut are applied
    as in s2. The hit at the end offset takes the block's end direction and
    the others are not taken.
 
 A flush that keeps no uncommitted block empties the overlay. A trained entry
-that is allocated or invalidated drops the overlay slots naming it. The
+that is allocated or invalidated makes the overlay slots naming it invalid. The
 overlay only steers predictions, so a loop that drops out of it predicts
 from the trained iteration, which costs accuracy but nothing else.
 

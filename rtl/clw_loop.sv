@@ -14,10 +14,9 @@ module clw_loop
     output clw_loop_pred_t [BTB_SLOTS-1:0] loop_bp_pred_s2,
 
     // FINAL PREDICTION
-    input logic                         bp_loop_live_s2,
-    input clw_ftq_idx_t                 bp_loop_ftq_idx_s2,
-    input logic         [BTB_SLOTS-1:0] bp_loop_taken_s2,    // final direction of each slot
-    input clw_offset_t                  bp_loop_end_s2,
+    input logic bp_loop_live_s2,
+    input clw_ftq_idx_t bp_loop_ftq_idx_s2,
+    input logic [BTB_SLOTS-1:0] bp_loop_taken_s2,  // slot seen and finally predicted taken
 
     // TRAINING
     input logic           bp_loop_update,
@@ -317,10 +316,16 @@ module clw_loop
   // SPECULATIVE ADVANCE
   overlay_t overlay_s2;
 
+  // A slot is on the predicted path when no slot before it is taken.
   always_comb begin
     overlay_s2 = overlay_q;
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      if (slot_s2[s].hit && current_s2[s] && slot_s2[s].offset <= bp_loop_end_s2) begin
+      logic skipped;
+      skipped = 1'b0;
+      for (int t = 0; t < BTB_SLOTS; t++) begin
+        if (bp_loop_taken_s2[t] && slot_s2[t].offset < slot_s2[s].offset) skipped = 1'b1;
+      end
+      if (slot_s2[s].hit && current_s2[s] && !skipped) begin
         overlay_s2 =
             advance(overlay_s2, entry_s2[s], tag_s2[s], slot_s2[s].iteration, bp_loop_taken_s2[s]);
       end
