@@ -325,6 +325,22 @@ module tb_loop;
     bp_loop_restart_taken = 0;
   endtask
 
+  task automatic drive_restart();
+    bp_loop_restart = 1;
+    bp_loop_restart_committed = restart_committed;
+    bp_loop_restart_idx = clw_ftq_idx_t'(restart_idx);
+    bp_loop_restart_end = restart_end;
+    bp_loop_restart_taken = restart_taken;
+    restarts++;
+    if (restart_committed) begin
+      committed_restarts++;
+      for (int k = 0; k < OVERLAY; k++) overlay_ref[k].valid = 0;
+    end else begin
+      restore_next = 1;
+    end
+    restart_now = 0;
+  endtask
+
   // Rebuild as a restart on flight record f does
   function automatic ref_overlay_t rebuild(flight_t f, clw_offset_t end_offset, bit end_taken);
     ref_overlay_t overlay = f.prior;
@@ -532,19 +548,7 @@ module tb_loop;
         clear_inputs();
 
         if (restart_now) begin
-          bp_loop_restart = 1;
-          bp_loop_restart_committed = restart_committed;
-          bp_loop_restart_idx = clw_ftq_idx_t'(restart_idx);
-          bp_loop_restart_end = restart_end;
-          bp_loop_restart_taken = restart_taken;
-          restarts++;
-          if (restart_committed) begin
-            committed_restarts++;
-            for (int k = 0; k < OVERLAY; k++) overlay_ref[k].valid = 0;
-          end else begin
-            restore_next = 1;
-          end
-          restart_now = 0;
+          drive_restart();
           stage1 = -1;
           stage2 = -1;
           continue;
@@ -585,17 +589,7 @@ module tb_loop;
         check_overlay("drain");
         clear_inputs();
         if (restart_now) begin
-          bp_loop_restart = 1;
-          bp_loop_restart_committed = restart_committed;
-          bp_loop_restart_idx = clw_ftq_idx_t'(restart_idx);
-          bp_loop_restart_end = restart_end;
-          bp_loop_restart_taken = restart_taken;
-          restarts++;
-          if (restart_committed) begin
-            committed_restarts++;
-            for (int k = 0; k < OVERLAY; k++) overlay_ref[k].valid = 0;
-          end else restore_next = 1;
-          restart_now = 0;
+          drive_restart();
         end else begin
           overlay_ref  = restored;
           restore_next = 0;
