@@ -130,6 +130,14 @@ when they fail, and they do not fail the target. Every other failure does.
      - suite 10.341 against 8.444 for the model (+22.5%), ``make
        test_top``, with the loop and indirect predictors in the RTL but
        neither the tagged tables nor the corrector
+   * - indirect allocation between two contexts
+     - weakness
+     - two contexts whose entries share an index in the lowest table above
+       a wrong provider replace each other there on every miss, because a
+       new entry is never useful yet. In ``indirect`` the model mispredicts
+       the dispatch ``jr`` 970 times in 3,000 (``clw_harness --model-only``
+       and a per-branch count over the model), with no learning after the
+       first 300
    * - 7.2 micro-ops a cycle
      - missed target
      - best figure 5.99 (``make test``, run ``loops``), limited by the
