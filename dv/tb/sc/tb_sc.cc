@@ -11,8 +11,8 @@
 #include <vector>
 
 #include "Vtb_sc_top.h"
+#include "clw_bench.h"
 #include "clw_corrector.h"
-#include "verilated.h"
 
 namespace {
 
@@ -20,7 +20,6 @@ constexpr int kMetaWords = (sizeof(Vtb_sc_top::meta_s2) / sizeof(Vtb_sc_top::met
 constexpr int kSumBits = 11;
 constexpr int kInitLimit = 300;
 constexpr int kDrainCycles = 8;
-constexpr int kMaxReported = 10;
 
 using Meta = std::array<uint32_t, kMetaWords>;
 
@@ -48,49 +47,23 @@ struct Block {
   std::array<bool, 2> taken{};
 };
 
-struct Counts {
-  uint64_t predictions = 0;
+struct Counts : ClwBenchCounts {
   uint64_t reversals = 0;
-  uint64_t updates = 0;
-  uint64_t trained_slots = 0;
-  uint64_t forced_cycles = 0;
   uint64_t threshold_moves = 0;
   uint64_t upper_corners = 0;
   uint64_t lower_corners = 0;
 };
 
-class Bench {
+class Bench : public ClwBench<Vtb_sc_top> {
  public:
-  Bench(int argc, char** argv, uint64_t seed) : random_(seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->commandArgs(argc, argv);
-    top_ = std::make_unique<Vtb_sc_top>(context_.get());
-  }
-
-  ~Bench() { top_->final(); }
+  Bench(int argc, char** argv) : ClwBench(argc, argv) {}
 
   // RESET
   void reset() {
     top_->req_s0 = 0;
     top_->advance_s1 = 0;
     top_->update = 0;
-    top_->clk = 0;
-    top_->rst_n = 1;
-    top_->eval();
-    top_->rst_n = 0;
-    top_->eval();
-    edge();
-    edge();
-    top_->rst_n = 1;
-    top_->eval();
-    int waited = 0;
-    while (!top_->init_done && waited < kInitLimit) {
-      edge();
-      ++waited;
-    }
-    if (!top_->init_done) {
-      fail("sc_ifu_init_done still low %d cycles after reset", kInitLimit);
-    }
+    reset_and_sweep(kInitLimit, "sc_ifu_init_done");
     model_.reset();
     s1_ = nullptr;
     s2_ = nullptr;
@@ -169,34 +142,11 @@ class Bench {
     idle(kDrainCycles);
   }
 
-  void fail(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    ++failures;
-    if (failures > kMaxReported) {
-      return;
-    }
-    va_list args;
-    va_start(args, format);
-    std::printf("  cycle %" PRIu64 ": ", cycle_);
-    std::vprintf(format, args);
-    std::printf("\n");
-    va_end(args);
-  }
-
   const ClwCorrector& model() const { return model_; }
-  std::mt19937_64& random() { return random_; }
 
   Counts counts;
-  int failures = 0;
 
  private:
-  void edge() {
-    top_->clk = 1;
-    top_->eval();
-    ++cycle_;
-    top_->clk = 0;
-    top_->eval();
-  }
-
   void drive_update(const Block& block) {
     top_->update_pc = block.pc;
     top_->update_valid = (block.valid[1] << 1) | block.valid[0];
@@ -248,11 +198,7 @@ class Bench {
     }
   }
 
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_sc_top> top_;
   ClwCorrector model_;
-  std::mt19937_64 random_;
-  uint64_t cycle_ = 0;
   std::shared_ptr<Block> s1_;
   std::shared_ptr<Block> s2_;
 };
@@ -338,32 +284,9 @@ void run_batches(Bench& bench, int batches) {
       blocks.push_back(block);
     }
 
-    // PREDICTIONS
-    bool read_done = false;
-    bool update_done = false;
-    for (const auto& block : blocks) {
-      while (random() % 4 == 0) {
-        bench.cycle(nullptr, nullptr, read_done, update_done);
-      }
-      do {
-        bench.cycle(block, nullptr, read_done, update_done);
-      } while (!read_done);
-    }
-    while (!blocks.back()->seen) {
-      bench.cycle(nullptr, nullptr, read_done, update_done);
-    }
-
-    // UPDATES UNDER COMPETING READS
-    for (const auto& block : blocks) {
-      do {
-        std::shared_ptr<Block> other;
-        if (random() % 3 != 0) {
-          other = make_block(random_pc(random), static_cast<uint16_t>(random()), random(), false, 0);
-          other->compare = false;
-        }
-        bench.cycle(other, block.get(), read_done, update_done);
-      } while (!update_done);
-    }
+    clw_run_batch(bench, blocks, [&]() {
+      return make_block(random_pc(random), static_cast<uint16_t>(random()), random(), false, 0);
+    });
     bench.idle(kDrainCycles + 16);
   }
 }
@@ -519,14 +442,7 @@ bool run_corner(Bench& bench, int group, bool upper) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  for (int arg = 1; arg < argc; ++arg) {
-    const std::string text = argv[arg];
-    if (text.rfind("+seed=", 0) == 0) {
-      seed = std::strtoull(text.c_str() + 6, nullptr, 0);
-    }
-  }
-  Bench bench(argc, argv, seed);
+  Bench bench(argc, argv);
   bench.reset();
 
   std::printf("random batches\n");

@@ -10,30 +10,30 @@ module tb_sc_top
     output logic init_done,
 
     // PREDICTION
-    input  logic                      req_s0,
-    input  clw_pc_t                   pc_s0,
-    input  logic     [PATH_WIDTH-1:0] path_s0,
-    input  logic [SC_RECENT_BITS-1:0] recent_s0,
-    input  logic                      advance_s1,
-    input  logic     [ BTB_SLOTS-1:0] tage_dir_s2,
-    input  logic     [           3:0] tage_conf_s2,   // slot 1 in bits 3:2
-    output logic     [ BTB_SLOTS-1:0] reverse_s2,
-    output logic     [ META_BITS-1:0] meta_s2,
-    output logic   [SC_SUM_WIDTH-1:0] sum0_s2,
-    output logic   [SC_SUM_WIDTH-1:0] sum1_s2,
+    input  logic                         req_s0,
+    input  clw_pc_t                      pc_s0,
+    input  logic    [    PATH_WIDTH-1:0] path_s0,
+    input  logic    [SC_RECENT_BITS-1:0] recent_s0,
+    input  logic                         advance_s1,
+    input  logic    [     BTB_SLOTS-1:0] tage_dir_s2,
+    input  logic    [               3:0] tage_conf_s2,  // slot 1 in bits 3:2
+    output logic    [     BTB_SLOTS-1:0] reverse_s2,
+    output logic    [     META_BITS-1:0] meta_s2,
+    output logic    [  SC_SUM_WIDTH-1:0] sum0_s2,
+    output logic    [  SC_SUM_WIDTH-1:0] sum1_s2,
 
     // UPDATE
-    input  logic                 update,
-    input  clw_pc_t              update_pc,
-    input  logic [BTB_SLOTS-1:0] update_valid,
-    input  logic [BTB_SLOTS-1:0] update_conditional,
-    input  logic [          4:0] update_offset0,
-    input  logic [          4:0] update_offset1,
-    input  logic [BTB_SLOTS-1:0] update_exec,
-    input  logic [BTB_SLOTS-1:0] update_taken,
-    input  logic [META_BITS-1:0] update_meta,
-    output logic                 update_ready,
-    output logic                 force_read_off
+    input  logic                    update,
+    input  clw_pc_t                 update_pc,
+    input  logic    [BTB_SLOTS-1:0] update_valid,
+    input  logic    [BTB_SLOTS-1:0] update_conditional,
+    input  logic    [          4:0] update_offset0,
+    input  logic    [          4:0] update_offset1,
+    input  logic    [BTB_SLOTS-1:0] update_exec,
+    input  logic    [BTB_SLOTS-1:0] update_taken,
+    input  logic    [META_BITS-1:0] update_meta,
+    output logic                    update_ready,
+    output logic                    force_read_off
 );
 
   clw_hist_ckpt_t ckpt;
@@ -48,18 +48,26 @@ module tb_sc_top
   end
 
   // UPDATE RECORD
+  // The corrector reads no end fields, so every block runs to the window end.
+  clw_bp_update_t slots_only;
+
+  tb_update_record u_record (
+      .pc             (update_pc),
+      .valid          (update_valid),
+      .conditional    (update_conditional),
+      .offset0        (update_offset0),
+      .offset1        (update_offset1),
+      .exec           (update_exec),
+      .taken          (update_taken),
+      .end_offset     (5'd15),
+      .end_taken      (1'b0),
+      .end_conditional(1'b0),
+      .record         (slots_only)
+  );
+
   always_comb begin
-    record = '0;
-    record.start_pc = update_pc;
+    record = slots_only;
     record.meta.sc = clw_sc_meta_t'(update_meta);
-    record.slots[0].valid = update_valid[0];
-    record.slots[0].offset = update_offset0;
-    record.slots[0].kind = update_conditional[0] ? CTI_COND : CTI_JUMP;
-    record.slots[1].valid = update_valid[1];
-    record.slots[1].offset = update_offset1;
-    record.slots[1].kind = update_conditional[1] ? CTI_COND : CTI_JUMP;
-    record.slot_exec = update_exec;
-    record.slot_taken = update_taken;
   end
 
   clw_sc u_sc (
