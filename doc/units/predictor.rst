@@ -593,6 +593,64 @@ The provider fields in the metadata are those of the prediction, so
 updates of several blocks in flight that share an entry each start from the
 same counter. The model sees every update before the next prediction.
 
+Loop and indirect benches
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test_loop`` drives ``clw_loop`` alone against a reference of the loop
+rules written from the prediction notes. A program of 16 blocks, eight of
+them in one set, holds conditional branches with fixed trip counts of 0 to
+14, a few random ones, and one loop of 1,030 passes that runs past the
+iteration limit. Blocks are predicted back to back in bursts. The bench
+checks ``confident`` and ``taken`` of every hit slot at s2, then picks the
+final directions (the loop's when confident, else mostly the truth) and
+restarts on the first slot whose truth differs. It adds random restarts on
+older blocks in flight and, less often, restarts from the committed state.
+Between bursts the oldest blocks are updated in order, and some stay in
+flight into the next burst. ``loop_obs_overlay`` is compared with the
+reference overlay in every cycle. No update is made while a block is
+between s0 and s2, so the fields read in s0 are the reference's.
+
+``make test_ittage`` drives ``clw_ittage`` alone against a reference of the
+indirect rules. Each transaction predicts one block from 8 PCs and 12
+random checkpoints, compares hit, target and every metadata field with the
+reference lookup, and updates it with a target that mostly follows the PC
+and checkpoint. Blocks whose first taken slot is a conditional check the
+case with no predicted target. In one transaction of four, reads that meet
+the waiting writes on their bank are made until the writes land, and the
+bench holds s0 while ``ittage_bp_force`` is set, as ``clw_bp`` does. The
+bench also checks that ``ittage_bp_update_ready`` stays low for the 256
+cycles of the sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - ``make test_loop SEED=1``
+     - count
+   * - hit slots checked at s2, of them confident
+     - 12,236 and 6,016
+   * - restarts, of them from the committed state
+     - 2,054 and 71
+   * - updates, allocations, allocations with no victim
+     - 13,752, 25 and 123
+   * - iteration overflows
+     - 2
+   * - cycles with the overlay compared
+     - 46,956
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - ``make test_ittage SEED=1``
+     - count
+   * - predictions checked, of them with a provider
+     - 4,000 and 3,868
+   * - allocations, useful clears, replaced targets
+     - 383, 42 and 135
+   * - cycles with a write waiting, cycles forced
+     - 7,590 and 379
+
 Bank arbitration
 ----------------
 

@@ -1,0 +1,352 @@
+// Indirect predictor testbench against a reference of the prediction notes.
+module tb_ittage;
+  import clw_pkg::*;
+
+  localparam int TABLES = 4;
+  localparam int ENTRIES = 512;
+  localparam int PCS = 8;
+  localparam int CONTEXTS = 12;
+  localparam int TRANSACTIONS = 4000;
+  localparam int SWEEP_CYCLES = 256;
+
+  typedef struct {
+    bit valid;
+    bit [8:0] tag;
+    bit [46:0] target;
+    int ctr;
+  } ref_entry_t;
+
+  typedef struct {
+    int provider;
+    ref_entry_t read[TABLES];
+    int index[TABLES];
+    bit [8:0] tag[TABLES];
+  } ref_lookup_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  initial #1 rst_n = 1'b0;
+
+  // DUT
+  logic bp_ittage_req_s0;
+  logic bp_ittage_valid_s0;
+  clw_pc_t bp_ittage_pc_s0;
+  clw_hist_ckpt_t bp_ittage_hist_s0;
+  logic bp_ittage_valid_s1;
+  logic ittage_bp_hit_s2;
+  clw_pc_t ittage_bp_target_s2;
+  clw_ittage_meta_t ittage_bp_meta_s2;
+  logic bp_ittage_update;
+  clw_bp_update_t ftq_bp_update;
+  logic ittage_bp_update_ready;
+  logic ittage_bp_force;
+
+  clw_ittage u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bp_ittage_req_s0      (bp_ittage_req_s0),
+      .bp_ittage_valid_s0    (bp_ittage_valid_s0),
+      .bp_ittage_pc_s0       (bp_ittage_pc_s0),
+      .bp_ittage_hist_s0     (bp_ittage_hist_s0),
+      .bp_ittage_valid_s1    (bp_ittage_valid_s1),
+      .ittage_bp_hit_s2      (ittage_bp_hit_s2),
+      .ittage_bp_target_s2   (ittage_bp_target_s2),
+      .ittage_bp_meta_s2     (ittage_bp_meta_s2),
+      .bp_ittage_update      (bp_ittage_update),
+      .ftq_bp_update         (ftq_bp_update),
+      .ittage_bp_update_ready(ittage_bp_update_ready),
+      .ittage_bp_force       (ittage_bp_force)
+  );
+
+  // REFERENCE
+  ref_entry_t table_ref[TABLES][ENTRIES];
+  bit useful_ref[TABLES][ENTRIES];
+
+  function automatic clw_pc_t widen(bit [46:0] target);
+    return {{16{target[46]}}, target, 1'b0};
+  endfunction
+
+  // Index and tag of table i (1 to 4), which uses the folds of tagged table 2i
+  function automatic int index_of(int i, clw_pc_t a, clw_hist_ckpt_t h);
+    bit [10:0] fi = h.fold_index[2*i-1];
+    bit [15:0] shifted = h.path >> (i - 1);
+    bit [ 8:0] value = a[9:1] ^ a[18:10] ^ fi[8:0] ^ {7'b0, fi[10:9]} ^ shifted[8:0];
+    return int'(value);
+  endfunction
+
+  function automatic bit [8:0] tag_of(int i, clw_pc_t a, clw_hist_ckpt_t h);
+    bit [11:0] ft0 = h.fold_tag0[2*i-1];
+    bit [10:0] ft1 = h.fold_tag1[2*i-1];
+    return a[18:10] ^ ft0[8:0] ^ {ft1[7:0], 1'b0};
+  endfunction
+
+  function automatic ref_lookup_t lookup(clw_pc_t a, clw_hist_ckpt_t h);
+    ref_lookup_t l;
+    l.provider = 0;
+    for (int i = 1; i <= TABLES; i++) begin
+      l.index[i-1] = index_of(i, a, h);
+      l.tag[i-1]   = tag_of(i, a, h);
+      l.read[i-1]  = table_ref[i-1][l.index[i-1]];
+      if (l.read[i-1].valid && l.read[i-1].tag == l.tag[i-1]) l.provider = i;
+    end
+    return l;
+  endfunction
+
+  int allocations;
+  int useful_clears;
+  int replacements;
+  bit written[TABLES];  // tables whose entry the last update changed
+
+  function automatic void train(ref_lookup_t l, clw_pc_t t, bit predicted,
+                                clw_pc_t predicted_target);
+    for (int i = 0; i < TABLES; i++) written[i] = 0;
+    if (l.provider > 0) begin
+      int p = l.provider - 1;
+      ref_entry_t e = l.read[p];
+      if (widen(e.target) == t) begin
+        if (e.ctr < 3) e.ctr++;
+        useful_ref[p][l.index[p]] = 1;
+      end else if (e.ctr == 0) begin
+        e.target = t[47:1];
+        replacements++;
+      end else begin
+        e.ctr--;
+      end
+      written[p] = e != l.read[p];
+      table_ref[p][l.index[p]] = e;
+    end
+    if (predicted && predicted_target == t) return;
+    for (int i = l.provider + 1; i <= TABLES; i++) begin
+      if (!l.read[i-1].valid || !useful_ref[i-1][l.index[i-1]]) begin
+        table_ref[i-1][l.index[i-1]] = '{valid: 1, tag: l.tag[i-1], target: t[47:1], ctr: 0};
+        useful_ref[i-1][l.index[i-1]] = 0;
+        written[i-1] = 1;
+        allocations++;
+        return;
+      end
+    end
+    for (int i = l.provider + 1; i <= TABLES; i++) useful_ref[i-1][l.index[i-1]] = 0;
+    if (l.provider < TABLES) useful_clears++;
+  endfunction
+
+  // PROGRAM
+  clw_pc_t pcs[PCS];
+  clw_hist_ckpt_t contexts[CONTEXTS];
+  clw_pc_t targets[6];
+
+  task automatic make_program();
+    for (int p = 0; p < PCS; p++) begin
+      pcs[p] = 64'h8000_0000 + 64'($urandom_range(0, 32'h3ffff)) * 2;
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      contexts[c] = '0;
+      contexts[c].path = 16'($urandom);
+      for (int t = 0; t < TAGE_TABLES; t++) begin
+        contexts[c].fold_index[t] = 11'($urandom);
+        contexts[c].fold_tag0[t]  = 12'($urandom);
+        contexts[c].fold_tag1[t]  = 11'($urandom);
+      end
+    end
+    for (int t = 0; t < 6; t++) targets[t] = 64'h8000_4000 + 64'(t) * 64'h124;
+    // One target above bit 47, sign-extended
+    targets[5] = 64'hffff_ffff_fff0_0000;
+  endtask
+
+  // CHECKS
+  int errors;
+  int predictions;
+  int hits;
+  int forced;
+  int waited;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors < 10) $display("ERROR %0t: %s", $time, text);
+  endtask
+
+  task automatic idle_inputs();
+    bp_ittage_req_s0 = 0;
+    bp_ittage_valid_s0 = 0;
+    bp_ittage_pc_s0 = '0;
+    bp_ittage_hist_s0 = '0;
+    bp_ittage_valid_s1 = 0;
+    bp_ittage_update = 0;
+  endtask
+
+  // A read that s0 would make for another block, when no force is up
+  task automatic busy_read(int bank_of_table[TABLES]);
+    clw_pc_t pc;
+    int c;
+    idle_inputs();
+    if (ittage_bp_force) begin
+      forced++;
+      return;
+    end
+    // Prefer a block that meets every waiting write on its bank
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      bit meets = 1;
+      pc = pcs[$urandom_range(0, PCS-1)] + 64'($urandom_range(0, 15)) * 2;
+      c  = $urandom_range(0, CONTEXTS - 1);
+      for (int i = 0; i < TABLES; i++) begin
+        if (bank_of_table[i] >= 0 && (index_of(i + 1, pc, contexts[c]) & 1) != bank_of_table[i])
+          meets = 0;
+      end
+      if (meets) break;
+    end
+    bp_ittage_req_s0  = 1;
+    bp_ittage_pc_s0   = pc;
+    bp_ittage_hist_s0 = contexts[c];
+  endtask
+
+  initial begin
+    idle_inputs();
+    ftq_bp_update = '0;
+    make_program();
+    for (int i = 0; i < TABLES; i++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        table_ref[i][e]  = '{valid: 0, tag: 0, target: 0, ctr: 0};
+        useful_ref[i][e] = 0;
+      end
+    end
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // INIT SWEEP
+    for (int cycle = 0; cycle < SWEEP_CYCLES; cycle++) begin
+      if (ittage_bp_update_ready) fail($sformatf("update ready in sweep cycle %0d", cycle));
+      @(negedge clk);
+    end
+    if (!ittage_bp_update_ready) fail("update not ready after the sweep");
+
+    for (int n = 0; n < TRANSACTIONS; n++) begin
+      int p;
+      int c;
+      clw_pc_t pc;
+      ref_lookup_t l;
+      clw_ittage_meta_t meta;
+      clw_pc_t btb_target;
+      clw_pc_t real_target;
+      bit cond_first;
+      bit predicted;
+      clw_pc_t predicted_target;
+      int bank_of_table[TABLES];
+      bit contend;
+
+      p  = $urandom_range(0, PCS - 1);
+      c  = $urandom_range(0, CONTEXTS - 1);
+      pc = pcs[p];
+      l  = lookup(pc, contexts[c]);
+
+      // s0, s1, s2
+      @(negedge clk);
+      idle_inputs();
+      bp_ittage_req_s0 = 1;
+      bp_ittage_valid_s0 = 1;
+      bp_ittage_pc_s0 = pc;
+      bp_ittage_hist_s0 = contexts[c];
+      @(negedge clk);
+      idle_inputs();
+      bp_ittage_valid_s1 = 1;
+      @(negedge clk);
+      idle_inputs();
+      meta = ittage_bp_meta_s2;
+      predictions++;
+      if (ittage_bp_hit_s2 != (l.provider > 0))
+        fail($sformatf("hit %0d, expected provider %0d", ittage_bp_hit_s2, l.provider));
+      if (meta.provider != 3'(l.provider))
+        fail($sformatf("provider %0d, expected %0d", meta.provider, l.provider));
+      if (l.provider > 0) begin
+        hits++;
+        if (ittage_bp_target_s2 != widen(l.read[l.provider-1].target)) begin
+          fail($sformatf(
+               "target %h, expected %h", ittage_bp_target_s2, widen(l.read[l.provider-1].target)));
+        end
+        if (meta.provider_ctr != 2'(l.read[l.provider-1].ctr)) fail("provider counter differs");
+      end
+      for (int i = 0; i < TABLES; i++) begin
+        if (meta.index[i] != 9'(l.index[i]) || meta.tag[i] != l.tag[i]
+            || meta.valid[i] != l.read[i].valid) begin
+          fail($sformatf(
+               "table %0d index %0d tag %h valid %0d, expected %0d %h %0d",
+               i + 1,
+               meta.index[i],
+               meta.tag[i],
+               meta.valid[i],
+               l.index[i],
+               l.tag[i],
+               l.read[i].valid
+               ));
+        end
+      end
+
+      // The target depends on the pc and the context, with some noise
+      real_target = targets[(p+c/3)%5];
+      if ($urandom_range(0, 9) == 0) real_target = targets[$urandom_range(0, 5)];
+      btb_target = targets[$urandom_range(0, 5)];
+      cond_first = $urandom_range(0, 7) == 0;
+
+      // Update record as the FTQ hands it over
+      ftq_bp_update = '0;
+      ftq_bp_update.start_pc = pc;
+      ftq_bp_update.meta.ittage = meta;
+      ftq_bp_update.btb_hit = 1;
+      ftq_bp_update.slots[0].valid = 1;
+      ftq_bp_update.slots[0].offset = cond_first ? 5'd2 : 5'd9;
+      ftq_bp_update.slots[0].kind = cond_first ? CTI_COND : CTI_IND;
+      ftq_bp_update.slots[0].taken = 1;
+      ftq_bp_update.slots[0].target = cond_first ? targets[0] : btb_target;
+      ftq_bp_update.slots[1].valid = cond_first;
+      ftq_bp_update.slots[1].offset = 5'd9;
+      ftq_bp_update.slots[1].kind = CTI_IND_CALL;
+      ftq_bp_update.slots[1].taken = cond_first;
+      ftq_bp_update.slots[1].target = btb_target;
+      ftq_bp_update.end_offset = 5'd9;
+      ftq_bp_update.end_taken = $urandom_range(0, 15) != 0;
+      ftq_bp_update.end_kind = cond_first ? CTI_IND_CALL : CTI_IND;
+      ftq_bp_update.end_target = real_target;
+
+      predicted = !cond_first;
+      for (int i = 0; i < TABLES; i++) written[i] = 0;
+      predicted_target = l.provider > 0 ? widen(l.read[l.provider-1].target) : btb_target;
+      if (ftq_bp_update.end_taken) train(l, real_target, predicted, predicted_target);
+
+      @(negedge clk);
+      if (!ittage_bp_update_ready) fail("update not ready when idle");
+      bp_ittage_update = 1;
+
+      // Writes land in idle cycles, or under reads that meet their bank
+      contend = $urandom_range(0, 3) == 0;
+      for (int cycle = 0; cycle < 40; cycle++) begin
+        @(negedge clk);
+        idle_inputs();
+        if (ittage_bp_update_ready) break;
+        waited++;
+        for (int i = 0; i < TABLES; i++) bank_of_table[i] = written[i] ? l.index[i] & 1 : -1;
+        if (contend) busy_read(bank_of_table);
+        if (cycle == 39) fail("a write waited 40 cycles");
+      end
+      // The read pipeline drains before the next prediction
+      @(negedge clk);
+      idle_inputs();
+      @(negedge clk);
+    end
+
+    $display("predictions %0d, hits %0d, allocations %0d, useful clears %0d, replaced targets %0d",
+             predictions, hits, allocations, useful_clears, replacements);
+    $display("cycles waited for a write %0d, forced cycles %0d", waited, forced);
+    if (hits < 500 || allocations < 100 || useful_clears < 5 || replacements < 20 || forced < 5) begin
+      fail("the run did not reach every case");
+    end
+    if (errors != 0) begin
+      $display("FAIL tb_ittage: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_ittage");
+    $finish;
+  end
+
+endmodule
