@@ -754,6 +754,8 @@ module tb_ftq;
           b.clear_outcomes_above(last_offset);
         end
         drop_after(pos);
+        expect_bp_restart.ftq_idx = clw_ftq_idx_t'(b.idx);
+        expect_bp_restart.end_offset = b.end_offset;
         expect_bp_restart.ckpt = b.ckpt;
         expect_bp_restart.apply_taken = b.end_taken;
         expect_bp_restart.branch_pc = b.halfword(int'(b.end_offset));
@@ -791,6 +793,8 @@ module tb_ftq;
       expect_bp_restart.valid = 1'b1;
       expect_bp_restart.pc = resolve[win].taken ? resolve[win].target :
           b.halfword(int'(resolve[win].offset) + 1);
+      expect_bp_restart.ftq_idx = clw_ftq_idx_t'(b.idx);
+      expect_bp_restart.end_offset = resolve[win].offset;
       expect_bp_restart.ckpt = b.ckpt;
       expect_bp_restart.apply_taken = resolve[win].taken;
       expect_bp_restart.branch_pc = b.halfword(int'(resolve[win].offset));
@@ -821,6 +825,8 @@ module tb_ftq;
       expect_bp_restart = '0;
       expect_bp_restart.valid = 1'b1;
       expect_bp_restart.pc = pd_rec_early.target;
+      expect_bp_restart.ftq_idx = clw_ftq_idx_t'(b.idx);
+      expect_bp_restart.end_offset = pd_rec_early.offset;
       expect_bp_restart.ckpt = b.ckpt;
       expect_bp_restart.apply_taken = pd_rec_early.taken;
       expect_bp_restart.branch_pc = b.halfword(int'(pd_rec_early.offset));
