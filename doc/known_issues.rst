@@ -127,7 +127,7 @@ when they fail, and they do not fail the target. Every other failure does.
        the RTL does not use yet
    * - conditional MPKI within 3% of the model
      - missed target
-     - suite 10.341 against 8.444 for the model (+22.5%), ``make
+     - suite 10.341 against 8.416 for the model (+22.9%), ``make
        test_top``, with the loop and indirect predictors in the RTL but
        neither the tagged tables nor the corrector
    * - indirect allocation between two contexts

@@ -137,9 +137,9 @@ without the block logic:
        the useful reset
    * - ``ClwCorrector`` (``clw_corrector.h``)
      - the nine counter tables, 16 thresholds and their counters, and the
-       256 local histories. ``lookup`` takes ``a``, the TAGE direction and
-       direction counter of each slot, path history and
-       ``F(h, L, 9)`` for the four global lengths
+       256 local histories. ``lookup`` takes ``a``, the TAGE ``taken`` and
+       ``conf`` of each slot, path history and ``F(h, L, 9)`` for the four
+       global lengths
    * - ``ClwLoopPredictor`` (``clw_loop.h``)
      - 64 entries. ``lookup`` takes ``a`` and the slot offset, and
        ``update`` takes the outcome and the slot's final direction
@@ -289,11 +289,6 @@ specification settles it.
   follow it, and the RTL can count mispredicts there that the model does
   not.
 - The round-robin BTB counter is assumed to be zero after reset.
-- The corrector confidence ``k`` is read as written in Prediction,
-  Statistical corrector: from ``ctr_A``, or the base counter as ``b - 2``,
-  when a new provider hands over the alternate's direction, and otherwise
-  from ``ctr_P`` or ``b - 2``. This differs from the ``conf`` that the
-  tagged tables hand over.
 - ``c.addi16sp`` expands to ``addi sp, sp, imm``, so ``lui sp, X``
   followed by ``c.addi16sp`` fuses in the model, although the fusion rule
   names only ``c.addi``.

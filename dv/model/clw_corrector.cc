@@ -18,10 +18,6 @@ void ClwCorrector::reset() {
 }
 
 // INDICES
-uint8_t ClwCorrector::confidence_of(int8_t direction_ctr) {
-  return static_cast<uint8_t>(direction_ctr >= 0 ? direction_ctr : -1 - direction_ctr);
-}
-
 uint8_t ClwCorrector::bucket_of(uint64_t a, int slot) {
   return static_cast<uint8_t>(((((a >> 5) ^ (a >> 2)) & 7) << 1) | static_cast<uint64_t>(slot & 1));
 }

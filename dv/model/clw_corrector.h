@@ -41,7 +41,6 @@ class ClwCorrector {
   ClwCorrector() { reset(); }
   void reset();
 
-  static uint8_t confidence_of(int8_t direction_ctr);
   static uint8_t bucket_of(uint64_t a, int slot);
   static uint8_t local_index_of(uint64_t a);
   static uint16_t fold(uint64_t history, int length, int width);

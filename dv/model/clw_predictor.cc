@@ -279,8 +279,7 @@ void ClwPredictor::predict_directions() {
   }
   block_.tage = tage.lookup(a, view, {base.get(a, 0), base.get(a, 1)});
   const std::array<bool, 2> tage_taken = {block_.tage.slots[0].taken, block_.tage.slots[1].taken};
-  const std::array<uint8_t, 2> confidence = {ClwCorrector::confidence_of(block_.tage.slots[0].direction_ctr),
-                                             ClwCorrector::confidence_of(block_.tage.slots[1].direction_ctr)};
+  const std::array<uint8_t, 2> confidence = {block_.tage.slots[0].conf, block_.tage.slots[1].conf};
   block_.corrector =
       corrector.lookup(a, tage_taken, confidence, history.path(), ClwCorrector::global_folds(history.recent()));
 

@@ -81,11 +81,6 @@ ClwTageLookup ClwTage::lookup(uint64_t a, const ClwTageHistory& history, const s
     } else {
       view.conf = 2;
     }
-    if (use_alternate) {
-      view.direction_ctr = view.alternate > 0 ? alternate.ctr : base_signed;
-    } else {
-      view.direction_ctr = view.ctr;
-    }
   }
   return result;
 }

@@ -37,7 +37,6 @@ struct ClwTageSlot {
   int8_t ctr = 0;      // hand-over counter
   bool weak = false;
   uint8_t conf = 0;
-  int8_t direction_ctr = 0;  // counter that gave tp, for the corrector confidence
   std::array<ClwTageEntry, 10> entries{};  // entry I_i,s of every table as read
 };
 

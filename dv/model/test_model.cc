@@ -857,7 +857,7 @@ void test_tagged() {
   ClwTageLookup third = tage.lookup(b, zero, {1, 1});
   check(third.slots[0].provider == 2 && third.slots[0].alternate == 1, "provider 2 over alternate 1");
   check(third.slots[0].taken && third.slots[0].pp, "negative use-alternate keeps the new provider");
-  check(third.slots[0].direction_ctr == 0, "direction from the provider counter");
+  check(third.slots[0].conf == 1 && third.slots[0].ctr == 0, "hand-over describes the new provider");
 
   // No free entry above the provider: every u drops by one
   ClwTage full;
@@ -916,9 +916,6 @@ void test_corrector() {
   const uint64_t a = 0x80001234;
   check(ClwCorrector::bucket_of(a, 0) == 8 && ClwCorrector::bucket_of(a, 1) == 9, "bucket {a[7:5] ^ a[4:2], s}");
   check(ClwCorrector::local_index_of(a) == ((0x1au ^ 0x09u) & 0xff), "local history index a[8:1] ^ a[16:9]");
-  check(ClwCorrector::confidence_of(3) == 3 && ClwCorrector::confidence_of(-4) == 3 &&
-            ClwCorrector::confidence_of(-1) == 0 && ClwCorrector::confidence_of(1) == 1,
-        "confidence from the direction counter");
   const ClwScGlobalFolds folds{};
   const int bucket = ClwCorrector::bucket_of(a, 0);
 
