@@ -2,7 +2,7 @@ include dv/model/model.mk
 
 SC_TB_DIR := $(BUILD)/tb/sc
 SC_TB_RTL := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
-  $(wildcard $(RTL)/clw_sc*.sv) dv/checkers/clw_sc_checker.sv
+  $(RTL)/clw_init_sweep.sv $(RTL)/clw_sc_table.sv $(RTL)/clw_sc.sv dv/checkers/clw_sc_checker.sv
 SC_TB_SOURCES := $(SC_TB_RTL) dv/tb/common/tb_update_record.sv \
   dv/tb/sc/tb_sc_top.sv dv/tb/sc/tb_sc.cc
 
