@@ -123,8 +123,8 @@ when they fail, and they do not fail the target. Every other failure does.
      - micro-op cache not built yet (hit-rate floor of 90%)
    * - ``top_target_mpki``
      - failing test
-     - the model predicts with the tagged tables and the corrector, which
-       the RTL does not use yet
+     - the model predicts with the tagged tables, which the RTL does not
+       use yet
    * - conditional MPKI within 3% of the model
      - missed target
      - suite 10.341 against 8.416 for the model (+22.9%), ``make
@@ -163,11 +163,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - not built
      - only the base table predicts directions. The folded histories of the
        ten tables are kept and checkpointed already
-   * - statistical corrector in the pipeline
-     - not built
-     - ``clw_sc`` is built but not yet placed in ``clw_bp``. The reference
-       model has no corrector yet, so the suite MPKI gap would measure the
-       corrector itself rather than the cost of delayed update
    * - loop overlay compared after restarts
      - not built
      - the harness does not yet compare ``loop_obs_overlay`` with the

@@ -110,6 +110,19 @@ module clw_bp
   logic ittage_bp_update_ready;
   logic ittage_bp_force;
 
+  // CORRECTOR SIGNALS
+  logic [BTB_SLOTS-1:0] tage_dir_s2;
+  logic [BTB_SLOTS-1:0][1:0] tage_conf_s2;
+  logic [BTB_SLOTS-1:0] sc_bp_reverse_s2;
+  clw_sc_meta_t sc_bp_meta_s2;
+  logic sc_bp_update_ready;
+  logic sc_bp_force;
+  // The BTB sweep is the longer one, so ifu_init_done already waits for the
+  // corrector. Its checker asserts that no read comes earlier.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sc_ifu_init_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // UPDATE SIGNALS
   logic update_fire;
   logic btb_bp_update_ready;
@@ -124,7 +137,7 @@ module clw_bp
   // or an override replaces the s0 block, which then allocates nothing. The
   // override comes too late to free the banks, the restart does not.
   assign restart = ifu_init_done && rec_bp_restart.valid;
-  assign force_update = btb_bp_force || tage_bp_force || ittage_bp_force;
+  assign force_update = btb_bp_force || tage_bp_force || ittage_bp_force || sc_bp_force;
   assign read_s0 = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !force_update && !restart;
   assign alloc_s0 = read_s0 && !override_s2;
 
@@ -254,8 +267,36 @@ module clw_bp
       .ittage_bp_force       (ittage_bp_force)
   );
 
+  // STATISTICAL CORRECTOR
+  // The base counter is the only provider until the tagged tables exist,
+  // and a base provider hands over a confidence of 0.
+  always_comb begin
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      tage_dir_s2[s]  = s2_ctr_q[s][1];
+      tage_conf_s2[s] = 2'd0;
+    end
+  end
+
+  clw_sc u_sc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sc_ifu_init_done  (sc_ifu_init_done),
+      .bp_sc_req_s0      (read_s0),
+      .bp_sc_pc_s0       (npc_bp_pc_s0),
+      .bp_sc_ckpt_s0     (ghist_bp_ckpt_s0),
+      .bp_sc_advance_s1  (s1_valid_q),
+      .tage_sc_dir_s2    (tage_dir_s2),
+      .tage_sc_conf_s2   (tage_conf_s2),
+      .sc_bp_reverse_s2  (sc_bp_reverse_s2),
+      .sc_bp_meta_s2     (sc_bp_meta_s2),
+      .bp_sc_update      (update_fire),
+      .ftq_bp_update     (ftq_bp_update),
+      .sc_bp_update_ready(sc_bp_update_ready),
+      .sc_bp_force       (sc_bp_force)
+  );
+
   assign bp_ftq_update_ready = ifu_init_done && btb_bp_update_ready && tage_bp_update_ready
-      && ittage_bp_update_ready;
+      && ittage_bp_update_ready && sc_bp_update_ready;
   assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
 
   // S1
@@ -305,10 +346,11 @@ module clw_bp
   assign window_s2 = {s2_q.pc[XLEN-1:5], 5'b0};
   assign sequential_s2 = {s2_q.pc[XLEN-1:5] + 59'd1, 5'b0};
 
-  // A confident loop entry decides the direction of its slot.
+  // The corrector may reverse TAGE, and a confident loop entry decides over both.
   always_comb begin
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      direction_s2[s] = loop_bp_pred_s2[s].confident ? loop_bp_pred_s2[s].taken : s2_ctr_q[s][1];
+      direction_s2[s] = loop_bp_pred_s2[s].confident ? loop_bp_pred_s2[s].taken :
+          tage_dir_s2[s] ^ sc_bp_reverse_s2[s];
     end
   end
 
@@ -357,6 +399,7 @@ module clw_bp
     bp_ftq_pred_s2.meta.tage.base_ctr = s2_ctr_q;
     bp_ftq_pred_s2.meta.tage.base_writes = s2_writes_q;
     bp_ftq_pred_s2.meta.ittage = ittage_bp_meta_s2;
+    bp_ftq_pred_s2.meta.sc = sc_bp_meta_s2;
   end
 
   always_comb begin
