@@ -127,9 +127,9 @@ when they fail, and they do not fail the target. Every other failure does.
        use yet
    * - conditional MPKI within 3% of the model
      - missed target
-     - suite 10.341 against 8.416 for the model (+22.9%), ``make
-       test_top``, with the loop and indirect predictors in the RTL but
-       neither the tagged tables nor the corrector
+     - suite 9.136 against 8.444 for the model (+8.2%), ``make
+       test_top``, with the corrector and the loop and indirect predictors
+       in the RTL but not the tagged tables
    * - indirect allocation between two contexts
      - weakness
      - two contexts whose entries share an index in the lowest table above
