@@ -213,11 +213,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed
        line write takes one f0 cycle per miss
-   * - mutant table at 28 rows
-     - weakness
-     - four of the 32 drawn rows left the table because their lines are gone
-       after later RTL changes. Two more rows are still to be drawn to bring
-       the table back to 30
    * - waived mutants ``m020`` and ``m030``
      - weakness
      - both are waived as equivalent from reading the RTL (Build and test
