@@ -51,13 +51,13 @@ Units
    * - ``clw_uopq``
      - 64-entry micro-op queue and rename lanes
 
-The statistical corrector, loop predictor and indirect predictor are not
-built yet.
-
-``clw_npc``, ``clw_btb`` and ``clw_tage`` are instantiated inside
+``clw_npc``, ``clw_btb``, ``clw_tage`` and the other predictor tables
+(``clw_sc``, ``clw_loop``, ``clw_ittage``) are instantiated inside
 ``clw_bp`` rather than in ``clw_ifu``. Every link between them is internal to
 one predictor stage, and keeping them in one module keeps the stage timing in
-one place. ``clw_bp`` passes their init-done outputs up to the top level. The
+one place. ``clw_bp`` passes the BTB and TAGE init-done outputs up to the top
+level. The corrector sweep is shorter than the BTB sweep, and its checker
+asserts that no read comes before it ends. The
 other units sit in ``clw_ifu`` as planned.
 
 Links between units

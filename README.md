@@ -63,8 +63,12 @@ Built and running at the top level:
   lui+addi and auipc+jalr fusion.
 - 64-entry micro-op queue feeding eight rename lanes.
 
-Not built yet: the tagged TAGE tables, the statistical corrector, the loop and
-indirect predictors, the micro-op cache and the prefetch buffers. See
+- Statistical corrector after TAGE, with two bias tables, four global and
+  three local GEHL tables, a 256-entry local history table and 16 adaptive
+  threshold buckets.
+
+Not built yet: the tagged TAGE tables, the micro-op cache and the prefetch
+buffers. See
 [Known issues](doc/known_issues.rst).
 
 ## Build and test
