@@ -13,21 +13,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
-   * - ``loops``
-     - failing test
-     - the throughput kernel reaches 5.99 micro-ops a cycle against the
-       target of 7.2, because the decoders deliver at most six a cycle and
-       the micro-op cache is not built
-   * - ``ubtb16``
-     - failing test
-     - 16-block loop, below 7.2 micro-ops a cycle for the same reason
-   * - ``ubtb32``
-     - failing test
-     - 32-block loop, below 7.2 micro-ops a cycle for the same reason
-   * - ``rvc_loop``
-     - failing test
-     - RVC loop with 9 to 12 micro-ops a block, below 7.2 micro-ops a cycle
-       for the same reason
    * - ``uopc_straddle``
      - failing test
      - micro-op cache not built yet (mode switches across a 32-bit instruction at window offset 30)
@@ -138,27 +123,43 @@ when they fail, and they do not fail the target. Every other failure does.
        the dispatch ``jr`` 970 times in 3,000 (``clw_harness --model-only``
        and a per-branch count over the model), with no learning after the
        first 300
-   * - 7.2 micro-ops a cycle
-     - missed target
-     - best figure 5.99 (``make test``, run ``loops``), limited by the
-       decoder path until the micro-op cache exists
    * - 6 micro-ops a cycle from the decoders
      - missed target
-     - best figure 5.95 (``make test``, run ``straight``), averaged over the
-       whole run with its start-up and I-cache misses. The decoder
-       testbench measured 5.93 on 32-bit code and 5.96 on RVC code
+     - the decoder testbench measured 5.93 on 32-bit code and 5.96 on RVC
+       code. Run ``straight`` now runs mostly from the micro-op cache, so
+       the top level no longer measures the decoder path alone
    * - redirect within 8 cycles on a micro-op cache hit
      - not measured
-     - the micro-op cache is not built, so ``uopc_redirect`` has no
-       restart that hits
+     - the harness counts a redirect as a cache hit when any block hits
+       before the first micro-op reaches rename, so its worst figure (21
+       cycles in ``make test``, run ``ubtb16``) includes restarts whose
+       first block went through the decoders. The cache path is specified to
+       reach rename in c7 (Microarchitecture, Micro-op cache, Timing), and
+       the mean over 404 redirects of run ``straight`` is 7.01
    * - 90% micro-op cache hit rate
-     - not measured
-     - the micro-op cache is not built, so the ``PROGRAM_uopc_hit_rate``
-       runs have no figure
-   * - micro-op cache
+     - missed target
+     - 85.83% (``make test``, run ``uop3k``), because the shared last line
+       is not built and every block of 11 micro-ops takes two lines
+   * - micro-op cache line sharing
      - not built
-     - ``perf_uopc_hit`` and ``perf_uopc_miss`` are held low, and the
-       I-cache eviction report is left unconnected
+     - a block's partly filled last line does not continue with the next
+       sequential block (Microarchitecture, Micro-op cache, Line sharing)
+   * - micro-op cache inclusion by set
+     - deviation
+     - lines do not record the I-cache way of their bytes, so an I-cache
+       eviction clears every line of its set (Microarchitecture, Micro-op
+       cache, Invalidation and inclusion)
+   * - micro-op cache tags in flops
+     - weakness
+     - every field the hit decision reads sits in flops, about 62 bits for
+       each of the 512 lines, so the lookup needs no RAM cycle before the
+       filter decision. No synthesis count of ``clw_uopc`` exists yet
+   * - micro-op cache lookup timing
+     - weakness
+     - found by reading: u0 runs from the FTQ read through the 64-set tag
+       mux, 8 key compares and the hit rule into ``fetch_ftq_ready`` and
+       ``uopc_icache_valid``, and a lookup that waits uses the predecode
+       straddle report in its own cycle
    * - tagged TAGE tables
      - not built
      - only the base table predicts directions. The folded histories of the

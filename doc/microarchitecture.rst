@@ -143,8 +143,7 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_ftq_fetch_t``
      - ``clw_uopc``
      - ``clw_icache``
-     - block that missed in the micro-op cache, with ``after_cache`` and
-       ``skip`` set
+     - block that missed in the micro-op cache
    * - ``icache_pd_valid``, ``icache_pd_block``, ``pd_icache_ready``
      - ``clw_fetch_block_t``
      - ``clw_icache``
@@ -234,7 +233,7 @@ starts fetch at s0, to avoid a kill path from the s2 override into f0 and
 f1. The cost is two cycles of redirect latency, which still fits the 12-cycle
 budget through the decoders. The micro-op cache is looked up at the same
 point, in the cycle the FTQ presents the block, and its path reaches rename
-in c8 (see Micro-op cache, Timing), which meets the 8-cycle budget without a
+in c7 (see Micro-op cache, Timing), which meets the 8-cycle budget without a
 lookup at s0.
 
 Redirect timing
@@ -445,14 +444,16 @@ order (the previous block). The key is formed as follows.
 - When the previous block hit, the block skips if the previous block was
   predicted not taken and its last line has ``end`` 16.
 - When the previous block missed and was predicted not taken, the lookup
-  waits in u0 until predecode reports the straddle state it left after that
-  block (``pd_uopc_*``). A skip state gives the skip. A carry state means
-  that predecode holds the first half of an instruction for this block, so
-  the block is not looked up and goes to the decoders.
+  waits in u0 until predecode reports the straddle state it leaves after
+  that block (``pd_uopc_*``). The report is used in the cycle it arrives.
+  With no straddle the block is looked up without a skip. With a skip or a
+  carry state the block is not looked up and goes to the decoders, where
+  predecode applies that state itself.
 
-A block passed to the I-cache after a hit carries ``after_cache`` and
-``skip`` in its fetch record. Predecode then uses ``skip`` in place of its
-own straddle state, which describes an older block.
+Predecode therefore never holds a skip or carry state when a hit block
+passes it by. A block that misses after a hit whose last instruction runs
+into its window is passed to the I-cache with its start PC moved 2 bytes in,
+so predecode starts at the second halfword without any state of its own.
 
 Fill
 ~~~~
@@ -468,11 +469,22 @@ filled when its micro-op with ``eob`` arrives and all of these hold:
 - its key bits 63 to 48 equal bit 47
 
 The key of a filled block is the ``pc`` of its first micro-op, and ``priv``
-is ``csr_priv``. Lines are written in order, one a cycle, from a queue of
-4 lines. A block whose lines do not fit in the queue is dropped whole. The
-first line written of a block clears ``valid`` of every other way in the set
-with the same key and ``priv``, so there is never more than one copy of a
-block.
+is ``csr_priv``. Complete blocks wait in a queue of two blocks, and their
+lines are written in order, one a cycle. A block that finds the queue full
+is not filled. A block that starts and ends behind another block's ``eob``
+in the same cycle of the writer is not filled either. The first line
+written of a block clears ``valid`` of every other way in the set with the
+same key and ``priv``, so there is never more than one copy of a block.
+
+A block is queued at the clock edge of the cycle in which the writer hands
+its ``eob`` micro-op to the queue, if the queue then holds fewer than two
+blocks or its head writes its last line in that cycle. The head block
+writes one line a cycle, line 0 first, starting in the cycle after it was
+queued or after the previous block's last line. A line write changes tags,
+``valid`` and ``rrpv`` at the clock edge of its cycle, so a lookup in that
+cycle sees the set as it was before the write, including the copies the
+write clears. In a cycle with ``rec_ifu_kill``, an eviction report or an
+invalidating flush no line is written and the queue is emptied.
 
 Replacement
 ~~~~~~~~~~~
@@ -514,8 +526,25 @@ Invalidation and inclusion
        redirecting block dropped
 
 A lookup in the cycle of an invalidation does not hit the lines it clears.
-The eviction report names a way as well, but the lines do not record which
-I-cache way holds their bytes, so an eviction clears the whole set.
+
+The eviction report names a way as well, but we deviate from the plan and
+do not record the I-cache way in the lines. A block served from an I-cache
+fill buffer reaches predecode before its line is written into a way, so the
+way is not known when the block is filled, and reporting it would need a
+change to the I-cache. An eviction therefore clears the whole set, which
+costs hit rate only when the I-cache evicts lines from a set whose other
+lines the micro-op cache still uses.
+
+Line sharing
+~~~~~~~~~~~~
+
+We do not build the shared last line of the plan, in which a block's partly
+filled last line continues with the head of the next sequential block. It
+needs a second key in every line and a fill buffer that holds a line open
+across two blocks, and it was left out so that the cache path could land
+first. Every block of 9 to 16 micro-ops therefore takes two lines, which
+limits the hit rate on RVC code with about 11 micro-ops a window (see Known
+issues).
 
 Writer
 ~~~~~~
@@ -523,8 +552,9 @@ Writer
 The writer packs up to 8 micro-ops a cycle into the queue, in FTQ order,
 from one source per cycle:
 
-- the staging buffer, which holds up to two hit blocks. Consecutive hit
-  blocks are packed across their boundary
+- the staging buffer, which holds up to two hit blocks, followed by the hit
+  block arriving from u1 in the same cycle. Consecutive hit blocks are
+  packed across their boundary
 - the decoder lanes. Micro-ops that the writer cannot take in the cycle
   decode offers them are kept in an 8-lane remainder, and decode is not
   ready while the remainder holds any
@@ -549,10 +579,9 @@ Timing
    * - c5
      - u0, FTQ presents the block, tag compare, hit, data read
    * - c6
-     - u1, micro-ops rebuilt into the staging buffer
+     - u1, micro-ops rebuilt, written to the queue past the staging buffer
+       when it holds no older block
    * - c7
-     - writer hands the block to the queue
-   * - c8
      - ``rename_valid`` with the first correct-path micro-op
 
 The queue write comes two cycles after s2. The lookup waits in u0 only for

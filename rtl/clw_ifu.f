@@ -36,4 +36,6 @@ clw_decoder.sv
 clw_decode_buffer.sv
 clw_predecode.sv
 clw_decode.sv
+clw_uopc.sv
+clw_uopc_writer.sv
 clw_ifu.sv

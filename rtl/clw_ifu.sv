@@ -68,6 +68,9 @@ module clw_ifu
   logic ftq_fetch_valid;
   clw_ftq_fetch_t ftq_fetch_block;
   logic fetch_ftq_ready;
+  logic uopc_icache_valid;
+  clw_ftq_fetch_t uopc_icache_block;
+  logic icache_uopc_ready;
   logic icache_pd_valid;
   clw_fetch_block_t icache_pd_block;
   logic pd_icache_ready;
@@ -75,6 +78,9 @@ module clw_ifu
   logic [RENAME_LANES-1:0] dec_uopq_valid;
   clw_uop_t [RENAME_LANES-1:0] dec_uopq_uop;
   logic uopq_dec_ready;
+  logic [RENAME_LANES-1:0] wr_uopq_valid;
+  clw_uop_t [RENAME_LANES-1:0] wr_uopq_uop;
+  logic uopq_wr_ready;
   logic rec_ifu_kill;
   clw_redirect_t rec_ifu_redirect;
   logic ifu_init_done;
@@ -253,10 +259,10 @@ module clw_ifu
   clw_exc_cause_e itlb_icache_exc_cause_f1;
   logic itlb_icache_busy;
   logic dec_icache_stop;
-  // The micro-op cache that will take I-cache evictions is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic icache_uopc_evict_valid;
   logic [5:0] icache_uopc_evict_set;
+  // Micro-op cache lines do not record the I-cache way, so an eviction clears its whole set.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] icache_uopc_evict_way;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -291,9 +297,9 @@ module clw_ifu
       .flush                   (flush),
       .rec_ifu_kill            (rec_ifu_kill),
       .rec_ifu_redirect        (rec_ifu_redirect),
-      .ftq_fetch_valid         (ftq_fetch_valid),
-      .ftq_fetch_block         (ftq_fetch_block),
-      .fetch_ftq_ready         (fetch_ftq_ready),
+      .ftq_fetch_valid         (uopc_icache_valid),
+      .ftq_fetch_block         (uopc_icache_block),
+      .fetch_ftq_ready         (icache_uopc_ready),
       .icache_pd_valid         (icache_pd_valid),
       .icache_pd_block         (icache_pd_block),
       .pd_icache_ready         (pd_icache_ready),
@@ -331,6 +337,11 @@ module clw_ifu
   logic dec_pd_stop;
   logic dec_pd_drained;
 
+  logic pd_uopc_valid;
+  clw_ftq_idx_t pd_uopc_ftq_idx;
+  logic pd_uopc_skip;
+  logic pd_uopc_carry;
+
   assign dec_icache_stop = dec_pd_stop;
 
   clw_predecode u_predecode (
@@ -344,6 +355,10 @@ module clw_ifu
       .dec_pd_ready          (dec_pd_ready),
       .dec_pd_stop           (dec_pd_stop),
       .dec_pd_drained        (dec_pd_drained),
+      .pd_uopc_valid         (pd_uopc_valid),
+      .pd_uopc_ftq_idx       (pd_uopc_ftq_idx),
+      .pd_uopc_skip          (pd_uopc_skip),
+      .pd_uopc_carry         (pd_uopc_carry),
       .pd_rec_early          (pd_rec_early),
       .rec_ifu_kill          (rec_ifu_kill),
       .rec_ifu_redirect_valid(rec_ifu_redirect.valid)
@@ -363,24 +378,76 @@ module clw_ifu
       .rec_ifu_kill  (rec_ifu_kill)
   );
 
+  // MICRO-OP CACHE
+  logic uopc_wr_valid;
+  clw_uopc_block_t uopc_wr_block;
+  clw_ftq_idx_t uopc_wr_fetch_idx;
+  logic wr_uopc_ready;
+  logic [RENAME_LANES-1:0] wr_uopc_fill_valid;
+  clw_uop_t [RENAME_LANES-1:0] wr_uopc_fill_uop;
+
+  clw_uopc u_uopc (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csr_priv               (csr_priv),
+      .flush                  (flush),
+      .rec_ifu_kill           (rec_ifu_kill),
+      .rec_ifu_redirect       (rec_ifu_redirect),
+      .ftq_fetch_valid        (ftq_fetch_valid),
+      .ftq_fetch_block        (ftq_fetch_block),
+      .fetch_ftq_ready        (fetch_ftq_ready),
+      .uopc_icache_valid      (uopc_icache_valid),
+      .uopc_icache_block      (uopc_icache_block),
+      .icache_uopc_ready      (icache_uopc_ready),
+      .icache_uopc_evict_valid(icache_uopc_evict_valid),
+      .icache_uopc_evict_set  (icache_uopc_evict_set),
+      .pd_uopc_valid          (pd_uopc_valid),
+      .pd_uopc_ftq_idx        (pd_uopc_ftq_idx),
+      .pd_uopc_skip           (pd_uopc_skip),
+      .pd_uopc_carry          (pd_uopc_carry),
+      .uopc_wr_valid          (uopc_wr_valid),
+      .uopc_wr_block          (uopc_wr_block),
+      .uopc_wr_fetch_idx      (uopc_wr_fetch_idx),
+      .wr_uopc_ready          (wr_uopc_ready),
+      .wr_uopc_fill_valid     (wr_uopc_fill_valid),
+      .wr_uopc_fill_uop       (wr_uopc_fill_uop),
+      .perf_uopc_hit          (perf_uopc_hit),
+      .perf_uopc_miss         (perf_uopc_miss)
+  );
+
+  clw_uopc_writer u_uopc_writer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rec_ifu_kill      (rec_ifu_kill),
+      .rec_ifu_redirect  (rec_ifu_redirect),
+      .pd_rec_early_valid(pd_rec_early.valid),
+      .uopc_wr_valid     (uopc_wr_valid),
+      .uopc_wr_block     (uopc_wr_block),
+      .uopc_wr_fetch_idx (uopc_wr_fetch_idx),
+      .wr_uopc_ready     (wr_uopc_ready),
+      .wr_uopc_fill_valid(wr_uopc_fill_valid),
+      .wr_uopc_fill_uop  (wr_uopc_fill_uop),
+      .dec_uopq_valid    (dec_uopq_valid),
+      .dec_uopq_uop      (dec_uopq_uop),
+      .uopq_dec_ready    (uopq_dec_ready),
+      .wr_uopq_valid     (wr_uopq_valid),
+      .wr_uopq_uop       (wr_uopq_uop),
+      .uopq_wr_ready     (uopq_wr_ready)
+  );
+
   // MICRO-OP QUEUE
   clw_uopq u_uopq (
       .clk           (clk),
       .rst_n         (rst_n),
       .ifu_init_done (ifu_init_done),
       .rec_ifu_kill  (rec_ifu_kill),
-      .dec_uopq_valid(dec_uopq_valid),
-      .dec_uopq_uop  (dec_uopq_uop),
-      .uopq_dec_ready(uopq_dec_ready),
+      .dec_uopq_valid(wr_uopq_valid),
+      .dec_uopq_uop  (wr_uopq_uop),
+      .uopq_dec_ready(uopq_wr_ready),
       .rename_valid  (rename_valid),
       .rename_uop    (rename_uop),
       .rename_ready  (rename_ready)
   );
-
-  // MICRO-OP CACHE EVENTS
-  // No micro-op cache is built yet, so no lookup happens and neither event fires.
-  assign perf_uopc_hit  = 1'b0;
-  assign perf_uopc_miss = 1'b0;
 
   // INIT SWEEP
   // Sticky until reset, so a unit that restarts a sweep later cannot stall fetch.

@@ -385,4 +385,18 @@ package clw_pkg;
     clw_pc_t pc;
   } clw_redirect_t;
 
+  // MICRO-OP CACHE
+  localparam int unsigned UOPC_SETS = 64;
+  localparam int unsigned UOPC_WAYS = 8;
+  localparam int unsigned UOPC_LINE_UOPS = 8;
+  localparam int unsigned UOPC_BLOCK_UOPS = 16;
+
+  typedef struct packed {
+    clw_ftq_idx_t ftq_idx;
+    logic wait_valid;  // a decoder block was taken from the FTQ just before
+    clw_ftq_idx_t wait_idx;
+    logic [4:0] count;  // 1 to 16
+    clw_uop_t [UOPC_BLOCK_UOPS-1:0] uops;  // program order from entry 0
+  } clw_uopc_block_t;
+
 endpackage

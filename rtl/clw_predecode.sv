@@ -18,6 +18,12 @@ module clw_predecode
     input logic dec_pd_stop,
     input logic dec_pd_drained,
 
+    // MICRO-OP CACHE
+    output logic pd_uopc_valid,
+    output clw_ftq_idx_t pd_uopc_ftq_idx,
+    output logic pd_uopc_skip,
+    output logic pd_uopc_carry,
+
     // RECOVERY
     output clw_early_redirect_t pd_rec_early,
     input logic rec_ifu_kill,
@@ -540,6 +546,12 @@ module clw_predecode
       straddle_next = STRADDLE_SKIP;
     end
   end
+
+  // The micro-op cache needs this state to key a block that follows.
+  assign pd_uopc_valid = accept_block;
+  assign pd_uopc_ftq_idx = block.ftq_idx;
+  assign pd_uopc_skip = straddle_next == STRADDLE_SKIP;
+  assign pd_uopc_carry = straddle_next == STRADDLE_CARRY;
 
   // REGISTERS
   // An early redirect is raised only once decode has taken every record up to

@@ -25,8 +25,7 @@ FTQ order. The rules they follow are given in the Microarchitecture notes
 Shared types
 ------------
 
-``clw_pkg`` holds the record of a hit block and two fields of the fetch
-record.
+``clw_pkg`` holds the record of a hit block.
 
 .. list-table::
    :header-rows: 1
@@ -35,22 +34,13 @@ record.
    * - field
      - width
      - meaning
-   * - ``clw_ftq_fetch_t.after_cache``
-     - 1
-     - the previous block in fetch order came from the micro-op cache.
-       Predecode uses ``skip`` instead of its own straddle state. The FTQ
-       drives 0
-   * - ``clw_ftq_fetch_t.skip``
-     - 1
-     - with ``after_cache``, the first halfword of the window belongs to
-       the previous block
    * - ``clw_uopc_block_t.ftq_idx``
      - 6
      - FTQ entry of the hit block
    * - ``clw_uopc_block_t.wait_valid``
      - 1
      - a block that went to the decoders was taken from the FTQ just
-       before this one, since the last kill
+       before this one, since the last kill or redirect
    * - ``clw_uopc_block_t.wait_idx``
      - 6
      - FTQ entry of that block
@@ -115,7 +105,8 @@ Ports of clw_uopc
    * - ``uopc_icache_block``
      - out
      - ``clw_ftq_fetch_t``
-     - the FTQ record with ``after_cache`` and ``skip`` set
+     - the FTQ record, with ``start_pc`` 2 bytes further in after a hit
+       whose last instruction runs into the window
    * - ``icache_uopc_ready``
      - in
      - 1
@@ -123,7 +114,8 @@ Ports of clw_uopc
    * - ``pd_uopc_valid``
      - in
      - 1
-     - predecode took a block from its input register and processed it
+     - predecode processed a block from its input register this cycle. A
+       waiting lookup uses the report in the same cycle
    * - ``pd_uopc_ftq_idx``
      - in
      - 6
@@ -173,8 +165,9 @@ Ports of clw_uopc
 ``fetch_ftq_ready`` and ``uopc_icache_valid`` are low while the lookup waits
 for a predecode report, during ``rec_ifu_kill`` and in the cycle
 ``rec_ifu_redirect`` is valid. ``uopc_icache_valid`` is set only in a cycle
-in which the block misses and is taken, so a block is offered to exactly one
-path.
+in which the block misses, so a hit is never offered to the I-cache. A miss
+offered while the I-cache is not ready is looked up again in the next
+cycle.
 
 Ports of clw_uopc_writer
 ------------------------
@@ -211,7 +204,8 @@ Ports of clw_uopc_writer
    * - ``wr_uopc_ready``
      - out
      - 1
-     - entries used plus ``uopc_wr_valid`` is below 2
+     - fewer than two blocks, counting the one arriving from u1, are left
+       unwritten at the end of the cycle
    * - ``dec_uopq_valid``, ``dec_uopq_uop``
      - in
      - 8, ``clw_uop_t [8]``
@@ -278,16 +272,20 @@ no init sweep, because ``valid`` sits in flops and is cleared by reset.
 Assertions
 ----------
 
-``clw_uopc_checker`` is bound into ``clw_uopc`` and ``clw_uopc_writer``.
+``clw_uopc_checker`` is bound into ``clw_uopc`` and
+``clw_uopc_writer_checker`` into ``clw_uopc_writer``.
 
-- a block taken from the FTQ goes to exactly one of the I-cache and the
-  staging buffer, and pulses exactly one of the two events
-- the staging buffer never holds more than two blocks, and a push never
-  finds it full
-- the line queue never overflows, and a line write never lands on a way
-  that a hit reads in the same cycle
-- every set holds at most one valid copy of each key and privilege
-- the queue write lanes are contiguous from lane 0, come from one source,
-  and keep FTQ order: a block's micro-ops are written once, with ``eob`` on
-  the last one, and the next block written is the next FTQ entry after a
-  block with ``eob`` unless a kill or redirect intervened
+- a block taken from the FTQ pulses exactly one of the two events, a block
+  passed to the I-cache is a taken miss, and a hit is never offered to the
+  I-cache
+- a set never holds two copies of one key and privilege in a lookup
+- the fill queue never overflows and never holds a second block without a
+  head, and a line write never lands on a way that a hit reads in the same
+  cycle
+- the staging buffer never has to keep more than two blocks, never holds a
+  second block without a head, and a hit block arrives only after
+  ``wr_uopc_ready`` in its u0 cycle
+- the queue write lanes and the decoder lanes are packed from lane 0
+- every written micro-op continues the block that is open or starts the
+  FTQ entry after the last block that ended, until a kill. Each block is
+  therefore written once, in FTQ order

@@ -1,0 +1,84 @@
+// Lookup, fill queue and single-copy checks bound into clw_uopc.
+module clw_uopc_checker
+  import clw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ftq_fetch_valid,
+    input logic fetch_ftq_ready,
+    input logic uopc_icache_valid,
+    input logic icache_uopc_ready,
+    input logic perf_uopc_hit,
+    input logic perf_uopc_miss,
+    input logic [UOPC_WAYS-1:0] match,
+    input logic [UOPC_WAYS-1:0] match_last,
+    input logic [UOPC_WAYS-1:0] seq_set,
+    input logic [UOPC_WAYS-1:0] read_ways,
+    input logic write_valid,
+    input logic [$clog2(UOPC_WAYS)-1:0] victim,
+    input logic push,
+    input logic [1:0] queue_valid_q,
+    input logic write_done
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ONE PATH PER BLOCK
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_ftq_ready |-> ftq_fetch_valid && (perf_uopc_hit != perf_uopc_miss))
+  else $error("uopc took a block without exactly one hit or miss event");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !fetch_ftq_ready |-> !perf_uopc_hit && !perf_uopc_miss)
+  else $error("uopc pulsed an event for a block it did not take");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uopc_icache_valid && icache_uopc_ready |-> fetch_ftq_ready && perf_uopc_miss)
+  else $error("uopc passed a block to the I-cache that it did not take as a miss");
+
+  assert property (@(posedge clk) disable iff (!rst_n) perf_uopc_hit |-> !uopc_icache_valid)
+  else $error("uopc offered a hit block to the I-cache");
+
+  // SINGLE COPY
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_fetch_valid |-> $onehot0(
+      match_last
+  ) && $onehot0(
+      match & ~seq_set
+  ) && $onehot0(
+      match & seq_set
+  ))
+  else $error("uopc set holds two copies of one block");
+
+  // FILL QUEUE
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !(queue_valid_q[1] && !write_done))
+  else $error("uopc fill queue overflows");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !read_ways[victim])
+  else $error("uopc line write lands on a way that a hit reads");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_valid_q == 2'b10) == 1'b0)
+  else $error("uopc fill queue holds a second block without a head");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ftq_fetch_valid  (ftq_fetch_valid),
+    .fetch_ftq_ready  (fetch_ftq_ready),
+    .uopc_icache_valid(uopc_icache_valid),
+    .icache_uopc_ready(icache_uopc_ready),
+    .perf_uopc_hit    (perf_uopc_hit),
+    .perf_uopc_miss   (perf_uopc_miss),
+    .match            (match),
+    .match_last       (match_last),
+    .seq_set          (seq_set),
+    .read_ways        (read_ways),
+    .write_valid      (write_valid),
+    .victim           (victim),
+    .push             (push),
+    .queue_valid_q    (queue_valid_q),
+    .write_done       (write_done)
+);

@@ -1,0 +1,722 @@
+// Micro-op cache: tags, lookup filter in front of the I-cache, fill buffer.
+module clw_uopc
+  import clw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input clw_priv_e csr_priv,
+    // Only the valid bits and the kind or source are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input clw_flush_t flush,
+    input logic rec_ifu_kill,
+    input clw_redirect_t rec_ifu_redirect,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // FTQ
+    input  logic           ftq_fetch_valid,
+    input  clw_ftq_fetch_t ftq_fetch_block,
+    output logic           fetch_ftq_ready,
+
+    // I-CACHE
+    output logic uopc_icache_valid,
+    output clw_ftq_fetch_t uopc_icache_block,
+    input logic icache_uopc_ready,
+    input logic icache_uopc_evict_valid,
+    input logic [5:0] icache_uopc_evict_set,
+
+    // PREDECODE
+    input logic pd_uopc_valid,
+    input clw_ftq_idx_t pd_uopc_ftq_idx,
+    input logic pd_uopc_skip,
+    input logic pd_uopc_carry,
+
+    // WRITER
+    output logic uopc_wr_valid,
+    output clw_uopc_block_t uopc_wr_block,
+    output clw_ftq_idx_t uopc_wr_fetch_idx,
+    input logic wr_uopc_ready,
+    input logic [RENAME_LANES-1:0] wr_uopc_fill_valid,
+    input clw_uop_t [RENAME_LANES-1:0] wr_uopc_fill_uop,
+
+    output logic perf_uopc_hit,
+    output logic perf_uopc_miss
+);
+
+  localparam int unsigned SET_WIDTH = $clog2(UOPC_SETS);
+  localparam int unsigned WAY_WIDTH = $clog2(UOPC_WAYS);
+  localparam int unsigned KEY_WIDTH = VA_WIDTH - 12 + 5;  // bits 47 to 12 and 5 to 1
+  localparam int unsigned LANES = RENAME_LANES;
+  localparam int unsigned QUEUE_BLOCKS = 2;
+  localparam clw_offset_t LAST_OFFSET = 5'd15;
+  localparam clw_offset_t NEXT_WINDOW_OFFSET = 5'd16;
+
+  typedef logic [KEY_WIDTH-1:0] key_t;
+  typedef logic [SET_WIDTH-1:0] set_t;
+  typedef logic [UOPC_WAYS-1:0] way_mask_t;
+  typedef logic [UOPC_WAYS-1:0][1:0] rrpv_row_t;
+
+  typedef struct packed {
+    key_t key;
+    clw_priv_e priv;
+    logic seq;  // line 0 holds micro-ops 0 to 7, line 1 holds 8 to 15
+    logic [3:0] count;  // 1 to 8
+    logic last;
+    clw_offset_t end_offset;  // offset of the block's last micro-op, with last
+    clw_cti_kind_e kind;  // kind of the block's last micro-op, with last
+  } tag_t;
+
+  typedef struct packed {
+    logic [3:0] position;  // pc bits 4 to 1
+    clw_offset_t offset;
+    logic [1:0] inst_count;
+    logic [31:0] inst;
+    clw_uop_class_e uop_class;
+    clw_fusion_e fusion;
+    clw_reg_t rd;
+    clw_reg_t rs1;
+    clw_reg_t rs2;
+    clw_reg_t rs3;
+    logic [XLEN-1:0] imm;
+    clw_cti_kind_e cti_kind;
+  } entry_t;
+
+  typedef entry_t [UOPC_LINE_UOPS-1:0] line_t;
+
+  // Helpers read only some bits of their arguments.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic key_t key_of(input clw_pc_t pc);
+    return {pc[VA_WIDTH-1:12], pc[5:1]};
+  endfunction
+
+  function automatic logic in_range(input clw_pc_t pc);
+    return pc[XLEN-1:VA_WIDTH] == {(XLEN - VA_WIDTH) {pc[VA_WIDTH-1]}};
+  endfunction
+
+  // The last instruction ends in the next I-cache line.
+  function automatic logic spills(input tag_t tag);
+    return tag.last && (tag.end_offset == NEXT_WINDOW_OFFSET) && tag.key[4];
+  endfunction
+
+  function automatic logic [1:0] aged(input logic [1:0] value, input logic [1:0] step);
+    return ({1'b0, value} + {1'b0, step} > 3'd3) ? 2'd3 : value + step;
+  endfunction
+
+  function automatic entry_t entry_of(input clw_uop_t uop);
+    entry_t entry;
+    entry.position = uop.pc[4:1];
+    entry.offset = uop.offset;
+    entry.inst_count = uop.inst_count;
+    entry.inst = uop.inst;
+    entry.uop_class = uop.uop_class;
+    entry.fusion = uop.fusion;
+    entry.rd = uop.rd;
+    entry.rs1 = uop.rs1;
+    entry.rs2 = uop.rs2;
+    entry.rs3 = uop.rs3;
+    entry.imm = uop.imm;
+    entry.cti_kind = uop.cti_kind;
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [WAY_WIDTH-1:0] lowest(input way_mask_t mask);
+    logic [WAY_WIDTH-1:0] index;
+    index = '0;
+    for (int way = UOPC_WAYS - 1; way >= 0; way--) begin
+      if (mask[way]) index = WAY_WIDTH'(way);
+    end
+    return index;
+  endfunction
+
+  // TAGS
+  tag_t tag_q[UOPC_SETS][UOPC_WAYS];
+  way_mask_t valid_q[UOPC_SETS];
+  rrpv_row_t rrpv_q[UOPC_SETS];
+
+  logic invalidate_all;
+
+  assign invalidate_all = flush.valid && ((flush.kind == FLUSH_FENCE_I) ||
+      (flush.kind == FLUSH_SFENCE_VMA) || (flush.kind == FLUSH_SATP));
+
+  // PREVIOUS BLOCK
+  // The previous block decides whether this one begins with a skip. After a
+  // decoder block that was not predicted taken, only predecode knows, so the
+  // lookup waits for its report.
+  logic prev_valid_q;
+  logic prev_hit_q;
+  logic prev_taken_q;
+  logic prev_straddle_q;
+  clw_ftq_idx_t prev_idx_q;
+  logic pd_done_q;
+  logic pd_skip_q;
+  logic pd_carry_q;
+  logic force_miss_q;  // first block after an early redirect
+  clw_ftq_idx_t fetch_idx_q;
+
+  logic need_pd;
+  logic wait_pd;
+  logic skip;
+  logic no_lookup;
+
+  logic pd_now;  // predecode reports the previous block in this cycle
+  logic pd_skip;
+  logic pd_carry;
+
+  // The report is used in its own cycle, because a block that waits here
+  // delays a fusion head or a carried half of the block before it.
+  assign need_pd = prev_valid_q && !prev_hit_q && !prev_taken_q;
+  assign pd_now = pd_uopc_valid && (pd_uopc_ftq_idx == prev_idx_q);
+  assign wait_pd = need_pd && !pd_done_q && !pd_now;
+  assign pd_skip = pd_done_q ? pd_skip_q : pd_uopc_skip;
+  assign pd_carry = pd_done_q ? pd_carry_q : pd_uopc_carry;
+  assign skip = prev_valid_q && prev_hit_q && !prev_taken_q && prev_straddle_q;
+
+  // LOOKUP
+  clw_ftq_fetch_t block;
+  clw_pc_t look_pc;
+  set_t look_set;
+  key_t look_key;
+  tag_t [UOPC_WAYS-1:0] look_tag;
+  way_mask_t evict_clear;
+  way_mask_t match;
+  way_mask_t match_last;
+  way_mask_t seq_set;
+  tag_t last_tag;
+  logic complete;
+  logic covered;
+  logic hit;
+  logic decide;
+  logic take;
+  logic take_hit;
+  way_mask_t read_ways;
+
+  assign block = ftq_fetch_block;
+  assign look_pc = skip ? (block.start_pc | XLEN'(2)) : block.start_pc;
+  assign look_set = look_pc[11:6];
+  assign look_key = key_of(look_pc);
+  assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || !in_range(look_pc);
+
+  always_comb begin
+    last_tag = '0;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      look_tag[way] = tag_q[look_set][way];
+      evict_clear[way] = icache_uopc_evict_valid && ((icache_uopc_evict_set == look_set) ||
+          ((icache_uopc_evict_set == set_t'(look_set + 1'b1)) && spills(look_tag[way])));
+      match[way] = valid_q[look_set][way] && (look_tag[way].key == look_key) &&
+          (look_tag[way].priv == csr_priv) && !evict_clear[way];
+      match_last[way] = match[way] && look_tag[way].last;
+      seq_set[way] = look_tag[way].seq;
+      if (match_last[way]) last_tag = last_tag | look_tag[way];
+    end
+  end
+
+  assign complete = (|match_last) && (|(match & ~seq_set)) && (!last_tag.seq || (|(match & seq_set)));
+  assign covered = block.taken ?
+      ((last_tag.end_offset == block.end_offset) && (last_tag.kind == block.taken_kind)) :
+      ((last_tag.end_offset >= LAST_OFFSET) && (last_tag.kind != CTI_JUMP) &&
+       (last_tag.kind != CTI_CALL));
+  assign hit = !no_lookup && complete && covered;
+
+  assign decide = ftq_fetch_valid && !wait_pd && !rec_ifu_kill && !rec_ifu_redirect.valid;
+  assign fetch_ftq_ready = decide && (hit ? wr_uopc_ready : icache_uopc_ready);
+  assign take = fetch_ftq_ready;
+  assign take_hit = take && hit;
+  assign read_ways = take_hit ? match : '0;
+
+  assign uopc_icache_valid = decide && !hit;
+  always_comb begin
+    uopc_icache_block = block;
+    uopc_icache_block.start_pc = look_pc;
+  end
+
+  assign perf_uopc_hit = take && hit;
+  assign perf_uopc_miss = take && !hit;
+  assign uopc_wr_fetch_idx = fetch_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_hit_q <= 1'b0;
+      prev_taken_q <= 1'b0;
+      prev_straddle_q <= 1'b0;
+      prev_idx_q <= '0;
+      pd_done_q <= 1'b0;
+      pd_skip_q <= 1'b0;
+      pd_carry_q <= 1'b0;
+      force_miss_q <= 1'b0;
+      fetch_idx_q <= '0;
+    end else if (rec_ifu_kill) begin
+      prev_valid_q <= 1'b0;
+      pd_done_q <= 1'b0;
+      force_miss_q <= 1'b0;
+    end else if (rec_ifu_redirect.valid) begin
+      prev_valid_q <= 1'b0;
+      pd_done_q <= 1'b0;
+      force_miss_q <= rec_ifu_redirect.src == REDIRECT_EARLY;
+    end else if (take) begin
+      prev_valid_q <= 1'b1;
+      prev_hit_q <= hit;
+      prev_taken_q <= block.taken;
+      prev_straddle_q <= hit && (last_tag.end_offset == NEXT_WINDOW_OFFSET);
+      prev_idx_q <= block.ftq_idx;
+      pd_done_q <= 1'b0;
+      force_miss_q <= 1'b0;
+      fetch_idx_q <= (block.ftq_idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 : block.ftq_idx + 1'b1;
+    end else if (need_pd && pd_now) begin
+      pd_done_q  <= 1'b1;
+      pd_skip_q  <= pd_uopc_skip;
+      pd_carry_q <= pd_uopc_carry;
+    end
+  end
+
+  // FILL PERMISSION
+  // A block may be filled only if no eviction came after it was passed to
+  // the I-cache, so no fill carries bytes of an evicted line.
+  logic [FTQ_ENTRIES-1:0] fill_ok_q;
+
+  function automatic logic fill_ok(input clw_ftq_idx_t idx);
+    return (idx < clw_ftq_idx_t'(FTQ_ENTRIES)) && fill_ok_q[idx[5:0]];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_ok_q <= '0;
+    end else if (icache_uopc_evict_valid) begin
+      fill_ok_q <= '0;
+    end else if (take && !hit) begin
+      fill_ok_q[block.ftq_idx] <= 1'b1;
+    end
+  end
+
+  // DATA ARRAYS
+  logic [UOPC_WAYS-1:0] ram_req;
+  logic [UOPC_WAYS-1:0] ram_we;
+  set_t ram_addr[UOPC_WAYS];
+  line_t write_line;
+  set_t write_set;
+  line_t [UOPC_WAYS-1:0] ram_rdata;
+
+  for (genvar way = 0; way < UOPC_WAYS; way++) begin : g_way
+    clw_ram_1p #(
+        .DEPTH(UOPC_SETS),
+        .WIDTH($bits(line_t))
+    ) u_data (
+        .clk  (clk),
+        .req  (ram_req[way]),
+        .we   (ram_we[way]),
+        .addr (ram_addr[way]),
+        .wdata(write_line),
+        .rdata(ram_rdata[way])
+    );
+  end
+
+  // U1
+  logic u1_valid_q;
+  clw_ftq_idx_t u1_idx_q;
+  logic [XLEN-1:5] u1_window_q;
+  logic u1_wait_valid_q;
+  clw_ftq_idx_t u1_wait_idx_q;
+  logic [4:0] u1_count_q;
+  logic u1_taken_q;
+  clw_pc_t u1_target_q;
+  way_mask_t u1_way0_q;
+  way_mask_t u1_way1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u1_valid_q <= 1'b0;
+    end else begin
+      u1_valid_q <= take_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_hit) begin
+      u1_idx_q <= block.ftq_idx;
+      u1_window_q <= look_pc[XLEN-1:5];
+      u1_wait_valid_q <= prev_valid_q && !prev_hit_q;
+      u1_wait_idx_q <= prev_idx_q;
+      u1_count_q <= (last_tag.seq ? 5'd8 : 5'd0) + {1'b0, last_tag.count};
+      u1_taken_q <= block.taken;
+      u1_target_q <= block.target;
+      u1_way0_q <= match & ~seq_set;
+      u1_way1_q <= match & seq_set;
+    end
+  end
+
+  // HIT BLOCK
+  line_t hit_line0;
+  line_t hit_line1;
+
+  always_comb begin
+    hit_line0 = '0;
+    hit_line1 = '0;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      if (u1_way0_q[way]) hit_line0 = hit_line0 | ram_rdata[way];
+      if (u1_way1_q[way]) hit_line1 = hit_line1 | ram_rdata[way];
+    end
+  end
+
+  always_comb begin
+    entry_t entry;
+    uopc_wr_block = '0;
+    uopc_wr_block.ftq_idx = u1_idx_q;
+    uopc_wr_block.wait_valid = u1_wait_valid_q;
+    uopc_wr_block.wait_idx = u1_wait_idx_q;
+    uopc_wr_block.count = u1_count_q;
+    for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
+      entry = (index < UOPC_LINE_UOPS) ? hit_line0[index%UOPC_LINE_UOPS] :
+          hit_line1[index%UOPC_LINE_UOPS];
+      if (5'(index) < u1_count_q) begin
+        uopc_wr_block.uops[index].pc = {u1_window_q, entry.position, 1'b0};
+        uopc_wr_block.uops[index].ftq_idx = u1_idx_q;
+        uopc_wr_block.uops[index].offset = entry.offset;
+        uopc_wr_block.uops[index].eob = 5'(index) == u1_count_q - 5'd1;
+        uopc_wr_block.uops[index].inst_count = entry.inst_count;
+        uopc_wr_block.uops[index].inst = entry.inst;
+        uopc_wr_block.uops[index].uop_class = entry.uop_class;
+        uopc_wr_block.uops[index].fusion = entry.fusion;
+        uopc_wr_block.uops[index].rd = entry.rd;
+        uopc_wr_block.uops[index].rs1 = entry.rs1;
+        uopc_wr_block.uops[index].rs2 = entry.rs2;
+        uopc_wr_block.uops[index].rs3 = entry.rs3;
+        uopc_wr_block.uops[index].imm = entry.imm;
+        uopc_wr_block.uops[index].cti_kind = entry.cti_kind;
+        if (u1_taken_q && (5'(index) == u1_count_q - 5'd1)) begin
+          uopc_wr_block.uops[index].pred_taken  = 1'b1;
+          uopc_wr_block.uops[index].pred_target = u1_target_q;
+        end
+      end
+    end
+  end
+
+  // A redirect in the u1 cycle drops the block, as it clears f1.
+  assign uopc_wr_valid = u1_valid_q && !rec_ifu_kill && !rec_ifu_redirect.valid;
+
+  // FILL COLLECTOR
+  // Lanes up to the first eob finish the block being collected, and lanes
+  // after the last eob start the next one. A block that starts and ends
+  // inside one cycle behind another eob is not filled.
+  logic col_active_q;
+  logic col_bad_q;
+  clw_ftq_idx_t col_idx_q;
+  clw_pc_t col_pc_q;
+  logic [4:0] col_count_q;
+  entry_t [UOPC_BLOCK_UOPS-1:0] col_uops_q;
+
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0] lane_eob;
+  logic any_eob;
+  logic [2:0] first_eob;
+  logic [2:0] last_eob;
+  logic [3:0] lane_count;
+  logic [3:0] head_lanes;  // lanes that belong to the collected block
+  logic [4:0] done_count;
+  logic done_bad;
+  clw_ftq_idx_t done_idx;
+  clw_pc_t done_pc;
+  entry_t [UOPC_BLOCK_UOPS-1:0] done_uops;
+
+  assign lane_valid = rec_ifu_kill ? '0 : wr_uopc_fill_valid;
+
+  always_comb begin
+    any_eob = 1'b0;
+    first_eob = '0;
+    last_eob = '0;
+    lane_count = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      lane_eob[lane] = lane_valid[lane] && wr_uopc_fill_uop[lane].eob;
+      if (lane_eob[lane]) first_eob = 3'(lane);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_eob[lane]) begin
+        any_eob  = 1'b1;
+        last_eob = 3'(lane);
+      end
+      lane_count = lane_count + 4'(lane_valid[lane]);
+    end
+    head_lanes = any_eob ? {1'b0, first_eob} + 4'd1 : lane_count;
+  end
+
+  always_comb begin
+    done_idx = col_active_q ? col_idx_q : wr_uopc_fill_uop[0].ftq_idx;
+    done_pc = col_active_q ? col_pc_q : wr_uopc_fill_uop[0].pc;
+    done_bad = col_active_q && col_bad_q;
+    done_count = (col_active_q ? col_count_q : 5'd0) + {1'b0, head_lanes};
+    done_uops = col_active_q ? col_uops_q : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (4'(lane) < head_lanes) begin
+        if (wr_uopc_fill_uop[lane].exc_valid) done_bad = 1'b1;
+        if ((col_active_q ? col_count_q : 5'd0) + 5'(lane) < 5'(UOPC_BLOCK_UOPS)) begin
+          done_uops[(col_active_q?col_count_q : 5'd0)+5'(lane)] = entry_of(wr_uopc_fill_uop[lane]);
+        end
+      end
+    end
+    if (done_count > 5'(UOPC_BLOCK_UOPS)) done_bad = 1'b1;
+  end
+
+  // Lanes after the last eob start the next block
+  logic [3:0] tail_first;
+  logic tail_any;
+  logic tail_bad;
+  entry_t [UOPC_BLOCK_UOPS-1:0] tail_uops;
+
+  assign tail_first = {1'b0, last_eob} + 4'd1;
+  assign tail_any   = any_eob && (lane_count > tail_first);
+
+  always_comb begin
+    tail_bad  = 1'b0;
+    tail_uops = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if ((4'(lane) >= tail_first) && (4'(lane) < lane_count)) begin
+        tail_uops[4'(lane)-tail_first] = entry_of(wr_uopc_fill_uop[lane]);
+        if (wr_uopc_fill_uop[lane].exc_valid) tail_bad = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_active_q <= 1'b0;
+    end else if (rec_ifu_kill) begin
+      col_active_q <= 1'b0;
+    end else if (any_eob) begin
+      col_active_q <= tail_any;
+    end else if (lane_count != '0) begin
+      col_active_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (any_eob && tail_any) begin
+      col_bad_q <= tail_bad;
+      col_idx_q <= wr_uopc_fill_uop[tail_first[2:0]].ftq_idx;
+      col_pc_q <= wr_uopc_fill_uop[tail_first[2:0]].pc;
+      col_count_q <= 5'(lane_count - tail_first);
+      col_uops_q <= tail_uops;
+    end else if (!any_eob && (lane_count != '0)) begin
+      col_bad_q <= done_bad;
+      col_idx_q <= done_idx;
+      col_pc_q <= done_pc;
+      col_count_q <= done_count;
+      col_uops_q <= done_uops;
+    end
+  end
+
+  // BLOCK QUEUE
+  typedef struct packed {
+    set_t set;
+    key_t key;
+    clw_priv_e priv;
+    logic [4:0] count;
+    clw_offset_t end_offset;
+    clw_cti_kind_e kind;
+    entry_t [UOPC_BLOCK_UOPS-1:0] uops;
+  } fill_block_t;
+
+  fill_block_t queue_q[QUEUE_BLOCKS];
+  logic [QUEUE_BLOCKS-1:0] queue_valid_q;
+  logic queue_line_q;  // next line of the head block
+  logic [WAY_WIDTH-1:0] queue_way0_q;  // way of the head block's line 0
+  logic queue_drop;
+  logic push;
+  fill_block_t push_block;
+  logic write_valid;
+  logic write_done;  // the head block's last line is written this cycle
+
+  assign queue_drop = rec_ifu_kill || icache_uopc_evict_valid || invalidate_all;
+
+  always_comb begin
+    push_block.set = done_pc[11:6];
+    push_block.key = key_of(done_pc);
+    push_block.priv = csr_priv;
+    push_block.count = done_count;
+    push_block.end_offset = done_uops[4'(done_count-5'd1)].offset;
+    push_block.kind = done_uops[4'(done_count-5'd1)].cti_kind;
+    push_block.uops = done_uops;
+  end
+
+  assign push = any_eob && !done_bad && fill_ok(
+      done_idx
+  ) && in_range(
+      done_pc
+  ) && (done_count != '0) && !queue_drop && !(queue_valid_q[1] && !write_done);
+
+  // LINE WRITE
+  fill_block_t head;
+  logic [3:0] write_count;
+  logic write_last;
+  tag_t write_tag;
+  way_mask_t protect;
+  way_mask_t candidate;
+  way_mask_t invalid_candidate;
+  logic [1:0] candidate_max;
+  logic [WAY_WIDTH-1:0] victim;
+  logic age;
+
+  assign head = queue_q[0];
+  assign write_valid = queue_valid_q[0] && !queue_drop;
+  assign write_set = head.set;
+  assign write_last = queue_line_q == (head.count > 5'd8);
+  assign write_count = queue_line_q ? 4'(head.count - 5'd8) : ((head.count > 5'd8) ? 4'd8 : 4'(head.count));
+  assign write_done = write_valid && write_last;
+
+  always_comb begin
+    write_tag.key = head.key;
+    write_tag.priv = head.priv;
+    write_tag.seq = queue_line_q;
+    write_tag.count = write_count;
+    write_tag.last = write_last;
+    write_tag.end_offset = head.end_offset;
+    write_tag.kind = head.kind;
+    for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
+      write_line[slot] = (4'(slot) < write_count) ? head.uops[{queue_line_q, 3'(slot)}] : '0;
+    end
+  end
+
+  // Victims avoid the ways a hit reads this cycle, because each way is one
+  // single-port macro, and the line 0 just written for the same block.
+  way_mask_t oldest;
+
+  always_comb begin
+    protect = read_ways;
+    if (queue_line_q) protect[queue_way0_q] = 1'b1;
+    candidate = ~protect;
+    invalid_candidate = candidate & ~valid_q[write_set];
+    candidate_max = '0;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      if (candidate[way] && (rrpv_q[write_set][way] > candidate_max)) begin
+        candidate_max = rrpv_q[write_set][way];
+      end
+    end
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      oldest[way] = candidate[way] && (rrpv_q[write_set][way] == candidate_max);
+    end
+    age = 1'b0;
+    if (|invalid_candidate) begin
+      victim = lowest(invalid_candidate);
+    end else begin
+      victim = lowest(oldest);
+      age = candidate_max != 2'd3;
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      ram_req[way]  = read_ways[way] || (write_valid && (victim == WAY_WIDTH'(way)));
+      ram_we[way]   = !read_ways[way];
+      ram_addr[way] = read_ways[way] ? look_set : write_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= '0;
+      queue_line_q  <= 1'b0;
+      queue_way0_q  <= '0;
+    end else if (queue_drop) begin
+      queue_valid_q <= '0;
+      queue_line_q  <= 1'b0;
+    end else begin
+      if (write_valid && !write_last) begin
+        queue_line_q <= 1'b1;
+        queue_way0_q <= victim;
+      end
+      if (write_done) begin
+        queue_line_q <= 1'b0;
+      end
+      unique case ({
+        push, write_done
+      })
+        2'b10: begin
+          if (queue_valid_q[0]) queue_valid_q[1] <= 1'b1;
+          else queue_valid_q[0] <= 1'b1;
+        end
+        2'b01: begin
+          queue_valid_q <= {1'b0, queue_valid_q[1]};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case ({
+      push, write_done
+    })
+      2'b10: begin
+        if (queue_valid_q[0]) queue_q[1] <= push_block;
+        else queue_q[0] <= push_block;
+      end
+      2'b01: begin
+        queue_q[0] <= queue_q[1];
+      end
+      2'b11: begin
+        if (queue_valid_q[1]) begin
+          queue_q[0] <= queue_q[1];
+          queue_q[1] <= push_block;
+        end else begin
+          queue_q[0] <= push_block;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // TAG AND VALID UPDATE
+  set_t spill_set;
+
+  assign spill_set = icache_uopc_evict_set - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      tag_q[write_set][victim] <= write_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int set = 0; set < UOPC_SETS; set++) begin
+        valid_q[set] <= '0;
+        rrpv_q[set]  <= '0;
+      end
+    end else begin
+      // Replacement values
+      if (write_valid) begin
+        for (int way = 0; way < UOPC_WAYS; way++) begin
+          if (age) begin
+            rrpv_q[write_set][way] <= aged(rrpv_q[write_set][way], 2'd3 - candidate_max);
+          end
+        end
+        rrpv_q[write_set][victim] <= 2'd3;
+      end
+      if (take_hit) begin
+        for (int way = 0; way < UOPC_WAYS; way++) begin
+          if (match[way]) rrpv_q[look_set][way] <= 2'd0;
+        end
+      end
+
+      // Valid bits
+      if (invalidate_all) begin
+        for (int set = 0; set < UOPC_SETS; set++) begin
+          valid_q[set] <= '0;
+        end
+      end else if (icache_uopc_evict_valid) begin
+        valid_q[icache_uopc_evict_set] <= '0;
+        for (int way = 0; way < UOPC_WAYS; way++) begin
+          if (spills(tag_q[spill_set][way])) valid_q[spill_set][way] <= 1'b0;
+        end
+      end else if (write_valid) begin
+        if (!queue_line_q) begin
+          for (int way = 0; way < UOPC_WAYS; way++) begin
+            if ((tag_q[write_set][way].key == head.key) && (tag_q[write_set][way].priv == head.priv)) begin
+              valid_q[write_set][way] <= 1'b0;
+            end
+          end
+        end
+        valid_q[write_set][victim] <= 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -61,15 +61,16 @@ Built and running at the top level:
 - Predecode with RVC expansion and blocks and pages crossed by 32-bit
   instructions, six RV64GC decoders with Zba, Zbb and Zbs, AMO cracking and
   lui+addi and auipc+jalr fusion.
+- 4,096-micro-op cache (64 sets, 8 ways, 8 micro-ops a line) in front of the
+  I-cache, filled from the decoders, inclusive of the I-cache, with a queue
+  writer that packs 8 lanes across blocks in FTQ order.
 - 64-entry micro-op queue feeding eight rename lanes.
-
 - Statistical corrector after TAGE, with two bias tables, four global and
   three local GEHL tables, a 256-entry local history table and 16 adaptive
   threshold buckets.
 
-Not built yet: the tagged TAGE tables, the micro-op cache and the prefetch
-buffers. See
-[Known issues](doc/known_issues.rst).
+Not built yet: the tagged TAGE tables, the micro-op cache's shared last line and
+the prefetch buffers. See [Known issues](doc/known_issues.rst).
 
 ## Build and test
 
@@ -108,15 +109,16 @@ every run's figures). Targets are those of the requirements.
 
 | figure | target | measured | run |
 | --- | --- | --- | --- |
-| micro-ops per cycle, loop kernel, rename always ready | 7.2 | 5.99, missed | `loops` |
-| micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 5.94, 5.89, 5.40 | `ubtb16`, `ubtb32`, `ubtb40` |
-| micro-ops per cycle from the decoders, straight-line code | 6 | 5.95 over the whole run, missed | `straight` |
-| conditional MPKI over the program suite against the model | within 3% | 11.329 against 11.225 (+0.9%) | `top_target_mpki` |
-| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 11 | every run without options |
-| redirect to first correct-path micro-op, micro-op cache hit | 8 cycles | not measured, no micro-op cache | |
-| micro-op cache hit rate | 90% | not measured, no micro-op cache | |
+| micro-ops per cycle, loop kernel, rename always ready | 7.2 | 7.98 | `loops` |
+| micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 7.86, 7.77, 5.58 (40 reported only) | `ubtb16`, `ubtb32`, `ubtb40` |
+| micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
+| micro-ops per cycle from the decoders, straight-line code | 6 | 5.93 (32-bit) and 5.96 (RVC), missed | decoder testbench |
+| conditional MPKI over the program suite against the model | within 3% | 11.484 against 11.324 (+1.4%) | `top_target_mpki` |
+| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 10 | every run without options |
+| redirect to first correct-path micro-op, micro-op cache hit | 8 cycles | not measured exactly, see known issues | |
+| micro-op cache hit rate, 3,000 micro-op RVC kernel | 90% | 85.83%, missed | `uop3k` |
 
-The throughput target is missed because the decoders deliver at most six
-micro-ops a cycle and the micro-op cache is not built yet. `make coverage`
+The hit-rate target is missed because the micro-op cache's shared last line
+is not built, so every RVC block of 11 micro-ops takes two lines. `make coverage`
 reached 96.8% of RTL lines and 87.9% of branches over the top-level list. The
 90% threshold is printed but not yet enforced.
