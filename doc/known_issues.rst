@@ -13,99 +13,10 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
-   * - ``uopc_straddle``
-     - failing test
-     - micro-op cache not built yet (mode switches across a 32-bit instruction at window offset 30)
-   * - ``uopc_straddle_stress``
-     - failing test
-     - micro-op cache not built yet (the same under backpressure and interrupts)
-   * - ``uopc_loop_exit``
-     - failing test
-     - micro-op cache not built yet (loop blocks filled short, then extended at the exit)
-   * - ``uopc_loop_exit_stress``
-     - failing test
-     - micro-op cache not built yet (the same under backpressure and interrupts)
-   * - ``uopc_smc``
-     - failing test
-     - micro-op cache not built yet (fence.i after stores to code held in the micro-op cache)
-   * - ``uopc_smc_fast``
-     - failing test
-     - micro-op cache not built yet (the same with one-cycle execution)
-   * - ``uopc_smc_stress``
-     - failing test
-     - micro-op cache not built yet (the same under backpressure and interrupts)
-   * - ``uopc_satp``
-     - failing test
-     - micro-op cache not built yet (satp writes while the BTB holds the other root's return)
-   * - ``uopc_satp_stress``
-     - failing test
-     - micro-op cache not built yet (the same under backpressure and interrupts)
-   * - ``uopc_redirect``
-     - failing test
-     - micro-op cache not built yet (redirect latency on micro-op cache hits)
-   * - ``loop_exit_uopc_redirect``
-     - failing test
-     - micro-op cache not built yet (redirect latency on micro-op cache hits)
    * - ``uop3k_uopc_hit_rate``
      - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``loops_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``loops_short_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``ubtb16_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``ubtb32_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``ubtb40_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``rvc_loop_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``straight_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``loop_exit_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``calls_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``indirect_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``sort_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``search_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``interp_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``runs_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``tree_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``correlate_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``trips_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``dispatch_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
-   * - ``bias_uopc_hit_rate``
-     - failing test
-     - micro-op cache not built yet (hit-rate floor of 90%)
+     - 85.83% against the floor of 90%, because the shared last line of the
+       micro-op cache is not built
    * - ``top_target_mpki``
      - failing test
      - the model predicts with the tagged tables, which the RTL does not
@@ -128,14 +39,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - the decoder testbench measured 5.93 on 32-bit code and 5.96 on RVC
        code. Run ``straight`` now runs mostly from the micro-op cache, so
        the top level no longer measures the decoder path alone
-   * - redirect within 8 cycles on a micro-op cache hit
-     - not measured
-     - the harness counts a redirect as a cache hit when any block hits
-       before the first micro-op reaches rename, so its worst figure (21
-       cycles in ``make test``, run ``ubtb16``) includes restarts whose
-       first block went through the decoders. The cache path is specified to
-       reach rename in c7 (Microarchitecture, Micro-op cache, Timing), and
-       the mean over 404 redirects of run ``straight`` is 7.01
    * - 90% micro-op cache hit rate
      - missed target
      - 85.83% (``make test``, run ``uop3k``), because the shared last line

@@ -443,12 +443,13 @@ order (the previous block). The key is formed as follows.
   decoders, because predecode may hold a carried half instruction for it.
 - When the previous block hit, the block skips if the previous block was
   predicted not taken and its last line has ``end`` 16.
-- When the previous block missed and was predicted not taken, the lookup
-  waits in u0 until predecode reports the straddle state it leaves after
-  that block (``pd_uopc_*``). The report is used in the cycle it arrives.
-  With no straddle the block is looked up without a skip. With a skip or a
-  carry state the block is not looked up and goes to the decoders, where
-  predecode applies that state itself.
+- When the previous block missed and was predicted not taken, the block is
+  looked up without a skip. If that lookup hits, the block waits in u0
+  until predecode reports the straddle state it leaves after the previous
+  block (``pd_uopc_*``), and uses the report in the cycle it arrives. With
+  no straddle the hit stands. With a skip or a carry state the block misses
+  and goes to the decoders, where predecode applies that state itself. A
+  lookup that misses does not wait.
 
 Predecode therefore never holds a skip or carry state when a hit block
 passes it by. A block that misses after a hit whose last instruction runs

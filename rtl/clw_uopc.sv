@@ -162,11 +162,12 @@ module clw_uopc
   logic pd_skip;
   logic pd_carry;
 
-  // The report is used in its own cycle, because a block that waits here
-  // delays a fusion head or a carried half of the block before it.
+  // A block waits only when it would hit, and it uses the report in its own
+  // cycle, because the wait can delay a fusion head or a carried half of the
+  // block before it. A miss needs no report, since predecode applies its
+  // own straddle state.
   assign need_pd = prev_valid_q && !prev_hit_q && !prev_taken_q;
   assign pd_now = pd_uopc_valid && (pd_uopc_ftq_idx == prev_idx_q);
-  assign wait_pd = need_pd && !pd_done_q && !pd_now;
   assign pd_skip = pd_done_q ? pd_skip_q : pd_uopc_skip;
   assign pd_carry = pd_done_q ? pd_carry_q : pd_uopc_carry;
   assign skip = prev_valid_q && prev_hit_q && !prev_taken_q && prev_straddle_q;
@@ -216,6 +217,7 @@ module clw_uopc
       ((last_tag.end_offset >= LAST_OFFSET) && (last_tag.kind != CTI_JUMP) &&
        (last_tag.kind != CTI_CALL));
   assign hit = !no_lookup && complete && covered;
+  assign wait_pd = need_pd && !pd_done_q && !pd_now && complete && covered && in_range(look_pc);
 
   assign decide = ftq_fetch_valid && !wait_pd && !rec_ifu_kill && !rec_ifu_redirect.valid;
   assign fetch_ftq_ready = decide && (hit ? wr_uopc_ready : icache_uopc_ready);

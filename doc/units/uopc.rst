@@ -162,8 +162,8 @@ Ports of clw_uopc
      - 1 each
      - one pulse in the cycle each block is taken from the FTQ
 
-``fetch_ftq_ready`` and ``uopc_icache_valid`` are low while the lookup waits
-for a predecode report, during ``rec_ifu_kill`` and in the cycle
+``fetch_ftq_ready`` and ``uopc_icache_valid`` are low while a hit waits for
+a predecode report, during ``rec_ifu_kill`` and in the cycle
 ``rec_ifu_redirect`` is valid. ``uopc_icache_valid`` is set only in a cycle
 in which the block misses, so a hit is never offered to the I-cache. A miss
 offered while the I-cache is not ready is looked up again in the next
