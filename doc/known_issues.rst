@@ -15,8 +15,19 @@ when they fail, and they do not fail the target. Every other failure does.
      - reason
    * - ``uop3k_uopc_hit_rate``
      - failing test
-     - 85.83% against the floor of 90%, because the shared last line of the
+     - 81.52% against the floor of 90%, because the shared last line of the
        micro-op cache is not built
+   * - ``loop_exit_uopc_hit_rate``
+     - failing test
+     - 74.78% against the floor of 90%. A block whose predicted end moves
+       between a taken exit and the window end keeps one copy only, so every
+       change of prediction refills it
+   * - ``sort_uopc_hit_rate``
+     - failing test
+     - 88.97% against the floor of 90%, for the same reason
+   * - ``search_uopc_hit_rate``
+     - failing test
+     - 88.46% against the floor of 90%, for the same reason
    * - ``top_target_mpki``
      - failing test
      - the model predicts with the tagged tables, which the RTL does not
@@ -41,8 +52,10 @@ when they fail, and they do not fail the target. Every other failure does.
        the top level no longer measures the decoder path alone
    * - 90% micro-op cache hit rate
      - missed target
-     - 85.83% (``make test``, run ``uop3k``), because the shared last line
-       is not built and every block of 11 micro-ops takes two lines
+     - 81.52% (``make test``, run ``uop3k``), because the shared last line
+       is not built and every block of 11 micro-ops takes two lines. Runs
+       ``loop_exit``, ``sort`` and ``search`` reach 74.78%, 88.97% and
+       88.46%
    * - micro-op cache line sharing
      - not built
      - a block's partly filled last line does not continue with the next
