@@ -289,3 +289,70 @@ Assertions
 - every written micro-op continues the block that is open or starts the
   FTQ entry after the last block that ended, until a kill. Each block is
   therefore written once, in FTQ order
+
+Testbench
+---------
+
+``make test_uopc`` drives ``clw_uopc`` alone, with its bound checker,
+assertions on and random initial state. The testbench plays the FTQ, the
+I-cache, predecode, the decoders and the writer, and keeps a model of the
+tags, the fill queue and replacement written from the Micro-op cache notes.
+It reads no RTL below the ports.
+
+Code comes from hashes, so no program is needed:
+
+- Every 32-byte window has fixed instruction starts, lengths and
+  control-transfer kinds. A quarter of the windows end in a 32-bit
+  instruction across the window end, and one instruction in ten cracks into
+  two micro-ops.
+- The content of a micro-op (encoding, class, registers, immediate) is a
+  hash of its address, of a global version that fence.i, sfence.vma and
+  satp writes advance, and of a version for each I-cache set that holds one
+  of its halfwords, which an eviction of that set advances. A micro-op
+  delivered from invalidated bytes therefore differs from the expected one.
+- The FTQ walks a list of entry points that each phase draws from 1, 2, 4
+  or 32 sets, at low, high canonical and out-of-range addresses. A block is
+  predicted taken at one of its control transfers or runs to the window
+  end. It never runs past a jump or call, except one that ends its window,
+  which is left not taken in half the cases so that the hit rule must
+  refuse it. One taken block in twenty carries a wrong kind. The FTQ stops
+  40 entries past the oldest block in the decoders.
+- A missed block is decoded in the cycle the I-cache takes it. Predecode
+  reports 1 to 6 cycles later, with a carry or a skip when a not-taken block
+  ends across the window, and the micro-ops reach the fill lanes in FTQ
+  order in random groups, sometimes two blocks in one cycle. One missed
+  block in thirty ends in an exception micro-op.
+- Evictions, mispredict kills, flushes of every kind (a kill in the request
+  cycle and the redirect in the next), early redirects after a predecode
+  report, privilege changes and resets arrive at random. A third of the
+  phases are quiet, with no kill, flush or eviction, so that sets fill past
+  their ways. No miss is taken in an eviction cycle, because the notes do
+  not say whether such a block is passed before the eviction.
+
+In every cycle the testbench checks the following:
+
+- a block taken pulses exactly one event, a hit is never offered to the
+  I-cache, and a miss offered carries the FTQ record, with ``start_pc`` 2
+  bytes in after a hit that ran into the window
+- no block is taken in a kill or redirect cycle, or before the predecode
+  report that its hit waits for, and a block is taken when the model gives
+  its outcome and that path is ready
+- the outcome of every lookup is the model's. The model writes one line a
+  cycle from a queue of two blocks, with the victim rule, ageing, the
+  clearing of other copies and the hits of the same cycle, and writes no
+  line in a cycle with a kill, an eviction or an invalidating flush
+- a hit block in u1 equals the decoded block at lookup time in every field,
+  ``wait_valid`` and ``wait_idx`` included, with zero entries past
+  ``count``
+
+``uopc_wr_fetch_idx`` is not checked. The run fails when any of these cases
+was never reached: a hit, a replacement, a spilling line cleared, an early
+redirect, a skip after a hit, a block decoded after a straddle, an
+invalidating flush in mid-fill, with a block queued and in mid-delivery, an
+eviction in mid-fill and in mid-delivery, and a reset.
+
+With seed 1 every case was reached, and every hit block held the expected
+micro-ops. The outcomes differ from the model's from cycle 3,777 on (see
+Known issues): the design does not take a way written in the previous cycle
+by another block, and it kept an older copy of a key after a block that
+should have been queued behind two chained blocks.

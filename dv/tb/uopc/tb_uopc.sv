@@ -1,0 +1,1068 @@
+// Random fetch, fill, eviction and flush traffic on clw_uopc against a model of its tags.
+module tb_uopc;
+  import clw_pkg::*;
+  import tb_icache_pkg::mix;
+
+  localparam int CYCLES = 60000;
+  localparam int PHASE_CYCLES = 600;
+  localparam int WATCHDOG_CYCLES = 300;
+  localparam int SETS = 64;
+  localparam int WAYS = 8;
+  localparam int LINE_UOPS = 8;
+  localparam int BLOCK_UOPS = 16;
+  localparam int FILL_LANES = 8;
+  localparam int FILL_QUEUE_BLOCKS = 2;
+
+  localparam logic [63:0] CODE_BASE = 64'h0000_0000_8000_0000;
+  localparam logic [63:0] HIGH_BASE = 64'hffff_8000_0000_0000;  // in range, bit 47 set
+  localparam logic [63:0] WILD_BASE = 64'h0001_0000_0000_0000;  // never looked up
+
+  logic clk = 1'b0;
+  logic rst_n;
+  clw_priv_e csr_priv;
+  clw_flush_t flush;
+  logic rec_ifu_kill;
+  clw_redirect_t rec_ifu_redirect;
+  logic ftq_fetch_valid;
+  clw_ftq_fetch_t ftq_fetch_block;
+  logic fetch_ftq_ready;
+  logic uopc_icache_valid;
+  clw_ftq_fetch_t uopc_icache_block;
+  logic icache_uopc_ready;
+  logic pd_uopc_valid;
+  clw_ftq_idx_t pd_uopc_ftq_idx;
+  logic pd_uopc_skip;
+  logic pd_uopc_carry;
+  logic icache_uopc_evict_valid;
+  logic [5:0] icache_uopc_evict_set;
+  logic uopc_wr_valid;
+  clw_uopc_block_t uopc_wr_block;
+  clw_ftq_idx_t uopc_wr_fetch_idx;
+  logic wr_uopc_ready;
+  logic [FILL_LANES-1:0] wr_uopc_fill_valid;
+  clw_uop_t [FILL_LANES-1:0] wr_uopc_fill_uop;
+  logic perf_uopc_hit;
+  logic perf_uopc_miss;
+
+  always #5 clk = ~clk;
+
+  clw_uopc u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csr_priv               (csr_priv),
+      .flush                  (flush),
+      .rec_ifu_kill           (rec_ifu_kill),
+      .rec_ifu_redirect       (rec_ifu_redirect),
+      .ftq_fetch_valid        (ftq_fetch_valid),
+      .ftq_fetch_block        (ftq_fetch_block),
+      .fetch_ftq_ready        (fetch_ftq_ready),
+      .uopc_icache_valid      (uopc_icache_valid),
+      .uopc_icache_block      (uopc_icache_block),
+      .icache_uopc_ready      (icache_uopc_ready),
+      .pd_uopc_valid          (pd_uopc_valid),
+      .pd_uopc_ftq_idx        (pd_uopc_ftq_idx),
+      .pd_uopc_skip           (pd_uopc_skip),
+      .pd_uopc_carry          (pd_uopc_carry),
+      .icache_uopc_evict_valid(icache_uopc_evict_valid),
+      .icache_uopc_evict_set  (icache_uopc_evict_set),
+      .uopc_wr_valid          (uopc_wr_valid),
+      .uopc_wr_block          (uopc_wr_block),
+      .uopc_wr_fetch_idx      (uopc_wr_fetch_idx),
+      .wr_uopc_ready          (wr_uopc_ready),
+      .wr_uopc_fill_valid     (wr_uopc_fill_valid),
+      .wr_uopc_fill_uop       (wr_uopc_fill_uop),
+      .perf_uopc_hit          (perf_uopc_hit),
+      .perf_uopc_miss         (perf_uopc_miss)
+  );
+
+  // CODE MODEL
+  // Instruction boundaries and kinds are fixed per window. The content of an
+  // instruction changes with the global version (fence.i, sfence.vma, satp)
+  // and with the versions of the I-cache sets its halfwords sit in, which an
+  // eviction bumps, so a micro-op delivered from invalidated bytes differs.
+  int unsigned global_version;
+  int unsigned set_version[SETS];
+
+  function automatic bit window_straddles(logic [63:0] window);
+    return mix(window ^ 64'h5a5a) % 4 == 0;
+  endfunction
+
+  typedef struct {
+    int count;
+    int start[16];
+    int halfwords[16];
+    clw_cti_kind_e kind[16];
+    bit cracked[16];
+  } layout_t;
+
+  function automatic layout_t layout_of(logic [63:0] window);
+    layout_t layout;
+    int position;
+    logic [63:0] bits;
+    layout.count = 0;
+    position = window_straddles(window - 32) ? 1 : 0;
+    while (position <= 15) begin
+      int halfwords;
+      int pick;
+      bits = mix(window + 64'(position));
+      if (position == 15) halfwords = window_straddles(window) ? 2 : 1;
+      else if (position == 14 && window_straddles(window)) halfwords = 1;
+      else halfwords = bits[0] ? 2 : 1;
+      pick = int'(bits[15:8]) % 100;
+      layout.start[layout.count] = position;
+      layout.halfwords[layout.count] = halfwords;
+      layout.kind[layout.count] = pick < 8 ? CTI_COND : pick < 11 ? CTI_JUMP : pick < 13 ? CTI_CALL :
+          pick < 16 ? CTI_IND : pick < 18 ? CTI_RET : pick < 19 ? CTI_IND_CALL :
+          pick < 20 ? CTI_RET_CALL : CTI_NONE;
+      layout.cracked[layout.count] = int'(bits[23:16]) % 10 == 0;
+      layout.count++;
+      position += halfwords;
+    end
+    return layout;
+  endfunction
+
+  function automatic int set_of(logic [63:0] address);
+    return int'(address[11:6]);
+  endfunction
+
+  function automatic clw_uop_t make_uop(logic [63:0] window, int index, layout_t layout, int part);
+    clw_uop_t uop;
+    logic [63:0] pc;
+    logic [63:0] last;
+    logic [63:0] seed;
+    logic [63:0] bits;
+    pc = window + 64'(2 * layout.start[index]);
+    last = window + 64'(2 * (layout.start[index] + layout.halfwords[index] - 1));
+    seed = mix(
+        pc ^ (64'(global_version) << 40) ^ (64'(set_version[set_of(
+            pc
+        )]) << 20) ^ 64'(set_version[set_of(
+            last)]) ^ 64'(part)
+    );
+    bits = mix(seed);
+    uop = '0;
+    uop.pc = pc;
+    uop.offset = clw_offset_t'(layout.start[index] + layout.halfwords[index] - 1);
+    uop.inst_count = layout.cracked[index] && part == 1 ? 2'd0 : 2'd1;
+    uop.inst = seed[31:0];
+    uop.uop_class = clw_uop_class_e'(seed[35:32] % 13);
+    uop.rd = clw_reg_t'(seed[42:36]);
+    uop.rs1 = clw_reg_t'(seed[49:43]);
+    uop.rs2 = clw_reg_t'(seed[56:50]);
+    uop.rs3 = clw_reg_t'(seed[63:57]);
+    uop.imm = bits;
+    uop.cti_kind = part == 0 || !layout.cracked[index] ? layout.kind[index] : CTI_NONE;
+    return uop;
+  endfunction
+
+  // Micro-ops of a block as the decoders deliver them, with the FTQ fields
+  // set, into decoded
+  clw_uop_t decoded[$];
+
+  function automatic void decode_block(clw_ftq_fetch_t block, bit skip);
+    logic [63:0] window;
+    layout_t layout;
+    int first;
+    window = {block.start_pc[63:5], 5'b0};
+    layout = layout_of(window);
+    first  = int'(block.start_pc[4:1]) + (skip ? 1 : 0);
+    decoded.delete();
+    for (int index = 0; index < layout.count; index++) begin
+      int end_halfword;
+      if (layout.start[index] < first) continue;
+      end_halfword = layout.start[index] + layout.halfwords[index] - 1;
+      if (block.taken && layout.start[index] > int'(block.end_offset)) break;
+      for (int part = 0; part < (layout.cracked[index] ? 2 : 1); part++) begin
+        clw_uop_t uop;
+        uop = make_uop(window, index, layout, part);
+        uop.ftq_idx = block.ftq_idx;
+        decoded.push_back(uop);
+      end
+      if (block.taken && end_halfword >= int'(block.end_offset)) break;
+    end
+    if (decoded.size() != 0) begin
+      decoded[$].eob = 1'b1;
+      if (block.taken) begin
+        decoded[$].pred_taken  = 1'b1;
+        decoded[$].pred_target = block.target;
+      end
+    end
+  endfunction
+
+  // TAG MODEL
+  typedef struct {
+    bit valid;
+    logic [63:0] key;
+    clw_priv_e priv;
+    bit seq;
+    int count;
+    bit last;
+    int end_offset;
+    clw_cti_kind_e kind;
+    int rrpv;
+  } line_t;
+
+  typedef struct {
+    logic [63:0] key;
+    clw_priv_e priv;
+    int set;
+    int lines;
+    int count;
+    int end_offset;
+    clw_cti_kind_e kind;
+    int next_line;
+    int first_cycle;  // first cycle the block may write a line
+    bit [WAYS-1:0] used;  // ways written by the block so far
+  } fill_t;
+
+  line_t lines[SETS][WAYS];
+  fill_t line_queue[$];
+
+  task automatic clear_set(int set);
+    for (int way = 0; way < WAYS; way++) lines[set][way].valid = 1'b0;
+  endtask
+
+  function automatic bit spills(line_t line);
+    return line.valid && line.last && line.end_offset == 16 && line.key[5];
+  endfunction
+
+  function automatic bit key_in_range(logic [63:0] key);
+    return key[63:48] == {16{key[47]}};
+  endfunction
+
+  // Hit rule of the notes on a known set, with the matching ways in hit_ways
+  int hit_ways[$];
+
+  function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
+    int seq0;
+    int seq1;
+    int last_way;
+    seq0 = -1;
+    seq1 = -1;
+    last_way = -1;
+    hit_ways.delete();
+    for (int way = 0; way < WAYS; way++) begin
+      if (!lines[set][way].valid || lines[set][way].key != key || lines[set][way].priv != csr_priv)
+        continue;
+      hit_ways.push_back(way);
+      if (lines[set][way].seq) seq1 = way;
+      else seq0 = way;
+      if (lines[set][way].last) last_way = way;
+    end
+    if (last_way < 0 || seq0 < 0) return 0;
+    if (lines[set][last_way].seq && seq1 < 0) return 0;
+    if (block.taken) begin
+      if (lines[set][last_way].end_offset != int'(block.end_offset)) return 0;
+      if (lines[set][last_way].kind != block.taken_kind) return 0;
+    end else begin
+      if (lines[set][last_way].end_offset < 15) return 0;
+      if (lines[set][last_way].kind inside {CTI_JUMP, CTI_CALL}) return 0;
+    end
+    return 1;
+  endfunction
+
+  // One line of the queue head, written in this cycle. Replacement takes an
+  // invalid way first, then the largest rrpv after ageing, lowest way on ties,
+  // and never a way that the block wrote or a hit reads in the same cycle.
+  task automatic write_head_line(int hit_set, bit [WAYS-1:0] hit_mask);
+    fill_t fill;
+    bit [WAYS-1:0] blocked;
+    int victim;
+    int largest;
+    int line;
+    fill = line_queue[0];
+    line = fill.next_line;
+    line_queue[0].next_line++;
+    blocked = fill.used | (fill.set == hit_set ? hit_mask : '0);
+    victim  = -1;
+    for (int way = 0; way < WAYS && victim < 0; way++) begin
+      if (!blocked[way] && !lines[fill.set][way].valid) victim = way;
+    end
+    if (victim < 0) begin
+      largest = -1;
+      for (int way = 0; way < WAYS; way++) begin
+        if (!blocked[way] && lines[fill.set][way].rrpv > largest) begin
+          largest = lines[fill.set][way].rrpv;
+          victim  = way;
+        end
+      end
+      if (largest < 3) begin
+        for (int way = 0; way < WAYS; way++) begin
+          lines[fill.set][way].rrpv = lines[fill.set][way].rrpv + 3 - largest;
+          if (lines[fill.set][way].rrpv > 3) lines[fill.set][way].rrpv = 3;
+        end
+      end
+    end
+    if (line == 0) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (way != victim && lines[fill.set][way].valid && lines[fill.set][way].key == fill.key &&
+            lines[fill.set][way].priv == fill.priv)
+          lines[fill.set][way].valid = 1'b0;
+      end
+    end
+    if (lines[fill.set][victim].valid) replacements++;
+    lines[fill.set][victim].valid = 1'b1;
+    lines[fill.set][victim].key = fill.key;
+    lines[fill.set][victim].priv = fill.priv;
+    lines[fill.set][victim].seq = line[0];
+    lines[fill.set][victim].count = line == fill.lines - 1 ? fill.count - LINE_UOPS * line : LINE_UOPS;
+    lines[fill.set][victim].last = line == fill.lines - 1;
+    lines[fill.set][victim].end_offset = fill.end_offset;
+    lines[fill.set][victim].kind = fill.kind;
+    lines[fill.set][victim].rrpv = 3;
+    line_queue[0].used[victim] = 1'b1;
+  endtask
+
+  // BENCH STATE
+  typedef struct {
+    clw_ftq_fetch_t block;
+    clw_uop_t uops[$];
+    int report_cycle;
+    bit skip_next;
+    bit carry_next;
+    int pass_cycle;
+    bit exception;
+  } job_t;
+
+  clw_ftq_fetch_t ftq[$];
+  job_t jobs[$];  // missed blocks from I-cache to fill lanes, in FTQ order
+  int reported;  // jobs whose predecode report was sent
+  int lanes_sent;  // micro-ops of jobs[0] already on the fill lanes
+  clw_ftq_idx_t next_idx;
+  logic [63:0] walk_pc;
+  logic [63:0] hot[$];
+  int errors;
+  int cycle;
+  int last_eviction;
+
+  // State of the previous block taken, for the skip rule
+  bit prev_valid;
+  bit prev_taken;
+  bit prev_hit;
+  bit prev_end16;
+  bit prev_missed_report;  // previous block missed, not taken, and is waiting for its report
+  bit prev_straddles;  // and predecode leaves a skip or carry after it
+  clw_ftq_idx_t prev_idx;
+  bit after_early;
+  bit pd_skip_seen;
+  bit pd_carry_seen;
+  bit pd_state_ready;
+
+  // Expected hit block in u1
+  bit expect_delivery;
+  clw_uopc_block_t staged_block;
+
+  // PHASE KNOBS
+  int hot_sets;
+  int hot_size;
+  int taken_percent;
+  int icache_ready_percent;
+  int staging_ready_percent;
+  int fill_percent;
+  int evict_per_mille;
+  int flush_per_mille;
+  int kill_per_mille;
+  int early_per_mille;
+  int reset_per_mille;
+  bit high_priv_switch;
+
+  // STATISTICS
+  int lookups;
+  int hits;
+  int misses;
+  int fills;
+  int evictions;
+  int spill_clears;
+  int flushes_mid_fill;
+  int flushes_mid_delivery;
+  int flushes_with_queue;
+  int queue_drops;
+  int lost_writes;
+  int evictions_mid_fill;
+  int evictions_mid_delivery;
+  int kills_mid_fill;
+  int early_redirects;
+  int carry_skips;
+  int cache_skips;
+  int replacements;
+  int wild_lookups;
+  int resets;
+
+  task automatic error(string message);
+    errors++;
+    if (errors <= 20 || $test$plusargs("all_errors")) $display("cycle %0d: %s", cycle, message);
+  endtask
+
+  // PROGRAM WALK
+  function automatic logic [63:0] random_start();
+    logic [63:0] window;
+    layout_t layout;
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 1) window = WILD_BASE + (64'($urandom_range(63)) << 5);
+    else if (pick < 8) window = HIGH_BASE + (64'($urandom_range(255)) << 5);
+    else if (hot.size() != 0 && pick < 90) return hot[$urandom_range(hot.size()-1)];
+    else
+      window = CODE_BASE + (64'($urandom_range(
+          3
+      )) << 12) + (64'(($urandom_range(
+          hot_sets - 1
+      ) * 7) % SETS) << 6) + (64'($urandom_range(
+          1
+      )) << 5);
+    layout = layout_of(window);
+    return window + 64'(2 * layout.start[$urandom_range(layout.count-1)]);
+  endfunction
+
+  task automatic new_hot_list();
+    hot.delete();
+    repeat (hot_size) hot.push_back(random_start());
+  endtask
+
+  // The next FTQ block from walk_pc. A block may not run past a jump or call
+  // that predecode would find, so it ends at the first one it covers.
+  task automatic push_block();
+    clw_ftq_fetch_t block;
+    logic [63:0] window;
+    layout_t layout;
+    int first;
+    int ctis[$];
+    bit last_jump;
+    window = {walk_pc[63:5], 5'b0};
+    layout = layout_of(window);
+    first  = int'(walk_pc[4:1]);
+    for (int index = 0; index < layout.count; index++) begin
+      if (layout.start[index] < first || layout.kind[index] == CTI_NONE) continue;
+      ctis.push_back(index);
+      if (layout.kind[index] inside {CTI_JUMP, CTI_CALL}) break;
+    end
+    block = '0;
+    block.ftq_idx = next_idx;
+    block.start_pc = walk_pc;
+    next_idx = next_idx == FTQ_ENTRIES - 1 ? '0 : next_idx + 1'b1;
+    // A jump or call that ends the window may be left not taken, which the
+    // hit rule must then refuse
+    last_jump = ctis.size() != 0 && layout.kind[ctis[$]] inside {CTI_JUMP, CTI_CALL};
+    if (last_jump && ctis[$] == layout.count - 1 && $urandom_range(1) == 0) last_jump = 1'b0;
+    if (ctis.size() != 0 && ($urandom_range(99) < taken_percent || last_jump)) begin
+      int index;
+      index = ($urandom_range(3) == 0) ? ctis[$urandom_range(ctis.size()-1)] : ctis[$];
+      block.taken = 1'b1;
+      block.end_offset = clw_offset_t'(layout.start[index] + layout.halfwords[index] - 1);
+      block.taken_kind = layout.kind[index];
+      if ($urandom_range(19) == 0)
+        block.taken_kind = block.taken_kind == CTI_COND ? CTI_RET : CTI_COND;
+      walk_pc = random_start();
+      block.target = walk_pc;
+    end else begin
+      block.end_offset = 5'd15;
+      walk_pc = window + 64'd32;
+    end
+    ftq.push_back(block);
+  endtask
+
+  task automatic restart_walk();
+    ftq.delete();
+    walk_pc = random_start();
+  endtask
+
+  // Quiet phases keep sets known long enough to fill them past their ways
+  task automatic new_phase();
+    int pick;
+    bit quiet;
+    pick = $urandom_range(5);
+    quiet = $urandom_range(2) == 0;
+    hot_sets = quiet ? $urandom_range(2, 1) : pick == 0 ? 1 : pick == 1 ? 2 : pick == 2 ? 4 : 32;
+    hot_size = quiet ? $urandom_range(40, 12) :
+        pick < 2 ? $urandom_range(24, 10) : $urandom_range(60, 4);
+    taken_percent = $urandom_range(90, 20);
+    icache_ready_percent = $urandom_range(3) == 0 ? 30 : 90;
+    staging_ready_percent = $urandom_range(3) == 0 ? 40 : 95;
+    fill_percent = $urandom_range(100, 40);
+    evict_per_mille = quiet || $urandom_range(2) == 0 ? 0 : $urandom_range(40, 2);
+    flush_per_mille = quiet ? 0 : $urandom_range(1) == 0 ? 2 : $urandom_range(15);
+    kill_per_mille = quiet ? 0 : $urandom_range(12);
+    early_per_mille = $urandom_range(60);
+    reset_per_mille = quiet ? 0 : $urandom_range(2) == 0 ? 1 : 0;
+    high_priv_switch = $urandom_range(3) == 0;
+    new_hot_list();
+  endtask
+
+  // EVENTS OF ONE CYCLE
+  bit do_kill;
+  bit do_flush;
+  clw_flush_kind_e flush_kind;
+  bit redirect_next;
+  clw_redirect_src_e redirect_next_src;
+  clw_ftq_idx_t redirect_next_idx;
+  int ftq_hold;
+
+  task automatic reset_bench();
+    ftq.delete();
+    jobs.delete();
+    line_queue.delete();
+    reported   = 0;
+    lanes_sent = 0;
+    for (int set = 0; set < SETS; set++) clear_set(set);
+    prev_valid = 1'b0;
+    after_early = 1'b0;
+    pd_state_ready = 1'b0;
+    expect_delivery = 1'b0;
+    prev_missed_report = 1'b0;
+    redirect_next = 1'b0;
+    ftq_hold = $urandom_range(2);
+    restart_walk();
+  endtask
+
+  task automatic drive_idle();
+    flush = '0;
+    rec_ifu_kill = 1'b0;
+    rec_ifu_redirect = '0;
+    ftq_fetch_valid = 1'b0;
+    ftq_fetch_block = '0;
+    icache_uopc_ready = 1'b0;
+    pd_uopc_valid = 1'b0;
+    pd_uopc_ftq_idx = '0;
+    pd_uopc_skip = 1'b0;
+    pd_uopc_carry = 1'b0;
+    icache_uopc_evict_valid = 1'b0;
+    icache_uopc_evict_set = '0;
+    wr_uopc_ready = 1'b0;
+    wr_uopc_fill_valid = '0;
+    wr_uopc_fill_uop = '0;
+  endtask
+
+  int handed_jobs[$];
+  bit mid_fill;
+
+  // Hands the next decoder micro-ops to the fill lanes, only of jobs whose
+  // predecode report was sent
+  task automatic drive_fill_lanes();
+    int lane;
+    int job;
+    handed_jobs.delete();
+    mid_fill = lanes_sent != 0;
+    wr_uopc_fill_valid = '0;
+    wr_uopc_fill_uop = '0;
+    if ($urandom_range(99) >= fill_percent) return;
+    lane = 0;
+    job  = 0;
+    while (lane < FILL_LANES && job < jobs.size() && job < reported) begin
+      int take;
+      take = $urandom_range(FILL_LANES - lane, 1);
+      if (take > jobs[job].uops.size() - lanes_sent) take = jobs[job].uops.size() - lanes_sent;
+      for (int index = 0; index < take; index++) begin
+        wr_uopc_fill_valid[lane] = 1'b1;
+        wr_uopc_fill_uop[lane]   = jobs[job].uops[lanes_sent+index];
+        lane++;
+      end
+      lanes_sent += take;
+      if (lanes_sent == jobs[job].uops.size()) begin
+        handed_jobs.push_back(job);
+        lanes_sent = 0;
+        job++;
+      end else begin
+        break;
+      end
+      if ($urandom_range(1) == 0) break;
+    end
+  endtask
+
+  // A block whose eob reached the fill buffer is queued at the edge when the
+  // queue holds fewer than two blocks or its head writes its last line now
+  task automatic fill_block(job_t job, bit head_done);
+    fill_t fill;
+    fill.key = job.uops[0].pc;
+    fill.priv = csr_priv;
+    fill.set = set_of(fill.key);
+    fill.count = job.uops.size();
+    fill.lines = fill.count > LINE_UOPS ? 2 : 1;
+    fill.end_offset = int'(job.uops[$].offset);
+    fill.kind = job.uops[$].cti_kind;
+    fill.next_line = 0;
+    fill.first_cycle = cycle + 1;
+    fill.used = '0;
+    if (job.exception || fill.count > BLOCK_UOPS || !key_in_range(fill.key)) return;
+    if (job.pass_cycle <= last_eviction) return;
+    if (line_queue.size() >= FILL_QUEUE_BLOCKS && !head_done) begin
+      queue_drops++;
+      return;
+    end
+    fills++;
+    line_queue.push_back(fill);
+  endtask
+
+  // EXPECTED OUTCOME OF THE BLOCK AT THE FTQ HEAD
+  // After a hit that ran into the window the key and the I-cache record start
+  // 2 bytes in. After a missed not-taken block the lookup uses no skip, and a
+  // hit waits for predecode, whose straddle state turns it into a miss.
+  typedef struct {
+    bit lookup;
+    bit skip;
+    logic [63:0] key;
+    bit hit;
+    bit waits;
+    bit decode_skip;
+  } outcome_t;
+
+  function automatic outcome_t expected_outcome(clw_ftq_fetch_t block);
+    outcome_t outcome;
+    int set;
+    bit after_miss;
+    outcome.lookup = !after_early;
+    outcome.skip = prev_valid && !prev_taken && prev_hit && prev_end16;
+    after_miss = prev_valid && !prev_taken && !prev_hit;
+    outcome.key = block.start_pc + (outcome.skip ? 64'd2 : 64'd0);
+    if (!key_in_range(outcome.key)) outcome.lookup = 1'b0;
+    set = set_of(outcome.key);
+    outcome.hit = outcome.lookup && model_hit(set, outcome.key, block);
+    outcome.waits = outcome.hit && after_miss && !pd_state_ready;
+    if (outcome.hit && after_miss && pd_state_ready) outcome.hit = !(pd_skip_seen || pd_carry_seen);
+    outcome.decode_skip = outcome.skip || (after_miss && prev_straddles);
+    return outcome;
+  endfunction
+
+  // EVICTION
+  // Applied before the lookup of its cycle, which must not hit the lines it
+  // clears. A hit can never need the bumped version, since its lines would go.
+  task automatic apply_eviction(int set);
+    int previous;
+    previous = (set + SETS - 1) % SETS;
+    evictions++;
+    set_version[set]++;
+    last_eviction = cycle;
+    if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) lost_writes++;
+    line_queue.delete();
+    clear_set(set);
+    for (int way = 0; way < WAYS; way++) begin
+      if (spills(lines[previous][way])) begin
+        lines[previous][way].valid = 1'b0;
+        spill_clears++;
+      end
+    end
+  endtask
+
+  task automatic compare_block(clw_uopc_block_t actual, clw_uopc_block_t expected);
+    bit differs;
+    differs = actual.ftq_idx !== expected.ftq_idx || actual.count !== expected.count ||
+        actual.wait_valid !== expected.wait_valid ||
+        (expected.wait_valid && actual.wait_idx !== expected.wait_idx) ||
+        actual.uops !== expected.uops;
+    if (!differs) return;
+    error($sformatf(
+          "hit block %0d delivered as block %0d with %0d micro-ops, wait %0b %0d; expected %0d, wait %0b %0d",
+          expected.ftq_idx,
+          actual.ftq_idx,
+          actual.count,
+          actual.wait_valid,
+          actual.wait_idx,
+          expected.count,
+          expected.wait_valid,
+          expected.wait_idx
+          ));
+    for (int index = 0; index < BLOCK_UOPS; index++) begin
+      if (actual.uops[index] !== expected.uops[index])
+        error($sformatf(
+              "  micro-op %0d pc %h inst %h offset %0d eob %0b, expected pc %h inst %h offset %0d eob %0b",
+              index,
+              actual.uops[index].pc,
+              actual.uops[index].inst,
+              actual.uops[index].offset,
+              actual.uops[index].eob,
+              expected.uops[index].pc,
+              expected.uops[index].inst,
+              expected.uops[index].offset,
+              expected.uops[index].eob
+              ));
+    end
+  endtask
+
+  // A missed block goes to the decoders. Predecode reports the straddle state
+  // it leaves, and a not-taken block that ends across the window leaves either
+  // a carried half or, when it had the next halfword, a skip.
+  task automatic start_job(clw_ftq_fetch_t block, bit skip);
+    job_t job;
+    job.block = block;
+    decode_block(block, skip);
+    job.uops = decoded;
+    job.report_cycle = cycle + $urandom_range(6, 1);
+    job.pass_cycle = cycle;
+    job.exception = $urandom_range(29) == 0;
+    job.carry_next = 1'b0;
+    job.skip_next = 1'b0;
+    if (!block.taken && job.uops.size() != 0 && job.uops[$].offset == 5'd16) begin
+      if ($urandom_range(1) == 0) job.carry_next = 1'b1;
+      else job.skip_next = 1'b1;
+    end
+    if (job.exception && job.uops.size() != 0) begin
+      job.uops[$].exc_valid = 1'b1;
+      job.uops[$].exc_cause = EXC_INST_PAGE_FAULT;
+    end
+    if (job.uops.size() == 0)
+      error($sformatf("block %0d at %h has no instruction", block.ftq_idx, block.start_pc));
+    jobs.push_back(job);
+  endtask
+
+  // CHECK AND STEP
+  // Inputs change on the falling edge. Outputs are compared with the model
+  // just before the rising edge, then both advance together.
+  initial begin
+    int head_wait;
+    bit ftq_full;
+    bit invalidating;
+    bit head_done;
+    int hit_set;
+    bit [WAYS-1:0] hit_mask;
+    bit evict_now;
+    int evict_set;
+    bit hit_in_u1;
+    bit redirect_now;
+    bit hit_taken;
+    clw_uopc_block_t next_staged;
+
+    errors = 0;
+    cycle = 0;
+    global_version = 0;
+    foreach (set_version[set]) set_version[set] = 0;
+    next_idx = '0;
+    last_eviction = -1;
+    csr_priv = PRIV_M;
+    {lookups, hits, misses, fills, evictions, spill_clears} = '0;
+    {flushes_mid_fill, flushes_mid_delivery, flushes_with_queue, evictions_mid_fill, queue_drops} = '0;
+    {evictions_mid_delivery, kills_mid_fill, early_redirects, carry_skips, cache_skips} = '0;
+    {replacements, wild_lookups, resets, lost_writes} = '0;
+    rst_n = 1'b0;
+    drive_idle();
+    new_phase();
+    reset_bench();
+    head_wait = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      outcome_t outcome;
+      bit taken;
+      clw_ftq_fetch_t head;
+      int report_job;
+
+      @(negedge clk);
+      if (cycle % PHASE_CYCLES == 0) new_phase();
+      drive_idle();
+
+      // RESET IN MID-TRAFFIC
+      if ($urandom_range(999) < reset_per_mille) begin
+        rst_n = 1'b0;
+        resets++;
+        reset_bench();
+        repeat ($urandom_range(3, 1)) @(negedge clk);
+        rst_n = 1'b1;
+      end
+
+      // BACK-END EVENTS
+      // A flush or mispredict kills in its cycle and redirects in the next.
+      hit_in_u1 = expect_delivery;
+      redirect_now = redirect_next;
+      do_kill = !redirect_now && $urandom_range(999) < kill_per_mille + flush_per_mille;
+      do_flush = do_kill && $urandom_range(kill_per_mille + flush_per_mille) < flush_per_mille;
+      flush_kind = clw_flush_kind_e'($urandom_range(5));
+      if (redirect_now) begin
+        rec_ifu_redirect.valid = 1'b1;
+        rec_ifu_redirect.src = redirect_next_src;
+        rec_ifu_redirect.ftq_idx = redirect_next_idx;
+        rec_ifu_redirect.pc = walk_pc;
+        redirect_next = 1'b0;
+      end
+      if (do_kill) begin
+        rec_ifu_kill = 1'b1;
+        if (do_flush) begin
+          flush.valid = 1'b1;
+          flush.kind  = flush_kind;
+          if (flush_kind == FLUSH_PRIV)
+            csr_priv = high_priv_switch ? PRIV_S : (csr_priv == PRIV_M ? PRIV_U : PRIV_M);
+        end
+      end
+
+      // EVICTION
+      evict_now = $urandom_range(999) < evict_per_mille;
+      evict_set = $urandom_range(3) == 0 ? $urandom_range(SETS - 1) :
+          set_of(hot.size() != 0 ? hot[$urandom_range(hot.size()-1)] : CODE_BASE);
+      if (evict_now) begin
+        icache_uopc_evict_valid = 1'b1;
+        icache_uopc_evict_set   = 6'(evict_set);
+      end
+
+      // PREDECODE REPORT
+      report_job = -1;
+      if (!do_kill && !redirect_now && reported < jobs.size() && jobs[reported].report_cycle <= cycle) begin
+        report_job = reported;
+        pd_uopc_valid = 1'b1;
+        pd_uopc_ftq_idx = jobs[reported].block.ftq_idx;
+        pd_uopc_skip = jobs[reported].skip_next;
+        pd_uopc_carry = jobs[reported].carry_next;
+      end
+
+      // FETCH TARGET QUEUE AND READY INPUTS
+      while (ftq.size() < 3) push_block();
+      // The oldest block in the decoders holds its FTQ entry and every younger
+      // one, so the FTQ stops 40 entries past it
+      ftq_full = jobs.size() != 0 &&
+          (int'(next_idx) - int'(jobs[0].block.ftq_idx) + FTQ_ENTRIES) % FTQ_ENTRIES >= 40;
+      if (ftq_hold > 0) ftq_hold--;
+      else if (!do_kill && !ftq_full) begin
+        ftq_fetch_valid = 1'b1;
+        ftq_fetch_block = ftq[0];
+      end
+      head = ftq[0];
+      // No miss is taken in an eviction cycle, where the notes leave open
+      // whether the block counts as passed before the eviction
+      icache_uopc_ready = !evict_now && $urandom_range(99) < icache_ready_percent;
+      wr_uopc_ready = $urandom_range(99) < staging_ready_percent;
+      if (!do_kill && !redirect_now) drive_fill_lanes();
+      else begin
+        handed_jobs.delete();
+        mid_fill = lanes_sent != 0;
+      end
+      #1;
+
+      // STATE SEEN BY THE LOOKUP
+      if (evict_now) begin
+        if (mid_fill || jobs.size() != 0) evictions_mid_fill++;
+        if (hit_in_u1) evictions_mid_delivery++;
+        apply_eviction(evict_set);
+      end
+      if (report_job >= 0 && prev_missed_report && prev_idx == jobs[report_job].block.ftq_idx) begin
+        pd_state_ready = 1'b1;
+        pd_skip_seen   = jobs[report_job].skip_next;
+        pd_carry_seen  = jobs[report_job].carry_next;
+      end
+
+      // HIT BLOCK IN U1
+      if (uopc_wr_valid && !hit_in_u1) error("uopc_wr_valid without a hit in the cycle before");
+      if (hit_in_u1 && !do_kill && !redirect_now) begin
+        if (!uopc_wr_valid)
+          error($sformatf("hit block %0d not delivered in u1", staged_block.ftq_idx));
+        else compare_block(uopc_wr_block, staged_block);
+      end
+      if (hit_in_u1 && do_flush) flushes_mid_delivery++;
+
+      // TAKE
+      taken = fetch_ftq_ready;
+      hit_taken = 1'b0;
+      hit_set = -1;
+      hit_mask = '0;
+      if (taken && !ftq_fetch_valid) error("fetch_ftq_ready without a block");
+      if (taken && (do_kill || redirect_now)) error("block taken in a kill or redirect cycle");
+      if ((perf_uopc_hit || perf_uopc_miss) != (taken && ftq_fetch_valid))
+        error($sformatf(
+              "event pulses hit %0b miss %0b for take %0b", perf_uopc_hit, perf_uopc_miss, taken));
+      if (perf_uopc_hit && perf_uopc_miss) error("hit and miss pulse together");
+      if (taken && perf_uopc_hit && uopc_icache_valid) error("a hit offered to the I-cache");
+      if (uopc_icache_valid && (do_kill || redirect_now))
+        error("a block offered to the I-cache in a kill or redirect cycle");
+      if (taken && perf_uopc_miss && !uopc_icache_valid)
+        error("a missed block not offered to the I-cache");
+      if (taken && perf_uopc_miss && !icache_uopc_ready)
+        error("a miss taken while the I-cache is not ready");
+      if (taken && perf_uopc_hit && !wr_uopc_ready)
+        error("a hit taken while the staging buffer is full");
+
+      // The lookup may wait only for a predecode report, a full staging buffer
+      // on a hit and the I-cache on a miss
+      outcome = expected_outcome(head);
+      if (uopc_icache_valid && (outcome.hit || outcome.waits))
+        error($sformatf("block %0d offered to the I-cache, the model has a hit", head.ftq_idx));
+      if (uopc_icache_valid && !do_kill && !redirect_now && (uopc_icache_block.ftq_idx != head.ftq_idx ||
+          uopc_icache_block.start_pc != head.start_pc + (outcome.skip ? 64'd2 : 64'd0) ||
+          uopc_icache_block.end_offset != head.end_offset || uopc_icache_block.taken != head.taken ||
+          uopc_icache_block.taken_kind != head.taken_kind || uopc_icache_block.target != head.target))
+        error($sformatf(
+              "I-cache record of block %0d differs from the FTQ record%0s",
+              head.ftq_idx,
+              outcome.skip ? " moved 2 bytes in" : ""
+              ));
+      if (!taken && ftq_fetch_valid && !do_kill && !redirect_now && !outcome.waits &&
+          (outcome.hit ? wr_uopc_ready : icache_uopc_ready))
+        error($sformatf(
+              "block %0d not taken, the model has a %0s with its path ready",
+              head.ftq_idx,
+              outcome.hit ? "hit" : "miss"
+              ));
+
+      if (taken && ftq_fetch_valid && !do_kill && !redirect_now) begin
+        lookups++;
+        if (outcome.waits) begin
+          error($sformatf(
+                "block %0d taken before the predecode report of block %0d", head.ftq_idx, prev_idx
+                ));
+        end
+        if (!key_in_range(outcome.key)) wild_lookups++;
+        if (perf_uopc_hit != outcome.hit)
+          error($sformatf(
+                "block %0d at %h key %h %0s: %0s, the model has %0s",
+                head.ftq_idx,
+                head.start_pc,
+                outcome.key,
+                head.taken ? "taken" : "not taken",
+                perf_uopc_hit ? "hit" : "miss",
+                outcome.hit ? "hit" : "miss"
+                ));
+        if (outcome.skip && prev_hit) cache_skips++;
+        if (perf_uopc_miss && outcome.decode_skip && !outcome.skip) carry_skips++;
+
+        if (perf_uopc_hit) begin
+          int set;
+          hits++;
+          hit_taken = 1'b1;
+          decode_block(head, outcome.decode_skip);
+          next_staged = '0;
+          next_staged.ftq_idx = head.ftq_idx;
+          next_staged.wait_valid = prev_valid && !prev_hit;
+          next_staged.wait_idx = prev_valid && !prev_hit ? prev_idx : '0;
+          next_staged.count = 5'(decoded.size());
+          foreach (decoded[index]) next_staged.uops[index] = decoded[index];
+          set = set_of(outcome.key);
+          if (model_hit(set, outcome.key, head)) begin
+            hit_set = set;
+            foreach (hit_ways[index]) hit_mask[hit_ways[index]] = 1'b1;
+          end
+        end else if (perf_uopc_miss) begin
+          misses++;
+          start_job(head, outcome.decode_skip);
+        end
+
+        prev_valid = 1'b1;
+        prev_taken = head.taken;
+        prev_hit = perf_uopc_hit;
+        prev_end16 = hit_taken && next_staged.count != 0 && next_staged.uops[next_staged.count-1].offset == 5'd16;
+        prev_idx = head.ftq_idx;
+        prev_missed_report = perf_uopc_miss && !head.taken;
+        prev_straddles = perf_uopc_miss && jobs.size() != 0 && (jobs[$].skip_next || jobs[$].carry_next);
+        pd_state_ready = 1'b0;
+        pd_skip_seen = 1'b0;
+        pd_carry_seen = 1'b0;
+        after_early = 1'b0;
+        void'(ftq.pop_front());
+        head_wait = 0;
+      end else if (ftq_fetch_valid && !do_kill && !redirect_now) begin
+        head_wait++;
+      end else if (ftq_full) begin
+        head_wait++;
+      end
+      expect_delivery = hit_taken;
+      staged_block = next_staged;
+
+      // PREDECODE REPORT TAKEN
+      // An early redirect from predecode for the reported block follows in the
+      // next cycle and drops every younger block.
+      if (report_job >= 0) begin
+        reported++;
+        if ($urandom_range(999) < early_per_mille) begin
+          redirect_next = 1'b1;
+          redirect_next_src = REDIRECT_EARLY;
+          redirect_next_idx = jobs[report_job].block.ftq_idx;
+        end
+      end
+
+      // LINE WRITE AND QUEUE AT THE EDGE
+      // A kill, an eviction or an invalidating flush writes no line and empties
+      // the queue. The hit of this cycle resets its rrpv after any ageing.
+      invalidating = do_flush && flush_kind inside {FLUSH_FENCE_I, FLUSH_SFENCE_VMA, FLUSH_SATP};
+      if (do_kill) begin
+        if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) lost_writes++;
+        if (invalidating && line_queue.size() != 0) flushes_with_queue++;
+        line_queue.delete();
+      end
+      head_done = 1'b0;
+      if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) begin
+        write_head_line(hit_set, hit_mask);
+        head_done = line_queue[0].next_line == line_queue[0].lines;
+      end
+      if (hit_set >= 0) begin
+        for (int way = 0; way < WAYS; way++) if (hit_mask[way]) lines[hit_set][way].rrpv = 0;
+      end
+
+      // Only the first block to end in a writer cycle can be filled
+      foreach (handed_jobs[index]) begin
+        if (index == 0) fill_block(jobs[0], head_done);
+        void'(jobs.pop_front());
+        reported--;
+      end
+      if (head_done) begin
+        void'(line_queue.pop_front());
+        if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle)
+          line_queue[0].first_cycle = cycle + 1;
+      end
+
+      // KILL, FLUSH AND REDIRECT AT THE EDGE
+      if (do_kill) begin
+        if (mid_fill || jobs.size() != 0) kills_mid_fill++;
+        if (invalidating) begin
+          if (mid_fill || jobs.size() != 0) flushes_mid_fill++;
+          global_version++;
+          for (int set = 0; set < SETS; set++) clear_set(set);
+        end
+        jobs.delete();
+        reported = 0;
+        lanes_sent = 0;
+        prev_valid = 1'b0;
+        prev_missed_report = 1'b0;
+        after_early = 1'b0;
+        expect_delivery = 1'b0;
+        redirect_next = 1'b1;
+        redirect_next_src = do_flush ? REDIRECT_FLUSH : REDIRECT_MISPREDICT;
+        redirect_next_idx = head.ftq_idx;
+        restart_walk();
+        ftq_hold = $urandom_range(4);
+      end
+      if (redirect_now) begin
+        expect_delivery = 1'b0;
+        if (rec_ifu_redirect.src == REDIRECT_EARLY) begin
+          int keep;
+          early_redirects++;
+          keep = 0;
+          foreach (jobs[index])
+          if (jobs[index].block.ftq_idx == rec_ifu_redirect.ftq_idx) keep = index + 1;
+          while (jobs.size() > keep) void'(jobs.pop_back());
+          if (reported > jobs.size()) reported = jobs.size();
+          if (lanes_sent != 0 && jobs.size() == 0) lanes_sent = 0;
+          next_idx = rec_ifu_redirect.ftq_idx == FTQ_ENTRIES - 1 ? '0 : rec_ifu_redirect.ftq_idx + 1'b1;
+          restart_walk();
+          after_early = 1'b1;
+          prev_valid = 1'b0;
+          prev_missed_report = 1'b0;
+        end
+      end
+
+      // WATCHDOG
+      if (head_wait > WATCHDOG_CYCLES) begin
+        $display(
+            "cycle %0d: block %0d at the FTQ head not taken for %0d cycles, %0d jobs, %0d reported",
+            cycle, head.ftq_idx, head_wait, jobs.size(), reported);
+        errors++;
+        break;
+      end
+    end
+
+    $display("uopc: %0d cycles, %0d lookups, %0d hits, %0d misses, %0d fills, %0d replacements",
+             cycle, lookups, hits, misses, fills, replacements);
+    $display("uopc: %0d evictions, %0d spilling lines cleared, %0d early redirects, %0d resets",
+             evictions, spill_clears, early_redirects, resets);
+    $display("uopc: skips after a hit %0d, blocks after a carry %0d, out-of-range keys %0d",
+             cache_skips, carry_skips, wild_lookups);
+    $display("uopc: blocks dropped at a full line queue %0d, kills that cut a line write %0d",
+             queue_drops, lost_writes);
+    $display(
+        "uopc: invalidating flushes in mid-fill %0d, with a line queued %0d, in mid-delivery %0d",
+        flushes_mid_fill, flushes_with_queue, flushes_mid_delivery);
+    $display("uopc: evictions in mid-fill %0d, in mid-delivery %0d, kills in mid-fill %0d",
+             evictions_mid_fill, evictions_mid_delivery, kills_mid_fill);
+    if (hits == 0 || replacements == 0 || spill_clears == 0 || early_redirects == 0 || cache_skips == 0 ||
+        carry_skips == 0 || flushes_mid_fill == 0 || flushes_with_queue == 0 || flushes_mid_delivery == 0 ||
+        evictions_mid_fill == 0 || evictions_mid_delivery == 0 || resets == 0)
+      error("random traffic missed one of the cases counted above");
+    if (errors == 0) $display("PASS test_uopc");
+    else $display("FAIL test_uopc: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
