@@ -261,6 +261,29 @@ module tb_uopc;
     return 1;
   endfunction
 
+  // +trace_set=N prints the model's view of set N at each of its lookups and
+  // line writes, for comparing with the design's own state
+  int trace_set = -1;
+
+  task automatic trace(int set, string event_text);
+    if (set != trace_set) return;
+    $display("cycle %0d: set %0d %0s", cycle, set, event_text);
+    for (int way = 0; way < WAYS; way++) begin
+      if (lines[set][way].valid)
+        $display(
+            "  way %0d key %h priv %0d seq %0d last %0d end %0d kind %0d rrpv %0d",
+            way,
+            lines[set][way].key,
+            lines[set][way].priv,
+            lines[set][way].seq,
+            lines[set][way].last,
+            lines[set][way].end_offset,
+            lines[set][way].kind,
+            lines[set][way].rrpv
+        );
+    end
+  endtask
+
   // One line of the queue head, written in this cycle. Replacement takes an
   // invalid way first, then the largest rrpv after ageing, lowest way on ties,
   // and never a way that the block wrote or a hit reads in the same cycle.
@@ -300,6 +323,7 @@ module tb_uopc;
           lines[fill.set][way].valid = 1'b0;
       end
     end
+    trace(fill.set, $sformatf("before line %0d of %h into way %0d", line, fill.key, victim));
     if (lines[fill.set][victim].valid) replacements++;
     lines[fill.set][victim].valid = 1'b1;
     lines[fill.set][victim].key = fill.key;
@@ -721,7 +745,8 @@ module tb_uopc;
     clw_uopc_block_t next_staged;
 
     errors = 0;
-    cycle = 0;
+    cycle  = 0;
+    void'($value$plusargs("trace_set=%d", trace_set));
     global_version = 0;
     foreach (set_version[set]) set_version[set] = 0;
     next_idx = '0;
@@ -896,6 +921,14 @@ module tb_uopc;
                 ));
         end
         if (!key_in_range(outcome.key)) wild_lookups++;
+        trace(set_of(outcome.key), $sformatf(
+              "lookup %h %0s end %0d kind %0d: design %0s",
+              outcome.key,
+              head.taken ? "taken" : "not taken",
+              head.end_offset,
+              head.taken_kind,
+              perf_uopc_hit ? "hit" : "miss"
+              ));
         if (perf_uopc_hit != outcome.hit)
           error($sformatf(
                 "block %0d at %h key %h %0s: %0s, the model has %0s",
