@@ -44,9 +44,10 @@ them.
      - ``uopc_loop_exit`` and ``uopc_loop_exit_stress`` refill three loop
        blocks after every fourth fence.i while their back-edges are
        predicted taken. The case arises only where s2 predicts the exit,
-       so it depends on the tagged tables or the loop predictor learning
+       so it depends on the loop predictor or the tagged tables learning
        the fixed trip counts. ``loop_exit`` runs 400 exits of varying trip
-       count.
+       count. ``test_uopc`` looks up blocks filled short with a not-taken
+       prediction, and the reverse.
    * - 3
      - Blocks of 10 micro-ops take two writer cycles each (8, then 2), so
        RVC loops run at 5 micro-ops a cycle.
@@ -76,7 +77,8 @@ them.
        of the next sequential block. Replacement resists thrashing.
      - ``uop3k_uopc_hit_rate``, a floor of 90% on ``uop3k`` (272 RVC
        windows of 11 micro-ops, 30 passes), and the same floor on every
-       other loop kernel of up to 3,000 micro-ops.
+       other loop kernel of up to 3,000 micro-ops. The shared last line is
+       not built, and ``uop3k`` reaches 81.52%.
    * - 6
      - A branch retires in cycle t and its resolution arrives at t+2. The
        block commits, trains on the predicted outcome, is freed and reused,
@@ -146,15 +148,16 @@ them.
        micro-op cache hit becomes 6 of 8 cycles.
      - ``uopc_redirect`` (about 1,500 mispredicts into cached blocks) and
        ``loop_exit_uopc_redirect`` check 8 cycles on every restart that hits
-       in the micro-op cache, and fail when none hits.
+       in the micro-op cache, and fail when none hits. Every such restart
+       took 7 cycles.
    * - 12
      - Micro-op cache tags of about 57 bits for 512 lines (29 Kbit) held in
        flops push ``clw_uopc`` past its cell budget.
      - low
      - Only the fields needed for a same-cycle invalidation sit in flops.
        VA tags may sit in macros.
-     - The cell count of ``clw_uopc`` in the synthesis report. No run
-       fails on it.
+     - The cell count of ``clw_uopc`` in the synthesis report, which has
+       none for it yet. No run fails on it.
    * - 13
      - After a satp write changes the code at an address, a micro-op cache
        hit on a block predicted taken skips the check for a false taken

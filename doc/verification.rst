@@ -995,10 +995,8 @@ The last ``make test_top`` run passed 76 of the 82 runs of the list and
 ``top_target_mpki``. The throughput targets (``loops``, ``ubtb16``,
 ``ubtb32`` and ``rvc_loop``) failed. The two double-mispredict runs failed
 on a port rule that the Interface notes have since dropped, and pass with
-the checker that follows them. The micro-op cache is not built, so every redirect went
-through the decoders, and no micro-op cache figure exists yet. Redirect latencies below
-are for the decoder path with an I-cache hit, in cycles, with rename always
-ready.
+the checker that follows them. Redirect latencies below are for the decoder
+path with an I-cache hit, in cycles, with rename always ready.
 
 .. list-table::
    :header-rows: 1
@@ -1071,6 +1069,47 @@ ready.
      - worst 11, passes
      - under rename backpressure the first micro-op is still shown within
        12 cycles, and accepted within 20
+
+Micro-op cache
+~~~~~~~~~~~~~~
+
+We ran ``make test_top`` with ``HARNESS_JOBS=2`` on the main branch after
+the micro-op cache and its testbench landed. Every ``uopc_`` run passed,
+and every restart that hit in the micro-op cache reached rename in 7
+cycles with rename always ready (``uopc_redirect``, 1,541 restarts, and
+``loop_exit_uopc_redirect``, 222). Four hit-rate runs miss the floor of
+90%:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - run
+     - hit rate
+     - result
+   * - ``uop3k_uopc_hit_rate``
+     - 81.52%
+     - fails, no shared last line
+   * - ``loop_exit_uopc_hit_rate``
+     - 74.78%
+     - fails, one copy per key
+   * - ``sort_uopc_hit_rate``
+     - 88.97%
+     - fails, one copy per key
+   * - ``search_uopc_hit_rate``
+     - 88.46%
+     - fails, one copy per key
+   * - ``correlate``, ``indirect``
+     - 92.60%, 92.78%
+     - pass
+   * - the other 14 kernels
+     - 95.14% to 99.94%
+     - pass
+
+The directed runs are not held to a hit rate. Their mode switches, which
+the runs require as a floor, were 370 (``uopc_straddle``, floor 90), 1,158
+(``uopc_loop_exit``, 64), 180 (``uopc_smc``, 48), 98 (``uopc_smc_fast``,
+48) and 468 (``uopc_satp``, 16).
 
 Open points
 -----------
