@@ -31,10 +31,10 @@ when they fail, and they do not fail the target. Every other failure does.
    * - ``test_uopc``
      - failing test
      - lookup outcomes differ from the model of the Micro-op cache notes
-       from cycle 3,777 (seed 1). The design passes over a way that another
-       block wrote in the previous cycle when it picks a victim, and a block
-       queued behind two chained blocks did not replace the older copy of
-       its key. Every hit delivered the expected micro-ops
+       from cycle 3,777 (seed 1), where the design misses a two-line block
+       that the model still holds after two single-line writes into its
+       set. The cause is not found yet. Every hit delivered the expected
+       micro-ops
    * - ``top_target_mpki``
      - failing test
      - the model predicts with the tagged tables, which the RTL does not

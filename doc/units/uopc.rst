@@ -353,6 +353,5 @@ eviction in mid-fill and in mid-delivery, and a reset.
 
 With seed 1 every case was reached, and every hit block held the expected
 micro-ops. The outcomes differ from the model's from cycle 3,777 on (see
-Known issues): the design does not take a way written in the previous cycle
-by another block, and it kept an older copy of a key after a block that
-should have been queued behind two chained blocks.
+Known issues). ``+trace_set=N`` prints the model's ways of set N at each of
+its lookups and line writes.
