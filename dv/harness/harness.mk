@@ -10,9 +10,12 @@ HARNESS_CXXFLAGS := -std=c++17 -O2 -Wall -I$(abspath dv/model) -I$(abspath dv/ha
 
 harness: $(HARNESS_BIN)
 
-# Lint runs on its own in make lint, so this build reports errors only
+# Lint runs on its own in make lint, so this build reports errors only.
+# Verilator's own makefile does not relink for a new model library, so the
+# old binary is removed first.
 $(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) $(HARNESS_RTL) $(RTL_F) $(MODEL_LIB)
 	@mkdir -p $(HARNESS_BUILD_DIR)
+	@rm -f $(HARNESS_BIN)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module clw_tb_top -Mdir $(HARNESS_BUILD_DIR) \
 	  -F $(RTL_F) $(CHECKERS) $(HARNESS_SV) $(abspath $(HARNESS_SOURCES)) \

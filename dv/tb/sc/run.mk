@@ -11,6 +11,7 @@ SC_TB_SOURCES := $(SC_TB_RTL) dv/tb/common/tb_update_record.sv \
 # The testbench links the reference model's corrector.
 $(SC_TB_DIR)/Vtb_sc_top: $(SC_TB_SOURCES) dv/tb/common/clw_bench.h $(MODEL_LIB)
 	@mkdir -p $(SC_TB_DIR)
+	@rm -f $(SC_TB_DIR)/Vtb_sc_top
 	$(VERILATOR) --cc --exe --build $(VERILATOR_FLAGS) -Wno-fatal --top-module tb_sc_top \
 	  -CFLAGS "-std=c++17 -I$(abspath $(MODEL_SRC_DIR)) -I$(abspath dv/tb/common)" -Mdir $(SC_TB_DIR) \
 	  $(SC_TB_SOURCES) $(abspath $(MODEL_LIB)) > $(SC_TB_DIR).build.log 2>&1 || \
