@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 This is the one list of failing tests, missed targets, features not built yet
 and weaknesses found so far. ``make test`` reads the rows of kind
 ``failing test``: those tests still run and print ``KNOWN`` with the reason
@@ -35,13 +34,23 @@ when they fail, and they do not fail the target. Every other failure does.
        that the model still holds after two single-line writes into its
        set. The cause is not found yet. Every hit delivered the expected
        micro-ops
+=======
+   * - ``tree``
+     - failing test
+     - after some mispredicts in the block that holds the loop branch at
+       0x800021ee (records 121,857 and 126,451 among them) the loop overlay
+       holds one iteration more or less than the model for entry 62
+   * - ``tree_uopc_hit_rate``
+     - failing test
+     - the same run as ``tree`` with the hit-rate floor, and the same loop
+       overlay difference (records 121,858 and 123,709)
    * - ``top_target_mpki``
      - failing test
      - the model predicts with the tagged tables, which the RTL does not
        use yet
    * - conditional MPKI within 3% of the model
      - missed target
-     - suite 9.136 against 8.444 for the model (+8.2%), ``make
+     - suite 9.159 against 8.416 for the model (+8.8%), ``make
        test_top``, with the corrector and the loop and indirect predictors
        in the RTL but not the tagged tables
    * - indirect allocation between two contexts
@@ -87,11 +96,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - not built
      - only the base table predicts directions. The folded histories of the
        ten tables are kept and checkpointed already
-   * - loop overlay compared after restarts
-     - not built
-     - the harness does not yet compare ``loop_obs_overlay`` with the
-       model's loop entries after a restart, as Prediction (Loop predictor)
-       describes
    * - loop overlay of four slots
      - weakness
      - a fifth loop in flight pushes the oldest out of the overlay. That loop

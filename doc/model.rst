@@ -56,7 +56,8 @@ Predictor model
    * - ``ClwModel::state()``
      - ``ClwState`` after the last retired instruction: newest 640 bits of
        global history (bit 0 of word 0 is ``h[0]``), path history, ``tos``,
-       the 32 stack entries and the folded histories of the ten tables
+       the 32 stack entries, the folded histories of the ten tables and the
+       64 loop entries
    * - ``ClwModel::stats()``
      - ``ClwStats`` counts and the figures ``cond_mpki()`` and
        ``uops_per_inst()``
@@ -146,6 +147,13 @@ without the block logic:
    * - ``ClwIndirect`` (``clw_indirect.h``)
      - four tables of 512 targets, looked up with the same
        ``ClwTageHistory``
+
+The loop entries in ``ClwState`` already count the executed slots of the
+block that is still open, so they show the state after the last retired
+instruction, as the overlay check after a redirect needs. An entry is also
+marked when its branch retired outside every BTB slot of its block since
+its last exit. Its count then depends on which blocks held the slot, and
+the check leaves it out.
 
 Every class keeps what its lookup read in the block until the block closes,
 because the history has moved on by then. At close the slots train in slot

@@ -42,7 +42,7 @@ Structure
      - back-end port rules and top-level handshakes, bound into ``clw_ifu``
    * - ``dv/checkers/clw_state_checker.sv``
      - reports the observation points to the harness through DPI, bound into
-       ``clw_bp`` and ``clw_ras``
+       ``clw_bp``, ``clw_ras`` and ``clw_loop``
 
 Every checker under ``dv/checkers/`` is compiled in, so the unit checkers
 also run at the top level. The build uses the project's Verilator flags
@@ -316,6 +316,13 @@ Invariants
        more cycles later, ``bp_obs_ghist_s0``, ``bp_obs_path_s0``,
        ``clw_ras.ras_obs_tos`` and ``ras_obs_stack`` must equal it. No such
        block within 1,000 cycles is an error
+   * - loop overlay after a redirect
+     - one cycle after that block, every valid and exact slot of
+       ``clw_loop.loop_obs_overlay`` whose entry the model holds valid, with
+       the same tag and a confidence of 1 or more, must hold the model's
+       iteration. The model's loop entries for this check include the
+       executed slots of the block still open in the model, because the
+       model trains a block only when it closes
    * - no stale bytes
      - every micro-op taken at rename, wrong path included, must carry an
        ``inst`` that memory held at its physical address at some point since

@@ -66,6 +66,7 @@ void BackendModel::trim_states() {
 
 // RESET IN MID-TRAFFIC
 void BackendModel::reset_mid_run() {
+  loop_armed_ = false;
   rob_.clear();
   shadow_.clear();
   shadow_closed_ = false;
@@ -791,6 +792,9 @@ void BackendModel::restart_seen(uint64_t cycle, uint64_t start_pc, const std::ar
   const Pending pending = pending_[found];
   pending_.erase(pending_.begin(), pending_.begin() + found + 1);
   ++figures_.restarts_checked;
+  loop_armed_ = true;
+  loop_armed_cycle_ = cycle;
+  loop_pending_ = pending;
 
   const ClwState& state = pending.state;
   for (int word = 0; word < 10; ++word) {
@@ -819,6 +823,34 @@ void BackendModel::restart_seen(uint64_t cycle, uint64_t start_pc, const std::ar
       fail(cycle, "after the %s, return stack entry %d is 0x%" PRIx64 ", the model has 0x%" PRIx64,
            describe(pending).c_str(), entry, ras[entry], state.ras[entry]);
       break;
+    }
+  }
+}
+
+// An exact overlay slot has counted every taken prediction of its branch since
+// the last not-taken one, so it must hold the model's iteration whenever the
+// model's entry is valid, holds the same tag and has some confidence.
+void BackendModel::loop_overlay_seen(uint64_t cycle, bool reported, const std::array<OverlaySlot, 4>& overlay) {
+  if (!loop_armed_ || cycle == loop_armed_cycle_) {
+    return;
+  }
+  loop_armed_ = false;
+  if (!reported) {
+    fail(cycle, "no loop overlay report in the cycle after the restart block");
+    return;
+  }
+  const ClwState& state = loop_pending_.state;
+  for (int slot = 0; slot < 4; ++slot) {
+    const OverlaySlot& held = overlay[slot];
+    const ClwState::LoopEntry& trained = state.loop[held.entry];
+    if (!held.valid || !held.exact || !trained.valid || trained.tag != held.tag || trained.confidence == 0 ||
+        trained.gap) {
+      continue;
+    }
+    ++figures_.loop_slots_checked;
+    if (held.iteration != trained.iteration) {
+      fail(cycle, "after the %s, loop overlay slot %d (entry %d, tag 0x%05x) has iteration %u, the model has %u",
+           describe(loop_pending_).c_str(), slot, held.entry, held.tag, held.iteration, trained.iteration);
     }
   }
 }

@@ -113,6 +113,7 @@ struct BackendFigures {
   LatencyFigures decoder_miss;
   LatencyFigures uopc;
   uint64_t restarts_checked = 0;
+  uint64_t loop_slots_checked = 0;  // exact overlay slots compared with a confident model entry
   uint64_t bytes_checked = 0;
   uint64_t resolved_at_retire = 0;
   uint64_t mispredict_retire_flushes = 0;
@@ -141,6 +142,16 @@ class BackendModel {
   void restart_seen(uint64_t cycle, uint64_t start_pc, const std::array<uint64_t, 10>& ghist, uint16_t path,
                     bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras);
   void check_pending(uint64_t cycle);
+
+  // clw_loop overlay of this edge, slot 0 newest
+  struct OverlaySlot {
+    bool valid = false;
+    bool exact = false;
+    int entry = 0;
+    uint32_t tag = 0;
+    uint16_t iteration = 0;
+  };
+  void loop_overlay_seen(uint64_t cycle, bool reported, const std::array<OverlaySlot, 4>& overlay);
 
   void reset_mid_run();
   bool done() const { return retire_item_ >= trace_.stream.size(); }
@@ -176,6 +187,12 @@ class BackendModel {
     const char* what = "";
     int64_t commit = -1;  // record whose state is expected, -1 after reset
   };
+
+  // The overlay is rebuilt in the cycle after the restart block's s0, so the
+  // restart armed here is checked against the next edge's report.
+  bool loop_armed_ = false;
+  uint64_t loop_armed_cycle_ = 0;
+  Pending loop_pending_;
 
   struct Watch {
     bool active = false;

@@ -228,6 +228,8 @@ struct RestartReport {
 };
 
 std::vector<RestartReport> restart_reports;
+bool loop_reported = false;
+std::array<BackendModel::OverlaySlot, 4> loop_overlay{};
 bool ras_reported = false;
 uint8_t ras_tos = 0;
 std::array<uint64_t, 32> ras_entries{};
@@ -356,6 +358,27 @@ void clw_state_ras(unsigned char tos, const svBitVecVal* entries) {
   for (int entry = 0; entry < 32; ++entry) {
     ras_entries[entry] =
         static_cast<uint64_t>(entries[2 * entry]) | static_cast<uint64_t>(entries[2 * entry + 1]) << 32;
+  }
+}
+
+// Slot k holds {valid, exact, entry[5:0], tag[16:0], iteration[9:0]} from bit 35k
+void clw_state_loop(const svBitVecVal* overlay) {
+  constexpr int kSlotBits = 35;
+  auto bits = [&](int lsb, int width) {
+    uint32_t value = 0;
+    for (int bit = 0; bit < width; ++bit) {
+      value |= ((overlay[(lsb + bit) / 32] >> ((lsb + bit) % 32)) & 1u) << bit;
+    }
+    return value;
+  };
+  loop_reported = true;
+  for (int slot = 0; slot < 4; ++slot) {
+    const int base = slot * kSlotBits;
+    loop_overlay[slot].iteration = static_cast<uint16_t>(bits(base, 10));
+    loop_overlay[slot].tag = bits(base + 10, 17);
+    loop_overlay[slot].entry = static_cast<int>(bits(base + 27, 6));
+    loop_overlay[slot].exact = bits(base + 33, 1);
+    loop_overlay[slot].valid = bits(base + 34, 1);
   }
 }
 
@@ -600,6 +623,7 @@ int main(int argc, char** argv) {
 
     restart_reports.clear();
     ras_reported = false;
+    loop_reported = false;
     top->clk = 1;
     top->eval();
     context->timeInc(1);
@@ -608,6 +632,7 @@ int main(int argc, char** argv) {
     for (const RestartReport& report : restart_reports) {
       backend.restart_seen(cycle, report.start_pc, report.ghist, report.path, ras_reported, ras_tos, ras_entries);
     }
+    backend.loop_overlay_seen(cycle, loop_reported, loop_overlay);
     backend.check_pending(cycle);
     if (context->errorCount() != assertion_errors) {
       failures.report(cycle, "%d assertion failures in the design or its checkers (printed above)",
@@ -695,6 +720,7 @@ int main(int argc, char** argv) {
   std::printf("restarts checked            %" PRIu64 ", bytes checked on %" PRIu64 " micro-ops, resets %" PRIu64
               ", access-fault restarts %" PRIu64 "\n",
               figures.restarts_checked, figures.bytes_checked, resets, figures.rresp_restarts);
+  std::printf("loop overlay slots checked  %" PRIu64 " after restarts\n", figures.loop_slots_checked);
   if (options.backend.resolve_at_retire || options.backend.flush_at_mispredict_retire != 0) {
     std::printf("resolved at retirement      %" PRIu64 ", with an interrupt flush %" PRIu64 "\n",
                 figures.resolved_at_retire, figures.mispredict_retire_flushes);

@@ -42,6 +42,12 @@ ClwState ClwModel::state() const {
     state.fold_tag0[table] = static_cast<uint16_t>(history.fold_tag0(table));
     state.fold_tag1[table] = static_cast<uint16_t>(history.fold_tag1(table));
   }
+  const ClwLoopPredictor loop = impl_->predictor.loop_after_retired();
+  for (int entry = 0; entry < ClwLoopPredictor::kEntries; ++entry) {
+    const ClwLoopEntry& trained = loop.entry(entry);
+    state.loop[entry] = {trained.valid, trained.tag, trained.iteration, trained.confidence,
+                         impl_->predictor.loop_gap(entry)};
+  }
   return state;
 }
 

@@ -42,6 +42,16 @@ struct ClwState {
   std::array<uint16_t, kTables> fold_tag0{};
   std::array<uint16_t, kTables> fold_tag1{};
 
+  // Loop entries, compared only with the overlay and left out of operator==
+  struct LoopEntry {
+    bool valid = false;
+    uint32_t tag = 0;
+    uint16_t iteration = 0;
+    uint8_t confidence = 0;
+    bool gap = false;  // the branch retired outside a BTB slot since its last exit
+  };
+  std::array<LoopEntry, 64> loop{};
+
   bool ghist_bit(int k) const { return (ghist[k / 64] >> (k % 64)) & 1; }
   bool operator==(const ClwState& other) const;
   bool operator!=(const ClwState& other) const { return !(*this == other); }

@@ -205,6 +205,7 @@ void ClwPredictor::reset() {
   corrector.reset();
   loop.reset();
   indirect.reset();
+  loop_gap_.fill(false);
   stats = ClwStats{};
   open_ = false;
   block_ = Block{};
@@ -323,16 +324,39 @@ void ClwPredictor::train_directions() {
     tage.end_block();
   }
 
-  // Loop entries in offset order
+  train_loop(loop);
+
+  // An exit or an allocation starts the entry's count afresh
+  for (int slot = 0; slot < 2; ++slot) {
+    if (block_.considered[slot] && block_.entry.slots[slot].kind == CLW_CTI_COND && block_.executed[slot] &&
+        !block_.taken[slot]) {
+      const int entry = loop.lookup(a, block_.entry.slots[slot].offset).entry;
+      if (entry >= 0) {
+        loop_gap_[entry] = false;
+      }
+    }
+  }
+}
+
+// Loop entries in offset order
+void ClwPredictor::train_loop(ClwLoopPredictor& table) const {
   std::array<int, 2> order = {0, 1};
   if (block_.entry.slots[1].offset < block_.entry.slots[0].offset) {
     std::swap(order[0], order[1]);
   }
   for (int slot : order) {
     if (block_.considered[slot] && block_.entry.slots[slot].kind == CLW_CTI_COND && block_.executed[slot]) {
-      loop.update(a, block_.entry.slots[slot].offset, block_.taken[slot], block_.predicted_taken[slot]);
+      table.update(block_.start, block_.entry.slots[slot].offset, block_.taken[slot], block_.predicted_taken[slot]);
     }
   }
+}
+
+ClwLoopPredictor ClwPredictor::loop_after_retired() const {
+  ClwLoopPredictor table = loop;
+  if (open_) {
+    train_loop(table);
+  }
+  return table;
 }
 
 void ClwPredictor::close_block(bool taken_end, int end_offset, uint8_t end_kind, uint64_t end_target) {
@@ -468,6 +492,19 @@ ClwRetireInfo ClwPredictor::retire(const ClwCommit& commit) {
     }
   }
   block_.judged_upto = last;
+
+  // A conditional branch outside every slot of its block is not counted by its loop entry
+  if (outcome.kind == CLW_CTI_COND) {
+    bool tracked = false;
+    for (int slot = 0; slot < 2; ++slot) {
+      tracked = tracked || (block_.considered[slot] && block_.entry.slots[slot].offset == last &&
+                            block_.entry.slots[slot].kind == CLW_CTI_COND);
+    }
+    const int entry = tracked ? -1 : loop.lookup(block_.start, last).entry;
+    if (entry >= 0) {
+      loop_gap_[entry] = true;
+    }
+  }
 
   // Statistics
   ++stats.instructions;

@@ -138,6 +138,12 @@ class ClwPredictor {
   ClwPredictor() { reset(); }
   void reset();
   ClwRetireInfo retire(const ClwCommit& commit);
+  // The loop table with the open block's executed slots already applied,
+  // which is its state after the last retired instruction
+  ClwLoopPredictor loop_after_retired() const;
+  // The entry's branch retired outside a BTB slot since its last exit, so
+  // its iteration may differ from a front end whose BTB held the slot
+  bool loop_gap(int entry) const { return loop_gap_[entry]; }
 
   ClwHistory history;
   ClwReturnStack ras;
@@ -173,12 +179,14 @@ class ClwPredictor {
 
   void predict_directions();
   void train_directions();
+  void train_loop(ClwLoopPredictor& table) const;
 
   void open_block(uint64_t pc);
   void close_block(bool taken_end, int end_offset, uint8_t end_kind, uint64_t end_target);
 
   bool open_ = false;
   Block block_;
+  std::array<bool, ClwLoopPredictor::kEntries> loop_gap_{};
   bool next_valid_ = false;
   uint64_t next_start_ = 0;
   bool next_skip_ = false;  // previous block ended with an instruction running into this window
