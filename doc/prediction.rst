@@ -538,10 +538,17 @@ predicted to end taken at the transfer's offset, and there is none otherwise.
    differs and a counter of 0, the target becomes ``t``. With a provider
    whose target differs and a higher counter, the counter goes down by one.
 2. When the predicted target is not ``t``, or there is none, one entry is
-   allocated in a table above the provider (any table without one). It goes
-   to the lowest such table whose entry is invalid or has a useful bit of 0,
-   and holds the tag, target ``t``, counter 0 and useful bit 0. When every
-   such table's entry is useful, their useful bits are cleared instead.
+   allocated in a table above the provider (any table without one). A table
+   qualifies when its entry is invalid or has a useful bit of 0. The entry
+   goes to the lowest qualifying table, or to the second lowest when the
+   skip bit is set and two or more tables qualify. It holds the tag, target
+   ``t``, counter 0 and useful bit 0, and the skip bit flips. When no table
+   qualifies, the useful bits of the tables above the provider are cleared
+   instead.
+
+The skip bit is one bit for the whole predictor, zero after reset. Without
+it, two blocks whose contexts share an index in the lowest free table evict
+each other there on every miss and never reach the tables above.
 
 The RTL skips a write that would not change an entry.
 

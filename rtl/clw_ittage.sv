@@ -166,19 +166,44 @@ module clw_ittage
     correct_u = predicted_u && predicted_target_u == ftq_bp_update.end_target;
   end
 
+  // ALLOCATION CHOICE
+  // Every other allocation passes over the lowest qualifying table, so two
+  // contexts that share an index there cannot keep evicting each other.
+  logic skip_q;
+  logic [ITTAGE_TABLES-1:0] qualifies_u;
+  logic [ITTAGE_TABLES-1:0] chosen_u;
+  logic allocate_u;
+
   always_comb begin
-    logic allocated;
+    int unsigned found;
+    for (int i = 0; i < ITTAGE_TABLES; i++) begin
+      qualifies_u[i] = 3'(i + 1) > meta_u.provider
+          && (!meta_u.valid[i] || !useful_q[i][meta_u.index[i]]);
+    end
+    chosen_u = '0;
+    found = 0;
+    for (int i = 0; i < ITTAGE_TABLES; i++) begin
+      if (qualifies_u[i]) begin
+        if (found == 0 || (found == 1 && skip_q)) chosen_u = ITTAGE_TABLES'(1) << i;
+        found++;
+      end
+    end
+    allocate_u = !correct_u && (|qualifies_u);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skip_q <= 1'b0;
+    else if (bp_ittage_update && indirect_u && allocate_u) skip_q <= !skip_q;
+  end
+
+  always_comb begin
     clw_ittage_entry_t entry;
     write_valid = '0;
     write_index = meta_u.index;
     write_entry = '0;
     useful_next = useful_q;
-    allocated   = 1'b0;
 
     for (int i = 0; i < ITTAGE_TABLES; i++) begin
-      logic above;
-      above = 3'(i + 1) > meta_u.provider;
-
       // Provider
       entry.valid = 1'b1;
       entry.tag = meta_u.tag[i];
@@ -199,9 +224,7 @@ module clw_ittage
       end
 
       // Allocation
-      if (above && !correct_u && !allocated
-          && (!meta_u.valid[i] || !useful_q[i][meta_u.index[i]])) begin
-        allocated = 1'b1;
+      if (allocate_u && chosen_u[i]) begin
         write_entry[i] = '{
             valid: 1'b1,
             tag: meta_u.tag[i],
@@ -214,7 +237,7 @@ module clw_ittage
     end
 
     // Every table above the provider is useful
-    if (!correct_u && !allocated) begin
+    if (!correct_u && !allocate_u) begin
       for (int i = 0; i < ITTAGE_TABLES; i++) begin
         if (3'(i + 1) > meta_u.provider) useful_next[i][meta_u.index[i]] = 1'b0;
       end

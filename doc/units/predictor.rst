@@ -580,7 +580,7 @@ allocation that clears them needs no table read.
   register, so s2 adds one input to the target mux of ``clw_bp``.
 
 The update is computed from the metadata in the cycle the block is
-accepted. The provider's write and an allocation always fall into
+accepted. The useful bits and the skip bit are read there too. The provider's write and an allocation always fall into
 different tables, so every table takes at most one write per block, and a
 write that changes nothing is skipped. Each table keeps one waiting write.
 It goes out in the first cycle in which s0 reads the other bank or reads
@@ -647,9 +647,11 @@ cycles of the sweep.
    * - predictions checked, of them with a provider
      - 4,000 and 3,868
    * - allocations, useful clears, replaced targets
-     - 383, 42 and 135
+     - 277, 40 and 96
+   * - allocations that passed over the lowest qualifying table
+     - 105
    * - cycles with a write waiting, cycles forced
-     - 7,590 and 379
+     - 6,973 and 354
 
 Bank arbitration
 ----------------

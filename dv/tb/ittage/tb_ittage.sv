@@ -99,6 +99,8 @@ module tb_ittage;
   int useful_clears;
   int replacements;
   bit written[TABLES];  // tables whose entry the last update changed
+  bit skip_ref;
+  int skipped;
 
   function automatic void train(ref_lookup_t l, clw_pc_t t, bit predicted,
                                 clw_pc_t predicted_target);
@@ -119,17 +121,34 @@ module tb_ittage;
       table_ref[p][l.index[p]] = e;
     end
     if (predicted && predicted_target == t) return;
-    for (int i = l.provider + 1; i <= TABLES; i++) begin
-      if (!l.read[i-1].valid || !useful_ref[i-1][l.index[i-1]]) begin
-        table_ref[i-1][l.index[i-1]] = '{valid: 1, tag: l.tag[i-1], target: t[47:1], ctr: 0};
-        useful_ref[i-1][l.index[i-1]] = 0;
-        written[i-1] = 1;
-        allocations++;
+    begin
+      int first = 0;
+      int second = 0;
+      int pick;
+      for (int i = l.provider + 1; i <= TABLES; i++) begin
+        if (!l.read[i-1].valid || !useful_ref[i-1][l.index[i-1]]) begin
+          if (first == 0) first = i;
+          else if (second == 0) second = i;
+        end
+      end
+      if (first == 0) begin
+        for (int i = l.provider + 1; i <= TABLES; i++) useful_ref[i-1][l.index[i-1]] = 0;
+        if (l.provider < TABLES) useful_clears++;
         return;
       end
+      pick = (skip_ref && second != 0) ? second : first;
+      if (pick == second) skipped++;
+      table_ref[pick-1][l.index[pick-1]] = '{
+          valid: 1,
+          tag: l.tag[pick-1],
+          target: t[47:1],
+          ctr: 0
+      };
+      useful_ref[pick-1][l.index[pick-1]] = 0;
+      written[pick-1] = 1;
+      allocations++;
+      skip_ref = !skip_ref;
     end
-    for (int i = l.provider + 1; i <= TABLES; i++) useful_ref[i-1][l.index[i-1]] = 0;
-    if (l.provider < TABLES) useful_clears++;
   endfunction
 
   // PROGRAM
@@ -205,6 +224,7 @@ module tb_ittage;
     idle_inputs();
     ftq_bp_update = '0;
     make_program();
+    skip_ref = 0;
     for (int i = 0; i < TABLES; i++) begin
       for (int e = 0; e < ENTRIES; e++) begin
         table_ref[i][e]  = '{valid: 0, tag: 0, target: 0, ctr: 0};
@@ -337,8 +357,11 @@ module tb_ittage;
 
     $display("predictions %0d, hits %0d, allocations %0d, useful clears %0d, replaced targets %0d",
              predictions, hits, allocations, useful_clears, replacements);
-    $display("cycles waited for a write %0d, forced cycles %0d", waited, forced);
-    if (hits < 500 || allocations < 100 || useful_clears < 5 || replacements < 20 || forced < 5) begin
+    $display(
+        "cycles waited for a write %0d, forced cycles %0d, allocations past the lowest table %0d",
+        waited, forced, skipped);
+    if (hits < 500 || allocations < 100 || useful_clears < 5 || replacements < 20 || forced < 5
+        || skipped < 20) begin
       fail("the run did not reach every case");
     end
     if (errors != 0) begin
