@@ -1,7 +1,7 @@
 ITTAGE_TB_DIR := $(BUILD)/tb/ittage
 ITTAGE_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
   $(RTL)/clw_init_sweep.sv $(RTL)/clw_ittage_table.sv $(RTL)/clw_ittage.sv \
-  dv/tb/ittage/tb_ittage.sv
+  dv/checkers/clw_ittage_checker.sv dv/tb/ittage/tb_ittage.sv
 
 .PHONY: test_ittage
 
