@@ -512,8 +512,8 @@ fields and rules of the prediction notes. It follows the predictor stages:
   the speculative iteration is compared with the trip count, and
   ``loop_bp_pred_s2`` gives ``confident`` and ``taken`` per slot. The slot
   direction mux in ``clw_bp`` then takes the loop direction when
-  ``confident`` is set. The overlay advance uses the final direction and
-  the final end, and is written at the clock edge.
+  ``confident`` is set. The overlay advance takes the final taken bit of
+  every slot (``slot_taken_s2``) and is written at the clock edge.
 
 Fields read in s0 may be trained before the block reaches s2. That only
 changes the prediction. Before an overlay advance, s2 checks that the entry
