@@ -28,6 +28,11 @@ Units
      - 4,096-entry block BTB
    * - ``clw_tage``
      - base table (tagged tables not built yet)
+   * - ``clw_loop``
+     - 64-entry loop predictor with a checkpointed overlay of loops in
+       flight
+   * - ``clw_ittage``
+     - indirect predictor, four tables of 512 targets
    * - ``clw_ras``
      - return stack with committed copy and per-block checkpoints
    * - ``clw_ftq``

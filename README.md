@@ -68,6 +68,11 @@ Built and running at the top level:
 - Statistical corrector after TAGE, with two bias tables, four global and
   three local GEHL tables, a 256-entry local history table and 16 adaptive
   threshold buckets.
+- 64-entry loop predictor whose confident entries override the direction,
+  with the iterations of loops in flight kept in a small overlay that is
+  checkpointed per block and rebuilt on every redirect.
+- Indirect predictor of four tables of 512 targets, indexed by global and
+  path history, for indirect jumps and calls.
 
 Not built yet: the tagged TAGE tables, the micro-op cache's shared last line and
 the prefetch buffers. See [Known issues](doc/known_issues.rst).
