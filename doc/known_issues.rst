@@ -53,16 +53,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - suite 9.159 against 8.416 for the model (+8.8%), ``make
        test_top``, with the corrector and the loop and indirect predictors
        in the RTL but not the tagged tables
-   * - indirect allocation between two contexts
-     - weakness
-     - two contexts whose entries share an index in the lowest table above
-       a wrong provider replaced each other there on every miss, because a
-       new entry is never useful yet. In ``indirect`` the model mispredicted
-       the dispatch ``jr`` 970 times in 3,000 (``clw_harness --model-only``
-       and a per-branch count over the model), with no learning after the
-       first 300. Prediction (Indirect predictor) now passes over the lowest
-       qualifying table on every other allocation, and the RTL does so. The
-       model does not yet
    * - 6 micro-ops a cycle from the decoders
      - missed target
      - the decoder testbench measured 5.93 on 32-bit code and 5.96 on RVC

@@ -243,8 +243,9 @@ Self-test
   confirmed three times and predicted, a trip of 0 that gains no
   confidence, ageing of a full set, and a 300-trip loop whose exit only the
   loop entry gets right
-- indirect index and tag, allocation above the provider, target
-  replacement at counter 0 and a useful provider
+- indirect index and tag, allocation above the provider, the skip bit
+  passing over the lowest free table, target replacement at counter 0 and
+  a useful provider
 - fusion cases, including ``lui a0, X`` then ``addi a0, a1, 4``, which must
   not fuse, AMO cracking, register and immediate fields, exception
   micro-ops and packing

@@ -2,7 +2,10 @@
 
 #include "clw_predictor.h"
 
-void ClwIndirect::reset() { tables_.assign(kTables, std::array<ClwIndirectEntry, kEntries>{}); }
+void ClwIndirect::reset() {
+  tables_.assign(kTables, std::array<ClwIndirectEntry, kEntries>{});
+  skip_ = false;
+}
 
 uint16_t ClwIndirect::index_of(int table, uint64_t a, const ClwTageHistory& history) {
   const uint32_t fold = history.fold_index[2 * table - 1];
@@ -52,19 +55,25 @@ void ClwIndirect::update(const ClwIndirectLookup& lookup, uint64_t target, bool 
   if (has_predicted && ClwBtb::stored_target(predicted) == stored) {
     return;
   }
+  std::vector<int> qualifying;
   for (int table = provider + 1; table <= kTables; ++table) {
     const ClwIndirectEntry& read = lookup.entries[table - 1];
     if (!read.valid || !read.useful) {
-      ClwIndirectEntry& entry = tables_[table - 1][lookup.index[table - 1]];
-      entry.valid = true;
-      entry.tag = lookup.tag[table - 1];
-      entry.target = stored;
-      entry.counter = 0;
-      entry.useful = false;
-      return;
+      qualifying.push_back(table);
     }
   }
-  for (int table = provider + 1; table <= kTables; ++table) {
-    tables_[table - 1][lookup.index[table - 1]].useful = false;
+  if (qualifying.empty()) {
+    for (int table = provider + 1; table <= kTables; ++table) {
+      tables_[table - 1][lookup.index[table - 1]].useful = false;
+    }
+    return;
   }
+  const int chosen = skip_ && qualifying.size() >= 2 ? qualifying[1] : qualifying[0];
+  ClwIndirectEntry& entry = tables_[chosen - 1][lookup.index[chosen - 1]];
+  entry.valid = true;
+  entry.tag = lookup.tag[chosen - 1];
+  entry.target = stored;
+  entry.counter = 0;
+  entry.useful = false;
+  skip_ = !skip_;
 }

@@ -41,9 +41,11 @@ class ClwIndirect {
   void update(const ClwIndirectLookup& lookup, uint64_t target, bool has_predicted, uint64_t predicted);
 
   const ClwIndirectEntry& entry(int table, int index) const { return tables_[table - 1][index]; }
+  bool skip() const { return skip_; }
 
  private:
   std::vector<std::array<ClwIndirectEntry, kEntries>> tables_;
+  bool skip_ = false;  // allocate in the second lowest qualifying table
 };
 
 #endif

@@ -1039,11 +1039,13 @@ void test_indirect() {
         "a wrong target allocates in table 1");
   indirect.update(lookup, second, true, first);
   lookup = indirect.lookup(a, history);
-  check(lookup.provider == 2 && lookup.entries[0].target == second && lookup.entries[1].target == second,
-        "counter 0 takes the new target, and table 2 is allocated");
+  check(lookup.provider == 3 && lookup.entries[0].target == second && lookup.entries[2].target == second &&
+            !lookup.entries[1].valid,
+        "counter 0 takes the new target, and the skip bit passes over table 2");
+  check(!indirect.skip(), "the skip bit flips with every allocation");
   indirect.update(lookup, second, true, second);
   lookup = indirect.lookup(a, history);
-  check(lookup.entries[1].counter == 1 && lookup.entries[1].useful && lookup.entries[0].counter == 0,
+  check(lookup.entries[2].counter == 1 && lookup.entries[2].useful && lookup.entries[0].counter == 0,
         "a right provider counts up and becomes useful, no allocation");
 }
 
