@@ -26,6 +26,12 @@ module clw_itlb
     output clw_exc_cause_e                     itlb_icache_exc_cause_f1,
     output logic                               itlb_icache_busy,
 
+    // PREFETCH PROBE
+    input  logic                     icache_itlb_probe_valid_p0,
+    input  clw_pc_t                  icache_itlb_probe_vaddr_p0,
+    output logic                     itlb_icache_probe_hit_p1,
+    output logic [PAGE_PN_WIDTH-1:0] itlb_icache_probe_ppn_p1,
+
     // L2 TLB
     output logic          ptw_req_valid,
     input  logic          ptw_req_ready,
@@ -102,100 +108,112 @@ module clw_itlb
   endfunction
 
   // LOOKUP
-  clw_pc_t vaddr;
-  logic [VPN_WIDTH-1:0] vpn;
-  logic translate;
-  logic canonical;
-  logic [ENTRIES-1:0] hit_vec;
-  logic hit;
-  entry_t hit_entry;
-  logic fault_hit;
-  logic lookup_miss;
-  logic [PAGE_PN_WIDTH-1:0] lookup_ppn;
-  logic lookup_exc_valid;
-  clw_exc_cause_e lookup_exc_cause;
+  // The demand port and the prefetch probe each get their own comparators.
+  typedef struct packed {
+    logic                     miss;
+    logic [PAGE_PN_WIDTH-1:0] ppn;
+    logic                     exc_valid;
+    clw_exc_cause_e           exc_cause;
+  } lookup_t;
 
-  assign vaddr = icache_itlb_vaddr_f0;
-  assign vpn = vaddr[PA_WIDTH-1:12];
+  logic translate;
+
   // satp.MODE is WARL and holds only Bare, Sv39 or Sv48.
   assign translate = csr_priv != PRIV_M && csr_satp.mode != SATP_MODE_BARE;
 
-  always_comb begin
+  function automatic lookup_t lookup(logic [XLEN-1:12] va, logic [ENTRIES-1:0] valid,
+                                     entry_t [ENTRIES-1:0] entries, logic fault_valid,
+                                     clw_ptw_req_t fault_key, clw_exc_cause_e fault_cause);
+    lookup_t result;
+    logic [VPN_WIDTH-1:0] page;
+    logic canonical;
+    logic [ENTRIES-1:0] hit_vec;
+    logic [ENTRIES-1:0] hit_first;
+    entry_t hit_entry;
+    logic fault_hit;
+
+    page = va[PA_WIDTH-1:12];
     if (csr_satp.mode == SATP_MODE_SV39) begin
-      canonical = &vaddr[XLEN-1:38] || ~|vaddr[XLEN-1:38];
+      canonical = &va[XLEN-1:38] || ~|va[XLEN-1:38];
     end else begin
-      canonical = &vaddr[XLEN-1:47] || ~|vaddr[XLEN-1:47];
+      canonical = &va[XLEN-1:47] || ~|va[XLEN-1:47];
     end
-  end
 
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_compare
-    logic asid_match;
-    logic vpn_match;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      hit_vec[i] = valid[i] && entries[i].mode == csr_satp.mode
+          && (entries[i].g || entries[i].asid == csr_satp.asid)
+          && page_match(entries[i].vpn, page, entries[i].level);
+    end
 
-    assign asid_match = entry_q[i].g || entry_q[i].asid == csr_satp.asid;
-    assign vpn_match = page_match(entry_q[i].vpn, vpn, entry_q[i].level);
-    assign hit_vec[i] = entry_valid_q[i] && entry_q[i].mode == csr_satp.mode && asid_match
-        && vpn_match;
-  end
-
-  // Two entries can match only after software changed a mapping without
-  // sfence.vma, so the lowest one is taken rather than an OR of both.
-  logic [ENTRIES-1:0] hit_first;
-
-  assign hit = |hit_vec;
-  assign hit_first = hit_vec & (~hit_vec + 1'b1);
-
-  always_comb begin
+    // Two entries can match only after software changed a mapping without
+    // sfence.vma, so the lowest one is taken rather than an OR of both.
+    hit_first = hit_vec & (~hit_vec + 1'b1);
     hit_entry = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (hit_first[i]) hit_entry = hit_entry | entry_q[i];
+      if (hit_first[i]) hit_entry = hit_entry | entries[i];
     end
-  end
 
-  assign fault_hit = fault_valid_q
-      && fault_key_q.vpn == vpn
-      && fault_key_q.asid == csr_satp.asid
-      && fault_key_q.mode == csr_satp.mode;
+    fault_hit = fault_valid && fault_key.vpn == page && fault_key.asid == csr_satp.asid
+        && fault_key.mode == csr_satp.mode;
 
-  always_comb begin
-    lookup_miss = 1'b0;
-    lookup_ppn = vpn;
-    lookup_exc_valid = 1'b0;
-    lookup_exc_cause = EXC_INST_PAGE_FAULT;
+    result.miss = 1'b0;
+    result.ppn = page;
+    result.exc_valid = 1'b0;
+    result.exc_cause = EXC_INST_PAGE_FAULT;
 
     if (!translate) begin
-      if (|vaddr[XLEN-1:PA_WIDTH]) begin
-        lookup_exc_valid = 1'b1;
-        lookup_exc_cause = EXC_INST_ACCESS_FAULT;
+      if (|va[XLEN-1:PA_WIDTH]) begin
+        result.exc_valid = 1'b1;
+        result.exc_cause = EXC_INST_ACCESS_FAULT;
       end
     end else if (!canonical) begin
-      lookup_exc_valid = 1'b1;
-    end else if (hit) begin
-      lookup_ppn = (hit_entry.ppn[PAGE_PN_WIDTH-1:0] & level_mask(hit_entry.level)) |
-          (vpn & ~level_mask(hit_entry.level));
+      result.exc_valid = 1'b1;
+    end else if (|hit_vec) begin
+      result.ppn = (hit_entry.ppn[PAGE_PN_WIDTH-1:0] & level_mask(hit_entry.level)) |
+          (page & ~level_mask(hit_entry.level));
       if (!hit_entry.x || !hit_entry.a
           || (csr_priv == PRIV_U && !hit_entry.u)
           || (csr_priv == PRIV_S && hit_entry.u)) begin
-        lookup_exc_valid = 1'b1;
+        result.exc_valid = 1'b1;
       end else if (|hit_entry.ppn[PPN_WIDTH-1:PAGE_PN_WIDTH]) begin
-        lookup_exc_valid = 1'b1;
-        lookup_exc_cause = EXC_INST_ACCESS_FAULT;
+        result.exc_valid = 1'b1;
+        result.exc_cause = EXC_INST_ACCESS_FAULT;
       end
     end else if (fault_hit) begin
-      lookup_exc_valid = 1'b1;
-      lookup_exc_cause = fault_cause_q;
+      result.exc_valid = 1'b1;
+      result.exc_cause = fault_cause;
     end else begin
-      lookup_miss = 1'b1;
+      result.miss = 1'b1;
     end
+    return result;
+  endfunction
+
+  clw_pc_t vaddr;
+  logic [VPN_WIDTH-1:0] vpn;
+  lookup_t demand;
+  lookup_t probe;
+  logic lookup_miss;
+
+  assign vaddr = icache_itlb_vaddr_f0;
+  assign vpn = vaddr[PA_WIDTH-1:12];
+
+  // always_comb, not assign, so that the CSR state read inside the function
+  // is in the sensitivity list.
+  always_comb begin
+    demand = lookup(vaddr[XLEN-1:12], entry_valid_q, entry_q, fault_valid_q, fault_key_q, fault_cause_q);
+    probe = lookup(icache_itlb_probe_vaddr_p0[XLEN-1:12], entry_valid_q, entry_q, fault_valid_q, fault_key_q,
+                   fault_cause_q);
   end
+
+  assign lookup_miss = demand.miss;
 
   // F1 RESULT
   always_ff @(posedge clk) begin
     if (icache_itlb_valid_f0) begin
-      miss_q <= lookup_miss;
-      ppn_q <= lookup_ppn;
-      exc_valid_q <= lookup_exc_valid;
-      exc_cause_q <= lookup_exc_cause;
+      miss_q <= demand.miss;
+      ppn_q <= demand.ppn;
+      exc_valid_q <= demand.exc_valid;
+      exc_cause_q <= demand.exc_cause;
     end
   end
 
@@ -203,6 +221,25 @@ module clw_itlb
   assign itlb_icache_ppn_f1 = ppn_q;
   assign itlb_icache_exc_valid_f1 = exc_valid_q;
   assign itlb_icache_exc_cause_f1 = exc_cause_q;
+
+  // PROBE RESULT
+  logic probe_hit_q;
+  logic [PAGE_PN_WIDTH-1:0] probe_ppn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_hit_q <= 1'b0;
+    end else if (icache_itlb_probe_valid_p0) begin
+      probe_hit_q <= !probe.miss && !probe.exc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (icache_itlb_probe_valid_p0) probe_ppn_q <= probe.ppn;
+  end
+
+  assign itlb_icache_probe_hit_p1 = probe_hit_q;
+  assign itlb_icache_probe_ppn_p1 = probe_ppn_q;
 
   // WALK REQUEST
   logic walk_start;
@@ -360,8 +397,8 @@ module clw_itlb
   assign unused_fields = ^{ptw_resp.d, ptw_resp.w, ptw_resp.r, flush.pc, flush.vaddr[11:0],
                            flush.vaddr[XLEN-1:PA_WIDTH], vaddr[11:0], csr_satp.ppn,
                            rec_ifu_redirect.src, rec_ifu_redirect.ftq_idx,
-                           rec_ifu_redirect.keep_none, rec_ifu_redirect.pc, hit_entry.vpn,
-                           hit_entry.asid, hit_entry.mode, hit_entry.g};
+                           rec_ifu_redirect.keep_none, rec_ifu_redirect.pc, probe.exc_cause,
+                           icache_itlb_probe_vaddr_p0[11:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
