@@ -23,6 +23,12 @@ module clw_ftq
     output clw_ftq_fetch_t ftq_fetch_block,
     input  logic           fetch_ftq_ready,
 
+    // PREFETCH
+    output logic         ftq_icache_prefetch_valid,
+    output clw_pc_t      ftq_icache_prefetch_pc,
+    output clw_ftq_idx_t ftq_icache_prefetch_idx,
+    input  logic         icache_ftq_prefetch_ready,
+
     // BACK END
     input clw_resolve_t [RESOLVE_PORTS-1:0] resolve,
     input clw_retire_t  [ RETIRE_LANES-1:0] retire,
@@ -97,10 +103,12 @@ module clw_ftq
   ftq_ptr_t update_ptr;
   ftq_ptr_t commit_ptr;
   ftq_ptr_t fetch_ptr;
+  ftq_ptr_t prefetch_ptr;
   ftq_ptr_t alloc_ptr;
   ftq_ptr_t update_ptr_next;
   ftq_ptr_t commit_ptr_next;
   ftq_ptr_t fetch_ptr_next;
+  ftq_ptr_t prefetch_ptr_next;
   ftq_ptr_t alloc_ptr_next;
 
   // ENTRY STATE
@@ -236,6 +244,16 @@ module clw_ftq
     ftq_fetch_block.taken_kind = entry_end_kind[fetch_idx];
     ftq_fetch_block.target = entry_end_target[fetch_idx];
   end
+
+  // PREFETCH
+  clw_ftq_idx_t prefetch_idx;
+  logic prefetch_fire;
+
+  assign prefetch_idx = prefetch_ptr.idx;
+  assign ftq_icache_prefetch_valid = (prefetch_ptr != alloc_ptr) && entry_final[prefetch_idx];
+  assign ftq_icache_prefetch_pc = entry_start_pc[prefetch_idx];
+  assign ftq_icache_prefetch_idx = prefetch_idx;
+  assign prefetch_fire = ftq_icache_prefetch_valid && icache_ftq_prefetch_ready;
 
   // RESOLUTIONS
   logic [RESOLVE_PORTS-1:0] resolve_fire;
@@ -421,13 +439,16 @@ module clw_ftq
     commit_ptr_next = commit_fire ? ptr_inc(commit_ptr) : commit_ptr;
     alloc_ptr_next  = alloc_ptr;
     fetch_ptr_next  = fetch_ptr;
+    prefetch_ptr_next = prefetch_ptr;
     if (rec_ftq_flush) begin
       alloc_ptr_next = last_live_next ? ptr_inc(ptr_from(last_idx_next, commit_ptr)) :
           commit_ptr_next;
       fetch_ptr_next = alloc_ptr_next;
+      prefetch_ptr_next = alloc_ptr_next;
     end else if (rec_ftq_drop_valid) begin
       alloc_ptr_next = ptr_inc(ptr_from(rec_ftq_drop_idx, commit_ptr));
       fetch_ptr_next = alloc_ptr_next;
+      prefetch_ptr_next = alloc_ptr_next;
     end else begin
       if (pred_write && bp_ftq_pred_s2.drop_younger) begin
         alloc_ptr_next = ptr_inc(ptr_from(bp_ftq_pred_s2.ftq_idx, commit_ptr));
@@ -435,6 +456,10 @@ module clw_ftq
         alloc_ptr_next = ptr_inc(alloc_ptr);
       end
       if (fetch_fire) fetch_ptr_next = ptr_inc(fetch_ptr);
+      // Fetch drags the prefetch pointer along when both point at its block.
+      if (prefetch_fire || (fetch_fire && prefetch_ptr == fetch_ptr)) begin
+        prefetch_ptr_next = ptr_inc(prefetch_ptr);
+      end
     end
   end
 
@@ -443,11 +468,13 @@ module clw_ftq
       update_ptr <= '0;
       commit_ptr <= '0;
       fetch_ptr  <= '0;
+      prefetch_ptr <= '0;
       alloc_ptr  <= '0;
     end else begin
       update_ptr <= update_ptr_next;
       commit_ptr <= commit_ptr_next;
       fetch_ptr  <= fetch_ptr_next;
+      prefetch_ptr <= prefetch_ptr_next;
       alloc_ptr  <= alloc_ptr_next;
     end
   end

@@ -11,6 +11,7 @@ module clw_ftq_checker
     input logic         [FTQ_IDX_WIDTH:0] update_ptr,
     input logic         [FTQ_IDX_WIDTH:0] commit_ptr,
     input logic         [FTQ_IDX_WIDTH:0] fetch_ptr,
+    input logic         [FTQ_IDX_WIDTH:0] prefetch_ptr,
     input logic         [FTQ_IDX_WIDTH:0] alloc_ptr,
     input logic         [FTQ_ENTRIES-1:0] entry_final,
     input logic                           last_live,
@@ -26,6 +27,8 @@ module clw_ftq_checker
     input logic           ftq_fetch_valid,
     input clw_ftq_fetch_t ftq_fetch_block,
     input logic           fetch_ftq_ready,
+    input logic           ftq_icache_prefetch_valid,
+    input clw_ftq_idx_t   ftq_icache_prefetch_idx,
 
     input logic rec_ftq_hold,
     input logic rec_ftq_flush,
@@ -61,18 +64,22 @@ module clw_ftq_checker
 
   logic [COUNT_WIDTH-1:0] commit_count;
   logic [COUNT_WIDTH-1:0] fetch_count;
+  logic [COUNT_WIDTH-1:0] prefetch_count;
   logic [COUNT_WIDTH-1:0] alloc_count;
   logic pointers_in_range;
   logic pointers_ordered;
 
   assign commit_count = ptr_distance(commit_ptr, update_ptr);
   assign fetch_count = ptr_distance(fetch_ptr, update_ptr);
+  assign prefetch_count = ptr_distance(prefetch_ptr, update_ptr);
   assign alloc_count = ptr_distance(alloc_ptr, update_ptr);
   assign pointers_in_range = update_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
       && commit_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
       && fetch_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
+      && prefetch_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
       && alloc_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES);
-  assign pointers_ordered = commit_count <= fetch_count && fetch_count <= alloc_count
+  assign pointers_ordered = commit_count <= fetch_count && fetch_count <= prefetch_count
+      && prefetch_count <= alloc_count
       && alloc_count <= COUNT_WIDTH'(FTQ_ENTRIES);
 
   // POINTER ORDER
@@ -82,7 +89,7 @@ module clw_ftq_checker
 
   a_pointers_ordered :
   assert property (@(posedge clk) disable iff (!active_q) pointers_ordered)
-  else $error("FTQ pointers out of order (update, commit, fetch, allocation)");
+  else $error("FTQ pointers out of order (update, commit, fetch, prefetch, allocation)");
 
   a_last_retired_fetched :
   assert property (@(posedge clk) disable iff (!active_q)
@@ -129,6 +136,12 @@ module clw_ftq_checker
   assert property (@(posedge clk) disable iff (!active_q)
     ftq_fetch_valid |-> entry_final[ftq_fetch_block.ftq_idx] && fetch_ptr != alloc_ptr)
   else $error("FTQ offered a block before its s2 prediction");
+
+  a_prefetch_final :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_icache_prefetch_valid |-> entry_final[ftq_icache_prefetch_idx]
+        && prefetch_ptr != alloc_ptr)
+  else $error("FTQ offered a prefetch block before its s2 prediction");
 
   a_fetch_hold :
   assert property (@(posedge clk) disable iff (!active_q)
@@ -178,6 +191,7 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .update_ptr         (update_ptr),
     .commit_ptr         (commit_ptr),
     .fetch_ptr          (fetch_ptr),
+    .prefetch_ptr       (prefetch_ptr),
     .alloc_ptr          (alloc_ptr),
     .entry_final        (entry_final),
     .last_live          (last_live),
@@ -192,6 +206,8 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .ftq_fetch_valid    (ftq_fetch_valid),
     .ftq_fetch_block    (ftq_fetch_block),
     .fetch_ftq_ready    (fetch_ftq_ready),
+    .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
+    .ftq_icache_prefetch_idx(ftq_icache_prefetch_idx),
     .rec_ftq_hold       (rec_ftq_hold),
     .rec_ftq_flush      (rec_ftq_flush),
     .rec_ftq_drop_valid (rec_ftq_drop_valid)

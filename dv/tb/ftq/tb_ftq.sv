@@ -55,6 +55,10 @@ module tb_ftq;
   logic ftq_fetch_valid;
   clw_ftq_fetch_t ftq_fetch_block;
   logic fetch_ftq_ready;
+  logic ftq_icache_prefetch_valid;
+  clw_pc_t ftq_icache_prefetch_pc;
+  clw_ftq_idx_t ftq_icache_prefetch_idx;
+  logic icache_ftq_prefetch_ready;
   clw_early_redirect_t pd_rec_early;
   logic rec_ifu_kill;
   clw_redirect_t rec_ifu_redirect;
@@ -111,6 +115,10 @@ module tb_ftq;
       .ftq_fetch_valid        (ftq_fetch_valid),
       .ftq_fetch_block        (ftq_fetch_block),
       .fetch_ftq_ready        (fetch_ftq_ready),
+      .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_pc (ftq_icache_prefetch_pc),
+      .ftq_icache_prefetch_idx(ftq_icache_prefetch_idx),
+      .icache_ftq_prefetch_ready(icache_ftq_prefetch_ready),
       .resolve                (resolve),
       .retire                 (retire),
       .rec_ftq_hold           (rec_ftq_hold),
@@ -225,6 +233,9 @@ module tb_ftq;
   tb_ftq_block model_queue[$];
   int commit_count;
   int fetch_count;
+  int prefetch_count;  // blocks behind the prefetch pointer
+  int prefetch_ahead_cycles;
+  int prefetch_fires;
   int model_next_idx;
   bit last_valid;
   int last_seq;
@@ -273,6 +284,7 @@ module tb_ftq;
     while (model_queue.size() > pos + 1) void'(model_queue.pop_back());
     if (pos >= 0) model_next_idx = (model_queue[pos].idx + 1) % FTQ_ENTRIES;
     if (fetch_count > model_queue.size()) fetch_count = model_queue.size();
+    if (prefetch_count > model_queue.size()) prefetch_count = model_queue.size();
   endfunction
 
   function automatic void apply_stack_op(ref clw_pc_t stack[RAS_DEPTH], ref int tos,
@@ -415,6 +427,21 @@ module tb_ftq;
         fail($sformatf(
              "fetch block %h, model %h", ftq_fetch_block, model_queue[fetch_count].fetch_record()));
       end
+    end
+
+    // Prefetch
+    begin
+      bit want_valid;
+      want_valid = prefetch_count < model_queue.size() && model_queue[prefetch_count].final_;
+      if (ftq_icache_prefetch_valid !== want_valid) begin
+        fail($sformatf("prefetch valid %0b, model %0b", ftq_icache_prefetch_valid, want_valid));
+      end else if (want_valid && (ftq_icache_prefetch_pc !== model_queue[prefetch_count].start_pc
+          || int'(ftq_icache_prefetch_idx) != model_queue[prefetch_count].idx)) begin
+        fail($sformatf("prefetch block %0d pc %h, model %0d pc %h", ftq_icache_prefetch_idx,
+                       ftq_icache_prefetch_pc, model_queue[prefetch_count].idx,
+                       model_queue[prefetch_count].start_pc));
+      end
+      if (prefetch_count > fetch_count) prefetch_ahead_cycles++;
     end
 
   endtask
@@ -646,6 +673,7 @@ module tb_ftq;
       bp_ftq_update_ready = $urandom_range(0, 99) < 80;
     end
     fetch_ftq_ready = $urandom_range(0, 99) < ready_percent;
+    icache_ftq_prefetch_ready = $urandom_range(0, 99) < 50;
 
     // Early redirect of the block in predecode
     pd_rec_early = '0;
@@ -770,6 +798,7 @@ module tb_ftq;
         expect_redirect.keep_none = 1'b1;
       end
       fetch_count = model_queue.size();
+      prefetch_count = fetch_count;
       expect_restart = 1'b1;
       recovering = 1'b1;
       dropped = 1'b1;
@@ -788,6 +817,7 @@ module tb_ftq;
       pos = seq_pos(b.seq);
       drop_after(pos);
       fetch_count = model_queue.size();
+      prefetch_count = fetch_count;
       expect_restart = 1'b1;
       expect_bp_restart = '0;
       expect_bp_restart.valid = 1'b1;
@@ -821,6 +851,7 @@ module tb_ftq;
                pd_rec_early.target);
       drop_after(seq_pos(b.seq));
       fetch_count = model_queue.size();
+      prefetch_count = fetch_count;
       expect_restart = 1'b1;
       expect_bp_restart = '0;
       expect_bp_restart.valid = 1'b1;
@@ -850,6 +881,12 @@ module tb_ftq;
     end
 
     // Fetch, allocation and update handshakes
+    // Fetch drags the prefetch pointer along when both point at its block.
+    if (!dropped && ((ftq_icache_prefetch_valid && icache_ftq_prefetch_ready)
+        || (ftq_fetch_valid && fetch_ftq_ready && prefetch_count == fetch_count))) begin
+      prefetch_count++;
+      prefetch_fires += (ftq_icache_prefetch_valid && icache_ftq_prefetch_ready);
+    end
     if (ftq_fetch_valid && fetch_ftq_ready && !dropped) fetch_count++;
     if (alloc_drive && !dropped) begin
       model_queue.push_back(alloc_block);
@@ -862,6 +899,7 @@ module tb_ftq;
       blocks.delete(b.seq);
       commit_count--;
       fetch_count--;
+      prefetch_count--;
       updates++;
     end
   endtask
@@ -991,6 +1029,7 @@ module tb_ftq;
     blocks.delete();
     commit_count = 0;
     fetch_count = 0;
+    prefetch_count = 0;
     model_next_idx = 0;
     last_valid = 1'b0;
     foreach (model_stack[p]) model_stack[p] = '0;
@@ -1015,6 +1054,7 @@ module tb_ftq;
     bp_ras_op_s2 = '0;
     bp_ftq_update_ready = 1'b0;
     fetch_ftq_ready = 1'b0;
+    icache_ftq_prefetch_ready = 1'b0;
     retire_count = 0;
   endtask
 
@@ -1098,10 +1138,13 @@ module tb_ftq;
       $display(
           "tb_ftq: flush with mispredict retiring %0d, flush kinds %b, return stack overflows %0d",
           flush_with_mispredict_retire, flush_kinds_seen, ras_overflows);
+      $display("tb_ftq: prefetch blocks taken %0d, cycles with prefetch ahead of fetch %0d",
+               prefetch_fires, prefetch_ahead_cycles);
       if (restarts_mispredict == 0 || restarts_early == 0 || restarts_flush == 0
           || double_mispredicts == 0 || older_on_port1 == 0 || younger_slot_cleared == 0 || resolve_with_retire == 0
           || update_stall_full == 0 || flush_when_full == 0 || flush_with_mispredict_retire == 0
-          || flush_kinds_seen != '1 || ras_overflows == 0) begin
+          || flush_kinds_seen != '1 || ras_overflows == 0 || prefetch_fires == 0
+          || prefetch_ahead_cycles == 0) begin
         fail("a directed case was not reached");
       end
       if (errors != 0) begin
