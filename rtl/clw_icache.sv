@@ -1,4 +1,4 @@
-// Fetch pipeline f0 and f1, 32 KiB instruction cache and in-order return queue.
+// Fetch pipeline f0 and f1, 32 KiB instruction cache, in-order return queue and prefetch.
 module clw_icache
   import clw_pkg::*;
 #(
@@ -8,6 +8,9 @@ module clw_icache
     localparam int unsigned WAY_WIDTH     = $clog2(WAYS),
     localparam int unsigned FILL_BUFFERS  = 4,
     localparam int unsigned FB_IDX_WIDTH  = $clog2(FILL_BUFFERS),
+    localparam int unsigned PREFETCH_BUFFERS = 2,
+    localparam int unsigned BUFFERS       = FILL_BUFFERS + PREFETCH_BUFFERS,
+    localparam int unsigned BUF_IDX_WIDTH = $clog2(BUFFERS),
     localparam int unsigned PAGE_PN_WIDTH = PA_WIDTH - 12
 ) (
     input logic clk,
@@ -23,6 +26,12 @@ module clw_icache
     input  logic           ftq_fetch_valid,
     input  clw_ftq_fetch_t ftq_fetch_block,
     output logic           fetch_ftq_ready,
+
+    // PREFETCH
+    input  logic         ftq_icache_prefetch_valid,
+    input  clw_pc_t      ftq_icache_prefetch_pc,
+    input  clw_ftq_idx_t ftq_icache_prefetch_idx,
+    output logic         icache_ftq_prefetch_ready,
 
     // PREDECODE
     output logic             icache_pd_valid,
@@ -40,6 +49,10 @@ module clw_icache
     input  logic                               itlb_icache_exc_valid_f1,
     input  clw_exc_cause_e                     itlb_icache_exc_cause_f1,
     input  logic                               itlb_icache_busy,
+    output logic                               icache_itlb_probe_valid_p0,
+    output clw_pc_t                            icache_itlb_probe_vaddr_p0,
+    input  logic                               itlb_icache_probe_hit_p1,
+    input  logic           [PAGE_PN_WIDTH-1:0] itlb_icache_probe_ppn_p1,
 
     // AXI4 READ
     output logic                            axi_arvalid,
@@ -61,7 +74,8 @@ module clw_icache
     output logic [SET_WIDTH-1:0] icache_uopc_evict_set,
     output logic [WAY_WIDTH-1:0] icache_uopc_evict_way,
 
-    output logic perf_icache_miss
+    output logic perf_icache_miss,
+    output logic perf_prefetch_hit
 );
 
   localparam int unsigned HALVES = 2;
@@ -78,12 +92,12 @@ module clw_icache
     PART_BUSY,  // in f0 or f1
     PART_TLB,   // replays once the ITLB walk ends
     PART_NOFB,  // replays once a fill buffer is free
-    PART_FILL   // waits for its fill buffer
+    PART_FILL   // waits for its fill or prefetch buffer
   } part_state_e;
 
   typedef struct packed {
-    part_state_e             state;
-    logic [FB_IDX_WIDTH-1:0] fb;
+    part_state_e              state;
+    logic [BUF_IDX_WIDTH-1:0] fb;
     logic                    exc_valid;
     clw_exc_cause_e          exc_cause;
   } part_t;
@@ -127,29 +141,50 @@ module clw_icache
   logic [SETS-1:0][WAYS-1:0] line_valid_q;
   logic [SETS-1:0][PLRU_BITS-1:0] plru_q;
 
-  // FILL BUFFERS
+  // FILL AND PREFETCH BUFFERS
+  // Buffers 0 to 3 are fill buffers and 4 and 5 prefetch buffers. The buffer
+  // number is the AXI ID.
   logic fill_alloc_valid;
   logic [FB_IDX_WIDTH-1:0] fill_alloc_idx;
   logic [LINE_ADDR_WIDTH-1:0] fill_alloc_line;
   logic [1:0] fill_alloc_beat;
-  logic [FILL_BUFFERS-1:0] fill_written;
-  logic [FILL_BUFFERS-1:0] fb_valid;
-  logic [FILL_BUFFERS-1:0] fb_done;
-  logic [FILL_BUFFERS-1:0] fb_poison;
-  logic [FILL_BUFFERS-1:0] fb_error;
-  logic [FILL_BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fb_line;
-  logic [FILL_BUFFERS-1:0][LINE_BITS-1:0] fb_data;
+  logic [PREFETCH_BUFFERS-1:0] prefetch_alloc;
+  logic [LINE_ADDR_WIDTH-1:0] prefetch_alloc_line;
+  logic [PREFETCH_BUFFERS-1:0] prefetch_taken;
+  logic [BUFFERS-1:0] buf_alloc;
+  logic [BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] buf_alloc_line;
+  logic [BUFFERS-1:0][1:0] buf_alloc_beat;
+  logic [BUFFERS-1:0] fill_written;
+  logic [BUFFERS-1:0] fb_valid;
+  logic [BUFFERS-1:0] fb_done;
+  logic [BUFFERS-1:0] fb_poison;
+  logic [BUFFERS-1:0] fb_error;
+  logic [BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fb_line;
+  logic [BUFFERS-1:0][LINE_BITS-1:0] fb_data;
+
+  always_comb begin
+    for (int unsigned k = 0; k < BUFFERS; k++) begin
+      if (k < FILL_BUFFERS) begin
+        buf_alloc[k] = fill_alloc_valid && fill_alloc_idx == FB_IDX_WIDTH'(k);
+        buf_alloc_line[k] = fill_alloc_line;
+        buf_alloc_beat[k] = fill_alloc_beat;
+      end else begin
+        buf_alloc[k] = prefetch_alloc[k-FILL_BUFFERS];
+        buf_alloc_line[k] = prefetch_alloc_line;
+        buf_alloc_beat[k] = 2'd0;
+      end
+    end
+  end
 
   clw_icache_fill #(
-      .FILL_BUFFERS(FILL_BUFFERS)
+      .BUFFERS(BUFFERS)
   ) u_fill (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .icache_fill_fence_i    (fence_i),
-      .icache_fill_alloc_valid(fill_alloc_valid),
-      .icache_fill_alloc_idx  (fill_alloc_idx),
-      .icache_fill_alloc_line (fill_alloc_line),
-      .icache_fill_alloc_beat (fill_alloc_beat),
+      .icache_fill_alloc      (buf_alloc),
+      .icache_fill_alloc_line (buf_alloc_line),
+      .icache_fill_alloc_beat (buf_alloc_beat),
       .icache_fill_written    (fill_written),
       .fill_icache_valid      (fb_valid),
       .fill_icache_done       (fb_done),
@@ -172,11 +207,26 @@ module clw_icache
       .axi_rlast              (axi_rlast)
   );
 
-  logic [FILL_BUFFERS-1:0] fb_live;
+  logic [BUFFERS-1:0] fb_live;
+  logic [BUFFERS-1:0] fb_clean;
+  logic [BUFFERS-1:0] fb_writable;
   logic fb_free_found;
   logic [FB_IDX_WIDTH-1:0] fb_free_idx;
 
-  assign fb_live = fb_valid & ~fb_poison;
+  // A prefetch buffer with an error is never matched, so the demand access
+  // reads the line again and reports only its own error.
+  always_comb begin
+    for (int unsigned k = 0; k < BUFFERS; k++) begin
+      fb_clean[k] = !fb_poison[k] && !fb_error[k];
+      if (k < FILL_BUFFERS) begin
+        fb_live[k] = fb_valid[k] && !fb_poison[k];
+        fb_writable[k] = fb_done[k] && fb_clean[k];
+      end else begin
+        fb_live[k] = fb_valid[k] && fb_clean[k];
+        fb_writable[k] = fb_done[k] && fb_clean[k] && prefetch_taken[k-FILL_BUFFERS];
+      end
+    end
+  end
 
   always_comb begin
     fb_free_found = 1'b0;
@@ -222,7 +272,7 @@ module clw_icache
   // LINE WRITE
   // A completed fill takes the arrays ahead of f0 because f0 reads every way.
   logic write_found;
-  logic [FB_IDX_WIDTH-1:0] write_idx;
+  logic [BUF_IDX_WIDTH-1:0] write_idx;
   logic write_now;
   logic [SET_WIDTH-1:0] write_set;
   logic [WAYS-1:0] write_set_valid;
@@ -233,10 +283,10 @@ module clw_icache
   always_comb begin
     write_found = 1'b0;
     write_idx   = '0;
-    for (int unsigned k = 0; k < FILL_BUFFERS; k++) begin
-      if (!write_found && fb_done[k] && !fb_error[k] && !fb_poison[k]) begin
+    for (int unsigned k = 0; k < BUFFERS; k++) begin
+      if (!write_found && fb_writable[k]) begin
         write_found = 1'b1;
-        write_idx   = FB_IDX_WIDTH'(k);
+        write_idx   = BUF_IDX_WIDTH'(k);
       end
     end
   end
@@ -408,9 +458,9 @@ module clw_icache
   logic [HALF_BITS-1:0] f1_hit_data;
   logic [15:0] f1_hit_next;
   logic [LINE_ADDR_WIDTH-1:0] f1_line;
-  logic [FILL_BUFFERS-1:0] f1_fb_match;
+  logic [BUFFERS-1:0] f1_fb_match;
   logic f1_fb_found;
-  logic [FB_IDX_WIDTH-1:0] f1_fb_idx;
+  logic [BUF_IDX_WIDTH-1:0] f1_fb_idx;
   logic [LINE_BITS-1:0] f1_fb_line_data;
 
   assign f1_live = f1_valid_q && !redirect_any && rq_valid_q[f1_q.entry];
@@ -435,11 +485,11 @@ module clw_icache
   always_comb begin
     f1_fb_found = 1'b0;
     f1_fb_idx   = '0;
-    for (int unsigned k = 0; k < FILL_BUFFERS; k++) begin
+    for (int unsigned k = 0; k < BUFFERS; k++) begin
       f1_fb_match[k] = fb_live[k] && fb_line[k] == f1_line;
       if (!f1_fb_found && f1_fb_match[k]) begin
         f1_fb_found = 1'b1;
-        f1_fb_idx   = FB_IDX_WIDTH'(k);
+        f1_fb_idx   = BUF_IDX_WIDTH'(k);
       end
     end
   end
@@ -451,6 +501,7 @@ module clw_icache
   logic [HALF_BITS-1:0] f1_data;
   logic [15:0] f1_next_data;
   logic f1_touch;
+  logic f1_from_buffer;
 
   always_comb begin
     f1_part.state = PART_DONE;
@@ -460,6 +511,7 @@ module clw_icache
     f1_data = f1_hit_data;
     f1_next_data = f1_hit_next;
     f1_touch = 1'b0;
+    f1_from_buffer = 1'b0;
     fill_alloc_valid = 1'b0;
 
     if (itlb_icache_miss_f1) begin
@@ -470,6 +522,7 @@ module clw_icache
     end else if (f1_hit) begin
       f1_touch = 1'b1;
     end else if (f1_fb_found) begin
+      f1_from_buffer = 1'b1;
       f1_data = f1_q.half ? f1_fb_line_data[LINE_BITS-1-:HALF_BITS]
           : f1_fb_line_data[HALF_BITS-1:0];
       f1_next_data = f1_fb_line_data[HALF_BITS+:16];
@@ -480,13 +533,23 @@ module clw_icache
       end
     end else if (fb_free_found) begin
       f1_part.state = PART_FILL;
-      f1_part.fb = fb_free_idx;
+      f1_part.fb = BUF_IDX_WIDTH'(fb_free_idx);
       fill_alloc_valid = f1_live;
     end else begin
       f1_part.state = PART_NOFB;
     end
 
     if (f1_q.is_next) f1_next_data = f1_data[15:0];
+  end
+
+  // A demand access that uses a prefetch buffer marks it taken, so the line
+  // moves into the cache.
+  logic [PREFETCH_BUFFERS-1:0] f1_take;
+
+  always_comb begin
+    for (int unsigned k = 0; k < PREFETCH_BUFFERS; k++) begin
+      f1_take[k] = f1_live && f1_from_buffer && f1_fb_idx == BUF_IDX_WIDTH'(FILL_BUFFERS + k);
+    end
   end
 
   assign fill_alloc_idx  = fb_free_idx;
@@ -593,6 +656,21 @@ module clw_icache
   end
 
   // RETURN QUEUE ENTRIES
+  // A part that waited on a prefetch buffer with an error replays as a new
+  // demand miss, because prefetch errors are never reported.
+  function automatic part_t copied_part(logic [BUF_IDX_WIDTH-1:0] fb);
+    part_t part;
+    part.fb = fb;
+    part.exc_cause = EXC_INST_ACCESS_FAULT;
+    part.exc_valid = fb_error[fb];
+    part.state = PART_DONE;
+    if (32'(fb) >= FILL_BUFFERS && fb_error[fb]) begin
+      part.state = PART_NOFB;
+      part.exc_valid = 1'b0;
+    end
+    return part;
+  endfunction
+
   for (genvar e = 0; e < RQ_ENTRIES; e++) begin : g_entry
     logic alloc_here;
     logic f1_here;
@@ -629,16 +707,8 @@ module clw_icache
         if (replay_here && !replay_is_next) rq_main_q[e].state <= PART_BUSY;
         if (replay_here && replay_is_next) rq_next_q[e].state <= PART_BUSY;
 
-        if (main_copy) begin
-          rq_main_q[e].state <= PART_DONE;
-          rq_main_q[e].exc_valid <= fb_error[rq_main_q[e].fb];
-          rq_main_q[e].exc_cause <= EXC_INST_ACCESS_FAULT;
-        end
-        if (next_copy) begin
-          rq_next_q[e].state <= PART_DONE;
-          rq_next_q[e].exc_valid <= fb_error[rq_next_q[e].fb];
-          rq_next_q[e].exc_cause <= EXC_INST_ACCESS_FAULT;
-        end
+        if (main_copy) rq_main_q[e] <= copied_part(rq_main_q[e].fb);
+        if (next_copy) rq_next_q[e] <= copied_part(rq_next_q[e].fb);
       end
     end
 
@@ -694,6 +764,43 @@ module clw_icache
       if (hit_touch || write_now) plru_q <= plru_next;
     end
   end
+
+  // PREFETCH
+  clw_icache_prefetch #(
+      .FILL_BUFFERS    (FILL_BUFFERS),
+      .PREFETCH_BUFFERS(PREFETCH_BUFFERS)
+  ) u_prefetch (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ifu_init_done             (ifu_init_done),
+      .icache_prefetch_kill      (redirect_any),
+      .ftq_icache_prefetch_valid (ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_pc    (ftq_icache_prefetch_pc),
+      .ftq_icache_prefetch_idx   (ftq_icache_prefetch_idx),
+      .icache_ftq_prefetch_ready (icache_ftq_prefetch_ready),
+      .icache_itlb_probe_valid_p0(icache_itlb_probe_valid_p0),
+      .icache_itlb_probe_vaddr_p0(icache_itlb_probe_vaddr_p0),
+      .itlb_icache_probe_hit_p1  (itlb_icache_probe_hit_p1),
+      .itlb_icache_probe_ppn_p1  (itlb_icache_probe_ppn_p1),
+      .icache_prefetch_line_valid(line_valid_q),
+      .icache_prefetch_write     (write_now),
+      .icache_prefetch_write_line(fb_line[write_idx]),
+      .icache_prefetch_write_way (write_way),
+      .icache_prefetch_buf_live  (fb_live),
+      .icache_prefetch_buf_line  (fb_line),
+      .icache_prefetch_buf_valid (fb_valid[BUFFERS-1:FILL_BUFFERS]),
+      .icache_prefetch_buf_done  (fb_done[BUFFERS-1:FILL_BUFFERS]),
+      .icache_prefetch_buf_clean (fb_clean[BUFFERS-1:FILL_BUFFERS]),
+      .icache_prefetch_fill_alloc(fill_alloc_valid),
+      .icache_prefetch_fill_line (fill_alloc_line),
+      .icache_prefetch_take      (f1_take),
+      .icache_prefetch_fetch_go  (new_go),
+      .icache_prefetch_fetch_idx (ftq_fetch_block.ftq_idx),
+      .prefetch_icache_alloc     (prefetch_alloc),
+      .prefetch_icache_alloc_line(prefetch_alloc_line),
+      .prefetch_icache_taken     (prefetch_taken),
+      .perf_prefetch_hit         (perf_prefetch_hit)
+  );
 
   // PERFORMANCE
   logic perf_miss_q;

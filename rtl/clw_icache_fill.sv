@@ -1,9 +1,9 @@
-// I-cache fill buffers and AXI4 read master.
+// I-cache fill and prefetch buffers and the AXI4 read master.
 module clw_icache_fill
   import clw_pkg::*;
 #(
-    parameter  int unsigned FILL_BUFFERS    = 4,
-    localparam int unsigned FB_IDX_WIDTH    = $clog2(FILL_BUFFERS),
+    parameter  int unsigned BUFFERS         = 6,  // AXI ID is the buffer number
+    localparam int unsigned BUF_IDX_WIDTH   = $clog2(BUFFERS),
     localparam int unsigned LINE_ADDR_WIDTH = PA_WIDTH - 6,
     localparam int unsigned LINE_BITS       = LINE_BYTES * 8
 ) (
@@ -14,19 +14,18 @@ module clw_icache_fill
     input logic icache_fill_fence_i,
 
     // ALLOCATION AND RELEASE
-    input logic                       icache_fill_alloc_valid,
-    input logic [   FB_IDX_WIDTH-1:0] icache_fill_alloc_idx,
-    input logic [LINE_ADDR_WIDTH-1:0] icache_fill_alloc_line,
-    input logic [                1:0] icache_fill_alloc_beat,   // needed beat, sent first
-    input logic [   FILL_BUFFERS-1:0] icache_fill_written,
+    input logic [BUFFERS-1:0]                      icache_fill_alloc,
+    input logic [BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] icache_fill_alloc_line,
+    input logic [BUFFERS-1:0][                1:0] icache_fill_alloc_beat,  // sent first
+    input logic [BUFFERS-1:0]                      icache_fill_written,
 
     // BUFFER STATE
-    output logic [FILL_BUFFERS-1:0]                      fill_icache_valid,
-    output logic [FILL_BUFFERS-1:0]                      fill_icache_done,
-    output logic [FILL_BUFFERS-1:0]                      fill_icache_poison,
-    output logic [FILL_BUFFERS-1:0]                      fill_icache_error,
-    output logic [FILL_BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fill_icache_line,
-    output logic [FILL_BUFFERS-1:0][      LINE_BITS-1:0] fill_icache_data,
+    output logic [BUFFERS-1:0]                      fill_icache_valid,
+    output logic [BUFFERS-1:0]                      fill_icache_done,
+    output logic [BUFFERS-1:0]                      fill_icache_poison,
+    output logic [BUFFERS-1:0]                      fill_icache_error,
+    output logic [BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fill_icache_line,
+    output logic [BUFFERS-1:0][      LINE_BITS-1:0] fill_icache_data,
 
     // AXI4 READ
     output logic                            axi_arvalid,
@@ -56,32 +55,34 @@ module clw_icache_fill
     FB_DONE   // every beat in, waiting to be written or dropped
   } fb_state_e;
 
-  fb_state_e [FILL_BUFFERS-1:0] fb_state_q;
-  logic [FILL_BUFFERS-1:0] fb_poison_q;
-  logic [FILL_BUFFERS-1:0] fb_error_q;
-  logic [FILL_BUFFERS-1:0][1:0] fb_beat_q;  // next beat position in the wrap
-  logic [FILL_BUFFERS-1:0][1:0] fb_count_q;
-  logic [FILL_BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fb_line_q;
-  logic [FILL_BUFFERS-1:0][BEATS-1:0][AXI_DATA_WIDTH-1:0] fb_data_q;
+  fb_state_e [BUFFERS-1:0] fb_state_q;
+  logic [BUFFERS-1:0] fb_poison_q;
+  logic [BUFFERS-1:0] fb_error_q;
+  logic [BUFFERS-1:0][1:0] fb_beat_q;  // next beat position in the wrap
+  logic [BUFFERS-1:0][1:0] fb_count_q;
+  logic [BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fb_line_q;
+  logic [BUFFERS-1:0][BEATS-1:0][AXI_DATA_WIDTH-1:0] fb_data_q;
 
   logic ar_valid_q;
-  logic [FB_IDX_WIDTH-1:0] ar_idx_q;
+  logic [BUF_IDX_WIDTH-1:0] ar_idx_q;
   clw_paddr_t ar_addr_q;
   logic rready_q;
 
   logic ar_load;
   logic ar_pick_found;
-  logic [FB_IDX_WIDTH-1:0] ar_pick_idx;
+  logic [BUF_IDX_WIDTH-1:0] ar_pick_idx;
   logic beat_fire;
 
   // AR PICK
+  // The lowest waiting buffer goes first, so fill buffers go ahead of
+  // prefetch buffers.
   always_comb begin
     ar_pick_found = 1'b0;
     ar_pick_idx   = '0;
-    for (int unsigned k = 0; k < FILL_BUFFERS; k++) begin
+    for (int unsigned k = 0; k < BUFFERS; k++) begin
       if (!ar_pick_found && fb_state_q[k] == FB_REQ) begin
         ar_pick_found = 1'b1;
-        ar_pick_idx   = FB_IDX_WIDTH'(k);
+        ar_pick_idx   = BUF_IDX_WIDTH'(k);
       end
     end
   end
@@ -118,13 +119,13 @@ module clw_icache_fill
   end
 
   // BUFFER STATE
-  for (genvar k = 0; k < FILL_BUFFERS; k++) begin : g_buffer
+  for (genvar k = 0; k < BUFFERS; k++) begin : g_buffer
     logic alloc;
     logic beat_here;
     logic last_beat;
     logic release_now;
 
-    assign alloc = icache_fill_alloc_valid && icache_fill_alloc_idx == FB_IDX_WIDTH'(k);
+    assign alloc = icache_fill_alloc[k];
     assign beat_here = beat_fire && axi_rid == AXI_ID_WIDTH'(k) && fb_state_q[k] == FB_RESP;
     assign last_beat = beat_here && fb_count_q[k] == 2'(BEATS - 1);
     assign release_now = fb_state_q[k] == FB_DONE
@@ -145,7 +146,7 @@ module clw_icache_fill
         end else begin
           if (icache_fill_fence_i && fb_state_q[k] != FB_FREE) fb_poison_q[k] <= 1'b1;
 
-          if (ar_load && ar_pick_idx == FB_IDX_WIDTH'(k)) fb_state_q[k] <= FB_RESP;
+          if (ar_load && ar_pick_idx == BUF_IDX_WIDTH'(k)) fb_state_q[k] <= FB_RESP;
 
           if (beat_here) begin
             fb_count_q[k] <= fb_count_q[k] + 2'd1;
@@ -160,8 +161,8 @@ module clw_icache_fill
 
     always_ff @(posedge clk) begin
       if (alloc) begin
-        fb_line_q[k] <= icache_fill_alloc_line;
-        fb_beat_q[k] <= icache_fill_alloc_beat;
+        fb_line_q[k] <= icache_fill_alloc_line[k];
+        fb_beat_q[k] <= icache_fill_alloc_beat[k];
       end else if (beat_here) begin
         fb_beat_q[k] <= fb_beat_q[k] + 2'd1;
       end

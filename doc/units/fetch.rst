@@ -243,31 +243,19 @@ A block is dropped without a read in p1 when any of these holds:
 - no prefetch buffer can be allocated, because f1 took the last one
 - a kill or redirect is in the cycle
 
-Prefetch buffer states:
+Prefetch buffers share ``clw_icache_fill`` and its states with the fill
+buffers. They differ in ``FB_DONE``, where a clean prefetch buffer keeps its
+line until a demand miss takes it or the buffer is reused. A poisoned buffer
+or one with an error is freed at the end of its first cycle in ``FB_DONE``,
+without a write. The probe logic, the flags below and the choice of buffer
+sit in ``clw_icache_prefetch``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 82
-
-   * - state
-     - meaning
-   * - ``PB_FREE``
-     - can be allocated
-   * - ``PB_REQ``
-     - waiting for the AR register
-   * - ``PB_RESP``
-     - burst issued, beats arriving
-   * - ``PB_DONE``
-     - every beat in. A clean buffer keeps the line until a demand miss
-       takes it or it is reused. A poisoned buffer or one with an error is
-       freed at the end of its first cycle in this state, without a write
-
-Each buffer also keeps four flags: poison (fence.i), error (an ``rresp``
-error on any beat), taken (a demand miss has used the line) and released
-(the line may be dropped for a new prefetch). A buffer is allocated in p1
-when it is ``PB_FREE``, or when it is ``PB_DONE``, clean, not taken and
-released and f1 does not match it in that cycle. The lowest free buffer is
-chosen first. A buffer is released when f0 takes a block with the FTQ index
+Besides poison (fence.i) and error (an ``rresp`` error on any beat), each
+prefetch buffer keeps two flags: taken (a demand miss has used the line) and
+released (the line may be dropped for a new prefetch). A buffer is allocated
+in p1 when it is ``FB_FREE``, or when it is ``FB_DONE``, clean, not taken and
+released and f1 does not match it in that cycle. A free buffer is chosen
+before one that holds a line, and the lower number first. A buffer is released when f0 takes a block with the FTQ index
 of the block that allocated it, or at any kill or redirect. Until then a
 completed line waits for the demand fetch that the prefetch ran ahead of.
 
@@ -276,7 +264,7 @@ buffers first and then in the live prefetch buffers. The first demand access
 that finds a prefetch buffer sets its taken flag and pulses
 ``perf_prefetch_hit`` in the next cycle.
 
-- A buffer in ``PB_DONE`` serves the access in f1 like a finished fill
+- A buffer in ``FB_DONE`` serves the access in f1 like a finished fill
   buffer. Once taken, the buffer writes its line into the cache by the same
   path and rules as a fill buffer, with eviction report, and is then freed.
 - A buffer still in flight holds the access in ``PART_FILL`` with the
@@ -439,12 +427,14 @@ Assertions
 Two checker modules are bound into the design.
 
 - ``clw_axi_checker`` (in ``clw_icache``): AR stable until accepted, burst
-  constants and alignment, ARID below 4, no ID reused before its last beat,
+  constants and alignment, ARID below 6 and prefetch reads from beat 0, no
+  ID reused before its last beat,
   no ARVALID before ``ifu_init_done``, R beats only for outstanding IDs,
   RLAST on the fourth beat, RREADY high after reset, every outstanding ID
-  owned by a live buffer, allocation of free buffers only, no two live
-  buffers on one line, and line writes only from clean buffers outside a
-  fence.i cycle.
+  owned by a live buffer, allocation of free buffers only (or of a finished
+  prefetch buffer that no demand access took), no two live buffers on one
+  line, and line writes only from clean buffers outside a fence.i cycle, and
+  from a prefetch buffer only once a demand access took it.
 - ``clw_ptw_checker`` (in ``clw_itlb``): at most one request outstanding,
   responses only when one is outstanding, request stable until accepted,
   no request before ``ifu_init_done``, and requests only in Sv39 or Sv48.
@@ -499,9 +489,33 @@ may hold and check the number of walks after every block.
    * - ``itlb_response_after_flush``
      - a walk answered after an exception flush fills the ITLB, and one
        answered after sfence.vma or a satp write does not
+   * - ``icache_prefetch_hit``
+     - six lines sent while fetch waits get exactly two prefetch reads. No
+       line is read twice, every prefetched line is taken, and a second pass
+       hits in the cache
+   * - ``icache_prefetch_join``
+     - demand accesses sent 0 to 24 cycles after a prefetch read was issued
+       wait for it and issue no read of their own
+   * - ``icache_prefetch_error``
+     - a prefetch read that fails, once complete and once in flight under a
+       waiting access, is not reported, and the line is read again
+   * - ``icache_prefetch_fence_done``
+     - fence.i with two completed prefetch buffers, after which both lines
+       are read again with new bytes (design review row 14)
+   * - ``icache_prefetch_fence_flight``
+     - fence.i with both prefetch reads outstanding and new prefetches
+       waiting for their IDs, then new bytes (design review row 10)
+   * - ``icache_prefetch_flush``
+     - one and two flushes while a prefetch read is in flight, the read
+       returning afterwards and serving the line without a new read
+   * - ``icache_prefetch_probe``
+     - no walk and no prefetch read for a page missing from the ITLB or
+       without execute permission, and prefetch reads for a page present
    * - ``icache_random_bare``, ``_sv39``, ``_sv48``
      - 15,000 random blocks each with random backpressure, mispredicts,
-       early redirects, fence.i, sfence.vma, satp writes and flushes
+       early redirects, fence.i, sfence.vma, satp writes and flushes, with
+       the FTQ model also offering its blocks for prefetch and holding
+       fetch back at random
    * - ``icache_random_reset``
      - the same traffic with resets in mid-traffic and fetch in the first
        cycle after reset
@@ -509,11 +523,17 @@ may hold and check the number of walks after every block.
 Every accepted block must be delivered within 400 cycles unless a kill or
 redirect drops it first. Without this bound a block that never completes
 would be hidden by the next kill. In phases without a reset, the number of
-``perf_icache_miss`` pulses must equal the number of bursts and the number of
+``perf_icache_miss`` pulses must equal the number of demand bursts (IDs 0 to
+3) and the number of
 ``perf_itlb_miss`` pulses the number of walks. The random phases also count
 cover points (buffer hits, joins of a fill in flight, all buffers busy, ITLB
 replays, extra accesses, fence.i and kills with fills in flight, a full
-return queue) and fail if any stays at zero.
+return queue, and for prefetch buffers serves, joins, a failed read under a
+waiting access, reuse of a released buffer, a probe and a demand miss on one
+line in one cycle, and fence.i with a prefetch read due or complete) and fail
+if any stays at zero. In the random phases some lines fail on prefetch reads
+only, so a fault on them can only come from a reported prefetch error, and
+the AXI model fails any AR whose ID still has beats due.
 
 Every case passed with seeds 1 to 8 and 11 to 14. Ten one-line faults were
 put into copies of the RTL by hand (no poison at fence.i, line write in the

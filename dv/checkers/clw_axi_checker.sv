@@ -1,9 +1,12 @@
-// Assertions on the I-cache AXI4 read port and its fill buffers.
+// Assertions on the I-cache AXI4 read port and its fill and prefetch buffers.
 module clw_axi_checker
   import clw_pkg::*;
 #(
     parameter  int unsigned FILL_BUFFERS    = 4,
+    parameter  int unsigned BUFFERS         = 6,
     localparam int unsigned FB_IDX_WIDTH    = $clog2(FILL_BUFFERS),
+    localparam int unsigned BUF_IDX_WIDTH   = $clog2(BUFFERS),
+    localparam int unsigned PB_IDX_WIDTH    = $clog2(BUFFERS - FILL_BUFFERS),
     localparam int unsigned LINE_ADDR_WIDTH = PA_WIDTH - 6
 ) (
     input logic clk,
@@ -25,13 +28,15 @@ module clw_axi_checker
 
     input logic                                         fill_alloc_valid,
     input logic [FB_IDX_WIDTH-1:0]                      fill_alloc_idx,
-    input logic [FILL_BUFFERS-1:0]                      fb_valid,
-    input logic [FILL_BUFFERS-1:0]                      fb_done,
-    input logic [FILL_BUFFERS-1:0]                      fb_poison,
-    input logic [FILL_BUFFERS-1:0]                      fb_error,
-    input logic [FILL_BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fb_line,
+    input logic [BUFFERS-1:0]                           buf_alloc,
+    input logic [BUFFERS-1:0]                           fb_valid,
+    input logic [BUFFERS-1:0]                           fb_done,
+    input logic [BUFFERS-1:0]                           fb_poison,
+    input logic [BUFFERS-1:0]                           fb_error,
+    input logic [BUFFERS-1:0][LINE_ADDR_WIDTH-1:0]      fb_line,
+    input logic [BUFFERS-FILL_BUFFERS-1:0]              prefetch_taken,
     input logic                                         write_now,
-    input logic [FB_IDX_WIDTH-1:0]                      write_idx
+    input logic [BUF_IDX_WIDTH-1:0]                     write_idx
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_WIDTH;
@@ -85,10 +90,15 @@ module clw_axi_checker
       && axi_araddr[3:0] == 4'd0)
   else $error("AR is not a wrapping 4-beat burst of 16 bytes");
 
-  ar_fill_id :
+  ar_buffer_id :
   assert property (@(posedge clk) disable iff (!active_q)
-      axi_arvalid |-> 32'(axi_arid) < FILL_BUFFERS)
-  else $error("ARID %0d is not a fill buffer", axi_arid);
+      axi_arvalid |-> 32'(axi_arid) < BUFFERS)
+  else $error("ARID %0d is not a fill or prefetch buffer", axi_arid);
+
+  ar_prefetch_beat :
+  assert property (@(posedge clk) disable iff (!active_q)
+      axi_arvalid && 32'(axi_arid) >= FILL_BUFFERS |-> axi_araddr[5:4] == 2'd0)
+  else $error("prefetch read does not start at beat 0");
 
   ar_id_free :
   assert property (@(posedge clk) disable iff (!active_q) axi_arvalid |-> !outstanding_q[axi_arid])
@@ -100,8 +110,9 @@ module clw_axi_checker
 
   ar_buffer_owner :
   assert property (@(posedge clk) disable iff (!active_q)
-      axi_arvalid |-> fb_valid[axi_arid[FB_IDX_WIDTH-1:0]] && !fb_done[axi_arid[FB_IDX_WIDTH-1:0]]
-      && fb_line[axi_arid[FB_IDX_WIDTH-1:0]] == axi_araddr[PA_WIDTH-1:6])
+      axi_arvalid |-> fb_valid[axi_arid[BUF_IDX_WIDTH-1:0]]
+      && !fb_done[axi_arid[BUF_IDX_WIDTH-1:0]]
+      && fb_line[axi_arid[BUF_IDX_WIDTH-1:0]] == axi_araddr[PA_WIDTH-1:6])
   else $error("AR for a buffer that does not own it");
 
   // R CHANNEL
@@ -118,18 +129,36 @@ module clw_axi_checker
       axi_rvalid |-> axi_rlast == (beats_q[axi_rid] == 2'd3))
   else $error("RLAST does not mark the fourth beat");
 
-  // FILL BUFFER OWNERSHIP
-  for (genvar k = 0; k < FILL_BUFFERS; k++) begin : g_buffer
+  // BUFFER OWNERSHIP
+  // A prefetch buffer may be reused from FB_DONE, never while beats are due.
+  for (genvar k = 0; k < BUFFERS; k++) begin : g_buffer
     owner_in_flight :
     assert property (@(posedge clk) disable iff (!active_q)
         outstanding_q[k] |-> fb_valid[k] && !fb_done[k])
     else $error("buffer %0d released or done with beats outstanding", k);
+
+    alloc_idle :
+    assert property (@(posedge clk) disable iff (!active_q)
+        buf_alloc[k] |-> !fb_valid[k] || (k >= FILL_BUFFERS && fb_done[k]))
+    else $error("buffer %0d allocated while its read is in flight", k);
+  end
+
+  for (genvar k = FILL_BUFFERS; k < BUFFERS; k++) begin : g_prefetch
+    reuse_untaken :
+    assert property (@(posedge clk) disable iff (!active_q)
+        buf_alloc[k] && fb_valid[k] |-> !prefetch_taken[k-FILL_BUFFERS])
+    else $error("prefetch buffer %0d reused after a demand access took it", k);
   end
 
   alloc_free :
   assert property (@(posedge clk) disable iff (!active_q)
-      fill_alloc_valid |-> !fb_valid[fill_alloc_idx])
+      fill_alloc_valid |-> !fb_valid[BUF_IDX_WIDTH'(fill_alloc_idx)])
   else $error("fill buffer %0d allocated while busy", fill_alloc_idx);
+
+  write_prefetch_taken :
+  assert property (@(posedge clk) disable iff (!active_q)
+      write_now && 32'(write_idx) >= FILL_BUFFERS |-> prefetch_taken[PB_IDX_WIDTH'(write_idx - BUF_IDX_WIDTH'(FILL_BUFFERS))])
+  else $error("prefetch buffer written into the cache without a demand access");
 
 
   write_clean :
@@ -137,11 +166,14 @@ module clw_axi_checker
       write_now |-> fb_done[write_idx] && !fb_poison[write_idx] && !fb_error[write_idx] && !fence_i)
   else $error("line written from a poisoned, failed or unfinished buffer");
 
-  for (genvar a = 0; a < FILL_BUFFERS; a++) begin : g_pair
-    for (genvar b = a + 1; b < FILL_BUFFERS; b++) begin : g_other
+  // An erroneous prefetch buffer is no longer matched, so a demand fill of
+  // its line may be allocated beside it.
+  for (genvar a = 0; a < BUFFERS; a++) begin : g_pair
+    for (genvar b = a + 1; b < BUFFERS; b++) begin : g_other
       line_unique :
       assert property (@(posedge clk) disable iff (!active_q)
           !(fb_valid[a] && fb_valid[b] && !fb_poison[a] && !fb_poison[b]
+          && !(a >= FILL_BUFFERS && fb_error[a]) && !(b >= FILL_BUFFERS && fb_error[b])
           && fb_line[a] == fb_line[b]))
       else $error("buffers %0d and %0d fill the same line", a, b);
     end
@@ -150,7 +182,8 @@ module clw_axi_checker
 endmodule
 
 bind clw_icache clw_axi_checker #(
-    .FILL_BUFFERS(FILL_BUFFERS)
+    .FILL_BUFFERS(FILL_BUFFERS),
+    .BUFFERS     (BUFFERS)
 ) u_axi_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -169,11 +202,13 @@ bind clw_icache clw_axi_checker #(
     .axi_rlast       (axi_rlast),
     .fill_alloc_valid(fill_alloc_valid),
     .fill_alloc_idx  (fill_alloc_idx),
+    .buf_alloc       (buf_alloc),
     .fb_valid        (fb_valid),
     .fb_done         (fb_done),
     .fb_poison       (fb_poison),
     .fb_error        (fb_error),
     .fb_line         (fb_line),
+    .prefetch_taken  (prefetch_taken),
     .write_now       (write_now),
     .write_idx       (write_idx)
 );

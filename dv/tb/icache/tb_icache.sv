@@ -62,6 +62,16 @@ module tb_icache;
   logic [2:0] icache_uopc_evict_way;
   logic perf_icache_miss;
   logic perf_itlb_miss;
+  logic perf_prefetch_hit;
+
+  logic ftq_icache_prefetch_valid;
+  clw_pc_t ftq_icache_prefetch_pc;
+  clw_ftq_idx_t ftq_icache_prefetch_idx;
+  logic icache_ftq_prefetch_ready;
+  logic icache_itlb_probe_valid_p0;
+  clw_pc_t icache_itlb_probe_vaddr_p0;
+  logic itlb_icache_probe_hit_p1;
+  logic [PA_WIDTH-13:0] itlb_icache_probe_ppn_p1;
 
   // DUT
   clw_itlb u_itlb (
@@ -80,6 +90,10 @@ module tb_icache;
       .itlb_icache_exc_valid_f1(itlb_icache_exc_valid_f1),
       .itlb_icache_exc_cause_f1(itlb_icache_exc_cause_f1),
       .itlb_icache_busy        (itlb_icache_busy),
+      .icache_itlb_probe_valid_p0(icache_itlb_probe_valid_p0),
+      .icache_itlb_probe_vaddr_p0(icache_itlb_probe_vaddr_p0),
+      .itlb_icache_probe_hit_p1(itlb_icache_probe_hit_p1),
+      .itlb_icache_probe_ppn_p1(itlb_icache_probe_ppn_p1),
       .ptw_req_valid           (ptw_req_valid),
       .ptw_req_ready           (ptw_req_ready),
       .ptw_req                 (ptw_req),
@@ -99,6 +113,10 @@ module tb_icache;
       .ftq_fetch_valid         (ftq_fetch_valid),
       .ftq_fetch_block         (ftq_fetch_block),
       .fetch_ftq_ready         (fetch_ftq_ready),
+      .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_pc  (ftq_icache_prefetch_pc),
+      .ftq_icache_prefetch_idx (ftq_icache_prefetch_idx),
+      .icache_ftq_prefetch_ready(icache_ftq_prefetch_ready),
       .icache_pd_valid         (icache_pd_valid),
       .icache_pd_block         (icache_pd_block),
       .pd_icache_ready         (pd_icache_ready),
@@ -109,6 +127,10 @@ module tb_icache;
       .itlb_icache_exc_valid_f1(itlb_icache_exc_valid_f1),
       .itlb_icache_exc_cause_f1(itlb_icache_exc_cause_f1),
       .itlb_icache_busy        (itlb_icache_busy),
+      .icache_itlb_probe_valid_p0(icache_itlb_probe_valid_p0),
+      .icache_itlb_probe_vaddr_p0(icache_itlb_probe_vaddr_p0),
+      .itlb_icache_probe_hit_p1(itlb_icache_probe_hit_p1),
+      .itlb_icache_probe_ppn_p1(itlb_icache_probe_ppn_p1),
       .axi_arvalid             (axi_arvalid),
       .axi_arready             (axi_arready),
       .axi_arid                (axi_arid),
@@ -125,7 +147,8 @@ module tb_icache;
       .icache_uopc_evict_valid (icache_uopc_evict_valid),
       .icache_uopc_evict_set   (icache_uopc_evict_set),
       .icache_uopc_evict_way   (icache_uopc_evict_way),
-      .perf_icache_miss        (perf_icache_miss)
+      .perf_icache_miss        (perf_icache_miss),
+      .perf_prefetch_hit       (perf_prefetch_hit)
   );
 
   // TEST SETTINGS
@@ -141,6 +164,10 @@ module tb_icache;
   int unsigned ptw_delay_max = 8;
   int unsigned pd_ready_percent = 85;
   logic axi_eager = 1'b0;  // AR always ready and no gaps between beats
+  logic prefetch_on = 1'b0;  // the FTQ model offers blocks on the prefetch port
+  logic hold_fetch = 1'b0;  // the FTQ model offers nothing on the fetch port
+  logic prefetch_errors = 1'b0;  // prefetch reads of some lines fail
+  clw_paddr_t prefetch_error_addr = '1;  // one more line whose prefetch reads fail
   mapping_t mappings[$];
   logic trace = 1'b0;
 
@@ -305,7 +332,19 @@ module tb_icache;
 
   burst_t bursts[$];
   int unsigned ar_count = 0;
+  int unsigned demand_ar_count = 0;
+  int unsigned prefetch_ar_count = 0;
   int unsigned error_fills = 0;
+  int unsigned prefetch_error_fills = 0;
+  time last_beat_time[8];
+
+  // Prefetch reads of these lines fail and demand reads do not, so a fault
+  // on one of them can only come from a reported prefetch error.
+  function automatic logic prefetch_error_line(clw_paddr_t pa);
+    return (prefetch_errors && mix({22'b0, pa[PA_WIDTH-1:6]} ^ 64'h3c) % 5 == 0 && !error_line(
+        pa, errors_enabled
+    )) || pa[PA_WIDTH-1:6] == prefetch_error_addr[PA_WIDTH-1:6];
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,7 +363,20 @@ module tb_icache;
         burst.id = axi_arid;
         burst.addr = axi_araddr;
         burst.generation = mem_generation;
+        foreach (bursts[i]) begin
+          if (bursts[i].id == axi_arid) error($sformatf("ARID %0d reused before its last beat", axi_arid));
+        end
+        if (axi_arid > 3'd5) error($sformatf("ARID %0d names no buffer", axi_arid));
         burst.error_beat = error_line(axi_araddr, errors_enabled) ? int'($urandom_range(3)) : -1;
+        if (axi_arid >= 3'd4) begin
+          prefetch_ar_count++;
+          if (burst.error_beat < 0 && prefetch_error_line(axi_araddr)) begin
+            burst.error_beat = int'($urandom_range(3));
+            prefetch_error_fills++;
+          end
+        end else begin
+          demand_ar_count++;
+        end
         burst.delay = $urandom_range(axi_delay_max, axi_delay_min);
         burst.sent = 0;
         if (burst.error_beat >= 0) error_fills++;
@@ -354,7 +406,10 @@ module tb_icache;
           axi_rresp <= (int'(bursts[pick].sent) == bursts[pick].error_beat) ? 2'b10 : 2'b00;
           axi_rlast <= bursts[pick].sent == 3;
           bursts[pick].sent++;
-          if (bursts[pick].sent == 4) bursts.delete(pick);
+          if (bursts[pick].sent == 4) begin
+            last_beat_time[bursts[pick].id] = $time;
+            bursts.delete(pick);
+          end
         end
       end
     end
@@ -368,6 +423,8 @@ module tb_icache;
   int unsigned faults_delivered = 0;
   int unsigned next_fields_checked = 0;
   logic halted = 1'b0;
+  int unsigned prefetch_pos = 0;  // first block of ftq_q not yet taken by prefetch
+  int unsigned prefetch_taken = 0;
   int unsigned head_age = 0;  // cycles the oldest accepted block has waited
   int unsigned head_age_max = 0;
 
@@ -480,17 +537,28 @@ module tb_icache;
     if (!rst_n) begin
       ftq_fetch_valid <= 1'b0;
       ftq_fetch_block <= '0;
+      ftq_icache_prefetch_valid <= 1'b0;
+      ftq_icache_prefetch_pc <= '0;
+      ftq_icache_prefetch_idx <= '0;
       pd_icache_ready <= 1'b0;
       ftq_q.delete();
       expect_q.delete();
+      prefetch_pos = 0;
       halted = 1'b0;
     end else begin
       logic drop;
       drop = rec_ifu_kill || rec_ifu_redirect.valid;
 
+      if (ftq_icache_prefetch_valid && icache_ftq_prefetch_ready) begin
+        if (drop) error("prefetch block taken in a kill or redirect cycle");
+        prefetch_pos++;
+        prefetch_taken++;
+      end
+
       if (ftq_fetch_valid && fetch_ftq_ready) begin
         if (drop) error("FTQ block taken in a kill or redirect cycle");
         expect_q.push_back(ftq_q.pop_front());
+        if (prefetch_pos > 0) prefetch_pos--;
       end
 
       if (icache_pd_valid && pd_icache_ready && !drop) check_delivery(icache_pd_block);
@@ -502,6 +570,7 @@ module tb_icache;
       if (drop) begin
         ftq_q.delete();
         expect_q.delete();
+        prefetch_pos = 0;
         halted = 1'b0;
       end
 
@@ -512,8 +581,11 @@ module tb_icache;
       if (head_age > head_age_max) head_age_max = head_age;
       if (head_age == 400) error("oldest block not delivered within 400 cycles");
 
-      ftq_fetch_valid <= ftq_q.size() > 0;
+      ftq_fetch_valid <= !hold_fetch && ftq_q.size() > 0;
       ftq_fetch_block <= (ftq_q.size() > 0) ? ftq_q[0] : '0;
+      ftq_icache_prefetch_valid <= prefetch_on && prefetch_pos < ftq_q.size();
+      ftq_icache_prefetch_pc <= (prefetch_pos < ftq_q.size()) ? ftq_q[prefetch_pos].start_pc : '0;
+      ftq_icache_prefetch_idx <= (prefetch_pos < ftq_q.size()) ? ftq_q[prefetch_pos].ftq_idx : '0;
       pd_icache_ready <= $urandom_range(99) < pd_ready_percent;
     end
   end
@@ -596,10 +668,12 @@ module tb_icache;
   int unsigned icache_misses = 0;
   int unsigned itlb_misses = 0;
   int unsigned evictions = 0;
+  int unsigned prefetch_hits = 0;
 
   always @(posedge clk) begin
     cycle++;
     if (perf_icache_miss) icache_misses++;
+    if (perf_prefetch_hit) prefetch_hits++;
     if (perf_itlb_miss) itlb_misses++;
     if (icache_uopc_evict_valid) evictions++;
   end
@@ -634,6 +708,15 @@ module tb_icache;
   int unsigned cover_kill_fill = 0;  // kill with a fill buffer in use
   int unsigned cover_rq_full = 0;
   int unsigned cover_extra_replay = 0;  // a replay waits behind an extra access
+  int unsigned cover_pf_alloc = 0;
+  int unsigned cover_pf_serve = 0;  // f1 takes a finished prefetch buffer
+  int unsigned cover_pf_join = 0;  // f1 waits on a prefetch in flight
+  int unsigned cover_pf_error_replay = 0;  // a waiting access sees a failed prefetch
+  int unsigned cover_pf_reuse = 0;  // a released finished buffer is reused
+  int unsigned cover_pf_race = 0;  // p1 and f1 miss on one line in one cycle
+  int unsigned cover_pf_fence_flight = 0;  // fence.i with a prefetch read due
+  int unsigned cover_pf_fence_done = 0;  // fence.i with a finished prefetch buffer
+  int unsigned cover_pf_fence_write = 0;  // fence.i drops a prefetch line write
 
   always @(posedge clk) begin
     if (rst_n && u_icache.f1_live && !itlb_icache_miss_f1 && !itlb_icache_exc_valid_f1 && !u_icache.f1_hit) begin
@@ -651,6 +734,23 @@ module tb_icache;
     if (rst_n && rec_ifu_kill && |u_icache.fb_valid) cover_kill_fill++;
     if (rst_n && u_icache.rq_count_q == 4'd8) cover_rq_full++;
     if (rst_n && u_icache.extra_go && u_icache.replay_found) cover_extra_replay++;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (!rst_n) continue;
+      if (u_icache.prefetch_alloc[k]) cover_pf_alloc++;
+      if (u_icache.prefetch_alloc[k] && u_icache.fb_valid[4+k]) cover_pf_reuse++;
+      if (u_icache.f1_take[k] && u_icache.fb_done[4+k]) cover_pf_serve++;
+      if (u_icache.f1_take[k] && !u_icache.fb_done[4+k]) cover_pf_join++;
+      if (u_icache.fb_done[4+k] && u_icache.fb_error[4+k] && u_icache.prefetch_taken[k])
+        cover_pf_error_replay++;
+      if (u_icache.fence_i && u_icache.fb_valid[4+k] && !u_icache.fb_done[4+k])
+        cover_pf_fence_flight++;
+      if (u_icache.fence_i && u_icache.fb_done[4+k]) cover_pf_fence_done++;
+    end
+    if (rst_n && u_icache.fence_i && u_icache.write_found && u_icache.write_idx >= 3'd4)
+      cover_pf_fence_write++;
+    if (rst_n && u_icache.u_prefetch.p1_valid_q && u_icache.fill_alloc_valid
+        && u_icache.fill_alloc_line == u_icache.u_prefetch.p1_line)
+      cover_pf_race++;
   end
 
   // TEST STEPS
@@ -1101,6 +1201,267 @@ module tb_icache;
     end_case("icache_fill_buffer_serve");
   endtask
 
+  // PREFETCH CASES
+  // Blocks on distinct lines of a fresh region, all sent before fetch is let go.
+  task automatic send_lines(clw_pc_t base, int unsigned lines);
+    for (int unsigned l = 0; l < lines; l++) begin
+      send_block(base + 64'(l * 64) + 64'(2 * $urandom_range(15)), 5'd15);
+    end
+  endtask
+
+  task automatic wait_reads();
+    for (int unsigned guard = 0; guard < 400 && bursts.size() != 0; guard++) @(posedge clk);
+    if (bursts.size() != 0) error("reads still in flight after 400 cycles");
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_prefetch_reads(int unsigned count);
+    int unsigned guard;
+    guard = 0;
+    while (prefetch_ar_count < count && guard < 400) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (prefetch_ar_count < count) error("expected prefetch read was not issued");
+  endtask
+
+  task automatic prefetch_start(string name);
+    start_case(name);
+    clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    prefetch_on = 1'b1;
+    axi_delay_min = 0;
+    axi_delay_max = 8;
+  endtask
+
+  task automatic prefetch_end(string name);
+    hold_fetch = 1'b0;
+    wait_idle();
+    axi_delay_min = 0;
+    axi_delay_max = 8;
+    prefetch_error_addr = '1;
+    prefetch_on = 1'b0;
+    end_case(name);
+  endtask
+
+  // Lines read ahead while fetch waits are delivered from the prefetch
+  // buffers, moved into the cache, and never read twice.
+  task automatic case_prefetch_hit();
+    int unsigned demand;
+    int unsigned prefetched;
+    int unsigned hits;
+    clw_pc_t base;
+    prefetch_start("icache_prefetch_hit");
+    base = 64'h0000_0000_0050_0000;
+    demand = demand_ar_count;
+    prefetched = prefetch_ar_count;
+    hits = prefetch_hits;
+    hold_fetch = 1'b1;
+    send_lines(base, 6);
+    wait_prefetch_reads(prefetched + 2);
+    wait_reads();
+    if (prefetch_ar_count - prefetched != 2) begin
+      error($sformatf("%0d prefetch reads with both buffers full, want 2",
+                      prefetch_ar_count - prefetched));
+    end
+    hold_fetch = 1'b0;
+    wait_idle();
+    if (demand_ar_count - demand + prefetch_ar_count - prefetched != 6) begin
+      error($sformatf("6 lines took %0d demand and %0d prefetch reads", demand_ar_count - demand,
+                      prefetch_ar_count - prefetched));
+    end
+    if (prefetch_hits - hits != prefetch_ar_count - prefetched) begin
+      error($sformatf("%0d prefetch hits for %0d prefetched lines", prefetch_hits - hits,
+                      prefetch_ar_count - prefetched));
+    end
+    demand = demand_ar_count;
+    prefetched = prefetch_ar_count;
+    send_lines(base, 6);
+    wait_idle();
+    if (demand_ar_count != demand || prefetch_ar_count != prefetched) begin
+      error("lines taken from prefetch buffers were not moved into the cache");
+    end
+    prefetch_end("icache_prefetch_hit");
+  endtask
+
+  // A demand miss on a line whose prefetch is in flight waits for that read.
+  task automatic case_prefetch_join();
+    int unsigned demand;
+    int unsigned hits;
+    prefetch_start("icache_prefetch_join");
+    axi_delay_min = 40;
+    axi_delay_max = 50;
+    demand = demand_ar_count;
+    hits = prefetch_hits;
+    for (int unsigned l = 0; l < 4; l++) begin
+      hold_fetch = 1'b1;
+      send_lines(64'h0000_0000_0051_0000 + 64'(l * 256), 1);
+      wait_prefetch_reads(prefetch_ar_count + 1);
+      repeat (l * 8) @(posedge clk);
+      if (bursts.size() == 0) error("prefetch returned before the demand access, case is void");
+      hold_fetch = 1'b0;
+      wait_idle();
+    end
+    if (demand_ar_count != demand) error("demand read issued for a line being prefetched");
+    if (prefetch_hits - hits != 4) error($sformatf("%0d prefetch hits, want 4", prefetch_hits - hits));
+    prefetch_end("icache_prefetch_join");
+  endtask
+
+  // Prefetch reads that fail are never reported. The demand access reads the
+  // line again, once after the failed read completed and once while it was
+  // still in flight.
+  task automatic case_prefetch_error();
+    int unsigned demand;
+    int unsigned faults;
+    clw_pc_t pc;
+    prefetch_start("icache_prefetch_error");
+    faults = faults_delivered;
+    for (int unsigned variant = 0; variant < 2; variant++) begin
+      pc = 64'h0000_0000_0052_0000 + 64'(variant * 64);
+      prefetch_error_addr = pc[47:0];
+      axi_delay_min = variant == 0 ? 0 : 40;
+      axi_delay_max = variant == 0 ? 4 : 50;
+      demand = demand_ar_count;
+      hold_fetch = 1'b1;
+      send_block(pc, 5'd15);
+      wait_prefetch_reads(prefetch_ar_count + 1);
+      if (variant == 0) wait_reads();
+      hold_fetch = 1'b0;
+      wait_idle();
+      if (demand_ar_count != demand + 1) error("line with a failed prefetch was not read again");
+      if (faults_delivered != faults) error("a failed prefetch read was reported");
+    end
+    prefetch_end("icache_prefetch_error");
+  endtask
+
+  // Design review row 14: a completed prefetch buffer survives no fence.i.
+  task automatic case_prefetch_fence_done();
+    int unsigned demand;
+    int unsigned hits;
+    clw_pc_t base;
+    prefetch_start("icache_prefetch_fence_done");
+    base = 64'h0000_0000_0053_0000;
+    hold_fetch = 1'b1;
+    send_lines(base, 2);
+    wait_prefetch_reads(prefetch_ar_count + 2);
+    wait_reads();
+    do_flush(FLUSH_FENCE_I, PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    demand = demand_ar_count;
+    hits = prefetch_hits;
+    prefetch_on = 1'b0;
+    hold_fetch = 1'b0;
+    send_lines(base, 2);
+    wait_idle();
+    if (demand_ar_count - demand != 2) error("line prefetched before fence.i was not read again");
+    if (prefetch_hits != hits) error("prefetch buffer used after fence.i");
+    prefetch_end("icache_prefetch_fence_done");
+  endtask
+
+  // Design review row 10: fence.i with both prefetch reads outstanding. New
+  // prefetches must wait for the old last beats before their IDs are reused.
+  task automatic case_prefetch_fence_flight();
+    int unsigned prefetched;
+    time fence_time;
+    clw_pc_t base;
+    prefetch_start("icache_prefetch_fence_flight");
+    base = 64'h0000_0000_0054_0000;
+    axi_delay_min = 60;
+    axi_delay_max = 80;
+    hold_fetch = 1'b1;
+    send_lines(base, 2);
+    wait_prefetch_reads(prefetch_ar_count + 2);
+    do_flush(FLUSH_FENCE_I, PRIV_M, satp_of(SATP_MODE_BARE, 0));
+    fence_time = $time;
+    if (bursts.size() != 2) error("prefetch reads returned before the fence.i, case is void");
+    axi_delay_min = 0;
+    axi_delay_max = 4;
+    prefetched = prefetch_ar_count;
+    send_lines(base, 2);
+    send_lines(base + 64'h100, 2);
+    // The model fails any AR whose ID still has beats due.
+    wait_prefetch_reads(prefetched + 2);
+    if (last_beat_time[4] < fence_time || last_beat_time[5] < fence_time) begin
+      error("poisoned reads did not complete");
+    end
+    hold_fetch = 1'b0;
+    wait_idle();
+    prefetch_end("icache_prefetch_fence_flight");
+  endtask
+
+  // A flush, or two, while a prefetch read is in flight. The read completes
+  // into its buffer and serves the line afterwards.
+  task automatic case_prefetch_flush();
+    int unsigned demand;
+    int unsigned hits;
+    clw_pc_t pc;
+    prefetch_start("icache_prefetch_flush");
+    for (int unsigned flushes = 1; flushes <= 2; flushes++) begin
+      pc = 64'h0000_0000_0055_0000 + 64'(flushes * 64);
+      axi_delay_min = 40;
+      axi_delay_max = 50;
+      hold_fetch = 1'b1;
+      send_block(pc, 5'd15);
+      wait_prefetch_reads(prefetch_ar_count + 1);
+      repeat (flushes) do_flush(FLUSH_EXCEPTION, PRIV_M, satp_of(SATP_MODE_BARE, 0));
+      if (bursts.size() == 0) error("prefetch returned before the flush, case is void");
+      wait_reads();
+      demand = demand_ar_count;
+      hits = prefetch_hits;
+      axi_delay_min = 0;
+      axi_delay_max = 8;
+      hold_fetch = 1'b0;
+      send_block(pc, 5'd15);
+      wait_idle();
+      if (demand_ar_count != demand) error("line prefetched before the flush was read again");
+      if (prefetch_hits != hits + 1) error("line prefetched before the flush was not used");
+    end
+    prefetch_end("icache_prefetch_flush");
+  endtask
+
+  // The probe never walks and never faults. Pages missing from the ITLB and
+  // pages without execute permission get no prefetch.
+  task automatic case_prefetch_probe();
+    clw_satp_t satp;
+    int unsigned walks;
+    int unsigned prefetched;
+    start_case("icache_prefetch_probe");
+    tlb_model_enabled = 1'b1;
+    satp = satp_of(SATP_MODE_SV39, 16'd7);
+    clean_start(PRIV_U, satp);
+    prefetch_on = 1'b1;
+    add_mapping(SATP_MODE_SV39, 7, 64'h0000_0000_6000_0000, 0, 44'h0_0000_6100, 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 7, 64'h0000_0000_6000_1000, 0, 44'h0_0000_6101, 0, 1, 0, 1);
+    walks = walk_count;
+    prefetched = prefetch_ar_count;
+    hold_fetch = 1'b1;
+    send_lines(64'h0000_0000_6000_0000, 2);
+    send_lines(64'h0000_0000_6000_1000, 2);
+    repeat (100) @(posedge clk);
+    if (walk_count != walks) error("prefetch probe started a walk");
+    if (prefetch_ar_count != prefetched) error("prefetch read without a translation");
+    hold_fetch = 1'b0;
+    wait_idle();
+    if (walk_count - walks != 2) error($sformatf("%0d walks, want 2", walk_count - walks));
+    // Both pages are in the ITLB now, the second without execute permission.
+    prefetched = prefetch_ar_count;
+    walks = walk_count;
+    hold_fetch = 1'b1;
+    send_lines(64'h0000_0000_6000_0100, 2);
+    wait_prefetch_reads(prefetched + 2);
+    hold_fetch = 1'b0;
+    wait_idle();
+    hold_fetch = 1'b1;
+    send_lines(64'h0000_0000_6000_1100, 2);
+    repeat (60) @(posedge clk);
+    if (prefetch_ar_count != prefetched + 2) error("prefetch read for a page that faults");
+    hold_fetch = 1'b0;
+    wait_idle();
+    if (walk_count != walks) error("walk for a page already in the ITLB");
+    tlb_model_enabled = 1'b0;
+    mappings.delete();
+    prefetch_on = 1'b0;
+    end_case("icache_prefetch_probe");
+  endtask
+
   // RANDOM TRAFFIC
   clw_pc_t pool[$];
 
@@ -1195,33 +1556,47 @@ module tb_icache;
     int unsigned ars;
     int unsigned tlb_misses;
     int unsigned walks;
+    int unsigned hold_cycles;
     start_case(name);
+    hold_cycles = 0;
     errors_enabled = 1'b0;
     clean_start(priv, satp);
     errors_enabled = 1'b1;
     build_pool(priv, satp, pages);
     faults = faults_delivered;
     misses = icache_misses;
-    ars = ar_count;
+    ars = demand_ar_count;
     tlb_misses = itlb_misses;
     walks = walk_count;
     target = delivered + blocks;
+    prefetch_on = 1'b1;
+    prefetch_errors = 1'b1;
     while (delivered < target && case_errors == 0) begin
       @(posedge clk);
-      if (ftq_q.size() < 3 && cmd_q.size() == 0 && !halted) random_block();
+      if (hold_cycles > 0) hold_cycles--;
+      else if ($urandom_range(199) == 0) hold_cycles = $urandom_range(60, 5);
+      hold_fetch = hold_cycles > 0;
+      if (ftq_q.size() < (hold_fetch ? 6 : 3) && cmd_q.size() == 0 && !halted) random_block();
       if ($urandom_range(299) == 0 && cmd_q.size() == 0) random_event();
       if (with_resets && $urandom_range(999) == 0 && cmd_q.size() == 0 && !cmd_busy) reset_pulse();
     end
+    hold_cycles = 0;
+    hold_fetch = 1'b0;
     wait_idle();
-    while (|u_icache.fb_valid || walk_busy || walk_seen) @(posedge clk);
+    prefetch_on = 1'b0;
+    while (|u_icache.fb_valid[3:0] || |(u_icache.fb_valid[5:4] & ~u_icache.fb_done[5:4])
+        || walk_busy || walk_seen) begin
+      @(posedge clk);
+    end
     repeat (2) @(posedge clk);
     errors_enabled = 1'b0;
+    prefetch_errors = 1'b0;
     $display("%s: %0d blocks, %0d faults", name, blocks, faults_delivered - faults);
     // A reset can drop a miss before its request leaves, so the counts are
     // compared only in phases without one.
-    if (!with_resets && icache_misses - misses != ar_count - ars) begin
-      error($sformatf(
-            "%0d I-cache miss pulses for %0d bursts", icache_misses - misses, ar_count - ars));
+    if (!with_resets && icache_misses - misses != demand_ar_count - ars) begin
+      error($sformatf("%0d I-cache miss pulses for %0d demand bursts", icache_misses - misses,
+                      demand_ar_count - ars));
     end
     if (!with_resets && itlb_misses - tlb_misses != walk_count - walks) begin
       error($sformatf(
@@ -1255,6 +1630,13 @@ module tb_icache;
     if (only == "" || only == "asid") case_asid();
     if (only == "" || only == "sfence") case_sfence();
     if (only == "" || only == "late") case_late_response();
+    if (only == "" || only == "pf_hit") case_prefetch_hit();
+    if (only == "" || only == "pf_join") case_prefetch_join();
+    if (only == "" || only == "pf_error") case_prefetch_error();
+    if (only == "" || only == "pf_fence_done") case_prefetch_fence_done();
+    if (only == "" || only == "pf_fence_flight") case_prefetch_fence_flight();
+    if (only == "" || only == "pf_flush") case_prefetch_flush();
+    if (only == "" || only == "pf_probe") case_prefetch_probe();
     if (only == "" || only == "random") begin
       random_phase("icache_random_bare", PRIV_M, satp_of(SATP_MODE_BARE, 0), 15000, 40);
       random_phase("icache_random_sv39", PRIV_U, satp_of(SATP_MODE_SV39, 1), 15000, 40);
@@ -1274,9 +1656,17 @@ module tb_icache;
     $display("icache: cover extra_replay %0d, longest wait of the oldest block %0d cycles",
              cover_extra_replay, head_age_max);
     $display("icache: longest gap between delivered blocks %0d cycles", delivery_gap_max);
+    $display("icache: %0d demand AR, %0d prefetch AR, %0d failed prefetch reads, %0d prefetch hits",
+             demand_ar_count, prefetch_ar_count, prefetch_error_fills, prefetch_hits);
+    $display("icache: cover pf_alloc %0d pf_serve %0d pf_join %0d pf_error_replay %0d pf_reuse %0d",
+             cover_pf_alloc, cover_pf_serve, cover_pf_join, cover_pf_error_replay, cover_pf_reuse);
+    $display("icache: cover pf_race %0d pf_fence_flight %0d pf_fence_done %0d pf_fence_write %0d",
+             cover_pf_race, cover_pf_fence_flight, cover_pf_fence_done, cover_pf_fence_write);
     if (only == "" && (cover_fb_serve == 0 || cover_fb_join == 0 || cover_no_fb == 0
         || cover_tlb_replay == 0 || cover_extra == 0 || cover_fence_fill == 0
-        || cover_kill_fill == 0 || cover_rq_full == 0)) begin
+        || cover_kill_fill == 0 || cover_rq_full == 0 || cover_pf_serve == 0 || cover_pf_join == 0
+        || cover_pf_error_replay == 0 || cover_pf_reuse == 0 || cover_pf_race == 0
+        || cover_pf_fence_flight == 0 || cover_pf_fence_done == 0)) begin
       error("a cover point was never reached");
     end
     if (errors == 0) $display("PASS test_icache");
