@@ -106,7 +106,12 @@ run looks like this::
    * - ``--axi-interleave``
      - beats of different IDs interleave
    * - ``--rresp-error ADDR[:N]``
-     - SLVERR on one random beat of the first N reads of the line at ADDR
+     - SLVERR on one random beat of the first N demand reads (IDs 0 to 3)
+       of the line at ADDR
+   * - ``--rresp-error-prefetch ADDR[:N]``
+     - SLVERR on one random beat of the first N prefetch reads (IDs 4 and
+       5) of the line at ADDR. An access fault on that line fails the run,
+       and so does a run in which no prefetch read took the error
    * - ``--tlb-latency MIN:MAX``, ``--tlb-random``
      - L2 TLB response latency, 5 by default, and random request ready
    * - ``--tlb-access-fault VA[:N]``
@@ -343,6 +348,11 @@ Invariants
    * - mispredict events
      - in a run without a reset, ``perf_mispredict`` pulses once for every
        cycle with a mispredict and no flush, wrong-path ones included
+   * - fetch events
+     - in a run without a reset, ``perf_icache_miss`` pulses once for every
+       demand read (AXI IDs 0 to 3), up to 4 more for fill buffers whose
+       read had not been sent when the run ended, and ``perf_prefetch_hit``
+       pulses no more often than prefetch reads (IDs 4 and 5) were sent
 
 The lockstep model is stepped when an instruction is first delivered, and
 keeps the state after every record that is delivered and not yet retired.
@@ -419,6 +429,9 @@ Figures
        pulse in FTQ order, and those of killed blocks can only add switches
    * - micro-BTB hit rate
      - not observable at the ports or observation points
+   * - I-cache misses
+     - ``perf_icache_miss`` and ``perf_prefetch_hit`` pulses, with the AXI
+       reads of each kind and those that took an error
 
 ``--model-only`` prints the model's instruction, micro-op, block and
 mispredict counts, its conditional MPKI and its fusion and cracking counts.

@@ -13,6 +13,7 @@ fakeregfile_64x64.sv
 fakeregfile_128x64.sv
 clw_itlb.sv
 clw_icache_fill.sv
+clw_icache_prefetch.sv
 clw_icache.sv
 clw_fold.sv
 clw_hist_shift.sv

@@ -49,7 +49,8 @@ module clw_ifu
     output logic perf_itlb_miss,
     output logic perf_mispredict,
     output logic perf_override,
-    output logic perf_early_redirect
+    output logic perf_early_redirect,
+    output logic perf_prefetch_hit
 );
 
   // LINKS BETWEEN UNITS
@@ -71,6 +72,10 @@ module clw_ifu
   logic uopc_icache_valid;
   clw_ftq_fetch_t uopc_icache_block;
   logic icache_uopc_ready;
+  logic ftq_icache_prefetch_valid;
+  clw_pc_t ftq_icache_prefetch_pc;
+  clw_ftq_idx_t ftq_icache_prefetch_idx;
+  logic icache_ftq_prefetch_ready;
   logic icache_pd_valid;
   clw_fetch_block_t icache_pd_block;
   logic pd_icache_ready;
@@ -159,6 +164,10 @@ module clw_ifu
       .ftq_fetch_valid        (ftq_fetch_valid),
       .ftq_fetch_block        (ftq_fetch_block),
       .fetch_ftq_ready        (fetch_ftq_ready),
+      .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_pc (ftq_icache_prefetch_pc),
+      .ftq_icache_prefetch_idx(ftq_icache_prefetch_idx),
+      .icache_ftq_prefetch_ready(icache_ftq_prefetch_ready),
       .resolve                (resolve),
       .retire                 (retire),
       .rec_ftq_hold           (rec_ftq_hold),
@@ -258,6 +267,10 @@ module clw_ifu
   logic itlb_icache_exc_valid_f1;
   clw_exc_cause_e itlb_icache_exc_cause_f1;
   logic itlb_icache_busy;
+  logic icache_itlb_probe_valid_p0;
+  clw_pc_t icache_itlb_probe_vaddr_p0;
+  logic itlb_icache_probe_hit_p1;
+  logic [PA_WIDTH-13:0] itlb_icache_probe_ppn_p1;
   logic dec_icache_stop;
   logic icache_uopc_evict_valid;
   logic [5:0] icache_uopc_evict_set;
@@ -282,6 +295,10 @@ module clw_ifu
       .itlb_icache_exc_valid_f1(itlb_icache_exc_valid_f1),
       .itlb_icache_exc_cause_f1(itlb_icache_exc_cause_f1),
       .itlb_icache_busy        (itlb_icache_busy),
+      .icache_itlb_probe_valid_p0(icache_itlb_probe_valid_p0),
+      .icache_itlb_probe_vaddr_p0(icache_itlb_probe_vaddr_p0),
+      .itlb_icache_probe_hit_p1(itlb_icache_probe_hit_p1),
+      .itlb_icache_probe_ppn_p1(itlb_icache_probe_ppn_p1),
       .ptw_req_valid           (ptw_req_valid),
       .ptw_req_ready           (ptw_req_ready),
       .ptw_req                 (ptw_req),
@@ -300,6 +317,10 @@ module clw_ifu
       .ftq_fetch_valid         (uopc_icache_valid),
       .ftq_fetch_block         (uopc_icache_block),
       .fetch_ftq_ready         (icache_uopc_ready),
+      .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_pc  (ftq_icache_prefetch_pc),
+      .ftq_icache_prefetch_idx (ftq_icache_prefetch_idx),
+      .icache_ftq_prefetch_ready(icache_ftq_prefetch_ready),
       .icache_pd_valid         (icache_pd_valid),
       .icache_pd_block         (icache_pd_block),
       .pd_icache_ready         (pd_icache_ready),
@@ -311,6 +332,10 @@ module clw_ifu
       .itlb_icache_exc_valid_f1(itlb_icache_exc_valid_f1),
       .itlb_icache_exc_cause_f1(itlb_icache_exc_cause_f1),
       .itlb_icache_busy        (itlb_icache_busy),
+      .icache_itlb_probe_valid_p0(icache_itlb_probe_valid_p0),
+      .icache_itlb_probe_vaddr_p0(icache_itlb_probe_vaddr_p0),
+      .itlb_icache_probe_hit_p1(itlb_icache_probe_hit_p1),
+      .itlb_icache_probe_ppn_p1(itlb_icache_probe_ppn_p1),
       .axi_arvalid             (axi_arvalid),
       .axi_arready             (axi_arready),
       .axi_arid                (axi_arid),
@@ -327,7 +352,8 @@ module clw_ifu
       .icache_uopc_evict_valid (icache_uopc_evict_valid),
       .icache_uopc_evict_set   (icache_uopc_evict_set),
       .icache_uopc_evict_way   (icache_uopc_evict_way),
-      .perf_icache_miss        (perf_icache_miss)
+      .perf_icache_miss        (perf_icache_miss),
+      .perf_prefetch_hit       (perf_prefetch_hit)
   );
 
   // PREDECODE AND DECODE

@@ -21,6 +21,10 @@ void AxiModel::accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t
     failures_.report(cycle, "ARID %u reused before its last beat", id);
     return;
   }
+  if (id >= kBufferIds) {
+    failures_.report(cycle, "ARID %u names no fill or prefetch buffer", id);
+  }
+  const bool prefetch = id >= kFillIds;
 
   Burst entry;
   entry.ready_cycle = cycle + random_.range(settings_.latency_min, settings_.latency_max);
@@ -30,13 +34,19 @@ void AxiModel::accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t
   for (int byte = 0; byte < 64; ++byte) {
     entry.bytes[byte] = memory_.read8(entry.line + byte);
   }
-  auto error = error_lines_.find(entry.line);
-  if (!entry.decode_error && error != error_lines_.end() && error->second > 0) {
+  auto& injected = prefetch ? prefetch_error_lines_ : error_lines_;
+  auto error = injected.find(entry.line);
+  if (!entry.decode_error && error != injected.end() && error->second > 0) {
     entry.error_beat = static_cast<int>(random_.below(4));
     --error->second;
-    ++failed_lines_[entry.line];
     ++error_reads_;
+    if (prefetch) {
+      ++prefetch_error_reads_;
+    } else {
+      ++failed_lines_[entry.line];
+    }
   }
+  prefetch_reads_ += prefetch;
   memory_.mark_fetched(entry.line);
   bursts_[id] = entry;
   ++reads_;

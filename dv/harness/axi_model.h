@@ -32,12 +32,19 @@ class AxiModel {
   static constexpr uint32_t kOkay = 0;
   static constexpr uint32_t kSlverr = 2;
   static constexpr uint32_t kDecerr = 3;
+  static constexpr uint32_t kFillIds = 4;      // demand fill buffers, IDs 0 to 3
+  static constexpr uint32_t kBufferIds = 6;    // prefetch buffers are IDs 4 and 5
 
   AxiModel(MemoryModel& memory, Random& random, Failures& failures, const AxiSettings& settings)
       : memory_(memory), random_(random), failures_(failures), settings_(settings) {}
 
   void reset();
+  // Errors on demand reads may be reported as access faults. Errors on
+  // prefetch reads never may, so they leave no mark in failed_lines_.
   void inject_error(uint64_t line_address, uint32_t count) { error_lines_[line_address & ~uint64_t{63}] += count; }
+  void inject_prefetch_error(uint64_t line_address, uint32_t count) {
+    prefetch_error_lines_[line_address & ~uint64_t{63}] += count;
+  }
 
   // Inputs of the coming clock edge
   bool arready();
@@ -50,6 +57,8 @@ class AxiModel {
   bool busy() const { return !bursts_.empty(); }
   uint64_t reads() const { return reads_; }
   uint64_t error_reads() const { return error_reads_; }
+  uint64_t prefetch_reads() const { return prefetch_reads_; }
+  uint64_t prefetch_error_reads() const { return prefetch_error_reads_; }
   bool line_failed(uint64_t line_address) const { return failed_lines_.count(line_address & ~uint64_t{63}) != 0; }
 
  private:
@@ -69,6 +78,7 @@ class AxiModel {
   AxiSettings settings_;
   std::map<uint32_t, Burst> bursts_;  // by ID
   std::map<uint64_t, uint32_t> error_lines_;
+  std::map<uint64_t, uint32_t> prefetch_error_lines_;
   std::map<uint64_t, uint32_t> failed_lines_;
   bool ready_this_cycle_ = false;
   AxiBeat beat_;
@@ -76,6 +86,8 @@ class AxiModel {
   bool have_current_ = false;
   uint64_t reads_ = 0;
   uint64_t error_reads_ = 0;
+  uint64_t prefetch_reads_ = 0;
+  uint64_t prefetch_error_reads_ = 0;
 };
 
 #endif

@@ -76,7 +76,8 @@ module clw_tb_top
     output logic perf_itlb_miss,
     output logic perf_mispredict,
     output logic perf_override,
-    output logic perf_early_redirect
+    output logic perf_early_redirect,
+    output logic perf_prefetch_hit
 );
 
   clw_satp_t csr_satp;
@@ -180,7 +181,8 @@ module clw_tb_top
       .perf_itlb_miss     (perf_itlb_miss),
       .perf_mispredict    (perf_mispredict),
       .perf_override      (perf_override),
-      .perf_early_redirect(perf_early_redirect)
+      .perf_early_redirect(perf_early_redirect),
+      .perf_prefetch_hit  (perf_prefetch_hit)
   );
 
 endmodule

@@ -32,6 +32,7 @@ struct Options {
   AxiSettings axi;
   TlbSettings tlb;
   std::vector<std::pair<uint64_t, uint32_t>> rresp_errors;
+  std::vector<std::pair<uint64_t, uint32_t>> prefetch_rresp_errors;
   std::vector<std::pair<uint64_t, uint32_t>> tlb_access_faults;
   uint32_t interrupts = 0;
   bool reset_random = false;
@@ -65,7 +66,9 @@ void usage() {
       "  --axi-latency MIN:MAX    cycles from AR to the first beat (default 4:4)\n"
       "  --axi-random             random AR ready and gaps between beats\n"
       "  --axi-interleave         interleave beats of different IDs\n"
-      "  --rresp-error ADDR[:N]   SLVERR on one beat of the first N reads of the line (default 1)\n"
+      "  --rresp-error ADDR[:N]   SLVERR on one beat of the first N demand reads of the line (default 1)\n"
+      "  --rresp-error-prefetch ADDR[:N]\n"
+      "                           SLVERR on one beat of the first N prefetch reads of the line (default 1)\n"
       "  --tlb-latency MIN:MAX    cycles from L2 TLB request to response (default 5:5)\n"
       "  --tlb-random             random L2 TLB request ready\n"
       "  --tlb-access-fault VA[:N]\n"
@@ -151,12 +154,13 @@ bool parse_options(int argc, char** argv, Options& options) {
       options.axi.beat_rate = 0.7;
     } else if (option == "--axi-interleave") {
       options.axi.interleave = true;
-    } else if (option == "--rresp-error") {
+    } else if (option == "--rresp-error" || option == "--rresp-error-prefetch") {
       if (!needs_value()) return false;
       char* end = nullptr;
       const uint64_t line = std::strtoull(value, &end, 0);
       const uint32_t count = *end == ':' ? static_cast<uint32_t>(std::strtoul(end + 1, nullptr, 0)) : 1;
-      options.rresp_errors.emplace_back(line, count);
+      auto& errors = option == "--rresp-error" ? options.rresp_errors : options.prefetch_rresp_errors;
+      errors.emplace_back(line, count);
     } else if (option == "--tlb-latency") {
       if (!needs_value() || !parse_range(value, options.tlb.latency_min, options.tlb.latency_max)) return false;
     } else if (option == "--tlb-random") {
@@ -438,6 +442,9 @@ int main(int argc, char** argv) {
   for (const auto& [line, count] : options.rresp_errors) {
     axi.inject_error(line, count);
   }
+  for (const auto& [line, count] : options.prefetch_rresp_errors) {
+    axi.inject_prefetch_error(line, count);
+  }
   TlbModel tlb(memory, random, failures, options.tlb);
   for (const auto& [address, count] : options.tlb_access_faults) {
     tlb.inject_access_fault(address, count);
@@ -462,6 +469,7 @@ int main(int argc, char** argv) {
   uint64_t mispredict_pulses = 0;
   uint64_t early_redirects = 0;
   uint64_t icache_misses = 0;
+  uint64_t prefetch_hits = 0;
   uint64_t itlb_misses = 0;
   uint64_t uopc_hits = 0;
   uint64_t uopc_misses = 0;
@@ -600,6 +608,7 @@ int main(int argc, char** argv) {
       overrides += top->perf_override;
       early_redirects += top->perf_early_redirect;
       icache_misses += top->perf_icache_miss;
+      prefetch_hits += top->perf_prefetch_hit;
       itlb_misses += top->perf_itlb_miss;
       // Both pulses in one cycle means the outputs are not driven
       const bool uopc_hit = top->perf_uopc_hit && !top->perf_uopc_miss;
@@ -713,8 +722,10 @@ int main(int argc, char** argv) {
   std::printf("override bubbles            %" PRIu64 " (%" PRIu64 " overrides)\n", 2 * overrides, overrides);
   std::printf("micro-BTB hit rate          not observable at the ports\n");
   std::printf("early redirects             %" PRIu64 "\n", early_redirects);
-  std::printf("I-cache misses              %" PRIu64 ", AXI reads %" PRIu64 " (%" PRIu64 " with an error)\n",
-              icache_misses, axi.reads(), axi.error_reads());
+  std::printf("I-cache misses              %" PRIu64 ", prefetch hits %" PRIu64 ", AXI reads %" PRIu64
+              " (%" PRIu64 " with an error), prefetch reads %" PRIu64 " (%" PRIu64 " with an error)\n",
+              icache_misses, prefetch_hits, axi.reads(), axi.error_reads(), axi.prefetch_reads(),
+              axi.prefetch_error_reads());
   std::printf("ITLB misses                 %" PRIu64 ", L2 TLB walks %" PRIu64 " (%" PRIu64 " with an access fault)\n",
               itlb_misses, tlb.walks(), tlb.access_faults());
   std::printf("restarts checked            %" PRIu64 ", bytes checked on %" PRIu64 " micro-ops, resets %" PRIu64
@@ -758,6 +769,19 @@ int main(int argc, char** argv) {
   }
   if (options.backend.double_mispredict && figures.double_mispredicts == 0) {
     failures.report(cycle, "no cycle carried two mispredicts");
+  }
+  // A fill buffer allocated in the last cycles may not have sent its AR yet
+  const uint64_t demand_reads = axi.reads() - axi.prefetch_reads();
+  if (resets == 0 && (icache_misses < demand_reads || icache_misses > demand_reads + 4)) {
+    failures.report(cycle, "perf_icache_miss pulsed %" PRIu64 " times for %" PRIu64 " demand reads", icache_misses,
+                    demand_reads);
+  }
+  if (resets == 0 && prefetch_hits > axi.prefetch_reads()) {
+    failures.report(cycle, "perf_prefetch_hit pulsed %" PRIu64 " times for %" PRIu64 " prefetch reads", prefetch_hits,
+                    axi.prefetch_reads());
+  }
+  if (!options.prefetch_rresp_errors.empty() && axi.prefetch_error_reads() == 0) {
+    failures.report(cycle, "no prefetch read took an injected error");
   }
   if (!options.tlb_access_faults.empty() && (tlb.access_faults() == 0 || figures.rresp_restarts == 0)) {
     failures.report(cycle, "no injected L2 TLB access fault ended in a restart (%" PRIu64 " walks answered with one)",
