@@ -104,10 +104,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - blocks in flight that share an indirect entry all update from the
        counter and target read at their prediction, so some steps are lost
        where the model would take each one
-   * - prefetch buffers and prefetch pointer
-     - not built
-     - specified in Fetch, I-cache and ITLB (Prefetch) and in FTQ, return
-       stack and recovery (Pointers), with no RTL yet
    * - coverage, formal in CI and ``make pnr``
      - not built
      - these CI stages come once every unit runs at the top level. ``make

@@ -49,15 +49,17 @@ Built and running at the top level:
   path history and the folded histories of ten tagged tables.
 - 32-entry return stack with a committed copy and exact repair from per-block
   checkpoints.
-- 48-entry FTQ with allocation at s0, commit from the retire lanes and
-  predictor training once per block in commit order.
+- 48-entry FTQ with allocation at s0, commit from the retire lanes,
+  predictor training once per block in commit order, and a prefetch pointer
+  that runs ahead of fetch.
 - Recovery from two resolution ports, early redirects from predecode and every
   flush kind (exception, interrupt, privilege change, fence.i, sfence.vma,
   satp write).
 - 48-entry fully associative ITLB for Sv39 and Sv48 with four page sizes,
   ASIDs and an L2 TLB port.
-- 32 KiB 8-way VIPT I-cache with four fill buffers on a 128-bit AXI4 read
-  port.
+- 32 KiB 8-way VIPT I-cache with four fill buffers and two prefetch buffers
+  on a 128-bit AXI4 read port. Prefetch probes use their own tag copy and
+  ITLB port and never walk or fault.
 - Predecode with RVC expansion and blocks and pages crossed by 32-bit
   instructions, six RV64GC decoders with Zba, Zbb and Zbs, AMO cracking and
   lui+addi and auipc+jalr fusion.
@@ -74,8 +76,8 @@ Built and running at the top level:
 - Indirect predictor of four tables of 512 targets, indexed by global and
   path history, for indirect jumps and calls.
 
-Not built yet: the tagged TAGE tables, the micro-op cache's shared last line and
-the prefetch buffers. See [Known issues](doc/known_issues.rst).
+Not built yet: the tagged TAGE tables and the micro-op cache's shared last
+line. See [Known issues](doc/known_issues.rst).
 
 ## Build and test
 
