@@ -138,8 +138,11 @@ them.
      - medium
      - Prefetch buffers are poisoned like fill buffers, and no buffer is
        reused before its last beat returns.
-     - None yet, prefetch is not built. ``fence_i_slow_fill`` covers the
-       fill buffer half.
+     - ``prefetch_fence_i_flight``, where fence.i finds a prefetch read of
+       a changed line still outstanding (41 times with seed 42), with the
+       L2 model's latency at 100 to 300 cycles. The I-cache testbench case
+       ``icache_prefetch_fence_flight`` holds two new prefetches until the
+       poisoned reads return. ``fence_i_slow_fill`` covers the fill buffers.
    * - 11
      - The cache path's queue write fell in the same cycle as s2, adding
        trim, count and an 8-lane rotate after the corrector sum.
@@ -177,10 +180,14 @@ them.
        code.
      - high
      - Specified in Interface, Flush. fence.i empties every completed fill
-       or prefetch buffer as well as poisoning those in flight. Prefetch is
-       not built yet.
-     - None yet, prefetch is not built. ``smc`` covers completed fill
-       buffers.
+       or prefetch buffer as well as poisoning those in flight, including
+       one that writes its line into the cache in that cycle.
+     - ``prefetch_fence_i_done``, where fence.i finds a completed prefetch
+       buffer that holds a line changed after its read and not taken by
+       demand (11 times with seed 41). The I-cache testbench cases
+       ``icache_prefetch_fence_done`` and the random phases (fence.i during
+       a line write from a prefetch buffer) cover it at the unit. ``smc``
+       covers completed fill buffers.
    * - 15
      - After a redirect nothing separated wrong-path from correct-path
        micro-ops at rename.

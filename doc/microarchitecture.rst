@@ -317,6 +317,31 @@ predictor units. These internal signals carry fixed names.
 In the cycle ``bp_obs_restart_s0`` is set, these values must equal the
 model's state after the redirecting instruction.
 
+``clw_prefetch_observer`` is bound into ``clw_icache`` and reports to the
+harness, in every fence.i cycle, each prefetch buffer that is neither
+poisoned nor failed, with its line and whether its read is complete and
+taken by a demand access. It reads these signals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - signal
+     - width
+     - meaning
+   * - ``clw_icache.fence_i``
+     - 1
+     - fence.i flush in this cycle
+   * - ``clw_icache.fb_valid``, ``fb_done``, ``fb_poison``, ``fb_error``
+     - 6 each
+     - buffer state by AXI ID, prefetch buffers at 4 and 5
+   * - ``clw_icache.fb_line``
+     - 6 x 42
+     - physical line address of each buffer
+   * - ``clw_icache.prefetch_taken``
+     - 2
+     - a demand access has taken prefetch buffer 4 or 5
+
 Micro-op cache
 --------------
 

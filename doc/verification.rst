@@ -826,7 +826,8 @@ Corner cases and targets
      - ``uopc_smc``, ``uopc_smc_fast`` and ``uopc_smc_stress``, and
        ``smc``, ``fence_i_slow_fill`` and ``smc_random``
    * - flush while an I-cache fill is in flight, fill returning afterwards
-     - ``flush_fill_in_flight``
+     - ``flush_fill_in_flight``, and ``flush_reads_in_flight`` for fill and
+       prefetch reads that return after one and after two flushes
    * - corrector sum exactly at threshold while the threshold counter
        saturates
      - ``test_sc`` alone (see Predictor unit benches)
@@ -916,6 +917,19 @@ Cover points
    * - ``flush_fill_in_flight``, ``fence_i_fill_in_flight``
      - a flush while a fill is outstanding, whose beats return after it,
        and the same for fence.i
+   * - ``flush_prefetch_in_flight``
+     - a fill read and a prefetch read that each return after two flushes
+   * - ``fence_i_prefetch_done``, ``fence_i_prefetch_in_flight``
+     - fence.i while a prefetch buffer holds a completed line that a
+       store changed after its read and no demand access took, and while
+       such a read is still outstanding (reported by
+       ``clw_prefetch_observer``)
+   * - ``prefetch_hit``, ``prefetch_join``
+     - a demand miss served by a completed prefetch buffer, and one that
+       waits on a prefetch read in flight
+   * - ``prefetch_error_unreported``
+     - a prefetch read with an error response, whose line is read again by
+       demand without a fault
    * - ``resolve_at_retire``
      - a resolution and the retirement of its micro-op in one cycle
    * - ``rename_backpressure``, ``arready_backpressure``,

@@ -288,6 +288,37 @@ poisoned buffer is never matched and never written, and is freed only after
 its last beat, so its ID is not reused while beats of the old read can
 still arrive.
 
+Results
+~~~~~~~
+
+``footprint`` calls 24 functions of 2 KiB of straight-line code in turn, six
+times, so every pass sweeps 48 KiB through the 32 KiB cache and every line
+misses. These figures come from its two runs in ``make test_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - run
+     - L2 latency
+     - demand reads
+     - prefetch hits
+     - micro-ops per cycle
+   * - ``footprint``
+     - 4
+     - 2,572
+     - 2,040
+     - 2.93
+   * - ``footprint_slow_l2``
+     - 20 to 40
+     - 2,424
+     - 2,189
+     - 1.44
+
+Prefetch served 44% and 47% of the line misses. Note that the read port
+carries one line of 16 instructions in four cycles, so straight-line code
+that misses on every line cannot pass four micro-ops a cycle.
+
 Meeting cases
 ~~~~~~~~~~~~~
 

@@ -48,6 +48,9 @@ void AxiModel::accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t
   }
   prefetch_reads_ += prefetch;
   memory_.mark_fetched(entry.line);
+  if (prefetch && id < kBufferIds) {
+    prefetched_[id - kFillIds] = PrefetchLine{entry.line, entry.bytes};
+  }
   bursts_[id] = entry;
   ++reads_;
 }
@@ -101,7 +104,43 @@ void AxiModel::beat_taken() {
   Burst& burst = bursts_.at(beat_.id);
   ++burst.sent;
   if (burst.sent == 4) {
+    const bool prefetch = beat_.id >= kFillIds;
+    if (burst.flushes >= 1) {
+      ++after_flush_[prefetch][0];
+    }
+    if (burst.flushes >= 2) {
+      ++after_flush_[prefetch][1];
+    }
     bursts_.erase(beat_.id);
     have_current_ = false;
+  }
+}
+
+void AxiModel::flush_seen() {
+  for (auto& [id, burst] : bursts_) {
+    ++burst.flushes;
+  }
+}
+
+void AxiModel::fence_prefetch_seen(uint64_t cycle, uint32_t id, bool done, bool taken, uint64_t line) {
+  if (id < kFillIds || id >= kBufferIds) {
+    failures_.report(cycle, "prefetch buffer %u reported at fence.i", id);
+    return;
+  }
+  // A buffer whose AR has not been accepted yet has nothing to compare
+  if (prefetched_[id - kFillIds].line != line || (!done && bursts_.count(id) == 0)) {
+    return;
+  }
+  const PrefetchLine& entry = prefetched_[id - kFillIds];
+  bool modified = false;
+  for (int byte = 0; byte < 64; ++byte) {
+    modified = modified || memory_.read8(line + byte) != entry.bytes[byte];
+  }
+  if (done && taken) {
+    ++fence_prefetch_taken_;
+  } else if (modified && done) {
+    ++fence_prefetch_done_;
+  } else if (modified) {
+    ++fence_prefetch_flight_;
   }
 }

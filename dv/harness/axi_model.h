@@ -54,6 +54,18 @@ class AxiModel {
   void accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t length, uint32_t size, uint32_t burst);
   void beat_taken();
 
+  // A prefetch buffer that a fence.i found live, as the observer reports it.
+  // The line is compared with memory as it was when the read was accepted.
+  void fence_prefetch_seen(uint64_t cycle, uint32_t id, bool done, bool taken, uint64_t line);
+  // Reads that return after one or two flushes, fill and prefetch apart
+  void flush_seen();
+  uint64_t returned_after_flush(bool prefetch, uint32_t flushes) const {
+    return after_flush_[prefetch][flushes - 1];
+  }
+  uint64_t fence_prefetch_done() const { return fence_prefetch_done_; }
+  uint64_t fence_prefetch_flight() const { return fence_prefetch_flight_; }
+  uint64_t fence_prefetch_taken() const { return fence_prefetch_taken_; }
+
   bool busy() const { return !bursts_.empty(); }
   uint64_t reads() const { return reads_; }
   uint64_t error_reads() const { return error_reads_; }
@@ -68,7 +80,13 @@ class AxiModel {
     uint32_t first_beat = 0;
     uint32_t sent = 0;
     int error_beat = -1;
+    uint32_t flushes = 0;
     bool decode_error = false;
+    std::array<uint8_t, 64> bytes{};
+  };
+
+  struct PrefetchLine {
+    uint64_t line = 0;
     std::array<uint8_t, 64> bytes{};
   };
 
@@ -88,6 +106,11 @@ class AxiModel {
   uint64_t error_reads_ = 0;
   uint64_t prefetch_reads_ = 0;
   uint64_t prefetch_error_reads_ = 0;
+  std::array<PrefetchLine, kBufferIds - kFillIds> prefetched_{};
+  uint64_t fence_prefetch_done_ = 0;
+  uint64_t fence_prefetch_flight_ = 0;
+  uint64_t fence_prefetch_taken_ = 0;
+  uint64_t after_flush_[2][2] = {};
 };
 
 #endif

@@ -38,6 +38,9 @@ struct Options {
   bool reset_random = false;
   uint64_t reset_at = 0;
   bool ready_after_reset = false;
+  bool fence_prefetch_done = false;
+  bool fence_prefetch_flight = false;
+  bool flush_reads = false;
   uint64_t watchdog = 20000;
   uint64_t max_cycles = 20000000;
   uint64_t ram_base = 0x80000000;
@@ -77,6 +80,10 @@ void usage() {
       "  --reset-at CYCLE|random  reset in mid-traffic, then resume at the next instruction\n"
       "                           (random: soon after a record from 10%% to 60%% of the trace retires)\n"
       "  --ready-after-reset      every ready input high from reset until each port's first transfer\n"
+      "  --flush-reads-in-flight  fail unless a fill and a prefetch read each return after two flushes\n"
+      "  --fence-i-prefetch-done  fail unless a fence.i finds a modified line complete in a prefetch buffer\n"
+      "  --fence-i-prefetch-flight\n"
+      "                           fail unless a fence.i finds a modified line whose prefetch read is due\n"
       "  --watchdog N             fail after N cycles without a retirement (default 20000)\n"
       "  --max-cycles N           fail after N cycles (default 20000000)\n"
       "  --min-uops-per-cycle X   fail when micro-ops per cycle fall below X\n"
@@ -123,6 +130,12 @@ bool parse_options(int argc, char** argv, Options& options) {
     } else if (option == "--seed") {
       if (!needs_value()) return false;
       options.seed = std::strtoull(value, nullptr, 0);
+    } else if (option == "--flush-reads-in-flight") {
+      options.flush_reads = true;
+    } else if (option == "--fence-i-prefetch-done") {
+      options.fence_prefetch_done = true;
+    } else if (option == "--fence-i-prefetch-flight") {
+      options.fence_prefetch_flight = true;
     } else if (option == "--model-only") {
       options.model_only = true;
     } else if (option == "--rename-backpressure") {
@@ -234,6 +247,17 @@ struct RestartReport {
 std::vector<RestartReport> restart_reports;
 bool loop_reported = false;
 std::array<BackendModel::OverlaySlot, 4> loop_overlay{};
+
+// PREFETCH BUFFERS AT FENCE.I FROM THE OBSERVER
+struct FencePrefetchReport {
+  uint32_t id = 0;
+  bool done = false;
+  bool taken = false;
+  uint64_t line = 0;
+};
+
+std::vector<FencePrefetchReport> fence_prefetch_reports;
+
 bool ras_reported = false;
 uint8_t ras_tos = 0;
 std::array<uint64_t, 32> ras_entries{};
@@ -384,6 +408,10 @@ void clw_state_loop(const svBitVecVal* overlay) {
     loop_overlay[slot].exact = bits(base + 33, 1);
     loop_overlay[slot].valid = bits(base + 34, 1);
   }
+}
+
+void clw_fence_prefetch(unsigned int id, unsigned char done, unsigned char taken, unsigned long long line) {
+  fence_prefetch_reports.push_back(FencePrefetchReport{id, done != 0, taken != 0, line});
 }
 
 int main(int argc, char** argv) {
@@ -609,6 +637,9 @@ int main(int argc, char** argv) {
       early_redirects += top->perf_early_redirect;
       icache_misses += top->perf_icache_miss;
       prefetch_hits += top->perf_prefetch_hit;
+      if (top->flush_valid) {
+        axi.flush_seen();
+      }
       itlb_misses += top->perf_itlb_miss;
       // Both pulses in one cycle means the outputs are not driven
       const bool uopc_hit = top->perf_uopc_hit && !top->perf_uopc_miss;
@@ -631,6 +662,7 @@ int main(int argc, char** argv) {
     }
 
     restart_reports.clear();
+    fence_prefetch_reports.clear();
     ras_reported = false;
     loop_reported = false;
     top->clk = 1;
@@ -642,6 +674,9 @@ int main(int argc, char** argv) {
       backend.restart_seen(cycle, report.start_pc, report.ghist, report.path, ras_reported, ras_tos, ras_entries);
     }
     backend.loop_overlay_seen(cycle, loop_reported, loop_overlay);
+    for (const FencePrefetchReport& report : fence_prefetch_reports) {
+      axi.fence_prefetch_seen(cycle, report.id, report.done, report.taken, report.line);
+    }
     backend.check_pending(cycle);
     if (context->errorCount() != assertion_errors) {
       failures.report(cycle, "%d assertion failures in the design or its checkers (printed above)",
@@ -726,6 +761,15 @@ int main(int argc, char** argv) {
               " (%" PRIu64 " with an error), prefetch reads %" PRIu64 " (%" PRIu64 " with an error)\n",
               icache_misses, prefetch_hits, axi.reads(), axi.error_reads(), axi.prefetch_reads(),
               axi.prefetch_error_reads());
+  std::printf("reads returning after flush fill %" PRIu64 " (%" PRIu64 " after two), prefetch %" PRIu64 " (%" PRIu64
+              " after two)\n",
+              axi.returned_after_flush(false, 1), axi.returned_after_flush(false, 2), axi.returned_after_flush(true, 1),
+              axi.returned_after_flush(true, 2));
+  if (axi.fence_prefetch_done() + axi.fence_prefetch_flight() + axi.fence_prefetch_taken() != 0) {
+    std::printf("fence.i over prefetched     %" PRIu64 " modified lines complete, %" PRIu64
+                " with the read due, %" PRIu64 " lines taken by demand\n",
+                axi.fence_prefetch_done(), axi.fence_prefetch_flight(), axi.fence_prefetch_taken());
+  }
   std::printf("ITLB misses                 %" PRIu64 ", L2 TLB walks %" PRIu64 " (%" PRIu64 " with an access fault)\n",
               itlb_misses, tlb.walks(), tlb.access_faults());
   std::printf("restarts checked            %" PRIu64 ", bytes checked on %" PRIu64 " micro-ops, resets %" PRIu64
@@ -779,6 +823,15 @@ int main(int argc, char** argv) {
   if (resets == 0 && prefetch_hits > axi.prefetch_reads()) {
     failures.report(cycle, "perf_prefetch_hit pulsed %" PRIu64 " times for %" PRIu64 " prefetch reads", prefetch_hits,
                     axi.prefetch_reads());
+  }
+  if (options.flush_reads && (axi.returned_after_flush(false, 2) == 0 || axi.returned_after_flush(true, 2) == 0)) {
+    failures.report(cycle, "no fill read or no prefetch read returned after two flushes");
+  }
+  if (options.fence_prefetch_done && axi.fence_prefetch_done() == 0) {
+    failures.report(cycle, "no fence.i found a modified line complete in a prefetch buffer");
+  }
+  if (options.fence_prefetch_flight && axi.fence_prefetch_flight() == 0) {
+    failures.report(cycle, "no fence.i found a modified line with its prefetch read due");
   }
   if (!options.prefetch_rresp_errors.empty() && axi.prefetch_error_reads() == 0) {
     failures.report(cycle, "no prefetch read took an injected error");
