@@ -121,10 +121,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
        through 40 multiplexers of 512 inputs
-   * - micro-BTB training delay
-     - weakness
-     - training runs one cycle after s2, so a one-block loop takes two
-       overrides before the micro-BTB hits
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed

@@ -54,7 +54,12 @@ module clw_npc
   clw_pc_t sequential_pc;
 
   logic [ENTRIES-1:0] lookup_match;
+  logic table_hit;
   logic lookup_hit;
+  clw_offset_t table_end;
+  clw_pc_t table_target;
+  logic [PATH_WIDTH-1:0] table_branch;
+  logic train_forward;
 
   // training stage, one cycle after s2
   logic train_q;
@@ -114,20 +119,40 @@ module clw_npc
   // Training never allocates a tag that is present, so at most one entry
   // matches and the hit entry is read through an AND-OR tree.
   always_comb begin
-    npc_bp_end_s0 = '0;
-    npc_bp_target_s0 = '0;
-    npc_bp_branch_s0 = '0;
+    table_end = '0;
+    table_target = '0;
+    table_branch = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       lookup_match[i] = valid_q[i] && (tag_q[i] == pc_q[TAG_WIDTH:1]);
       if (lookup_match[i]) begin
-        npc_bp_end_s0 = npc_bp_end_s0 | end_q[i];
-        npc_bp_target_s0 = npc_bp_target_s0 | {target_q[i], 1'b0};
-        npc_bp_branch_s0 = npc_bp_branch_s0 | branch_q[i];
+        table_end = table_end | end_q[i];
+        table_target = table_target | {target_q[i], 1'b0};
+        table_branch = table_branch | branch_q[i];
       end
     end
   end
 
-  assign lookup_hit = |lookup_match;
+  assign table_hit = |lookup_match;
+
+  // TRAINING FORWARD
+  // The training stage writes the table at the end of its cycle, so its
+  // record is forwarded to the lookup of that cycle. A one-block loop then
+  // hits on its second iteration, after one override. A taken record that
+  // finds no free entry is forwarded all the same and hits once.
+  assign train_forward = train_q && train_tag_q == pc_q[TAG_WIDTH:1];
+  assign lookup_hit = train_forward ? train_taken_q : table_hit;
+
+  always_comb begin
+    npc_bp_end_s0 = table_end;
+    npc_bp_target_s0 = table_target;
+    npc_bp_branch_s0 = table_branch;
+    if (train_forward) begin
+      npc_bp_end_s0 = train_end_q;
+      npc_bp_target_s0 = {train_target_q, 1'b0};
+      npc_bp_branch_s0 = train_branch;
+    end
+  end
+
   assign npc_bp_pc_s0 = pc_q;
   assign npc_bp_hit_s0 = lookup_hit;
 

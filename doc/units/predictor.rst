@@ -196,10 +196,13 @@ without a priority encoder. The checker asserts that the match is one-hot.
 Training runs one cycle after s2, from a register, to keep the CAM compare
 off the s2 path. It looks the block up again, so an entry changed by an older
 block in the meantime is seen. The replacement follows the prediction notes,
-with invalid entries taken before unused ones. A block whose override would
-have hit an entry trained in the same cycle misses once more. A one-block
-loop therefore takes two overrides to train, and longer loops take one per
-block.
+with invalid entries taken before unused ones. The table is written at the
+end of the training cycle, so the training record is also forwarded to the
+s0 lookup of that cycle. A lookup whose tag equals the record's takes the
+record's direction, end and target instead of the table's. A one-block loop
+therefore hits after one override, and longer loops take one per block. A
+taken record that finds no free entry is forwarded all the same, so its
+block hits once and then misses.
 
 Branch target buffer
 --------------------
@@ -713,6 +716,11 @@ runs against a prediction read of its own bank in every cycle, so that only
 the 16-cycle force lets it through. In the last third the bench predicts
 three blocks, often the same one, before their three updates, so updates
 meet state written after their prediction.
+
+A third bench drives ``clw_npc`` alone against a model of the micro-BTB
+table and its replacement. Six of its lookups fall in the cycle in which the
+block's training record sits in the training stage (new blocks, a changed
+target and a block trained not taken), and must show the record's outcome.
 
 ``make test_bp SEED=1`` gave the following counts.
 

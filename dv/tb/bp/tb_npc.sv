@@ -66,6 +66,7 @@ module tb_npc;
   int countdowns;
   int allocations;
   int rotation_hits;
+  int forwards;
 
   function automatic logic [22:0] tag_of(clw_pc_t pc);
     return pc[23:1];
@@ -181,6 +182,33 @@ module tb_npc;
     repeat (2) @(posedge clk);
   endtask
 
+  // Look the block up in the cycle its training record is in the training
+  // stage. The record must be forwarded, as the table is written only at the
+  // end of that cycle.
+  task automatic forward_step(clw_pc_t pc, logic taken, clw_offset_t end_offset, clw_pc_t target);
+    train <= 1'b1;
+    train_pc <= pc;
+    train_taken <= taken;
+    train_end <= end_offset;
+    train_target <= target;
+    restart <= 1'b1;
+    restart_pc <= pc;
+    @(posedge clk);
+    train <= 1'b0;
+    restart <= 1'b0;
+    @(negedge clk);
+
+    lookups++;
+    forwards++;
+    if (npc_bp_hit_s0 != taken) begin
+      fail($sformatf("block %h in training: hit %0b, expected %0b", pc, npc_bp_hit_s0, taken));
+    end else if (taken && (npc_bp_end_s0 != end_offset || npc_bp_target_s0 != target)) begin
+      fail($sformatf("block %h in training: end or target not forwarded", pc));
+    end
+    model_train(pc, taken, end_offset, target);
+    repeat (2) @(posedge clk);
+  endtask
+
   task automatic rotate(int blocks, int passes, output int pass_hits);
     logic hit;
     pass_hits = 0;
@@ -215,6 +243,18 @@ module tb_npc;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    // Lookups in the training cycle: new blocks, a changed target, and a
+    // block trained not taken
+    forwards = 0;
+    for (int block = 0; block < 4; block++) begin
+      forward_step(block_pc(block), 1'b1, block_end(block), block_target(block));
+    end
+    forward_step(block_pc(1), 1'b1, block_end(1), block_target(7));
+    forward_step(block_pc(2), 1'b0, block_end(2), block_target(2));
+    for (int block = 0; block < 4; block++) begin
+      step(block_pc(block), 1'b1, block_end(block), block_target(block), hit);
+    end
+
     // Hot loop of 32 blocks, trained until every entry is useful
     rotate(HOT_BLOCKS, TRAIN_PASSES, ignored);
 
@@ -243,8 +283,8 @@ module tb_npc;
     rotate(HOT_BLOCKS, TRAIN_PASSES, ignored);
     rotate(HOT_BLOCKS + COLD_BLOCKS, 2, seed_hits);
 
-    $display("lookups %0d, hits %0d, allocations %0d, count-downs %0d", lookups, hits,
-             allocations, countdowns);
+    $display("lookups %0d, hits %0d, allocations %0d, count-downs %0d, forwarded %0d", lookups,
+             hits, allocations, countdowns, forwards);
     if (countdowns < 2 * ENTRIES) fail("too few count-downs at the round-robin pointer");
     if (errors == 0) begin
       $display("PASS tb_npc");
