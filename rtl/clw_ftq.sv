@@ -437,8 +437,8 @@ module clw_ftq
   always_comb begin
     update_ptr_next = update_fire ? ptr_inc(update_ptr) : update_ptr;
     commit_ptr_next = commit_fire ? ptr_inc(commit_ptr) : commit_ptr;
-    alloc_ptr_next  = alloc_ptr;
-    fetch_ptr_next  = fetch_ptr;
+    alloc_ptr_next = alloc_ptr;
+    fetch_ptr_next = fetch_ptr;
     prefetch_ptr_next = prefetch_ptr;
     if (rec_ftq_flush) begin
       alloc_ptr_next = last_live_next ? ptr_inc(ptr_from(last_idx_next, commit_ptr)) :
@@ -467,15 +467,15 @@ module clw_ftq
     if (!rst_n) begin
       update_ptr <= '0;
       commit_ptr <= '0;
-      fetch_ptr  <= '0;
+      fetch_ptr <= '0;
       prefetch_ptr <= '0;
-      alloc_ptr  <= '0;
+      alloc_ptr <= '0;
     end else begin
       update_ptr <= update_ptr_next;
       commit_ptr <= commit_ptr_next;
-      fetch_ptr  <= fetch_ptr_next;
+      fetch_ptr <= fetch_ptr_next;
       prefetch_ptr <= prefetch_ptr_next;
-      alloc_ptr  <= alloc_ptr_next;
+      alloc_ptr <= alloc_ptr_next;
     end
   end
 

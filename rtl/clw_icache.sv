@@ -2,16 +2,16 @@
 module clw_icache
   import clw_pkg::*;
 #(
-    localparam int unsigned SETS          = 64,
-    localparam int unsigned WAYS          = 8,
-    localparam int unsigned SET_WIDTH     = $clog2(SETS),
-    localparam int unsigned WAY_WIDTH     = $clog2(WAYS),
-    localparam int unsigned FILL_BUFFERS  = 4,
-    localparam int unsigned FB_IDX_WIDTH  = $clog2(FILL_BUFFERS),
+    localparam int unsigned SETS             = 64,
+    localparam int unsigned WAYS             = 8,
+    localparam int unsigned SET_WIDTH        = $clog2(SETS),
+    localparam int unsigned WAY_WIDTH        = $clog2(WAYS),
+    localparam int unsigned FILL_BUFFERS     = 4,
+    localparam int unsigned FB_IDX_WIDTH     = $clog2(FILL_BUFFERS),
     localparam int unsigned PREFETCH_BUFFERS = 2,
-    localparam int unsigned BUFFERS       = FILL_BUFFERS + PREFETCH_BUFFERS,
-    localparam int unsigned BUF_IDX_WIDTH = $clog2(BUFFERS),
-    localparam int unsigned PAGE_PN_WIDTH = PA_WIDTH - 12
+    localparam int unsigned BUFFERS          = FILL_BUFFERS + PREFETCH_BUFFERS,
+    localparam int unsigned BUF_IDX_WIDTH    = $clog2(BUFFERS),
+    localparam int unsigned PAGE_PN_WIDTH    = PA_WIDTH - 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -98,8 +98,8 @@ module clw_icache
   typedef struct packed {
     part_state_e              state;
     logic [BUF_IDX_WIDTH-1:0] fb;
-    logic                    exc_valid;
-    clw_exc_cause_e          exc_cause;
+    logic                     exc_valid;
+    clw_exc_cause_e           exc_cause;
   } part_t;
 
   typedef struct packed {
@@ -179,32 +179,32 @@ module clw_icache
   clw_icache_fill #(
       .BUFFERS(BUFFERS)
   ) u_fill (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .icache_fill_fence_i    (fence_i),
-      .icache_fill_alloc      (buf_alloc),
-      .icache_fill_alloc_line (buf_alloc_line),
-      .icache_fill_alloc_beat (buf_alloc_beat),
-      .icache_fill_written    (fill_written),
-      .fill_icache_valid      (fb_valid),
-      .fill_icache_done       (fb_done),
-      .fill_icache_poison     (fb_poison),
-      .fill_icache_error      (fb_error),
-      .fill_icache_line       (fb_line),
-      .fill_icache_data       (fb_data),
-      .axi_arvalid            (axi_arvalid),
-      .axi_arready            (axi_arready),
-      .axi_arid               (axi_arid),
-      .axi_araddr             (axi_araddr),
-      .axi_arlen              (axi_arlen),
-      .axi_arsize             (axi_arsize),
-      .axi_arburst            (axi_arburst),
-      .axi_rvalid             (axi_rvalid),
-      .axi_rready             (axi_rready),
-      .axi_rid                (axi_rid),
-      .axi_rdata              (axi_rdata),
-      .axi_rresp              (axi_rresp),
-      .axi_rlast              (axi_rlast)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .icache_fill_fence_i   (fence_i),
+      .icache_fill_alloc     (buf_alloc),
+      .icache_fill_alloc_line(buf_alloc_line),
+      .icache_fill_alloc_beat(buf_alloc_beat),
+      .icache_fill_written   (fill_written),
+      .fill_icache_valid     (fb_valid),
+      .fill_icache_done      (fb_done),
+      .fill_icache_poison    (fb_poison),
+      .fill_icache_error     (fb_error),
+      .fill_icache_line      (fb_line),
+      .fill_icache_data      (fb_data),
+      .axi_arvalid           (axi_arvalid),
+      .axi_arready           (axi_arready),
+      .axi_arid              (axi_arid),
+      .axi_araddr            (axi_araddr),
+      .axi_arlen             (axi_arlen),
+      .axi_arsize            (axi_arsize),
+      .axi_arburst           (axi_arburst),
+      .axi_rvalid            (axi_rvalid),
+      .axi_rready            (axi_rready),
+      .axi_rid               (axi_rid),
+      .axi_rdata             (axi_rdata),
+      .axi_rresp             (axi_rresp),
+      .axi_rlast             (axi_rlast)
   );
 
   logic [BUFFERS-1:0] fb_live;

@@ -2,7 +2,7 @@
 module clw_icache_fill
   import clw_pkg::*;
 #(
-    parameter  int unsigned BUFFERS         = 6,  // AXI ID is the buffer number
+    parameter  int unsigned BUFFERS         = 6,                // AXI ID is the buffer number
     localparam int unsigned BUF_IDX_WIDTH   = $clog2(BUFFERS),
     localparam int unsigned LINE_ADDR_WIDTH = PA_WIDTH - 6,
     localparam int unsigned LINE_BITS       = LINE_BYTES * 8

@@ -16,7 +16,7 @@ module clw_icache_prefetch
     input logic clk,
     input logic rst_n,
     input logic ifu_init_done,
-    input logic icache_prefetch_kill,  // kill or redirect in this cycle
+    input logic icache_prefetch_kill, // kill or redirect in this cycle
 
     // FTQ
     input  logic         ftq_icache_prefetch_valid,
@@ -25,10 +25,10 @@ module clw_icache_prefetch
     output logic         icache_ftq_prefetch_ready,
 
     // ITLB PROBE
-    output logic                     icache_itlb_probe_valid_p0,
-    output clw_pc_t                  icache_itlb_probe_vaddr_p0,
-    input  logic                     itlb_icache_probe_hit_p1,
-    input  logic [PAGE_PN_WIDTH-1:0] itlb_icache_probe_ppn_p1,
+    output logic                        icache_itlb_probe_valid_p0,
+    output clw_pc_t                     icache_itlb_probe_vaddr_p0,
+    input  logic                        itlb_icache_probe_hit_p1,
+    input  logic    [PAGE_PN_WIDTH-1:0] itlb_icache_probe_ppn_p1,
 
     // CACHE STATE AND LINE WRITES
     input logic [SETS-1:0][WAYS-1:0] icache_prefetch_line_valid,
@@ -37,22 +37,22 @@ module clw_icache_prefetch
     input logic [WAY_WIDTH-1:0] icache_prefetch_write_way,
 
     // BUFFERS
-    input logic [BUFFERS-1:0]                      icache_prefetch_buf_live,
+    input logic [BUFFERS-1:0] icache_prefetch_buf_live,
     input logic [BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] icache_prefetch_buf_line,
-    input logic [PREFETCH_BUFFERS-1:0]             icache_prefetch_buf_valid,
-    input logic [PREFETCH_BUFFERS-1:0]             icache_prefetch_buf_done,
-    input logic [PREFETCH_BUFFERS-1:0]             icache_prefetch_buf_clean,  // no error or poison
+    input logic [PREFETCH_BUFFERS-1:0] icache_prefetch_buf_valid,
+    input logic [PREFETCH_BUFFERS-1:0] icache_prefetch_buf_done,
+    input logic [PREFETCH_BUFFERS-1:0] icache_prefetch_buf_clean,  // no error or poison
 
     // DEMAND FETCH
-    input logic                       icache_prefetch_fill_alloc,
-    input logic [LINE_ADDR_WIDTH-1:0] icache_prefetch_fill_line,
-    input logic [PREFETCH_BUFFERS-1:0] icache_prefetch_take,  // f1 uses the buffer
-    input logic                       icache_prefetch_fetch_go,
-    input clw_ftq_idx_t               icache_prefetch_fetch_idx,
+    input logic                                icache_prefetch_fill_alloc,
+    input logic         [ LINE_ADDR_WIDTH-1:0] icache_prefetch_fill_line,
+    input logic         [PREFETCH_BUFFERS-1:0] icache_prefetch_take,        // f1 uses the buffer
+    input logic                                icache_prefetch_fetch_go,
+    input clw_ftq_idx_t                        icache_prefetch_fetch_idx,
 
     // ALLOCATION
     output logic [PREFETCH_BUFFERS-1:0] prefetch_icache_alloc,
-    output logic [LINE_ADDR_WIDTH-1:0] prefetch_icache_alloc_line,
+    output logic [ LINE_ADDR_WIDTH-1:0] prefetch_icache_alloc_line,
     output logic [PREFETCH_BUFFERS-1:0] prefetch_icache_taken,
 
     output logic perf_prefetch_hit

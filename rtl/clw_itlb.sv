@@ -27,10 +27,10 @@ module clw_itlb
     output logic                               itlb_icache_busy,
 
     // PREFETCH PROBE
-    input  logic                     icache_itlb_probe_valid_p0,
-    input  clw_pc_t                  icache_itlb_probe_vaddr_p0,
-    output logic                     itlb_icache_probe_hit_p1,
-    output logic [PAGE_PN_WIDTH-1:0] itlb_icache_probe_ppn_p1,
+    input  logic                        icache_itlb_probe_valid_p0,
+    input  clw_pc_t                     icache_itlb_probe_vaddr_p0,
+    output logic                        itlb_icache_probe_hit_p1,
+    output logic    [PAGE_PN_WIDTH-1:0] itlb_icache_probe_ppn_p1,
 
     // L2 TLB
     output logic          ptw_req_valid,
@@ -195,14 +195,21 @@ module clw_itlb
   logic lookup_miss;
 
   assign vaddr = icache_itlb_vaddr_f0;
-  assign vpn = vaddr[PA_WIDTH-1:12];
+  assign vpn   = vaddr[PA_WIDTH-1:12];
 
   // always_comb, not assign, so that the CSR state read inside the function
   // is in the sensitivity list.
   always_comb begin
-    demand = lookup(vaddr[XLEN-1:12], entry_valid_q, entry_q, fault_valid_q, fault_key_q, fault_cause_q);
-    probe = lookup(icache_itlb_probe_vaddr_p0[XLEN-1:12], entry_valid_q, entry_q, fault_valid_q, fault_key_q,
-                   fault_cause_q);
+    demand =
+        lookup(vaddr[XLEN-1:12], entry_valid_q, entry_q, fault_valid_q, fault_key_q, fault_cause_q);
+    probe = lookup(
+      icache_itlb_probe_vaddr_p0[XLEN-1:12],
+      entry_valid_q,
+      entry_q,
+      fault_valid_q,
+      fault_key_q,
+      fault_cause_q
+    );
   end
 
   assign lookup_miss = demand.miss;

@@ -153,7 +153,7 @@ module clw_npc
     end
   end
 
-  assign npc_bp_pc_s0 = pc_q;
+  assign npc_bp_pc_s0  = pc_q;
   assign npc_bp_hit_s0 = lookup_hit;
 
   // NEXT PC

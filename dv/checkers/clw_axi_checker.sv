@@ -26,17 +26,17 @@ module clw_axi_checker
     input logic       [AXI_ID_WIDTH-1:0] axi_rid,
     input logic                          axi_rlast,
 
-    input logic                                         fill_alloc_valid,
-    input logic [FB_IDX_WIDTH-1:0]                      fill_alloc_idx,
-    input logic [BUFFERS-1:0]                           buf_alloc,
-    input logic [BUFFERS-1:0]                           fb_valid,
-    input logic [BUFFERS-1:0]                           fb_done,
-    input logic [BUFFERS-1:0]                           fb_poison,
-    input logic [BUFFERS-1:0]                           fb_error,
-    input logic [BUFFERS-1:0][LINE_ADDR_WIDTH-1:0]      fb_line,
-    input logic [BUFFERS-FILL_BUFFERS-1:0]              prefetch_taken,
-    input logic                                         write_now,
-    input logic [BUF_IDX_WIDTH-1:0]                     write_idx
+    input logic                                                 fill_alloc_valid,
+    input logic [        FB_IDX_WIDTH-1:0]                      fill_alloc_idx,
+    input logic [             BUFFERS-1:0]                      buf_alloc,
+    input logic [             BUFFERS-1:0]                      fb_valid,
+    input logic [             BUFFERS-1:0]                      fb_done,
+    input logic [             BUFFERS-1:0]                      fb_poison,
+    input logic [             BUFFERS-1:0]                      fb_error,
+    input logic [             BUFFERS-1:0][LINE_ADDR_WIDTH-1:0] fb_line,
+    input logic [BUFFERS-FILL_BUFFERS-1:0]                      prefetch_taken,
+    input logic                                                 write_now,
+    input logic [       BUF_IDX_WIDTH-1:0]                      write_idx
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_WIDTH;
@@ -91,8 +91,7 @@ module clw_axi_checker
   else $error("AR is not a wrapping 4-beat burst of 16 bytes");
 
   ar_buffer_id :
-  assert property (@(posedge clk) disable iff (!active_q)
-      axi_arvalid |-> 32'(axi_arid) < BUFFERS)
+  assert property (@(posedge clk) disable iff (!active_q) axi_arvalid |-> 32'(axi_arid) < BUFFERS)
   else $error("ARID %0d is not a fill or prefetch buffer", axi_arid);
 
   ar_prefetch_beat :
