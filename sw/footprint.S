@@ -33,13 +33,13 @@ pass:
 function\f:
   .rept 63
     addi s3, s3, 1
-    add t1, a0, a1
-    sub t2, t1, a2
-    sh3add t3, t2, a0
-    xor t4, t3, a1
-    slli t5, t4, 5
-    min t6, t5, a3
-    bexti a4, t6, 3
+    andn t1, a1, a2
+    rol t2, t1, a3
+    sh1add t3, a0, t2
+    orn t4, t3, a4
+    srai t5, t4, 3
+    maxu t6, t5, a5
+    bclri a6, t6, 7
   .endr
   ret
   .endr
