@@ -306,16 +306,16 @@ misses. These figures come from its two runs in ``make test_top``.
      - micro-ops per cycle
    * - ``footprint``
      - 4
-     - 2,577
-     - 2,048
-     - 2.93
+     - 2,601
+     - 2,025
+     - 2.94
    * - ``footprint_slow_l2``
      - 20 to 40
-     - 2,412
-     - 2,208
-     - 1.44
+     - 2,442
+     - 2,172
+     - 1.45
 
-Prefetch served 44% and 48% of the line misses. Note that the read port
+Prefetch served 44% and 47% of the line misses. Note that the read port
 carries one line of 16 instructions in four cycles, so straight-line code
 that misses on every line cannot pass four micro-ops a cycle.
 
