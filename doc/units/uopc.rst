@@ -345,11 +345,14 @@ In every cycle the testbench checks the following:
   ``wait_valid`` and ``wait_idx`` included, with zero entries past
   ``count``
 
-``uopc_wr_fetch_idx`` is not checked. The run fails when any of these cases
-was never reached: a hit, a replacement, a spilling line cleared, an early
-redirect, a skip after a hit, a block decoded after a straddle, an
-invalidating flush in mid-fill, with a block queued and in mid-delivery, an
-eviction in mid-fill and in mid-delivery, and a reset.
+``uopc_wr_fetch_idx`` is not checked. A hit that a predecode report turns
+into a miss never arises, because the straddle of a window never changes
+here, so a line is never keyed at the start of a window that the window
+before it runs into. The run fails when any of these cases was never
+reached: a hit, a hit after a predecode report, a replacement, a spilling
+line cleared, an early redirect, a skip after a hit, a block decoded after
+a straddle, an invalidating flush in mid-fill, with a block queued and in
+mid-delivery, an eviction in mid-fill and in mid-delivery, and a reset.
 
 With seed 1 every case was reached, and every hit block held the expected
 micro-ops. The outcomes differ from the model's from cycle 3,777 on (see

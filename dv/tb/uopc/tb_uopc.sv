@@ -410,6 +410,7 @@ module tb_uopc;
   int cache_skips;
   int replacements;
   int wild_lookups;
+  int reported_hits;
   int resets;
 
   task automatic error(string message);
@@ -626,6 +627,7 @@ module tb_uopc;
     logic [63:0] key;
     bit hit;
     bit waits;
+    bit after_miss;
     bit decode_skip;
   } outcome_t;
 
@@ -641,6 +643,7 @@ module tb_uopc;
     set = set_of(outcome.key);
     outcome.hit = outcome.lookup && model_hit(set, outcome.key, block);
     outcome.waits = outcome.hit && after_miss && !pd_state_ready;
+    outcome.after_miss = after_miss;
     if (outcome.hit && after_miss && pd_state_ready) outcome.hit = !(pd_skip_seen || pd_carry_seen);
     outcome.decode_skip = outcome.skip || (after_miss && prev_straddles);
     return outcome;
@@ -755,7 +758,7 @@ module tb_uopc;
     {lookups, hits, misses, fills, evictions, spill_clears} = '0;
     {flushes_mid_fill, flushes_mid_delivery, flushes_with_queue, evictions_mid_fill, queue_drops} = '0;
     {evictions_mid_delivery, kills_mid_fill, early_redirects, carry_skips, cache_skips} = '0;
-    {replacements, wild_lookups, resets, lost_writes} = '0;
+    {replacements, wild_lookups, resets, lost_writes, reported_hits} = '0;
     rst_n = 1'b0;
     drive_idle();
     new_phase();
@@ -941,6 +944,7 @@ module tb_uopc;
                 ));
         if (outcome.skip && prev_hit) cache_skips++;
         if (perf_uopc_miss && outcome.decode_skip && !outcome.skip) carry_skips++;
+        if (perf_uopc_hit && outcome.after_miss) reported_hits++;
 
         if (perf_uopc_hit) begin
           int set;
@@ -1080,8 +1084,10 @@ module tb_uopc;
              cycle, lookups, hits, misses, fills, replacements);
     $display("uopc: %0d evictions, %0d spilling lines cleared, %0d early redirects, %0d resets",
              evictions, spill_clears, early_redirects, resets);
-    $display("uopc: skips after a hit %0d, blocks after a carry %0d, out-of-range keys %0d",
-             cache_skips, carry_skips, wild_lookups);
+    $display(
+        "uopc: skips after a hit %0d, blocks after a carry %0d, hits after a predecode report %0d",
+        cache_skips, carry_skips, reported_hits);
+    $display("uopc: out-of-range keys %0d", wild_lookups);
     $display("uopc: blocks dropped at a full line queue %0d, kills that cut a line write %0d",
              queue_drops, lost_writes);
     $display(
@@ -1090,7 +1096,7 @@ module tb_uopc;
     $display("uopc: evictions in mid-fill %0d, in mid-delivery %0d, kills in mid-fill %0d",
              evictions_mid_fill, evictions_mid_delivery, kills_mid_fill);
     if (hits == 0 || replacements == 0 || spill_clears == 0 || early_redirects == 0 || cache_skips == 0 ||
-        carry_skips == 0 || flushes_mid_fill == 0 || flushes_with_queue == 0 || flushes_mid_delivery == 0 ||
+        carry_skips == 0 || reported_hits == 0 || flushes_mid_fill == 0 || flushes_with_queue == 0 || flushes_mid_delivery == 0 ||
         evictions_mid_fill == 0 || evictions_mid_delivery == 0 || resets == 0)
       error("random traffic missed one of the cases counted above");
     if (errors == 0) $display("PASS test_uopc");
