@@ -34,7 +34,6 @@ when they fail, and they do not fail the target. Every other failure does.
        that the model still holds after two single-line writes into its
        set. The cause is not found yet. Every hit delivered the expected
        micro-ops
-=======
    * - ``tree``
      - failing test
      - after some mispredicts in the block that holds the loop branch at
