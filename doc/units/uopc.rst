@@ -349,8 +349,9 @@ In every cycle the testbench checks the following:
 into a miss never arises, because the straddle of a window never changes
 here, so a line is never keyed at the start of a window that the window
 before it runs into. The run fails when any of these cases was never
-reached: a hit, a hit after a predecode report, a replacement, a spilling
-line cleared, an early redirect, a skip after a hit, a block decoded after
+reached: a hit, a hit after a predecode report, a miss on a whole copy
+for each of its end, its kind and a jump at the window end, a replacement,
+a spilling line cleared, an early redirect, a skip after a hit, a block decoded after
 a straddle, an invalidating flush in mid-fill, with a block queued and in
 mid-delivery, an eviction in mid-fill and in mid-delivery, and a reset.
 

@@ -230,8 +230,17 @@ module tb_uopc;
     return key[63:48] == {16{key[47]}};
   endfunction
 
-  // Hit rule of the notes on a known set, with the matching ways in hit_ways
+  // Hit rule of the notes, with the matching ways in hit_ways and the rule
+  // that refused a whole copy in miss_reason
+  typedef enum {
+    MISS_NONE,
+    MISS_END,
+    MISS_KIND,
+    MISS_JUMP
+  } miss_reason_e;
+
   int hit_ways[$];
+  miss_reason_e miss_reason;
 
   function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
     int seq0;
@@ -241,6 +250,7 @@ module tb_uopc;
     seq1 = -1;
     last_way = -1;
     hit_ways.delete();
+    miss_reason = MISS_NONE;
     for (int way = 0; way < WAYS; way++) begin
       if (!lines[set][way].valid || lines[set][way].key != key || lines[set][way].priv != csr_priv)
         continue;
@@ -252,13 +262,13 @@ module tb_uopc;
     if (last_way < 0 || seq0 < 0) return 0;
     if (lines[set][last_way].seq && seq1 < 0) return 0;
     if (block.taken) begin
-      if (lines[set][last_way].end_offset != int'(block.end_offset)) return 0;
-      if (lines[set][last_way].kind != block.taken_kind) return 0;
+      if (lines[set][last_way].end_offset != int'(block.end_offset)) miss_reason = MISS_END;
+      else if (lines[set][last_way].kind != block.taken_kind) miss_reason = MISS_KIND;
     end else begin
-      if (lines[set][last_way].end_offset < 15) return 0;
-      if (lines[set][last_way].kind inside {CTI_JUMP, CTI_CALL}) return 0;
+      if (lines[set][last_way].end_offset < 15) miss_reason = MISS_END;
+      else if (lines[set][last_way].kind inside {CTI_JUMP, CTI_CALL}) miss_reason = MISS_JUMP;
     end
-    return 1;
+    return miss_reason == MISS_NONE;
   endfunction
 
   // +trace_set=N prints the model's view of set N at each of its lookups and
@@ -411,6 +421,7 @@ module tb_uopc;
   int replacements;
   int wild_lookups;
   int reported_hits;
+  int refusals[4];  // misses on a whole copy, by the rule that refused it
   int resets;
 
   task automatic error(string message);
@@ -628,6 +639,7 @@ module tb_uopc;
     bit hit;
     bit waits;
     bit after_miss;
+    miss_reason_e reason;
     bit decode_skip;
   } outcome_t;
 
@@ -642,6 +654,7 @@ module tb_uopc;
     if (!key_in_range(outcome.key)) outcome.lookup = 1'b0;
     set = set_of(outcome.key);
     outcome.hit = outcome.lookup && model_hit(set, outcome.key, block);
+    outcome.reason = outcome.lookup ? miss_reason : MISS_NONE;
     outcome.waits = outcome.hit && after_miss && !pd_state_ready;
     outcome.after_miss = after_miss;
     if (outcome.hit && after_miss && pd_state_ready) outcome.hit = !(pd_skip_seen || pd_carry_seen);
@@ -749,6 +762,7 @@ module tb_uopc;
 
     errors = 0;
     cycle  = 0;
+    foreach (refusals[index]) refusals[index] = 0;
     void'($value$plusargs("trace_set=%d", trace_set));
     global_version = 0;
     foreach (set_version[set]) set_version[set] = 0;
@@ -945,6 +959,7 @@ module tb_uopc;
         if (outcome.skip && prev_hit) cache_skips++;
         if (perf_uopc_miss && outcome.decode_skip && !outcome.skip) carry_skips++;
         if (perf_uopc_hit && outcome.after_miss) reported_hits++;
+        if (perf_uopc_miss && outcome.lookup) refusals[outcome.reason]++;
 
         if (perf_uopc_hit) begin
           int set;
@@ -1088,6 +1103,9 @@ module tb_uopc;
         "uopc: skips after a hit %0d, blocks after a carry %0d, hits after a predecode report %0d",
         cache_skips, carry_skips, reported_hits);
     $display("uopc: out-of-range keys %0d", wild_lookups);
+    $display(
+        "uopc: copies refused for their end %0d, for their kind %0d, for a jump at the window end %0d",
+        refusals[MISS_END], refusals[MISS_KIND], refusals[MISS_JUMP]);
     $display("uopc: blocks dropped at a full line queue %0d, kills that cut a line write %0d",
              queue_drops, lost_writes);
     $display(
@@ -1096,7 +1114,8 @@ module tb_uopc;
     $display("uopc: evictions in mid-fill %0d, in mid-delivery %0d, kills in mid-fill %0d",
              evictions_mid_fill, evictions_mid_delivery, kills_mid_fill);
     if (hits == 0 || replacements == 0 || spill_clears == 0 || early_redirects == 0 || cache_skips == 0 ||
-        carry_skips == 0 || reported_hits == 0 || flushes_mid_fill == 0 || flushes_with_queue == 0 || flushes_mid_delivery == 0 ||
+        carry_skips == 0 || reported_hits == 0 || refusals[MISS_END] == 0 ||
+        refusals[MISS_KIND] == 0 || refusals[MISS_JUMP] == 0 || flushes_mid_fill == 0 || flushes_with_queue == 0 || flushes_mid_delivery == 0 ||
         evictions_mid_fill == 0 || evictions_mid_delivery == 0 || resets == 0)
       error("random traffic missed one of the cases counted above");
     if (errors == 0) $display("PASS test_uopc");
