@@ -807,8 +807,9 @@ The error lines are physical line addresses from the program listings
 faults the first instruction after reset. ``0x80003000`` in ``sv39`` is the
 second page of the page straddle, and ``0x80002080`` in ``rvc`` holds the
 second half of a straddle across a line end. ``make test_top`` runs the
-list side by side, one run per core (``HARNESS_JOBS``). The 123 runs took
-82 seconds with ``HARNESS_JOBS=2``.
+list side by side, one run per core (``HARNESS_JOBS``). The 130 runs took
+100 seconds with ``HARNESS_JOBS=2``, after a harness build of about 4
+minutes, on a machine shared with other builds.
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
