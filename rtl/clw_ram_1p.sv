@@ -30,7 +30,10 @@ module clw_ram_1p #(
     case (macro_depth)
       64: return (padded_bits(width, 28) < padded_bits(width, 256)) ? 28 : 256;
       128: return 64;
-      256: return (padded_bits(width, 32) < padded_bits(width, 256)) ? 32 : 256;
+      256: begin
+        if ((width % 34 == 0) && (width % 32 != 0)) return 34;
+        return (padded_bits(width, 32) < padded_bits(width, 256)) ? 32 : 256;
+      end
       default: return 39;
     endcase
   endfunction
@@ -136,6 +139,15 @@ module clw_ram_1p #(
           );
         end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 32) begin : g_256x32
           fakeram7_256x32 u_macro (
+              .clk(clk),
+              .ce_in(ce),
+              .we_in(we),
+              .addr_in(macro_addr),
+              .wd_in(wd),
+              .rd_out(rd)
+          );
+        end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 34) begin : g_256x34
+          fakeram7_256x34 u_macro (
               .clk(clk),
               .ce_in(ce),
               .we_in(we),
