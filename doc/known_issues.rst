@@ -88,10 +88,6 @@ when they fail, and they do not fail the target. Every other failure does.
        mux, 8 key compares and the hit rule into ``fetch_ftq_ready`` and
        ``uopc_icache_valid``, and a lookup that waits uses the predecode
        straddle report in its own cycle
-   * - tagged TAGE tables
-     - not built
-     - only the base table predicts directions. The folded histories of the
-       ten tables are kept and checkpointed already
    * - loop overlay of four slots
      - weakness
      - a fifth loop in flight pushes the oldest out of the overlay. That loop

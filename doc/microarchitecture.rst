@@ -27,7 +27,7 @@ Units
    * - ``clw_btb``
      - 4,096-entry block BTB
    * - ``clw_tage``
-     - base table (tagged tables not built yet)
+     - base table and ten tagged tables
    * - ``clw_loop``
      - 64-entry loop predictor with a checkpointed overlay of loops in
        flight

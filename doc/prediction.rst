@@ -185,13 +185,13 @@ predicted and serves both slots.
    * - ``ctr``
      - ``ctr_P`` when ``P`` is above 0, else ``c - 2`` (-2 to 1), signed
        3 bits
-   * - ``weak``
+   * - ``weak_ctr``
      - ``ctr`` is -1 or 0
    * - ``conf``
      - 0 when ``P`` is 0, 1 when ``ctr_P`` is -1 or 0, 2 when it is -3,
        -2, 1 or 2, and 3 when it is -4 or 3
 
-Note that ``conf`` and ``weak`` describe the provider even when a new
+Note that ``conf`` and ``weak_ctr`` describe the provider even when a new
 provider hands over the alternate's direction.
 
 **Update.** When a block retires, each valid predicted slot whose

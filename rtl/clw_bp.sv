@@ -76,16 +76,14 @@ module clw_bp
   logic btb_bp_hit_s1;
   logic [1:0] btb_bp_way_s1;
   clw_slot_t [BTB_SLOTS-1:0] btb_bp_slots_s1;
-  logic [BTB_SLOTS-1:0][1:0] tage_bp_ctr_s1;
-  logic [BTB_SLOTS-1:0][7:0] tage_bp_writes_s1;
 
   logic s2_valid_q;
   block_t s2_q;
   logic s2_btb_hit_q;
   logic [1:0] s2_btb_way_q;
   clw_slot_t [BTB_SLOTS-1:0] s2_slots_q;
-  logic [BTB_SLOTS-1:0][1:0] s2_ctr_q;
-  logic [BTB_SLOTS-1:0][7:0] s2_writes_q;
+  clw_tage_pred_t [BTB_SLOTS-1:0] tage_bp_pred_s2;
+  clw_tage_meta_t tage_bp_meta_s2;
 
   logic live_s2;
   logic override_s2;
@@ -131,6 +129,10 @@ module clw_bp
   logic btb_bp_insert_slot;
   logic btb_bp_force;
   logic tage_bp_force;
+  // Only the unit benches watch the busy flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tage_bp_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // S0 CONTROL
   // s0 gives its SRAM cycle to an update that has waited too long. A restart
@@ -217,14 +219,17 @@ module clw_bp
       .tage_ifu_init_done  (tage_ifu_init_done),
       .bp_tage_req_s0      (read_s0),
       .bp_tage_pc_s0       (npc_bp_pc_s0),
-      .tage_bp_ctr_s1      (tage_bp_ctr_s1),
-      .tage_bp_writes_s1   (tage_bp_writes_s1),
+      .bp_tage_hist_s0     (ghist_bp_ckpt_s0),
+      .bp_tage_valid_s1    (s1_valid_q),
+      .tage_bp_pred_s2     (tage_bp_pred_s2),
+      .tage_bp_meta_s2     (tage_bp_meta_s2),
       .bp_tage_update      (update_fire),
       .ftq_bp_update       (ftq_bp_update),
       .btb_bp_insert       (btb_bp_insert),
       .btb_bp_insert_slot  (btb_bp_insert_slot),
       .tage_bp_update_ready(tage_bp_update_ready),
-      .tage_bp_force       (tage_bp_force)
+      .tage_bp_force       (tage_bp_force),
+      .tage_bp_busy        (tage_bp_busy)
   );
 
   // LOOP PREDICTOR
@@ -268,12 +273,10 @@ module clw_bp
   );
 
   // STATISTICAL CORRECTOR
-  // The base counter is the only provider until the tagged tables exist,
-  // and a base provider hands over a confidence of 0.
   always_comb begin
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      tage_dir_s2[s]  = s2_ctr_q[s][1];
-      tage_conf_s2[s] = 2'd0;
+      tage_dir_s2[s]  = tage_bp_pred_s2[s].taken;
+      tage_conf_s2[s] = tage_bp_pred_s2[s].conf;
     end
   end
 
@@ -336,8 +339,6 @@ module clw_bp
       s2_btb_hit_q <= btb_bp_hit_s1;
       s2_btb_way_q <= btb_bp_way_s1;
       s2_slots_q <= btb_bp_slots_s1;
-      s2_ctr_q <= tage_bp_ctr_s1;
-      s2_writes_q <= tage_bp_writes_s1;
     end
   end
 
@@ -396,8 +397,7 @@ module clw_bp
     end
     bp_ftq_pred_s2.btb_hit = s2_btb_hit_q;
     bp_ftq_pred_s2.btb_way = s2_btb_way_q;
-    bp_ftq_pred_s2.meta.tage.base_ctr = s2_ctr_q;
-    bp_ftq_pred_s2.meta.tage.base_writes = s2_writes_q;
+    bp_ftq_pred_s2.meta.tage = tage_bp_meta_s2;
     bp_ftq_pred_s2.meta.ittage = ittage_bp_meta_s2;
     bp_ftq_pred_s2.meta.sc = sc_bp_meta_s2;
   end

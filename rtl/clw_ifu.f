@@ -6,6 +6,7 @@ fakeram7_64x28.sv
 fakeram7_64x256.sv
 fakeram7_128x64.sv
 fakeram7_256x32.sv
+fakeram7_256x34.sv
 fakeram7_256x256.sv
 fakeram7_2048x39.sv
 fakeregfile_32x46.sv
@@ -20,6 +21,10 @@ clw_hist_shift.sv
 clw_ghist.sv
 clw_npc.sv
 clw_btb.sv
+clw_tage_base.sv
+clw_tage_table.sv
+clw_tage_select.sv
+clw_tage_update.sv
 clw_tage.sv
 clw_sc_table.sv
 clw_sc.sv

@@ -206,12 +206,37 @@ package clw_pkg;
   localparam int unsigned BTB_SLOTS = 2;
   localparam int unsigned BASE_WRITES_WIDTH = 8;
 
+  // TAGGED TABLES
+  localparam int unsigned TAGE_CTR_WIDTH = 3;
+  localparam int unsigned TAGE_USEFUL_WIDTH = 2;
+  localparam int unsigned TAGE_CONF_WIDTH = 2;
+  localparam int unsigned TAGE_WRITES_WIDTH = 8;
+
+  typedef struct packed {
+    logic [TAGE_TAG_MAX_WIDTH-1:0] tag;  // high bits zero in narrow tables
+    logic [TAGE_CTR_WIDTH-1:0] ctr;  // two's complement, taken at 0 or more
+    logic [TAGE_USEFUL_WIDTH-1:0] useful;
+  } clw_tage_entry_t;
+
+  // What TAGE hands to the corrector for one slot.
+  typedef struct packed {
+    logic taken;
+    logic [TAGE_CTR_WIDTH-1:0] ctr;  // provider counter, or base counter minus 2
+    logic weak_ctr;  // counter is -1 or 0
+    logic [TAGE_CONF_WIDTH-1:0] conf;  // 0 base, 1 weak, 2 medium, 3 saturated
+  } clw_tage_pred_t;
+
   // PREDICTOR METADATA
   // Each predictor keeps here what its update needs. The FTQ stores the
   // record without looking into it.
   typedef struct packed {
     logic [BTB_SLOTS-1:0][1:0] base_ctr;  // base counters as read
     logic [BTB_SLOTS-1:0][BASE_WRITES_WIDTH-1:0] base_writes;  // bank write counts at the read
+    logic [TAGE_TABLES-1:0][TAGE_INDEX_WIDTH-1:0] index;  // block index of each table
+    logic [TAGE_TABLES-1:0][TAGE_TAG_MAX_WIDTH-1:0] tag;
+    logic [TAGE_WRITES_WIDTH-1:0] writes;  // tagged row writes before the read
+    logic [BTB_SLOTS-1:0] taken;  // TAGE prediction
+    logic [BTB_SLOTS-1:0][1:0] quiet;  // update changes nothing, by outcome
   } clw_tage_meta_t;
 
   localparam int unsigned SC_GLOBAL_TABLES = 4;
@@ -308,6 +333,7 @@ package clw_pkg;
   } clw_ras_op_t;
 
   typedef struct packed {
+    clw_ftq_idx_t ftq_idx;
     clw_pc_t start_pc;
     clw_bp_meta_t meta;
     clw_slot_t [BTB_SLOTS-1:0] slots;  // as predicted

@@ -1,28 +1,29 @@
-// TAGE direction predictor, for now the 8K-entry bimodal base table.
-module clw_tage
+// Bimodal base table of the TAGE predictor, 8K two-bit counters.
+module clw_tage_base
   import clw_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    output logic tage_ifu_init_done,
+    output logic base_tage_init_done,
 
     // PREDICTION READ
-    input  logic                         bp_tage_req_s0,
-    input  clw_pc_t                      bp_tage_pc_s0,
-    output logic    [BTB_SLOTS-1:0][1:0] tage_bp_ctr_s1,
-    output logic    [BTB_SLOTS-1:0][7:0] tage_bp_writes_s1, // counter writes before the read
+    input  logic                         tage_base_req_s0,
+    input  clw_pc_t                      tage_base_pc_s0,
+    output logic    [BTB_SLOTS-1:0][1:0] base_tage_ctr_s1,
+    output logic    [BTB_SLOTS-1:0][7:0] base_tage_writes_s1, // counter writes before the read
 
     // UPDATE
-    input  logic           bp_tage_update,        // update accepted this cycle
+    input  logic           tage_base_update,        // update accepted this cycle
     // The base table reads only the direction fields of the update.
     /* verilator lint_off UNUSEDSIGNAL */
     input  clw_bp_update_t ftq_bp_update,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           btb_bp_insert,
     input  logic           btb_bp_insert_slot,
-    output logic           tage_bp_update_ready,
-    output logic           tage_bp_force          // an update has waited too long
+    output logic           base_tage_update_ready,
+    output logic           base_tage_force,         // an update has waited too long
+    output logic           base_tage_busy           // a counter is not known until a row read
 );
 
   // Bank s holds the counters of BTB slot s, 16 to a row.
@@ -77,19 +78,19 @@ module clw_tage
     end
   end
 
-  assign tage_ifu_init_done = !sweep_q;
+  assign base_tage_init_done = !sweep_q;
 
   // PREDICTION READ
   index_t pred_index;
   index_t pred_index_q;
   row_data_t [BTB_SLOTS-1:0] ram_rdata;
 
-  assign pred_index = index_of(bp_tage_pc_s0);
+  assign pred_index = index_of(tage_base_pc_s0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pred_index_q <= '0;
-    end else if (bp_tage_req_s0) begin
+    end else if (tage_base_req_s0) begin
       pred_index_q <= pred_index;
     end
   end
@@ -97,6 +98,7 @@ module clw_tage
   // UPDATE LANES
   logic [BTB_SLOTS-1:0] lane_ready;
   logic [BTB_SLOTS-1:0] lane_force;
+  logic [BTB_SLOTS-1:0] lane_busy;
 
   for (genvar s = 0; s < BTB_SLOTS; s++) begin : g_lane
     lane_state_e state_q;
@@ -159,7 +161,7 @@ module clw_tage
         ((state_q == LANE_IDLE) || (state_q == LANE_WRITE));
     assign cached_value = data_q[update_column];
     assign applied = insert ? WEAK_TAKEN : step(cached_value, ftq_bp_update.slot_taken[s]);
-    assign apply_change = bp_tage_update && active && hit && (applied != cached_value);
+    assign apply_change = tage_base_update && active && hit && (applied != cached_value);
 
     // OTHER ROWS
     // The counter read at prediction comes back in the metadata and decides
@@ -194,9 +196,10 @@ module clw_tage
       endcase
     end
 
-    assign grant = !sweep_q && !bp_tage_req_s0;
-    assign piggyback = bp_tage_req_s0 && (pred_index[ROW_WIDTH+COLUMN_WIDTH-1:COLUMN_WIDTH] == row_q);
+    assign grant = !sweep_q && !tage_base_req_s0;
+    assign piggyback = tage_base_req_s0 && (pred_index[ROW_WIDTH+COLUMN_WIDTH-1:COLUMN_WIDTH] == row_q);
     assign lane_ready[s] = !sweep_q && accept;
+    assign lane_busy[s] = (state_q == LANE_READ) || (state_q == LANE_MODIFY);
     assign lane_force[s] = ((state_q == LANE_READ) || (state_q == LANE_WRITE)) &&
         (wait_q == 5'(WAIT_LIMIT));
 
@@ -231,7 +234,7 @@ module clw_tage
 
         if (apply_change) begin
           state_q <= LANE_WRITE;
-        end else if (bp_tage_update && start) begin
+        end else if (tage_base_update && start) begin
           state_q  <= LANE_READ;
           cached_q <= 1'b0;
           known_q  <= insert || !written;
@@ -251,7 +254,7 @@ module clw_tage
     end
 
     always_ff @(posedge clk) begin
-      if (bp_tage_update && start) begin
+      if (tage_base_update && start) begin
         row_q <= update_row;
         column_q <= update_column;
         set_q <= insert;
@@ -280,7 +283,7 @@ module clw_tage
         ram_we    = 1'b1;
         ram_addr  = sweep_row_q;
         ram_wdata = {COLUMNS{WEAK_NOT_TAKEN}};
-      end else if (bp_tage_req_s0) begin
+      end else if (tage_base_req_s0) begin
         ram_req  = 1'b1;
         ram_addr = pred_index[ROW_WIDTH+COLUMN_WIDTH-1:COLUMN_WIDTH];
       end else if (state_q == LANE_READ) begin
@@ -313,15 +316,16 @@ module clw_tage
         ({row_q, column_q} == pred_index_q);
 
     always_comb begin
-      if (bypass_waiting) tage_bp_ctr_s1[s] = value_q;
-      else if (bypass_cached) tage_bp_ctr_s1[s] = data_q[pred_index_q[COLUMN_WIDTH-1:0]];
-      else tage_bp_ctr_s1[s] = ram_rdata[s][pred_index_q[COLUMN_WIDTH-1:0]];
+      if (bypass_waiting) base_tage_ctr_s1[s] = value_q;
+      else if (bypass_cached) base_tage_ctr_s1[s] = data_q[pred_index_q[COLUMN_WIDTH-1:0]];
+      else base_tage_ctr_s1[s] = ram_rdata[s][pred_index_q[COLUMN_WIDTH-1:0]];
     end
 
-    assign tage_bp_writes_s1[s] = writes_q;
+    assign base_tage_writes_s1[s] = writes_q;
   end
 
-  assign tage_bp_update_ready = &lane_ready;
-  assign tage_bp_force = |lane_force;
+  assign base_tage_update_ready = &lane_ready;
+  assign base_tage_force = |lane_force;
+  assign base_tage_busy = |lane_busy;
 
 endmodule

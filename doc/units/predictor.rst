@@ -336,7 +336,7 @@ Ports
      - the s1 block moves to s2 (s2 register enable)
    * - ``tage_bp_pred_s2``
      - out
-     - per slot ``taken``, ``ctr``, ``weak`` and ``conf`` as the prediction
+     - per slot ``taken``, ``ctr``, ``weak_ctr`` and ``conf`` as the prediction
        notes hand them to the corrector
    * - ``tage_bp_meta_s2``
      - out

@@ -1,15 +1,18 @@
+TAGE_SOURCES := $(RTL)/clw_tage_base.sv $(RTL)/clw_tage_table.sv $(RTL)/clw_tage_select.sv \
+  $(RTL)/clw_tage_update.sv $(RTL)/clw_tage.sv
+
 BP_TB_DIR := $(BUILD)/tb/bp
 BP_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
   $(wildcard $(RTL)/fakeregfile_*.sv) \
   $(RTL)/clw_fold.sv $(RTL)/clw_hist_shift.sv $(RTL)/clw_ghist.sv $(RTL)/clw_npc.sv \
-  $(RTL)/clw_btb.sv $(RTL)/clw_tage.sv $(RTL)/clw_loop.sv $(RTL)/clw_init_sweep.sv $(RTL)/clw_ittage_table.sv \
+  $(RTL)/clw_btb.sv $(TAGE_SOURCES) $(RTL)/clw_loop.sv $(RTL)/clw_init_sweep.sv $(RTL)/clw_ittage_table.sv \
   $(RTL)/clw_ittage.sv $(RTL)/clw_ram_1r1w.sv $(RTL)/clw_sc_table.sv $(RTL)/clw_sc.sv \
   $(RTL)/clw_bp.sv dv/checkers/clw_bp_checker.sv dv/checkers/clw_sc_checker.sv \
   dv/checkers/clw_loop_checker.sv dv/checkers/clw_ittage_checker.sv \
   dv/tb/bp/tb_bp.sv
 
 BTB_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
-  $(RTL)/clw_btb.sv $(RTL)/clw_tage.sv dv/tb/bp/tb_btb.sv
+  $(RTL)/clw_btb.sv $(RTL)/clw_tage_base.sv dv/tb/bp/tb_btb.sv
 
 NPC_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_npc.sv dv/tb/bp/tb_npc.sv
 

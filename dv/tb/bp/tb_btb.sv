@@ -1,4 +1,4 @@
-// Update rules of the BTB and the base table against a reference written from the prediction notes.
+// Update rules of the BTB and the TAGE base table against a reference written from the prediction notes.
 module tb_btb;
   import clw_pkg::*;
 
@@ -30,6 +30,7 @@ module tb_btb;
   logic btb_bp_insert_slot;
   logic btb_bp_force;
   logic tage_bp_force;
+  logic tage_bp_busy;
 
   always #5 clk = ~clk;
 
@@ -53,20 +54,21 @@ module tb_btb;
       .btb_bp_force       (btb_bp_force)
   );
 
-  clw_tage u_tage (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .tage_ifu_init_done  (tage_ifu_init_done),
-      .bp_tage_req_s0      (req_s0),
-      .bp_tage_pc_s0       (pc_s0),
-      .tage_bp_ctr_s1      (tage_bp_ctr_s1),
-      .tage_bp_writes_s1   (tage_bp_writes_s1),
-      .bp_tage_update      (update_fire),
-      .ftq_bp_update       (ftq_bp_update),
-      .btb_bp_insert       (btb_bp_insert),
-      .btb_bp_insert_slot  (btb_bp_insert_slot),
-      .tage_bp_update_ready(tage_bp_update_ready),
-      .tage_bp_force       (tage_bp_force)
+  clw_tage_base u_tage (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .base_tage_init_done   (tage_ifu_init_done),
+      .tage_base_req_s0      (req_s0),
+      .tage_base_pc_s0       (pc_s0),
+      .base_tage_ctr_s1      (tage_bp_ctr_s1),
+      .base_tage_writes_s1   (tage_bp_writes_s1),
+      .tage_base_update      (update_fire),
+      .ftq_bp_update         (ftq_bp_update),
+      .btb_bp_insert         (btb_bp_insert),
+      .btb_bp_insert_slot    (btb_bp_insert_slot),
+      .base_tage_update_ready(tage_bp_update_ready),
+      .base_tage_force       (tage_bp_force),
+      .base_tage_busy        (tage_bp_busy)
   );
 
   // REFERENCE STATE

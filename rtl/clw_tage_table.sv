@@ -1,0 +1,66 @@
+// One tagged table of 2,048 entries in two banks, with its s1 tag compare.
+module clw_tage_table
+  import clw_pkg::*;
+#(
+    parameter  int unsigned ROWS       = 512,
+    localparam int unsigned ROW_WIDTH  = $clog2(ROWS),
+    localparam int unsigned ENTRY_BITS = $bits(clw_tage_entry_t)
+) (
+    input logic clk,
+
+    // PREDICTION READ
+    input logic                 tage_table_read_s0,
+    input logic [ROW_WIDTH-1:0] tage_table_row_s0,
+
+    // UPDATE ENGINE, ONLY IN CYCLES WITHOUT A PREDICTION READ
+    input  logic                                   update_table_req,
+    input  logic [BTB_SLOTS-1:0]                   update_table_we,     // by bank
+    input  logic [ROW_WIDTH-1:0]                   update_table_row,
+    input  logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_wdata,
+    output logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] table_update_rdata,
+
+    // S1 TAG COMPARE
+    input  logic            [                   1:0] tage_table_index_s1,  // H[1:0]
+    input  logic            [TAGE_TAG_MAX_WIDTH-1:0] tage_table_tag_s1,
+    output logic            [         BTB_SLOTS-1:0] table_tage_hit_s1,
+    output clw_tage_entry_t [         BTB_SLOTS-1:0] table_tage_entry_s1
+);
+
+  logic [BTB_SLOTS-1:0][1:0][ENTRY_BITS-1:0] bank_rdata;
+
+  // BANKS
+  for (genvar b = 0; b < BTB_SLOTS; b++) begin : g_bank
+    logic ram_req;
+    logic ram_we;
+    logic [ROW_WIDTH-1:0] ram_addr;
+
+    assign ram_req  = tage_table_read_s0 || update_table_req;
+    assign ram_we   = !tage_table_read_s0 && update_table_we[b];
+    assign ram_addr = tage_table_read_s0 ? tage_table_row_s0 : update_table_row;
+
+    clw_ram_1p #(
+        .DEPTH(ROWS),
+        .WIDTH(2 * ENTRY_BITS)
+    ) u_ram (
+        .clk  (clk),
+        .req  (ram_req),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(update_table_wdata[b]),
+        .rdata(bank_rdata[b])
+    );
+
+    assign table_update_rdata[b] = bank_rdata[b];
+  end
+
+  // S1 ENTRY OF EACH SLOT
+  // Slot s sits in bank H[0] ^ s, column H[1].
+  for (genvar s = 0; s < BTB_SLOTS; s++) begin : g_slot
+    logic bank;
+
+    assign bank = tage_table_index_s1[0] ^ 1'(s);
+    assign table_tage_entry_s1[s] = bank_rdata[bank][tage_table_index_s1[1]];
+    assign table_tage_hit_s1[s] = table_tage_entry_s1[s].tag == tage_table_tag_s1;
+  end
+
+endmodule
