@@ -17,7 +17,10 @@ module clw_btb
 
     // UPDATE
     input  logic           bp_btb_update,        // update accepted this cycle
+    // The FTQ index of the update is read only by the checker.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  clw_bp_update_t ftq_bp_update,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic           btb_bp_update_ready,
     output logic           btb_bp_insert,        // the update inserts a transfer
     output logic           btb_bp_insert_slot,

@@ -552,6 +552,7 @@ module clw_ftq
   assign update_idx = update_ptr.idx;
 
   always_comb begin
+    ftq_bp_update.ftq_idx = update_idx;
     ftq_bp_update.start_pc = entry_start_pc[update_idx];
     ftq_bp_update.meta = payload_read.meta;
     ftq_bp_update.slots = payload_read.slots;

@@ -24,7 +24,13 @@ module clw_bp_checker
     input logic [PATH_WIDTH-1:0] bp_obs_path_s0,
 
     input logic [31:0] ubtb_lookup_match,
-    input logic [31:0] ubtb_train_match
+    input logic [31:0] ubtb_train_match,
+
+    input logic read_s0,
+    input logic force_update,
+    input logic tage_table_req,
+    input logic tage_update_ready,
+    input logic tage_update_busy
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -111,6 +117,65 @@ module clw_bp_checker
   assert property (@(posedge clk) disable iff (!active_q) bp_ftq_update_ready |-> ifu_init_done)
   else $error("clw_bp took an update before the init sweep ended");
 
+  // UPDATE ORDER
+  // Blocks reach the predictors in FTQ order, each once after its s2
+  // prediction, so the index of every update follows the one before.
+  logic update_fire;
+  logic seen_update_q;
+  clw_ftq_idx_t last_update_q;
+  clw_ftq_idx_t next_update;
+  logic [FTQ_ENTRIES-1:0] predicted_q;  // written at s2, not updated since
+
+  assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
+  assign next_update = (last_update_q == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 :
+      last_update_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_update_q <= 1'b0;
+      last_update_q <= '0;
+      predicted_q   <= '0;
+    end else begin
+      if (update_fire) begin
+        seen_update_q <= 1'b1;
+        last_update_q <= ftq_bp_update.ftq_idx;
+        predicted_q[ftq_bp_update.ftq_idx] <= 1'b0;
+      end
+      if (bp_ftq_pred_s2.valid) predicted_q[bp_ftq_pred_s2.ftq_idx] <= 1'b1;
+    end
+  end
+
+  a_update_in_order :
+  assert property (@(posedge clk) disable iff (!active_q)
+    update_fire && seen_update_q |-> ftq_bp_update.ftq_idx == next_update)
+  else $error("update of FTQ entry %0d out of order", ftq_bp_update.ftq_idx);
+
+  a_update_once :
+  assert property (@(posedge clk) disable iff (!active_q)
+    update_fire |-> predicted_q[ftq_bp_update.ftq_idx])
+  else $error("FTQ entry %0d updated twice or before its prediction", ftq_bp_update.ftq_idx);
+
+  a_update_index_range :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_update_valid |-> ftq_bp_update.ftq_idx < clw_ftq_idx_t'(FTQ_ENTRIES))
+  else $error("update names FTQ entry %0d", ftq_bp_update.ftq_idx);
+
+  // TAGGED TABLE BANKS
+  // Prediction reads own every bank, so the update engine must not ask in
+  // the same cycle, and a force must leave the next cycle free.
+  a_tage_read_priority :
+  assert property (@(posedge clk) disable iff (!active_q || !ifu_init_done)
+    read_s0 |-> !tage_table_req)
+  else $error("tagged update engine used a bank in a prediction read cycle");
+
+  a_force_frees_banks :
+  assert property (@(posedge clk) disable iff (!active_q) force_update |-> !read_s0)
+  else $error("s0 read the banks in a forced update cycle");
+
+  a_tage_one_block :
+  assert property (@(posedge clk) disable iff (!active_q) tage_update_busy |-> !tage_update_ready)
+  else $error("tagged update engine ready while a block is still in progress");
+
   // FINAL PREDICTION
   a_pred_not_restart :
   assert property (@(posedge clk) disable iff (!active_q)
@@ -177,5 +242,10 @@ bind clw_bp clw_bp_checker u_bp_checker (
     .bp_obs_start_pc_s0 (bp_obs_start_pc_s0),
     .bp_obs_path_s0     (bp_obs_path_s0),
     .ubtb_lookup_match  (u_npc.lookup_match),
-    .ubtb_train_match   (u_npc.train_match)
+    .ubtb_train_match   (u_npc.train_match),
+    .read_s0            (read_s0),
+    .force_update       (force_update),
+    .tage_table_req     (u_tage.update_table_req),
+    .tage_update_ready  (u_tage.update_tage_ready),
+    .tage_update_busy   (u_tage.update_tage_busy)
 );

@@ -487,6 +487,7 @@ module tb_bp;
         entry_t e;
         e = entries[update_ptr];
         ftq_bp_update_valid <= 1'b1;
+        ftq_bp_update.ftq_idx <= clw_ftq_idx_t'(update_ptr);
         ftq_bp_update.start_pc <= e.start_pc;
         ftq_bp_update.meta <= e.pred.meta;
         ftq_bp_update.slots <= e.pred.slots;
