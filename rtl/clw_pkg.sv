@@ -234,7 +234,7 @@ package clw_pkg;
     logic [BTB_SLOTS-1:0][BASE_WRITES_WIDTH-1:0] base_writes;  // bank write counts at the read
     logic [TAGE_TABLES-1:0][TAGE_INDEX_WIDTH-1:0] index;  // block index of each table
     logic [TAGE_TABLES-1:0][TAGE_TAG_MAX_WIDTH-1:0] tag;
-    logic [TAGE_WRITES_WIDTH-1:0] writes;  // tagged row writes before the read
+    logic [TAGE_WRITES_WIDTH-1:0] writes;  // tagged entry changes before the read
     logic [BTB_SLOTS-1:0] taken;  // TAGE prediction
     logic [BTB_SLOTS-1:0][1:0] quiet;  // update changes nothing, by outcome
   } clw_tage_meta_t;

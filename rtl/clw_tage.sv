@@ -106,6 +106,9 @@ module clw_tage
   logic [TAGE_TABLES-1:0][ROW_WIDTH-1:0] update_table_row;
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_wdata;
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] table_update_rdata;
+  logic [TAGE_TABLES-1:0] update_table_cache_valid;
+  logic [TAGE_TABLES-1:0][ROW_WIDTH-1:0] update_table_cache_row;
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_cache_data;
 
   clw_tage_update u_update (
       .clk                         (clk),
@@ -123,7 +126,10 @@ module clw_tage
       .update_table_we             (update_table_we),
       .update_table_row            (update_table_row),
       .update_table_wdata          (update_table_wdata),
-      .table_update_rdata          (table_update_rdata)
+      .table_update_rdata          (table_update_rdata),
+      .update_table_cache_valid    (update_table_cache_valid),
+      .update_table_cache_row      (update_table_cache_row),
+      .update_table_cache_data     (update_table_cache_data)
   );
 
   // S1
@@ -146,18 +152,21 @@ module clw_tage
     clw_tage_table #(
         .ROWS(ROWS)
     ) u_table (
-        .clk                (clk),
-        .tage_table_read_s0 (bp_tage_req_s0),
-        .tage_table_row_s0  (index_s0[i][TAGE_INDEX_WIDTH-1:2]),
-        .update_table_req   (update_table_req),
-        .update_table_we    (update_table_we[i]),
-        .update_table_row   (update_table_row[i]),
-        .update_table_wdata (update_table_wdata[i]),
-        .table_update_rdata (table_update_rdata[i]),
-        .tage_table_index_s1(index_s1[i][1:0]),
-        .tage_table_tag_s1  (tag_s1[i]),
-        .table_tage_hit_s1  (table_tage_hit_s1[i]),
-        .table_tage_entry_s1(table_tage_entry_s1[i])
+        .clk                     (clk),
+        .tage_table_read_s0      (bp_tage_req_s0),
+        .tage_table_row_s0       (index_s0[i][TAGE_INDEX_WIDTH-1:2]),
+        .update_table_req        (update_table_req),
+        .update_table_we         (update_table_we[i]),
+        .update_table_row        (update_table_row[i]),
+        .update_table_wdata      (update_table_wdata[i]),
+        .table_update_rdata      (table_update_rdata[i]),
+        .update_table_cache_valid(update_table_cache_valid[i]),
+        .update_table_cache_row  (update_table_cache_row[i]),
+        .update_table_cache_data (update_table_cache_data[i]),
+        .tage_table_index_s1     (index_s1[i]),
+        .tage_table_tag_s1       (tag_s1[i]),
+        .table_tage_hit_s1       (table_tage_hit_s1[i]),
+        .table_tage_entry_s1     (table_tage_entry_s1[i])
     );
   end
 

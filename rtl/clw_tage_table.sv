@@ -19,8 +19,13 @@ module clw_tage_table
     input  logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_wdata,
     output logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] table_update_rdata,
 
+    // ROW CACHE OF THE UPDATE ENGINE, NEWER THAN THE BANKS
+    input logic                                   update_table_cache_valid,
+    input logic [ROW_WIDTH-1:0]                   update_table_cache_row,
+    input logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_cache_data,
+
     // S1 TAG COMPARE
-    input  logic            [                   1:0] tage_table_index_s1,  // H[1:0]
+    input  logic            [  TAGE_INDEX_WIDTH-1:0] tage_table_index_s1,
     input  logic            [TAGE_TAG_MAX_WIDTH-1:0] tage_table_tag_s1,
     output logic            [         BTB_SLOTS-1:0] table_tage_hit_s1,
     output clw_tage_entry_t [         BTB_SLOTS-1:0] table_tage_entry_s1
@@ -54,12 +59,20 @@ module clw_tage_table
   end
 
   // S1 ENTRY OF EACH SLOT
-  // Slot s sits in bank H[0] ^ s, column H[1].
+  // Slot s sits in bank H[0] ^ s, column H[1]. A row the update engine holds
+  // is taken from its cache, because the bank copy may be older.
+  logic use_cache;
+  logic [BTB_SLOTS-1:0][1:0][ENTRY_BITS-1:0] row_s1;
+
+  assign use_cache = update_table_cache_valid &&
+      (update_table_cache_row == tage_table_index_s1[TAGE_INDEX_WIDTH-1:2]);
+  assign row_s1 = use_cache ? update_table_cache_data : bank_rdata;
+
   for (genvar s = 0; s < BTB_SLOTS; s++) begin : g_slot
     logic bank;
 
     assign bank = tage_table_index_s1[0] ^ 1'(s);
-    assign table_tage_entry_s1[s] = bank_rdata[bank][tage_table_index_s1[1]];
+    assign table_tage_entry_s1[s] = row_s1[bank][tage_table_index_s1[1]];
     assign table_tage_hit_s1[s] = table_tage_entry_s1[s].tag == tage_table_tag_s1;
   end
 

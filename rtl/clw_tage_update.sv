@@ -23,7 +23,7 @@ module clw_tage_update
     output logic           update_tage_busy,
 
     // STATE SEEN BY PREDICTIONS
-    output logic [TAGE_WRITES_WIDTH-1:0] update_tage_writes,
+    output logic [TAGE_WRITES_WIDTH-1:0] update_tage_writes,           // entry changes so far
     output logic                         update_tage_prefer_alternate,
 
     // TABLE PORTS
@@ -31,7 +31,12 @@ module clw_tage_update
     output logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0]                   update_table_we,
     output logic [TAGE_TABLES-1:0][ROW_WIDTH-1:0]                   update_table_row,
     output logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_wdata,
-    input  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] table_update_rdata
+    input  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] table_update_rdata,
+
+    // ROW CACHE, ONE ROW OF BOTH BANKS PER TABLE
+    output logic [TAGE_TABLES-1:0]                                  update_table_cache_valid,
+    output logic [TAGE_TABLES-1:0][ROW_WIDTH-1:0]                   update_table_cache_row,
+    output logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_cache_data
 );
 
   localparam int unsigned WAIT_LIMIT = 16;
@@ -46,12 +51,13 @@ module clw_tage_update
   typedef logic [1:0][ENTRY_BITS-1:0] row_t;
   typedef logic [ROW_WIDTH-1:0] row_addr_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     UPD_INIT,
     UPD_IDLE,
+    UPD_FLUSH,
     UPD_READ,
     UPD_DECIDE,
-    UPD_WRITE,
+    UPD_RESET_FLUSH,
     UPD_RESET_READ,
     UPD_RESET_MODIFY,
     UPD_RESET_WRITE
@@ -84,7 +90,6 @@ module clw_tage_update
   logic [TAGE_WRITES_WIDTH-1:0] writes_q;
   logic [3:0] use_alt_q;
   logic [ALLOC_COUNT_WIDTH-1:0] alloc_count_q;
-  logic reset_pending_q;
 
   // Block being updated
   logic [TAGE_TABLES-1:0][TAGE_INDEX_WIDTH-1:0] index_q;
@@ -93,6 +98,13 @@ module clw_tage_update
   logic [BTB_SLOTS-1:0] outcome_q;
   logic [BTB_SLOTS-1:0] predicted_q;  // TAGE prediction at s2
   logic [BTB_SLOTS-1:0][1:0] base_ctr_q;
+  logic [TAGE_TABLES-1:0] hit_q;  // the cache holds the block's row
+
+  // Row cache
+  logic [TAGE_TABLES-1:0] cache_valid_q;
+  row_addr_t [TAGE_TABLES-1:0] cache_row_q;
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0] cache_dirty_q;
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] cache_data_q;
 
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0] we_q;
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] wdata_q;
@@ -102,6 +114,9 @@ module clw_tage_update
   logic [BTB_SLOTS-1:0] trained;
   logic block_quiet;
   logic start;
+  logic [TAGE_TABLES-1:0] cache_hit;
+  logic any_dirty;
+  logic clean;  // idle write-back of dirty rows this cycle
 
   // ACCEPT
   // A block is done at once when its metadata shows no change for the
@@ -119,6 +134,15 @@ module clw_tage_update
 
   assign start = bp_tage_update && (state_q == UPD_IDLE) && !block_quiet;
 
+  always_comb begin
+    for (int i = 0; i < TAGE_TABLES; i++) begin
+      cache_hit[i] = cache_valid_q[i] &&
+          (cache_row_q[i] == ftq_bp_update.meta.tage.index[i][TAGE_INDEX_WIDTH-1:2]);
+    end
+  end
+
+  assign any_dirty = |cache_dirty_q;
+
   always_ff @(posedge clk) begin
     if (start) begin
       index_q <= ftq_bp_update.meta.tage.index;
@@ -127,10 +151,19 @@ module clw_tage_update
       outcome_q <= ftq_bp_update.slot_taken;
       predicted_q <= ftq_bp_update.meta.tage.taken;
       base_ctr_q <= ftq_bp_update.meta.tage.base_ctr;
+      hit_q <= cache_hit;
     end
   end
 
   // DECIDE FROM THE ROWS AS READ
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] source_rows;
+
+  always_comb begin
+    for (int i = 0; i < TAGE_TABLES; i++) begin
+      source_rows[i] = hit_q[i] ? cache_data_q[i] : table_update_rdata[i];
+    end
+  end
+
   logic [BTB_SLOTS-1:0][TAGE_TABLES-1:0] slot_hit;
   clw_tage_entry_t [BTB_SLOTS-1:0][TAGE_TABLES-1:0] slot_entry;
   clw_tage_entry_t [BTB_SLOTS-1:0][TAGE_TABLES-1:0] slot_next;
@@ -165,7 +198,7 @@ module clw_tage_update
       row_t row;
 
       assign bank = index_q[i][0] ^ 1'(s);
-      assign row = table_update_rdata[i][bank];
+      assign row = source_rows[i][bank];
       assign slot_entry[s][i] = row[index_q[i][1]];
       assign slot_hit[s][i] = slot_entry[s][i].tag == tag_q[i];
       assign ctr[i] = slot_entry[s][i].ctr;
@@ -253,10 +286,10 @@ module clw_tage_update
     for (int i = 0; i < TAGE_TABLES; i++) begin
       for (int b = 0; b < BTB_SLOTS; b++) begin
         row_t row;
-        row = table_update_rdata[i][b];
+        row = source_rows[i][b];
         row[index_q[i][1]] = slot_next[b^int'(index_q[i][0])][i];
         decided_rows[i][b] = row;
-        decided_change[i][b] = row != table_update_rdata[i][b];
+        decided_change[i][b] = row != source_rows[i][b];
       end
     end
   end
@@ -284,8 +317,9 @@ module clw_tage_update
 
   // STATE
   assign grant = !tage_update_read_s0;
-  assign waiting = (state_q == UPD_READ) || (state_q == UPD_WRITE) ||
-      (state_q == UPD_RESET_READ) || (state_q == UPD_RESET_WRITE);
+  assign waiting = (state_q == UPD_FLUSH) || (state_q == UPD_READ) ||
+      (state_q == UPD_RESET_FLUSH) || (state_q == UPD_RESET_READ) || (state_q == UPD_RESET_WRITE);
+  assign clean = (state_q == UPD_IDLE) && grant && any_dirty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,30 +329,48 @@ module clw_tage_update
       writes_q <= '0;
       use_alt_q <= '0;
       alloc_count_q <= '0;
-      reset_pending_q <= 1'b0;
+      cache_valid_q <= '0;
+      cache_dirty_q <= '0;
     end else begin
       if (waiting && !grant) wait_q <= wait_q + 5'd1;
       else wait_q <= '0;
+
+      if (clean) cache_dirty_q <= '0;
 
       case (state_q)
         UPD_INIT: begin
           sweep_row_q <= sweep_row_q + 1'b1;
           if (sweep_row_q == row_addr_t'(ROWS - 1)) state_q <= UPD_IDLE;
         end
-        UPD_IDLE: if (start) state_q <= UPD_READ;
+        UPD_IDLE: begin
+          if (start) begin
+            if (&cache_hit) state_q <= UPD_DECIDE;
+            else if (any_dirty && !clean) state_q <= UPD_FLUSH;
+            else state_q <= UPD_READ;
+          end
+        end
+        UPD_FLUSH: begin
+          if (grant) begin
+            cache_dirty_q <= '0;
+            state_q <= UPD_READ;
+          end
+        end
         UPD_READ: if (grant) state_q <= UPD_DECIDE;
         UPD_DECIDE: begin
           use_alt_q <= use_alt_next;
           alloc_count_q <= alloc_sum[ALLOC_COUNT_WIDTH-1:0];
-          reset_pending_q <= alloc_sum[ALLOC_COUNT_WIDTH];
-          if (|decided_change) state_q <= UPD_WRITE;
-          else if (alloc_sum[ALLOC_COUNT_WIDTH]) state_q <= UPD_RESET_READ;
-          else state_q <= UPD_IDLE;
+          for (int i = 0; i < TAGE_TABLES; i++) begin
+            cache_valid_q[i] <= 1'b1;
+            cache_dirty_q[i] <= decided_change[i] | (hit_q[i] ? cache_dirty_q[i] : '0);
+          end
+          if (|decided_change) writes_q <= writes_q + 1'b1;
+          state_q <= alloc_sum[ALLOC_COUNT_WIDTH] ? UPD_RESET_FLUSH : UPD_IDLE;
         end
-        UPD_WRITE: begin
+        UPD_RESET_FLUSH: begin
           if (grant) begin
-            writes_q <= writes_q + 1'b1;
-            state_q  <= reset_pending_q ? UPD_RESET_READ : UPD_IDLE;
+            cache_valid_q <= '0;
+            cache_dirty_q <= '0;
+            state_q <= UPD_RESET_READ;
           end
         end
         UPD_RESET_READ: if (grant) state_q <= UPD_RESET_MODIFY;
@@ -329,8 +381,7 @@ module clw_tage_update
             sweep_row_q <= sweep_row_q + 1'b1;
             state_q <= UPD_RESET_READ;
             if (sweep_row_q == row_addr_t'(ROWS - 1)) begin
-              state_q <= UPD_IDLE;
-              reset_pending_q <= 1'b0;
+              state_q  <= UPD_IDLE;
               writes_q <= writes_q + 1'b1;
             end
           end
@@ -340,8 +391,7 @@ module clw_tage_update
             sweep_row_q <= sweep_row_q + 1'b1;
             state_q <= UPD_RESET_READ;
             if (sweep_row_q == row_addr_t'(ROWS - 1)) begin
-              state_q <= UPD_IDLE;
-              reset_pending_q <= 1'b0;
+              state_q  <= UPD_IDLE;
               writes_q <= writes_q + 1'b1;
             end
           end
@@ -353,22 +403,24 @@ module clw_tage_update
 
   always_ff @(posedge clk) begin
     if (state_q == UPD_DECIDE) begin
-      we_q <= decided_change;
-      wdata_q <= decided_rows;
-    end else if (state_q == UPD_RESET_MODIFY) begin
+      for (int i = 0; i < TAGE_TABLES; i++) begin
+        cache_row_q[i] <= index_q[i][TAGE_INDEX_WIDTH-1:2];
+      end
+      cache_data_q <= decided_rows;
+    end
+    if (state_q == UPD_RESET_MODIFY) begin
       we_q <= halved_change;
       wdata_q <= halved_rows;
     end
   end
 
   // TABLE REQUESTS
+  // Dirty rows go back to their banks at the cached row.
   always_comb begin
     update_table_req = 1'b0;
     update_table_we = '0;
-    update_table_wdata = wdata_q;
-    for (int i = 0; i < TAGE_TABLES; i++) begin
-      update_table_row[i] = index_q[i][TAGE_INDEX_WIDTH-1:2];
-    end
+    update_table_wdata = cache_data_q;
+    update_table_row = cache_row_q;
     case (state_q)
       UPD_INIT: begin
         update_table_req = 1'b1;
@@ -376,10 +428,19 @@ module clw_tage_update
         update_table_wdata = '0;
         update_table_row = {TAGE_TABLES{sweep_row_q}};
       end
-      UPD_READ: update_table_req = grant;
-      UPD_WRITE: begin
+      UPD_IDLE: begin
+        update_table_req = clean;
+        update_table_we  = clean ? cache_dirty_q : '0;
+      end
+      UPD_FLUSH, UPD_RESET_FLUSH: begin
         update_table_req = grant;
-        update_table_we  = we_q;
+        update_table_we  = cache_dirty_q;
+      end
+      UPD_READ: begin
+        update_table_req = grant;
+        for (int i = 0; i < TAGE_TABLES; i++) begin
+          update_table_row[i] = index_q[i][TAGE_INDEX_WIDTH-1:2];
+        end
       end
       UPD_RESET_READ: begin
         update_table_req = grant;
@@ -387,10 +448,11 @@ module clw_tage_update
       end
       UPD_RESET_WRITE: begin
         update_table_req = grant;
-        update_table_we  = we_q;
+        update_table_we = we_q;
+        update_table_wdata = wdata_q;
         update_table_row = {TAGE_TABLES{sweep_row_q}};
       end
-      default:  ;
+      default: ;
     endcase
   end
 
@@ -401,5 +463,8 @@ module clw_tage_update
   assign update_tage_force = waiting && (wait_q == 5'(WAIT_LIMIT));
   assign update_tage_writes = writes_q;
   assign update_tage_prefer_alternate = !use_alt_q[3];
+  assign update_table_cache_valid = cache_valid_q;
+  assign update_table_cache_row = cache_row_q;
+  assign update_table_cache_data = cache_data_q;
 
 endmodule

@@ -380,7 +380,7 @@ Metadata
    * - ``tag``
      - ``G_i`` of each table, zero-extended to 12 bits
    * - ``writes``
-     - tagged row writes made before the read, modulo 256
+     - tagged entry changes made before the read, modulo 256
    * - ``taken``
      - ``tp`` of each slot
    * - ``quiet``
@@ -391,114 +391,42 @@ Update engine
 
 ``clw_tage_update`` takes one block at a time and accepts a new one only
 when it is idle. A block whose trained slots all have their ``quiet`` bit
-set for the outcome, and whose ``writes`` equals the current count, is done
-in the cycle it is accepted. A trained loop therefore costs no bank cycles.
-Any other block goes through three steps:
+set for the outcome, and whose ``writes`` equals the current change count,
+is done in the cycle it is accepted. A trained loop therefore costs no bank
+cycles.
 
-1. The engine reads the rows of both slots in all 20 banks in one cycle
-   that s0 leaves free.
-2. In the next cycle it compares the tags in the metadata against the rows
-   as read, finds provider and alternate again and applies the update rules
-   to the entries as read. ``tp`` comes from the metadata. The use-alternate
-   counter and the allocation count move in this cycle.
-3. Banks whose row changed are written together in a later free cycle. When
-   no row changed the engine is done.
+The engine keeps one row of each table (both banks) in flops, with a dirty
+bit per bank. This row is newer than the banks, so an s1 read of the same
+row takes it instead of the bank data. Any other block goes through these
+steps:
 
-Every write adds one to the write count. When the count shows no write
-since the prediction, the rows read in step 1 are the ones the prediction
-saw, so the update equals the model's. Otherwise an entry may have been
-replaced or trained in the meantime. Finding the provider again keeps the
-update off an entry that another branch now owns.
+1. When every table's row is cached, the engine goes straight to step 3.
+2. Otherwise it writes the dirty cached rows back, all banks in one cycle,
+   and then reads the rows of both slots in all 20 banks in one cycle. Both
+   need cycles that s0 leaves free.
+3. In one cycle it compares the tags in the metadata against the rows, finds
+   provider and alternate again and applies the update rules to the entries
+   as they stand. ``tp`` comes from the metadata. The use-alternate counter
+   and the allocation count move here, and the new rows replace the cached
+   ones, dirty where they changed.
 
-When the allocation count wraps, the engine halves the useful counters with
-a sweep of all 512 rows that reads and writes each row, taking free cycles
-like an update, and takes no block until it ends. With s0 reading in every
-cycle the sweep mostly runs on forced cycles, and the FTQ then fills and
-frees the banks. Predictions during the sweep see the counters that the
-sweep has not reached yet.
+Dirty rows also go back in any idle cycle without a prediction read. A
+block of a loop that keeps training the same entries thus costs two cycles
+and no bank access.
 
-Statistical corrector
----------------------
+Every step 3 that changes an entry adds one to the change count. When the
+count shows no change since the prediction, the entries as they stand are
+the ones the prediction saw, so the update equals the model's. Otherwise an
+entry may have been replaced or trained in the meantime. Finding the
+provider again keeps the update off an entry that another branch now owns.
 
-``clw_sc`` holds the nine corrector tables, one ``clw_ram_1p`` each, with
-both slots of an index in one row. A bias row of 96 bits holds the 8 columns
-of both slots, and a GEHL row of 24 bits holds two adjacent indices of both
-slots (row ``i[8:1]``, column ``i[0]``). Every table has 256 rows, so one
-sweep of 256 cycles clears the tables and the local history together.
-
-The corrector follows the predictor stages:
-
-- s0 reads the local history of the block from flops, forms the nine row
-  addresses and reads every table
-- s1 sums the seven GEHL counters of each slot and, for each of the eight
-  bias columns, the two bias counters. The bucket thresholds are read here
-- s2 finishes the sum of all eight columns and compares each with the
-  threshold while TAGE selects its provider. TAGE's direction and confidence
-  then only pick one of eight results
-
-The result reverses the TAGE direction of a conditional slot before the loop
-predictor's override. The metadata (``clw_sc_meta_t``) keeps the sum of the
-picked column, the column itself, the four global indices, the row of bias
-table 1 and the local history as read. The update recomputes the other
-indices from the start PC.
-
-At update, the local history and the bucket counters and thresholds change
-in the cycle the block is accepted. When a slot needs training, the block
-also starts a job that reads the nine rows, steps the counters of both slots
-and writes back the rows that changed. One job runs at a time, so jobs keep
-the commit order. A block that needs a job is not accepted while another job
-is running, except in the cycle that job writes. Blocks that need none are
-accepted at any time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 8 66
-
-   * - port
-     - dir
-     - meaning
-   * - ``sc_ifu_init_done``
-     - out
-     - the sweep has ended, 256 cycles after reset. Prediction and update
-       must wait for it
-   * - ``bp_sc_req_s0``
-     - in
-     - s0 reads the tables with ``bp_sc_pc_s0`` and ``bp_sc_ckpt_s0``
-       (only ``recent`` and ``path`` are used)
-   * - ``bp_sc_advance_s1``
-     - in
-     - the block read in the previous cycle moves to s2
-   * - ``tage_sc_dir_s2``, ``tage_sc_conf_s2``
-     - in
-     - TAGE direction and confidence of each slot, in s2
-   * - ``sc_bp_reverse_s2``
-     - out
-     - per slot, the sum clears the threshold against the TAGE direction
-   * - ``sc_bp_meta_s2``
-     - out
-     - metadata of the s2 block, valid in the same cycle
-   * - ``bp_sc_update``, ``ftq_bp_update``
-     - in
-     - a block accepted for update, with ``meta.sc`` as given at s2
-   * - ``sc_bp_update_ready``
-     - out
-     - the offered block can be accepted. It depends on the block
-   * - ``sc_bp_force``
-     - out
-     - a job has waited 16 cycles for a free table cycle, and s0 must not
-       read in this cycle
-
-A prediction read wins every table cycle, so a job moves only in cycles
-with ``bp_sc_req_s0`` low. Without prediction reads a job writes in the
-third cycle after its block is accepted, so a prediction made four cycles
-after the update sees it. The local history and thresholds are seen by the
-next cycle's read. A testbench that checks against the model can therefore
-predict one block, update it, and leave ``bp_sc_req_s0`` low for three
-cycles before the next prediction.
-
-Thresholds are compared with the sum in the metadata when the block is
-accepted. The model compares at once, and the threshold may have moved in
-between. This can only change which blocks train, never the counter rule.
+When the allocation count wraps, the engine writes the dirty rows back,
+empties its cache and halves the useful counters with a sweep of all 512
+rows that reads and writes each row, taking free cycles like an update. It
+takes no block until the sweep ends. With s0 reading in every cycle the
+sweep mostly runs on forced cycles, and the FTQ then fills and frees the
+banks. Predictions during the sweep see the counters that the sweep has not
+reached yet.
 
 Loop predictor
 --------------
