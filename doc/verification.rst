@@ -1095,11 +1095,10 @@ path with an I-cache hit, in cycles, with rename always ready.
      - 5.9 to 6.0, fails
      - the decoders deliver at most 6 a cycle without the micro-op cache
    * - suite conditional MPKI within 3% of the model
-     - 11.271 against 11.204 (+0.6%), passes
-     - the branch-heavy kernels now dominate the suite's counts
-       (``interp`` has 1,114 mispredicted against the model's 1,092), so
-       ``sv39``, ``page_fault`` and ``noncanonical``, where the RTL
-       mispredicts fewer than the model, weigh little
+     - 8.635 against 8.416 (+2.6%), passes
+     - with the tagged tables, the corrector and the loop and indirect
+       predictors in the RTL. ``correlate`` and ``interp`` have the largest
+       relative gaps
    * - decoder redirect with an I-cache hit in at most 12 cycles
      - worst 11, passes
      - under rename backpressure the first micro-op is still shown within

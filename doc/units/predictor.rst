@@ -675,15 +675,19 @@ target and a block trained not taken), and must show the record's outcome.
    * - cycles with an update forced
      - 202
 
-With the whole front end, ``make test_top`` passed every functional run.
-Its suite conditional MPKI was 0.834 against 0.865 for the model, a gap of
--3.6%, so the two-sided 3% check failed. Per branch, most of the gap is one
-loop branch in ``pt_slot`` of the Sv39 program (``0x8000f066``) that
-alternates taken and not taken. The model, updating at once, moves its
-counter between 1 and 2 and mispredicts 45 of 48 times. The update at commit
-lags by one outcome and mispredicts 25 times. Before the base table lanes
-kept their row and bypassed pending writes, updates waited so long that the
-gap was +4.7%.
+With the whole front end and all four direction and target predictors,
+``make test_top`` passed every functional run and ``top_target_mpki``. The
+suite conditional MPKI was 8.635 against 8.416 for the model (+2.6%). The
+largest relative gaps are in ``correlate`` (3.208 against 2.797) and
+``interp`` (2.914 against 2.629). With the model's corrector and loop override switched off in a local build
+that was not committed, the tagged tables alone gave 9.298 against 9.104
+(+2.1%).
+
+Before the tagged update engine kept a row of each table, every block
+predicted before an earlier block's change had to read the banks again, and
+the base table lanes show the same effect. Before those lanes kept their row
+and bypassed pending writes, updates waited so long that the base-only gap
+was +4.7%.
 
 Known limits
 ------------

@@ -27,10 +27,7 @@ module clw_bp_checker
     input logic [31:0] ubtb_train_match,
 
     input logic read_s0,
-    input logic force_update,
-    input logic tage_table_req,
-    input logic tage_update_ready,
-    input logic tage_update_busy
+    input logic force_update
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -160,21 +157,10 @@ module clw_bp_checker
     ftq_bp_update_valid |-> ftq_bp_update.ftq_idx < clw_ftq_idx_t'(FTQ_ENTRIES))
   else $error("update names FTQ entry %0d", ftq_bp_update.ftq_idx);
 
-  // TAGGED TABLE BANKS
-  // Prediction reads own every bank, so the update engine must not ask in
-  // the same cycle, and a force must leave the next cycle free.
-  a_tage_read_priority :
-  assert property (@(posedge clk) disable iff (!active_q || !ifu_init_done)
-    read_s0 |-> !tage_table_req)
-  else $error("tagged update engine used a bank in a prediction read cycle");
-
+  // BANKS
   a_force_frees_banks :
   assert property (@(posedge clk) disable iff (!active_q) force_update |-> !read_s0)
   else $error("s0 read the banks in a forced update cycle");
-
-  a_tage_one_block :
-  assert property (@(posedge clk) disable iff (!active_q) tage_update_busy |-> !tage_update_ready)
-  else $error("tagged update engine ready while a block is still in progress");
 
   // FINAL PREDICTION
   a_pred_not_restart :
@@ -244,8 +230,5 @@ bind clw_bp clw_bp_checker u_bp_checker (
     .ubtb_lookup_match  (u_npc.lookup_match),
     .ubtb_train_match   (u_npc.train_match),
     .read_s0            (read_s0),
-    .force_update       (force_update),
-    .tage_table_req     (u_tage.update_table_req),
-    .tage_update_ready  (u_tage.update_tage_ready),
-    .tage_update_busy   (u_tage.update_tage_busy)
+    .force_update       (force_update)
 );

@@ -8,7 +8,7 @@ BP_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakera
   $(RTL)/clw_btb.sv $(TAGE_SOURCES) $(RTL)/clw_loop.sv $(RTL)/clw_init_sweep.sv $(RTL)/clw_ittage_table.sv \
   $(RTL)/clw_ittage.sv $(RTL)/clw_ram_1r1w.sv $(RTL)/clw_sc_table.sv $(RTL)/clw_sc.sv \
   $(RTL)/clw_bp.sv dv/checkers/clw_bp_checker.sv dv/checkers/clw_sc_checker.sv \
-  dv/checkers/clw_loop_checker.sv dv/checkers/clw_ittage_checker.sv \
+  dv/checkers/clw_loop_checker.sv dv/checkers/clw_ittage_checker.sv dv/checkers/clw_tage_checker.sv \
   dv/tb/bp/tb_bp.sv
 
 BTB_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
