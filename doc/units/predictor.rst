@@ -302,8 +302,9 @@ block therefore read the same row in both banks of a table, and bank
   banks. These are XORs of registered values, so the banks see their address
   after three gate levels.
 - **s1.** Each table picks the entry of each slot by ``H_i[1:0]`` and
-  compares its tag. The hit bits, counters and useful counters are
-  registered.
+  compares its tag. A row that the update engine holds (Update engine) is
+  taken from there instead of the bank. The hit bits, counters and useful
+  counters are registered.
 - **s2.** ``clw_tage_select`` finds provider and alternate of each slot with
   two priority encoders over the ten hit bits, and muxes counters by one-hot
   AND-OR trees. The same module computes, for either outcome, whether the
@@ -343,7 +344,8 @@ Ports
      - ``clw_tage_meta_t`` of the s2 block
    * - ``bp_tage_update``
      - in
-     - ``ftq_bp_update`` is accepted this cycle
+     - ``ftq_bp_update`` is accepted this cycle. Asserted only while
+       ``tage_bp_update_ready`` is high
    * - ``ftq_bp_update``
      - in
      - update record with the metadata as given at s2
@@ -352,13 +354,16 @@ Ports
      - the BTB inserts a branch, for the base counter rule
    * - ``tage_bp_update_ready``
      - out
-     - an update offered now can be accepted
+     - the update offered now can be accepted. It depends on
+       ``ftq_bp_update`` and ``btb_bp_insert``, so both must already carry
+       the offered update
    * - ``tage_bp_force``
      - out
      - an update has waited 16 cycles for a bank
    * - ``tage_bp_busy``
      - out
-     - an accepted update or the useful reset still needs a bank
+     - a base lane waits for a row read, or the tagged engine has a block
+       or the useful reset in progress
 
 A lookup gives exactly the model's values when no update is accepted and
 ``tage_bp_busy`` stays low from its s0 cycle to its s2 cycle. Otherwise it
