@@ -65,7 +65,7 @@ module clw_tage_checker
   end
 
   a_dirty_cached :
-  assert property (@(posedge clk) disable iff (!active_q) !dirty_invalid)
+  assert property (@(posedge clk) disable iff (!active_q || !rst_n) !dirty_invalid)
   else $error("a dirty row sits in an invalid cache entry");
 
   a_busy_known :
