@@ -68,15 +68,14 @@ module clw_tage_base
   logic sweep_q;
   row_t sweep_row_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_q <= 1'b1;
-      sweep_row_q <= '0;
-    end else if (sweep_q) begin
-      sweep_row_q <= sweep_row_q + row_t'(1);
-      if (sweep_row_q == row_t'(ROWS - 1)) sweep_q <= 1'b0;
-    end
-  end
+  clw_init_sweep #(
+      .ROWS(ROWS)
+  ) u_sweep (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .sweep    (sweep_q),
+      .sweep_row(sweep_row_q)
+  );
 
   assign base_tage_init_done = !sweep_q;
 

@@ -12,7 +12,7 @@ BP_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakera
   dv/tb/bp/tb_bp.sv
 
 BTB_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
-  $(RTL)/clw_btb.sv $(RTL)/clw_tage_base.sv dv/tb/bp/tb_btb.sv
+  $(RTL)/clw_btb.sv $(RTL)/clw_init_sweep.sv $(RTL)/clw_tage_base.sv dv/tb/bp/tb_btb.sv
 
 NPC_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_npc.sv dv/tb/bp/tb_npc.sv
 
