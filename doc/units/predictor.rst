@@ -639,7 +639,7 @@ in the cycle of their last commit. A reset in the middle of a cycle during
 the last phase is followed by a second sweep, and the first block after
 each reset must start at ``boot_pc`` with zero history.
 
-A second bench in the same target drives ``clw_btb`` and ``clw_tage``
+A second bench in the same target drives ``clw_btb`` and ``clw_tage_base``
 directly. It predicts one block at a time from a pool of 24 start PCs, 14 of
 them in one set, applies a random outcome as an update, and waits until both
 units are idle. A reference of the update rules, written from the
