@@ -48,15 +48,18 @@ when they fail, and they do not fail the target. Every other failure does.
      - failing test
      - the same run as ``tree`` with the hit-rate floor, and the same loop
        overlay difference (records 121,858 and 123,709)
-   * - ``top_target_mpki``
-     - failing test
-     - the model predicts with the tagged tables, which the RTL does not
-       use yet
-   * - conditional MPKI within 3% of the model
-     - missed target
-     - suite 9.159 against 8.416 for the model (+8.8%), ``make
-       test_top``, with the corrector and the loop and indirect predictors
-       in the RTL but not the tagged tables
+   * - useful reset of the tagged tables
+     - weakness
+     - the halving sweep reads and writes all 512 rows on cycles that s0
+       leaves free and takes no update until it ends, so each reset holds
+       updates for at least 1,536 cycles. Predictions keep running and
+       allocation stops once the FTQ is full. It comes every 4,096
+       allocations
+   * - tagged table timing
+     - weakness
+     - not measured: no synthesis of ``clw_tage`` has been run. The s2 path
+       runs from the registered hit bits through two priority encoders and
+       the counter multiplexers into the corrector and the override compare
    * - 6 micro-ops a cycle from the decoders
      - missed target
      - the decoder testbench measured 5.93 on 32-bit code and 5.96 on RVC
