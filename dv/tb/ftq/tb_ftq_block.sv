@@ -203,6 +203,7 @@ package tb_ftq_block_pkg;
 
     function clw_bp_update_t update_record();
       clw_bp_update_t update;
+      update.ftq_idx = clw_ftq_idx_t'(idx);
       update.start_pc = start_pc;
       update.meta = meta;
       update.slots = slots;
