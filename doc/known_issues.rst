@@ -48,6 +48,20 @@ when they fail, and they do not fail the target. Every other failure does.
      - failing test
      - the same run as ``tree`` with the hit-rate floor, and the same loop
        overlay difference (records 121,858 and 123,709)
+   * - ``top_target_mpki``
+     - failing test
+     - the suite gap is just above 3%, see the missed target below
+   * - ``ftq_full_interrupt_calls``
+     - failing test
+     - with the tagged tables predicting, the loop overlay shows iteration
+       1 for entry 24 after the mispredict sent in cycle 18,030 (record
+       26,425), where the model has 0. This is the loop overlay difference
+       of ``tree``
+   * - conditional MPKI within 3% of the model
+     - missed target
+     - suite 8.514 against 8.257 for the model (+3.1%), ``make test_top``,
+       with every predictor in the RTL. ``sort`` (47.864 against 45.652)
+       and ``tree`` (55.633 against 54.475) give most of the difference
    * - useful reset of the tagged tables
      - weakness
      - the halving sweep reads and writes all 512 rows on cycles that s0

@@ -1095,7 +1095,7 @@ path with an I-cache hit, in cycles, with rename always ready.
      - 5.9 to 6.0, fails
      - the decoders deliver at most 6 a cycle without the micro-op cache
    * - suite conditional MPKI within 3% of the model
-     - 8.654 against 8.416 (+2.8%), passes
+     - 8.514 against 8.257 (+3.1%), fails
      - with the tagged tables, the corrector and the loop and indirect
        predictors in the RTL. ``correlate`` and ``interp`` have the largest
        relative gaps

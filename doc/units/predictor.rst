@@ -681,10 +681,10 @@ target and a block trained not taken), and must show the record's outcome.
      - 202
 
 With the whole front end and all four direction and target predictors,
-``make test_top`` passed every functional run and ``top_target_mpki``. The
-suite conditional MPKI was 8.654 against 8.416 for the model (+2.8%). The
-largest relative gaps are in ``correlate`` (3.233 against 2.797) and
-``interp`` (2.886 against 2.629). With the model's corrector and loop override switched off in a local build
+``make test_top`` gave a suite conditional MPKI of 8.514 against 8.257 for
+the model (+3.1%), just outside the target. A run before prefetch was
+added gave 8.654 against 8.416 (+2.8%). The largest relative gaps are in
+``correlate`` (3.332 against 2.797) and ``interp`` (2.886 against 2.629). With the model's corrector and loop override switched off in a local build
 that was not committed, the tagged tables alone gave 9.298 against 9.104
 (+2.1%).
 
