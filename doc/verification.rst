@@ -1000,6 +1000,29 @@ predictions among thousands. The model counts such updates
 two in ``trips``, ``sort``, ``search`` and ``tree``, and none in the
 other programs.
 
+``test_tage`` drives ``clw_tage`` the same way (``dv/tb/tage/tb_tage_top.sv``)
+and links the model's ``ClwTage`` and base table. A lookup is compared only
+when no update was accepted and ``tage_bp_busy`` stayed low from its s0 to
+its s2, the condition under which the predictor notes promise the model's
+values. It must then give ``taken``, ``ctr``, ``weak`` and ``conf`` of the
+hand-over for both slots, and the index, tag, TAGE direction and base
+counters of the metadata. Checkpoints come from a pool of 12 random ones,
+so the same folds and path recur and the tables fill with hits.
+
+- Random batches of up to four blocks, as for the corrector, whose updates
+  touch different base counters and different row pairs of every tagged
+  table, so the update order alone decides the outcome. The tables are
+  idle (``tage_bp_busy`` low) before each batch.
+- Each update record is a retired block: slots run in offset order until
+  one is taken or the block is cut, and a block that runs past both slots
+  can end with a taken branch that the BTB inserts into a free slot
+  (``btb_bp_insert``), conditional in three of four cases.
+- A run must see a useful reset, a forced cycle and a new provider handing
+  over the alternate's direction, or it fails. An allocation that finds no
+  free entry is counted but not required, because random traffic rarely
+  makes every entry above the provider useful. Seed 1 makes one, seed 3
+  none.
+
 ``make test_sc SEED=1`` gave:
 
 .. list-table::
@@ -1022,6 +1045,29 @@ other programs.
      - reached, threshold raised to 36
    * - lower corner (sum 33 at threshold 33, counter -64), probe at 33
      - reached, threshold lowered to 32
+
+``make test_tage SEED=1`` gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - result
+     - count
+   * - lookups compared (not exact, skipped)
+     - 19,924 (46,485)
+   * - slots whose provider is a tagged table
+     - 34,905
+   * - slots where a new provider handed over the alternate
+     - 10,382
+   * - updates, and slots trained
+     - 19,924 and 20,430
+   * - base insertions of a conditional
+     - 330
+   * - useful resets, and allocations with no free entry
+     - 1 and 1
+   * - cycles with a read held off by ``tage_bp_force``
+     - 9
 
 Results
 -------

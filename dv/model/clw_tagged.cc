@@ -21,6 +21,7 @@ void ClwTage::reset() {
   allocations_ = 0;
   wrapped_ = false;
   useful_resets_ = 0;
+  useful_decrements_ = 0;
 }
 
 // INDEX AND TAG
@@ -131,6 +132,7 @@ void ClwTage::update(const ClwTageLookup& lookup, int slot, bool taken) {
       entry.ctr = taken ? 0 : -1;
       entry.u = 0;
     } else {
+      ++useful_decrements_;
       for (int table = provider + 1; table <= kTables; ++table) {
         ClwTageEntry& entry = tables_[table - 1][lookup.index[table - 1] ^ slot];
         entry.u = view.entries[table - 1].u - 1;

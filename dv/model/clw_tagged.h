@@ -73,6 +73,7 @@ class ClwTage {
   int8_t use_alt() const { return use_alt_; }
   uint16_t allocations() const { return allocations_; }
   uint64_t useful_resets() const { return useful_resets_; }
+  uint64_t useful_decrements() const { return useful_decrements_; }  // step 5 found no free entry
 
  private:
   std::vector<std::array<ClwTageEntry, kEntries>> tables_;
@@ -80,6 +81,7 @@ class ClwTage {
   uint16_t allocations_ = 0;  // 12 bits
   bool wrapped_ = false;
   uint64_t useful_resets_ = 0;
+  uint64_t useful_decrements_ = 0;
 };
 
 #endif
