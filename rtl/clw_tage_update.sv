@@ -116,6 +116,7 @@ module clw_tage_update
   logic start;
   logic [TAGE_TABLES-1:0] cache_hit;
   logic any_dirty;
+  logic victim_dirty;  // a row about to be replaced holds changes
   logic clean;  // idle write-back of dirty rows this cycle
 
   // ACCEPT
@@ -142,6 +143,13 @@ module clw_tage_update
   end
 
   assign any_dirty = |cache_dirty_q;
+
+  always_comb begin
+    victim_dirty = 1'b0;
+    for (int i = 0; i < TAGE_TABLES; i++) begin
+      if (!cache_hit[i] && (cache_dirty_q[i] != '0)) victim_dirty = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -345,7 +353,7 @@ module clw_tage_update
         UPD_IDLE: begin
           if (start) begin
             if (&cache_hit) state_q <= UPD_DECIDE;
-            else if (any_dirty && !clean) state_q <= UPD_FLUSH;
+            else if (victim_dirty && !clean) state_q <= UPD_FLUSH;
             else state_q <= UPD_READ;
           end
         end

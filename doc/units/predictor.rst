@@ -406,9 +406,10 @@ row takes it instead of the bank data. Any other block goes through these
 steps:
 
 1. When every table's row is cached, the engine goes straight to step 3.
-2. Otherwise it writes the dirty cached rows back, all banks in one cycle,
-   and then reads the rows of both slots in all 20 banks in one cycle. Both
-   need cycles that s0 leaves free.
+2. Otherwise, when a cached row that the block replaces holds changes, it
+   writes the dirty cached rows back, all banks in one cycle. It then reads
+   the rows of both slots in all 20 banks in one cycle. Both need cycles
+   that s0 leaves free.
 3. In one cycle it compares the tags in the metadata against the rows, finds
    provider and alternate again and applies the update rules to the entries
    as they stand. ``tp`` comes from the metadata. The use-alternate counter
