@@ -62,6 +62,12 @@ when they fail, and they do not fail the target. Every other failure does.
      - suite 8.514 against 8.257 for the model (+3.1%), ``make test_top``,
        with every predictor in the RTL. ``sort`` (47.864 against 45.652)
        and ``tree`` (55.633 against 54.475) give most of the difference
+   * - corrector gain behind the model's
+     - weakness
+     - local history is read at prediction and written at commit, so the
+       corrector gains less than in the model on ``search`` and ``tree``
+       and adds about half a point to the suite gap (Predictor, Statistical
+       corrector)
    * - useful reset of the tagged tables
      - weakness
      - the halving sweep reads and writes all 512 rows on cycles that s0

@@ -434,6 +434,99 @@ sweep mostly runs on forced cycles, and the FTQ then fills and frees the
 banks. Predictions during the sweep see the counters that the sweep has not
 reached yet.
 
+Statistical corrector
+---------------------
+
+``clw_sc`` holds the nine corrector tables, one ``clw_ram_1p`` each, with
+both slots of an index in one row. A bias row of 96 bits holds the 8 columns
+of both slots, and a GEHL row of 24 bits holds two adjacent indices of both
+slots (row ``i[8:1]``, column ``i[0]``). Every table has 256 rows, so one
+sweep of 256 cycles clears the tables and the local history together.
+
+The corrector follows the predictor stages:
+
+- s0 reads the local history of the block from flops, forms the nine row
+  addresses and reads every table
+- s1 sums the seven GEHL counters of each slot and, for each of the eight
+  bias columns, the two bias counters. The bucket thresholds are read here
+- s2 finishes the sum of all eight columns and compares each with the
+  threshold while TAGE selects its provider. TAGE's direction and confidence
+  then only pick one of eight results
+
+The result reverses the TAGE direction of a conditional slot before the loop
+predictor's override. The metadata (``clw_sc_meta_t``) keeps the sum of the
+picked column, the column itself, the four global indices, the row of bias
+table 1 and the local history as read. The update recomputes the other
+indices from the start PC.
+
+At update, the local history and the bucket counters and thresholds change
+in the cycle the block is accepted. When a slot needs training, the block
+also starts a job that reads the nine rows, steps the counters of both slots
+and writes back the rows that changed. One job runs at a time, so jobs keep
+the commit order. A block that needs a job is not accepted while another job
+is running, except in the cycle that job writes. Blocks that need none are
+accepted at any time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - port
+     - dir
+     - meaning
+   * - ``sc_ifu_init_done``
+     - out
+     - the sweep has ended, 256 cycles after reset. Prediction and update
+       must wait for it
+   * - ``bp_sc_req_s0``
+     - in
+     - s0 reads the tables with ``bp_sc_pc_s0`` and ``bp_sc_ckpt_s0``
+       (only ``recent`` and ``path`` are used)
+   * - ``bp_sc_advance_s1``
+     - in
+     - the block read in the previous cycle moves to s2
+   * - ``tage_sc_dir_s2``, ``tage_sc_conf_s2``
+     - in
+     - TAGE direction and confidence of each slot, in s2
+   * - ``sc_bp_reverse_s2``
+     - out
+     - per slot, the sum clears the threshold against the TAGE direction
+   * - ``sc_bp_meta_s2``
+     - out
+     - metadata of the s2 block, valid in the same cycle
+   * - ``bp_sc_update``, ``ftq_bp_update``
+     - in
+     - a block accepted for update, with ``meta.sc`` as given at s2
+   * - ``sc_bp_update_ready``
+     - out
+     - the offered block can be accepted. It depends on the block
+   * - ``sc_bp_force``
+     - out
+     - a job has waited 16 cycles for a free table cycle, and s0 must not
+       read in this cycle
+
+A prediction read wins every table cycle, so a job moves only in cycles
+with ``bp_sc_req_s0`` low. Without prediction reads a job writes in the
+third cycle after its block is accepted, so a prediction made four cycles
+after the update sees it. The local history and thresholds are seen by the
+next cycle's read. A testbench that checks against the model can therefore
+predict one block, update it, and leave ``bp_sc_req_s0`` low for three
+cycles before the next prediction.
+
+Thresholds are compared with the sum in the metadata when the block is
+accepted. The model compares at once, and the threshold may have moved in
+between. This can only change which blocks train, never the counter rule.
+
+We measured what the corrector gains with ``clw_harness`` on the 32 suite
+runs, once as built and once from local builds, not committed, in which
+neither the RTL nor the model lets the corrector reverse TAGE. The corrector
+took the suite from 9.067 to 8.678 MPKI in the RTL and from 8.839 to 8.416
+in the model, so it widens the gap from +2.6% to +3.1%. Nearly all of the
+difference is in ``search`` (140 fewer mispredicts against 261 in the model)
+and ``tree`` (208 against 289). Both walk data structures whose branches are
+predicted many blocks before the previous outcome of the same block commits,
+so the local history they read is older than the model's.
+
 Loop predictor
 --------------
 
