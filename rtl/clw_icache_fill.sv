@@ -154,7 +154,11 @@ module clw_icache_fill
           end
 
           if (last_beat) fb_state_q[k] <= FB_DONE;
-          if (release_now) fb_state_q[k] <= FB_FREE;
+          if (release_now) begin
+            fb_state_q[k]  <= FB_FREE;
+            fb_poison_q[k] <= 1'b0;
+            fb_error_q[k]  <= 1'b0;
+          end
         end
       end
     end

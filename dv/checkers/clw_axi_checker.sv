@@ -136,6 +136,11 @@ module clw_axi_checker
         outstanding_q[k] |-> fb_valid[k] && !fb_done[k])
     else $error("buffer %0d released or done with beats outstanding", k);
 
+    free_clean :
+    assert property (@(posedge clk) disable iff (!active_q)
+        !fb_valid[k] |-> !fb_poison[k] && !fb_error[k])
+    else $error("free buffer %0d carries a poison or error flag", k);
+
     alloc_idle :
     assert property (@(posedge clk) disable iff (!active_q)
         buf_alloc[k] |-> !fb_valid[k] || (k >= FILL_BUFFERS && fb_done[k]))
