@@ -186,7 +186,7 @@ access that finds a buffer in ``FB_DONE`` takes the data from the buffer,
 which covers the cycle in which the line is written.
 
 A buffer is freed only from ``FB_DONE``, so an ID is never reused before its
-last beat. A buffer with an ``rresp`` error on any beat gives an instruction
+last beat. Freeing clears its poison and error flags. A buffer with an ``rresp`` error on any beat gives an instruction
 access fault to every block waiting on it and is never written into the
 cache.
 
@@ -459,13 +459,13 @@ Two checker modules are bound into the design.
 
 - ``clw_axi_checker`` (in ``clw_icache``): AR stable until accepted, burst
   constants and alignment, ARID below 6 and prefetch reads from beat 0, no
-  ID reused before its last beat,
-  no ARVALID before ``ifu_init_done``, R beats only for outstanding IDs,
-  RLAST on the fourth beat, RREADY high after reset, every outstanding ID
-  owned by a live buffer, allocation of free buffers only (or of a finished
-  prefetch buffer that no demand access took), no two live buffers on one
-  line, and line writes only from clean buffers outside a fence.i cycle, and
-  from a prefetch buffer only once a demand access took it.
+  ID reused before its last beat, no ARVALID before ``ifu_init_done``, R
+  beats only for outstanding IDs, RLAST on the fourth beat, RREADY high
+  after reset, every outstanding ID owned by a live buffer, no poison or
+  error flag on a free buffer, allocation of free buffers only (or of a
+  finished prefetch buffer that no demand access took), no two live buffers
+  on one line, and line writes only from clean buffers outside a fence.i
+  cycle, and from a prefetch buffer only once a demand access took it.
 - ``clw_ptw_checker`` (in ``clw_itlb``): at most one request outstanding,
   responses only when one is outstanding, request stable until accepted,
   no request before ``ifu_init_done``, and requests only in Sv39 or Sv48.
@@ -517,6 +517,12 @@ may hold and check the number of walks after every block.
    * - ``itlb_sfence_vma``
      - sfence.vma with and without each operand after the page tables
        change, checked against the entries that must survive
+   * - ``itlb_replacement_after_reset``
+     - after a reset, 48 pages fill every entry and the walk of a 49th page
+       is kept
+   * - ``itlb_fault_dropped_by_redirect``
+     - a faulting walk answered in the cycle of a mispredict leaves no fault
+       record, so the next fetch of the page walks again
    * - ``itlb_response_after_flush``
      - a walk answered after an exception flush fills the ITLB, and one
        answered after sfence.vma or a satp write does not

@@ -1201,6 +1201,68 @@ module tb_icache;
     end_case("icache_fill_buffer_serve");
   endtask
 
+  // ITLB REPLACEMENT AND FAULT RECORD
+  // After a reset, 48 pages fill every entry. The 49th walk must replace one
+  // of them and be kept, so a second fetch on that page takes no walk.
+  task automatic case_itlb_replacement();
+    clw_pc_t pages[$];
+    int unsigned walks;
+    start_case("itlb_replacement_after_reset");
+    reset_pulse();
+    tlb_model_enabled = 1'b1;
+    clean_start(PRIV_U, satp_of(SATP_MODE_SV39, 4));
+    for (int unsigned p = 0; p < 49; p++) pages.push_back(user_page(4, 0, 100 + p));
+    for (int unsigned p = 0; p < 48; p++) fetch_one(pages[p]);
+    if (walk_count == 0) error("no walk after reset");
+    walks = walk_count;
+    send_block(pages[48], 5'd15);
+    wait_idle();
+    if (walk_count != walks + 1) error("49th page did not take one walk");
+    walks = walk_count;
+    send_block(pages[48] + 64'h40, 5'd15);
+    wait_idle();
+    if (walk_count != walks) error("page filled by the 49th walk was not kept");
+    tlb_model_enabled = 1'b0;
+    tlb_model.delete();
+    end_case("itlb_replacement_after_reset");
+  endtask
+
+  // A mispredict in the cycle a faulting walk answers drops the fault, so a
+  // later fetch of that page walks again.
+  task automatic case_itlb_fault_record();
+    clw_pc_t page;
+    cmd_t cmd;
+    int unsigned walks;
+    start_case("itlb_fault_dropped_by_redirect");
+    tlb_model_enabled = 1'b1;
+    clean_start(PRIV_U, satp_of(SATP_MODE_SV39, 5));
+    page = 64'h0000_0000_7000_0000;
+    add_mapping(SATP_MODE_SV39, 5, page, 0, 44'h0_0000_7777, 0, 1, 0, 1);
+    mappings[mappings.size()-1].resp.page_fault = 1'b1;
+    ptw_delay_min = 20;
+    ptw_delay_max = 20;
+    walks = walk_count;
+    send_block(page, 5'd15);
+    do @(negedge clk); while (!(walk_busy && walk_timer == 0));
+    cmd.kind = CMD_MISPREDICT;
+    cmd.flush = '0;
+    cmd.priv = csr_priv;
+    cmd.satp = csr_satp;
+    cmd_q.push_back(cmd);
+    @(posedge clk);
+    #1;
+    if (!(ptw_resp_valid && rec_ifu_kill)) error("mispredict missed the walk response, case is void");
+    while (cmd_busy || cmd_q.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    ptw_delay_min = 0;
+    ptw_delay_max = 8;
+    fetch_one(page + 64'h20);
+    if (walk_count != walks + 2) error("fault answered under a mispredict was kept");
+    tlb_model_enabled = 1'b0;
+    mappings.delete();
+    end_case("itlb_fault_dropped_by_redirect");
+  endtask
+
   // PREFETCH CASES
   // Blocks on distinct lines of a fresh region, all sent before fetch is let go.
   task automatic send_lines(clw_pc_t base, int unsigned lines);
@@ -1630,6 +1692,8 @@ module tb_icache;
     if (only == "" || only == "asid") case_asid();
     if (only == "" || only == "sfence") case_sfence();
     if (only == "" || only == "late") case_late_response();
+    if (only == "" || only == "replace") case_itlb_replacement();
+    if (only == "" || only == "fault_record") case_itlb_fault_record();
     if (only == "" || only == "pf_hit") case_prefetch_hit();
     if (only == "" || only == "pf_join") case_prefetch_join();
     if (only == "" || only == "pf_error") case_prefetch_error();
