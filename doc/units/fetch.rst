@@ -572,7 +572,9 @@ if any stays at zero. In the random phases some lines fail on prefetch reads
 only, so a fault on them can only come from a reported prefetch error, and
 the AXI model fails any AR whose ID still has beats due.
 
-Every case passed with seeds 1 to 8 and 11 to 14. Ten one-line faults were
+Every case passed with seeds 1 to 4. Seeds 5 to 8 and 11 to 14 passed
+before the two ITLB replacement and fault-record cases were added. Ten
+one-line faults were
 put into copies of the RTL by hand (no poison at fence.i, line write in the
 fence.i cycle, ASID ignored in the match, global bit ignored by sfence.vma,
 stale walk response filled, poisoned buffer matched, U check dropped in
