@@ -9,6 +9,7 @@ module clw_decode_buffer
     input clw_slot_count_t buf_push_count,
     input clw_pd_inst_t [PD_SLOTS-1:0] buf_push_inst,
     input logic [IBUF_COUNT_WIDTH-1:0] buf_pop_count,
+    output clw_pd_select_t [DECODE_WIDTH-1:0] buf_head_select,
     output clw_pd_inst_t [DECODE_WIDTH-1:0] buf_head_inst,
     output logic [IBUF_COUNT_WIDTH-1:0] buf_count
 );
@@ -17,6 +18,7 @@ module clw_decode_buffer
   localparam int unsigned ROWS = IBUF_ENTRIES / BANKS;
   localparam int unsigned BANK_WIDTH = $clog2(BANKS);
   localparam int unsigned STAGES = BANK_WIDTH;
+  localparam int unsigned POP_WIDTH = $clog2(DECODE_WIDTH + 1);
 
   // Entry e sits in bank e % 16, row e / 16. Slot k of a write goes to
   // entry tail + k, so a rotation by the tail's bank lines slots up with
@@ -25,6 +27,7 @@ module clw_decode_buffer
 
   clw_pd_inst_t [ROWS-1:0][BANKS-1:0] entry_q;
   logic [IBUF_PTR_WIDTH-1:0] head_q;
+  logic [IBUF_ENTRIES-1:0] head_onehot_q;  // copy of head_q for the selection fields
   logic [IBUF_COUNT_WIDTH-1:0] count_q;
   logic [IBUF_PTR_WIDTH-1:0] tail;
 
@@ -90,16 +93,57 @@ module clw_decode_buffer
     assign buf_head_inst[lane] = read_stage[STAGES][lane];
   end
 
+  // SELECTION FIELDS
+  // The run selection loops from the head pointer back to itself within one
+  // cycle, so its fields are read through a one-hot copy of the head and a
+  // flat AND-OR over all 32 entries instead of the shifter.
+  clw_pd_select_t [IBUF_ENTRIES-1:0] entry_select;
+
+  for (genvar entry = 0; entry < IBUF_ENTRIES; entry++) begin : g_entry_select
+    assign entry_select[entry] = '{
+            hint: entry_q[entry/BANKS][entry%BANKS].hint,
+            eob: entry_q[entry/BANKS][entry%BANKS].eob,
+            exc_valid: entry_q[entry/BANKS][entry%BANKS].exc_valid
+        };
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      buf_head_select[lane] = '0;
+      for (int unsigned entry = 0; entry < IBUF_ENTRIES; entry++) begin
+        if (head_onehot_q[(entry+IBUF_ENTRIES-lane)%IBUF_ENTRIES]) begin
+          buf_head_select[lane] = buf_head_select[lane] | entry_select[entry];
+        end
+      end
+    end
+  end
+
   // POINTERS
+  logic [POP_WIDTH:0][IBUF_ENTRIES-1:0] head_rotate;
+  logic [POP_WIDTH-1:0] pop;
+
+  assign pop = POP_WIDTH'(buf_pop_count);
+  assign head_rotate[0] = head_onehot_q;
+
+  for (genvar stage = 0; stage < POP_WIDTH; stage++) begin : g_head_rotate
+    localparam int unsigned STEP = 1 << stage;
+    assign head_rotate[stage+1] = pop[stage] ?
+        {head_rotate[stage][IBUF_ENTRIES-1-STEP:0], head_rotate[stage][IBUF_ENTRIES-1-:STEP]} :
+        head_rotate[stage];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
+      head_q <= '0;
+      head_onehot_q <= IBUF_ENTRIES'(1);
       count_q <= '0;
     end else if (buf_clear) begin
-      head_q  <= '0;
+      head_q <= '0;
+      head_onehot_q <= IBUF_ENTRIES'(1);
       count_q <= '0;
     end else begin
-      head_q  <= head_q + IBUF_PTR_WIDTH'(buf_pop_count);
+      head_q <= head_q + IBUF_PTR_WIDTH'(buf_pop_count);
+      head_onehot_q <= head_rotate[POP_WIDTH];
       count_q <= count_q - buf_pop_count + IBUF_COUNT_WIDTH'(buf_push_count);
     end
   end

@@ -3,15 +3,14 @@ module clw_decoder
   import clw_pkg::*;
   import clw_decode_pkg::*;
 (
+    // The run selection hint was used a cycle earlier.
+    /* verilator lint_off UNUSEDSIGNAL */
     input clw_pd_inst_t dec_inst,
+    /* verilator lint_on UNUSEDSIGNAL */
     output clw_uop_t dec_uop,  // the only micro-op, or the load half of an AMO
     output clw_uop_t dec_uop_second,  // store half of an AMO
     output logic dec_cracked,
-    output logic dec_exception,
-    output clw_fusion_e dec_fuse_head,  // lui or auipc that may start a pair
-    output clw_fusion_e dec_fuse_tail,  // addi or jalr that may end a pair
-    output logic [4:0] dec_rd_index,
-    output logic [4:0] dec_rs1_index
+    output logic dec_exception
 );
 
   // OPERAND KINDS
@@ -556,26 +555,5 @@ module clw_decoder
     dec_uop_second.rs2 = rs2_field;
     dec_uop_second.cti_kind = CTI_NONE;
   end
-
-  // FUSION CANDIDATES
-  always_comb begin
-    dec_fuse_head = FUSE_NONE;
-    dec_fuse_tail = FUSE_NONE;
-    if (!dec_exception) begin
-      if ((major == MAJ_LUI) && (rd_index != 5'd0)) begin
-        dec_fuse_head = FUSE_LUI_ADDI;
-      end else if ((major == MAJ_AUIPC) && (rd_index != 5'd0)) begin
-        dec_fuse_head = FUSE_AUIPC_JALR;
-      end
-      if ((major == MAJ_OP_IMM) && (funct3 == 3'b000)) begin
-        dec_fuse_tail = FUSE_LUI_ADDI;
-      end else if (major == MAJ_JALR) begin
-        dec_fuse_tail = FUSE_AUIPC_JALR;
-      end
-    end
-  end
-
-  assign dec_rd_index  = rd_index;
-  assign dec_rs1_index = rs1_index;
 
 endmodule

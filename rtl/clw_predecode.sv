@@ -365,6 +365,7 @@ module clw_predecode
       position_inst[pos].offset = end_pos[pos];
       position_inst[pos].eob = deliver_last[pos] && !carry_hold;
       position_inst[pos].raw = word[pos];
+      position_inst[pos].hint = clw_decode_hint(word[pos]);
       if (jal_first[pos]) begin
         position_inst[pos].pred_taken  = 1'b1;
         position_inst[pos].pred_target = direct_target[pos];
@@ -387,6 +388,7 @@ module clw_predecode
     carry_inst.offset = NEXT_WINDOW_OFFSET;
     carry_inst.eob = 1'b1;
     carry_inst.raw = carry_word;
+    carry_inst.hint = clw_decode_hint(carry_word);
     if (carry_fault) begin
       carry_inst.exc_valid  = 1'b1;
       carry_inst.exc_cause  = fetch_q.exc_cause;

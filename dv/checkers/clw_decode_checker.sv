@@ -12,7 +12,12 @@ module clw_decode_checker
     input logic uopq_dec_ready,
     input logic rec_ifu_kill,
     input logic [IBUF_COUNT_WIDTH-1:0] ibuf_count,
-    input logic stopped_q
+    input logic stopped_q,
+    input logic stage_valid_q,
+    input logic [DECODE_WIDTH-1:0] stage_take_q,
+    input logic [DECODE_WIDTH-1:0] stage_cracked_q,
+    input logic [DECODE_WIDTH-1:0] decoder_cracked,
+    input logic [DECODE_WIDTH-1:0] lane_exception
 );
 
   // disable iff samples the asynchronous reset, which the linter counts as a
@@ -69,6 +74,18 @@ module clw_decode_checker
   assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> ibuf_count == '0)
   else $error("instruction buffer holds records after an exception");
 
+  // SELECTION HINTS
+  // The run selection counted micro-ops from the predecode hint, so the
+  // decoders must crack exactly the lanes that the hint marked.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage_valid_q |-> ((stage_take_q & ~lane_exception & (stage_cracked_q ^ decoder_cracked)) == '0))
+  else
+    $error(
+        "selection hint and decoder disagree on cracking: hint %b, decoder %b",
+        stage_cracked_q,
+        decoder_cracked
+    );
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -83,5 +100,10 @@ bind clw_decode clw_decode_checker u_decode_checker (
     .uopq_dec_ready(uopq_dec_ready),
     .rec_ifu_kill(rec_ifu_kill),
     .ibuf_count(ibuf_count),
-    .stopped_q(stopped_q)
+    .stopped_q(stopped_q),
+    .stage_valid_q(stage_valid_q),
+    .stage_take_q(stage_take_q),
+    .stage_cracked_q(stage_cracked_q),
+    .decoder_cracked(decoder_cracked),
+    .lane_exception(lane_exception)
 );

@@ -11,6 +11,7 @@
 #include "Vclw_decode.h"
 #include "clw_decode_model.h"
 #include "clw_rvc.h"
+#include "decode_hint.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -21,7 +22,7 @@ namespace {
 // PORT LAYOUT
 constexpr int kSlots = 16;
 constexpr int kLanes = 8;
-constexpr int kRecordBits = 179;
+constexpr int kRecordBits = 194;
 constexpr uint64_t kTimeoutCycles = 2000;
 
 // Field positions of clw_pd_inst_t, from bit 0
@@ -35,6 +36,7 @@ constexpr int kEobLsb = 103;
 constexpr int kOffsetLsb = 104;
 constexpr int kFtqIdxLsb = 109;
 constexpr int kPcLsb = 115;
+constexpr int kHintLsb = 179;
 
 template <typename Words>
 void put_bits(Words& words, int lsb, int width, uint64_t value) {
@@ -463,6 +465,7 @@ class Testbench {
     put_bits(words, base + kExcValidLsb, 1, inst.fault);
     put_bits(words, base + kExcCauseLsb, 4, inst.fault_cause);
     put_bits(words, base + kExcSecondLsb, 1, inst.fault && inst.fault_tval != inst.pc);
+    put_bits(words, base + kHintLsb, kHintBits, decode_hint(inst.bits));
   }
 
   ClwUop lane_uop(int lane) const {

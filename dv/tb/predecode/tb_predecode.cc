@@ -10,6 +10,7 @@
 #include "Vclw_predecode.h"
 #include "clw_decode_model.h"
 #include "clw_rvc.h"
+#include "decode_hint.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -19,7 +20,7 @@ namespace {
 
 // PORT LAYOUT
 constexpr int kSlots = 16;
-constexpr int kRecordBits = 179;
+constexpr int kRecordBits = 194;
 
 // clw_fetch_block_t, from bit 0
 constexpr int kNextExcCauseLsb = 0;
@@ -47,6 +48,7 @@ constexpr int kRecEobLsb = 103;
 constexpr int kRecOffsetLsb = 104;
 constexpr int kRecFtqIdxLsb = 109;
 constexpr int kRecPcLsb = 115;
+constexpr int kRecHintLsb = 179;
 
 // clw_early_redirect_t, from bit 0
 constexpr int kEarlyTargetLsb = 0;
@@ -666,6 +668,11 @@ class Testbench {
       if (!(actual == expected.records[static_cast<size_t>(slot)])) {
         error("slot " + std::to_string(slot) + ": " + record_string(actual) + "\n    expected " +
               record_string(expected.records[static_cast<size_t>(slot)]));
+      }
+      const uint64_t hint = get_bits(top_->pd_dec_inst, slot * kRecordBits + kRecHintLsb, kHintBits);
+      if (!actual.exc_valid && hint != decode_hint(actual.raw)) {
+        error("slot " + std::to_string(slot) + ": selection hint " + std::to_string(hint) + " for raw " +
+              std::to_string(actual.raw) + ", expected " + std::to_string(decode_hint(actual.raw)));
       }
     }
     records_ += static_cast<uint64_t>(count);
