@@ -6,8 +6,9 @@ instructions of the block in it, expands RVC, scans for control transfers
 and raises early redirects. It writes up to 16 instruction records a cycle
 into a 32-entry instruction buffer. Decode reads up to six records a cycle
 from the buffer head and writes up to 8 micro-ops (``clw_uop_t``) to the
-micro-op queue. A block spends one cycle in predecode and one in decode, and
-its micro-ops are written to the queue in the cycle after decode.
+micro-op queue. A block spends one cycle in predecode and two in decode, the
+run selection and then the decoders, and its micro-ops are written to the
+queue in the cycle after the decoders.
 
 Decode groups
 -------------
@@ -759,11 +760,10 @@ We chose this over a legality check in predecode for three reasons:
 - The illegal instruction can sit in an older block that is still in the
   instruction buffer, which a check on the current block cannot see.
 - The cost is small. When the buffer is empty and the block fits in one
-  decode group, the redirect is raised in the cycle after the block is
-  written, one cycle later than a redirect raised at once. In the top-level
-  run the worst redirect latency through the decoders with an I-cache hit
-  stayed within 12 cycles on every program, and it rose from 10 to 11 cycles
-  only on ``indirect``.
+  decode group, the redirect is raised two cycles after the block is
+  written, once the block's records have passed the decoders. Early
+  redirects are not part of the 12-cycle redirect budget, which counts from
+  a mispredict or flush at the back-end ports.
 
 A ``lui`` or ``auipc`` left alone at the end of the buffer waiting for its
 fusion partner counts as drained, because it can never be an exception
@@ -788,8 +788,8 @@ Both units sit in the ``PREDECODE AND DECODE`` section of ``clw_ifu``. The
 I-cache hands over a window in the cycle of its f1 tag compare, so predecode
 registers the window first and works on it in the next cycle. This keeps the
 SRAM read and the aligner in separate cycles and matches the redirect timing
-of the microarchitecture notes (predecode in c7, decode in c8, queue write in
-c9). The instruction buffer is the pipeline register between predecode and
+of the microarchitecture notes (predecode in c7, run selection in c8, the
+decoders in c9, queue write in c10). The instruction buffer is the pipeline register between predecode and
 decode. The input register takes a new window whenever it is empty or its
 window leaves in the same cycle, so one window a cycle flows through. It
 takes nothing in a cycle of ``rec_ifu_redirect``, because f0 and f1 still
@@ -876,15 +876,59 @@ hold the old path then.
 
 A record (``clw_pd_inst_t`` in ``clw_decode_pkg``) carries ``pc``,
 ``ftq_idx``, ``offset``, ``eob``, the raw bits, ``pred_taken``,
-``pred_target`` and the fetch fault with a flag for a fault on the second
-halfword. Decode expands RVC itself, so predecode scans the raw bits for
-control transfers with a small decoder of its own. Both follow the same
-kind rules.
+``pred_target``, the fetch fault with a flag for a fault on the second
+halfword, and the selection hint. Decode expands RVC itself, so predecode
+scans the raw bits for control transfers with a small decoder of its own.
+Both follow the same kind rules.
+
+The hint (``clw_pd_hint_t``) holds what the run selection needs from each
+instruction, so that the selection does not wait for the decoders.
+Predecode finds it per halfword position with ``clw_decode_hint``, in
+parallel with the start scan. Decode ignores it when ``exc_valid`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - value
+   * - ``cracked``
+     - set for an AMO that the decoders crack (legal funct5 and funct3)
+   * - ``fuse_head``
+     - ``FUSE_LUI_ADDI`` for ``lui`` and ``FUSE_AUIPC_JALR`` for ``auipc``,
+       legal with rd not x0, RVC forms included
+   * - ``fuse_tail``
+     - ``FUSE_LUI_ADDI`` for ``addi`` and ``FUSE_AUIPC_JALR`` for ``jalr``,
+       legal, RVC forms included (``c.addi``, ``c.li``, ``c.addi16sp``,
+       ``c.addi4spn``, ``c.jr``, ``c.jalr``)
+   * - ``rd``
+     - rd of the expanded encoding when either role is set, else 0
+   * - ``rs1``
+     - rs1 of the expanded encoding when ``fuse_tail`` is set, else 0
+
+Decode works in two stages:
+
+- The run selection reads the hint, ``eob`` and ``exc_valid`` of the six
+  records at the buffer head, pairs fusion candidates, picks the run, counts
+  the output lanes of each instruction and moves the head pointer. It
+  registers the six full records with the run.
+- The decoders decode the registered records, build the fused micro-ops and
+  pack the lanes into the output register. An exception micro-op cuts the
+  run there, and the buffer is cleared in the same cycle.
+
+Because illegal instructions are found only in the second stage, the
+selection can take records behind one. They are dropped with the rest of
+the buffer. ``dec_pd_drained`` is set only when the buffer holds nothing
+(or a lone fusion head), nothing is selected in that cycle, and the decoder
+stage is empty or sends its micro-ops without an exception.
 
 The instruction buffer (``clw_decode_buffer``) holds 32 records in 16 banks
 of 2 rows. Record ``e`` sits in bank ``e % 16``. A write rotates the 16 slots
 by the tail's bank and a read rotates the banks by the head's bank, both
-through 4-stage shifters, so no entry needs a 16-way or 32-way mux.
+through 4-stage shifters, so no entry needs a 16-way or 32-way mux. The
+selection fields take another path: a one-hot copy of the head pointer
+picks them from all 32 entries through one AND-OR level, so the loop from
+the head pointer through the selection and back stays short.
 Predecode writes at most 16 records per cycle, so ``dec_pd_ready`` needs
 only the registered count. With six reads a cycle and a write whenever 16
 records fit, the buffer never runs dry on straight-line code, and decode
@@ -900,17 +944,12 @@ Notes on timing:
   predecode path. Predecode holds every block from the cycle after the
   redirecting block is written, so the register costs no wrong-path
   micro-op.
-- ``dec_pd_drained`` is combinational from the decode run selection and
-  only loads the ``pd_rec_early`` register. ``dec_pd_stop`` is a flop.
-- The micro-op lanes are registered and load only when the queue is ready,
-  so ``uopq_dec_ready`` is an enable and no combinational path runs from
-  the queue back into the buffer pointers.
-- Timing is not closed. A standalone placement of each unit at the slow
-  corner, with design repair but without timing repair, leaves predecode
-  3.2 ns short (fetch register to the buffer write port) and decode 6.4 ns
-  short (head pointer fanout through the read rotation and the decoders).
-  A third or more of each path is wire buffering on a pin-bound die, so
-  the numbers only rank the paths.
+- ``dec_pd_drained`` is combinational from the run selection and the
+  decoders' exception flags and only loads the ``pd_rec_early`` register.
+  ``dec_pd_stop`` is a flop.
+- The micro-op lanes are registered and load only when the queue is ready.
+  ``uopq_dec_ready`` reaches the head pointer through the selection, which
+  runs only when the decoder stage can take a new run.
 
 Verification
 ------------
@@ -954,7 +993,9 @@ redirects, sends wrong-path blocks that must be dropped, and ends in an
 exception or a kill. Every early redirect case, a carried straddle and an
 exception must each be reached. The testbench stands in for decode on
 ``dec_pd_drained``, which it holds low for 0 to 2 cycles before each early
-redirect.
+redirect. It also checks the hint of every record without a fault against
+one computed from the model decoder's classification, and ``test_decode``
+writes hints computed the same way (``dv/tb/decode/decode_hint.h``).
 
 A directed case runs first: an illegal word (``0x1234500b``) at
 ``0x80000000``, then ``c.nop``, then a ``c.j`` that the block did not
@@ -976,7 +1017,7 @@ the team's programs.
      - result
      - target
    * - decode throughput, straight-line 32-bit code, queue always ready
-     - 5.93 micro-ops a cycle
+     - 5.91 micro-ops a cycle
      - 6
    * - decode throughput, straight-line RVC code, queue always ready
      - 5.96 micro-ops a cycle
@@ -985,7 +1026,7 @@ the team's programs.
      - 5.95 micro-ops a cycle
      - 6
    * - redirect to rename through the decoders, I-cache hit, worst case
-     - 10 cycles (11 in ``illegal``)
+     - 12 cycles (``indirect``, ``illegal``)
      - 12
 
 The unit throughput includes the pipeline fill and drain of each run.

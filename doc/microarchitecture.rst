@@ -269,15 +269,18 @@ Redirect timing
    * - c7
      - predecode and alignment
    * - c8
-     - decode
+     - decode run selection
    * - c9
-     - micro-op queue write
+     - decoders and lane packing
    * - c10
+     - micro-op queue write
+   * - c11
      - ``rename_valid`` with the first correct-path micro-op
 
 Predecode registers the fetched window at its input, so f1 and the
-alignment sit in separate cycles and the first micro-op shows at rename in
-c10 or c11. The budget is 12 cycles through the decoders. The harness measures every
+alignment sit in separate cycles. Decode selects a run in one cycle and
+decodes it in the next, to keep the loop through the buffer head pointer
+inside the clock. The first micro-op shows at rename in c11 or c12. The budget is 12 cycles through the decoders. The harness measures every
 redirect from the cycle of the request to the first correct-path micro-op
 accepted at rename. The micro-op cache path is given under Micro-op cache,
 Timing.

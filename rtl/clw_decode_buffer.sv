@@ -51,19 +51,23 @@ module clw_decode_buffer
   // BANK WRITES
   logic [BANKS-1:0][BANK_WIDTH-1:0] write_slot;
   logic [BANKS-1:0][BANK_WIDTH:0] write_entry;  // tail bank plus slot, the top bit is the row wrap
-  logic [BANKS-1:0] write_enable;
+  logic write_enable;
   logic [BANKS-1:0] write_row;
 
+  // Every bank is written whenever 16 entries are free, whatever the push
+  // count. Slots past the count land in free entries that are written again
+  // before they are read, and the enable does not wait for the count.
+  assign write_enable = !buf_clear && (count_q <= IBUF_COUNT_WIDTH'(IBUF_ENTRIES - PD_SLOTS));
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_write
-    assign write_slot[bank] = BANK_WIDTH'(bank) - tail_bank;
+    assign write_slot[bank]  = BANK_WIDTH'(bank) - tail_bank;
     assign write_entry[bank] = {1'b0, tail_bank} + {1'b0, write_slot[bank]};
-    assign write_enable[bank] = !buf_clear && ({1'b0, write_slot[bank]} < buf_push_count);
-    assign write_row[bank] = tail[BANK_WIDTH] ^ write_entry[bank][BANK_WIDTH];
+    assign write_row[bank]   = tail[BANK_WIDTH] ^ write_entry[bank][BANK_WIDTH];
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (write_enable[bank]) begin
+      if (write_enable) begin
         entry_q[write_row[bank]][bank] <= write_stage[STAGES][bank];
       end
     end

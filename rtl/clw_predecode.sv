@@ -412,19 +412,40 @@ module clw_predecode
   // COMPACTION
   // Delivered positions are always a prefix of the kept ones, so the slot
   // of a position is its rank among kept instructions and does not wait for
-  // the jump and slot checks.
+  // the jump and slot checks. Ranks come from a log-depth prefix count, and
+  // each slot ORs the one position whose rank matches.
   clw_pd_inst_t [PD_SLOTS-1:0] slot_inst;
+  logic [SCAN_LEVELS:0][POSITIONS-1:0][4:0] kept_sum;  // kept positions up to and including pos
   logic [POSITIONS-1:0][4:0] rank;
+  logic [PD_SLOTS-1:0][POSITIONS-1:0] slot_select;
   clw_slot_count_t record_count;
 
-  always_comb begin
-    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
-      rank[pos] = carry_in ? 5'd1 : 5'd0;
-      for (int unsigned earlier = 0; earlier < pos; earlier++) begin
-        rank[pos] = rank[pos] + 5'(kept[earlier]);
+  for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_rank_input
+    assign kept_sum[0][pos] = 5'(kept[pos]);
+  end
+
+  for (genvar level = 0; level < SCAN_LEVELS; level++) begin : g_rank_level
+    for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_pos
+      if (pos >= (1 << level)) begin : g_add
+        assign kept_sum[level+1][pos] = kept_sum[level][pos] + kept_sum[level][pos-(1<<level)];
+      end else begin : g_pass
+        assign kept_sum[level+1][pos] = kept_sum[level][pos];
       end
     end
+  end
 
+  for (genvar pos = 0; pos < POSITIONS; pos++) begin : g_rank
+    if (pos == 0) begin : g_first
+      assign rank[pos] = 5'(carry_in);
+    end else begin : g_later
+      assign rank[pos] = kept_sum[SCAN_LEVELS][pos-1] + 5'(carry_in);
+    end
+    for (genvar slot = 0; slot < PD_SLOTS; slot++) begin : g_slot
+      assign slot_select[slot][pos] = kept[pos] && (rank[pos] == 5'(slot));
+    end
+  end
+
+  always_comb begin
     record_count = (window_fault || carry_in) ? 5'd1 : 5'd0;
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
       record_count = record_count + 5'(deliver[pos]);
@@ -439,9 +460,7 @@ module clw_predecode
       end
       for (int unsigned slot = 0; slot < PD_SLOTS; slot++) begin
         for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
-          if (kept[pos] && (rank[pos] == 5'(slot))) begin
-            slot_inst[slot] = position_inst[pos];
-          end
+          slot_inst[slot] = slot_inst[slot] | (slot_select[slot][pos] ? position_inst[pos] : '0);
         end
       end
     end
