@@ -29,7 +29,7 @@ UNIT_TESTS := $(sort $(patsubst dv/tb/%/run.mk,test_%,$(wildcard dv/tb/*/run.mk)
 TEST_STEPS := programs $(UNIT_TESTS) test_model test_top
 KNOWN_ISSUES := doc/known_issues.rst
 
-.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci clean tools
+.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci synth clean tools
 
 all: lint elab test
 
@@ -128,6 +128,21 @@ mutants: tools
 
 mutants-ci: tools
 	$(PYTHON) scripts/mutants run --ci --build $(BUILD)
+
+# SYNTHESIS
+# The stock OpenROAD flow synthesizes clw_ifu at the slow corner, and the
+# netlist is timed before placement. FLOW_HOME names the flow scripts.
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(SYNTH_DIR))
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(TOP)/base
+
+synth: tools
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	rm -rf $(SYNTH_DIR)
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
+	$(PYTHON) scripts/synth_report $(SYNTH_REPORTS) | tee $(SYNTH_DIR)/summary.txt
 
 clean:
 	rm -rf $(BUILD)

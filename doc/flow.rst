@@ -33,6 +33,71 @@ RISC-V compiler and Spike are installed by ``.ci/run``.
 CI runs ``.ci/run``, which installs the packages, then runs lint, elab, the
 mutants of the listed units and the tests, and fails if any of them fails.
 
+Synthesis and timing
+--------------------
+
+``make synth`` runs the synthesis step of the stock OpenROAD flow on the whole
+of ``clw_ifu`` at the ASAP7 slow corner, then times the netlist with OpenSTA
+and prints a summary. It runs outside CI. ``FLOW_HOME`` must name the flow
+scripts, and the outputs go to ``build/synth/``, which the target empties
+first.
+
+- ``syn/config.mk`` reads the shipped file list without the macro models and
+  lists every fakeram and fakeregfile macro that the RAM wrappers can pick in
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The flow's limit of 4,096 bits
+  for an inferred memory stays as it is, so an array that reaches synthesis
+  without a wrapper stops the run.
+- ``syn/constraints.sdc`` holds the 2.6 ns core clock and the port delays
+  below. ``make pnr`` is meant to read the same file.
+- ``syn/timing.tcl`` loads the synthesized netlist the way the flow does and
+  writes ``synth_timing.txt`` with the worst and total negative setup slack,
+  the worst hold slack and the 5,000 worst endpoints.
+- ``scripts/synth_report`` prints the cell count, the area, the macro count,
+  the slacks and the 20 worst pairs of start and end unit, each with its
+  worst path and its number of failing endpoints. A unit is the top two
+  instance levels (``u_bp.u_tage``). A missing report, a missing field or
+  an unparsed line fails the target.
+
+The netlist is timed before placement, so only data pins are timed. The
+reset net reaches every flop unbuffered at this point, which would make its
+slew meaningless, so ``syn/timing.tcl`` sets a false path from ``rst_n`` and
+turns recovery and removal checks off. Both come back once the flow has
+built the reset tree in ``make pnr``. Clocks are ideal and wires carry no
+load.
+
+.. list-table:: Port delays, in ps against the 2,600 ps clock
+   :header-rows: 1
+   :widths: 34 11 11 44
+
+   * - ports
+     - max
+     - min
+     - reason
+   * - inputs from the back end and CSRs (``rename_ready``, ``resolve``,
+       ``retire``, ``flush``, ``csr_priv``, ``csr_satp``, ``boot_pc``,
+       ``rst_n``)
+     - 780
+     - 40
+     - the back end drives them from flops across the core, so 30% of the
+       cycle goes to clock-to-q and wire. The minimum is a fast-corner
+       clock-to-q with no wire
+   * - inputs from the L2 side (``axi_arready``, ``axi_r*``,
+       ``ptw_req_ready``, ``ptw_resp*``)
+     - 520
+     - 40
+     - the L2 interface flops sit at the block edge, so 20% of the cycle
+   * - ``rename_valid``, ``rename_uop``
+     - 780
+     - -20
+     - rename needs 30% of the cycle for its own setup and the wire. The
+       minimum allows a 20 ps hold at the receiving flop
+   * - AXI, L2 TLB and performance outputs
+     - 520
+     - -20
+     - 20% of the cycle for a register at the L2 side or the counters
+
+Inputs other than the clock are driven by a ``BUFx2`` cell.
+
 File lists
 ----------
 
