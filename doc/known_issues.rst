@@ -82,7 +82,7 @@ when they fail, and they do not fail the target. Every other failure does.
        the counter multiplexers into the corrector and the override compare
    * - 6 micro-ops a cycle from the decoders
      - missed target
-     - the decoder testbench measured 5.93 on 32-bit code and 5.96 on RVC
+     - the decoder testbench measured 5.91 on 32-bit code and 5.96 on RVC
        code. Run ``straight`` now runs mostly from the micro-op cache, so
        the top level no longer measures the decoder path alone
    * - 90% micro-op cache hit rate
