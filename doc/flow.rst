@@ -42,9 +42,10 @@ and prints a summary. It runs outside CI. ``FLOW_HOME`` must name the flow
 scripts, and the outputs go to ``build/synth/``, which the target empties
 first.
 
-- ``syn/config.mk`` reads the shipped file list without the macro models and
-  lists every fakeram and fakeregfile macro that the RAM wrappers can pick in
-  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The flow's limit of 4,096 bits
+- ``syn/config.mk`` reads the shipped file list. Every fakeram and
+  fakeregfile model in it names a macro, whose LEF and Liberty view go to
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, and the models themselves are
+  left out, so a new macro shape only needs its model in the list. The flow's limit of 4,096 bits
   for an inferred memory stays as it is, so an array that reaches synthesis
   without a wrapper stops the run.
 - ``syn/constraints.sdc`` holds the 2.6 ns core clock and the port delays
