@@ -66,6 +66,10 @@ turns recovery and removal checks off. Both come back once the flow has
 built the reset tree in ``make pnr``. Clocks are ideal and wires carry no
 load.
 
+The flattened design reaches ABC with about 430,000 gates, and the flow's
+speed script then runs for more than two hours on a loaded 8-core machine,
+so a run is best started in the background.
+
 .. list-table:: Port delays, in ps against the 2,600 ps clock
    :header-rows: 1
    :widths: 34 11 11 44

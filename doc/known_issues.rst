@@ -132,14 +132,20 @@ when they fail, and they do not fail the target. Every other failure does.
      - these CI stages come once every unit runs at the top level. ``make
        formal`` runs three proofs outside CI
    * - timing at 2.6 ns
-     - weakness
-     - no ``make synth`` exists yet. Placement of single units with
-       OpenROAD at the slow corner, without timing repair, left predecode
-       about 3.2 ns and decode about 6.4 ns short of the clock (the head
-       pointer fanout through the instruction buffer's read rotation). The
-       decode cycle, f0 (FTQ read, ITLB compare and permission checks) and
-       the paths from the resolution and retirement ports into FTQ state
-       are the long paths found by reading
+     - not measured
+     - ``make synth`` gives no whole-design figures. On the committed design
+       the flow stops at its memory check, because ``tag_q`` of
+       ``clw_uopc`` (64 x 456 bits) and the two-block buffers of
+       ``clw_uopc`` and ``clw_uopc_writer`` (4,732 and 11,076 bits as Yosys
+       infers them) are over 4,096 bits without a RAM wrapper. A run on the
+       design before the micro-op cache landed (431,586 gates into ABC) had
+       not finished technology mapping after more than two hours on a loaded
+       machine. The flow's synthesis of ``clw_decode`` and ``clw_predecode``
+       alone, with 520 ps on every port, met 2.6 ns with 990 ps and 552 ps
+       of slack. f0 (FTQ read, ITLB compare and permission checks), the
+       paths from the resolution and retirement ports into FTQ state and the
+       history reads are the long paths found by reading, and none of them
+       is measured
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer

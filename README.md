@@ -129,3 +129,14 @@ The hit-rate target is missed because the micro-op cache's shared last line
 is not built, so every RVC block of 11 micro-ops takes two lines. `make coverage`
 reached 96.8% of RTL lines and 87.9% of branches over the top-level list. The
 90% threshold is printed but not yet enforced.
+
+### Synthesis
+
+`make synth` synthesizes the whole of `clw_ifu` with the stock OpenROAD flow
+on ASAP7 at the slow corner and times the netlist at 2.6 ns before placement
+(see [flow](doc/flow.rst)). It gives no figures yet. On the committed design
+the flow stops at its check for inferred memories over 4,096 bits, because
+three arrays of the micro-op cache units are not behind a RAM wrapper. A run
+on the design before the micro-op cache landed had not left ABC's technology
+mapping after more than two hours. Both are listed in
+[Known issues](doc/known_issues.rst).
