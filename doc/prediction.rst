@@ -454,7 +454,17 @@ overlay from X's checkpoint:
    where they stand.
 2. X's tracked hits with an offset up to X's end after the cut are applied
    as in s2. The hit at the end offset takes the block's end direction and
-   the others are not taken.
+   the others are not taken. An end at position 15 that is not taken also
+   covers a hit at offset 16.
+
+A block also clears the exact bit of every overlay slot whose branch lies
+in the block's own window (same set and hash) at an offset that the block
+covers, from ``a[4:1]`` to its end as above, and that the block did not
+apply. The branch has then run in a block whose BTB entry did not hold it,
+so the overlay missed an outcome that the model counts. This is applied in
+s2 after the advance, with the predicted end (a block with no taken slot
+covers offset 16), and in a rebuild after step 2, with the end after the
+cut.
 
 A flush that keeps no uncommitted block empties the overlay. A trained entry
 that is allocated or invalidated makes the overlay slots naming it invalid. The
@@ -468,9 +478,9 @@ valid and exact, naming entry ``e`` with tag ``T`` and iteration ``i``, with
 the model's state after the redirecting branch. When the model's entry ``e``
 is valid, holds ``T`` and has a confidence of 1 or more, its iteration must
 be ``i``. Other slots are not compared, because the two tables can allocate
-at different times. The comparison assumes that the RTL and the model found
-the branch in a BTB slot of the same blocks, which holds once both have
-trained the loop.
+at different times. The comparison also assumes that the model found the
+branch in a BTB slot of every block that ran it since its last exit. The
+RTL side of that assumption is kept by the exact bit.
 
 Indirect predictor
 ------------------

@@ -80,6 +80,7 @@ module clw_loop
     overlay_t overlay;  // as it stood before the block
     set_t set;
     hash_t hash;
+    logic [3:0] first;  // start offset of the block
     block_slot_t [BTB_SLOTS-1:0] slots;
   } ckpt_t;
 
@@ -151,6 +152,31 @@ module clw_loop
       if (k <= place) result[k] = overlay[k-1];
     end
     result[0] = front;
+    return result;
+  endfunction
+
+  // A block that covers the offset of a slot's branch in its own window
+  // without applying a hit to it may have run the branch outside a BTB slot.
+  // The slot then stops being exact, because the model counts that run.
+  function automatic overlay_t unseen(overlay_t overlay, set_t set, hash_t hash, logic [3:0] first,
+                                      clw_offset_t last, logic [BTB_SLOTS-1:0] applied,
+                                      entry_idx_t [BTB_SLOTS-1:0] applied_entry);
+    overlay_t result;
+    result = overlay;
+    for (int k = 0; k < LOOP_OVERLAY_SLOTS; k++) begin
+      clw_offset_t offset;
+      logic counted;
+      offset  = overlay[k].tag[LOOP_TAG_WIDTH-1-:OFFSET_WIDTH];
+      counted = 1'b0;
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        if (applied[s] && applied_entry[s] == overlay[k].entry) counted = 1'b1;
+      end
+      if (overlay[k].entry[ENTRY_WIDTH-1-:SET_WIDTH] == set
+          && overlay[k].tag[LOOP_HASH_WIDTH-1:0] == hash && offset >= {1'b0, first}
+          && offset <= last && !counted) begin
+        result[k].exact = 1'b0;
+      end
+    end
     return result;
   endfunction
 
@@ -284,6 +310,7 @@ module clw_loop
   // S2 PREDICTION
   set_t set_s2;
   hash_t hash_s2;
+  logic [3:0] first_s2;
   slot_read_t [BTB_SLOTS-1:0] slot_s2;
   overlay_t overlay_q;
   entry_idx_t [BTB_SLOTS-1:0] entry_s2;
@@ -292,9 +319,10 @@ module clw_loop
 
   always_ff @(posedge clk) begin
     if (bp_loop_valid_s1) begin
-      set_s2  <= set_s1;
-      hash_s2 <= hash_s1;
-      slot_s2 <= slot_s1;
+      set_s2   <= set_s1;
+      hash_s2  <= hash_s1;
+      first_s2 <= first_s1;
+      slot_s2  <= slot_s1;
     end
   end
 
@@ -316,20 +344,25 @@ module clw_loop
   // SPECULATIVE ADVANCE
   overlay_t overlay_s2;
 
-  // A slot is on the predicted path when no slot before it is taken.
+  // A slot is on the predicted path when no slot before it is taken, and a
+  // block with no taken slot covers a branch at offset 16 as well.
+  logic [BTB_SLOTS-1:0] applied_s2;
+  clw_offset_t last_s2;
+
   always_comb begin
+    last_s2 = 5'd16;
+    for (int t = 0; t < BTB_SLOTS; t++) begin
+      if (bp_loop_taken_s2[t] && slot_s2[t].offset < last_s2) last_s2 = slot_s2[t].offset;
+    end
     overlay_s2 = overlay_q;
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      logic skipped;
-      skipped = 1'b0;
-      for (int t = 0; t < BTB_SLOTS; t++) begin
-        if (bp_loop_taken_s2[t] && slot_s2[t].offset < slot_s2[s].offset) skipped = 1'b1;
-      end
-      if (slot_s2[s].hit && current_s2[s] && !skipped) begin
+      applied_s2[s] = slot_s2[s].hit && current_s2[s] && slot_s2[s].offset <= last_s2;
+      if (applied_s2[s]) begin
         overlay_s2 =
             advance(overlay_s2, entry_s2[s], tag_s2[s], slot_s2[s].iteration, bp_loop_taken_s2[s]);
       end
     end
+    overlay_s2 = unseen(overlay_s2, set_s2, hash_s2, first_s2, last_s2, applied_s2, entry_s2);
   end
 
   // CHECKPOINTS
@@ -340,6 +373,7 @@ module clw_loop
     ckpt_write.overlay = overlay_q;
     ckpt_write.set = set_s2;
     ckpt_write.hash = hash_s2;
+    ckpt_write.first = first_s2;
     for (int s = 0; s < BTB_SLOTS; s++) begin
       ckpt_write.slots[s].hit = slot_s2[s].hit;
       ckpt_write.slots[s].way = slot_s2[s].way;
@@ -384,6 +418,13 @@ module clw_loop
     end
   end
 
+  // An end at 15 that is not taken also covers a branch at offset 16.
+  logic [BTB_SLOTS-1:0] applied_restore;
+  entry_idx_t [BTB_SLOTS-1:0] entry_restore;
+  clw_offset_t last_restore;
+
+  assign last_restore = (!restore_taken_q && restore_end_q == 5'd15) ? 5'd16 : restore_end_q;
+
   always_comb begin
     overlay_restored = ckpt_read.overlay;
     for (int k = 0; k < LOOP_OVERLAY_SLOTS; k++) begin
@@ -392,22 +433,30 @@ module clw_loop
       end
     end
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      entry_idx_t entry;
       tag_t tag;
-      entry = {ckpt_read.set, ckpt_read.slots[s].way};
-      tag   = {ckpt_read.slots[s].offset, ckpt_read.hash};
-      if (ckpt_read.slots[s].hit && holds(
-              table_q[entry], tag
-          ) && ckpt_read.slots[s].offset <= restore_end_q) begin
+      entry_restore[s] = {ckpt_read.set, ckpt_read.slots[s].way};
+      tag = {ckpt_read.slots[s].offset, ckpt_read.hash};
+      applied_restore[s] = ckpt_read.slots[s].hit && holds(table_q[entry_restore[s]], tag) &&
+          ckpt_read.slots[s].offset <= last_restore;
+      if (applied_restore[s]) begin
         overlay_restored = advance(
           overlay_restored,
-          entry,
+          entry_restore[s],
           tag,
-          table_q[entry].iteration,
+          table_q[entry_restore[s]].iteration,
           restore_taken_q && ckpt_read.slots[s].offset == restore_end_q
         );
       end
     end
+    overlay_restored = unseen(
+      overlay_restored,
+      ckpt_read.set,
+      ckpt_read.hash,
+      ckpt_read.first,
+      last_restore,
+      applied_restore,
+      entry_restore
+    );
   end
 
   // TRAINING

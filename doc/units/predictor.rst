@@ -55,7 +55,7 @@ another unit. The observation points keep their names in ``clw_bp``.
      - flops
    * - ``clw_loop``
      - 64-entry loop predictor, overlay and its checkpoints
-     - flops, ``clw_ram_1r1w`` of 48 x 172
+     - flops, ``clw_ram_1r1w`` of 48 x 176
    * - ``clw_ittage``
      - indirect predictor hashes, provider, update and useful bits
      - flops
@@ -559,9 +559,9 @@ Overlay
 ~~~~~~~
 
 The overlay has four slots of 35 bits (valid, exact, entry, tag,
-iteration). Its checkpoint (the overlay before the block, the set and hash,
-and per slot the hit, way and offset) is 172 bits, held in a
-``clw_ram_1r1w`` of 48 rows by FTQ index, written by every live s2 block.
+iteration). Its checkpoint (the overlay before the block, the set, hash
+and start offset, and per slot the hit, way and offset) is 176 bits, held in
+a ``clw_ram_1r1w`` of 48 rows by FTQ index, written by every live s2 block.
 
 A restart reads the checkpoint of ``rec_bp_restart.ftq_idx`` in the restart
 cycle and rebuilds the overlay in the next one. The first block of the new

@@ -155,6 +155,24 @@ module tb_loop;
     overlay[0] = slot;
   endfunction
 
+  // A block that covers a slot's branch in its own window without counting
+  // it clears the slot's exact bit.
+  int unseen_clears;
+
+  function automatic void unseen(ref ref_overlay_t overlay, input clw_pc_t pc, input int last,
+                                 input int counted[$]);
+    for (int k = 0; k < OVERLAY; k++) begin
+      int offset = int'(overlay[k].tag[16:12]);
+      bit same_window = overlay[k].entry / 4 == int'(pc[8:5])
+          && overlay[k].tag[11:0] == (pc[20:9] ^ pc[32:21]);
+      if (same_window && offset >= int'(pc[4:1]) && offset <= last
+          && !(overlay[k].entry inside {counted})) begin
+        if (overlay[k].valid && overlay[k].exact) unseen_clears++;
+        overlay[k].exact = 0;
+      end
+    end
+  endfunction
+
   int allocations;
   int no_victim;
   int overflows;
@@ -243,7 +261,8 @@ module tb_loop;
       int first;
       // Half of the blocks share set 3
       pc = 64'h8000_0000 + (64'(b) << 13) + (b < 8 ? 64'h60 : 64'(b) << 5);
-      // Block 14 starts inside its window and block 15 misses the BTB
+      // Block 14 starts inside its window, and block 15 misses the BTB in the
+      // window of block 13
       first = (b == 14) ? 3 : 0;
       pc[4:1] = 4'(first);
       blocks[b].pc = pc;
@@ -257,6 +276,9 @@ module tb_loop;
         blocks[b].trip[s] = ($urandom_range(0, 4) == 0) ? -1 : $urandom_range(0, 14);
       end
     end
+    blocks[13].trip[0] = 6;
+    blocks[13].pc[4:1] = 0;
+    blocks[15].pc = blocks[13].pc;
     blocks[LONG_BLOCK].btb_hit = 1;
     blocks[LONG_BLOCK].pc[4:1] = 0;
     blocks[LONG_BLOCK].slots[0].valid = 1;
@@ -299,6 +321,7 @@ module tb_loop;
   int stage1_idx;
   int stage2_idx;
   int next_idx;
+  int last_issued;
   bit restart_now;
   bit restart_committed;
   int restart_idx;
@@ -344,7 +367,9 @@ module tb_loop;
   // Rebuild as a restart on flight record f does
   function automatic ref_overlay_t rebuild(flight_t f, clw_offset_t end_offset, bit end_taken);
     ref_overlay_t overlay = f.prior;
-    block_desc_t  d = blocks[f.desc];
+    block_desc_t d = blocks[f.desc];
+    int last = (!end_taken && end_offset == 15) ? 16 : int'(end_offset);
+    int counted[$];
     for (int k = 0; k < OVERLAY; k++) begin
       int e = overlay[k].entry;
       if (!(table_ref[e].valid && table_ref[e].tag == overlay[k].tag)) overlay[k].valid = 0;
@@ -353,11 +378,13 @@ module tb_loop;
       int e = f.entry[s];
       if (f.hit[s] && table_ref[e].valid && table_ref[e].tag == tag_of(
               d.pc, d.slots[s].offset
-          ) && d.slots[s].offset <= end_offset) begin
+          ) && int'(d.slots[s].offset) <= last) begin
         advance(overlay, e, table_ref[e].tag, table_ref[e].iteration,
                 end_taken && d.slots[s].offset == end_offset);
+        counted.push_back(e);
       end
     end
+    unseen(overlay, d.pc, last, counted);
     return overlay;
   endfunction
 
@@ -433,15 +460,20 @@ module tb_loop;
     end
 
     // Overlay advance on the predicted path
-    for (int s = 0; s < SLOTS; s++) begin
-      bit skipped = 0;
+    begin
+      int last = 16;
+      int counted[$];
       for (int t = 0; t < SLOTS; t++) begin
-        if (f.predicted[t] && d.slots[t].offset < d.slots[s].offset) skipped = 1;
+        if (f.predicted[t] && int'(d.slots[t].offset) < last) last = int'(d.slots[t].offset);
       end
-      if (f.hit[s] && !skipped) begin
-        advance(overlay_ref, f.entry[s], table_ref[f.entry[s]].tag, table_ref[f.entry[s]].iteration,
-                f.predicted[s]);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (f.hit[s] && int'(d.slots[s].offset) <= last) begin
+          advance(overlay_ref, f.entry[s], table_ref[f.entry[s]].tag,
+                  table_ref[f.entry[s]].iteration, f.predicted[s]);
+          counted.push_back(f.entry[s]);
+        end
       end
+      unseen(overlay_ref, d.pc, last, counted);
     end
 
     // Truth walk in offset order
@@ -575,7 +607,10 @@ module tb_loop;
 
         stage1 = -1;
         if (cycle < burst && flights.size() < MAX_IN_FLIGHT && $urandom_range(0, 9) < 8) begin
-          stage1 = $urandom_range(0, 4) == 0 ? LONG_BLOCK : $urandom_range(0, BLOCKS - 1);
+          // Block 15 often follows block 13 while its loop is in the overlay
+          if (last_issued == 13 && $urandom_range(0, 1) == 0) stage1 = 15;
+          else stage1 = $urandom_range(0, 4) == 0 ? LONG_BLOCK : $urandom_range(0, BLOCKS - 1);
+          last_issued = stage1;
           stage1_idx = next_idx;
           next_idx = (next_idx + 1) % FTQ_ENTRIES;
           bp_loop_valid_s0 = 1;
@@ -621,8 +656,9 @@ module tb_loop;
     $display(
         "allocations %0d, allocations without a victim %0d, iteration overflows %0d, overlay checks %0d",
         allocations, no_victim, overflows, overlay_checks);
+    $display("exact bits cleared by a block that covered its branch unseen %0d", unseen_clears);
     if (checked_predictions < 1000 || confident_predictions < 500 || allocations < 15 || no_victim < 5
-        || overflows < 1 || committed_restarts < 5) begin
+        || overflows < 1 || committed_restarts < 5 || unseen_clears < 20) begin
       $display("ERROR: the run did not reach every case");
       errors++;
     end
