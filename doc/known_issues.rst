@@ -39,15 +39,6 @@ when they fail, and they do not fail the target. Every other failure does.
        that the model still holds after two single-line writes into its
        set. The cause is not found yet. Every hit delivered the expected
        micro-ops
-   * - ``tree``
-     - failing test
-     - after some mispredicts in the block that holds the loop branch at
-       0x800021ee (records 121,857 and 126,451 among them) the loop overlay
-       holds one iteration more or less than the model for entry 62
-   * - ``tree_uopc_hit_rate``
-     - failing test
-     - the same run as ``tree`` with the hit-rate floor, and the same loop
-       overlay difference (records 121,858 and 123,709)
    * - ``top_target_mpki``
      - failing test
      - the suite gap is just above 3%, see the missed target below
