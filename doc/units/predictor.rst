@@ -636,9 +636,11 @@ final directions (the loop's when confident, else mostly the truth) and
 restarts on the first slot whose truth differs. It adds random restarts on
 older blocks in flight and, less often, restarts from the committed state.
 Between bursts the oldest blocks are updated in order, and some stay in
-flight into the next burst. ``loop_obs_overlay`` is compared with the
-reference overlay in every cycle. No update is made while a block is
-between s0 and s2, so the fields read in s0 are the reference's.
+flight into the next burst. One block shares the window of another and
+misses the BTB, so it covers that block's loop branch without a hit.
+``loop_obs_overlay`` is compared with the reference overlay in every cycle.
+No update is made while a block is between s0 and s2, so the fields read in
+s0 are the reference's.
 
 ``make test_ittage`` drives ``clw_ittage`` alone against a reference of the
 indirect rules. Each transaction predicts one block from 8 PCs and 12
@@ -658,15 +660,17 @@ cycles of the sweep.
    * - ``make test_loop SEED=1``
      - count
    * - hit slots checked at s2, of them confident
-     - 12,236 and 6,016
+     - 12,270 and 6,742
    * - restarts, of them from the committed state
-     - 2,054 and 71
+     - 1,953 and 84
    * - updates, allocations, allocations with no victim
-     - 13,752, 25 and 123
+     - 13,899, 16 and 32
    * - iteration overflows
      - 2
+   * - exact bits cleared by a block that covered its branch without a hit
+     - 88
    * - cycles with the overlay compared
-     - 46,956
+     - 47,180
 
 .. list-table::
    :header-rows: 1
