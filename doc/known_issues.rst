@@ -27,11 +27,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - ``search_uopc_hit_rate``
      - failing test
      - 88.46% against the floor of 90%, for the same reason
-   * - ``uopc_loop_exit_overlay``
-     - failing test
-     - after each mispredict of the back-edge at 0x8000_2084 from cycle
-       4,693 on, loop overlay slot 3 (entry 16) holds iteration 0 where the
-       model has 1 to 3
    * - ``test_uopc``
      - failing test
      - lookup outcomes differ from the model of the Micro-op cache notes
