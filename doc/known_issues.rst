@@ -37,12 +37,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - ``top_target_mpki``
      - failing test
      - the suite gap is just above 3%, see the missed target below
-   * - ``ftq_full_interrupt_calls``
-     - failing test
-     - with the tagged tables predicting, the loop overlay shows iteration
-       1 for entry 24 after the mispredict sent in cycle 18,030 (record
-       26,425), where the model has 0. This is the loop overlay difference
-       of ``tree``
    * - conditional MPKI within 3% of the model
      - missed target
      - suite 8.514 against 8.257 for the model (+3.1%), ``make test_top``,
