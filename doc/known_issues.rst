@@ -96,12 +96,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - a fifth loop in flight pushes the oldest out of the overlay. That loop
        predicts from its trained iteration, which lags by the blocks in
        flight, until its next exit
-   * - surviving mutant ``m035``
-     - weakness
-     - a restore in the first cycle after reset is a no-op, because every
-       loop entry is invalid then and the restore drops every overlay slot
-       whose entry does not hold its tag. The mutant is equivalent by this
-       reading, which no eqy or mcy proof backs, and the waiver list is full
    * - indirect update from prediction-time entries
      - weakness
      - blocks in flight that share an indirect entry all update from the

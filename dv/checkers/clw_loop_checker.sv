@@ -11,6 +11,7 @@ module clw_loop_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic bp_loop_live_s2,
     input logic bp_loop_restart,
+    input logic bp_loop_restart_committed,
     input logic restore_q,
     input logic [LOOP_OVERLAY_SLOTS-1:0][SLOT_WIDTH-1:0] overlay,
     input logic [LOOP_ENTRIES-1:0][ENTRY_WIDTH-1:0] entries
@@ -68,6 +69,19 @@ module clw_loop_checker
 
   // RESTORE
   // A restart and the rebuild in the next cycle have no s2 block beside them.
+  // A rebuild comes only in the cycle after a checkpoint restart, never out
+  // of reset.
+  logic restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restart_q <= 1'b0;
+    else restart_q <= bp_loop_restart && !bp_loop_restart_committed;
+  end
+
+  a_restore_after_restart :
+  assert property (@(posedge clk) rst_n && restore_q |-> restart_q)
+  else $error("the loop overlay was rebuilt without a checkpoint restart");
+
   a_restart_alone :
   assert property (@(posedge clk) disable iff (!active_q) (bp_loop_restart || restore_q) |->
       !bp_loop_live_s2)
@@ -79,11 +93,12 @@ bind clw_loop clw_loop_checker #(
     .SLOT_WIDTH ($bits(overlay_slot_t)),
     .ENTRY_WIDTH($bits(entry_t))
 ) u_loop_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .bp_loop_live_s2(bp_loop_live_s2),
-    .bp_loop_restart(bp_loop_restart),
-    .restore_q      (restore_q),
-    .overlay        (overlay_q),
-    .entries        (table_q)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .bp_loop_live_s2          (bp_loop_live_s2),
+    .bp_loop_restart          (bp_loop_restart),
+    .bp_loop_restart_committed(bp_loop_restart_committed),
+    .restore_q                (restore_q),
+    .overlay                  (overlay_q),
+    .entries                  (table_q)
 );

@@ -554,7 +554,10 @@ module tb_loop;
     for (int k = 0; k < OVERLAY; k++) overlay_ref[k] = '{default: 0};
     truth = '{default: 0};
     truth_updated = truth;
+    // Reset is released between clock edges, as a synchronizer's output
+    // would be, so the first edge sees the reset values.
     repeat (3) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
     stage1 = -1;
     stage2 = -1;
