@@ -71,10 +71,6 @@ when they fail, and they do not fail the target. Every other failure does.
        is not built and every block of 11 micro-ops takes two lines. Runs
        ``loop_exit``, ``sort`` and ``search`` reach 74.78%, 88.97% and
        88.46%
-   * - micro-op cache line sharing
-     - not built
-     - a block's partly filled last line does not continue with the next
-       sequential block (Microarchitecture, Micro-op cache, Line sharing)
    * - micro-op cache inclusion by set
      - deviation
      - lines do not record the I-cache way of their bytes, so an I-cache

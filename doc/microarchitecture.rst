@@ -363,8 +363,14 @@ Organisation
 There are 64 sets of 8 ways, and a line holds 8 micro-ops. The set index is
 bits 11 to 6 of the block's key, the I-cache set index. Every line of a
 block sits in the set of the block's key. A block of up to 8 micro-ops takes
-one line, and a block of 9 to 16 takes two. A block of 17 or more micro-ops
-is never filled.
+one line, and a block of 9 to 16 takes two, unless its head sits in the
+shared last line of the block before it (see Line sharing). A block of 17 or
+more micro-ops is never filled.
+
+A block keeps one copy for each end class. The end class of an end offset
+below 15 is that offset, and every end offset of 15 or 16 forms one class
+(the long class). A loop block filled with its back edge taken and again at
+the loop exit therefore keeps both copies.
 
 The key of a block is the address of its first decoded halfword:
 
@@ -400,22 +406,26 @@ every line of a block is read in one access.
    * - ``priv``
      - 2
      - ``csr_priv`` at the fill
-   * - ``seq``
-     - 1
-     - line number in the block, 0 for micro-ops 0 to 7, 1 for 8 to 15
+   * - ``base``
+     - 4
+     - index in the block of the micro-op in slot 0
    * - ``count``
      - 4
-     - micro-ops in the line, 1 to 8
+     - micro-ops of the block in the line, 1 to 8, from slot 0
+   * - ``cont``
+     - 1
+     - slots ``count`` to 7 hold the first micro-ops of the next block
+       (see Line sharing)
    * - ``last``
      - 1
      - the line holds the block's last micro-op
    * - ``end``
      - 5
-     - ``offset`` of the block's last micro-op (0 to 16), valid with
-       ``last``
+     - ``offset`` of the block's last micro-op (0 to 16), in every line of
+       the block
    * - ``kind``
      - 3
-     - ``cti_kind`` of the block's last micro-op, valid with ``last``
+     - ``cti_kind`` of the block's last micro-op
    * - ``rrpv``
      - 2
      - re-reference value for replacement
@@ -433,14 +443,24 @@ exception micro-op.
 Lookup and hit rule
 ~~~~~~~~~~~~~~~~~~~
 
-A lookup happens in the cycle the block is presented and taken (u0). It
-compares the key and ``csr_priv`` with every way of the set. A way matches
-when it is valid, its key and ``priv`` are equal, and it is not invalidated
-in the same cycle (an eviction report for its set, or for the next set when
-the line spills). The block hits when all of the following hold:
+A lookup happens in the cycle the block is presented and taken (u0). The
+lookup's end class is that of the FTQ ``end_offset`` for a block predicted
+taken, and the long class otherwise. A way of the set matches when it is
+valid, its ``priv`` equals ``csr_priv``, it is not invalidated in the same
+cycle (an eviction report for its set, or for the next set when the line
+spills), and either
 
-- a matching way has ``last`` set, and the matching ways hold ``seq`` 0 and,
-  when the last line has ``seq`` 1, also ``seq`` 1
+- its key equals the block's key and its ``end`` is in the lookup's class
+  (an own line), or
+- the lookup's class is long and the way holds the block's head in its
+  ``cont`` slots (a shared line)
+
+The block hits when all of the following hold:
+
+- a matching own line has ``last`` set, a matching line holds micro-op 0
+  (an own line with ``base`` 0 or a shared line), and the matching lines
+  together hold ``base`` plus ``count`` of the last line micro-ops, counting
+  8 minus ``count`` for a shared line
 - the coverage reaches the FTQ end. For a block predicted not taken the last
   line's ``end`` is 15 or 16. For a block predicted taken ``end`` equals the
   FTQ ``end_offset`` exactly
@@ -457,7 +477,7 @@ instruction. A hit on a block whose BTB target is wrong delivers the BTB
 target in ``pred_target``, and the back end corrects it as a mispredict,
 where predecode would have raised an early redirect.
 
-A hit sets ``rrpv`` of its ways to 0. The micro-ops of a hit are read in u0
+A hit sets ``rrpv`` of every way it reads to 0. The micro-ops of a hit are read in u0
 and sit in the writer's staging buffer at the end of u1, with these fields
 rebuilt: ``pc`` from the key's window and the stored halfword position,
 ``ftq_idx`` from the FTQ record, ``eob`` on the last micro-op, and
@@ -502,19 +522,23 @@ filled when its micro-op with ``eob`` arrives and all of these hold:
 - it has 1 to 16 micro-ops
 - its key bits 63 to 48 equal bit 47
 
-The key of a filled block is the ``pc`` of its first micro-op, and ``priv``
-is ``csr_priv``. Complete blocks wait in a queue of two blocks, and their
+The key of a filled block is the ``pc`` of its first micro-op, its end is
+the ``offset`` of its last micro-op, and ``priv`` is ``csr_priv``. Complete blocks wait in a queue of two blocks, and their
 lines are written in order, one a cycle. A block that finds the queue full
 is not filled. A block that starts and ends behind another block's ``eob``
 in the same cycle of the writer is not filled either. The first line
-written of a block clears ``valid`` of every other way in the set with the
-same key and ``priv``, so there is never more than one copy of a block.
+written of a block removes its older copy of the same end class: it clears
+``valid`` of every other way in the set with the same key, ``priv`` and end
+class, and for the long class it clears ``cont`` of every line that holds
+the block's head. There is therefore never more than one copy of a block in
+an end class.
 
 A block is queued at the clock edge of the cycle in which the writer hands
 its ``eob`` micro-op to the queue, if the queue then holds fewer than two
 blocks or its head writes its last line in that cycle. The head block
 writes one line a cycle, line 0 first, starting in the cycle after it was
-queued or after the previous block's last line. A line write changes tags,
+queued or after the previous block's last line. A last line that may be
+shared waits as Line sharing says. A line write changes tags,
 ``valid`` and ``rrpv`` at the clock edge of its cycle, so a lookup in that
 cycle sees the set as it was before the write, including the copies the
 write clears. In a cycle with ``rec_ifu_kill``, an eviction report or an
@@ -523,19 +547,21 @@ invalidating flush no line is written and the queue is emptied.
 Replacement
 ~~~~~~~~~~~
 
-Replacement is static re-reference interval prediction with 2-bit values.
-The victim of a line write is chosen in its cycle among the ways of the set
-that are neither read by a hit in that cycle nor written earlier by the same
-block:
+Each line has a 2-bit re-reference value (``rrpv``) and each set a bypass
+bit. The victim of a line write is chosen in its cycle among the ways of the
+set that are neither read by a hit in that cycle nor written earlier for the
+same block:
 
 1. the lowest-numbered invalid way, if any
-2. otherwise the lowest-numbered way with the largest ``rrpv``. When that
-   value is below 3, every way of the set has ``rrpv`` raised by
-   3 minus that value first (ageing)
+2. otherwise the lowest-numbered way with ``rrpv`` 3
 
-The written line gets ``rrpv`` 3, so a loop larger than a set replaces its
-newest lines rather than the ones that keep hitting. A hit in the same cycle
-as ageing sets its ways to 0.
+A written line gets ``rrpv`` 1, and a hit sets its ways to 0. When no way
+qualifies, the line and the rest of its block are not written (a bypass),
+and the set's bypass bit toggles. Every second bypass of a set raises the
+``rrpv`` of each of its ways by one, up to 3. Lines written before a bypass
+stay valid but cannot hit without the rest of their block. A loop larger
+than a set therefore keeps the blocks that hit and bypasses the others,
+and lines that stop hitting age out after a few bypasses.
 
 Invalidation and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -572,55 +598,29 @@ lines the micro-op cache still uses.
 Line sharing
 ~~~~~~~~~~~~
 
-We do not build the shared last line of the plan, in which a block's partly
-filled last line continues with the head of the next sequential block. It
-needs a second key in every line and a fill buffer that holds a line open
-across two blocks, and it was left out so that the cache path could land
-first. Every block of 9 to 16 micro-ops therefore takes two lines, which
-limits the hit rate on RVC code with about 11 micro-ops a window (see Known
-issues).
+The last, partly filled line of a block may continue with the head of the
+next sequential block, so RVC code with about 11 micro-ops a window does not
+leave five slots empty in every second line. The owner must start in the
+lower half of its I-cache line, end at 15 or 16 without a taken transfer,
+and have a partly filled last line. The next block must be its sequential
+successor in the upper half of the same I-cache line (key bits 47 to 6
+equal, bit 5 set, bits 4 to 1 equal to 1 when the owner ends at 16 and 0
+otherwise), have the same ``priv``, reach the window end, and not end
+inside the shared line.
 
-Writer
-~~~~~~
+When the owner's last line is at the head of the fill queue, it is written
 
-The writer packs up to 8 micro-ops a cycle into the queue, in FTQ order,
-from one source per cycle:
+- shared, when the next queued block qualifies. The line's ``cont`` is set,
+  its slots from ``count`` on hold the next block's first 8 minus ``count``
+  micro-ops, and the next block's own lines start at that index (``base``)
+- alone, when the next queued block does not qualify, when the block after
+  the owner in fetch order was a hit (recorded per FTQ entry when it is
+  taken), or when a block ends in the writer without being queued
 
-- the staging buffer, which holds up to two hit blocks, followed by the hit
-  block arriving from u1 in the same cycle. Consecutive hit blocks are
-  packed across their boundary
-- the decoder lanes. Micro-ops that the writer cannot take in the cycle
-  decode offers them are kept in an 8-lane remainder, and decode is not
-  ready while the remainder holds any
-
-Each hit block records the decoder block that was fetched just before it,
-if any. The hit block is written only after the ``eob`` micro-op of that
-decoder block, and decoder micro-ops of later blocks wait until the hit
-block is written. No staged block is written in a cycle with an early
-redirect request or an applied early redirect.
-
-Timing
-~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 88
-
-   * - cycle
-     - action, mispredict at the ports with a micro-op cache hit
-   * - c0 to c4
-     - as on the decoder path, FTQ entry final at the end of c4
-   * - c5
-     - u0, FTQ presents the block, tag compare, hit, data read
-   * - c6
-     - u1, micro-ops rebuilt, written to the queue past the staging buffer
-       when it holds no older block
-   * - c7
-     - ``rename_valid`` with the first correct-path micro-op
-
-The queue write comes two cycles after s2. The lookup waits in u0 only for
-the straddle report above, for a full staging buffer on a hit, and for the
-I-cache on a miss.
+Until then the owner's last line waits. The shared line write also removes
+the next block's older long-class copy, and the next block's own lines do
+not remove anything. A shared line never spills, because the owner starts
+in the lower half.
 
 Prefetch
 --------

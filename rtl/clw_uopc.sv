@@ -58,8 +58,9 @@ module clw_uopc
   typedef struct packed {
     key_t key;
     clw_priv_e priv;
-    logic seq;  // line 0 holds micro-ops 0 to 7, line 1 holds 8 to 15
-    logic [3:0] count;  // 1 to 8
+    logic [3:0] base;  // block index of the micro-op in slot 0
+    logic [3:0] count;  // 1 to 8 micro-ops of the block
+    logic cont;  // the slots after count hold the head of the next block
     logic last;
     clw_offset_t end_offset;  // offset of the block's last micro-op, with last
     clw_cti_kind_e kind;  // kind of the block's last micro-op, with last
@@ -97,8 +98,17 @@ module clw_uopc
     return tag.last && (tag.end_offset == NEXT_WINDOW_OFFSET) && tag.key[4];
   endfunction
 
-  function automatic logic [1:0] aged(input logic [1:0] value, input logic [1:0] step);
-    return ({1'b0, value} + {1'b0, step} > 3'd3) ? 2'd3 : value + step;
+  // A block keeps one copy for each predicted end: one for every taken end
+  // before the window end, and one that reaches the window end.
+  function automatic clw_offset_t end_class(input clw_offset_t end_offset);
+    return (end_offset >= LAST_OFFSET) ? LAST_OFFSET : end_offset;
+  endfunction
+
+  // The line's last slots hold the head of the block with this key, which
+  // starts in the upper half of the owner's I-cache line.
+  function automatic logic continues_to(input tag_t tag, input key_t key);
+    return tag.cont && (tag.key[KEY_WIDTH-1:5] == key[KEY_WIDTH-1:5]) && !tag.key[4] && key[4] &&
+        (key[3:0] == {3'b000, tag.end_offset == NEXT_WINDOW_OFFSET});
   endfunction
 
   function automatic entry_t entry_of(input clw_uop_t uop);
@@ -132,6 +142,7 @@ module clw_uopc
   tag_t tag_q[UOPC_SETS][UOPC_WAYS];
   way_mask_t valid_q[UOPC_SETS];
   rrpv_row_t rrpv_q[UOPC_SETS];
+  logic bypass_odd_q[UOPC_SETS];  // every second bypass ages the set
 
   logic invalidate_all;
 
@@ -180,8 +191,15 @@ module clw_uopc
   tag_t [UOPC_WAYS-1:0] look_tag;
   way_mask_t evict_clear;
   way_mask_t match;
+  way_mask_t match_own;
+  way_mask_t match_cont;
   way_mask_t match_last;
-  way_mask_t seq_set;
+  way_mask_t match_head;
+  logic [6:0] have_count;  // micro-ops of the block the matching lines hold
+  logic [4:0] last_total;
+  clw_offset_t look_class;
+
+  assign look_class = block.taken ? end_class(block.end_offset) : LAST_OFFSET;
   tag_t last_tag;
   logic complete;
   logic covered;
@@ -198,20 +216,30 @@ module clw_uopc
   assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || !in_range(look_pc);
 
   always_comb begin
-    last_tag = '0;
+    last_tag   = '0;
+    have_count = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
       look_tag[way] = tag_q[look_set][way];
       evict_clear[way] = icache_uopc_evict_valid && ((icache_uopc_evict_set == look_set) ||
           ((icache_uopc_evict_set == set_t'(look_set + 1'b1)) && spills(look_tag[way])));
-      match[way] = valid_q[look_set][way] && (look_tag[way].key == look_key) &&
-          (look_tag[way].priv == csr_priv) && !evict_clear[way];
-      match_last[way] = match[way] && look_tag[way].last;
-      seq_set[way] = look_tag[way].seq;
+      match_own[way] = valid_q[look_set][way] && (look_tag[way].key == look_key) &&
+          (look_tag[way].priv == csr_priv) && (end_class(look_tag[way].end_offset) == look_class) &&
+          !evict_clear[way];
+      match_cont[way] = valid_q[look_set][way] && continues_to(look_tag[way], look_key) &&
+          (look_tag[way].priv == csr_priv) && (look_class == LAST_OFFSET) && !evict_clear[way];
+      match[way] = match_own[way] || match_cont[way];
+      match_last[way] = match_own[way] && look_tag[way].last;
+      match_head[way] = (match_own[way] && (look_tag[way].base == '0)) || match_cont[way];
       if (match_last[way]) last_tag = last_tag | look_tag[way];
+      if (match_own[way]) have_count = have_count + 7'(look_tag[way].count);
+      if (match_cont[way]) have_count = have_count + 7'(4'd8 - look_tag[way].count);
     end
   end
 
-  assign complete = (|match_last) && (|(match & ~seq_set)) && (!last_tag.seq || (|(match & seq_set)));
+  // There is one copy of a block at most, so the lines are complete when
+  // they hold as many micro-ops as the last line says the block has.
+  assign last_total = {1'b0, last_tag.base} + {1'b0, last_tag.count};
+  assign complete = (|match_last) && (|match_head) && (have_count == 7'(last_total));
   assign covered = block.taken ?
       ((last_tag.end_offset == block.end_offset) && (last_tag.kind == block.taken_kind)) :
       ((last_tag.end_offset >= LAST_OFFSET) && (last_tag.kind != CTI_JUMP) &&
@@ -271,6 +299,24 @@ module clw_uopc
     end
   end
 
+  // NEXT BLOCK PATH
+  // Records whether the block after each FTQ entry went to the decoders, so
+  // a filled block holds its last line open only when a successor comes.
+  logic [FTQ_ENTRIES-1:0] next_miss_q;
+
+  function automatic logic next_miss(input clw_ftq_idx_t idx);
+    return (idx < clw_ftq_idx_t'(FTQ_ENTRIES)) && next_miss_q[idx[5:0]];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_miss_q <= '0;
+    end else if (take) begin
+      next_miss_q[block.ftq_idx] <= 1'b0;
+      if (prev_valid_q && !prev_hit_q) next_miss_q[prev_idx_q] <= !hit;
+    end
+  end
+
   // FILL PERMISSION
   // A block may be filled only if no eviction came after it was passed to
   // the I-cache, so no fill carries bytes of an evicted line.
@@ -321,8 +367,10 @@ module clw_uopc
   logic [4:0] u1_count_q;
   logic u1_taken_q;
   clw_pc_t u1_target_q;
-  way_mask_t u1_way0_q;
-  way_mask_t u1_way1_q;
+  way_mask_t u1_use_q;
+  logic [UOPC_WAYS-1:0][4:0] u1_low_q;  // first block index a way holds
+  logic [UOPC_WAYS-1:0][4:0] u1_high_q;  // one past its last
+  logic [UOPC_WAYS-1:0][2:0] u1_slot_q;  // slot of the first one
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,24 +386,35 @@ module clw_uopc
       u1_window_q <= look_pc[XLEN-1:5];
       u1_wait_valid_q <= prev_valid_q && !prev_hit_q;
       u1_wait_idx_q <= prev_idx_q;
-      u1_count_q <= (last_tag.seq ? 5'd8 : 5'd0) + {1'b0, last_tag.count};
+      u1_count_q <= last_total;
       u1_taken_q <= block.taken;
       u1_target_q <= block.target;
-      u1_way0_q <= match & ~seq_set;
-      u1_way1_q <= match & seq_set;
+      u1_use_q <= match;
+      for (int way = 0; way < UOPC_WAYS; way++) begin
+        if (match_cont[way]) begin
+          u1_low_q[way]  <= '0;
+          u1_high_q[way] <= 5'(4'd8 - look_tag[way].count);
+          u1_slot_q[way] <= 3'(look_tag[way].count);
+        end else begin
+          u1_low_q[way]  <= {1'b0, look_tag[way].base};
+          u1_high_q[way] <= {1'b0, look_tag[way].base} + {1'b0, look_tag[way].count};
+          u1_slot_q[way] <= '0;
+        end
+      end
     end
   end
 
   // HIT BLOCK
-  line_t hit_line0;
-  line_t hit_line1;
+  entry_t [UOPC_BLOCK_UOPS-1:0] hit_entry;
 
   always_comb begin
-    hit_line0 = '0;
-    hit_line1 = '0;
-    for (int way = 0; way < UOPC_WAYS; way++) begin
-      if (u1_way0_q[way]) hit_line0 = hit_line0 | ram_rdata[way];
-      if (u1_way1_q[way]) hit_line1 = hit_line1 | ram_rdata[way];
+    for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
+      hit_entry[index] = '0;
+      for (int way = 0; way < UOPC_WAYS; way++) begin
+        if (u1_use_q[way] && (5'(index) >= u1_low_q[way]) && (5'(index) < u1_high_q[way])) begin
+          hit_entry[index] = ram_rdata[way][3'(5'(u1_slot_q[way])+5'(index)-u1_low_q[way])];
+        end
+      end
     end
   end
 
@@ -367,8 +426,7 @@ module clw_uopc
     uopc_wr_block.wait_idx = u1_wait_idx_q;
     uopc_wr_block.count = u1_count_q;
     for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
-      entry = (index < UOPC_LINE_UOPS) ? hit_line0[index%UOPC_LINE_UOPS] :
-          hit_line1[index%UOPC_LINE_UOPS];
+      entry = hit_entry[index];
       if (5'(index) < u1_count_q) begin
         uopc_wr_block.uops[index].pc = {u1_window_q, entry.position, 1'b0};
         uopc_wr_block.uops[index].ftq_idx = u1_idx_q;
@@ -415,6 +473,7 @@ module clw_uopc
   logic [3:0] head_lanes;  // lanes that belong to the collected block
   logic [4:0] done_count;
   logic done_bad;
+  logic done_taken;  // the block's last micro-op is a taken transfer
   clw_ftq_idx_t done_idx;
   clw_pc_t done_pc;
   entry_t [UOPC_BLOCK_UOPS-1:0] done_uops;
@@ -455,6 +514,7 @@ module clw_uopc
       end
     end
     if (done_count > 5'(UOPC_BLOCK_UOPS)) done_bad = 1'b1;
+    done_taken = wr_uopc_fill_uop[first_eob].pred_taken;
   end
 
   // Lanes after the last eob start the next block
@@ -513,18 +573,21 @@ module clw_uopc
     logic [4:0] count;
     clw_offset_t end_offset;
     clw_cti_kind_e kind;
+    logic share;  // its last line may take the head of the next block
     entry_t [UOPC_BLOCK_UOPS-1:0] uops;
   } fill_block_t;
 
   fill_block_t queue_q[QUEUE_BLOCKS];
   logic [QUEUE_BLOCKS-1:0] queue_valid_q;
-  logic queue_line_q;  // next line of the head block
-  logic [WAY_WIDTH-1:0] queue_way0_q;  // way of the head block's line 0
+  logic [4:0] queue_used_q;  // micro-ops of the head block already written
+  logic queue_started_q;  // a line of the head block is written
+  way_mask_t queue_protect_q;  // ways written for the head block
   logic queue_drop;
   logic push;
   fill_block_t push_block;
-  logic write_valid;
-  logic write_done;  // the head block's last line is written this cycle
+  logic write_try;  // the head block has a line to write this cycle
+  logic write_valid;  // and it is written
+  logic write_done;  // the head block leaves the queue this cycle
 
   assign queue_drop = rec_ifu_kill || icache_uopc_evict_valid || invalidate_all;
 
@@ -535,72 +598,96 @@ module clw_uopc
     push_block.count = done_count;
     push_block.end_offset = done_uops[4'(done_count-5'd1)].offset;
     push_block.kind = done_uops[4'(done_count-5'd1)].cti_kind;
+    push_block.share = !done_pc[5] && !done_taken && (push_block.end_offset >= LAST_OFFSET) &&
+        (done_count[2:0] != '0) && next_miss(done_idx);
     push_block.uops = done_uops;
   end
 
-  assign push = any_eob && !done_bad && fill_ok(
+  logic push_ok;  // a complete block that may be filled
+
+  assign push_ok = any_eob && !done_bad && fill_ok(
       done_idx
   ) && in_range(
       done_pc
-  ) && (done_count != '0) && !queue_drop && !(queue_valid_q[1] && !write_done);
+  ) && (done_count != '0) && !queue_drop;
+  assign push = push_ok && !(queue_valid_q[1] && !write_done);
 
   // LINE WRITE
+  // The last line of a lower-half block that did not end taken waits for
+  // the next block, and takes that block's head when it is the sequential
+  // successor and does not end inside the line.
   fill_block_t head;
+  // Only the key, count, end and micro-ops of the next block are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  fill_block_t next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [4:0] write_rest;
   logic [3:0] write_count;
   logic write_last;
+  logic share_wait;
+  logic merge;
+  logic release_hold;
   tag_t write_tag;
   way_mask_t protect;
   way_mask_t candidate;
   way_mask_t invalid_candidate;
-  logic [1:0] candidate_max;
+  way_mask_t distant;
   logic [WAY_WIDTH-1:0] victim;
-  logic age;
+  logic bypass;  // no way may be replaced, the rest of the block is not filled
+  logic merge_write;
 
   assign head = queue_q[0];
-  assign write_valid = queue_valid_q[0] && !queue_drop;
+  assign next = queue_q[1];
+  assign write_rest = head.count - queue_used_q;
+  assign write_last = write_rest <= 5'd8;
+  assign write_count = write_last ? 4'(write_rest) : 4'd8;
+  assign share_wait = head.share && write_last;
+  assign merge = share_wait && queue_valid_q[1] && (next.key[KEY_WIDTH-1:5] == head.key[KEY_WIDTH-1:5]) &&
+      next.key[4] && (next.key[3:0] == {3'b000, head.end_offset == NEXT_WINDOW_OFFSET}) &&
+      (next.priv == head.priv) && (next.end_offset >= LAST_OFFSET) &&
+      (next.count > 5'(4'd8 - write_count));
+  assign release_hold = any_eob && !push_ok;
+  assign write_try = queue_valid_q[0] && !queue_drop &&
+      !(share_wait && !queue_valid_q[1] && !release_hold);
   assign write_set = head.set;
-  assign write_last = queue_line_q == (head.count > 5'd8);
-  assign write_count = queue_line_q ? 4'(head.count - 5'd8) : ((head.count > 5'd8) ? 4'd8 : 4'(head.count));
-  assign write_done = write_valid && write_last;
+  assign bypass = write_try && !(|invalid_candidate) && !(|distant);
+  assign write_valid = write_try && !bypass;
+  assign write_done = write_try && (write_last || bypass);
+  assign merge_write = merge && write_valid;
 
   always_comb begin
     write_tag.key = head.key;
     write_tag.priv = head.priv;
-    write_tag.seq = queue_line_q;
+    write_tag.base = queue_used_q[3:0];
     write_tag.count = write_count;
+    write_tag.cont = merge_write;
     write_tag.last = write_last;
     write_tag.end_offset = head.end_offset;
     write_tag.kind = head.kind;
     for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
-      write_line[slot] = (4'(slot) < write_count) ? head.uops[{queue_line_q, 3'(slot)}] : '0;
+      if (4'(slot) < write_count) begin
+        write_line[slot] = head.uops[4'(queue_used_q+5'(slot))];
+      end else if (merge) begin
+        write_line[slot] = next.uops[3'(4'(slot)-write_count)];
+      end else begin
+        write_line[slot] = '0;
+      end
     end
   end
 
   // Victims avoid the ways a hit reads this cycle, because each way is one
-  // single-port macro, and the line 0 just written for the same block.
-  way_mask_t oldest;
-
+  // single-port macro, and the lines already written for the same block.
+  // Only an invalid way or one at the largest re-reference value is taken,
+  // otherwise the line is not filled, so a loop larger than a set keeps the
+  // lines that hit.
   always_comb begin
-    protect = read_ways;
-    if (queue_line_q) protect[queue_way0_q] = 1'b1;
+    protect = read_ways | queue_protect_q;
     candidate = ~protect;
     invalid_candidate = candidate & ~valid_q[write_set];
-    candidate_max = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
-      if (candidate[way] && (rrpv_q[write_set][way] > candidate_max)) begin
-        candidate_max = rrpv_q[write_set][way];
-      end
+      distant[way] = candidate[way] && (rrpv_q[write_set][way] == 2'd3);
     end
-    for (int way = 0; way < UOPC_WAYS; way++) begin
-      oldest[way] = candidate[way] && (rrpv_q[write_set][way] == candidate_max);
-    end
-    age = 1'b0;
-    if (|invalid_candidate) begin
-      victim = lowest(invalid_candidate);
-    end else begin
-      victim = lowest(oldest);
-      age = candidate_max != 2'd3;
-    end
+    victim = (|invalid_candidate) ? lowest(invalid_candidate) : lowest(distant);
   end
 
   always_comb begin
@@ -614,18 +701,26 @@ module clw_uopc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid_q <= '0;
-      queue_line_q  <= 1'b0;
-      queue_way0_q  <= '0;
+      queue_used_q <= '0;
+      queue_started_q <= 1'b0;
+      queue_protect_q <= '0;
     end else if (queue_drop) begin
       queue_valid_q <= '0;
-      queue_line_q  <= 1'b0;
+      queue_used_q <= '0;
+      queue_started_q <= 1'b0;
+      queue_protect_q <= '0;
     end else begin
       if (write_valid && !write_last) begin
-        queue_line_q <= 1'b1;
-        queue_way0_q <= victim;
+        queue_used_q <= queue_used_q + 5'd8;
+        queue_started_q <= 1'b1;
+        queue_protect_q[victim] <= 1'b1;
       end
       if (write_done) begin
-        queue_line_q <= 1'b0;
+        // The next block starts after the head micro-ops the shared line took
+        queue_used_q <= merge_write ? 5'(4'd8 - write_count) : '0;
+        queue_started_q <= merge_write;
+        queue_protect_q <= '0;
+        if (merge_write) queue_protect_q[victim] <= 1'b1;
       end
       unique case ({
         push, write_done
@@ -670,8 +765,39 @@ module clw_uopc
 
   assign spill_set = icache_uopc_evict_set - 1'b1;
 
+  // A block's first line write removes its older copy: its own lines, and
+  // the head another line holds for it.
+  way_mask_t clear_own;
+  way_mask_t clear_cont;
+
+  always_comb begin
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      clear_own[way]  = 1'b0;
+      clear_cont[way] = 1'b0;
+      if (write_valid && (WAY_WIDTH'(way) != victim)) begin
+        if (!queue_started_q) begin
+          clear_own[way] = (tag_q[write_set][way].key == head.key) &&
+              (tag_q[write_set][way].priv == head.priv) &&
+              (end_class(tag_q[write_set][way].end_offset) == end_class(head.end_offset));
+          clear_cont[way] = continues_to(tag_q[write_set][way], head.key) &&
+              (tag_q[write_set][way].priv == head.priv) && (head.end_offset >= LAST_OFFSET);
+        end
+        if (merge_write) begin
+          clear_own[way] = clear_own[way] || ((tag_q[write_set][way].key == next.key) &&
+              (tag_q[write_set][way].priv == next.priv) &&
+              (end_class(tag_q[write_set][way].end_offset) == LAST_OFFSET));
+          clear_cont[way] = clear_cont[way] || (continues_to(tag_q[write_set][way], next.key) &&
+                                                (tag_q[write_set][way].priv == next.priv));
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (write_valid) begin
+      for (int way = 0; way < UOPC_WAYS; way++) begin
+        if (clear_cont[way]) tag_q[write_set][way].cont <= 1'b0;
+      end
       tag_q[write_set][victim] <= write_tag;
     end
   end
@@ -680,17 +806,22 @@ module clw_uopc
     if (!rst_n) begin
       for (int set = 0; set < UOPC_SETS; set++) begin
         valid_q[set] <= '0;
-        rrpv_q[set]  <= '0;
+        rrpv_q[set] <= '0;
+        bypass_odd_q[set] <= 1'b0;
       end
     end else begin
       // Replacement values
       if (write_valid) begin
-        for (int way = 0; way < UOPC_WAYS; way++) begin
-          if (age) begin
-            rrpv_q[write_set][way] <= aged(rrpv_q[write_set][way], 2'd3 - candidate_max);
+        rrpv_q[write_set][victim] <= 2'd1;
+      end
+      if (bypass) begin
+        bypass_odd_q[write_set] <= !bypass_odd_q[write_set];
+        if (bypass_odd_q[write_set]) begin
+          for (int way = 0; way < UOPC_WAYS; way++) begin
+            if (rrpv_q[write_set][way] != 2'd3)
+              rrpv_q[write_set][way] <= rrpv_q[write_set][way] + 1'b1;
           end
         end
-        rrpv_q[write_set][victim] <= 2'd3;
       end
       if (take_hit) begin
         for (int way = 0; way < UOPC_WAYS; way++) begin
@@ -709,14 +840,7 @@ module clw_uopc
           if (spills(tag_q[spill_set][way])) valid_q[spill_set][way] <= 1'b0;
         end
       end else if (write_valid) begin
-        if (!queue_line_q) begin
-          for (int way = 0; way < UOPC_WAYS; way++) begin
-            if ((tag_q[write_set][way].key == head.key) && (tag_q[write_set][way].priv == head.priv)) begin
-              valid_q[write_set][way] <= 1'b0;
-            end
-          end
-        end
-        valid_q[write_set][victim] <= 1'b1;
+        valid_q[write_set] <= (valid_q[write_set] & ~clear_own) | (way_mask_t'(1) << victim);
       end
     end
   end

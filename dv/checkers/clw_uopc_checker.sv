@@ -10,9 +10,8 @@ module clw_uopc_checker
     input logic icache_uopc_ready,
     input logic perf_uopc_hit,
     input logic perf_uopc_miss,
-    input logic [UOPC_WAYS-1:0] match,
     input logic [UOPC_WAYS-1:0] match_last,
-    input logic [UOPC_WAYS-1:0] seq_set,
+    input logic [UOPC_WAYS-1:0] match_head,
     input logic [UOPC_WAYS-1:0] read_ways,
     input logic write_valid,
     input logic [$clog2(UOPC_WAYS)-1:0] victim,
@@ -43,9 +42,7 @@ module clw_uopc_checker
   assert property (@(posedge clk) disable iff (!rst_n) ftq_fetch_valid |-> $onehot0(
       match_last
   ) && $onehot0(
-      match & ~seq_set
-  ) && $onehot0(
-      match & seq_set
+      match_head
   ))
   else $error("uopc set holds two copies of one block");
 
@@ -72,9 +69,8 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .icache_uopc_ready(icache_uopc_ready),
     .perf_uopc_hit    (perf_uopc_hit),
     .perf_uopc_miss   (perf_uopc_miss),
-    .match            (match),
     .match_last       (match_last),
-    .seq_set          (seq_set),
+    .match_head       (match_head),
     .read_ways        (read_ways),
     .write_valid      (write_valid),
     .victim           (victim),

@@ -76,8 +76,7 @@ Built and running at the top level:
 - Indirect predictor of four tables of 512 targets, indexed by global and
   path history, for indirect jumps and calls.
 
-Not built yet: the tagged TAGE tables and the micro-op cache's shared last
-line. See [Known issues](doc/known_issues.rst).
+Not built yet: the tagged TAGE tables. See [Known issues](doc/known_issues.rst).
 
 ## Build and test
 
