@@ -14,13 +14,10 @@ when they fail, and they do not fail the target. Every other failure does.
      - reason
    * - ``uop3k_uopc_hit_rate``
      - failing test
-     - 81.52% against the floor of 90%, because the shared last line of the
-       micro-op cache is not built
-   * - ``loop_exit_uopc_hit_rate``
-     - failing test
-     - 74.78% against the floor of 90%. A block whose predicted end moves
-       between a taken exit and the window end keeps one copy only, so every
-       change of prediction refills it
+     - 87.20% against the floor of 90%. The first pass over the kernel runs
+       with a cold BTB and refetches many blocks after early redirects, and
+       the eight sets that hold three I-cache lines of the kernel keep two
+       of them
    * - ``sort_uopc_hit_rate``
      - failing test
      - 88.97% against the floor of 90%, for the same reason
@@ -67,10 +64,9 @@ when they fail, and they do not fail the target. Every other failure does.
        the top level no longer measures the decoder path alone
    * - 90% micro-op cache hit rate
      - missed target
-     - 81.52% (``make test``, run ``uop3k``), because the shared last line
-       is not built and every block of 11 micro-ops takes two lines. Runs
-       ``loop_exit``, ``sort`` and ``search`` reach 74.78%, 88.97% and
-       88.46%
+     - 87.20% (``make test``, run ``uop3k_uopc_hit_rate``) and 88.56% (run
+       ``sort_uopc_hit_rate``). Every other hit-rate run of the suite
+       reaches 90%
    * - micro-op cache inclusion by set
      - deviation
      - lines do not record the I-cache way of their bytes, so an I-cache

@@ -648,9 +648,11 @@ int main(int argc, char** argv) {
       uopc_misses += uopc_miss;
       uopc_conflicts += top->perf_uopc_hit && top->perf_uopc_miss;
       uopc_switches.lookup(uopc_hit, uopc_miss);
-      // A fill in flight may hold the restart line, so it counts as a miss
+      // A fill in flight may hold the restart line, and a walk in flight
+      // makes the restart wait for the ITLB, so both count as a miss
       backend.observe_events(cycle, valid_lanes > 0,
-                             top->perf_icache_miss || top->perf_itlb_miss || ar_fire || axi.busy() || top->ptw_req_valid,
+                             top->perf_icache_miss || top->perf_itlb_miss || ar_fire || axi.busy() || top->ptw_req_valid ||
+                                 tlb.busy(),
                              uopc_hit || uopc_miss, uopc_hit);
       if (top->rename_ready && valid_lanes > 0) {
         std::array<ClwUop, kRenameLanes> lanes;
@@ -673,7 +675,10 @@ int main(int argc, char** argv) {
     for (const RestartReport& report : restart_reports) {
       backend.restart_seen(cycle, report.start_pc, report.ghist, report.path, ras_reported, ras_tos, ras_entries);
     }
-    backend.loop_overlay_seen(cycle, loop_reported, loop_overlay);
+    // The front end reports nothing while it is held in reset
+    if (!in_reset) {
+      backend.loop_overlay_seen(cycle, loop_reported, loop_overlay);
+    }
     for (const FencePrefetchReport& report : fence_prefetch_reports) {
       axi.fence_prefetch_seen(cycle, report.id, report.done, report.taken, report.line);
     }

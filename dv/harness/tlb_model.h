@@ -42,6 +42,7 @@ class TlbModel {
       : memory_(memory), random_(random), failures_(failures), settings_(settings) {}
 
   void reset() { busy_ = false; }
+  bool busy() const { return busy_; }
   void inject_access_fault(uint64_t virtual_address, uint32_t count) { fault_pages_[virtual_address >> 12] += count; }
 
   // Inputs of the coming clock edge
