@@ -20,17 +20,14 @@ when they fail, and they do not fail the target. Every other failure does.
        of them
    * - ``sort_uopc_hit_rate``
      - failing test
-     - 88.97% against the floor of 90%, for the same reason
-   * - ``search_uopc_hit_rate``
-     - failing test
-     - 88.46% against the floor of 90%, for the same reason
+     - 86.04% against the floor of 90%
    * - ``test_uopc``
      - failing test
-     - lookup outcomes differ from the model of the Micro-op cache notes
-       from cycle 3,777 (seed 1), where the design misses a two-line block
-       that the model still holds after two single-line writes into its
-       set. The cause is not found yet. Every hit delivered the expected
-       micro-ops
+     - the micro-op cache now keeps one copy per end class, bypasses fills
+       that find no replaceable way and shares last lines (Microarchitecture,
+       Micro-op cache), while the bench's model still follows the earlier
+       rules. Before that change the lookups differed from cycle 3,777
+       (seed 1) with the cause not found
    * - ``top_target_mpki``
      - failing test
      - the suite gap is just above 3%, see the missed target below
@@ -64,7 +61,7 @@ when they fail, and they do not fail the target. Every other failure does.
        the top level no longer measures the decoder path alone
    * - 90% micro-op cache hit rate
      - missed target
-     - 87.20% (``make test``, run ``uop3k_uopc_hit_rate``) and 88.56% (run
+     - 87.20% (``make test``, run ``uop3k_uopc_hit_rate``) and 86.04% (run
        ``sort_uopc_hit_rate``). Every other hit-rate run of the suite
        reaches 90%
    * - micro-op cache inclusion by set
