@@ -14,29 +14,37 @@ reference model.
              |  clw_recover        clw_ras       |
              +----+------------------------^----+
                   | restart                | push/pop
-   +--------------v----------------+       |
-   | clw_bp  s0: clw_npc (uBTB)    |-------+
-   |         s1: clw_btb, clw_tage |
-   |         s2: block, override   |
-   +--------------+----------------+
+   +--------------v-------------------+    |
+   | clw_bp  s0: clw_npc (uBTB)       |----+
+   |         s1: clw_btb, clw_tage,   |
+   |             clw_sc, clw_loop,    |
+   |             clw_ittage           |
+   |         s2: block, override      |
+   +--------------+-------------------+
                   | one block a cycle
            +------v------+   update, commit
            |   clw_ftq   |----------------> predictor training
-           +------+------+
-                  | fetch pointer
-   +--------------v----------------+        AXI4 read, 128 bit
-   | clw_icache f0/f1 + clw_itlb   |<------------------------> L2
-   +--------------+----------------+  L2 TLB request/response
-                  | 32-byte window
-           +------v--------+
-           | clw_predecode |--- early redirect ---> clw_recover
-           +------+--------+
-           +------v--------+
-           | clw_decode x6 |
-           +------+--------+
-           +------v--------+
-           |   clw_uopq    |==== 8 rename lanes ====> back end
-           +---------------+
+           +--+-------+--+
+   prefetch   |       | fetch pointer
+   pointer    |  +----v-----------+
+              |  |    clw_uopc    |--------- hit blocks ---------+
+              |  +----+-----------+                              |
+              |       | miss                                     |
+           +--v-------v------------------+   AXI4 read, L2 TLB   |
+           | clw_icache f0/f1, clw_itlb  |<------------> L2      |
+           | fill and prefetch buffers   |                       |
+           +----------+------------------+                       |
+                      | 32-byte window                           |
+               +------v--------+                                 |
+               | clw_predecode |--- early redirect               |
+               +------+--------+                                 |
+               +------v--------+       decode path     +---------v--------+
+               | clw_decode x6 |---------------------->| clw_uopc_writer  |
+               +---------------+                       +---------+--------+
+                                                                 | 8 lanes, FTQ order
+                                                       +---------v--------+
+                                                       |    clw_uopq      |==> rename
+                                                       +------------------+
 ```
 
 ## Features
@@ -45,8 +53,9 @@ Built and running at the top level:
 
 - Three-stage block predictor with a 32-entry micro-BTB for zero-bubble taken
   blocks, a 4,096-entry 4-way block BTB with two branch slots per block, an
-  8K-entry bimodal base table, 1,024-bit taken-only global history, 16-bit
-  path history and the folded histories of ten tagged tables.
+  8K-entry bimodal base table and ten tagged TAGE tables of 2K entries over
+  histories of 5 to 640 bits, with 1,024-bit taken-only global history,
+  16-bit path history and folded histories.
 - 32-entry return stack with a committed copy and exact repair from per-block
   checkpoints.
 - 48-entry FTQ with allocation at s0, commit from the retire lanes,
@@ -76,7 +85,7 @@ Built and running at the top level:
 - Indirect predictor of four tables of 512 targets, indexed by global and
   path history, for indirect jumps and calls.
 
-Not built yet: the tagged TAGE tables. See [Known issues](doc/known_issues.rst).
+What is missed or still weak is listed in [Known issues](doc/known_issues.rst).
 
 ## Build and test
 
