@@ -23,11 +23,17 @@ when they fail, and they do not fail the target. Every other failure does.
      - 86.04% against the floor of 90%
    * - ``test_uopc``
      - failing test
-     - the micro-op cache now keeps one copy per end class, bypasses fills
-       that find no replaceable way and shares last lines (Microarchitecture,
-       Micro-op cache), while the bench's model still follows the earlier
-       rules. Before that change the lookups differed from cycle 3,777
-       (seed 1) with the cause not found
+     - the bench now models the current micro-op cache rules. With
+       ``make test_uopc SEED=2`` the lookup of block 42 (key 0x8000_054e,
+       not taken) at cycle 388 is expected to miss and is seen to hit, so the
+       design wrote the last line of this owner (queued at 386) alone at
+       387, although the block after it (0x8000_0560, a miss at 386) waited
+       in the decoders.
+       FTQ entry 40 had last held a miss whose successor hit (cycles 252
+       and 253), so a stale successor-hit record is suspected. The first
+       differences of the other seeds are at cycle 2562 (seed 1, expected
+       hit, seen miss), 2367 (seed 3, expected hit, seen miss) and 1581
+       (seed 4, expected miss, seen hit), with their cause not found
    * - ``top_target_mpki``
      - failing test
      - the suite gap is just above 3%, see the missed target below

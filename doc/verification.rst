@@ -1069,6 +1069,39 @@ so the same folds and path recur and the tables fill with hits.
    * - cycles with a read held off by ``tage_bp_force``
      - 9
 
+Micro-op cache unit bench
+-------------------------
+
+``test_uopc`` drives ``clw_uopc`` alone with random fetch, fill, eviction,
+flush and kill traffic and keeps its own model of the tags. The model
+follows the Microarchitecture notes (Micro-op cache): one copy per end
+class, lines written with ``rrpv`` 1, the lowest invalid or ``rrpv`` 3 way
+as victim, bypassed writes with ageing on every second bypass of a set, and
+the shared last line of a lower-half block. Every lookup outcome, every
+hit block and every handshake is compared, and the run fails unless bypasses,
+shared line writes and hits through a shared line all occur.
+
+Where the notes leave a point open, we take the most literal reading:
+
+- A waiting owner writes its last line in the cycle after the event that
+  ends the wait (the next block queued, the hit of the block after it taken,
+  or a block ending in the writer without being queued).
+- A block that ends unqueued in the same writer cycle as the owner's
+  ``eob`` also ends the wait.
+- The shared line and the next block's first own line are written in
+  different cycles, one line a cycle.
+- A bypass ends the block's writes and frees the queue head at that edge.
+  A bypassed line removes no older copy.
+- When a shared line is bypassed, the next block's own lines still start at
+  the shared index and are written.
+- Ageing happens on the bypass that finds the set's bit set, before the
+  ``rrpv`` reset of a hit in the same cycle. Only reset clears the bit.
+- The owner's "taken transfer" is ``pred_taken`` on its last micro-op, and
+  the next block reaches the window end when its end offset is 15 or 16.
+- Clearing ``cont`` for the long class needs the same ``priv`` as the block.
+
+These questions are also open with the designer.
+
 Results
 -------
 

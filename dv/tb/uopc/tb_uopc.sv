@@ -194,8 +194,10 @@ module tb_uopc;
     bit valid;
     logic [63:0] key;
     clw_priv_e priv;
-    bit seq;
+    int base;
     int count;
+    bit cont;
+    logic [63:0] cont_key;  // key of the block whose head fills the free slots
     bit last;
     int end_offset;
     clw_cti_kind_e kind;
@@ -205,21 +207,28 @@ module tb_uopc;
   typedef struct {
     logic [63:0] key;
     clw_priv_e priv;
+    clw_ftq_idx_t ftq_idx;
     int set;
-    int lines;
     int count;
+    int first;  // index of the micro-op in the first own line
     int end_offset;
     clw_cti_kind_e kind;
+    bit taken;
     int next_line;
     int first_cycle;  // first cycle the block may write a line
     bit [WAYS-1:0] used;  // ways written by the block so far
+    bit alone;  // the owner's last line may no longer be shared
   } fill_t;
 
   line_t lines[SETS][WAYS];
+  bit bypass_bit[SETS];
   fill_t line_queue[$];
 
   task automatic clear_set(int set);
-    for (int way = 0; way < WAYS; way++) lines[set][way].valid = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      lines[set][way].valid = 1'b0;
+      lines[set][way].cont  = 1'b0;
+    end
   endtask
 
   function automatic bit spills(line_t line);
@@ -230,8 +239,13 @@ module tb_uopc;
     return key[63:48] == {16{key[47]}};
   endfunction
 
-  // Hit rule of the notes, with the matching ways in hit_ways and the rule
-  // that refused a whole copy in miss_reason
+  // Offsets 15 and 16 form the long class
+  function automatic int end_class(int end_offset);
+    return end_offset >= 15 ? 15 : end_offset;
+  endfunction
+
+  // Hit rule of the notes, with the ways read in hit_ways and the rule that
+  // refused a whole copy in miss_reason
   typedef enum {
     MISS_NONE,
     MISS_END,
@@ -240,27 +254,47 @@ module tb_uopc;
   } miss_reason_e;
 
   int hit_ways[$];
+  bit hit_shared;
   miss_reason_e miss_reason;
 
   function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
-    int seq0;
-    int seq1;
+    int lookup_class;
     int last_way;
-    seq0 = -1;
-    seq1 = -1;
+    int held;
+    bit head;
+    bit other_class;
+    lookup_class = block.taken ? end_class(int'(block.end_offset)) : 15;
     last_way = -1;
+    held = 0;
+    head = 1'b0;
+    other_class = 1'b0;
     hit_ways.delete();
+    hit_shared  = 1'b0;
     miss_reason = MISS_NONE;
     for (int way = 0; way < WAYS; way++) begin
-      if (!lines[set][way].valid || lines[set][way].key != key || lines[set][way].priv != csr_priv)
-        continue;
-      hit_ways.push_back(way);
-      if (lines[set][way].seq) seq1 = way;
-      else seq0 = way;
-      if (lines[set][way].last) last_way = way;
+      line_t line;
+      line = lines[set][way];
+      if (!line.valid || line.priv != csr_priv) continue;
+      if (line.key == key && end_class(line.end_offset) == lookup_class) begin
+        hit_ways.push_back(way);
+        held += line.count;
+        if (line.base == 0) head = 1'b1;
+        if (line.last && last_way < 0) last_way = way;
+      end else if (line.key == key && line.last) begin
+        other_class = 1'b1;
+      end
+      if (lookup_class == 15 && line.cont && line.cont_key == key) begin
+        hit_ways.push_back(way);
+        held += LINE_UOPS - line.count;
+        head = 1'b1;
+        hit_shared = 1'b1;
+      end
     end
-    if (last_way < 0 || seq0 < 0) return 0;
-    if (lines[set][last_way].seq && seq1 < 0) return 0;
+    if (last_way < 0 || !head) begin
+      if (other_class) miss_reason = MISS_END;
+      return 0;
+    end
+    if (held != lines[set][last_way].base + lines[set][last_way].count) return 0;
     if (block.taken) begin
       if (lines[set][last_way].end_offset != int'(block.end_offset)) miss_reason = MISS_END;
       else if (lines[set][last_way].kind != block.taken_kind) miss_reason = MISS_KIND;
@@ -281,11 +315,14 @@ module tb_uopc;
     for (int way = 0; way < WAYS; way++) begin
       if (lines[set][way].valid)
         $display(
-            "  way %0d key %h priv %0d seq %0d last %0d end %0d kind %0d rrpv %0d",
+            "  way %0d key %h priv %0d base %0d count %0d cont %0d %h last %0d end %0d kind %0d rrpv %0d",
             way,
             lines[set][way].key,
             lines[set][way].priv,
-            lines[set][way].seq,
+            lines[set][way].base,
+            lines[set][way].count,
+            lines[set][way].cont,
+            lines[set][way].cont_key,
             lines[set][way].last,
             lines[set][way].end_offset,
             lines[set][way].kind,
@@ -294,57 +331,108 @@ module tb_uopc;
     end
   endtask
 
-  // One line of the queue head, written in this cycle. Replacement takes an
-  // invalid way first, then the largest rrpv after ageing, lowest way on ties,
-  // and never a way that the block wrote or a hit reads in the same cycle.
-  task automatic write_head_line(int hit_set, bit [WAYS-1:0] hit_mask);
+  function automatic int own_lines(fill_t fill);
+    return (fill.count - fill.first + LINE_UOPS - 1) / LINE_UOPS;
+  endfunction
+
+  // Line sharing conditions on the owner and on the block queued after it
+  function automatic bit may_own(fill_t fill);
+    return fill.first == 0 && !fill.key[5] && fill.end_offset >= 15 && !fill.taken &&
+        fill.count % LINE_UOPS != 0;
+  endfunction
+
+  function automatic bit may_follow(fill_t owner, fill_t next);
+    int free;
+    free = LINE_UOPS - owner.count % LINE_UOPS;
+    return next.key[47:6] == owner.key[47:6] && next.key[5] &&
+        int'(next.key[4:1]) == (owner.end_offset == 16 ? 1 : 0) && next.priv == owner.priv &&
+        next.end_offset >= 15 && next.count > free;
+  endfunction
+
+  // Older copy in the block's end class, and for the long class any line
+  // that holds its head
+  task automatic remove_copy(int set, int keep, logic [63:0] key, clw_priv_e priv, int end_offset);
+    for (int way = 0; way < WAYS; way++) begin
+      if (way == keep || !lines[set][way].valid || lines[set][way].priv != priv) continue;
+      if (lines[set][way].key == key && end_class(
+              lines[set][way].end_offset
+          ) == end_class(
+              end_offset
+          ))
+        lines[set][way].valid = 1'b0;
+      if (end_class(end_offset) == 15 && lines[set][way].cont && lines[set][way].cont_key == key)
+        lines[set][way].cont = 1'b0;
+    end
+  endtask
+
+  // One line of the queue head in this cycle. leaves is set when the head
+  // leaves the queue at the edge, after its last line or a bypass.
+  task automatic write_head_line(int hit_set, bit [WAYS-1:0] hit_mask, output bit leaves);
     fill_t fill;
     bit [WAYS-1:0] blocked;
+    bit is_last;
+    bit shared;
     int victim;
-    int largest;
     int line;
+    int base;
+    leaves = 1'b0;
     fill = line_queue[0];
     line = fill.next_line;
-    line_queue[0].next_line++;
+    base = fill.first + LINE_UOPS * line;
+    is_last = line == own_lines(fill) - 1;
+    shared = 1'b0;
+
+    // Owner's last line waits for the next queued block
+    if (is_last && may_own(fill)) begin
+      if (line_queue.size() > 1) shared = !fill.alone && may_follow(fill, line_queue[1]);
+      else if (!fill.alone) return;
+    end
+    if (shared) line_queue[1].first = LINE_UOPS - fill.count % LINE_UOPS;
+
+    // Victim
     blocked = fill.used | (fill.set == hit_set ? hit_mask : '0);
     victim  = -1;
-    for (int way = 0; way < WAYS && victim < 0; way++) begin
+    for (int way = 0; way < WAYS && victim < 0; way++)
       if (!blocked[way] && !lines[fill.set][way].valid) victim = way;
-    end
+    for (int way = 0; way < WAYS && victim < 0; way++)
+      if (!blocked[way] && lines[fill.set][way].rrpv == 3) victim = way;
+
     if (victim < 0) begin
-      largest = -1;
-      for (int way = 0; way < WAYS; way++) begin
-        if (!blocked[way] && lines[fill.set][way].rrpv > largest) begin
-          largest = lines[fill.set][way].rrpv;
-          victim  = way;
-        end
+      trace(fill.set, $sformatf("bypass of line %0d of %h", line, fill.key));
+      bypasses++;
+      if (bypass_bit[fill.set]) begin
+        for (int way = 0; way < WAYS; way++)
+        if (lines[fill.set][way].rrpv < 3) lines[fill.set][way].rrpv++;
       end
-      if (largest < 3) begin
-        for (int way = 0; way < WAYS; way++) begin
-          lines[fill.set][way].rrpv = lines[fill.set][way].rrpv + 3 - largest;
-          if (lines[fill.set][way].rrpv > 3) lines[fill.set][way].rrpv = 3;
-        end
-      end
+      bypass_bit[fill.set] = !bypass_bit[fill.set];
+      leaves = 1'b1;
+      return;
     end
-    if (line == 0) begin
-      for (int way = 0; way < WAYS; way++) begin
-        if (way != victim && lines[fill.set][way].valid && lines[fill.set][way].key == fill.key &&
-            lines[fill.set][way].priv == fill.priv)
-          lines[fill.set][way].valid = 1'b0;
-      end
-    end
-    trace(fill.set, $sformatf("before line %0d of %h into way %0d", line, fill.key, victim));
+
+    if (line == 0 && fill.first == 0)
+      remove_copy(fill.set, victim, fill.key, fill.priv, fill.end_offset);
+    if (shared)
+      remove_copy(fill.set, victim, line_queue[1].key, line_queue[1].priv,
+                  line_queue[1].end_offset);
+    trace(fill.set, $sformatf(
+          "before line %0d of %h into way %0d%0s", line, fill.key, victim, shared ? " shared" : ""
+          ));
     if (lines[fill.set][victim].valid) replacements++;
+    if (shared) shared_writes++;
     lines[fill.set][victim].valid = 1'b1;
     lines[fill.set][victim].key = fill.key;
     lines[fill.set][victim].priv = fill.priv;
-    lines[fill.set][victim].seq = line[0];
-    lines[fill.set][victim].count = line == fill.lines - 1 ? fill.count - LINE_UOPS * line : LINE_UOPS;
-    lines[fill.set][victim].last = line == fill.lines - 1;
+    lines[fill.set][victim].base = base;
+    lines[fill.set][victim].count = is_last ? fill.count - base : LINE_UOPS;
+    lines[fill.set][victim].cont = shared;
+    lines[fill.set][victim].cont_key = shared ? line_queue[1].key : '0;
+    lines[fill.set][victim].last = is_last;
     lines[fill.set][victim].end_offset = fill.end_offset;
     lines[fill.set][victim].kind = fill.kind;
-    lines[fill.set][victim].rrpv = 3;
+    lines[fill.set][victim].rrpv = 1;
     line_queue[0].used[victim] = 1'b1;
+    line_queue[0].next_line++;
+    leaves = is_last;
   endtask
 
   // BENCH STATE
@@ -356,6 +444,7 @@ module tb_uopc;
     bit carry_next;
     int pass_cycle;
     bit exception;
+    bit successor_hit;  // the block after it in fetch order was a hit
   } job_t;
 
   clw_ftq_fetch_t ftq[$];
@@ -419,6 +508,9 @@ module tb_uopc;
   int carry_skips;
   int cache_skips;
   int replacements;
+  int bypasses;
+  int shared_writes;
+  int shared_hits;
   int wild_lookups;
   int reported_hits;
   int refusals[4];  // misses on a whole copy, by the rule that refused it
@@ -539,7 +631,10 @@ module tb_uopc;
     line_queue.delete();
     reported   = 0;
     lanes_sent = 0;
-    for (int set = 0; set < SETS; set++) clear_set(set);
+    for (int set = 0; set < SETS; set++) begin
+      clear_set(set);
+      bypass_bit[set] = 1'b0;
+    end
     prev_valid = 1'b0;
     after_early = 1'b0;
     pd_state_ready = 1'b0;
@@ -606,26 +701,33 @@ module tb_uopc;
 
   // A block whose eob reached the fill buffer is queued at the edge when the
   // queue holds fewer than two blocks or its head writes its last line now
-  task automatic fill_block(job_t job, bit head_done);
+  // A block that ends without being queued ends the wait of the last owner.
+  task automatic fill_block(job_t job, bit head_done, bit first_in_cycle);
     fill_t fill;
     fill.key = job.uops[0].pc;
     fill.priv = csr_priv;
+    fill.ftq_idx = job.block.ftq_idx;
     fill.set = set_of(fill.key);
     fill.count = job.uops.size();
-    fill.lines = fill.count > LINE_UOPS ? 2 : 1;
+    fill.first = 0;
     fill.end_offset = int'(job.uops[$].offset);
     fill.kind = job.uops[$].cti_kind;
+    fill.taken = job.uops[$].pred_taken;
     fill.next_line = 0;
     fill.first_cycle = cycle + 1;
     fill.used = '0;
-    if (job.exception || fill.count > BLOCK_UOPS || !key_in_range(fill.key)) return;
-    if (job.pass_cycle <= last_eviction) return;
-    if (line_queue.size() >= FILL_QUEUE_BLOCKS && !head_done) begin
+    fill.alone = job.successor_hit;
+    if (first_in_cycle && !job.exception && fill.count <= BLOCK_UOPS && key_in_range(
+            fill.key
+        ) && job.pass_cycle > last_eviction) begin
+      if (line_queue.size() < FILL_QUEUE_BLOCKS || head_done) begin
+        fills++;
+        line_queue.push_back(fill);
+        return;
+      end
       queue_drops++;
-      return;
     end
-    fills++;
-    line_queue.push_back(fill);
+    if (line_queue.size() != 0) line_queue[$].alone = 1'b1;
   endtask
 
   // EXPECTED OUTCOME OF THE BLOCK AT THE FTQ HEAD
@@ -730,6 +832,7 @@ module tb_uopc;
     job.exception = $urandom_range(29) == 0;
     job.carry_next = 1'b0;
     job.skip_next = 1'b0;
+    job.successor_hit = 1'b0;
     if (!block.taken && job.uops.size() != 0 && job.uops[$].offset == 5'd16) begin
       if ($urandom_range(1) == 0) job.carry_next = 1'b1;
       else job.skip_next = 1'b1;
@@ -758,6 +861,8 @@ module tb_uopc;
     bit hit_in_u1;
     bit redirect_now;
     bit hit_taken;
+    bit successor_hit_now;
+    clw_ftq_idx_t successor_hit_idx;
     clw_uopc_block_t next_staged;
 
     errors = 0;
@@ -773,6 +878,7 @@ module tb_uopc;
     {flushes_mid_fill, flushes_mid_delivery, flushes_with_queue, evictions_mid_fill, queue_drops} = '0;
     {evictions_mid_delivery, kills_mid_fill, early_redirects, carry_skips, cache_skips} = '0;
     {replacements, wild_lookups, resets, lost_writes, reported_hits} = '0;
+    {bypasses, shared_writes, shared_hits} = '0;
     rst_n = 1'b0;
     drive_idle();
     new_phase();
@@ -892,6 +998,7 @@ module tb_uopc;
       hit_taken = 1'b0;
       hit_set = -1;
       hit_mask = '0;
+      successor_hit_now = 1'b0;
       if (taken && !ftq_fetch_valid) error("fetch_ftq_ready without a block");
       if (taken && (do_kill || redirect_now)) error("block taken in a kill or redirect cycle");
       if ((perf_uopc_hit || perf_uopc_miss) != (taken && ftq_fetch_valid))
@@ -964,6 +1071,10 @@ module tb_uopc;
         if (perf_uopc_hit) begin
           int set;
           hits++;
+          if (prev_valid && !prev_hit) begin
+            successor_hit_now = 1'b1;
+            successor_hit_idx = prev_idx;
+          end
           hit_taken = 1'b1;
           decode_block(head, outcome.decode_skip);
           next_staged = '0;
@@ -976,6 +1087,7 @@ module tb_uopc;
           if (model_hit(set, outcome.key, head)) begin
             hit_set = set;
             foreach (hit_ways[index]) hit_mask[hit_ways[index]] = 1'b1;
+            if (hit_shared) shared_hits++;
           end
         end else if (perf_uopc_miss) begin
           misses++;
@@ -1025,17 +1137,24 @@ module tb_uopc;
         line_queue.delete();
       end
       head_done = 1'b0;
-      if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) begin
-        write_head_line(hit_set, hit_mask);
-        head_done = line_queue[0].next_line == line_queue[0].lines;
-      end
+      if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle)
+        write_head_line(hit_set, hit_mask, head_done);
       if (hit_set >= 0) begin
         for (int way = 0; way < WAYS; way++) if (hit_mask[way]) lines[hit_set][way].rrpv = 0;
       end
 
+      // A hit is recorded against the missed block before it at the edge, so
+      // a waiting owner writes alone from the next cycle
+      if (successor_hit_now) begin
+        foreach (jobs[index])
+        if (jobs[index].block.ftq_idx == successor_hit_idx) jobs[index].successor_hit = 1'b1;
+        foreach (line_queue[index])
+        if (line_queue[index].ftq_idx == successor_hit_idx) line_queue[index].alone = 1'b1;
+      end
+
       // Only the first block to end in a writer cycle can be filled
       foreach (handed_jobs[index]) begin
-        if (index == 0) fill_block(jobs[0], head_done);
+        fill_block(jobs[0], head_done, index == 0);
         void'(jobs.pop_front());
         reported--;
       end
@@ -1104,6 +1223,9 @@ module tb_uopc;
         cache_skips, carry_skips, reported_hits);
     $display("uopc: out-of-range keys %0d", wild_lookups);
     $display(
+        "uopc: bypassed line writes %0d, shared line writes %0d, hits through a shared line %0d",
+        bypasses, shared_writes, shared_hits);
+    $display(
         "uopc: copies refused for their end %0d, for their kind %0d, for a jump at the window end %0d",
         refusals[MISS_END], refusals[MISS_KIND], refusals[MISS_JUMP]);
     $display("uopc: blocks dropped at a full line queue %0d, kills that cut a line write %0d",
@@ -1116,7 +1238,8 @@ module tb_uopc;
     if (hits == 0 || replacements == 0 || spill_clears == 0 || early_redirects == 0 || cache_skips == 0 ||
         carry_skips == 0 || reported_hits == 0 || refusals[MISS_END] == 0 ||
         refusals[MISS_KIND] == 0 || refusals[MISS_JUMP] == 0 || flushes_mid_fill == 0 || flushes_with_queue == 0 || flushes_mid_delivery == 0 ||
-        evictions_mid_fill == 0 || evictions_mid_delivery == 0 || resets == 0)
+        evictions_mid_fill == 0 || evictions_mid_delivery == 0 || resets == 0 ||
+        bypasses == 0 || shared_writes == 0 || shared_hits == 0)
       error("random traffic missed one of the cases counted above");
     if (errors == 0) $display("PASS test_uopc");
     else $display("FAIL test_uopc: %0d errors", errors);
