@@ -33,7 +33,10 @@ when they fail, and they do not fail the target. Every other failure does.
        and 253), so a stale successor-hit record is suspected. The first
        differences of the other seeds are at cycle 2562 (seed 1, expected
        hit, seen miss), 2367 (seed 3, expected hit, seen miss) and 1581
-       (seed 4, expected miss, seen hit), with their cause not found
+       (seed 4, expected miss, seen hit). Seeds 1 and 4 reach cycles 6,899
+       and 1,623 when the model also passes over the ways that a hit in
+       another set reads, so the design seems to ignore the set of the hit
+       when it chooses a victim
    * - ``top_target_mpki``
      - failing test
      - the suite gap is just above 3%, see the missed target below
