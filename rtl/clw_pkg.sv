@@ -236,6 +236,7 @@ package clw_pkg;
     logic [TAGE_TABLES-1:0][TAGE_TAG_MAX_WIDTH-1:0] tag;
     logic [TAGE_WRITES_WIDTH-1:0] writes;  // tagged entry changes before the read
     logic [BTB_SLOTS-1:0] taken;  // TAGE prediction
+    logic [BTB_SLOTS-1:0][TAGE_TABLES-1:0] provider;  // one-hot, zero for the base table
     logic [BTB_SLOTS-1:0][1:0] quiet;  // update changes nothing, by outcome
   } clw_tage_meta_t;
 

@@ -198,11 +198,11 @@ module clw_tage
   end
 
   // PROVIDER SELECTION
+  logic [BTB_SLOTS-1:0][TAGE_TABLES-1:0] provider_s2;
   logic [BTB_SLOTS-1:0][1:0] quiet_s2;
 
   for (genvar s = 0; s < BTB_SLOTS; s++) begin : g_select
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [TAGE_TABLES-1:0] provider;
     logic [TAGE_TABLES-1:0] alternate;
     logic provider_taken;
     logic alternate_taken;
@@ -215,7 +215,7 @@ module clw_tage
         .useful          (useful_s2[s]),
         .base_ctr        (base_ctr_s2[s]),
         .prefer_alternate(update_tage_prefer_alternate),
-        .provider        (provider),
+        .provider        (provider_s2[s]),
         .alternate       (alternate),
         .provider_taken  (provider_taken),
         .alternate_taken (alternate_taken),
@@ -235,6 +235,7 @@ module clw_tage
     for (int s = 0; s < BTB_SLOTS; s++) begin
       tage_bp_meta_s2.taken[s] = tage_bp_pred_s2[s].taken;
     end
+    tage_bp_meta_s2.provider = provider_s2;
     tage_bp_meta_s2.quiet = quiet_s2;
   end
 

@@ -97,6 +97,7 @@ module clw_tage_update
   logic [BTB_SLOTS-1:0] trained_q;
   logic [BTB_SLOTS-1:0] outcome_q;
   logic [BTB_SLOTS-1:0] predicted_q;  // TAGE prediction at s2
+  logic [BTB_SLOTS-1:0][TAGE_TABLES-1:0] predicted_provider_q;
   logic [BTB_SLOTS-1:0][1:0] base_ctr_q;
   logic [TAGE_TABLES-1:0] hit_q;  // the cache holds the block's row
 
@@ -158,6 +159,7 @@ module clw_tage_update
       trained_q <= trained;
       outcome_q <= ftq_bp_update.slot_taken;
       predicted_q <= ftq_bp_update.meta.tage.taken;
+      predicted_provider_q <= ftq_bp_update.meta.tage.provider;
       base_ctr_q <= ftq_bp_update.meta.tage.base_ctr;
       hit_q <= cache_hit;
     end
@@ -231,16 +233,18 @@ module clw_tage_update
     assign outcome = outcome_q[s];
     assign provider_unused = |(provider & ~(useful_nonzero(useful)));
     assign slot_allocates[s] = trained_q[s] && (predicted_q[s] != outcome) &&
-        !provider[TAGE_TABLES-1];
+        !predicted_provider_q[s][TAGE_TABLES-1];
     assign slot_moves_use_alt[s] = trained_q[s] && provider_new &&
         (provider_taken != alternate_taken);
     assign slot_alternate_right[s] = alternate_taken == outcome;
 
-    // Tables above the provider, all of them without one
+    // Allocation starts above the provider that the prediction saw. An
+    // allocation made since then by an older block of the same branch must
+    // not push this one a table further up.
     always_comb begin
       logic [TAGE_TABLES-1:0] at_or_below;
-      at_or_below = {provider[TAGE_TABLES-2:0], 1'b0} - 1'b1;
-      above = (|provider) ? ~at_or_below : '1;
+      at_or_below = {predicted_provider_q[s][TAGE_TABLES-2:0], 1'b0} - 1'b1;
+      above = (|predicted_provider_q[s]) ? ~at_or_below : '1;
       free = above & ~useful_nonzero(useful);
       chosen = free & ~(free - 1'b1);
     end

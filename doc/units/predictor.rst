@@ -388,6 +388,9 @@ Metadata
      - tagged entry changes made before the read, modulo 256
    * - ``taken``
      - ``tp`` of each slot
+   * - ``provider``
+     - provider ``P`` of each slot, one-hot over the ten tables, zero for the
+       base table
    * - ``quiet``
      - per slot and outcome, set when update steps 1 to 5 change nothing
 
@@ -412,7 +415,8 @@ steps:
    that s0 leaves free.
 3. In one cycle it compares the tags in the metadata against the rows, finds
    provider and alternate again and applies the update rules to the entries
-   as they stand. ``tp`` comes from the metadata. The use-alternate counter
+   as they stand. ``tp`` comes from the metadata, and so does the provider
+   above which step 5 allocates. The use-alternate counter
    and the allocation count move here, and the new rows replace the cached
    ones, dirty where they changed.
 
@@ -425,6 +429,10 @@ count shows no change since the prediction, the entries as they stand are
 the ones the prediction saw, so the update equals the model's. Otherwise an
 entry may have been replaced or trained in the meantime. Finding the
 provider again keeps the update off an entry that another branch now owns.
+Allocation still starts above the provider as predicted. Otherwise, when
+several blocks of one mispredicted branch are in flight, each finds the
+entry that the previous one allocated and allocates one table higher,
+which evicts entries of other branches.
 
 When the allocation count wraps, the engine writes the dirty rows back,
 empties its cache and halves the useful counters with a sweep of all 512
