@@ -42,9 +42,13 @@ when they fail, and they do not fail the target. Every other failure does.
      - the suite gap is just above 3%, see the missed target below
    * - conditional MPKI within 3% of the model
      - missed target
-     - suite 8.514 against 8.257 for the model (+3.1%), ``make test_top``,
-       with every predictor in the RTL. ``sort`` (47.864 against 45.652)
-       and ``tree`` (55.633 against 54.475) give most of the difference
+     - missed after two attempts. The second attempt found that blocks of
+       one mispredicted branch in flight each allocated one table higher
+       than the last, and now allocates above the provider as predicted.
+       ``make test_top`` then gave 8.486 against 8.257 (+2.8%, ``sort``
+       47.431 against 45.652) on the tree before the latest micro-op cache
+       changes, where it had given 8.514 (+3.1%). The suite figure with
+       those changes and this fix is not measured yet
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
