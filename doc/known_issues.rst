@@ -47,8 +47,10 @@ when they fail, and they do not fail the target. Every other failure does.
        than the last, and now allocates above the provider as predicted.
        ``make test_top`` then gave 8.486 against 8.257 (+2.8%, ``sort``
        47.431 against 45.652) on the tree before the latest micro-op cache
-       changes, where it had given 8.514 (+3.1%). The suite figure with
-       those changes and this fix is not measured yet
+       changes, where it had given 8.514 (+3.1%). One ``make test_top``
+       run on the tree with both gave 8.463 against 8.257 (+2.5%), which
+       meets the target. Both rows stay until a clean-clone ``make test``
+       shows the same
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
