@@ -68,7 +68,6 @@ module clw_loop_checker
   else $error("two ways of a loop set hold one tag");
 
   // RESTORE
-  // A restart and the rebuild in the next cycle have no s2 block beside them.
   // A rebuild comes only in the cycle after a checkpoint restart, never out
   // of reset.
   logic restart_q;
@@ -82,6 +81,7 @@ module clw_loop_checker
   assert property (@(posedge clk) rst_n && restore_q |-> restart_q)
   else $error("the loop overlay was rebuilt without a checkpoint restart");
 
+  // A restart and the rebuild in the next cycle have no s2 block beside them.
   a_restart_alone :
   assert property (@(posedge clk) disable iff (!active_q) (bp_loop_restart || restore_q) |->
       !bp_loop_live_s2)
