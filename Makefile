@@ -132,10 +132,13 @@ mutants-ci: tools
 # SYNTHESIS
 # The stock OpenROAD flow synthesizes clw_ifu at the slow corner, and the
 # netlist is timed before placement. FLOW_HOME names the flow scripts.
-SYNTH_DIR := $(BUILD)/synth
+# UNIT=clw_name synthesizes one unit instead, with the unit constraints.
+UNIT ?=
+SYNTH_TOP := $(or $(UNIT),$(TOP))
+SYNTH_DIR := $(BUILD)/synth$(if $(UNIT),_$(UNIT))
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(SYNTH_DIR))
-SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(TOP)/base
+  WORK_HOME=$(abspath $(SYNTH_DIR)) CLW_UNIT=$(UNIT)
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/base
 
 synth: tools
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME does not name the OpenROAD flow"; exit 1; }

@@ -59,6 +59,11 @@ first.
   instance levels (``u_bp.u_tage``). A missing report, a missing field or
   an unparsed line fails the target.
 
+``make synth UNIT=clw_tage`` runs the same steps on one unit into
+``build/synth_clw_tage/``. It reads ``syn/unit.sdc`` instead, which puts
+520 ps of input and output delay on every port but the clock, so a path
+that crosses into a neighbouring unit must still fit with room to spare.
+
 The netlist is timed before placement, so only data pins are timed. The
 reset net reaches every flop unbuffered at this point, which would make its
 slew meaningless, so ``syn/timing.tcl`` sets a false path from ``rst_n`` and

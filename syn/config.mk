@@ -1,5 +1,5 @@
 export PLATFORM    = asap7
-export DESIGN_NAME = clw_ifu
+export DESIGN_NAME = $(or $(CLW_UNIT),clw_ifu)
 
 CLW_HOME := $(abspath $(dir $(DESIGN_CONFIG))..)
 
@@ -10,7 +10,7 @@ CLW_FILES := $(shell cat $(CLW_HOME)/rtl/clw_ifu.f)
 CLW_MACROS := $(basename $(filter fake%,$(CLW_FILES)))
 
 export VERILOG_FILES = $(addprefix $(CLW_HOME)/rtl/,$(filter-out fake%,$(CLW_FILES)))
-export SDC_FILE      = $(CLW_HOME)/syn/constraints.sdc
+export SDC_FILE      = $(CLW_HOME)/syn/$(if $(CLW_UNIT),unit.sdc,constraints.sdc)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
