@@ -1078,8 +1078,64 @@ follows the Microarchitecture notes (Micro-op cache): one copy per end
 class, lines written with ``rrpv`` 1, the lowest invalid or ``rrpv`` 3 way
 as victim, bypassed writes with ageing on every second bypass of a set, and
 the shared last line of a lower-half block. Every lookup outcome, every
-hit block and every handshake is compared, and the run fails unless bypasses,
-shared line writes and hits through a shared line all occur.
+hit block and every handshake is compared.
+
+A seed runs 100,000 cycles in about 2 seconds. ``make test_uopc`` runs
+seeds 1 to 6, and each seed reports a result of its own
+(``test_uopc_seed1`` and so on). ``make test_uopc SEED=N`` runs seed N
+alone, and ``SIM_FLAGS`` given on the command line replaces the seed's
+flags, for example to add ``+trace_set=N``, which prints the model's ways
+of set N at each lookup, block end and line write of that set.
+
+At the end of a seed the bench prints how often each event below occurred,
+and the seed fails when one of them never did.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - event
+     - counted when
+   * - lookups, hits, misses
+     - a block is taken from the FTQ. A block that is not looked up counts
+       as a miss
+   * - blocks filled, blocks dropped at a full line queue
+     - the model queues a block that ended in the fill lanes, or drops it
+   * - valid lines replaced, bypassed line writes
+     - a line write finds a valid victim, or no victim
+   * - shared line writes, hits through a shared line
+     - an owner writes its last line shared, or a hit reads a block head in
+       ``cont`` slots
+   * - hits after a predecode report, skips after a hit, blocks decoded
+       after a straddle
+     - the cases of Skip and carry
+   * - copies refused for their end, their kind or a jump at the window end
+     - a whole copy of the key fails one of the hit rules
+   * - out-of-range keys
+     - a block key whose bits 63 to 48 differ from bit 47
+   * - evictions, spilling lines cleared
+     - the I-cache reports an eviction, and it clears a spilling line of the
+       set below
+   * - evictions, fence.i, sfence.vma and satp writes in mid-fill
+     - the fill buffer holds part of a block or the line queue holds a
+       block in the cycle of the event
+   * - evictions, fence.i, sfence.vma and satp writes in mid-delivery
+     - a hit block is in u1 in the cycle of the event
+   * - evictions of the set in mid-delivery
+     - the evicted set is that of the hit block in u1
+   * - invalidating flushes with a line queued
+     - any of the three flush kinds above finds a block in the line queue
+   * - kills in mid-fill, kills that cut a line write
+     - a kill finds a missed block on its way to the fill buffer, or a head
+       block that had started writing
+   * - early redirects, resets
+     - predecode redirects after a report, or ``rst_n`` is asserted in
+       mid-traffic
+   * - lookups in the first cycle after a reset
+     - a block is taken in the cycle ``rst_n`` rises
+
+The rarest of these in seeds 1 to 6 are the three flush kinds in
+mid-delivery, with 3 to 13 occurrences each per seed.
 
 Where the notes leave a point open, we take the most literal reading:
 
@@ -1101,6 +1157,27 @@ Where the notes leave a point open, we take the most literal reading:
 - Clearing ``cont`` for the long class needs the same ``priv`` as the block.
 
 These questions are also open with the designer.
+
+The bench cannot see the following:
+
+- After the first lookup that differs, the model and the design hold
+  different sets, so later errors of a seed may follow from the first and
+  are not judged on their own.
+- Victim choice, ``rrpv``, the bypass bit and the clearing of older copies
+  are seen only through later lookup outcomes. A wrong way or age that no
+  later lookup of the set reaches before the set is cleared goes unseen.
+- ``clw_uopc_writer`` is not in the bench. The testbench plays it, so the
+  staging buffer, the merge of the two paths in FTQ order and
+  ``uopc_wr_fetch_idx`` are checked only by the top-level runs and the
+  writer's bound checker.
+- Each window has a fixed straddle, so a hit that a predecode report turns
+  into a miss because the window before it changed never arises, and no
+  miss is taken in an eviction cycle, because the notes do not say whether
+  such a block was passed before the eviction.
+- Evictions name random sets, not the sets of lines the I-cache holds, and
+  ``csr_priv`` changes only with a ``FLUSH_PRIV`` flush.
+- The unit has one clock and one reset, and only a lookup is judged in the
+  first cycle after reset, because no fill or report can be pending then.
 
 Results
 -------

@@ -3,7 +3,7 @@ module tb_uopc;
   import clw_pkg::*;
   import tb_icache_pkg::mix;
 
-  localparam int CYCLES = 60000;
+  localparam int CYCLES = 100000;
   localparam int PHASE_CYCLES = 600;
   localparam int WATCHDOG_CYCLES = 300;
   localparam int SETS = 64;
@@ -12,6 +12,7 @@ module tb_uopc;
   localparam int BLOCK_UOPS = 16;
   localparam int FILL_LANES = 8;
   localparam int FILL_QUEUE_BLOCKS = 2;
+  localparam int FLUSH_KINDS = 6;
 
   localparam logic [63:0] CODE_BASE = 64'h0000_0000_8000_0000;
   localparam logic [63:0] HIGH_BASE = 64'hffff_8000_0000_0000;  // in range, bit 47 set
@@ -312,6 +313,7 @@ module tb_uopc;
   task automatic trace(int set, string event_text);
     if (set != trace_set) return;
     $display("cycle %0d: set %0d %0s", cycle, set, event_text);
+    if (event_text.substr(0, 2) == "eob") return;
     for (int way = 0; way < WAYS; way++) begin
       if (lines[set][way].valid)
         $display(
@@ -456,6 +458,7 @@ module tb_uopc;
   logic [63:0] hot[$];
   int errors;
   int cycle;
+  int seed;
   int last_eviction;
 
   // State of the previous block taken, for the skip rule
@@ -496,13 +499,15 @@ module tb_uopc;
   int fills;
   int evictions;
   int spill_clears;
-  int flushes_mid_fill;
-  int flushes_mid_delivery;
+  int flushes_mid_fill[FLUSH_KINDS];  // by kind, a block in the fill buffer or line queue
+  int flushes_mid_delivery[FLUSH_KINDS];  // by kind, a hit block in u1
   int flushes_with_queue;
   int queue_drops;
   int lost_writes;
   int evictions_mid_fill;
   int evictions_mid_delivery;
+  int evictions_of_delivery;  // the set of the hit block in u1
+  int evictions_with_queue;
   int kills_mid_fill;
   int early_redirects;
   int carry_skips;
@@ -515,10 +520,16 @@ module tb_uopc;
   int reported_hits;
   int refusals[4];  // misses on a whole copy, by the rule that refused it
   int resets;
+  int lookups_after_reset;  // in the first cycle after rst_n rises
 
   task automatic error(string message);
     errors++;
     if (errors <= 20 || $test$plusargs("all_errors")) $display("cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic count_event(string name, int count);
+    $display("uopc: %-44s %0d", name, count);
+    if (count == 0) error($sformatf("random traffic never reached: %0s", name));
   endtask
 
   // PROGRAM WALK
@@ -723,10 +734,12 @@ module tb_uopc;
       if (line_queue.size() < FILL_QUEUE_BLOCKS || head_done) begin
         fills++;
         line_queue.push_back(fill);
+        trace(fill.set, $sformatf("eob of %h queued behind %0d", fill.key, line_queue.size() - 1));
         return;
       end
       queue_drops++;
     end
+    trace(fill.set, $sformatf("eob of %h not filled", fill.key));
     if (line_queue.size() != 0) line_queue[$].alone = 1'b1;
   endtask
 
@@ -862,6 +875,7 @@ module tb_uopc;
     bit redirect_now;
     bit hit_taken;
     bit successor_hit_now;
+    bit first_after_reset;
     clw_ftq_idx_t successor_hit_idx;
     clw_uopc_block_t next_staged;
 
@@ -869,15 +883,22 @@ module tb_uopc;
     cycle  = 0;
     foreach (refusals[index]) refusals[index] = 0;
     void'($value$plusargs("trace_set=%d", trace_set));
+    seed = 0;
+    void'($value$plusargs("seed=%d", seed));
     global_version = 0;
     foreach (set_version[set]) set_version[set] = 0;
     next_idx = '0;
     last_eviction = -1;
     csr_priv = PRIV_M;
     {lookups, hits, misses, fills, evictions, spill_clears} = '0;
-    {flushes_mid_fill, flushes_mid_delivery, flushes_with_queue, evictions_mid_fill, queue_drops} = '0;
-    {evictions_mid_delivery, kills_mid_fill, early_redirects, carry_skips, cache_skips} = '0;
-    {replacements, wild_lookups, resets, lost_writes, reported_hits} = '0;
+    {flushes_with_queue, evictions_mid_fill, evictions_with_queue, queue_drops} = '0;
+    {evictions_mid_delivery, evictions_of_delivery, kills_mid_fill, early_redirects} = '0;
+    {carry_skips, cache_skips} = '0;
+    foreach (flushes_mid_fill[kind]) begin
+      flushes_mid_fill[kind] = 0;
+      flushes_mid_delivery[kind] = 0;
+    end
+    {replacements, wild_lookups, resets, lookups_after_reset, lost_writes, reported_hits} = '0;
     {bypasses, shared_writes, shared_hits} = '0;
     rst_n = 1'b0;
     drive_idle();
@@ -898,7 +919,9 @@ module tb_uopc;
       drive_idle();
 
       // RESET IN MID-TRAFFIC
+      first_after_reset = 1'b0;
       if ($urandom_range(999) < reset_per_mille) begin
+        first_after_reset = 1'b1;
         rst_n = 1'b0;
         resets++;
         reset_bench();
@@ -912,7 +935,8 @@ module tb_uopc;
       redirect_now = redirect_next;
       do_kill = !redirect_now && $urandom_range(999) < kill_per_mille + flush_per_mille;
       do_flush = do_kill && $urandom_range(kill_per_mille + flush_per_mille) < flush_per_mille;
-      flush_kind = clw_flush_kind_e'($urandom_range(5));
+      flush_kind = clw_flush_kind_e'($urandom_range(FLUSH_KINDS - 1));
+      invalidating = do_flush && flush_kind inside {FLUSH_FENCE_I, FLUSH_SFENCE_VMA, FLUSH_SATP};
       if (redirect_now) begin
         rec_ifu_redirect.valid = 1'b1;
         rec_ifu_redirect.src = redirect_next_src;
@@ -974,8 +998,10 @@ module tb_uopc;
 
       // STATE SEEN BY THE LOOKUP
       if (evict_now) begin
-        if (mid_fill || jobs.size() != 0) evictions_mid_fill++;
+        if (mid_fill || line_queue.size() != 0) evictions_mid_fill++;
         if (hit_in_u1) evictions_mid_delivery++;
+        if (hit_in_u1 && evict_set == set_of(staged_block.uops[0].pc)) evictions_of_delivery++;
+        if (line_queue.size() != 0) evictions_with_queue++;
         apply_eviction(evict_set);
       end
       if (report_job >= 0 && prev_missed_report && prev_idx == jobs[report_job].block.ftq_idx) begin
@@ -991,7 +1017,7 @@ module tb_uopc;
           error($sformatf("hit block %0d not delivered in u1", staged_block.ftq_idx));
         else compare_block(uopc_wr_block, staged_block);
       end
-      if (hit_in_u1 && do_flush) flushes_mid_delivery++;
+      if (hit_in_u1 && invalidating) flushes_mid_delivery[flush_kind]++;
 
       // TAKE
       taken = fetch_ftq_ready;
@@ -1019,7 +1045,11 @@ module tb_uopc;
       // on a hit and the I-cache on a miss
       outcome = expected_outcome(head);
       if (uopc_icache_valid && (outcome.hit || outcome.waits))
-        error($sformatf("block %0d offered to the I-cache, the model has a hit", head.ftq_idx));
+        error($sformatf(
+              "block %0d key %h offered to the I-cache, the model has a hit",
+              head.ftq_idx,
+              outcome.key
+              ));
       if (uopc_icache_valid && !do_kill && !redirect_now && (uopc_icache_block.ftq_idx != head.ftq_idx ||
           uopc_icache_block.start_pc != head.start_pc + (outcome.skip ? 64'd2 : 64'd0) ||
           uopc_icache_block.end_offset != head.end_offset || uopc_icache_block.taken != head.taken ||
@@ -1032,13 +1062,15 @@ module tb_uopc;
       if (!taken && ftq_fetch_valid && !do_kill && !redirect_now && !outcome.waits &&
           (outcome.hit ? wr_uopc_ready : icache_uopc_ready))
         error($sformatf(
-              "block %0d not taken, the model has a %0s with its path ready",
+              "block %0d key %h not taken, the model has a %0s with its path ready",
               head.ftq_idx,
+              outcome.key,
               outcome.hit ? "hit" : "miss"
               ));
 
       if (taken && ftq_fetch_valid && !do_kill && !redirect_now) begin
         lookups++;
+        if (first_after_reset) lookups_after_reset++;
         if (outcome.waits) begin
           error($sformatf(
                 "block %0d taken before the predecode report of block %0d", head.ftq_idx, prev_idx
@@ -1130,10 +1162,10 @@ module tb_uopc;
       // LINE WRITE AND QUEUE AT THE EDGE
       // A kill, an eviction or an invalidating flush writes no line and empties
       // the queue. The hit of this cycle resets its rrpv after any ageing.
-      invalidating = do_flush && flush_kind inside {FLUSH_FENCE_I, FLUSH_SFENCE_VMA, FLUSH_SATP};
       if (do_kill) begin
         if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) lost_writes++;
         if (invalidating && line_queue.size() != 0) flushes_with_queue++;
+        if (invalidating && (mid_fill || line_queue.size() != 0)) flushes_mid_fill[flush_kind]++;
         line_queue.delete();
       end
       head_done = 1'b0;
@@ -1168,7 +1200,6 @@ module tb_uopc;
       if (do_kill) begin
         if (mid_fill || jobs.size() != 0) kills_mid_fill++;
         if (invalidating) begin
-          if (mid_fill || jobs.size() != 0) flushes_mid_fill++;
           global_version++;
           for (int set = 0; set < SETS; set++) clear_set(set);
         end
@@ -1214,35 +1245,49 @@ module tb_uopc;
       end
     end
 
-    $display("uopc: %0d cycles, %0d lookups, %0d hits, %0d misses, %0d fills, %0d replacements",
-             cycle, lookups, hits, misses, fills, replacements);
-    $display("uopc: %0d evictions, %0d spilling lines cleared, %0d early redirects, %0d resets",
-             evictions, spill_clears, early_redirects, resets);
-    $display(
-        "uopc: skips after a hit %0d, blocks after a carry %0d, hits after a predecode report %0d",
-        cache_skips, carry_skips, reported_hits);
-    $display("uopc: out-of-range keys %0d", wild_lookups);
-    $display(
-        "uopc: bypassed line writes %0d, shared line writes %0d, hits through a shared line %0d",
-        bypasses, shared_writes, shared_hits);
-    $display(
-        "uopc: copies refused for their end %0d, for their kind %0d, for a jump at the window end %0d",
-        refusals[MISS_END], refusals[MISS_KIND], refusals[MISS_JUMP]);
-    $display("uopc: blocks dropped at a full line queue %0d, kills that cut a line write %0d",
-             queue_drops, lost_writes);
-    $display(
-        "uopc: invalidating flushes in mid-fill %0d, with a line queued %0d, in mid-delivery %0d",
-        flushes_mid_fill, flushes_with_queue, flushes_mid_delivery);
-    $display("uopc: evictions in mid-fill %0d, in mid-delivery %0d, kills in mid-fill %0d",
-             evictions_mid_fill, evictions_mid_delivery, kills_mid_fill);
-    if (hits == 0 || replacements == 0 || spill_clears == 0 || early_redirects == 0 || cache_skips == 0 ||
-        carry_skips == 0 || reported_hits == 0 || refusals[MISS_END] == 0 ||
-        refusals[MISS_KIND] == 0 || refusals[MISS_JUMP] == 0 || flushes_mid_fill == 0 || flushes_with_queue == 0 || flushes_mid_delivery == 0 ||
-        evictions_mid_fill == 0 || evictions_mid_delivery == 0 || resets == 0 ||
-        bypasses == 0 || shared_writes == 0 || shared_hits == 0)
-      error("random traffic missed one of the cases counted above");
-    if (errors == 0) $display("PASS test_uopc");
-    else $display("FAIL test_uopc: %0d errors", errors);
+    // EVENT COUNTS
+    // Every event counted here must occur in a run, or the run fails.
+    $display("uopc: %0d cycles", cycle);
+    count_event("lookups", lookups);
+    count_event("hits", hits);
+    count_event("misses", misses);
+    count_event("blocks filled", fills);
+    count_event("valid lines replaced", replacements);
+    count_event("bypassed line writes", bypasses);
+    count_event("shared line writes", shared_writes);
+    count_event("hits through a shared line", shared_hits);
+    count_event("hits after a predecode report", reported_hits);
+    count_event("skips after a hit", cache_skips);
+    count_event("blocks decoded after a straddle", carry_skips);
+    count_event("out-of-range keys", wild_lookups);
+    count_event("copies refused for their end", refusals[MISS_END]);
+    count_event("copies refused for their kind", refusals[MISS_KIND]);
+    count_event("copies refused for a jump at the window end", refusals[MISS_JUMP]);
+    count_event("blocks dropped at a full line queue", queue_drops);
+    count_event("evictions", evictions);
+    count_event("spilling lines cleared", spill_clears);
+    count_event("evictions in mid-fill", evictions_mid_fill);
+    count_event("evictions with a line queued", evictions_with_queue);
+    count_event("evictions in mid-delivery", evictions_mid_delivery);
+    count_event("evictions of the set in mid-delivery", evictions_of_delivery);
+    for (int kind = FLUSH_FENCE_I; kind <= FLUSH_SATP; kind++) begin
+      string name;
+      name = kind == FLUSH_FENCE_I ? "fence.i" : kind == FLUSH_SFENCE_VMA ? "sfence.vma" : "satp writes";
+      count_event({name, " in mid-fill"}, flushes_mid_fill[kind]);
+      count_event({name, " in mid-delivery"}, flushes_mid_delivery[kind]);
+    end
+    count_event("invalidating flushes with a line queued", flushes_with_queue);
+    count_event("kills in mid-fill", kills_mid_fill);
+    count_event("kills that cut a line write", lost_writes);
+    count_event("early redirects", early_redirects);
+    count_event("resets", resets);
+    count_event("lookups in the first cycle after a reset", lookups_after_reset);
+
+    if (errors != 0) begin
+      $display("FAIL test_uopc_seed%0d: %0d errors", seed, errors);
+      $fatal(1);
+    end
+    $display("PASS test_uopc_seed%0d", seed);
     $finish;
   end
 
