@@ -1123,6 +1123,9 @@ and the seed fails when one of them never did.
      - a hit block is in u1 in the cycle of the event
    * - evictions of the set in mid-delivery
      - the evicted set is that of the hit block in u1
+   * - lookups that lose their hit to an eviction
+     - the block at the FTQ head would hit in the model but for the
+       eviction in its cycle
    * - invalidating flushes with a line queued
      - any of the three flush kinds above finds a block in the line queue
    * - kills in mid-fill, kills that cut a line write

@@ -508,6 +508,7 @@ module tb_uopc;
   int evictions_mid_delivery;
   int evictions_of_delivery;  // the set of the hit block in u1
   int evictions_with_queue;
+  int evicted_lookups;  // a lookup that would hit but for the eviction in its cycle
   int kills_mid_fill;
   int early_redirects;
   int carry_skips;
@@ -876,6 +877,7 @@ module tb_uopc;
     bit hit_taken;
     bit successor_hit_now;
     bit first_after_reset;
+    bit lookup_could_hit;
     clw_ftq_idx_t successor_hit_idx;
     clw_uopc_block_t next_staged;
 
@@ -893,7 +895,7 @@ module tb_uopc;
     {lookups, hits, misses, fills, evictions, spill_clears} = '0;
     {flushes_with_queue, evictions_mid_fill, evictions_with_queue, queue_drops} = '0;
     {evictions_mid_delivery, evictions_of_delivery, kills_mid_fill, early_redirects} = '0;
-    {carry_skips, cache_skips} = '0;
+    {carry_skips, cache_skips, evicted_lookups} = '0;
     foreach (flushes_mid_fill[kind]) begin
       flushes_mid_fill[kind] = 0;
       flushes_mid_delivery[kind] = 0;
@@ -999,10 +1001,14 @@ module tb_uopc;
       // STATE SEEN BY THE LOOKUP
       if (evict_now) begin
         if (mid_fill || line_queue.size() != 0) evictions_mid_fill++;
+        outcome = expected_outcome(ftq[0]);
+        lookup_could_hit = ftq_fetch_valid && (outcome.hit || outcome.waits);
         if (hit_in_u1) evictions_mid_delivery++;
         if (hit_in_u1 && evict_set == set_of(staged_block.uops[0].pc)) evictions_of_delivery++;
         if (line_queue.size() != 0) evictions_with_queue++;
         apply_eviction(evict_set);
+        outcome = expected_outcome(ftq[0]);
+        if (lookup_could_hit && !outcome.hit && !outcome.waits) evicted_lookups++;
       end
       if (report_job >= 0 && prev_missed_report && prev_idx == jobs[report_job].block.ftq_idx) begin
         pd_state_ready = 1'b1;
@@ -1270,6 +1276,7 @@ module tb_uopc;
     count_event("evictions with a line queued", evictions_with_queue);
     count_event("evictions in mid-delivery", evictions_mid_delivery);
     count_event("evictions of the set in mid-delivery", evictions_of_delivery);
+    count_event("lookups that lose their hit to an eviction", evicted_lookups);
     for (int kind = FLUSH_FENCE_I; kind <= FLUSH_SATP; kind++) begin
       string name;
       name = kind == FLUSH_FENCE_I ? "fence.i" : kind == FLUSH_SFENCE_VMA ? "sfence.vma" : "satp writes";
