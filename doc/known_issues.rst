@@ -23,19 +23,14 @@ when they fail, and they do not fail the target. Every other failure does.
      - 86.04% against the floor of 90%
    * - ``test_uopc``
      - failing test
-     - every seed of ``make test_uopc`` (1 to 6) differs from the model.
-       With ``make test_uopc SEED=2`` the lookup of block 42 (key
-       0x8000_054e, not taken) at cycle 388 is expected to miss and is seen
-       to hit, so the design wrote the last line of this owner (queued at
-       386) alone at 387, although the block after it (0x8000_0560, a miss
-       at 386) waited in the decoders. FTQ entry 40 had last held a miss
-       whose successor hit (cycles 252 and 253), so a stale successor-hit
-       record is suspected. The first differences of the other seeds are at
-       cycles 2562 (seed 1), 2367 (seed 3), 1581 (seed 4), 17 (seed 5) and
-       2437 (seed 6). Seeds 3, 5 and 6 first differ where a block ends
-       unqueued in the writer cycle of an owner's ``eob``, which the notes
-       leave open. Seed 5 stops at cycle 659 on the checker assertion
-       that a set holds two copies of one block
+     - every seed of ``make test_uopc`` (1 to 6) differs from the model,
+       first at cycles 2814, 209, 2746, 2126, 1957 and 1214. With
+       ``make test_uopc SEED=2`` the lookup of block 1 (key 0x8000_054e,
+       not taken) at cycle 209 is expected to miss and is seen to hit. A
+       stale successor-hit record of an FTQ entry is suspected, as in the
+       earlier run where the same block differed at cycle 388. Seeds 1, 2
+       and 6 later stop on the checker assertion that a set holds two
+       copies of one block
    * - ``top_target_mpki``
      - failing test
      - the suite gap is just above 3%, see the missed target below

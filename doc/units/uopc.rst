@@ -303,8 +303,8 @@ Code comes from hashes, so no program is needed:
 
 - Every 32-byte window has fixed instruction starts, lengths and
   control-transfer kinds. A quarter of the windows end in a 32-bit
-  instruction across the window end, and one instruction in ten cracks into
-  two micro-ops.
+  instruction across the window end. One instruction in ten without a
+  control transfer cracks into two micro-ops, as an AMO does.
 - The content of a micro-op (encoding, class, registers, immediate) is a
   hash of its address, of a global version that fence.i, sfence.vma and
   satp writes advance, and of a version for each I-cache set that holds one

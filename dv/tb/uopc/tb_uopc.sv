@@ -115,7 +115,9 @@ module tb_uopc;
       layout.kind[layout.count] = pick < 8 ? CTI_COND : pick < 11 ? CTI_JUMP : pick < 13 ? CTI_CALL :
           pick < 16 ? CTI_IND : pick < 18 ? CTI_RET : pick < 19 ? CTI_IND_CALL :
           pick < 20 ? CTI_RET_CALL : CTI_NONE;
-      layout.cracked[layout.count] = int'(bits[23:16]) % 10 == 0;
+      // Only AMOs crack, so a control transfer never does
+      layout.cracked[layout.count] = layout.kind[layout.count] == CTI_NONE &&
+          int'(bits[23:16]) % 10 == 0;
       layout.count++;
       position += halfwords;
     end
