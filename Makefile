@@ -83,6 +83,7 @@ endef
 include dv/model/model.mk
 -include dv/harness/harness.mk
 -include sw/sw.mk
+-include sw/fuzz.mk
 -include dv/coverage/coverage.mk
 
 test: tools

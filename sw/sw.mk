@@ -16,6 +16,10 @@ SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rv
 	sort search interp runs tree itlb_sweep isa correlate trips dispatch bias \
 	uopc_straddle uopc_loop_exit uopc_smc uopc_satp uopc_redirect prefetch_smc footprint
 
+# Generated programs of the run list, see sw/fuzz.mk
+SW_FUZZ_SEEDS := 12 21 29 32 37 68 119
+SW_PROGRAMS += $(SW_FUZZ_SEEDS:%=fuzz_%)
+
 SW_START := sw/start.S
 SW_VM := sw/runner.S sw/vm_pages.S sw/pagetable.c
 
@@ -66,15 +70,24 @@ sw/footprint.elf: sw/footprint.S
 programs: $(foreach p,$(SW_PROGRAMS),sw/$(p).elf sw/$(p).commits)
 	@echo "PASS programs ($(words $(SW_PROGRAMS)) traces reach tohost)"
 
-sw/%.elf: $(SW_START) sw/common.h sw/link.ld sw/sw.mk
-	$(SW_CC) $(SW_CFLAGS) $(SW_DEFINES) $(SW_LDFLAGS) -o $@ $(SW_START) \
-	  $(filter-out $(SW_START),$(filter %.S %.c,$^))
-	$(SW_OBJDUMP) -d $@ > sw/$*.dump
+# $(call sw_link,ELF,SOURCES) links a program and writes its disassembly beside it.
+define sw_link
+$(SW_CC) $(SW_CFLAGS) $(SW_DEFINES) $(SW_LDFLAGS) -o $(1) $(SW_START) $(filter-out $(SW_START),$(2))
+$(SW_OBJDUMP) -d $(1) > $(basename $(1)).dump
+endef
 
-# Spike's exit code travels on the last line, so commits.awk can fail the trace.
+# $(call sw_trace,ELF,COMMITS) runs Spike. Its exit code travels on the last
+# line, so commits.awk can fail the trace.
+define sw_trace
+@command -v dtc > /dev/null || { echo "error: Spike needs dtc (Debian package device-tree-compiler)"; exit 1; }
+{ rc=0; timeout 300 $(SW_SPIKE) $(SW_SPIKE_FLAGS) $(1) 2>&1 >/dev/null || rc=$$?; echo "spike-exit $$rc"; } | \
+  awk -v entry=0x$$($(SW_NM) $(1) | awk '$$3 == "_start" { print $$1 }') \
+      -v tohost=0x$$($(SW_NM) $(1) | awk '$$3 == "tohost" { print $$1 }') \
+      -f sw/commits.awk > $(2) || { rm -f $(2); exit 1; }
+endef
+
+sw/%.elf: $(SW_START) sw/common.h sw/link.ld sw/sw.mk
+	$(call sw_link,$@,$(filter %.S %.c,$^))
+
 sw/%.commits: sw/%.elf sw/commits.awk
-	@command -v dtc > /dev/null || { echo "error: Spike needs dtc (Debian package device-tree-compiler)"; exit 1; }
-	{ rc=0; timeout 300 $(SW_SPIKE) $(SW_SPIKE_FLAGS) $< 2>&1 >/dev/null || rc=$$?; echo "spike-exit $$rc"; } | \
-	  awk -v entry=0x$$($(SW_NM) $< | awk '$$3 == "_start" { print $$1 }') \
-	      -v tohost=0x$$($(SW_NM) $< | awk '$$3 == "tohost" { print $$1 }') \
-	      -f sw/commits.awk > $@ || { rm -f $@; exit 1; }
+	$(call sw_trace,$<,$@)
