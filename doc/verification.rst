@@ -811,6 +811,99 @@ list side by side, one run per core (``HARNESS_JOBS``). The 130 runs took
 100 seconds with ``HARNESS_JOBS=2``, after a harness build of about 4
 minutes, on a machine shared with other builds.
 
+Random programs
+~~~~~~~~~~~~~~~
+
+Every program above was written for one case. ``sw/fuzz.py`` writes
+programs that mix those cases, one RV64GC assembly file per seed, and the
+same seed always gives the same file. The files are build outputs in
+``build/fuzz/`` and are not committed. A program contains:
+
+- blocks of 1 to 16 instructions (integer, Zba, Zbb, Zbs, M, loads and
+  stores, AMOs, double-precision moves and arithmetic) with RVC switched on
+  and off between blocks
+- 32-bit instructions at offset 30 of a window, 62 of a line and 4,094 of a
+  page, reached by falling through compressed code or by a jump, and some of
+  them taken branches, jumps or the head of a ``lui`` + ``addi`` pair
+- forward branches on data or on a xorshift state in ``s10``, and loops
+  nested three deep with fixed or state-derived trip counts, some with an
+  early exit
+- a call graph of 4 to 14 functions with ``call``, ``jal``, ``jalr`` and
+  calls through tables, leaves that return through ``t0``, and a recursion
+  of 0 to 63 levels that overflows the return stack
+- jump tables of 2, 4 or 8 cases, and fused and non-fused ``lui`` pairs
+- code rewritten by a store and a ``fence.i``: the 32-bit instruction right
+  after the ``fence.i``, a straddling instruction written in two halves, and
+  a ``c.li`` in a called routine
+- in about 40% of the seeds, a last phase in S-mode under Sv39 or Sv48 that
+  switches satp between the two roots of ``sw/pagetable.c``, calls the page
+  that the roots map differently and runs ``sfence.vma`` with and without
+  an address
+
+The programs check nothing themselves. Spike's trace is the reference, and
+the harness compares the micro-op stream with it. Tables hold offsets from
+the table rather than addresses, so the same code runs at the kernel alias.
+Code is only rewritten in M-mode, because a store in S-mode appears in the
+trace at its virtual address.
+
+``make fuzz`` builds the programs of the seeds from ``FUZZ_FIRST`` (1 by
+default) for ``FUZZ_COUNT`` seeds (20), or of the list ``FUZZ_SEEDS``, and
+runs each under every option set in ``FUZZ_SETS``. The harness seed is the
+program seed. It prints ``PASS fuzz_N`` or ``FAIL fuzz_N`` with the sets that
+failed, and fails when any seed fails or any program does not build. Logs
+are kept in ``build/fuzz/runs/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - set
+     - harness options
+   * - ``plain``
+     - none
+   * - ``backpressure``
+     - ``--rename-backpressure --retire-random --axi-random
+       --axi-interleave --axi-latency 2:40 --tlb-random --tlb-latency 2:30``
+   * - ``slow_l2``
+     - ``--axi-latency 40:120 --tlb-latency 20:60``
+   * - ``interrupts``
+     - ``--interrupts 40 --execute-delay 1:12``
+   * - ``wrong_path``
+     - ``--wrong-path-resolve --execute-delay 1:20 --rename-backpressure``,
+       not in the default list
+
+Seeds on the run list are named in ``SW_FUZZ_SEEDS`` of ``sw/sw.mk``, so
+``make programs`` builds them as ``sw/fuzz_N.elf``. Their runs always carry
+options, which keeps them out of the MPKI suite.
+
+Generated programs run 600 to 100,000 instructions. ``make fuzz
+FUZZ_COUNT=40 HARNESS_JOBS=2`` (160 runs) took 82 seconds after the
+harness build. We ran seeds 1 to 240 with the four default sets, and 231
+seeds passed. The failures point at three faults, each handed over with a
+cut case and kept on the run list as a failing test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - seeds
+     - sets
+     - first error
+   * - 32, 64, 227, 235
+     - ``interrupts``
+     - redirect latency of 13 or 14 cycles through the decoders with an
+       I-cache hit, on a restart at a 32-bit instruction that straddles the
+       window end, or at the ``auipc`` of a call whose ``jalr`` does
+   * - 229
+     - all four
+     - the same after a mispredict, 14 cycles
+   * - 99, 119, 240
+     - all four
+     - writer checker, FTQ order broken, and one block never reaches rename
+   * - 68
+     - ``interrupts``
+     - micro-op cache checker, two ways of a set match one block
+
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
