@@ -407,9 +407,10 @@ flight. In every cycle it asserts that ``ras_obs_tos``, ``ras_obs_stack``
 and ``ras_bp_top`` equal an architectural stack that commits every retired
 op and replays the ops in flight. With 2 FTQ entries and 2 stack entries,
 so that both the stack and the entry index wrap within a few cycles, the
-abc ``bmc3`` engine finds no failure to a depth of 12 cycles in about four
-minutes. This is a bounded proof. Dropping the range check of the restore
-makes it fail at step 5. The restore assertion of ``clw_ras_checker`` is the
+abc ``pdr`` engine proves every assertion for all reachable states in about
+half a minute of processor time. It replaced a bounded run of ``bmc3`` to a
+depth of 12 cycles, which took three minutes. Dropping the range check of
+the restore makes the bounded run fail at step 5. The restore assertion of ``clw_ras_checker`` is the
 concurrent form and runs at full size in both testbenches.
 
 Known limitations
@@ -419,7 +420,8 @@ Known limitations
   predictor is not built yet.
 - The formal proof of the pointer order does not include the prefetch
   pointer. Its order is asserted in ``clw_ftq_checker`` in simulation.
-- The return stack proof is bounded at 12 cycles and a reduced size.
+- The return stack proof holds at a reduced size (2 FTQ entries, 2 stack
+  entries) only.
 - The FTQ trusts the back-end port rules. A resolution that arrives after
   its block committed, or a retirement of a block the FTQ dropped, corrupts
   the commit tracking. The back-end checker of the harness asserts these

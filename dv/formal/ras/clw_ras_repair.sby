@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 12
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
 read_slang clw_pkg.sv clw_ram_1r1w.sv clw_ras.sv clw_ras_repair_formal.sv --top clw_ras_repair_formal
