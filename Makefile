@@ -106,22 +106,41 @@ $(BUILD)/tests/%.log:
 	  echo $$rc > $(BUILD)/tests/$*.rc
 
 # FORMAL
-# Each task reads its sources relative to its own folder.
+# Each task reads its sources relative to its own folder. A proof that is
+# undecided or runs past FORMAL_TIMEOUT seconds fails. A proof module that
+# also holds a random environment (a module named *_sim) runs its concurrent
+# assertions in Verilator as well.
 FORMAL_TASKS := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_SIM_SOURCES := $(sort $(shell grep -l '^module [a-z0-9_]*_sim;' dv/formal/*/*_formal.sv))
+FORMAL_SIM_RESULTS := $(FORMAL_SIM_SOURCES:dv/formal/%.sv=$(BUILD)/formal/%.sim.result)
+FORMAL_TIMEOUT ?= 600
+FORMAL_RESULTS := $(FORMAL_TASKS:dv/formal/%.sby=$(BUILD)/formal/%.result) $(FORMAL_SIM_RESULTS)
 
 formal: tools
-	@mkdir -p $(BUILD)
+	@rm -rf $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k $(FORMAL_RESULTS) || true
 	@status=0; \
-	for task in $(FORMAL_TASKS); do \
-	  name=$$(basename $$task .sby); \
-	  if (cd $$(dirname $$task) && sby -f -d $(abspath $(BUILD))/formal/$$name $$(basename $$task)) \
-	      > $(BUILD)/formal-$$name.log 2>&1; then \
-	    echo "PASS $$name"; \
-	  else \
-	    echo "FAIL $$name, see $(BUILD)/formal-$$name.log"; status=1; \
-	  fi; \
+	for result in $(FORMAL_RESULTS); do \
+	  if [ -s $$result ]; then cat $$result; else echo "FAIL $$result: did not run"; status=1; fi; \
+	  grep -q '^PASS' $$result 2> /dev/null || status=1; \
 	done; \
 	exit $$status
+
+$(BUILD)/formal/%.result: dv/formal/%.sby
+	@mkdir -p $(@D)
+	@scripts/formal_task $< $(abspath $(@D)) $(FORMAL_TIMEOUT) > $@
+
+$(BUILD)/formal/%.sim.result: dv/formal/%.sv $(RTL_F)
+	@mkdir -p $(@D)
+	@top=$$(awk '/^module [a-z0-9_]*_sim;/ { sub(/;/, "", $$2); print $$2 }' $<); \
+	if $(VERILATOR) --binary --timing $(VERILATOR_FLAGS) -Wno-fatal --top-module $$top \
+	      -Mdir $(BUILD)/formal/$*.sim -F $(RTL_F) $< > $(BUILD)/formal/$*.sim.log 2>&1 \
+	    && timeout $(FORMAL_TIMEOUT) $(BUILD)/formal/$*.sim/V$$top $(SIM_FLAGS) \
+	      >> $(BUILD)/formal/$*.sim.log 2>&1; then \
+	  grep -m1 -E '^(PASS|FAIL)' $(BUILD)/formal/$*.sim.log > $@ || echo "FAIL $$top: no result line" > $@; \
+	else \
+	  echo "FAIL $$top: see $(BUILD)/formal/$*.sim.log" > $@; \
+	fi
 
 # MUTANTS
 mutants: tools

@@ -24,14 +24,17 @@ RISC-V compiler and Spike are installed by ``.ci/run``.
        the top-level runs, then the summary
    * - ``make formal``
      - every SymbiYosys task in ``dv/formal/<unit>/``, run from its own
-       folder, one ``PASS`` or ``FAIL`` line each
+       folder, and the Verilator runs of the proof modules that carry a
+       random environment, one ``PASS`` or ``FAIL`` line each. A bounded
+       proof names its depth on that line
    * - ``make mutants``
      - every row of the mutant table against its test
    * - ``make mutants-ci``
      - the rows of the units listed in ``dv/mutants/ci_tests.txt``
 
 CI runs ``.ci/run``, which installs the packages, then runs lint, elab, the
-mutants of the listed units and the tests, and fails if any of them fails.
+formal proofs, the mutants of the listed units and the tests, and fails if
+any of them fails.
 
 Synthesis and timing
 --------------------
