@@ -117,10 +117,20 @@ when they fail, and they do not fail the target. Every other failure does.
      - blocks in flight that share an indirect entry all update from the
        counter and target read at their prediction, so some steps are lost
        where the model would take each one
-   * - coverage, formal in CI and ``make pnr``
+   * - coverage in CI and ``make pnr``
      - not built
-     - these CI stages come once every unit runs at the top level. ``make
-       formal`` runs three proofs outside CI
+     - ``make pnr`` does not exist yet. Coverage stays outside CI until
+       ``make coverage`` reaches 90% of lines and of branches
+   * - proof of the queue writer order
+     - not built
+     - SymbiYosys does not finish on ``clw_uopc_writer`` at its full
+       micro-op width (Verification, Formal proofs), so its order, packing
+       and fill properties run only as concurrent assertions in Verilator
+       under ``make formal``
+   * - bounded proofs
+     - weakness
+     - ``clw_icache_fill_data`` holds to depth 12 and ``clw_itlb_walk`` to
+       depth 24 only, and every proof holds at a reduced size only
    * - timing at 2.6 ns
      - not measured
      - ``make synth`` gives no whole-design figures. On the committed design

@@ -1275,6 +1275,171 @@ The bench cannot see the following:
 - The unit has one clock and one reset, and only a lookup is judged in the
   first cycle after reset, because no fill or report can be pending then.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys task in ``dv/formal/<unit>/`` and CI
+runs it beside lint and elab. Each task proves one unit at a reduced size
+inside a wrapper module. The wrapper drives the unit's ports from free
+inputs, shapes them so that every value it passes is legal (an R beat only
+for an outstanding ID, a hit only when the staging buffer has room), and
+keeps the model state the properties need. The properties read only ports.
+
+Every property is written twice in the wrapper: as an immediate assertion
+under ``FORMAL`` for SymbiYosys, and as a concurrent assertion for Verilator.
+A wrapper that also holds a module named ``*_sim`` is built by Verilator with
+the project flags and runs 200,000 cycles of random input with its
+concurrent assertions on. That run counts the events its properties are
+about and fails when one of them never happened. The FTQ, return stack and
+micro-op queue proofs have their concurrent forms in the bound checkers
+instead (``clw_ftq_checker``, ``clw_ras_checker``, ``clw_uopq_checker``),
+which run at full size in every test.
+
+A task fails when its proof fails, is undecided, or runs past
+``FORMAL_TIMEOUT`` (600 s by default). The result line of a bounded run gives
+its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 20 32
+
+   * - task
+     - unit and size
+     - engine
+     - result
+   * - ``clw_ftq_order``
+     - ``clw_ftq``, 4 entries
+     - smtbmc yices, k-induction at depth 8
+     - proved
+   * - ``clw_ras_repair``
+     - ``clw_ras``, 2 FTQ entries, 2 stack entries
+     - abc pdr
+     - proved
+   * - ``clw_uopq_conservation``
+     - ``clw_uopq``, 4 entries, 2 lanes
+     - abc pdr
+     - proved
+   * - ``clw_icache_fill_ids``
+     - ``clw_icache_fill``, 3 buffers, line data left out
+     - abc pdr
+     - proved
+   * - ``clw_icache_fill_data``
+     - ``clw_icache_fill``, 2 buffers
+     - abc bmc3
+     - no failure to depth 12
+   * - ``clw_itlb_walk``
+     - ``clw_itlb``, 2 entries
+     - abc bmc3
+     - no failure to depth 24
+
+One ``make -j4 formal JOBS=2`` run on a loaded 8-core machine took 3 min 3 s
+of wall time and 3 min 2 s of processor time. ``clw_uopq_conservation``
+(166 s) and ``clw_ras_repair`` (120 s) are the longest tasks, and the three
+Verilator runs print these counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - run
+     - events in 200,000 cycles (seed 1)
+   * - ``clw_icache_fill_ids_sim``
+     - 27,762 reads, 6,407 fence.i with a read in flight, 3,769 reuses of a
+       done buffer, 4,900 reads with an error
+   * - ``clw_itlb_walk_sim``
+     - 12,651 walks, 3,164 responses that may not fill, 2,685 hits and
+       9,146 misses checked
+   * - ``clw_uopc_writer_order_sim``
+     - 632,458 micro-ops written, 33,839 hit blocks, 22,442 of them behind
+       a decoded block
+
+Fill buffers and AXI IDs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper plays the I-cache and an AXI slave. The I-cache allocates a
+buffer that is free, or done without poison or error, never in a fence.i
+cycle, and frees a done buffer outside fence.i. Lines differ in their two
+low bits. The slave takes AR when its free ``arready`` is high and returns
+four beats of any accepted ID in any interleaving, with an occasional error
+response. Beat data repeats one nibble, so that each beat of a line is told
+apart. The properties are:
+
+- every AR is a wrapping burst of four 16-byte beats with an ID below the
+  buffer count, and holds until ``arready``
+- the AR register is never idle for two cycles in a row while a buffer
+  waits to issue
+- no AR uses an ID whose last beat has not arrived, and every allocation
+  issues exactly one AR, for its own line and first beat
+- a buffer is valid and not done from its allocation to its last beat, and
+  done in the cycle after that beat. It becomes valid only by an allocation,
+  without poison or error, and is freed only when done
+- fence.i poisons every valid buffer, and the poison stays until the
+  buffer is allocated again
+- a done buffer reports an error exactly when one of its beats had one, and
+  holds every beat at its place in the line (``clw_icache_fill_data`` only,
+  because the line data makes the unbounded proof too slow)
+
+ITLB walks
+~~~~~~~~~~
+
+The wrapper plays the I-cache, the back end and the L2 TLB. Lookups and
+probes use four 4 KiB pages at the bottom of the address space. satp and the
+privilege level change only in the cycle of a flush that names them, as at
+the top-level ports. The L2 TLB takes a request when its free
+``ptw_req_ready`` is high and answers it after any delay with a 4 KiB leaf,
+free permission bits and an occasional fault. The properties are:
+
+- at most one request is outstanding. A request holds until accepted,
+  comes only after the init sweep and in Sv39 or Sv48, and names a page
+  that a lookup missed, so a probe never starts a walk
+- ``itlb_icache_busy`` is set while a request waits or is outstanding
+- a lookup that misses with no walk in progress and no kill, in both its f0
+  and f1 cycles, shows its request in the next cycle
+- after an sfence.vma of every entry, no lookup gets a translation until a
+  response arrives that may fill
+- after a response that fills, a lookup of its page with the permissions
+  granted hits with the response PPN, until the next sfence.vma, satp write
+  or walk (a walk may take the filled entry as its victim)
+
+The Fetch notes let a response fill only if no sfence.vma or satp write was
+seen from the request up to the response, and leave open where the request
+begins. The design also counts a flush of either kind in the cycle before
+the request first shows, which is the f0 cycle of the lookup that missed.
+We take a response as one that may fill when the window from acceptance saw
+neither kind, and as one that must fill when the window from the cycle
+before the request saw neither.
+
+Queue writer order
+~~~~~~~~~~~~~~~~~~
+
+``dv/formal/uopc/clw_uopc_writer_order_formal.sv`` plays the FTQ, the
+micro-op cache, the decoders and the queue around ``clw_uopc_writer``. The
+FTQ hands out one block a cycle outside a kill, and each block goes to the
+cache or to the decoders at random. A hit is taken only while
+``wr_uopc_ready`` is set and reaches the writer in the next cycle, with
+``wait_valid`` and ``wait_idx`` naming the block before it when that block
+went to the decoders. Up to three decoded blocks are in flight. Their
+micro-ops reach the decoder lanes two cycles or more after the block was
+taken, up to eight a cycle across block ends, and stay until
+``uopq_dec_ready``. Blocks hold 1 to 16 micro-ops, and early redirects are
+left out. Each micro-op carries its place in the stream in ``pc`` and its
+block, end and source in ``imm``. The properties are:
+
+- the queue write lanes are packed from lane 0
+- every written micro-op is the next one of the stream, so no micro-op or
+  block is lost, repeated or written out of FTQ order
+- the lanes of one cycle come from one source
+- the fill lanes equal the write lanes in a cycle with decoder micro-ops
+  and a ready queue, and are empty otherwise
+
+These properties run only as concurrent assertions in Verilator. At the
+writer's full micro-op width SymbiYosys builds a model of about 14,500 flops
+and 11,000 inputs, on which abc ``bmc3`` needed a minute to reach depth 5 and
+had not finished depth 6 after three more minutes, and abc ``pdr`` made no
+progress in five minutes. A copy of the wrapper that never sets ``wait_valid``
+makes the run fail at cycle 12, so the order check is not vacuous. The
+missing proof is listed in the Known issues.
+
 Results
 -------
 

@@ -93,11 +93,12 @@ What is missed or still weak is listed in [Known issues](doc/known_issues.rst).
 make test        # every self-checking test, closing with "N passed, N failed"
 make lint        # Verilator -Wall and slang
 make elab        # Yosys: no latch, loop, undriven or multiply driven net
+make formal      # SymbiYosys proofs at reduced sizes, with their Verilator runs
 make mutants     # planted faults against their tests
 ```
 
-`.ci/run` installs what the flow needs and runs lint, elab, the mutants of
-units whose tests pass, and `make test`. One program through the front end:
+`.ci/run` installs what the flow needs and runs lint, elab, the proofs, the
+mutants of units whose tests pass, and `make test`. One program through the front end:
 
 ```
 make programs harness
