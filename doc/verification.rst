@@ -1327,15 +1327,19 @@ its depth.
      - ``clw_icache_fill``, 2 buffers
      - abc bmc3
      - no failure to depth 12
+   * - ``clw_icache_prefetch_alloc``
+     - ``clw_icache_prefetch``, full size
+     - abc pdr
+     - proved
    * - ``clw_itlb_walk``
      - ``clw_itlb``, 2 entries
      - abc bmc3
      - no failure to depth 24
 
-One ``make -j4 formal JOBS=2`` run on a loaded 8-core machine took 3 min 3 s
-of wall time and 3 min 2 s of processor time. ``clw_uopq_conservation``
-(166 s) and ``clw_ras_repair`` (120 s) are the longest tasks, and the three
-Verilator runs print these counts:
+One ``make -j4 formal JOBS=2`` run on an 8-core machine at a load of about
+20 took 3 min 55 s of wall time and 3 min 21 s of processor time.
+``clw_uopq_conservation`` (208 s) and ``clw_ras_repair`` (131 s) are the
+longest tasks, and the Verilator runs print these counts:
 
 .. list-table::
    :header-rows: 1
@@ -1346,6 +1350,8 @@ Verilator runs print these counts:
    * - ``clw_icache_fill_ids_sim``
      - 27,762 reads, 6,407 fence.i with a read in flight, 3,769 reuses of a
        done buffer, 4,900 reads with an error
+   * - ``clw_icache_prefetch_alloc_sim``
+     - 15,903 allocations, 304 reuses of a done buffer
    * - ``clw_itlb_walk_sim``
      - 12,651 walks, 3,164 responses that may not fill, 2,685 hits and
        9,146 misses checked
@@ -1378,6 +1384,30 @@ apart. The properties are:
 - a done buffer reports an error exactly when one of its beats had one, and
   holds every beat at its place in the line (``clw_icache_fill_data`` only,
   because the line data makes the unbounded proof too slow)
+
+Prefetch buffer allocation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fill buffer proof takes as given that a buffer is allocated only when
+free, or when done, clean and not taken. For the demand buffers this is the
+I-cache's own choice, and for the prefetch buffers ``clw_icache_prefetch``
+makes it, so a second proof checks that module at full size. Its wrapper
+drives every input freely, except that the init sweep ends once, a buffer is
+done only while valid and clean only while done, and lines differ in two
+page and two set bits. The properties are:
+
+- ``icache_ftq_prefetch_ready`` and every allocation come only after the
+  init sweep and outside a kill or redirect cycle
+- at most one prefetch buffer is allocated in a cycle
+- a buffer is allocated only when free, or when done, clean, not taken and
+  not matched by f1 in that cycle, and a free buffer is chosen before one
+  that holds a line, the lower number first
+- the allocated line is the one p1 probed, with the probe's PPN, after a
+  probe hit, and no live buffer holds it and no fill buffer takes it in the
+  same cycle
+
+The release rule and the tag match are not checked, because they depend on
+state that the ports do not show.
 
 ITLB walks
 ~~~~~~~~~~
