@@ -286,17 +286,20 @@ A run that fails its own checks still adds its counters and is listed in the
 summary. A run that writes no data fails the target. ``COVERAGE_LIST=FILE``
 runs another list in the same format.
 
-The 90% threshold on lines and branches is printed next to the totals but
-not enforced. It joins CI once every unit runs at the top level, because the
-corrector, the loop and indirect predictors, the micro-op cache and the
-prefetch buffers are not built yet and the figure covers only part of the
-design. Unit testbenches are not merged in yet. Their fragments take
-``$(VERILATOR_FLAGS)`` and ``$(SIM_FLAGS)`` from the command line, which is
-enough for a coverage build, but ``test_bp`` runs its three benches with one
-``$(SIM_FLAGS)``, so their data files would overwrite each other.
+The target fails when the lines or the branches hit are below 90% of their
+points. It is not part of CI while the figures stay below that threshold
+(see the Known issues). Unit testbenches are not merged in yet. Their
+fragments take ``$(VERILATOR_FLAGS)`` and ``$(SIM_FLAGS)`` from the command
+line, which is enough for a coverage build, but ``test_bp`` runs its three
+benches with one ``$(SIM_FLAGS)``, so their data files would overwrite each
+other.
 
 Note that Verilator 5.052 does not count an ``if`` branch or ``case`` item
 inside a function that ends in ``return``, so it reads zero even when the run
-takes it (the FTQ pointer wrap in ``ptr_inc`` is one). The functions that
-size the RAM wrappers run only at elaboration and read zero as well. Both are
-candidates for exclusion, each with its reason.
+takes it (the FTQ pointer wrap in ``ptr_inc`` is one). These points stay in
+the figures, which therefore read slightly low. The functions that size the
+RAM wrappers run only at elaboration and read zero as well, and they are
+excluded. ``dv/coverage/exclusions.txt`` gives each excluded range of lines
+with its reason and a word that must still stand on its first line. The
+summary fails when a range no longer starts at its word, so an edit that
+moves the code cannot leave the exclusion over other lines.

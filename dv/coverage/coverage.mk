@@ -6,11 +6,14 @@ COVERAGE_LIST ?= $(HARNESS_LIST)
 COVERAGE_RUNS := $(shell awk '$$1 ~ /^[a-z]/ && !/--model-only/ { print $$1 }' $(COVERAGE_LIST))
 COVERAGE_SOURCES := dv/coverage/clw_coverage_dump.sv dv/coverage/clw_coverage_write.cc
 COVERAGE_THRESHOLD := 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 
 .PHONY: coverage coverage-data
 
 # Line coverage in Verilator places a point on every branch of an if or case,
-# so one figure covers lines and branches. Toggle coverage is left off.
+# so one figure covers lines and branches. Toggle coverage is left off. The
+# target fails when either figure is below the threshold. Each range in the
+# exclusions file gives its reason.
 coverage: tools programs
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated
 	@$(MAKE) --no-print-directory -j$(JOBS) coverage-data
@@ -18,11 +21,12 @@ coverage: tools programs
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
-	@scripts/coverage_summary -v threshold=$(COVERAGE_THRESHOLD) $(COVERAGE_DIR)/merged.info \
-	  | tee $(COVERAGE_DIR)/summary.txt
 	@awk '$$1 != "0" { failed = failed " " FILENAME } END { if (failed != "") \
 	  print "runs that failed their own checks (see make test):" failed }' $(COVERAGE_DIR)/data/*.rc \
-	  | sed 's|$(COVERAGE_DIR)/data/||g; s|\.rc||g' | tee -a $(COVERAGE_DIR)/summary.txt
+	  | sed 's|$(COVERAGE_DIR)/data/||g; s|\.rc||g' | tee $(COVERAGE_DIR)/summary.txt
+	@scripts/coverage_summary -v threshold=$(COVERAGE_THRESHOLD) -v exclusions=$(COVERAGE_EXCLUSIONS) \
+	  $(COVERAGE_DIR)/merged.info \
+	  | tee -a $(COVERAGE_DIR)/summary.txt
 
 coverage-data: $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/data/%.dat)
 
