@@ -130,7 +130,8 @@ when they fail, and they do not fail the target. Every other failure does.
    * - bounded proofs
      - weakness
      - ``clw_icache_fill_data`` holds to depth 12 and ``clw_itlb_walk`` to
-       depth 24 only, and every proof holds at a reduced size only
+       depth 24 only, and every proof but ``clw_icache_prefetch_alloc``
+       holds at a reduced size only
    * - timing at 2.6 ns
      - not measured
      - ``make synth`` gives no whole-design figures. On the committed design
