@@ -876,32 +876,36 @@ Seeds on the run list are named in ``SW_FUZZ_SEEDS`` of ``sw/sw.mk``, so
 ``make programs`` builds them as ``sw/fuzz_N.elf``. Their runs always carry
 options, which keeps them out of the MPKI suite.
 
-Generated programs run 600 to 100,000 instructions. ``make fuzz
-FUZZ_COUNT=40 HARNESS_JOBS=2`` (160 runs) took 82 seconds after the
-harness build. We ran seeds 1 to 240 with the four default sets, and 231
-seeds passed. The failures point at three faults, each handed over with a
-cut case and kept on the run list as a failing test:
+Seeds 1 to 640 gave programs of 168 to 177,004 instructions (median
+6,918), and 278 of them have the S-mode phase. ``make fuzz FUZZ_COUNT=40
+HARNESS_JOBS=2`` (160 runs) took 82 seconds after the harness build, and
+200 seeds under five sets took about 19 minutes on the shared machine. We
+ran seeds 1 to 240 with the four default sets and seeds 241 to 640 with
+``wrong_path`` added. 617 seeds passed. The 23 failures point at three
+faults, each handed over with its smallest seed, and one seed of each is
+kept on the run list as a failing test:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 30 20 50
 
    * - seeds
      - sets
      - first error
-   * - 32, 64, 227, 235
+   * - 32, 64, 227, 235, 270
      - ``interrupts``
      - redirect latency of 13 or 14 cycles through the decoders with an
        I-cache hit, on a restart at a 32-bit instruction that straddles the
        window end, or at the ``auipc`` of a call whose ``jalr`` does
-   * - 229
-     - all four
-     - the same after a mispredict, 14 cycles
-   * - 99, 119, 240
-     - all four
-     - writer checker, FTQ order broken, and one block never reaches rename
-   * - 68
-     - ``interrupts``
+   * - 229, 394, 534, 609
+     - every set, or ``wrong_path`` only (609)
+     - the same after a mispredict, 13 or 14 cycles
+   * - 99, 119, 240, 279, 294, 322, 455, 494, 503
+     - every set
+     - writer checker, FTQ order broken, and the block after one that ends
+       in a straddling 32-bit instruction never reaches rename
+   * - 68, 283, 287, 444, 458
+     - some sets of each
      - micro-op cache checker, two ways of a set match one block
 
 Corner cases and targets
