@@ -1360,8 +1360,8 @@ longest tasks, and the Verilator runs print these counts:
      - 12,651 walks, 3,164 responses that may not fill, 2,685 hits and
        9,146 misses checked
    * - ``clw_uopc_writer_order_sim``
-     - 632,458 micro-ops written, 33,839 hit blocks, 22,442 of them behind
-       a decoded block
+     - 606,994 micro-ops written, 34,566 hit blocks, 22,944 of them behind
+       a decoded block, 8,728 early redirects, 3,973 of them dropping hits
 
 Fill buffers and AXI IDs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1455,13 +1455,19 @@ cache or to the decoders at random. A hit is taken only while
 went to the decoders. Up to three decoded blocks are in flight. Their
 micro-ops reach the decoder lanes two cycles or more after the block was
 taken, up to eight a cycle across block ends, and stay until
-``uopq_dec_ready``. Blocks hold 1 to 16 micro-ops, and early redirects are
-left out. Each micro-op carries its place in the stream in ``pc`` and its
-block, end and source in ``imm``. The properties are:
+``uopq_dec_ready``. Blocks hold 1 to 16 micro-ops. An early redirect is
+raised on ``pd_rec_early_valid`` for the youngest decoded block still in
+flight, and ``rec_ifu_redirect`` with ``REDIRECT_EARLY`` and that block's
+FTQ index follows in the next cycle unless a kill comes first. Every hit
+taken after the redirecting block is then dropped, while that block's own
+micro-ops still arrive, and the FTQ restarts behind it with a decoded block.
+Each micro-op carries its place in the stream in ``pc`` and its block, end
+and source in ``imm``. The properties are:
 
 - the queue write lanes are packed from lane 0
-- every written micro-op is the next one of the stream, so no micro-op or
-  block is lost, repeated or written out of FTQ order
+- every written micro-op is the next one of the stream, skipping the hits
+  that an early redirect dropped, so no micro-op or block is lost, repeated
+  or written out of FTQ order
 - the lanes of one cycle come from one source
 - the fill lanes equal the write lanes in a cycle with decoder micro-ops
   and a ready queue, and are empty otherwise
@@ -1471,7 +1477,8 @@ writer's full micro-op width SymbiYosys builds a model of about 14,500 flops
 and 11,000 inputs, on which abc ``bmc3`` needed a minute to reach depth 5 and
 had not finished depth 6 after three more minutes, and abc ``pdr`` made no
 progress in five minutes. A copy of the wrapper that never sets ``wait_valid``
-makes the run fail at cycle 12, so the order check is not vacuous. The
+makes the run fail at cycle 12, and one that expects the dropped hits fails
+at cycle 61, so the order check is not vacuous. The
 missing proof is listed in the Known issues.
 
 Results

@@ -18,7 +18,8 @@ module clw_uopc_writer_order_formal
     input logic [COUNT_WIDTH-1:0] env_count,
     input logic [ LANE_WIDTH-1:0] env_dec_lanes,
     input logic                   env_queue_ready,
-    input logic                   env_kill
+    input logic                   env_kill,
+    input logic                   env_early
 );
 
   typedef logic [SEQ_WIDTH-1:0] seq_t;
@@ -47,10 +48,16 @@ module clw_uopc_writer_order_formal
   seq_t write_seq_q;  // next micro-op the queue must receive
   logic last_decoded_q;  // the block taken last went to the decoders
   clw_ftq_idx_t last_idx_q;
+  logic early_q;  // early redirect raised in the cycle before
+  clw_ftq_idx_t early_idx_q;
+  seq_t early_end_q;  // first micro-op after the redirecting block
+  logic restart_q;  // the next block goes to the decoders
+  logic skip_q;  // micro-ops from skip_from_q up to skip_to_q were dropped
+  seq_t skip_from_q;
+  seq_t skip_to_q;
 
   logic hit_q;
   clw_uopc_block_t hit_block_q;
-  clw_ftq_idx_t hit_fetch_idx_q;
 
   logic [DEC_BLOCKS-1:0] dec_valid_q;
   clw_ftq_idx_t [DEC_BLOCKS-1:0] dec_idx_q;
@@ -71,12 +78,17 @@ module clw_uopc_writer_order_formal
   logic [LANES-1:0] write_valid;
   clw_uop_t [LANES-1:0] write_uop;
 
+  logic early;
+  logic early_redirect;
+
   assign kill = active_q && env_kill;
+  assign early_redirect = early_q && !kill;
 
   always_comb begin
     redirect = '0;
-    redirect.valid = kill;
-    redirect.src = REDIRECT_MISPREDICT;
+    redirect.valid = kill || early_redirect;
+    redirect.src = kill ? REDIRECT_MISPREDICT : REDIRECT_EARLY;
+    redirect.ftq_idx = early_idx_q;
   end
 
   clw_uopc_writer u_writer (
@@ -84,10 +96,10 @@ module clw_uopc_writer_order_formal
       .rst_n             (rst_n),
       .rec_ifu_kill      (kill),
       .rec_ifu_redirect  (redirect),
-      .pd_rec_early_valid(1'b0),
+      .pd_rec_early_valid(early),
       .uopc_wr_valid     (hit_q),
       .uopc_wr_block     (hit_block_q),
-      .uopc_wr_fetch_idx (hit_fetch_idx_q),
+      .uopc_wr_fetch_idx (take_idx_q),
       .wr_uopc_ready     (wr_uopc_ready),
       .wr_uopc_fill_valid(fill_valid),
       .wr_uopc_fill_uop  (fill_uop),
@@ -103,7 +115,11 @@ module clw_uopc_writer_order_formal
   // The FTQ hands out one block a cycle outside a kill. A hit is taken only
   // with room in the staging buffer and reaches the writer in the next cycle.
   // A decoded block reaches the decoder lanes two cycles or more later, and
-  // the lanes hold their micro-ops until the writer takes them.
+  // the lanes hold their micro-ops until the writer takes them. An early
+  // redirect is raised for the youngest decoded block once none of its
+  // micro-ops waits before decode, and arrives in the next cycle unless a
+  // kill comes first. Blocks taken after it are dropped, and the FTQ then
+  // restarts behind it with a decoded block.
   count_t count;
   logic take;
   logic take_hit;
@@ -118,9 +134,19 @@ module clw_uopc_writer_order_formal
 
   assign count = env_count == '0 ? count_t'(1) :
       (32'(env_count) > MAX_UOPS ? count_t'(MAX_UOPS) : env_count);
-  assign take = active_q && env_take && !kill;
-  assign take_hit = take && env_hit && wr_uopc_ready;
-  assign take_decoded = take && !env_hit && !dec_valid_q[DEC_BLOCKS-1];
+  int youngest;
+
+  always_comb begin
+    youngest = -1;
+    for (int block = 0; block < DEC_BLOCKS; block++) begin
+      if (dec_valid_q[block]) youngest = block;
+    end
+  end
+
+  assign early = active_q && env_early && !kill && !early_q && !skip_q && youngest >= 0;
+  assign take = active_q && env_take && !kill && !early_redirect;
+  assign take_hit = take && env_hit && !restart_q && wr_uopc_ready;
+  assign take_decoded = take && (!env_hit || restart_q) && !dec_valid_q[DEC_BLOCKS-1] && !early;
   assign dec_load = !(|dec_lane_valid_q) || uopq_dec_ready;
 
   // Next decoder lanes, from the oldest decoded block on
@@ -161,9 +187,15 @@ module clw_uopc_writer_order_formal
       write_seq_q <= '0;
       last_decoded_q <= 1'b0;
       last_idx_q <= '0;
+      early_q <= 1'b0;
+      early_idx_q <= '0;
+      early_end_q <= '0;
+      restart_q <= 1'b0;
+      skip_q <= 1'b0;
+      skip_from_q <= '0;
+      skip_to_q <= '0;
       hit_q <= 1'b0;
       hit_block_q <= '0;
-      hit_fetch_idx_q <= '0;
       dec_valid_q <= '0;
       dec_idx_q <= '0;
       dec_seq_q <= '0;
@@ -180,6 +212,7 @@ module clw_uopc_writer_order_formal
         take_seq_q <= take_seq_q + seq_t'(count);
         last_decoded_q <= take_decoded;
         last_idx_q <= take_idx_q;
+        restart_q <= 1'b0;
       end
 
       // Micro-op cache u1
@@ -196,7 +229,6 @@ module clw_uopc_writer_order_formal
                 make_uop(take_seq_q + seq_t'(entry), take_idx_q, entry + 1 == 32'(count), 1'b0);
           end
         end
-        hit_fetch_idx_q <= next_idx(take_idx_q);
       end
 
       // Decoders
@@ -243,13 +275,33 @@ module clw_uopc_writer_order_formal
         dec_count_q <= counts;
       end
 
+      // Early redirect
+      early_q <= early;
+      if (early) begin
+        early_idx_q <= dec_idx_q[youngest];
+        early_end_q <= dec_seq_q[youngest] + seq_t'(dec_count_q[youngest]);
+      end
+      if (early_redirect) begin
+        take_idx_q <= next_idx(early_idx_q);
+        last_decoded_q <= 1'b0;
+        restart_q <= 1'b1;
+        hit_q <= 1'b0;
+        skip_q <= early_end_q != take_seq_q;
+        skip_from_q <= early_end_q;
+        skip_to_q <= take_seq_q;
+      end
+
       // Queue
-      if (write_fire) write_seq_q <= write_seq_q + write_count;
+      if (write_fire) write_seq_q <= write_seq_next;
+      if (write_fire && skip_q && skip_taken) skip_q <= 1'b0;
 
       // A kill drops every block in flight and starts a new path
       if (kill) begin
         hit_q <= 1'b0;
         last_decoded_q <= 1'b0;
+        early_q <= 1'b0;
+        restart_q <= 1'b0;
+        skip_q <= 1'b0;
         dec_valid_q <= '0;
         dec_sent_q <= '0;
         dec_lane_valid_q <= '0;
@@ -259,6 +311,29 @@ module clw_uopc_writer_order_formal
   end
 
   // PROPERTIES
+  // The stream jumps over the micro-ops of blocks dropped by an early redirect
+  seq_t [LANES-1:0] expected_seq;
+  seq_t write_seq_next;
+  logic skip_taken;
+
+  always_comb begin
+    seq_t seq;
+    seq = write_seq_q;
+    skip_taken = 1'b0;
+    expected_seq = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (write_valid[lane]) begin
+        if (skip_q && !skip_taken && seq == skip_from_q) begin
+          seq = skip_to_q;
+          skip_taken = 1'b1;
+        end
+        expected_seq[lane] = seq;
+        seq = seq + 1'b1;
+      end
+    end
+    write_seq_next = seq;
+  end
+
   logic [LANES-1:0] lane_expected;
   logic [LANES-1:0] lane_mixed;
   logic [LANES-1:0] fill_expected;
@@ -266,11 +341,7 @@ module clw_uopc_writer_order_formal
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_expected[lane] = !write_valid[lane] || write_uop[lane] == make_uop(
-        write_seq_q + seq_t'(lane),
-        write_uop[lane].ftq_idx,
-        write_uop[lane].eob,
-        write_uop[lane].imm[7]
-      );
+          expected_seq[lane], write_uop[lane].ftq_idx, write_uop[lane].eob, write_uop[lane].imm[7]);
       lane_mixed[lane] = write_valid[lane] && write_uop[lane].imm[7] != write_uop[0].imm[7];
       fill_expected[lane] = fill_valid[lane] == (write_valid[lane] && env_queue_ready
           && write_uop[0].imm[7]) && (!fill_valid[lane] || fill_uop[lane] == write_uop[lane]);
@@ -287,7 +358,9 @@ module clw_uopc_writer_order_formal
   write_order :
   assert property (@(posedge clk) disable iff (!active_q || kill) &lane_expected)
   else
-    $error("queue write lanes %b are not micro-ops %0d on, in FTQ order", write_valid, write_seq_q);
+    $error(
+        "queue write lanes %b are not micro-ops %0d on, in FTQ order", write_valid, expected_seq[0]
+    );
 
   write_one_source :
   assert property (@(posedge clk) disable iff (!active_q || kill) !(|lane_mixed))
@@ -312,6 +385,7 @@ module clw_uopc_writer_order_sim;
   logic [3:0] env_dec_lanes;
   logic env_queue_ready;
   logic env_kill;
+  logic env_early;
 
   clw_uopc_writer_order_formal u_proof (
       .clk            (clk),
@@ -321,7 +395,8 @@ module clw_uopc_writer_order_sim;
       .env_count      (env_count),
       .env_dec_lanes  (env_dec_lanes),
       .env_queue_ready(env_queue_ready),
-      .env_kill       (env_kill)
+      .env_kill       (env_kill),
+      .env_early      (env_early)
   );
 
   always #5 clk = ~clk;
@@ -334,18 +409,23 @@ module clw_uopc_writer_order_sim;
     env_dec_lanes   <= 4'($urandom_range(0, 8));
     env_queue_ready <= $urandom_range(0, 3) != 0;
     env_kill        <= $urandom_range(0, 99) == 0;
+    env_early       <= $urandom_range(0, 15) == 0;
   end
 
   // Events counted, so that a run that reaches none of them shows it
   int written = 0;
   int hit_blocks = 0;
   int waits = 0;
+  int early_redirects = 0;
+  int dropped = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_proof.active_q && !env_kill) begin
       written <= written + (u_proof.write_fire ? int'(u_proof.write_count) : 0);
       hit_blocks <= hit_blocks + int'(u_proof.hit_q);
       waits <= waits + int'(u_proof.hit_q && u_proof.hit_block_q.wait_valid);
+      early_redirects <= early_redirects + int'(u_proof.early_redirect);
+      dropped <= dropped + int'(u_proof.early_redirect && u_proof.early_end_q != u_proof.take_seq_q);
     end
   end
 
@@ -355,14 +435,14 @@ module clw_uopc_writer_order_sim;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (CYCLES) @(negedge clk);
-    if (written == 0 || hit_blocks == 0 || waits == 0) begin
+    if (written == 0 || hit_blocks == 0 || waits == 0 || dropped == 0) begin
       $display(
-          "FAIL clw_uopc_writer_order_sim: %0d micro-ops written, %0d hit blocks, %0d behind a decoded block",
-          written, hit_blocks, waits);
+          "FAIL clw_uopc_writer_order_sim: %0d micro-ops written, %0d hit blocks, %0d behind a decoded block, %0d early redirects, %0d dropping hits",
+          written, hit_blocks, waits, early_redirects, dropped);
     end else begin
       $display(
-          "PASS clw_uopc_writer_order_sim: %0d cycles, %0d micro-ops written, %0d hit blocks, %0d behind a decoded block",
-          CYCLES, written, hit_blocks, waits);
+          "PASS clw_uopc_writer_order_sim: %0d cycles, %0d micro-ops written, %0d hit blocks, %0d behind a decoded block, %0d early redirects, %0d dropping hits",
+          CYCLES, written, hit_blocks, waits, early_redirects, dropped);
     end
     $finish;
   end
