@@ -287,8 +287,8 @@ summary. A run that writes no data fails the target. ``COVERAGE_LIST=FILE``
 runs another list in the same format.
 
 The target fails when the lines or the branches hit are below 90% of their
-points. It is not part of CI while the figures stay below that threshold
-(see the Known issues). Unit testbenches are not merged in yet. Their
+points. It is not part of CI, because its second harness build and runs take
+longer than CI allows (see the Known issues). Unit testbenches are not merged in yet. Their
 fragments take ``$(VERILATOR_FLAGS)`` and ``$(SIM_FLAGS)`` from the command
 line, which is enough for a coverage build, but ``test_bp`` runs its three
 benches with one ``$(SIM_FLAGS)``, so their data files would overwrite each

@@ -120,10 +120,17 @@ when they fail, and they do not fail the target. Every other failure does.
      - blocks in flight that share an indirect entry all update from the
        counter and target read at their prediction, so some steps are lost
        where the model would take each one
-   * - coverage in CI and ``make pnr``
+   * - ``make pnr``
      - not built
-     - ``make pnr`` does not exist yet. Coverage stays outside CI until
-       ``make coverage`` reaches 90% of lines and of branches
+     - the target does not exist yet
+   * - coverage in CI
+     - not built
+     - ``make coverage`` meets the threshold (99.5% of lines and 97.6% of
+       branches, Verification, Results, Coverage), but it builds a second,
+       instrumented harness (67 minutes with ``JOBS=2`` on a loaded machine)
+       and runs the top-level list again (17 minutes), which would take CI
+       far past half an hour. The test plan's cover points are named in the
+       run list, and no tool counts them
    * - proof of the queue writer order
      - not built
      - SymbiYosys does not finish on ``clw_uopc_writer`` at its full

@@ -1603,6 +1603,55 @@ the runs require as a floor, were 370 (``uopc_straddle``, floor 90), 1,158
 (``uopc_loop_exit``, 64), 180 (``uopc_smc``, 48), 98 (``uopc_smc_fast``,
 48) and 468 (``uopc_satp``, 16).
 
+Coverage
+~~~~~~~~
+
+We ran ``make coverage JOBS=2`` once on an 8-core machine at a load of about
+20, over the 129 runs of the top-level list that build the design (the list
+before the seven runs of generated programs joined it). The instrumented
+harness took 67 minutes to build and the runs 17 minutes. Two runs failed
+their own checks (``sort_uopc_hit_rate`` and ``uop3k_uopc_hit_rate``, both
+known failing tests), and their counters are included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - figure
+     - hit
+     - points
+     - result
+   * - lines
+     - 3,513
+     - 3,529
+     - 99.5%
+   * - branches
+     - 1,825
+     - 1,869
+     - 97.6%
+
+Both clear the 90% threshold. That run printed 99.0% and 85.8%, because it
+started before the exclusions existed, and the figures above come from
+``scripts/coverage_summary`` run again on its merged data with
+``dv/coverage/exclusions.txt``. The exclusions take out 21 lines and 257
+branches, all of them in the macro sizing functions of ``clw_ram_1p`` and
+``clw_ram_1r1w``. The points
+still missed are mostly these:
+
+- ``clw_icache``: the extra access for a straddle whose next window is not
+  the next block, when it must wait for its own f0 cycle, and the next
+  window's first halfword taken from a fill buffer part or a fill buffer in
+  the return queue
+- ``clw_loop``: a free way found after the first way of a set, and the age
+  decrement of every way
+- ``clw_predecode``: the ``jalr`` kind table, a function that Verilator does
+  not count, and a straddle at a page end whose next page has no fault
+- ``clw_rvc_expand``: ``c.ebreak``, which no program runs
+- ``clw_tage_update``: the default arm of the update state machine
+- single branches in ``clw_ftq``, ``clw_sc``, ``clw_tage_base``,
+  ``clw_decoder``, ``clw_ras``, ``clw_recover`` and ``clw_uopc``, most of
+  them in functions that end in ``return``
+
 Open points
 -----------
 

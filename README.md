@@ -136,8 +136,9 @@ every run's figures). Targets are those of the requirements.
 
 The hit-rate target is missed on `uop3k`, whose first pass runs with a cold
 BTB and whose busiest sets hold more lines than a set has ways. `make coverage`
-reached 96.8% of RTL lines and 87.9% of branches over the top-level list. The
-90% threshold is printed but not yet enforced.
+reached 99.5% of RTL lines and 97.6% of branches over the top-level list,
+against a threshold of 90% for both, with the RAM wrappers' sizing functions
+excluded because they run only at elaboration.
 
 ### Synthesis
 
