@@ -1283,14 +1283,15 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys task in ``dv/formal/<unit>/`` and CI
-runs it beside lint and elab. Each task proves one unit at a reduced size
-inside a wrapper module. The wrapper drives the unit's ports from free
+runs it beside lint and elab. Each task proves one unit inside a wrapper
+module, at a reduced size where the unit has size parameters. The wrapper drives the unit's ports from free
 inputs, shapes them so that every value it passes is legal (an R beat only
 for an outstanding ID, a hit only when the staging buffer has room), and
 keeps the model state the properties need. The properties read only ports.
 
-Every property is written twice in the wrapper: as an immediate assertion
-under ``FORMAL`` for SymbiYosys, and as a concurrent assertion for Verilator.
+Every property of a task is written twice in its wrapper: as an immediate
+assertion under ``FORMAL`` for SymbiYosys, and as a concurrent assertion for
+Verilator.
 A wrapper that also holds a module named ``*_sim`` is built by Verilator with
 the project flags and runs 200,000 cycles of random input with its
 concurrent assertions on. That run counts the events its properties are
@@ -1341,9 +1342,12 @@ its depth.
      - no failure to depth 24
 
 One ``make -j4 formal JOBS=2`` run on an 8-core machine at a load of about
-20 took 3 min 55 s of wall time and 3 min 21 s of processor time.
-``clw_uopq_conservation`` (208 s) and ``clw_ras_repair`` (131 s) are the
-longest tasks, and the Verilator runs print these counts:
+20 took 3 min 55 s of wall time and 3 min 21 s of processor time, most of
+it in the four Verilator builds. A second run beside ``make coverage`` took
+5 min 32 s. The proofs themselves took 125 s of processor time in that run,
+55 s of it in ``clw_uopq_conservation`` and 38 s in ``clw_ras_repair``. We
+have not timed the stage on an idle machine. The Verilator runs print these
+counts:
 
 .. list-table::
    :header-rows: 1
