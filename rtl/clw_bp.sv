@@ -91,6 +91,8 @@ module clw_bp
   clw_pc_t sequential_s2;
   logic [BTB_SLOTS-1:0] slot_seen_s2;
   logic [BTB_SLOTS-1:0] slot_taken_s2;
+  clw_pc_t [BTB_SLOTS-1:0] slot_target_s2;
+  logic [BTB_SLOTS-1:0] slot_differs_s2;  // taking this slot would override s0
   logic taken_index_s2;
   logic taken_s2;
   clw_offset_t end_s2;
@@ -355,10 +357,27 @@ module clw_bp
     end
   end
 
+  // Each slot's target and its override compare are formed before the
+  // directions are known, so the directions only pick one precomputed bit.
   always_comb begin
     for (int s = 0; s < BTB_SLOTS; s++) begin
       slot_seen_s2[s] = s2_btb_hit_q && s2_slots_q[s].valid &&
           (s2_slots_q[s].offset >= {1'b0, s2_q.pc[4:1]});
+      if ((s2_slots_q[s].kind == CTI_RET) || (s2_slots_q[s].kind == CTI_RET_CALL)) begin
+        slot_target_s2[s] = ras_bp_top;
+      end else if (((s2_slots_q[s].kind == CTI_IND) || (s2_slots_q[s].kind == CTI_IND_CALL)) &&
+                   ittage_bp_hit_s2) begin
+        slot_target_s2[s] = ittage_bp_target_s2;
+      end else begin
+        slot_target_s2[s] = s2_slots_q[s].target;
+      end
+      slot_differs_s2[s] = !s2_q.assumed_taken || (s2_slots_q[s].offset != s2_q.assumed_end) ||
+          (slot_target_s2[s] != s2_q.assumed_target);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < BTB_SLOTS; s++) begin
       slot_taken_s2[s] = slot_seen_s2[s] && ((s2_slots_q[s].kind != CTI_COND) || direction_s2[s]);
     end
     taken_index_s2 = !(slot_taken_s2[0] &&
@@ -366,19 +385,14 @@ module clw_bp
     taken_s2 = |slot_taken_s2;
     end_s2 = taken_s2 ? s2_slots_q[taken_index_s2].offset : LAST_OFFSET;
     kind_s2 = taken_s2 ? s2_slots_q[taken_index_s2].kind : CTI_NONE;
-    if (!taken_s2) target_s2 = sequential_s2;
-    else if ((kind_s2 == CTI_RET) || (kind_s2 == CTI_RET_CALL)) target_s2 = ras_bp_top;
-    else if (((kind_s2 == CTI_IND) || (kind_s2 == CTI_IND_CALL)) && ittage_bp_hit_s2) begin
-      target_s2 = ittage_bp_target_s2;
-    end else target_s2 = s2_slots_q[taken_index_s2].target;
+    target_s2 = taken_s2 ? slot_target_s2[taken_index_s2] : sequential_s2;
   end
 
   assign branch_s2 = end_s2[4] ? sequential_s2[16:1] : {s2_q.pc[16:5], end_s2[3:0]};
   assign return_pc_s2 = window_s2 + XLEN'({end_s2 + 5'd1, 1'b0});
 
   // OVERRIDE
-  assign override_s2 = live_s2 && ((taken_s2 != s2_q.assumed_taken) ||
-      (taken_s2 && ((end_s2 != s2_q.assumed_end) || (target_s2 != s2_q.assumed_target))));
+  assign override_s2 = live_s2 && (taken_s2 ? slot_differs_s2[taken_index_s2] : s2_q.assumed_taken);
   assign perf_override = override_s2;
 
   // FINAL PREDICTION

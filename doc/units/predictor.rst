@@ -130,6 +130,12 @@ The s2 block overrides when its direction differs from the s0 assumption,
 or when both are taken and the end offset or the target differs. A micro-BTB
 miss assumes a not-taken block that ends at position 15.
 
+Each slot's target (BTB, indirect or RAS) and its compare with the s0
+assumption are formed before the directions are known. The TAGE provider,
+the corrector and the loop predictor then only pick the first taken slot and
+its precomputed override bit, so the 64-bit compare is off the s2 direction
+path.
+
 ``bp_ftq_pred_s2.slots`` carries the BTB slots as read, with ``taken`` set
 for seen slots predicted taken. ``bp_ras_op_s2`` is valid with every s2 block
 and pushes ``window + 2 * (end + 1)``. ``bp_ftq_pred_s2.meta`` holds one
