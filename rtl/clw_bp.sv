@@ -63,7 +63,7 @@ module clw_bp
   logic [PATH_WIDTH-1:0] npc_bp_branch_s0;
   clw_hist_ckpt_t ghist_bp_ckpt_s0;
   logic [2*TAGE_TABLES-1:0] ghist_bp_drop_s0;
-  logic [GHIST_MAX_LENGTH-1:0] ghist_bp_window_s0;
+  logic [GHIST_BUFFER_BITS-1:0] ghist_bp_buffer;
 
   logic restart;
   logic force_update;
@@ -193,7 +193,7 @@ module clw_bp
       .ftq_bp_commit             (ftq_bp_commit),
       .ghist_bp_ckpt_s0          (ghist_bp_ckpt_s0),
       .ghist_bp_drop_s0          (ghist_bp_drop_s0),
-      .ghist_bp_window_s0        (ghist_bp_window_s0)
+      .ghist_bp_buffer           (ghist_bp_buffer)
   );
 
   // TABLES
@@ -435,7 +435,13 @@ module clw_bp
   end
 
   assign bp_obs_start_pc_s0 = npc_bp_pc_s0;
-  assign bp_obs_ghist_s0 = ghist_bp_window_s0;
+  // The newest history bits are read here rather than in clw_ghist, so that
+  // a synthesis of clw_ghist alone does not build 640 reads of the buffer.
+  always_comb begin
+    for (int k = 0; k < GHIST_MAX_LENGTH; k++) begin
+      bp_obs_ghist_s0[k] = ghist_bp_buffer[ghist_bp_ckpt_s0.ptr-GHIST_PTR_WIDTH'(k)];
+    end
+  end
   assign bp_obs_path_s0 = ghist_bp_ckpt_s0.path;
 
 endmodule

@@ -25,9 +25,9 @@ module clw_ghist
     // COMMITTED COPY
     input clw_bp_commit_t ftq_bp_commit,
 
-    output clw_hist_ckpt_t                        ghist_bp_ckpt_s0,
-    output logic           [   2*TAGE_TABLES-1:0] ghist_bp_drop_s0,
-    output logic           [GHIST_MAX_LENGTH-1:0] ghist_bp_window_s0
+    output clw_hist_ckpt_t                         ghist_bp_ckpt_s0,
+    output logic           [    2*TAGE_TABLES-1:0] ghist_bp_drop_s0,
+    output logic           [GHIST_BUFFER_BITS-1:0] ghist_bp_buffer    // observation only
 );
 
   localparam int unsigned HIST_LENGTH[TAGE_TABLES] = '{5, 9, 15, 25, 43, 74, 127, 218, 373, 640};
@@ -187,11 +187,6 @@ module clw_ghist
   // OUTPUTS
   assign ghist_bp_ckpt_s0 = spec_q;
   assign ghist_bp_drop_s0 = front_drop;
-
-  always_comb begin
-    for (int k = 0; k < GHIST_MAX_LENGTH; k++) begin
-      ghist_bp_window_s0[k] = buffer_q[spec_q.ptr-ptr_t'(k)];
-    end
-  end
+  assign ghist_bp_buffer  = buffer_q;
 
 endmodule
