@@ -131,12 +131,12 @@ when they fail, and they do not fail the target. Every other failure does.
        and runs the top-level list again (17 minutes), which would take CI
        far past half an hour. The test plan's cover points are named in the
        run list, and no tool counts them
-   * - proof of the queue writer order
+   * - proofs of the queue writer and the instruction buffer
      - not built
-     - SymbiYosys does not finish on ``clw_uopc_writer`` at its full
-       micro-op width (Verification, Formal proofs), so its order, packing
-       and fill properties run only as concurrent assertions in Verilator
-       under ``make formal``
+     - SymbiYosys does not finish on ``clw_uopc_writer`` or
+       ``clw_decode_buffer`` at their full record widths (Verification,
+       Formal proofs), so their order and conservation properties run only
+       as concurrent assertions in Verilator under ``make formal``
    * - bounded proofs
      - weakness
      - ``clw_icache_fill_data`` holds to depth 12 and ``clw_itlb_walk`` to

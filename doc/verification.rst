@@ -1360,6 +1360,9 @@ counts:
        done buffer, 4,900 reads with an error
    * - ``clw_icache_prefetch_alloc_sim``
      - 15,903 allocations, 304 reuses of a done buffer
+   * - ``clw_decode_buffer_order_sim``
+     - 632,822 records written, 119,823 cycles without room for 16 more,
+       3,033 clears of a buffer that held records
    * - ``clw_itlb_walk_sim``
      - 12,651 walks, 3,164 responses that may not fill, 2,685 hits and
        9,146 misses checked
@@ -1484,6 +1487,24 @@ progress in five minutes. A copy of the wrapper that never sets ``wait_valid``
 makes the run fail at cycle 12, and one that expects the dropped hits fails
 at cycle 61, so the order check is not vacuous. The
 missing proof is listed in the Known issues.
+
+Instruction buffer order
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/decode/clw_decode_buffer_order_formal.sv`` plays predecode and
+the run selection around ``clw_decode_buffer``. Predecode writes 0 to 16
+records in a cycle while 16 more fit, the selection takes 0 to 6 of those
+held from the head, and a clear comes in a cycle of its own. Every field of
+a record follows from its place in the stream. The properties are:
+
+- ``buf_count`` equals the records written and not yet taken or cleared
+- every head slot below that count holds the next record of the stream in
+  ``buf_head_inst``, and its hint, ``eob`` and ``exc_valid`` in
+  ``buf_head_select``
+
+These too run only as concurrent assertions in Verilator, because
+SymbiYosys meets the same limit as on the writer: the 32 full records give a
+model of about 6,300 flops, and abc ``bmc3`` needed 55 s for depth 5.
 
 Results
 -------
