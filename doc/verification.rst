@@ -1342,12 +1342,11 @@ its depth.
      - no failure to depth 24
 
 One ``make -j4 formal JOBS=2`` run on an 8-core machine at a load of about
-20 took 3 min 55 s of wall time and 3 min 21 s of processor time, most of
-it in the four Verilator builds. A second run beside ``make coverage`` took
-5 min 32 s. The proofs themselves took 125 s of processor time in that run,
-55 s of it in ``clw_uopq_conservation`` and 38 s in ``clw_ras_repair``. We
-have not timed the stage on an idle machine. The Verilator runs print these
-counts:
+20 took 4 min 2 s of wall time and 4 min 14 s of processor time, most of it
+in the five Verilator builds. The proofs themselves took 121 s of processor
+time, 49 s of it in ``clw_uopq_conservation`` and 34 s in
+``clw_ras_repair``. We have not timed the stage on an idle machine. The
+Verilator runs print these counts:
 
 .. list-table::
    :header-rows: 1
