@@ -375,11 +375,14 @@ module clw_icache
   assign new_need_next = ftq_fetch_block.end_offset == NEXT_WINDOW_OFFSET;
   assign new_separate = new_need_next && ftq_fetch_block.start_pc[5];
 
+  // The access fields select on the pending state alone, not on the go
+  // signals. Kill, flush and decode stop then reach only the array enables,
+  // not the array addresses, and with f0_go low the fields are never used.
   always_comb begin
-    if (extra_go) begin
+    if (extra_pending_q) begin
       f0_entry   = extra_entry_q;
       f0_is_next = 1'b1;
-    end else if (replay_go) begin
+    end else if (replay_found) begin
       f0_entry   = replay_entry;
       f0_is_next = replay_is_next;
     end else begin
@@ -387,7 +390,7 @@ module clw_icache
       f0_is_next = 1'b0;
     end
 
-    if (new_go) begin
+    if (!extra_pending_q && !replay_found) begin
       f0_start_pc = ftq_fetch_block.start_pc;
       f0_need_next = new_need_next;
       f0_vaddr = ftq_fetch_block.start_pc;
