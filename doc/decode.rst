@@ -950,15 +950,14 @@ Notes on timing:
 - The micro-op lanes are registered and load only when the queue is ready.
   ``uopq_dec_ready`` reaches the head pointer through the selection, which
   runs only when the decoder stage can take a new run.
-- Each unit was synthesized alone with the flow that ``make synth`` runs
-  (``DESIGN_NAME`` set to the unit, the unit's sources, a clock of 2.6 ns
-  and 520 ps of input and output delay on every port) and timed with
-  ``syn/timing.tcl``. This is not a make target. ``clw_decode`` met the
-  clock with 990 ps of slack (114,214 cells), its worst path running from
-  ``uopq_dec_ready`` through the selection into the buffer count.
-  ``clw_predecode`` met it with 552 ps (43,205 cells), its worst path
-  running from the fetch register through the scan and compaction to the
-  records. The buffer's write rotation follows the records in decode.
+- ``make synth UNIT=clw_decode`` meets the clock with 980.5 ps of slack
+  (114,214 cells), its worst path running from ``uopq_dec_ready`` through
+  the selection into the buffer count. ``make synth UNIT=clw_predecode``
+  meets it with 503.3 ps (44,538 cells), its worst path running from the
+  fetch register through the scan and compaction to the records. The
+  buffer's write rotation follows the records in decode, and the two
+  together leave 717.1 ps (Build and test flow, Paths through several
+  units).
 
 Verification
 ------------

@@ -111,6 +111,142 @@ so a run is best started in the background.
 
 Inputs other than the clock are driven by a ``BUFx2`` cell.
 
+Unit figures
+~~~~~~~~~~~~
+
+Each row is the summary of ``make synth UNIT=`` with the unit's name, run on
+the RTL of the commit that last changed the row. Slack is the worst setup
+slack against the 2,600 ps clock under ``syn/unit.sdc``. A unit that holds
+others is measured whole, so ``clw_icache`` includes the fill and prefetch
+buffers and ``clw_decode`` includes the instruction buffer and the six
+decoders. The RAM wrappers are measured at their default shape of 64 by 32
+bits, which is held in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 9 51
+
+   * - unit
+     - cells
+     - area (µm²)
+     - slack (ps)
+     - worst path
+   * - ``clw_ftq``
+     - 116,237
+     - 17,016
+     - 726.6
+     - ``bp_ftq_pred_s2`` index through the stale-record check to the
+       allocation pointer
+   * - ``clw_recover``
+     - 1,961
+     - 203
+     - 959.1
+     - ``ftq_rec_commit_idx`` through the age compare of the two resolutions to
+       ``rec_ftq_ckpt_idx``
+   * - ``clw_itlb``
+     - 32,842
+     - 4,995
+     - 1,212.4
+     - ``csr_satp`` through the 48 entry compares to the probe PPN register
+   * - ``clw_icache``
+     - 294,005
+     - 63,082
+     - 472.7
+     - ``itlb_icache_busy`` through the replay pick to ``icache_itlb_vaddr_f0``
+   * - ``clw_icache_fill``
+     - 11,764
+     - 1,982
+     - 1,706.7
+     - ``axi_rid`` to the line data of the fill buffers
+   * - ``clw_predecode``
+     - 44,538
+     - 4,876
+     - 503.3
+     - fetch register through the start scan and compaction to ``pd_dec_inst``
+   * - ``clw_decode``
+     - 114,214
+     - 13,471
+     - 980.5
+     - ``uopq_dec_ready`` through the run selection to the buffer count
+   * - ``clw_rvc_expand``
+     - 262
+     - 25
+     - 1,291.7
+     - ``rvc_inst`` to ``rvc_expanded``
+   * - ``clw_uopq``
+     - 154,850
+     - 20,592
+     - 1,395.3
+     - read pointer through the lane rotation to ``rename_uop``
+
+Hold slack before clock tree synthesis is positive in every unit above but
+``clw_ftq``, where ``bp_ftq_alloc_s0`` reaches the write data of the
+checkpoint macro with the 40 ps minimum input delay against its 50 ps hold
+time (-2.8 ps). In the design that net starts at a flop in ``clw_bp``. It is
+left to the hold repair of ``make pnr``, which has not been run.
+
+Paths through several units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit alone sees 520 ps on each port. It does not check a path that runs
+through two or three units, and it gives the back-end inputs 260 ps less
+than ``syn/constraints.sdc``. Until the whole-design run reports, we add up
+such paths from the unit netlists. OpenSTA's ``report_checks -from`` and
+``-to`` on the netlist in ``build/synth_<unit>/`` give the arrival at the
+unit's output and the slack from its input, and the arrival at the next
+unit's input replaces the 520 ps of the constraint. Every unit counts its
+own ``BUFx2`` input driver, so a sum is pessimistic by about one buffer per
+crossing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - path
+     - slack (ps)
+   * - f0 of a new block: FTQ fetch pointer, ``ftq_fetch_block``, I-cache f0
+       select, ITLB compare and permission checks into the f1 register
+     - 823.3
+   * - f0 of a replay: ITLB walk state, ``itlb_icache_busy``, I-cache replay
+       pick, ITLB compare into the f1 register
+     - 518.6
+   * - f1: ITLB PPN register, I-cache tag compare and hit select,
+       ``icache_pd_block`` into the predecode input register
+     - 1,243.5
+   * - predecode records: fetch register, ``pd_dec_inst``, decode buffer write
+       rotation into the buffer entries
+     - 717.1
+   * - mispredict: ``resolve``, recovery arbitration, ``rec_ftq_drop_idx`` into
+       the FTQ allocation pointer
+     - 780.5
+   * - kill: ``resolve``, ``rec_ifu_kill`` into the I-cache registers
+     - 871.8
+   * - flush after retirements: ``retire``, last retired micro-op,
+       ``ftq_rec_flush_idx``, recovery, ``rec_ftq_ckpt_idx`` into the FTQ
+       checkpoint index
+     - 770.0
+   * - flush cut: ``retire`` into the end target of an FTQ entry
+     - 582.8
+   * - fence.i: ``flush`` into the I-cache array address
+     - 743.0
+   * - restart: FTQ checkpoint index register, ``ftq_rec_end_offset``, recovery
+       restart PC, ``rec_ifu_redirect`` into the I-cache registers
+     - 710.0
+
+Back-end inputs (``resolve``, ``retire``, ``flush``) are taken at the
+780 ps of ``syn/constraints.sdc``. The kill path had 314 ps before the
+I-cache selected its f0 access fields on its pending state instead of on the
+go signals. Kill and decode stop now reach only the array enables, and the
+cycle behaviour is unchanged.
+
+Some fetch outputs end in units measured elsewhere and arrive later than the
+520 ps that those units assume: ``ftq_fetch_block`` at 748 ps,
+``pd_uopc_*`` at 853 ps, ``rec_ifu_redirect`` and ``rec_bp_restart`` at up
+to 1,127 ps and ``icache_uopc_evict_*`` at 1,220 ps. The receiving unit needs
+at least the difference as slack from those ports. In the other direction,
+``clw_decode`` has 980.5 ps of slack from ``uopq_dec_ready``, which comes from
+the micro-op cache writer, so the writer can deliver it as late as 1,500 ps.
+
 File lists
 ----------
 
