@@ -151,12 +151,15 @@ when they fail, and they do not fail the target. Every other failure does.
        infers them) are over 4,096 bits without a RAM wrapper. A run on the
        design before the micro-op cache landed (431,586 gates into ABC) had
        not finished technology mapping after more than two hours on a loaded
-       machine. The flow's synthesis of ``clw_decode`` and ``clw_predecode``
-       alone, with 520 ps on every port, met 2.6 ns with 990 ps and 552 ps
-       of slack. f0 (FTQ read, ITLB compare and permission checks), the
-       paths from the resolution and retirement ports into FTQ state and the
-       history reads are the long paths found by reading, and none of them
-       is measured
+       machine. Every fetch unit meets 2.6 ns alone under ``make synth
+       UNIT=``, the closest being ``clw_icache`` with 472.7 ps. f0 (FTQ
+       read, ITLB compare and permission checks) and the paths from the
+       resolution and retirement ports into FTQ state and recovery meet it
+       with at least 518.6 ps when added up from the unit netlists (Build
+       and test flow, Paths through several units), which is an estimate
+       and not a timed path. ``clw_ftq`` alone has -2.8 ps of hold slack
+       into its checkpoint macro, left to the hold repair of ``make pnr``.
+       The history reads are long paths found by reading
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
