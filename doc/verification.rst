@@ -1477,6 +1477,9 @@ and source in ``imm``. The properties are:
 - the lanes of one cycle come from one source
 - the fill lanes equal the write lanes in a cycle with decoder micro-ops
   and a ready queue, and are empty otherwise
+- the queue is written at least once in every 48 cycles while a block taken
+  from the FTQ is not yet written. The random lanes and queue readiness
+  leave gaps, and the longest seen with seed 1 is 10 cycles
 
 These properties run only as concurrent assertions in Verilator. At the
 writer's full micro-op width SymbiYosys builds a model of about 14,500 flops

@@ -55,6 +55,7 @@ module clw_uopc_writer_order_formal
   logic skip_q;  // micro-ops from skip_from_q up to skip_to_q were dropped
   seq_t skip_from_q;
   seq_t skip_to_q;
+  logic [5:0] stall_q;  // cycles without a write while micro-ops are due
 
   logic hit_q;
   clw_uopc_block_t hit_block_q;
@@ -194,6 +195,7 @@ module clw_uopc_writer_order_formal
       skip_q <= 1'b0;
       skip_from_q <= '0;
       skip_to_q <= '0;
+      stall_q <= '0;
       hit_q <= 1'b0;
       hit_block_q <= '0;
       dec_valid_q <= '0;
@@ -294,6 +296,7 @@ module clw_uopc_writer_order_formal
       // Queue
       if (write_fire) write_seq_q <= write_seq_next;
       if (write_fire && skip_q && skip_taken) skip_q <= 1'b0;
+      stall_q <= (due && !write_fire && !kill && stall_q != '1) ? stall_q + 1'b1 : '0;
 
       // A kill drops every block in flight and starts a new path
       if (kill) begin
@@ -311,6 +314,14 @@ module clw_uopc_writer_order_formal
   end
 
   // PROPERTIES
+  // Micro-ops are due when some block taken from the FTQ is not yet written.
+  // Random lanes and queue readiness leave gaps, so the bound is generous.
+  localparam int unsigned STALL_LIMIT = 48;
+
+  logic due;
+
+  assign due = ((skip_q && write_seq_q == skip_from_q) ? skip_to_q : write_seq_q) != take_seq_q;
+
   // The stream jumps over the micro-ops of blocks dropped by an early redirect
   seq_t [LANES-1:0] expected_seq;
   seq_t write_seq_next;
@@ -369,6 +380,10 @@ module clw_uopc_writer_order_formal
   fill_decoded :
   assert property (@(posedge clk) disable iff (!active_q || kill) &fill_expected)
   else $error("fill lanes are not the decoded micro-ops written this cycle");
+
+  write_progress :
+  assert property (@(posedge clk) disable iff (!active_q) 32'(stall_q) < STALL_LIMIT)
+  else $error("no queue write for %0d cycles while micro-op %0d is due", stall_q, write_seq_q);
 
 endmodule
 
