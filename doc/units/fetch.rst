@@ -388,7 +388,10 @@ The lookup result follows the Exceptions table of the Interface notes.
 Only one walk is in progress at a time. A lookup that misses while no walk
 is in progress starts one and pulses ``perf_itlb_miss``. The request is held
 until ``ptw_req_ready``. The response fills an entry only if no sfence.vma or
-satp write was seen from the request up to and including the response cycle.
+satp write was seen from the f0 cycle of the missing lookup up to and
+including the response cycle. That window begins one cycle before
+``ptw_req_valid`` first rises, because the lookup that misses already
+samples the flush.
 A response with a page fault or access fault fills nothing. Its cause is
 kept in a one-entry fault record that the replaying access hits, and the
 record is cleared by any redirect or flush.
