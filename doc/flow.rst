@@ -158,6 +158,12 @@ bits, which is held in flops.
      - 1,982
      - 1,706.7
      - ``axi_rid`` to the line data of the fill buffers
+   * - ``clw_icache_prefetch``
+     - 107,502
+     - 14,376
+     - 1,038.8
+     - ``itlb_icache_probe_ppn_p1`` through the tag copy compare to
+       ``prefetch_icache_alloc``
    * - ``clw_predecode``
      - 44,538
      - 4,876
@@ -168,6 +174,11 @@ bits, which is held in flops.
      - 13,471
      - 980.5
      - ``uopq_dec_ready`` through the run selection to the buffer count
+   * - ``clw_decoder``
+     - 1,758
+     - 165
+     - 725.4
+     - ``dec_inst`` to ``dec_uop``
    * - ``clw_rvc_expand``
      - 262
      - 25
