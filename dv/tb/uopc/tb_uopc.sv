@@ -77,15 +77,18 @@ module tb_uopc;
   );
 
   // CODE MODEL
-  // Instruction boundaries and kinds are fixed per window. The content of an
-  // instruction changes with the global version (fence.i, sfence.vma, satp)
-  // and with the versions of the I-cache sets its halfwords sit in, which an
-  // eviction bumps, so a micro-op delivered from invalidated bytes differs.
+  // Length, kind and cracking are fixed per halfword, so the instruction
+  // boundaries of a window follow from the halfword where decoding starts,
+  // and whether a window ends across its last halfword depends on the path
+  // into it. The content of an instruction changes with the global version
+  // (fence.i, sfence.vma, satp) and with the versions of the I-cache sets its
+  // halfwords sit in, which an eviction bumps, so a micro-op delivered from
+  // invalidated bytes differs.
   int unsigned global_version;
   int unsigned set_version[SETS];
 
   function automatic bit window_straddles(logic [63:0] window);
-    return mix(window ^ 64'h5a5a) % 4 == 0;
+    return mix(window ^ 64'h5a5a) % 2 == 0;
   endfunction
 
   typedef struct {
@@ -96,18 +99,17 @@ module tb_uopc;
     bit cracked[16];
   } layout_t;
 
-  function automatic layout_t layout_of(logic [63:0] window);
+  function automatic layout_t layout_of(logic [63:0] window, int first);
     layout_t layout;
     int position;
     logic [63:0] bits;
     layout.count = 0;
-    position = window_straddles(window - 32) ? 1 : 0;
+    position = first;
     while (position <= 15) begin
       int halfwords;
       int pick;
       bits = mix(window + 64'(position));
       if (position == 15) halfwords = window_straddles(window) ? 2 : 1;
-      else if (position == 14 && window_straddles(window)) halfwords = 1;
       else halfwords = bits[0] ? 2 : 1;
       pick = int'(bits[15:8]) % 100;
       layout.start[layout.count] = position;
@@ -167,12 +169,11 @@ module tb_uopc;
     layout_t layout;
     int first;
     window = {block.start_pc[63:5], 5'b0};
-    layout = layout_of(window);
     first  = int'(block.start_pc[4:1]) + (skip ? 1 : 0);
+    layout = layout_of(window, first);
     decoded.delete();
     for (int index = 0; index < layout.count; index++) begin
       int end_halfword;
-      if (layout.start[index] < first) continue;
       end_halfword = layout.start[index] + layout.halfwords[index] - 1;
       if (block.taken && layout.start[index] > int'(block.end_offset)) break;
       for (int part = 0; part < (layout.cracked[index] ? 2 : 1); part++) begin
@@ -457,6 +458,7 @@ module tb_uopc;
   int lanes_sent;  // micro-ops of jobs[0] already on the fill lanes
   clw_ftq_idx_t next_idx;
   logic [63:0] walk_pc;
+  bit walk_skip;  // the walk enters walk_pc behind an instruction across the window end
   logic [63:0] hot[$];
   int errors;
   int cycle;
@@ -521,6 +523,7 @@ module tb_uopc;
   int shared_hits;
   int wild_lookups;
   int reported_hits;
+  int report_misses;
   int refusals[4];  // misses on a whole copy, by the rule that refused it
   int resets;
   int lookups_after_reset;  // in the first cycle after rst_n rises
@@ -552,7 +555,7 @@ module tb_uopc;
       ) * 7) % SETS) << 6) + (64'($urandom_range(
           1
       )) << 5);
-    layout = layout_of(window);
+    layout = layout_of(window, 0);
     return window + 64'(2 * layout.start[$urandom_range(layout.count-1)]);
   endfunction
 
@@ -567,14 +570,12 @@ module tb_uopc;
     clw_ftq_fetch_t block;
     logic [63:0] window;
     layout_t layout;
-    int first;
     int ctis[$];
     bit last_jump;
     window = {walk_pc[63:5], 5'b0};
-    layout = layout_of(window);
-    first  = int'(walk_pc[4:1]);
+    layout = layout_of(window, int'(walk_pc[4:1]) + (walk_skip ? 1 : 0));
     for (int index = 0; index < layout.count; index++) begin
-      if (layout.start[index] < first || layout.kind[index] == CTI_NONE) continue;
+      if (layout.kind[index] == CTI_NONE) continue;
       ctis.push_back(index);
       if (layout.kind[index] inside {CTI_JUMP, CTI_CALL}) break;
     end
@@ -595,17 +596,20 @@ module tb_uopc;
       if ($urandom_range(19) == 0)
         block.taken_kind = block.taken_kind == CTI_COND ? CTI_RET : CTI_COND;
       walk_pc = random_start();
+      walk_skip = 1'b0;
       block.target = walk_pc;
     end else begin
       block.end_offset = 5'd15;
       walk_pc = window + 64'd32;
+      walk_skip = layout.start[layout.count-1] + layout.halfwords[layout.count-1] == 17;
     end
     ftq.push_back(block);
   endtask
 
   task automatic restart_walk();
     ftq.delete();
-    walk_pc = random_start();
+    walk_pc   = random_start();
+    walk_skip = 1'b0;
   endtask
 
   // Quiet phases keep sets known long enough to fill them past their ways
@@ -759,6 +763,7 @@ module tb_uopc;
     bit after_miss;
     miss_reason_e reason;
     bit decode_skip;
+    bit report_miss;  // a hit that the predecode report turned into a miss
   } outcome_t;
 
   function automatic outcome_t expected_outcome(clw_ftq_fetch_t block);
@@ -775,7 +780,9 @@ module tb_uopc;
     outcome.reason = outcome.lookup ? miss_reason : MISS_NONE;
     outcome.waits = outcome.hit && after_miss && !pd_state_ready;
     outcome.after_miss = after_miss;
-    if (outcome.hit && after_miss && pd_state_ready) outcome.hit = !(pd_skip_seen || pd_carry_seen);
+    outcome.report_miss = outcome.hit && after_miss && pd_state_ready &&
+        (pd_skip_seen || pd_carry_seen);
+    if (outcome.report_miss) outcome.hit = 1'b0;
     outcome.decode_skip = outcome.skip || (after_miss && prev_straddles);
     return outcome;
   endfunction
@@ -897,7 +904,7 @@ module tb_uopc;
     {lookups, hits, misses, fills, evictions, spill_clears} = '0;
     {flushes_with_queue, evictions_mid_fill, evictions_with_queue, queue_drops} = '0;
     {evictions_mid_delivery, evictions_of_delivery, kills_mid_fill, early_redirects} = '0;
-    {carry_skips, cache_skips, evicted_lookups} = '0;
+    {carry_skips, cache_skips, evicted_lookups, report_misses} = '0;
     foreach (flushes_mid_fill[kind]) begin
       flushes_mid_fill[kind] = 0;
       flushes_mid_delivery[kind] = 0;
@@ -1086,12 +1093,13 @@ module tb_uopc;
         end
         if (!key_in_range(outcome.key)) wild_lookups++;
         trace(set_of(outcome.key), $sformatf(
-              "lookup %h %0s end %0d kind %0d: design %0s",
+              "lookup %h %0s end %0d kind %0d: design %0s%0s",
               outcome.key,
               head.taken ? "taken" : "not taken",
               head.end_offset,
               head.taken_kind,
-              perf_uopc_hit ? "hit" : "miss"
+              perf_uopc_hit ? "hit" : "miss",
+              outcome.lookup ? "" : ", not looked up"
               ));
         if (perf_uopc_hit != outcome.hit)
           error($sformatf(
@@ -1106,6 +1114,7 @@ module tb_uopc;
         if (outcome.skip && prev_hit) cache_skips++;
         if (perf_uopc_miss && outcome.decode_skip && !outcome.skip) carry_skips++;
         if (perf_uopc_hit && outcome.after_miss) reported_hits++;
+        if (perf_uopc_miss && outcome.report_miss) report_misses++;
         if (perf_uopc_miss && outcome.lookup) refusals[outcome.reason]++;
 
         if (perf_uopc_hit) begin
@@ -1265,6 +1274,7 @@ module tb_uopc;
     count_event("shared line writes", shared_writes);
     count_event("hits through a shared line", shared_hits);
     count_event("hits after a predecode report", reported_hits);
+    count_event("hits that a predecode report turns into misses", report_misses);
     count_event("skips after a hit", cache_skips);
     count_event("blocks decoded after a straddle", carry_skips);
     count_event("out-of-range keys", wild_lookups);
