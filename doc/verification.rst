@@ -1203,8 +1203,8 @@ and the seed fails when one of them never did.
    * - shared line writes, hits through a shared line
      - an owner writes its last line shared, or a hit reads a block head in
        ``cont`` slots
-   * - hits after a predecode report, skips after a hit, blocks decoded
-       after a straddle
+   * - hits after a predecode report, hits that a predecode report turns
+       into misses, skips after a hit, blocks decoded after a straddle
      - the cases of Skip and carry
    * - copies refused for their end, their kind or a jump at the window end
      - a whole copy of the key fails one of the hit rules
@@ -1270,10 +1270,8 @@ The bench cannot see the following:
   staging buffer, the merge of the two paths in FTQ order and
   ``uopc_wr_fetch_idx`` are checked only by the top-level runs and the
   writer's bound checker.
-- Each window has a fixed straddle, so a hit that a predecode report turns
-  into a miss because the window before it changed never arises, and no
-  miss is taken in an eviction cycle, because the notes do not say whether
-  such a block was passed before the eviction.
+- No miss is taken in an eviction cycle, because the notes do not say
+  whether such a block was passed before the eviction.
 - Evictions name random sets, not the sets of lines the I-cache holds, and
   ``csr_priv`` changes only with a ``FLUSH_PRIV`` flush.
 - The unit has one clock and one reset, and only a lookup is judged in the

@@ -301,10 +301,12 @@ It reads no RTL below the ports.
 
 Code comes from hashes, so no program is needed:
 
-- Every 32-byte window has fixed instruction starts, lengths and
-  control-transfer kinds. A quarter of the windows end in a 32-bit
-  instruction across the window end. One instruction in ten without a
-  control transfer cracks into two micro-ops, as an AMO does.
+- Every halfword has a fixed length, control-transfer kind and cracking,
+  so the instruction boundaries of a window follow from the halfword where
+  decoding starts. In half the windows an instruction that starts at the
+  last halfword runs across the window end, so whether a window straddles
+  depends on the path into it. One instruction in ten without a control
+  transfer cracks into two micro-ops, as an AMO does.
 - The content of a micro-op (encoding, class, registers, immediate) is a
   hash of its address, of a global version that fence.i, sfence.vma and
   satp writes advance, and of a version for each I-cache set that holds one
@@ -345,15 +347,8 @@ In every cycle the testbench checks the following:
   ``wait_valid`` and ``wait_idx`` included, with zero entries past
   ``count``
 
-``uopc_wr_fetch_idx`` is not checked. A hit that a predecode report turns
-into a miss never arises, because the straddle of a window never changes
-here, so a line is never keyed at the start of a window that the window
-before it runs into. The run fails when any of these cases was never
-reached: a hit, a hit after a predecode report, a miss on a whole copy
-for each of its end, its kind and a jump at the window end, a replacement,
-a spilling line cleared, an early redirect, a skip after a hit, a block decoded after
-a straddle, an invalidating flush in mid-fill, with a block queued and in
-mid-delivery, an eviction in mid-fill and in mid-delivery, and a reset.
+``uopc_wr_fetch_idx`` is not checked. A seed fails when one of the cases
+counted in Verification (Micro-op cache unit bench) was never reached.
 
 With seed 1 every case was reached, and every hit block held the expected
 micro-ops. The outcomes differ from the model's from cycle 3,777 on (see
