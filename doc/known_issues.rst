@@ -29,6 +29,27 @@ when they fail, and they do not fail the target. Every other failure does.
        not taken) at cycle 553 is expected to miss and is seen to hit.
        Seeds 2 and 3 later stop on the checker assertion that a set holds
        two copies of one block
+   * - ``fuzz_32_interrupts``
+     - failing test
+     - an interrupt restart at 0x8000_2e1a reaches rename after 14 cycles
+       through the decoders with an I-cache hit, against 12. The restart is
+       the ``auipc`` of a call whose ``jalr`` straddles the window end.
+       Seeds 64, 227, 229, 235, 270, 394, 534 and 609 of ``make fuzz`` give
+       13 or 14 cycles on restarts at 32-bit instructions at window offset
+       30, after interrupts and after mispredicts
+   * - ``fuzz_68_interrupts``
+     - failing test
+     - the micro-op cache checker finds two ways of a set matching one
+       block (first at cycle 1,394) in a program that rewrites code 661
+       times under interrupt flushes. Seeds 283, 287, 444 and 458 of ``make
+       fuzz`` fail the same way, 283 and 287 also without interrupts
+   * - ``fuzz_119_backpressure``
+     - failing test
+     - the writer checker reports a break in FTQ order at cycle 2,500, and
+       the micro-ops of FTQ entry 17 never reach rename (a call pair that
+       straddles the window end in ``vm_build``). Seeds 99, 240, 279, 294,
+       322, 455, 494 and 503 of ``make fuzz`` fail the same way under every
+       option set, each right after a 32-bit instruction at window offset 30
    * - ``top_target_mpki``
      - failing test
      - the suite gap is just above 3%, see the missed target below
