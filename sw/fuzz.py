@@ -14,8 +14,8 @@ BUFFER = "s11"
 DEPTH = "a6"
 FLOATS = ["fa0", "fa1", "fa2", "fa3"]
 
-# Physical-looking addresses stop working in S-mode, so the kernel phase moves
-# these two registers into the kernel alias.
+# Kernel alias base by paging levels. The S-mode phase adds it to sp and s11,
+# which hold physical addresses that are not mapped there.
 ALIAS = {3: "ALIAS39", 4: "ALIAS48"}
 
 REGISTER_OPS = ["add", "sub", "xor", "or", "and", "sll", "srl", "sra", "addw", "subw", "sllw", "srlw",
@@ -554,8 +554,8 @@ class Generator:
         out.write('#include "common.h"\n\n')
         out.write(f"#define LEVELS {self.levels}\n")
         out.write(f"#define ALIAS {ALIAS[self.levels]}\n")
-        out.write(f"#define SATP_A (vm_satp_a + 8 * (LEVELS - 3))\n")
-        out.write(f"#define SATP_B (vm_satp_b + 8 * (LEVELS - 3))\n\n")
+        out.write("#define SATP_A (vm_satp_a + 8 * (LEVELS - 3))\n")
+        out.write("#define SATP_B (vm_satp_b + 8 * (LEVELS - 3))\n\n")
         out.write("  .text\n  .option norelax\n\n  .globl main\n")
         for function in [main] + ([kernel] if kernel else []) + self.functions:
             out.write("\n  .balign 4\n" if function.name != "main" else "")
