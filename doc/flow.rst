@@ -131,6 +131,53 @@ bits, which is held in flops.
      - area (µm²)
      - slack (ps)
      - worst path
+   * - ``clw_bp``
+     - 197,699
+     - 77,722
+     - 159.8
+     - ``ftq_bp_update`` start PC through the ready terms of the tables to
+       ``bp_ftq_update_ready``
+   * - ``clw_npc``
+     - 21,464
+     - 3,091
+     - 1,253.1
+     - PC register through the micro-BTB tag compare to ``npc_bp_end_s0``
+   * - ``clw_btb``
+     - 10,640
+     - 28,617
+     - 558.8
+     - ``bp_btb_pc_s0`` through the index hash to a macro address
+   * - ``clw_tage``
+     - 28,797
+     - 18,896
+     - 898.1
+     - ``ftq_bp_update`` start PC to ``tage_bp_update_ready``
+   * - ``clw_sc``
+     - 39,576
+     - 9,477
+     - 772.8
+     - ``ftq_bp_update`` start PC to ``sc_bp_update_ready``
+   * - ``clw_loop``
+     - 45,206
+     - 5,869
+     - 512.1
+     - ``ftq_bp_update`` start PC to the trained loop table
+   * - ``clw_ittage``
+     - 17,559
+     - 7,896
+     - 1,225.1
+     - ``ftq_bp_update`` indirect metadata to the useful bits
+   * - ``clw_ras``
+     - 32,246
+     - 5,307
+     - 1,315.2
+     - stack pointer to ``ras_bp_top``
+   * - ``clw_ghist``
+     - 31,049
+     - 3,579
+     - 822.7
+     - ``bp_ghist_restart`` through the oldest-bit reads to
+       ``ghist_bp_drop_s0``
    * - ``clw_ftq``
      - 116,237
      - 17,016
@@ -191,10 +238,31 @@ bits, which is held in flops.
      - read pointer through the lane rotation to ``rename_uop``
 
 Hold slack before clock tree synthesis is positive in every unit above but
-``clw_ftq``, where ``bp_ftq_alloc_s0`` reaches the write data of the
-checkpoint macro with the 40 ps minimum input delay against its 50 ps hold
-time (-2.8 ps). In the design that net starts at a flop in ``clw_bp``. It is
-left to the hold repair of ``make pnr``, which has not been run.
+``clw_ftq``, ``clw_loop`` and ``clw_bp``. In ``clw_ftq``,
+``bp_ftq_alloc_s0`` reaches the write data of the checkpoint macro with the
+40 ps minimum input delay against its 50 ps hold time (-2.8 ps). In the
+design that net starts at a flop in ``clw_bp``. In ``clw_loop``, and so in
+``clw_bp``, a loop overlay flop drives the write data of the loop checkpoint
+register file with no logic in between (-1.9 ps). Both are left to the hold
+repair of ``make pnr``, which has not been run.
+
+Every prediction unit meets 2.6 ns alone. The worst paths of ``clw_bp``,
+``clw_tage``, ``clw_sc`` and ``clw_loop`` start at the update record from
+the FTQ, whose start PC bits fan out to the row hashes of every table. The
+override path from the registered TAGE hit bits (``u_tage.hit_s2``) through
+provider selection, the corrector and the loop predictor keeps at least
+722 ps of slack to every endpoint of ``clw_bp``. Its slack to
+``perf_override`` was 365 ps before each slot's override compare was moved
+ahead of the directions. Paths of ``clw_bp`` that this change did not touch
+moved by up to 200 ps between the two runs, because ABC maps the whole unit
+afresh each time.
+
+Most cells of ``clw_ghist`` are the reads of the two oldest history bits of
+each table, 40 selections from 512 buffer bits for the s0 and the committed
+copy. A copy of ``clw_ghist`` with those reads replaced by fixed taps came to
+7,025 cells and 945 µm², which also drops the buffer flops that only the
+reads kept, so the reads take roughly 22,000 cells and 2,300 µm². That
+copy was synthesized once by hand and is not kept.
 
 Paths through several units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -79,9 +79,12 @@ when they fail, and they do not fail the target. Every other failure does.
        allocations
    * - tagged table timing
      - weakness
-     - not measured: no synthesis of ``clw_tage`` has been run. The s2 path
-       runs from the registered hit bits through two priority encoders and
-       the counter multiplexers into the corrector and the override compare
+     - met before placement only. With ``make synth UNIT=clw_bp`` the path
+       from the registered hit bits (``u_tage.hit_s2``) through provider
+       selection, the corrector and the loop predictor has 820 ps of slack
+       to ``perf_override`` and 788 ps to ``bp_ftq_pred_s2``, both with
+       520 ps of output delay. Placement and wire load are not in these
+       figures, and ``make pnr`` is not built
    * - 6 micro-ops a cycle from the decoders
      - missed target
      - the decoder testbench measured 5.91 on 32-bit code and 5.96 on RVC
@@ -157,11 +160,20 @@ when they fail, and they do not fail the target. Every other failure does.
        and test flow, Paths through several units), which is an estimate
        and not a timed path. ``clw_ftq`` alone has -2.8 ps of hold slack
        into its checkpoint macro, left to the hold repair of ``make pnr``.
-       The history reads are long paths found by reading
+       Every prediction unit meets it alone too, and the history reads are
+       measured in ``clw_ghist`` with 822.7 ps
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
-       through 40 multiplexers of 512 inputs
+       through 40 multiplexers of 512 inputs. They take about 70% of the
+       cells of ``clw_ghist`` and meet 2.6 ns (Build and test flow,
+       Synthesis and timing)
+   * - hold at the loop checkpoint macro
+     - weakness
+     - ``make synth UNIT=clw_loop`` and ``UNIT=clw_bp`` fail hold by 1.9 ps
+       at the write data of the loop checkpoint register file, with an
+       ideal clock (Build and test flow, Synthesis and timing). It is left
+       to the hold repair of ``make pnr``, which is not built
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed
