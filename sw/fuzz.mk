@@ -30,7 +30,9 @@ $(FUZZ_DIR)/fuzz_%.commits: $(FUZZ_DIR)/fuzz_%.elf sw/commits.awk
 	$(call sw_trace,$<,$@)
 
 # Seeds on the run list are copied into sw/, where the run list finds them.
-sw/fuzz_%.elf: $(FUZZ_DIR)/fuzz_%.elf
+# The rule is static, because make would otherwise link sw/fuzz_N.elf from
+# sw/start.S alone by the general rule of sw.mk.
+$(SW_FUZZ_SEEDS:%=sw/fuzz_%.elf): sw/fuzz_%.elf: $(FUZZ_DIR)/fuzz_%.elf
 	cp $< $@
 	cp $(FUZZ_DIR)/fuzz_$*.dump sw/fuzz_$*.dump
 
