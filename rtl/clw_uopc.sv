@@ -66,6 +66,8 @@ module clw_uopc
     clw_cti_kind_e kind;  // kind of the block's last micro-op, with last
   } tag_t;
 
+  typedef tag_t [UOPC_WAYS-1:0] tag_row_t;
+
   typedef struct packed {
     logic [3:0] position;  // pc bits 4 to 1
     clw_offset_t offset;
@@ -139,7 +141,13 @@ module clw_uopc
   endfunction
 
   // TAGS
-  tag_t tag_q[UOPC_SETS][UOPC_WAYS];
+  // The tags are one register per set, read through muxes, because a lookup
+  // reads all eight ways of a set in the cycle a fill may clear them. An
+  // unpacked array here is inferred as a memory and fails the flow's check.
+  tag_row_t [UOPC_SETS-1:0] tag_q;
+  tag_row_t look_row;
+  tag_row_t write_row;
+  tag_row_t spill_row;
   way_mask_t valid_q[UOPC_SETS];
   rrpv_row_t rrpv_q[UOPC_SETS];
   logic bypass_odd_q[UOPC_SETS];  // every second bypass ages the set
@@ -215,11 +223,13 @@ module clw_uopc
   assign look_key = key_of(look_pc);
   assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || !in_range(look_pc);
 
+  assign look_row = tag_q[look_set];
+
   always_comb begin
     last_tag   = '0;
     have_count = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
-      look_tag[way] = tag_q[look_set][way];
+      look_tag[way] = look_row[way];
       evict_clear[way] = icache_uopc_evict_valid && ((icache_uopc_evict_set == look_set) ||
           ((icache_uopc_evict_set == set_t'(look_set + 1'b1)) && spills(look_tag[way])));
       match_own[way] = valid_q[look_set][way] && (look_tag[way].key == look_key) &&
@@ -577,7 +587,7 @@ module clw_uopc
     entry_t [UOPC_BLOCK_UOPS-1:0] uops;
   } fill_block_t;
 
-  fill_block_t queue_q[QUEUE_BLOCKS];
+  fill_block_t [QUEUE_BLOCKS-1:0] queue_q;
   logic [QUEUE_BLOCKS-1:0] queue_valid_q;
   logic [4:0] queue_used_q;  // micro-ops of the head block already written
   logic queue_started_q;  // a line of the head block is written
@@ -737,33 +747,37 @@ module clw_uopc
     end
   end
 
-  always_ff @(posedge clk) begin
-    unique case ({
-      push, write_done
-    })
-      2'b10: begin
-        if (queue_valid_q[0]) queue_q[1] <= push_block;
-        else queue_q[0] <= push_block;
-      end
-      2'b01: begin
-        queue_q[0] <= queue_q[1];
-      end
-      2'b11: begin
-        if (queue_valid_q[1]) begin
-          queue_q[0] <= queue_q[1];
-          queue_q[1] <= push_block;
-        end else begin
-          queue_q[0] <= push_block;
-        end
-      end
-      default: ;
-    endcase
+  // QUEUE ENTRIES
+  // Each entry is its own register, because an unpacked array of blocks is
+  // inferred as a memory over the flow's size limit.
+  logic [QUEUE_BLOCKS-1:0] queue_enable;
+  fill_block_t [QUEUE_BLOCKS-1:0] queue_d;
+
+  // Entry 1 moves up as the head leaves, unless it is empty and a push
+  // lands straight in entry 0.
+  always_comb begin
+    queue_enable[0] = write_done || (push && !queue_valid_q[0]);
+    queue_d[0] = (write_done && (queue_valid_q[1] || !push)) ? queue_q[1] : push_block;
+    queue_enable[1] = push && (write_done ? queue_valid_q[1] : queue_valid_q[0]);
+    queue_d[1] = push_block;
+  end
+
+  for (genvar entry = 0; entry < QUEUE_BLOCKS; entry++) begin : g_queue_entry
+    fill_block_t fill_q;
+
+    assign queue_q[entry] = fill_q;
+
+    always_ff @(posedge clk) begin
+      if (queue_enable[entry]) fill_q <= queue_d[entry];
+    end
   end
 
   // TAG AND VALID UPDATE
   set_t spill_set;
 
   assign spill_set = icache_uopc_evict_set - 1'b1;
+  assign write_row = tag_q[write_set];
+  assign spill_row = tag_q[spill_set];
 
   // A block's first line write removes its older copy: its own lines, and
   // the head another line holds for it.
@@ -776,29 +790,42 @@ module clw_uopc
       clear_cont[way] = 1'b0;
       if (write_valid && (WAY_WIDTH'(way) != victim)) begin
         if (!queue_started_q) begin
-          clear_own[way] = (tag_q[write_set][way].key == head.key) &&
-              (tag_q[write_set][way].priv == head.priv) &&
-              (end_class(tag_q[write_set][way].end_offset) == end_class(head.end_offset));
-          clear_cont[way] = continues_to(tag_q[write_set][way], head.key) &&
-              (tag_q[write_set][way].priv == head.priv) && (head.end_offset >= LAST_OFFSET);
+          clear_own[way] = (write_row[way].key == head.key) &&
+              (write_row[way].priv == head.priv) &&
+              (end_class(write_row[way].end_offset) == end_class(head.end_offset));
+          clear_cont[way] = continues_to(write_row[way], head.key) &&
+              (write_row[way].priv == head.priv) && (head.end_offset >= LAST_OFFSET);
         end
         if (merge_write) begin
-          clear_own[way] = clear_own[way] || ((tag_q[write_set][way].key == next.key) &&
-              (tag_q[write_set][way].priv == next.priv) &&
-              (end_class(tag_q[write_set][way].end_offset) == LAST_OFFSET));
-          clear_cont[way] = clear_cont[way] || (continues_to(tag_q[write_set][way], next.key) &&
-                                                (tag_q[write_set][way].priv == next.priv));
+          clear_own[way] = clear_own[way] || ((write_row[way].key == next.key) &&
+              (write_row[way].priv == next.priv) &&
+              (end_class(write_row[way].end_offset) == LAST_OFFSET));
+          clear_cont[way] = clear_cont[way] ||
+              (continues_to(write_row[way], next.key) && (write_row[way].priv == next.priv));
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (write_valid) begin
-      for (int way = 0; way < UOPC_WAYS; way++) begin
-        if (clear_cont[way]) tag_q[write_set][way].cont <= 1'b0;
-      end
-      tag_q[write_set][victim] <= write_tag;
+  tag_row_t tag_d;
+
+  always_comb begin
+    tag_d = write_row;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      if (clear_cont[way]) tag_d[way].cont = 1'b0;
+    end
+    tag_d[victim] = write_tag;
+  end
+
+  for (genvar set = 0; set < UOPC_SETS; set++) begin : g_tag_set
+    logic row_enable;
+    tag_row_t row_q;
+
+    assign row_enable = write_valid && (write_set == set_t'(set));
+    assign tag_q[set] = row_q;
+
+    always_ff @(posedge clk) begin
+      if (row_enable) row_q <= tag_d;
     end
   end
 
@@ -837,7 +864,7 @@ module clw_uopc
       end else if (icache_uopc_evict_valid) begin
         valid_q[icache_uopc_evict_set] <= '0;
         for (int way = 0; way < UOPC_WAYS; way++) begin
-          if (spills(tag_q[spill_set][way])) valid_q[spill_set][way] <= 1'b0;
+          if (spills(spill_row[way])) valid_q[spill_set][way] <= 1'b0;
         end
       end else if (write_valid) begin
         valid_q[write_set] <= (valid_q[write_set] & ~clear_own) | (way_mask_t'(1) << victim);

@@ -42,7 +42,7 @@ module clw_uopc_writer
   endfunction
 
   // STATE
-  clw_uopc_block_t stage_q[STAGE_BLOCKS];
+  clw_uopc_block_t [STAGE_BLOCKS-1:0] stage_q;
   logic [STAGE_BLOCKS-1:0] stage_valid_q;
   logic [STAGE_BLOCKS-1:0] stage_done_q;  // the decoder block it waits for has its eob written
   count_t head_pos_q;  // micro-ops of stage 0 already written
@@ -212,7 +212,8 @@ module clw_uopc_writer
   logic [SOURCES-1:0] next_keep;
   logic [SOURCES-1:0] next_done;
   count_t next_pos[SOURCES];
-  clw_uopc_block_t stage_d[STAGE_BLOCKS];
+  clw_uopc_block_t [STAGE_BLOCKS-1:0] stage_d;
+  logic [STAGE_BLOCKS-1:0] stage_load;
   logic [STAGE_BLOCKS-1:0] stage_valid_d;
   logic [STAGE_BLOCKS-1:0] stage_done_d;
   count_t head_pos_d;
@@ -237,12 +238,14 @@ module clw_uopc_writer
     stage_done_d = '0;
     head_pos_d = '0;
     kept_count = '0;
+    stage_load = '0;
     for (int k = 0; k < STAGE_BLOCKS; k++) begin
       stage_d[k] = stage_q[k];
     end
     for (int k = 0; k < SOURCES; k++) begin
       if (next_keep[k] && (kept_count < 2'(STAGE_BLOCKS))) begin
         stage_d[kept_count[0]] = next_block[k];
+        stage_load[kept_count[0]] = 1'b1;
         stage_valid_d[kept_count[0]] = 1'b1;
         stage_done_d[kept_count[0]] = next_done[k];
         if (kept_count == '0) head_pos_d = next_pos[k];
@@ -314,10 +317,20 @@ module clw_uopc_writer
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < STAGE_BLOCKS; k++) begin
-      stage_q[k] <= stage_d[k];
-    end
     rem_q <= rem_d;
+  end
+
+  // STAGE ENTRIES
+  // Each staged block is its own register, because an unpacked array of
+  // blocks is inferred as a memory over the flow's size limit.
+  for (genvar entry = 0; entry < STAGE_BLOCKS; entry++) begin : g_stage_entry
+    clw_uopc_block_t block_q;
+
+    assign stage_q[entry] = block_q;
+
+    always_ff @(posedge clk) begin
+      if (stage_load[entry]) block_q <= stage_d[entry];
+    end
   end
 
 endmodule
