@@ -145,11 +145,11 @@ when they fail, and they do not fail the target. Every other failure does.
        holds at a reduced size only
    * - timing at 2.6 ns
      - not measured
-     - ``make synth`` gives no whole-design figures. On the committed design
-       the flow stops at its memory check, because ``tag_q`` of
-       ``clw_uopc`` (64 x 456 bits) and the two-block buffers of
-       ``clw_uopc`` and ``clw_uopc_writer`` (4,732 and 11,076 bits as Yosys
-       infers them) are over 4,096 bits without a RAM wrapper. A run on the
+     - no whole-design figures exist yet. On the committed design the
+       flow's synthesis front end (its ``do-yosys-canonicalize`` and
+       ``do-yosys`` steps with ``syn/config.mk``, stopped after the check)
+       passes the check for inferred memories over 4,096 bits, and the rest
+       of ``make synth`` has not been run to the end. A run on the
        design before the micro-op cache landed (431,586 gates into ABC) had
        not finished technology mapping after more than two hours on a loaded
        machine. Every fetch unit meets 2.6 ns alone under ``make synth

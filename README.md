@@ -144,9 +144,11 @@ excluded because they run only at elaboration.
 
 `make synth` synthesizes the whole of `clw_ifu` with the stock OpenROAD flow
 on ASAP7 at the slow corner and times the netlist at 2.6 ns before placement
-(see [flow](doc/flow.rst)). It gives no figures yet. On the committed design
-the flow stops at its check for inferred memories over 4,096 bits, because
-three arrays of the micro-op cache units are not behind a RAM wrapper. A run
-on the design before the micro-op cache landed had not left ABC's technology
-mapping after more than two hours. Both are listed in
+(see [flow](doc/flow.rst)). No whole-design figures exist yet. The micro-op
+cache tags, its fill queue and the writer's staging buffer are held in one
+register per entry, so Yosys infers no memory from them, and the flow's
+synthesis front end on the committed design passes its check for inferred
+memories over 4,096 bits. The rest of `make synth` has not been run to the end
+on this design. A run on the design before the micro-op cache landed had not
+left ABC's technology mapping after more than two hours. This is listed in
 [Known issues](doc/known_issues.rst).
