@@ -762,13 +762,9 @@ module clw_uopc
     queue_d[1] = push_block;
   end
 
-  for (genvar entry = 0; entry < QUEUE_BLOCKS; entry++) begin : g_queue_entry
-    fill_block_t fill_q;
-
-    assign queue_q[entry] = fill_q;
-
-    always_ff @(posedge clk) begin
-      if (queue_enable[entry]) fill_q <= queue_d[entry];
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < QUEUE_BLOCKS; entry++) begin
+      if (queue_enable[entry]) queue_q[entry] <= queue_d[entry];
     end
   end
 

@@ -316,21 +316,14 @@ module clw_uopc_writer
     end
   end
 
+  // The staged blocks are a packed array, one register per block with its
+  // own load, because an unpacked array is inferred as a memory over the
+  // flow's size limit.
   always_ff @(posedge clk) begin
-    rem_q <= rem_d;
-  end
-
-  // STAGE ENTRIES
-  // Each staged block is its own register, because an unpacked array of
-  // blocks is inferred as a memory over the flow's size limit.
-  for (genvar entry = 0; entry < STAGE_BLOCKS; entry++) begin : g_stage_entry
-    clw_uopc_block_t block_q;
-
-    assign stage_q[entry] = block_q;
-
-    always_ff @(posedge clk) begin
-      if (stage_load[entry]) block_q <= stage_d[entry];
+    for (int k = 0; k < STAGE_BLOCKS; k++) begin
+      if (stage_load[k]) stage_q[k] <= stage_d[k];
     end
+    rem_q <= rem_d;
   end
 
 endmodule
