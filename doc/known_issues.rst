@@ -23,12 +23,15 @@ when they fail, and they do not fail the target. Every other failure does.
      - 86.04% against the floor of 90%
    * - ``test_uopc``
      - failing test
-     - every seed of ``make test_uopc`` (1 to 6) differs from the model,
-       first at cycles 11837, 553, 325, 6480, 19 and 2240. With
-       ``make test_uopc SEED=2`` the lookup of block 35 (key 0x8000_0558,
-       not taken) at cycle 553 is expected to miss and is seen to hit.
-       Seeds 2 and 3 later stop on the checker assertion that a set holds
-       two copies of one block
+     - the bench model reads two rules differently from Microarchitecture,
+       Micro-op cache. It passes over the ways read by a hit only when the
+       hit is in the set of the line write (Replacement), and after a
+       bypassed shared line it writes the next block from the shared index
+       (Line sharing). With ``make test_uopc SEED=1`` the lookup of block 2
+       (key 0x8000_0038, not taken) at cycle 2562 is expected to hit and is
+       seen to miss. Seeds 2 to 6 first differ at cycles 3939, 2997, 1581,
+       15396 and 5748. A copy of the bench with both rules as stated passes
+       seeds 1 to 6
    * - ``fuzz_32_interrupts``
      - failing test
      - an interrupt restart at 0x8000_2e1a reaches rename after 14 cycles

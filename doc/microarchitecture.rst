@@ -523,15 +523,16 @@ filled when its micro-op with ``eob`` arrives and all of these hold:
 - its key bits 63 to 48 equal bit 47
 
 The key of a filled block is the ``pc`` of its first micro-op, its end is
-the ``offset`` of its last micro-op, and ``priv`` is ``csr_priv``. Complete blocks wait in a queue of two blocks, and their
-lines are written in order, one a cycle. A block that finds the queue full
-is not filled. A block that starts and ends behind another block's ``eob``
-in the same cycle of the writer is not filled either. The first line
-written of a block removes its older copy of the same end class: it clears
-``valid`` of every other way in the set with the same key, ``priv`` and end
-class, and for the long class it clears ``cont`` of every line that holds
-the block's head. There is therefore never more than one copy of a block in
-an end class.
+the ``offset`` of its last micro-op, and ``priv`` is ``csr_priv``.
+Complete blocks wait in a queue of two blocks, and their lines are written
+in order, one a cycle. A block that finds the queue full is not filled. A
+block that starts and ends behind another block's ``eob`` in the same cycle
+of the writer is not filled either. The first line written of a block
+removes its older copy of the same end class. It clears ``valid`` of every
+other way in the set with the same key, ``priv`` and end class, and for the
+long class it clears ``cont`` of every line with the same ``priv`` that
+holds the block's head. There is therefore never more than one copy of a
+block in an end class.
 
 A block is queued at the clock edge of the cycle in which the writer hands
 its ``eob`` micro-op to the queue, if the queue then holds fewer than two
@@ -548,20 +549,30 @@ Replacement
 ~~~~~~~~~~~
 
 Each line has a 2-bit re-reference value (``rrpv``) and each set a bypass
-bit. The victim of a line write is chosen in its cycle among the ways of the
-set that are neither read by a hit in that cycle nor written earlier for the
-same block:
+bit. The victim of a line write is chosen in its cycle among the ways of its
+set whose number is not read by a hit in that cycle, whatever set the hit
+reads. Each way is one single-port macro, so a way that a hit reads cannot
+be written in the same cycle. The victim is
 
 1. the lowest-numbered invalid way, if any
 2. otherwise the lowest-numbered way with ``rrpv`` 3
 
-A written line gets ``rrpv`` 1, and a hit sets its ways to 0. When no way
-qualifies, the line and the rest of its block are not written (a bypass),
-and the set's bypass bit toggles. Every second bypass of a set raises the
-``rrpv`` of each of its ways by one, up to 3. Lines written before a bypass
-stay valid but cannot hit without the rest of their block. A loop larger
-than a set therefore keeps the blocks that hit and bypasses the others,
-and lines that stop hitting age out after a few bypasses.
+A written line gets ``rrpv`` 1, and a hit sets its ways to 0. A line
+written earlier for the same block is never chosen, because it stays valid
+with ``rrpv`` 0 or 1 until the block leaves the queue.
+
+When no way qualifies, the line and the rest of its block are not written
+(a bypass). The head leaves the queue at the clock edge of the bypass, which
+counts as writing its last line for the queue rule in Fill. A bypassed first
+line removes no older copy. Lines written before a bypass stay valid but
+cannot hit without the rest of their block.
+
+Each bypass toggles the bypass bit of its set. A bypass that finds the bit
+set also raises the ``rrpv`` of every way of the set by one, up to 3. A hit
+in the same cycle sets its ways to 0 after that raise. The bypass bit is
+cleared only by reset. A loop larger than a set therefore keeps the blocks
+that hit and bypasses the others, and lines that stop hitting age out
+after a few bypasses.
 
 Invalidation and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -605,22 +616,35 @@ lower half of its I-cache line, end at 15 or 16 without a taken transfer,
 and have a partly filled last line. The next block must be its sequential
 successor in the upper half of the same I-cache line (key bits 47 to 6
 equal, bit 5 set, bits 4 to 1 equal to 1 when the owner ends at 16 and 0
-otherwise), have the same ``priv``, reach the window end, and not end
-inside the shared line.
+otherwise), have the same ``priv``, end at 15 or 16 whether predicted taken
+or not, and not end inside the shared line.
 
-When the owner's last line is at the head of the fill queue, it is written
+When the owner's last line is at the head of the fill queue, it waits for
+one of the following events and is written in the cycle after it, or later
+if the head is still busy with an earlier line:
 
-- shared, when the next queued block qualifies. The line's ``cont`` is set,
-  its slots from ``count`` on hold the next block's first 8 minus ``count``
-  micro-ops, and the next block's own lines start at that index (``base``)
-- alone, when the next queued block does not qualify, when the block after
-  the owner in fetch order was a hit (recorded per FTQ entry when it is
-  taken), or when a block ends in the writer without being queued
+- the next block is queued. The line is written shared when that block
+  qualifies. The line's ``cont`` is then set, its slots from ``count`` on
+  hold the next block's first 8 minus ``count`` micro-ops, and the next
+  block's own lines start at that index (``base``). Otherwise the line is
+  written alone.
+- the block after the owner in fetch order is taken as a hit. This is
+  recorded per FTQ entry in the cycle the hit is taken, and the record of
+  an entry is cleared when the entry is taken again. The line is written
+  alone.
+- a block ends in the writer without being queued, after the owner was
+  queued or in the same writer cycle as the owner's ``eob``. The line is
+  written alone.
 
-Until then the owner's last line waits. The shared line write also removes
-the next block's older long-class copy, and the next block's own lines do
-not remove anything. A shared line never spills, because the owner starts
-in the lower half.
+The last two events hold for the owner from then on, so its line is
+written alone even if a qualifying block is queued later.
+
+The shared line write also removes the next block's older long-class copy,
+and the next block's own lines do not remove anything. When the shared line
+is bypassed, the next block is written as if the owner had been written
+alone. Its lines start at micro-op 0, and its first line removes its older
+copy. A shared line never spills, because the owner starts in the lower
+half.
 
 Prefetch
 --------

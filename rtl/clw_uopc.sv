@@ -309,21 +309,22 @@ module clw_uopc
     end
   end
 
-  // NEXT BLOCK PATH
-  // Records whether the block after each FTQ entry went to the decoders, so
-  // a filled block holds its last line open only when a successor comes.
-  logic [FTQ_ENTRIES-1:0] next_miss_q;
+  // SUCCESSOR HIT
+  // Set when the block after a missed FTQ entry is taken as a hit, so that
+  // entry's waiting last line is written alone. The bit is cleared when its
+  // entry is taken, because a reused entry must not inherit the old record.
+  logic [FTQ_ENTRIES-1:0] next_hit_q;
 
-  function automatic logic next_miss(input clw_ftq_idx_t idx);
-    return (idx < clw_ftq_idx_t'(FTQ_ENTRIES)) && next_miss_q[idx[5:0]];
+  function automatic logic next_hit(input clw_ftq_idx_t idx);
+    return (idx < clw_ftq_idx_t'(FTQ_ENTRIES)) && next_hit_q[idx[5:0]];
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_miss_q <= '0;
+      next_hit_q <= '0;
     end else if (take) begin
-      next_miss_q[block.ftq_idx] <= 1'b0;
-      if (prev_valid_q && !prev_hit_q) next_miss_q[prev_idx_q] <= !hit;
+      next_hit_q[block.ftq_idx] <= 1'b0;
+      if (prev_valid_q && !prev_hit_q) next_hit_q[prev_idx_q] <= hit;
     end
   end
 
@@ -583,15 +584,18 @@ module clw_uopc
     logic [4:0] count;
     clw_offset_t end_offset;
     clw_cti_kind_e kind;
+    clw_ftq_idx_t ftq_idx;
     logic share;  // its last line may take the head of the next block
     entry_t [UOPC_BLOCK_UOPS-1:0] uops;
   } fill_block_t;
 
   fill_block_t [QUEUE_BLOCKS-1:0] queue_q;
   logic [QUEUE_BLOCKS-1:0] queue_valid_q;
+  logic [QUEUE_BLOCKS-1:0] queue_alone_q;  // a later block ended unqueued
+  logic [QUEUE_BLOCKS-1:0] queue_valid_d;
+  logic [QUEUE_BLOCKS-1:0] queue_alone_d;
   logic [4:0] queue_used_q;  // micro-ops of the head block already written
-  logic queue_started_q;  // a line of the head block is written
-  way_mask_t queue_protect_q;  // ways written for the head block
+  logic queue_started;  // a line of the head block is written
   logic queue_drop;
   logic push;
   fill_block_t push_block;
@@ -608,8 +612,9 @@ module clw_uopc
     push_block.count = done_count;
     push_block.end_offset = done_uops[4'(done_count-5'd1)].offset;
     push_block.kind = done_uops[4'(done_count-5'd1)].cti_kind;
+    push_block.ftq_idx = done_idx;
     push_block.share = !done_pc[5] && !done_taken && (push_block.end_offset >= LAST_OFFSET) &&
-        (done_count[2:0] != '0) && next_miss(done_idx);
+        (done_count[2:0] != '0);
     push_block.uops = done_uops;
   end
 
@@ -621,6 +626,11 @@ module clw_uopc
       done_pc
   ) && (done_count != '0) && !queue_drop;
   assign push = push_ok && !(queue_valid_q[1] && !write_done);
+
+  // Only the first block to end in a cycle can be queued.
+  logic end_unqueued;
+
+  assign end_unqueued = any_eob && !queue_drop && (!push || (first_eob != last_eob));
 
   // LINE WRITE
   // The last line of a lower-half block that did not end taken waits for
@@ -635,10 +645,9 @@ module clw_uopc
   logic [3:0] write_count;
   logic write_last;
   logic share_wait;
+  logic head_alone;
   logic merge;
-  logic release_hold;
   tag_t write_tag;
-  way_mask_t protect;
   way_mask_t candidate;
   way_mask_t invalid_candidate;
   way_mask_t distant;
@@ -651,14 +660,13 @@ module clw_uopc
   assign write_rest = head.count - queue_used_q;
   assign write_last = write_rest <= 5'd8;
   assign write_count = write_last ? 4'(write_rest) : 4'd8;
-  assign share_wait = head.share && write_last;
+  assign head_alone = queue_alone_q[0] || next_hit(head.ftq_idx);
+  assign share_wait = head.share && write_last && !head_alone;
   assign merge = share_wait && queue_valid_q[1] && (next.key[KEY_WIDTH-1:5] == head.key[KEY_WIDTH-1:5]) &&
       next.key[4] && (next.key[3:0] == {3'b000, head.end_offset == NEXT_WINDOW_OFFSET}) &&
       (next.priv == head.priv) && (next.end_offset >= LAST_OFFSET) &&
       (next.count > 5'(4'd8 - write_count));
-  assign release_hold = any_eob && !push_ok;
-  assign write_try = queue_valid_q[0] && !queue_drop &&
-      !(share_wait && !queue_valid_q[1] && !release_hold);
+  assign write_try = queue_valid_q[0] && !queue_drop && !(share_wait && !queue_valid_q[1]);
   assign write_set = head.set;
   assign bypass = write_try && !(|invalid_candidate) && !(|distant);
   assign write_valid = write_try && !bypass;
@@ -685,14 +693,14 @@ module clw_uopc
     end
   end
 
-  // Victims avoid the ways a hit reads this cycle, because each way is one
-  // single-port macro, and the lines already written for the same block.
-  // Only an invalid way or one at the largest re-reference value is taken,
-  // otherwise the line is not filled, so a loop larger than a set keeps the
-  // lines that hit.
+  // Victims avoid the ways a hit reads this cycle in any set, because each
+  // way is one single-port macro. Lines already written for the head block
+  // need no mask: they stay valid below the largest re-reference value until
+  // the block leaves the queue. Only an invalid way or one at the largest
+  // value is taken, otherwise the line is not filled, so a loop larger than
+  // a set keeps the lines that hit.
   always_comb begin
-    protect = read_ways | queue_protect_q;
-    candidate = ~protect;
+    candidate = ~read_ways;
     invalid_candidate = candidate & ~valid_q[write_set];
     for (int way = 0; way < UOPC_WAYS; way++) begin
       distant[way] = candidate[way] && (rrpv_q[write_set][way] == 2'd3);
@@ -708,42 +716,50 @@ module clw_uopc
     end
   end
 
+  // A block that ends unqueued releases the block queued last, from the
+  // next cycle on.
+  always_comb begin
+    queue_valid_d = queue_valid_q;
+    queue_alone_d = queue_alone_q;
+    if (write_done) begin
+      queue_valid_d = {1'b0, queue_valid_q[1]};
+      queue_alone_d = {1'b0, queue_alone_q[1]};
+    end
+    if (push) begin
+      queue_valid_d[queue_valid_d[0]] = 1'b1;
+      queue_alone_d[queue_valid_d[0]] = 1'b0;
+    end
+    if (end_unqueued && queue_valid_d[0]) queue_alone_d[queue_valid_d[1]] = 1'b1;
+    if (queue_drop) begin
+      queue_valid_d = '0;
+      queue_alone_d = '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid_q <= '0;
-      queue_used_q <= '0;
-      queue_started_q <= 1'b0;
-      queue_protect_q <= '0;
-    end else if (queue_drop) begin
-      queue_valid_q <= '0;
-      queue_used_q <= '0;
-      queue_started_q <= 1'b0;
-      queue_protect_q <= '0;
+      queue_alone_q <= '0;
     end else begin
-      if (write_valid && !write_last) begin
-        queue_used_q <= queue_used_q + 5'd8;
-        queue_started_q <= 1'b1;
-        queue_protect_q[victim] <= 1'b1;
-      end
-      if (write_done) begin
-        // The next block starts after the head micro-ops the shared line took
-        queue_used_q <= merge_write ? 5'(4'd8 - write_count) : '0;
-        queue_started_q <= merge_write;
-        queue_protect_q <= '0;
-        if (merge_write) queue_protect_q[victim] <= 1'b1;
-      end
-      unique case ({
-        push, write_done
-      })
-        2'b10: begin
-          if (queue_valid_q[0]) queue_valid_q[1] <= 1'b1;
-          else queue_valid_q[0] <= 1'b1;
-        end
-        2'b01: begin
-          queue_valid_q <= {1'b0, queue_valid_q[1]};
-        end
-        default: ;
-      endcase
+      queue_valid_q <= queue_valid_d;
+      queue_alone_q <= queue_alone_d;
+    end
+  end
+
+  // The next block starts after the head micro-ops the shared line took.
+  // A shared line holds 1 to 7 of them, so a block has a line written
+  // exactly when its count of written micro-ops is not zero.
+  assign queue_started = queue_used_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_used_q <= '0;
+    end else if (queue_drop) begin
+      queue_used_q <= '0;
+    end else if (write_done) begin
+      queue_used_q <= merge_write ? 5'(4'd8 - write_count) : '0;
+    end else if (write_valid) begin
+      queue_used_q <= queue_used_q + 5'd8;
     end
   end
 
@@ -785,7 +801,7 @@ module clw_uopc
       clear_own[way]  = 1'b0;
       clear_cont[way] = 1'b0;
       if (write_valid && (WAY_WIDTH'(way) != victim)) begin
-        if (!queue_started_q) begin
+        if (!queue_started) begin
           clear_own[way] = (write_row[way].key == head.key) &&
               (write_row[way].priv == head.priv) &&
               (end_class(write_row[way].end_offset) == end_class(head.end_offset));

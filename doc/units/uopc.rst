@@ -350,7 +350,6 @@ In every cycle the testbench checks the following:
 ``uopc_wr_fetch_idx`` is not checked. A seed fails when one of the cases
 counted in Verification (Micro-op cache unit bench) was never reached.
 
-With seed 1 every case was reached, and every hit block held the expected
-micro-ops. The outcomes differ from the model's from cycle 3,777 on (see
-Known issues). ``+trace_set=N`` prints the model's ways of set N at each of
-its lookups and line writes.
+The outcome differences that remain are listed in Known issues.
+``+trace_set=N`` prints the model's ways of set N at each of its lookups
+and line writes.
