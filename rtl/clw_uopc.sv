@@ -315,10 +315,6 @@ module clw_uopc
   // entry is taken, because a reused entry must not inherit the old record.
   logic [FTQ_ENTRIES-1:0] next_hit_q;
 
-  function automatic logic next_hit(input clw_ftq_idx_t idx);
-    return (idx < clw_ftq_idx_t'(FTQ_ENTRIES)) && next_hit_q[idx[5:0]];
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_hit_q <= '0;
@@ -332,10 +328,6 @@ module clw_uopc
   // A block may be filled only if no eviction came after it was passed to
   // the I-cache, so no fill carries bytes of an evicted line.
   logic [FTQ_ENTRIES-1:0] fill_ok_q;
-
-  function automatic logic fill_ok(input clw_ftq_idx_t idx);
-    return (idx < clw_ftq_idx_t'(FTQ_ENTRIES)) && fill_ok_q[idx[5:0]];
-  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -620,11 +612,7 @@ module clw_uopc
 
   logic push_ok;  // a complete block that may be filled
 
-  assign push_ok = any_eob && !done_bad && fill_ok(
-      done_idx
-  ) && in_range(
-      done_pc
-  ) && (done_count != '0) && !queue_drop;
+  assign push_ok = any_eob && !done_bad && fill_ok_q[done_idx] && in_range(done_pc) && !queue_drop;
   assign push = push_ok && !(queue_valid_q[1] && !write_done);
 
   // Only the first block to end in a cycle can be queued.
@@ -660,7 +648,7 @@ module clw_uopc
   assign write_rest = head.count - queue_used_q;
   assign write_last = write_rest <= 5'd8;
   assign write_count = write_last ? 4'(write_rest) : 4'd8;
-  assign head_alone = queue_alone_q[0] || next_hit(head.ftq_idx);
+  assign head_alone = queue_alone_q[0] || next_hit_q[head.ftq_idx];
   assign share_wait = head.share && write_last && !head_alone;
   assign merge = share_wait && queue_valid_q[1] && (next.key[KEY_WIDTH-1:5] == head.key[KEY_WIDTH-1:5]) &&
       next.key[4] && (next.key[3:0] == {3'b000, head.end_offset == NEXT_WINDOW_OFFSET}) &&
