@@ -279,16 +279,27 @@ Assertions
   passed to the I-cache is a taken miss, and a hit is never offered to the
   I-cache
 - a set never holds two copies of one key and privilege in a lookup
-- the fill queue never overflows and never holds a second block without a
-  head, and a line write never lands on a way that a hit reads in the same
-  cycle
+- the fill queue never overflows, never holds a second block without a
+  head, and marks no empty entry as released. A queued block has 1 to 16
+  micro-ops, the head never writes past its last micro-op, and a line is
+  written only for a head block and never in a cycle that empties the queue
+- a line write never lands on a way that a hit reads in the same cycle
+- the fill lanes are packed from lane 0, and a block that the fill buffer
+  collects past 16 micro-ops is marked so that it is not filled
 - the staging buffer never has to keep more than two blocks, never holds a
   second block without a head, and a hit block arrives only after
-  ``wr_uopc_ready`` in its u0 cycle
-- the queue write lanes and the decoder lanes are packed from lane 0
+  ``wr_uopc_ready`` in its u0 cycle, with 1 to 16 micro-ops. The head is
+  never written past its last micro-op
+- the queue write lanes and the decoder lanes are packed from lane 0. Fill
+  lanes are a subset of the written decoder lanes, and none is set while
+  the queue is not ready or the cache path writes
 - every written micro-op continues the block that is open or starts the
   FTQ entry after the last block that ended, until a kill. Each block is
   therefore written once, in FTQ order
+- a hit block enters the staging buffer once and leaves it once, with its
+  ``eob`` micro-op, unless a kill or an early redirect drops it. The
+  checker keeps the FTQ entries in flight and requires them to match the
+  staged blocks
 
 Testbench
 ---------

@@ -17,7 +17,16 @@ module clw_uopc_checker
     input logic [$clog2(UOPC_WAYS)-1:0] victim,
     input logic push,
     input logic [1:0] queue_valid_q,
-    input logic write_done
+    input logic [1:0] queue_alone_q,
+    input logic write_done,
+    input logic queue_drop,
+    input logic [4:0] queue_used_q,
+    input logic [4:0] head_count,
+    input logic [4:0] push_count,
+    input logic [RENAME_LANES-1:0] wr_uopc_fill_valid,
+    input logic col_active_q,
+    input logic col_bad_q,
+    input logic [4:0] col_count_q
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -56,25 +65,57 @@ module clw_uopc_checker
   assert property (@(posedge clk) disable iff (!rst_n) (queue_valid_q == 2'b10) == 1'b0)
   else $error("uopc fill queue holds a second block without a head");
 
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_alone_q & ~queue_valid_q) == '0)
+  else $error("uopc fill queue marks an empty entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push |-> (push_count != '0) && (push_count <= 5'(UOPC_BLOCK_UOPS)))
+  else $error("uopc queued a block of no or more than 16 micro-ops");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid_q[0] |-> queue_used_q < head_count)
+  else $error("uopc fill queue head has written past its last micro-op");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> queue_valid_q[0] && !queue_drop)
+  else $error("uopc wrote a line without a head block or while the queue is emptied");
+
+  // FILL BUFFER
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wr_uopc_fill_valid & (wr_uopc_fill_valid + 1'b1)) == '0)
+  else $error("uopc fill lanes are not packed from lane 0");
+
+  // The count wraps past 31, so a long block must be marked before that.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_active_q && (col_count_q > 5'(UOPC_BLOCK_UOPS)) |-> col_bad_q)
+  else $error("uopc fill buffer collects past 16 micro-ops without dropping the block");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ftq_fetch_valid  (ftq_fetch_valid),
-    .fetch_ftq_ready  (fetch_ftq_ready),
-    .uopc_icache_valid(uopc_icache_valid),
-    .icache_uopc_ready(icache_uopc_ready),
-    .perf_uopc_hit    (perf_uopc_hit),
-    .perf_uopc_miss   (perf_uopc_miss),
-    .match_last       (match_last),
-    .match_head       (match_head),
-    .read_ways        (read_ways),
-    .write_valid      (write_valid),
-    .victim           (victim),
-    .push             (push),
-    .queue_valid_q    (queue_valid_q),
-    .write_done       (write_done)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ftq_fetch_valid   (ftq_fetch_valid),
+    .fetch_ftq_ready   (fetch_ftq_ready),
+    .uopc_icache_valid (uopc_icache_valid),
+    .icache_uopc_ready (icache_uopc_ready),
+    .perf_uopc_hit     (perf_uopc_hit),
+    .perf_uopc_miss    (perf_uopc_miss),
+    .match_last        (match_last),
+    .match_head        (match_head),
+    .read_ways         (read_ways),
+    .write_valid       (write_valid),
+    .victim            (victim),
+    .push              (push),
+    .queue_valid_q     (queue_valid_q),
+    .queue_alone_q     (queue_alone_q),
+    .write_done        (write_done),
+    .queue_drop        (queue_drop),
+    .queue_used_q      (queue_used_q),
+    .head_count        (head.count),
+    .push_count        (push_block.count),
+    .wr_uopc_fill_valid(wr_uopc_fill_valid),
+    .col_active_q      (col_active_q),
+    .col_bad_q         (col_bad_q),
+    .col_count_q       (col_count_q)
 );

@@ -5,14 +5,26 @@ module clw_uopc_writer_checker
     input logic clk,
     input logic rst_n,
     input logic rec_ifu_kill,
+    // The redirect target and the kept flag are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input clw_redirect_t rec_ifu_redirect,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic uopc_wr_valid,
+    input clw_ftq_idx_t uopc_wr_idx,
+    input clw_ftq_idx_t uopc_wr_fetch_idx,
+    input logic [4:0] uopc_wr_count,
     input logic wr_uopc_ready,
+    input logic [RENAME_LANES-1:0] wr_uopc_fill_valid,
     input logic [RENAME_LANES-1:0] dec_uopq_valid,
     input logic [RENAME_LANES-1:0] wr_uopq_valid,
     input clw_uop_t [RENAME_LANES-1:0] wr_uopq_uop,
     input logic uopq_wr_ready,
     input logic [2:0] next_keep,
-    input logic [1:0] stage_valid_q
+    input logic [1:0] stage_valid_q,
+    input clw_ftq_idx_t [1:0] stage_idx,
+    input logic [4:0] head_count,
+    input logic [4:0] head_pos_q,
+    input logic cache_turn
 );
 
   localparam int unsigned LANES = RENAME_LANES;
@@ -93,20 +105,113 @@ module clw_uopc_writer_checker
   assert property (@(posedge clk) disable iff (!rst_n) uopc_wr_valid |-> $past(wr_uopc_ready))
   else $error("a hit block arrived that the staging buffer had no room for");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uopc_wr_valid |-> (uopc_wr_count != '0) && (uopc_wr_count <= 5'(UOPC_BLOCK_UOPS)))
+  else $error("a hit block arrived with no or more than 16 micro-ops");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q[0] |-> head_pos_q < head_count)
+  else $error("staging buffer head is written past its last micro-op");
+
+  // QUEUE HANDSHAKE
+  assert property (@(posedge clk) disable iff (!rst_n) !uopq_wr_ready |-> wr_uopc_fill_valid == '0)
+  else $error("fill lanes carry micro-ops that the queue did not take");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_uopc_fill_valid & ~wr_uopq_valid) == '0)
+  else $error("fill lanes carry micro-ops that were not written");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cache_turn |-> wr_uopc_fill_valid == '0)
+  else $error("cache micro-ops were handed to the fill buffer");
+
+  // HIT BLOCKS ONCE
+  // A hit block enters the staging buffer once and leaves it once, with its
+  // eob micro-op, unless a kill or an early redirect drops it. The set of
+  // blocks in flight is kept by FTQ entry and must match the staged blocks.
+  logic [FTQ_ENTRIES-1:0] flight_q;
+  logic [FTQ_ENTRIES-1:0] flight_d;
+  logic enter;
+  logic enter_again;
+  logic leave_unknown;
+
+  function automatic clw_ftq_idx_t age(input clw_ftq_idx_t from, input clw_ftq_idx_t idx);
+    return (from >= idx) ? from - idx : from + clw_ftq_idx_t'(FTQ_ENTRIES) - idx;
+  endfunction
+
+  assign enter = uopc_wr_valid && !rec_ifu_kill;
+
+  always_comb begin
+    flight_d = flight_q;
+    enter_again = enter && flight_q[uopc_wr_idx];
+    leave_unknown = 1'b0;
+    if (enter) flight_d[uopc_wr_idx] = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (write_fire && cache_turn && wr_uopq_valid[lane] && wr_uopq_uop[lane].eob) begin
+        if (!flight_d[wr_uopq_uop[lane].ftq_idx]) leave_unknown = 1'b1;
+        flight_d[wr_uopq_uop[lane].ftq_idx] = 1'b0;
+      end
+    end
+    if (rec_ifu_redirect.valid && (rec_ifu_redirect.src == REDIRECT_EARLY)) begin
+      for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
+        if (age(
+                uopc_wr_fetch_idx, clw_ftq_idx_t'(entry)
+            ) < age(
+                uopc_wr_fetch_idx, rec_ifu_redirect.ftq_idx
+            ))
+          flight_d[entry] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else if (rec_ifu_kill) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_d;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !enter_again)
+  else $error("a hit block entered the staging buffer twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !leave_unknown)
+  else $error("a hit block was written that is not staged");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      flight_q
+  ) == $countones(
+      stage_valid_q
+  ))
+  else $error("a staged hit block was lost or kept after it was written");
+
+  for (genvar k = 0; k < 2; k++) begin : g_staged
+    assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q[k] |-> flight_q[stage_idx[k]])
+    else $error("staging buffer holds a block that did not enter it");
+  end
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind clw_uopc_writer clw_uopc_writer_checker u_clw_uopc_writer_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .rec_ifu_kill  (rec_ifu_kill),
-    .uopc_wr_valid (uopc_wr_valid),
-    .wr_uopc_ready (wr_uopc_ready),
-    .dec_uopq_valid(dec_uopq_valid),
-    .wr_uopq_valid (wr_uopq_valid),
-    .wr_uopq_uop   (wr_uopq_uop),
-    .uopq_wr_ready (uopq_wr_ready),
-    .next_keep     (next_keep),
-    .stage_valid_q (stage_valid_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rec_ifu_kill      (rec_ifu_kill),
+    .rec_ifu_redirect  (rec_ifu_redirect),
+    .uopc_wr_valid     (uopc_wr_valid),
+    .uopc_wr_idx       (uopc_wr_block.ftq_idx),
+    .uopc_wr_fetch_idx (uopc_wr_fetch_idx),
+    .uopc_wr_count     (uopc_wr_block.count),
+    .wr_uopc_ready     (wr_uopc_ready),
+    .wr_uopc_fill_valid(wr_uopc_fill_valid),
+    .dec_uopq_valid    (dec_uopq_valid),
+    .wr_uopq_valid     (wr_uopq_valid),
+    .wr_uopq_uop       (wr_uopq_uop),
+    .uopq_wr_ready     (uopq_wr_ready),
+    .next_keep         (next_keep),
+    .stage_valid_q     (stage_valid_q),
+    .stage_idx         ({stage_q[1].ftq_idx, stage_q[0].ftq_idx}),
+    .head_count        (stage_q[0].count),
+    .head_pos_q        (head_pos_q),
+    .cache_turn        (cache_turn)
 );
