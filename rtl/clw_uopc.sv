@@ -650,8 +650,10 @@ module clw_uopc
   assign write_count = write_last ? 4'(write_rest) : 4'd8;
   assign head_alone = queue_alone_q[0] || next_hit_q[head.ftq_idx];
   assign share_wait = head.share && write_last && !head_alone;
-  assign merge = share_wait && queue_valid_q[1] && (next.key[KEY_WIDTH-1:5] == head.key[KEY_WIDTH-1:5]) &&
-      next.key[4] && (next.key[3:0] == {3'b000, head.end_offset == NEXT_WINDOW_OFFSET}) &&
+  // The key holds no set bits, so the same I-cache line also needs the same set.
+  assign merge = share_wait && queue_valid_q[1] && (next.set == head.set) &&
+      (next.key[KEY_WIDTH-1:5] == head.key[KEY_WIDTH-1:5]) && next.key[4] &&
+      (next.key[3:0] == {3'b000, head.end_offset == NEXT_WINDOW_OFFSET}) &&
       (next.priv == head.priv) && (next.end_offset >= LAST_OFFSET) &&
       (next.count > 5'(4'd8 - write_count));
   assign write_try = queue_valid_q[0] && !queue_drop && !(share_wait && !queue_valid_q[1]);
