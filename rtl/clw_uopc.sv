@@ -281,8 +281,6 @@ module clw_uopc
       prev_straddle_q <= 1'b0;
       prev_idx_q <= '0;
       pd_done_q <= 1'b0;
-      pd_skip_q <= 1'b0;
-      pd_carry_q <= 1'b0;
       force_miss_q <= 1'b0;
       fetch_idx_q <= '0;
     end else if (rec_ifu_kill) begin
@@ -303,7 +301,13 @@ module clw_uopc
       force_miss_q <= 1'b0;
       fetch_idx_q <= (block.ftq_idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 : block.ftq_idx + 1'b1;
     end else if (need_pd && pd_now) begin
-      pd_done_q  <= 1'b1;
+      pd_done_q <= 1'b1;
+    end
+  end
+
+  // The report is read only while pd_done_q is set, so it needs no reset.
+  always_ff @(posedge clk) begin
+    if (!pd_done_q && pd_now) begin
       pd_skip_q  <= pd_uopc_skip;
       pd_carry_q <= pd_uopc_carry;
     end
@@ -553,7 +557,7 @@ module clw_uopc
   end
 
   always_ff @(posedge clk) begin
-    if (any_eob && tail_any) begin
+    if (tail_any) begin
       col_bad_q <= tail_bad;
       col_idx_q <= wr_uopc_fill_uop[tail_first[2:0]].ftq_idx;
       col_pc_q <= wr_uopc_fill_uop[tail_first[2:0]].pc;
