@@ -78,8 +78,8 @@ them.
      - ``uop3k_uopc_hit_rate``, a floor of 90% on ``uop3k`` (272 RVC
        windows of 11 micro-ops, 30 passes), and the same floor on every
        other loop kernel of up to 3,000 micro-ops. With the shared last
-       line ``uop3k`` reaches 87.20% (``make test``), so the floor is
-       missed and listed in Known issues.
+       line ``uop3k`` reaches 86.50% (run ``uop3k_uopc_hit_rate``), so the
+       floor is missed and listed in Known issues.
    * - 6
      - A branch retires in cycle t and its resolution arrives at t+2. The
        block commits, trains on the predicted outcome, is freed and reused,

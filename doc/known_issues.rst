@@ -14,24 +14,23 @@ when they fail, and they do not fail the target. Every other failure does.
      - reason
    * - ``uop3k_uopc_hit_rate``
      - failing test
-     - 87.20% against the floor of 90%. The first pass over the kernel runs
+     - 86.50% against the floor of 90%. The first pass over the kernel runs
        with a cold BTB and refetches many blocks after early redirects, and
        the eight sets that hold three I-cache lines of the kernel keep two
        of them
    * - ``sort_uopc_hit_rate``
      - failing test
-     - 86.04% against the floor of 90%
+     - 86.36% against the floor of 90%
    * - ``test_uopc``
      - failing test
      - the bench model reads two rules differently from Microarchitecture,
        Micro-op cache. It passes over the ways read by a hit only when the
        hit is in the set of the line write (Replacement), and after a
        bypassed shared line it writes the next block from the shared index
-       (Line sharing). With ``make test_uopc SEED=1`` the lookup of block 2
-       (key 0x8000_0038, not taken) at cycle 2562 is expected to hit and is
-       seen to miss. Seeds 2 to 6 first differ at cycles 3939, 2997, 1581,
-       15396 and 5748. A copy of the bench with both rules as stated passes
-       seeds 1 to 6
+       (Line sharing). With ``make test_uopc SEED=1`` the lookup of block 44
+       (key 0x8000_2be0) at cycle 2814 is expected to hit and is seen to
+       miss. Seeds 2 to 6 first differ at cycles 1016, 6633, 2126, 3551 and
+       1214. A bench model with both rules as stated passes seeds 1 to 10
    * - ``fuzz_32_interrupts``
      - failing test
      - an interrupt restart at 0x8000_2e1a reaches rename after 14 cycles
@@ -40,12 +39,6 @@ when they fail, and they do not fail the target. Every other failure does.
        Seeds 64, 227, 229, 235, 270, 394, 534 and 609 of ``make fuzz`` give
        13 or 14 cycles on restarts at 32-bit instructions at window offset
        30, after interrupts and after mispredicts
-   * - ``fuzz_68_interrupts``
-     - failing test
-     - the micro-op cache checker finds two ways of a set matching one
-       block (first at cycle 1,394) in a program that rewrites code 661
-       times under interrupt flushes. Seeds 283, 287, 444 and 458 of ``make
-       fuzz`` fail the same way, 283 and 287 also without interrupts
    * - ``fuzz_119_backpressure``
      - failing test
      - the writer checker reports a break in FTQ order at cycle 2,500, and
@@ -95,9 +88,9 @@ when they fail, and they do not fail the target. Every other failure does.
        the top level no longer measures the decoder path alone
    * - 90% micro-op cache hit rate
      - missed target
-     - 87.20% (``make test``, run ``uop3k_uopc_hit_rate``) and 86.04% (run
-       ``sort_uopc_hit_rate``). Every other hit-rate run of the suite
-       reaches 90%
+     - 86.50% (run ``uop3k_uopc_hit_rate``) and 86.36% (run
+       ``sort_uopc_hit_rate``), each measured with the harness alone. Every
+       other hit-rate run of the suite reaches 90%
    * - micro-op cache inclusion by set
      - deviation
      - lines do not record the I-cache way of their bytes, so an I-cache

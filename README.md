@@ -132,7 +132,7 @@ every run's figures). Targets are those of the requirements.
 | conditional MPKI over the program suite against the model | within 3% | 8.463 against 8.257 (+2.5%) in one `make test_top` run, not yet confirmed by a clean-clone `make test` | `top_target_mpki` |
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run without options |
 | redirect to first correct-path micro-op, micro-op cache hit | 8 cycles | worst 7 over 1,522 restarts that hit | `uopc_redirect` |
-| micro-op cache hit rate, 3,000 micro-op RVC kernel | 90% | 87.20%, missed | `uop3k` |
+| micro-op cache hit rate, 3,000 micro-op RVC kernel | 90% | 86.50%, missed | `uop3k_uopc_hit_rate` |
 
 The hit-rate target is missed on `uop3k`, whose first pass runs with a cold
 BTB and whose busiest sets hold more lines than a set has ways. `make coverage`
