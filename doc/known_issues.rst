@@ -101,6 +101,12 @@ when they fail, and they do not fail the target. Every other failure does.
      - every field the hit decision reads sits in flops, about 62 bits for
        each of the 512 lines, so the lookup needs no RAM cycle before the
        filter decision. No synthesis count of ``clw_uopc`` exists yet
+   * - mutants of the queue writer
+     - not built
+     - ``clw_uopc_writer`` has no unit bench, and ``scripts/mutants`` draws
+       lines only from the RTL a unit bench names, so the writer has no
+       mutant rows. Its faults are seen only by the top-level runs and its
+       bound checker
    * - micro-op cache lookup timing
      - weakness
      - found by reading: u0 runs from the FTQ read through the 64-set tag
