@@ -38,7 +38,13 @@ when they fail, and they do not fail the target. Every other failure does.
        the ``auipc`` of a call whose ``jalr`` straddles the window end.
        Seeds 64, 227, 229, 235, 270, 394, 534 and 609 of ``make fuzz`` give
        13 or 14 cycles on restarts at 32-bit instructions at window offset
-       30, after interrupts and after mispredicts
+       30, after interrupts and after mispredicts. In the seed 32 run the
+       micro-BTB hits for the restart block (start 0x8000_2e1a, taken at
+       offset 16) and the BTB misses, because its tag holds the start
+       offset and it has no entry for a block starting there. The s2
+       override costs two cycles and the carried ``jalr`` one more.
+       Predecode and decode add no cycle (the ``jalr`` is written three
+       cycles after the ``auipc`` and leaves the decoders three cycles later)
    * - ``fuzz_119_backpressure``
      - failing test
      - the writer checker reports a break in FTQ order at cycle 2,500, and
