@@ -1030,6 +1030,12 @@ the team's programs.
    * - decode throughput, straight-line RVC code, queue always ready
      - 5.96 micro-ops a cycle
      - 6
+   * - same, 32-bit code, first to last micro-op
+     - 5.99 micro-ops a cycle (534 of 541 cycles)
+     - 6
+   * - same, RVC code, first to last micro-op
+     - 6.00 micro-ops a cycle (1,067 of 1,074 cycles)
+     - 6
    * - ``straight`` program at the top level
      - 5.95 micro-ops a cycle
      - 6
@@ -1037,5 +1043,9 @@ the team's programs.
      - 12 cycles (``indirect``, ``illegal``)
      - 12
 
-The unit throughput includes the pipeline fill and drain of each run.
+The unit throughput includes the pipeline fill and drain of each run. Both
+runs lose the same seven cycles, three before the first micro-op leaves the
+decoders and four that the testbench steps after the last one. Between the
+first and the last micro-op no cycle is lost, because 3,200 micro-ops need
+534 cycles at six a cycle and 6,400 need 1,067.
 

@@ -90,8 +90,11 @@ when they fail, and they do not fail the target. Every other failure does.
    * - 6 micro-ops a cycle from the decoders
      - missed target
      - the decoder testbench measured 5.91 on 32-bit code and 5.96 on RVC
-       code. Run ``straight`` now runs mostly from the micro-op cache, so
-       the top level no longer measures the decoder path alone
+       code. The loss is the fill and drain of the run (seven cycles in
+       each). From the first to the last micro-op it measured 5.99 and
+       6.00, the most that six a cycle allows for those counts. Run
+       ``straight`` now runs mostly from the micro-op cache, so the top
+       level no longer measures the decoder path alone
    * - 90% micro-op cache hit rate
      - missed target
      - 86.50% (run ``uop3k_uopc_hit_rate``) and 86.36% (run

@@ -436,6 +436,9 @@ class Testbench {
   void set_full_writes(bool full) { full_writes_ = full; }
   uint64_t cycle() const { return cycle_; }
   uint64_t delivered() const { return delivered_; }
+  uint64_t first_delivery_cycle() const { return first_delivery_cycle_; }
+  uint64_t last_delivery_cycle() const { return last_delivery_cycle_; }
+  void watch_first_delivery() { first_delivery_pending_ = true; }
   uint64_t fused_seen() const { return fused_seen_; }
   void error(const std::string& message) {
     ++errors_;
@@ -485,6 +488,11 @@ class Testbench {
       }
       const ClwUop actual = lane_uop(lane);
       ++delivered_;
+      if (first_delivery_pending_) {
+        first_delivery_cycle_ = cycle_;
+        first_delivery_pending_ = false;
+      }
+      last_delivery_cycle_ = cycle_;
       if (actual.fusion != CLW_FUSE_NONE) {
         ++fused_seen_;
       }
@@ -516,6 +524,9 @@ class Testbench {
   uint32_t ftq_idx_ = 0;
   uint64_t cycle_ = 0;
   uint64_t delivered_ = 0;
+  uint64_t first_delivery_cycle_ = 0;
+  uint64_t last_delivery_cycle_ = 0;
+  bool first_delivery_pending_ = false;
   uint64_t fused_seen_ = 0;
   uint64_t checked_ = 0;
   uint64_t resets_ = 0;
@@ -626,6 +637,7 @@ void throughput(Testbench& tb, bool compressed) {
   tb.set_full_writes(true);
   const uint64_t cycle_start = tb.cycle();
   const uint64_t delivered_start = tb.delivered();
+  tb.watch_first_delivery();
   constexpr int kGroups = 400;
   for (int group = 0; group < kGroups; ++group) {
     std::vector<uint32_t> words;
@@ -639,6 +651,12 @@ void throughput(Testbench& tb, bool compressed) {
   const double cycles = static_cast<double>(tb.cycle() - cycle_start);
   const double rate = static_cast<double>(tb.delivered() - delivered_start) / cycles;
   std::printf("throughput %s: %.2f micro-ops a cycle\n", compressed ? "RVC" : "32-bit", rate);
+
+  // Steady state leaves out the fill before the first micro-op and the drain after the last
+  const double busy_cycles = static_cast<double>(tb.last_delivery_cycle() - tb.first_delivery_cycle() + 1);
+  const double busy_rate = static_cast<double>(tb.delivered() - delivered_start) / busy_cycles;
+  std::printf("throughput %s, steady state: %.2f micro-ops a cycle over %.0f of %.0f cycles\n",
+              compressed ? "RVC" : "32-bit", busy_rate, busy_cycles, cycles);
   if (rate < 5.8) {
     tb.error("throughput below 6 micro-ops a cycle");
   }
