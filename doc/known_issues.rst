@@ -21,16 +21,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - ``sort_uopc_hit_rate``
      - failing test
      - 86.36% against the floor of 90%
-   * - ``test_uopc``
-     - failing test
-     - the bench model reads two rules differently from Microarchitecture,
-       Micro-op cache. It passes over the ways read by a hit only when the
-       hit is in the set of the line write (Replacement), and after a
-       bypassed shared line it writes the next block from the shared index
-       (Line sharing). With ``make test_uopc SEED=1`` the lookup of block 34
-       (key 0x8000_2016) at cycle 11837 is expected to hit and is seen to
-       miss. Seeds 2 to 6 first differ at cycles 9971, 12743, 6480, 294 and
-       2240. A bench model with both rules as stated passes seeds 1 to 10
    * - ``fuzz_32_interrupts``
      - failing test
      - an interrupt restart at 0x8000_2e1a reaches rename after 14 cycles

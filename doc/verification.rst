@@ -1173,12 +1173,13 @@ Micro-op cache unit bench
 flush and kill traffic and keeps its own model of the tags. The model
 follows the Microarchitecture notes (Micro-op cache): one copy per end
 class, lines written with ``rrpv`` 1, the lowest invalid or ``rrpv`` 3 way
-as victim, bypassed writes with ageing on every second bypass of a set, and
-the shared last line of a lower-half block. Every lookup outcome, every
-hit block and every handshake is compared.
+as victim among the way numbers that no hit reads, bypassed writes with
+ageing on every second bypass of a set, and the shared last line of a
+lower-half block. Every lookup outcome, every hit block and every
+handshake is compared.
 
 A seed runs 100,000 cycles in about 2 seconds. ``make test_uopc`` runs
-seeds 1 to 6, and each seed reports a result of its own
+seeds 1 to 10, and each seed reports a result of its own
 (``test_uopc_seed1`` and so on). ``make test_uopc SEED=N`` runs seed N
 alone, and ``SIM_FLAGS`` given on the command line replaces the seed's
 flags, for example to add ``+trace_set=N``, which prints the model's ways
@@ -1231,32 +1232,18 @@ and the seed fails when one of them never did.
    * - early redirects, resets
      - predecode redirects after a report, or ``rst_n`` is asserted in
        mid-traffic
-   * - lookups in the first cycle after a reset
-     - a block is taken in the cycle ``rst_n`` rises
+   * - blocks presented in the first cycle after a reset
+     - the FTQ presents a block in the cycle ``rst_n`` rises, and its
+       lookup is judged as in any other cycle
 
-The rarest of these in seeds 1 to 6 are the three flush kinds in
-mid-delivery, with 3 to 13 occurrences each per seed.
+In ``make test_uopc`` the rarest of these are the hits that a predecode
+report turns into misses (5 to 14 a seed) and the three flush kinds in
+mid-delivery (8 to 26 each a seed).
 
-Where the notes leave a point open, we take the most literal reading:
-
-- A waiting owner writes its last line in the cycle after the event that
-  ends the wait (the next block queued, the hit of the block after it taken,
-  or a block ending in the writer without being queued).
-- A block that ends unqueued in the same writer cycle as the owner's
-  ``eob`` also ends the wait.
-- The shared line and the next block's first own line are written in
-  different cycles, one line a cycle.
-- A bypass ends the block's writes and frees the queue head at that edge.
-  A bypassed line removes no older copy.
-- When a shared line is bypassed, the next block's own lines still start at
-  the shared index and are written.
-- Ageing happens on the bypass that finds the set's bit set, before the
-  ``rrpv`` reset of a hit in the same cycle. Only reset clears the bit.
-- The owner's "taken transfer" is ``pred_taken`` on its last micro-op, and
-  the next block reaches the window end when its end offset is 15 or 16.
-- Clearing ``cont`` for the long class needs the same ``priv`` as the block.
-
-These questions are also open with the designer.
+The model takes the owner's taken transfer (Line sharing) to be
+``pred_taken`` on the owner's last micro-op. It also checks the claim of
+Replacement that a line written earlier for a block is never chosen again
+for the same block, and fails the seed if its own victim rule ever does so.
 
 The bench cannot see the following:
 

@@ -5,7 +5,7 @@ UOPC_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fake
 
 # SEED LIST
 # A SEED or SIM_FLAGS given on the command line runs that one seed alone.
-UOPC_SEEDS := 1 2 3 4 5 6
+UOPC_SEEDS := 1 2 3 4 5 6 7 8 9 10
 UOPC_SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed
 ifneq ($(filter command line,$(origin SEED) $(origin SIM_FLAGS)),)
 UOPC_SEEDS := $(SEED)

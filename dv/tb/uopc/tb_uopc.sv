@@ -372,7 +372,7 @@ module tb_uopc;
 
   // One line of the queue head in this cycle. leaves is set when the head
   // leaves the queue at the edge, after its last line or a bypass.
-  task automatic write_head_line(int hit_set, bit [WAYS-1:0] hit_mask, output bit leaves);
+  task automatic write_head_line(bit [WAYS-1:0] hit_mask, output bit leaves);
     fill_t fill;
     bit [WAYS-1:0] blocked;
     bit is_last;
@@ -395,7 +395,9 @@ module tb_uopc;
     if (shared) line_queue[1].first = LINE_UOPS - fill.count % LINE_UOPS;
 
     // Victim
-    blocked = fill.used | (fill.set == hit_set ? hit_mask : '0);
+    // Every way is its own single-port macro, so a way number that a hit
+    // reads in any set is passed over.
+    blocked = hit_mask;
     victim  = -1;
     for (int way = 0; way < WAYS && victim < 0; way++)
       if (!blocked[way] && !lines[fill.set][way].valid) victim = way;
@@ -405,6 +407,7 @@ module tb_uopc;
     if (victim < 0) begin
       trace(fill.set, $sformatf("bypass of line %0d of %h", line, fill.key));
       bypasses++;
+      if (shared) line_queue[1].first = 0;
       if (bypass_bit[fill.set]) begin
         for (int way = 0; way < WAYS; way++)
         if (lines[fill.set][way].rrpv < 3) lines[fill.set][way].rrpv++;
@@ -414,6 +417,8 @@ module tb_uopc;
       return;
     end
 
+    if (fill.used[victim])
+      error($sformatf("model chose way %0d again for a line of %h", victim, fill.key));
     if (line == 0 && fill.first == 0)
       remove_copy(fill.set, victim, fill.key, fill.priv, fill.end_offset);
     if (shared)
@@ -526,7 +531,7 @@ module tb_uopc;
   int report_misses;
   int refusals[4];  // misses on a whole copy, by the rule that refused it
   int resets;
-  int lookups_after_reset;  // in the first cycle after rst_n rises
+  int lookups_after_reset;  // blocks presented in the first cycle after rst_n rises
 
   task automatic error(string message);
     errors++;
@@ -659,7 +664,7 @@ module tb_uopc;
     expect_delivery = 1'b0;
     prev_missed_report = 1'b0;
     redirect_next = 1'b0;
-    ftq_hold = $urandom_range(2);
+    ftq_hold = $urandom_range(2) == 0 ? 2 : 0;
     restart_walk();
   endtask
 
@@ -996,6 +1001,7 @@ module tb_uopc;
         ftq_fetch_block = ftq[0];
       end
       head = ftq[0];
+      if (first_after_reset && ftq_fetch_valid) lookups_after_reset++;
       // No miss is taken in an eviction cycle, where the notes leave open
       // whether the block counts as passed before the eviction
       icache_uopc_ready = !evict_now && $urandom_range(99) < icache_ready_percent;
@@ -1085,7 +1091,6 @@ module tb_uopc;
 
       if (taken && ftq_fetch_valid && !do_kill && !redirect_now) begin
         lookups++;
-        if (first_after_reset) lookups_after_reset++;
         if (outcome.waits) begin
           error($sformatf(
                 "block %0d taken before the predecode report of block %0d", head.ftq_idx, prev_idx
@@ -1187,7 +1192,7 @@ module tb_uopc;
       end
       head_done = 1'b0;
       if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle)
-        write_head_line(hit_set, hit_mask, head_done);
+        write_head_line(hit_mask, head_done);
       if (hit_set >= 0) begin
         for (int way = 0; way < WAYS; way++) if (hit_mask[way]) lines[hit_set][way].rrpv = 0;
       end
@@ -1300,7 +1305,7 @@ module tb_uopc;
     count_event("kills that cut a line write", lost_writes);
     count_event("early redirects", early_redirects);
     count_event("resets", resets);
-    count_event("lookups in the first cycle after a reset", lookups_after_reset);
+    count_event("blocks presented in the first cycle after a reset", lookups_after_reset);
 
     if (errors != 0) begin
       $display("FAIL test_uopc_seed%0d: %0d errors", seed, errors);
