@@ -221,6 +221,11 @@ bits, which is held in flops.
      - 13,471
      - 980.5
      - ``uopq_dec_ready`` through the run selection to the buffer count
+   * - ``clw_decode_buffer``
+     - 77,693
+     - 9,253
+     - 1,443.3
+     - head pointer through the read rotation to ``buf_head_inst``
    * - ``clw_decoder``
      - 1,758
      - 165
@@ -236,6 +241,16 @@ bits, which is held in flops.
      - 20,592
      - 1,395.3
      - read pointer through the lane rotation to ``rename_uop``
+   * - ``clw_ram_1p``
+     - 10,449
+     - 1,506
+     - 1,663.8
+     - ``addr`` through the 64 to 1 read mux to ``rdata``
+   * - ``clw_ram_1r1w``
+     - 10,810
+     - 1,521
+     - 1,686.3
+     - ``rd_addr`` through the 64 to 1 read mux to ``rd_data``
 
 Hold slack before clock tree synthesis is positive in every unit above but
 ``clw_ftq``, ``clw_loop`` and ``clw_bp``. In ``clw_ftq``,
