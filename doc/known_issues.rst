@@ -26,22 +26,24 @@ when they fail, and they do not fail the target. Every other failure does.
      - an interrupt restart at 0x8000_2e1a reaches rename after 14 cycles
        through the decoders with an I-cache hit, against 12. The restart is
        the ``auipc`` of a call whose ``jalr`` straddles the window end.
-       Seeds 64, 227, 229, 235, 270, 394, 534 and 609 of ``make fuzz`` give
-       13 or 14 cycles on restarts at 32-bit instructions at window offset
-       30, after interrupts and after mispredicts. In the seed 32 run the
-       micro-BTB hits for the restart block (start 0x8000_2e1a, taken at
-       offset 16) and the BTB misses, because its tag holds the start
-       offset and it has no entry for a block starting there. The s2
-       override costs two cycles and the carried ``jalr`` one more.
+       Seeds 64, 227, 229, 235, 270, 394, 534, 609, 729 and 784 of ``make
+       fuzz`` give 13 or 14 cycles on restarts at 32-bit instructions at
+       window offset 30, after interrupts and after mispredicts. In the
+       seed 32 run the micro-BTB hits for the restart block (start
+       0x8000_2e1a, taken at offset 16) and the BTB misses, because its tag
+       holds the start offset and it has no entry for a block starting
+       there. The s2 override costs two cycles and the carried ``jalr`` one
+       more.
        Predecode and decode add no cycle (the ``jalr`` is written three
        cycles after the ``auipc`` and leaves the decoders three cycles later)
    * - ``fuzz_119_backpressure``
      - failing test
-     - the writer checker reports a break in FTQ order at cycle 2,500, and
-       the micro-ops of FTQ entry 17 never reach rename (a call pair that
-       straddles the window end in ``vm_build``). Seeds 99, 240, 279, 294,
-       322, 455, 494 and 503 of ``make fuzz`` fail the same way under every
-       option set, each right after a 32-bit instruction at window offset 30
+     - FTQ entry 17 holds only the second halfword of an ``auipc`` at
+       window offset 30, which is delivered with entry 16. An early redirect
+       for entry 17 restarts fetch after the ``auipc`` as entry 18, so entry
+       17 gets no micro-op and no ``eob``, and the writer checker reports a
+       break in FTQ order. Seeds 99, 240, 279, 294, 322, 455, 494 and 503 of
+       ``make fuzz`` fail the same way under every option set
    * - ``top_target_mpki``
      - failing test
      - the suite gap is just above 3%, see the missed target below

@@ -881,9 +881,10 @@ Seeds 1 to 640 gave programs of 168 to 177,004 instructions (median
 HARNESS_JOBS=2`` (160 runs) took 82 seconds after the harness build, and
 200 seeds under five sets took about 19 minutes on the shared machine. We
 ran seeds 1 to 240 with the four default sets and seeds 241 to 640 with
-``wrong_path`` added. 617 seeds passed. The 23 failures point at three
-faults, each handed over with its smallest seed, and one seed of each is
-kept on the run list as a failing test:
+``wrong_path`` added, and 617 seeds passed. Seeds 641 to 840 ran with five
+sets on the design after the later override, history and f0 changes, and
+195 passed. The 28 failures point at three faults, each handed over with
+its smallest seed and kept on the run list as a failing test until fixed:
 
 .. list-table::
    :header-rows: 1
@@ -892,7 +893,7 @@ kept on the run list as a failing test:
    * - seeds
      - sets
      - first error
-   * - 32, 64, 227, 235, 270
+   * - 32, 64, 227, 235, 270, 729, 784
      - ``interrupts``
      - redirect latency of 13 or 14 cycles through the decoders with an
        I-cache hit, on a restart at a 32-bit instruction that straddles the
@@ -902,11 +903,15 @@ kept on the run list as a failing test:
      - the same after a mispredict, 13 or 14 cycles
    * - 99, 119, 240, 279, 294, 322, 455, 494, 503
      - every set
-     - writer checker, FTQ order broken, and the block after one that ends
-       in a straddling 32-bit instruction never reaches rename
-   * - 68, 283, 287, 444, 458
+     - writer checker, FTQ order broken. An FTQ entry that holds only the
+       second half of a 32-bit instruction at window offset 30 gets no
+       micro-op after an early redirect
+   * - 68, 283, 287, 444, 458, 674, 721, 739
      - some sets of each
-     - micro-op cache checker, two ways of a set match one block
+     - micro-op cache checker, two ways of a set match one block. Every
+       one of these seeds passes ``plain``, ``slow_l2`` and ``interrupts``
+       since the micro-op cache stopped sharing an owner's last line with
+       a block of another set
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
