@@ -44,20 +44,6 @@ when they fail, and they do not fail the target. Every other failure does.
        17 gets no micro-op and no ``eob``, and the writer checker reports a
        break in FTQ order. Seeds 99, 240, 279, 294, 322, 455, 494 and 503 of
        ``make fuzz`` fail the same way under every option set
-   * - ``top_target_mpki``
-     - failing test
-     - the suite gap is just above 3%, see the missed target below
-   * - conditional MPKI within 3% of the model
-     - missed target
-     - missed after two attempts. The second attempt found that blocks of
-       one mispredicted branch in flight each allocated one table higher
-       than the last, and now allocates above the provider as predicted.
-       ``make test_top`` then gave 8.486 against 8.257 (+2.8%, ``sort``
-       47.431 against 45.652) on the tree before the latest micro-op cache
-       changes, where it had given 8.514 (+3.1%). One ``make test_top``
-       run on the tree with both gave 8.463 against 8.257 (+2.5%), which
-       meets the target. Both rows stay until a clean-clone ``make test``
-       shows the same
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the

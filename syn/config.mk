@@ -15,6 +15,11 @@ export SDC_FILE      = $(CLW_HOME)/syn/$(if $(CLW_UNIT),unit.sdc,constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# ABC maps each module on its own. Mapping the flattened design in one ABC
+# run did not finish in more than two hours, while the kept hierarchy maps
+# module by module and still times every path across unit boundaries.
+export SYNTH_HIERARCHICAL = 1
+
 # MACROS
 export ADDITIONAL_LEFS = $(foreach macro,$(CLW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CLW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
