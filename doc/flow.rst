@@ -51,6 +51,10 @@ first.
   left out, so a new macro shape only needs its model in the list. The flow's limit of 4,096 bits
   for an inferred memory stays as it is, so an array that reaches synthesis
   without a wrapper stops the run.
+- ``syn/config.mk`` keeps the module hierarchy, so ABC maps one module at a
+  time. ABC on the flattened design did not finish in more than two hours.
+  No whole-design run has reached the timing step yet, so the report
+  script has not been tried on a hierarchical netlist.
 - ``syn/constraints.sdc`` holds the 2.6 ns core clock and the port delays
   below. ``make pnr`` is meant to read the same file.
 - ``syn/timing.tcl`` loads the synthesized netlist the way the flow does and

@@ -134,23 +134,27 @@ when they fail, and they do not fail the target. Every other failure does.
        holds at a reduced size only
    * - timing at 2.6 ns
      - not measured
-     - no whole-design figures exist yet. On the committed design the
-       flow's synthesis front end (its ``do-yosys-canonicalize`` and
-       ``do-yosys`` steps with ``syn/config.mk``, stopped after the check)
-       passes the check for inferred memories over 4,096 bits, and the rest
-       of ``make synth`` has not been run to the end. A run on the
-       design before the micro-op cache landed (431,586 gates into ABC) had
-       not finished technology mapping after more than two hours on a loaded
-       machine. Every fetch unit meets 2.6 ns alone under ``make synth
-       UNIT=``, the closest being ``clw_icache`` with 472.7 ps. f0 (FTQ
-       read, ITLB compare and permission checks) and the paths from the
-       resolution and retirement ports into FTQ state and recovery meet it
-       with at least 518.6 ps when added up from the unit netlists (Build
-       and test flow, Paths through several units), which is an estimate
-       and not a timed path. ``clw_ftq`` alone has -2.8 ps of hold slack
-       into its checkpoint macro, left to the hold repair of ``make pnr``.
-       Every prediction unit meets it alone too, and the history reads are
-       measured in ``clw_ghist`` with 822.7 ps
+     - no whole-design figure exists after two attempts. ``make synth`` on
+       the whole of ``clw_ifu`` passes the flow's memory check, but
+       technology mapping does not finish in hours on this machine. A run
+       of the flattened design was stopped after more than two hours in
+       ABC. A run with the hierarchy kept (now the setting in
+       ``syn/config.mk``) had mapped every unit up to ``clw_predecode`` and
+       the predictor tables after two and a half hours, and was still in
+       ``clw_uopc`` 45 minutes later, with ``clw_uopc_writer`` and
+       ``clw_uopq`` to go. Both ran on the design before the unit timing
+       changes. The best figures are those of the units alone under
+       ``make synth UNIT=`` (Build and test flow, Unit figures): every
+       unit meets 2.6 ns with 520 ps on each port, the closest being
+       ``clw_bp`` with 159.8 ps and ``clw_icache`` with 472.7 ps, except
+       ``clw_uopc`` and ``clw_uopc_writer``, which have no figure because
+       a unit run of ``clw_uopc`` was still in ABC after 30 minutes. f0
+       and the paths from the resolution and retirement ports into FTQ
+       state and recovery meet the clock with at least 518.6 ps when added
+       up from the unit netlists (Build and test flow, Paths through
+       several units), which is an estimate and not a timed path.
+       ``clw_ftq`` alone has -2.8 ps of hold slack into its checkpoint
+       macro, left to the hold repair of ``make pnr``
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer

@@ -143,12 +143,12 @@ excluded because they run only at elaboration.
 ### Synthesis
 
 `make synth` synthesizes the whole of `clw_ifu` with the stock OpenROAD flow
-on ASAP7 at the slow corner and times the netlist at 2.6 ns before placement
-(see [flow](doc/flow.rst)). No whole-design figures exist yet. The micro-op
-cache tags, its fill queue and the writer's staging buffer are held in one
-register per entry, so Yosys infers no memory from them, and the flow's
-synthesis front end on the committed design passes its check for inferred
-memories over 4,096 bits. The rest of `make synth` has not been run to the end
-on this design. A run on the design before the micro-op cache landed had not
-left ABC's technology mapping after more than two hours. This is listed in
+on ASAP7 at the slow corner and times the netlist at 2.6 ns before placement,
+and `make synth UNIT=clw_name` does the same for one unit with 520 ps of
+delay on every port (see [flow](doc/flow.rst)). The whole design passes the
+flow's check for inferred memories, but no whole-design run has finished
+technology mapping, so there is no whole-design figure. Every unit alone
+meets 2.6 ns except the two micro-op cache units, which have no figure yet.
+The closest are `clw_bp` with 159.8 ps of slack and `clw_icache` with
+472.7 ps (unit table in [flow](doc/flow.rst)). Both gaps are listed in
 [Known issues](doc/known_issues.rst).
