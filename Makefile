@@ -21,7 +21,10 @@ SEED ?= 1
 JOBS ?= 2
 TEST_TIMEOUT ?= 1800
 TEST_JOBS ?= 2
-VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique --build-jobs $(JOBS)
+# Generated functions are split at 2,000 statements, because the compiler
+# spends tens of minutes on the harness's one function of 20,000 lines.
+VERILATOR_FLAGS := --assert --x-assign unique --x-initial unique --build-jobs $(JOBS) \
+  --output-split-cfuncs 2000
 SIM_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # TEST LIST
