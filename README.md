@@ -126,10 +126,10 @@ every run's figures). Targets are those of the requirements.
 | figure | target | measured | run |
 | --- | --- | --- | --- |
 | micro-ops per cycle, loop kernel, rename always ready | 7.2 | 7.98 | `loops` |
-| micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 7.86, 7.78, 5.37 (40 reported only) | `ubtb16`, `ubtb32`, `ubtb40` |
-| micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.92 | `rvc_loop` |
+| micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 7.85, 7.78, 5.36 (40 reported only) | `ubtb16`, `ubtb32`, `ubtb40` |
+| micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
-| conditional MPKI over the program suite against the model | within 3% | 8.463 against 8.257 (+2.5%) | `top_target_mpki` |
+| conditional MPKI over the program suite against the model | within 3% | 8.458 against 8.257 (+2.4%) | `top_target_mpki` |
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run without options |
 | redirect to first correct-path micro-op, micro-op cache hit | 8 cycles | worst 7 over 1,522 restarts that hit | `uopc_redirect` |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel | 90% | 86.50%, missed | `uop3k_uopc_hit_rate` |
