@@ -385,18 +385,24 @@ block no older than the last retired micro-op, s2 names a real entry) and
 asserts as immediate assertions:
 
 - every pointer index is below ``ENTRIES``
-- update, commit, fetch and allocation stay in that order, at most
-  ``ENTRIES`` apart
+- update, commit, fetch, prefetch and allocation stay in that order, at
+  most ``ENTRIES`` apart
+- every block from the fetch pointer up to the prefetch pointer is final
+- in the cycle after a mispredict, early redirect or flush, the fetch and
+  prefetch pointers both equal the allocation pointer, which names the
+  restart block
 - no allocation while ``ENTRIES`` blocks are held
 - the last retired block, while uncommitted, lies between the commit and
   fetch pointers
 
 SymbiYosys with smtbmc and yices proves all of them by k-induction at depth
-8, so the proof is unbounded. ``make formal`` runs it with the other
-proofs. The same properties are concurrent assertions in
+8, so the proof is unbounded. The final blocks behind the prefetch pointer
+are what keep an override from moving the allocation pointer behind it, and
+without that property the induction fails. ``make formal`` runs it with the
+other proofs. The same properties are concurrent assertions in
 ``clw_ftq_checker`` and run at 48 entries in both testbenches. Allowing an
-allocation at 49 held blocks, or a commit without a retired micro-op, makes
-the proof fail.
+allocation at 49 held blocks, a commit without a retired micro-op, or a
+drop that leaves the prefetch pointer in place makes the proof fail.
 
 ``clw_ras`` takes ``ENTRIES`` and ``RAS_DEPTH`` parameters for the repair
 proof in ``dv/formal/ras/clw_ras_repair.sby``. Its top drives the stack from

@@ -68,6 +68,8 @@ module clw_ftq_checker
   logic [COUNT_WIDTH-1:0] alloc_count;
   logic pointers_in_range;
   logic pointers_ordered;
+  logic [COUNT_WIDTH-1:0] prefetch_ahead;
+  logic prefetched_final;  // every block from fetch to prefetch is final
 
   assign commit_count = ptr_distance(commit_ptr, update_ptr);
   assign fetch_count = ptr_distance(fetch_ptr, update_ptr);
@@ -78,6 +80,18 @@ module clw_ftq_checker
       && fetch_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
       && prefetch_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES)
       && alloc_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(FTQ_ENTRIES);
+
+  assign prefetch_ahead = ptr_distance(prefetch_ptr, fetch_ptr);
+
+  always_comb begin
+    prefetched_final = 1'b1;
+    for (int e = 0; e < FTQ_ENTRIES; e++) begin
+      if (age(FTQ_IDX_WIDTH'(e), fetch_ptr[FTQ_IDX_WIDTH-1:0]) < prefetch_ahead) begin
+        if (!entry_final[e]) prefetched_final = 1'b0;
+      end
+    end
+  end
+
   assign pointers_ordered = commit_count <= fetch_count && fetch_count <= prefetch_count
       && prefetch_count <= alloc_count
       && alloc_count <= COUNT_WIDTH'(FTQ_ENTRIES);
@@ -90,6 +104,15 @@ module clw_ftq_checker
   a_pointers_ordered :
   assert property (@(posedge clk) disable iff (!active_q) pointers_ordered)
   else $error("FTQ pointers out of order (update, commit, fetch, prefetch, allocation)");
+
+  a_prefetched_final :
+  assert property (@(posedge clk) disable iff (!active_q) prefetched_final)
+  else $error("FTQ prefetch pointer passed a block before its s2 prediction");
+
+  a_restart_pointers :
+  assert property (@(posedge clk) disable iff (!active_q)
+    rec_ftq_flush || rec_ftq_drop_valid |=> fetch_ptr == alloc_ptr && prefetch_ptr == alloc_ptr)
+  else $error("FTQ fetch or prefetch pointer not at the restart block after a redirect");
 
   a_last_retired_fetched :
   assert property (@(posedge clk) disable iff (!active_q)

@@ -10,8 +10,10 @@ module clw_ftq_order_formal
     input logic         [FTQ_IDX_WIDTH:0] update_ptr,
     input logic         [FTQ_IDX_WIDTH:0] commit_ptr,
     input logic         [FTQ_IDX_WIDTH:0] fetch_ptr,
+    input logic         [FTQ_IDX_WIDTH:0] prefetch_ptr,
     input logic         [FTQ_IDX_WIDTH:0] alloc_ptr,
     input logic                           alloc_write,
+    input logic         [    ENTRIES-1:0] entry_final,
     input logic                           commit_fire,
     input logic                           last_live,
     input clw_ftq_idx_t                   last_idx,
@@ -47,13 +49,20 @@ module clw_ftq_order_formal
 
   clw_ftq_idx_t commit_idx;
   count_t fetched;
+  clw_ftq_idx_t fetch_idx;
+  count_t prefetch_ahead;
   logic started = 1'b0;
+  logic redirect_q = 1'b0;
 
   assign commit_idx = commit_ptr[FTQ_IDX_WIDTH-1:0];
   assign fetched = ptr_distance(fetch_ptr, commit_ptr);
+  assign fetch_idx = fetch_ptr[FTQ_IDX_WIDTH-1:0];
+  assign prefetch_ahead = ptr_distance(prefetch_ptr, fetch_ptr);
 
   // Reset in the first cycle only
   always_ff @(posedge clk) started <= 1'b1;
+
+  always_ff @(posedge clk) redirect_q <= rst_n && (rec_ftq_flush || rec_ftq_drop_valid);
 
   always_comb begin
     if (!started)
@@ -102,15 +111,39 @@ module clw_ftq_order_formal
       assert (update_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
       assert (commit_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
       assert (fetch_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
+      assert (prefetch_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
       assert (alloc_ptr[FTQ_IDX_WIDTH-1:0] < FTQ_IDX_WIDTH'(ENTRIES));
       assert (ptr_distance(commit_ptr, update_ptr) <= ptr_distance(fetch_ptr, update_ptr));
-      assert (ptr_distance(fetch_ptr, update_ptr) <= ptr_distance(alloc_ptr, update_ptr));
+      assert (ptr_distance(fetch_ptr, update_ptr) <= ptr_distance(prefetch_ptr, update_ptr));
+      assert (ptr_distance(prefetch_ptr, update_ptr) <= ptr_distance(alloc_ptr, update_ptr));
       assert (ptr_distance(alloc_ptr, update_ptr) <= COUNT_WIDTH'(ENTRIES));
       if (alloc_write) assert (ptr_distance(alloc_ptr, update_ptr) < COUNT_WIDTH'(ENTRIES));
       if (last_live) begin
         assert (last_idx < FTQ_IDX_WIDTH'(ENTRIES));
         assert (age(last_idx, commit_idx) < fetched);
       end
+    end
+  end
+
+  // PREFETCHED BLOCKS
+  // Prefetch passes only blocks whose s2 prediction is written, and s2
+  // writes only blocks that are not final, so an s2 override that moves the
+  // allocation pointer back never leaves it behind the prefetch pointer.
+  always_comb begin
+    if (started) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (age(FTQ_IDX_WIDTH'(e), fetch_idx) < prefetch_ahead) assert (entry_final[e]);
+      end
+    end
+  end
+
+  // RESTART
+  // A redirect puts fetch and prefetch at the restart block, which is the
+  // next one allocated.
+  always_comb begin
+    if (started && redirect_q) begin
+      assert (fetch_ptr == alloc_ptr);
+      assert (prefetch_ptr == alloc_ptr);
     end
   end
 
@@ -124,8 +157,10 @@ bind clw_ftq clw_ftq_order_formal #(
     .update_ptr        (update_ptr),
     .commit_ptr        (commit_ptr),
     .fetch_ptr         (fetch_ptr),
+    .prefetch_ptr      (prefetch_ptr),
     .alloc_ptr         (alloc_ptr),
     .alloc_write       (alloc_write),
+    .entry_final       (entry_final),
     .commit_fire       (commit_fire),
     .last_live         (last_live),
     .last_idx          (last_idx),
