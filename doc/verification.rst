@@ -1269,6 +1269,55 @@ The bench cannot see the following:
 - The unit has one clock and one reset, and only a lookup is judged in the
   first cycle after reset, because no fill or report can be pending then.
 
+Queue writer unit bench
+-----------------------
+
+``test_uopc_writer`` drives ``clw_uopc_writer`` alone. The bench plays the
+FTQ, the micro-op cache and the decoders, and keeps the expected stream
+itself: every micro-op of every block taken from the FTQ, in FTQ order,
+with its block and source. Each written lane must be the next micro-op of
+that stream, whole, and nothing may be left in it at the end of the run, so
+a lost, repeated, reordered or altered micro-op fails the seed.
+
+The environment follows the Microarchitecture notes:
+
+- the FTQ hands out at most one block a cycle and holds at most 24 blocks
+  that are not yet written in full
+- a hit is taken only while ``wr_uopc_ready`` is set and is presented in
+  the next cycle for one cycle, with ``wait_valid`` and ``wait_idx`` naming
+  the block before it when that block went to the decoders
+- a decoded block reaches the decoder lanes two to five cycles after it
+  was taken, 0 to 8 micro-ops a cycle across block ends, and the lanes
+  hold until ``uopq_dec_ready``
+- an early redirect is raised for the youngest decoded block while some of
+  its micro-ops have not reached a lane, and ``rec_ifu_redirect`` follows in
+  the next cycle. Hits taken after that block leave the stream, the hit in
+  u1 is not presented in the redirect cycle, and the next block goes to the
+  decoders
+- a decoded block may end in an exception micro-op, after which no block is
+  taken until a kill
+- kills, resets in mid-traffic and queue backpressure come at random rates
+  that change every 500 cycles
+
+Micro-op fields are random within the micro-op format. A hit block shares
+one window and carries a target only on a predicted-taken last micro-op, as
+the micro-op cache builds it. Per cycle the bench also checks that the write
+lanes are packed from lane 0, that one write never mixes the two sources,
+and that the fill lanes equal the decoded write lanes. A write must come
+within 64 cycles of a ready queue while micro-ops are due.
+
+A seed runs 60,000 cycles and a drain of 400 in about a second. ``make
+test_uopc_writer`` runs seeds 1 to 4, each with a result of its own
+(``test_uopc_writer_seed1`` and so on), and ``SEED=N`` runs seed N alone.
+``+trace`` in ``SIM_FLAGS`` prints the inputs and lanes of every cycle. A
+seed fails when it saw no hit behind a decoded block, no dropped hit, no
+kill, reset or exception, no full write or no write across a block end.
+
+The bench cannot see the cycle in which a micro-op is written, only its
+order, so a writer that holds a block longer than it must passes as long
+as the 64-cycle watchdog does not fire. Throughput and redirect latency are
+measured by the top-level runs.
+
 Formal proofs
 -------------
 
