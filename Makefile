@@ -32,7 +32,7 @@ UNIT_TESTS := $(sort $(patsubst dv/tb/%/run.mk,test_%,$(wildcard dv/tb/*/run.mk)
 TEST_STEPS := programs $(UNIT_TESTS) test_model test_top
 KNOWN_ISSUES := doc/known_issues.rst
 
-.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci synth clean tools
+.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci synth pnr clean tools
 
 all: lint elab test
 
@@ -169,6 +169,27 @@ synth: tools
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=1_3_timing
 	$(PYTHON) scripts/synth_report $(SYNTH_REPORTS) | tee $(SYNTH_DIR)/summary.txt
+
+# LAYOUT
+# make pnr takes one unit through the flow with the synthesis config and
+# SDC, times the last stage reached at both corners and prints a summary.
+# A unit too large to route here can be ended earlier with PNR_STOP=grt or
+# PNR_STOP=cts. Such a run never passes, and its summary says where it ended.
+PNR_STOP ?= finish
+PNR_THREADS ?= 2
+PNR_DIR := $(BUILD)/pnr$(if $(UNIT),_$(UNIT))
+PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(PNR_DIR)) CLW_UNIT=$(UNIT) NUM_CORES=$(PNR_THREADS)
+
+pnr: tools
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@echo $(PNR_STOP) > $(PNR_DIR)/stop
+	@rc=0; $(PNR_FLOW) $(PNR_STOP) > $(PNR_DIR)/flow.log 2>&1 || rc=$$?; echo $$rc > $(PNR_DIR)/flow.rc
+	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=7_timing \
+	  > $(PNR_DIR)/timing.log 2>&1 || echo "error: the timing step failed, see $(PNR_DIR)/timing.log"
+	$(PYTHON) scripts/pnr_report $(PNR_DIR) $(SYNTH_TOP) | tee $(PNR_DIR)/summary.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -31,6 +31,9 @@ RISC-V compiler and Spike are installed by ``.ci/run``.
      - every row of the mutant table against its test
    * - ``make mutants-ci``
      - the rows of the units listed in ``dv/mutants/ci_tests.txt``
+   * - ``make synth``, ``make pnr``
+     - synthesis and layout with the OpenROAD flow, outside CI (Synthesis
+       and timing, Layout)
 
 CI runs ``.ci/run``, which installs the packages, then runs lint, elab, the
 formal proofs, the mutants of the listed units and the tests, and fails if
@@ -56,7 +59,7 @@ first.
   No whole-design run has reached the timing step yet, so the report
   script has not been tried on a hierarchical netlist.
 - ``syn/constraints.sdc`` holds the 2.6 ns core clock and the port delays
-  below. ``make pnr`` is meant to read the same file.
+  below. ``make pnr`` reads the same file.
 - ``syn/timing.tcl`` loads the synthesized netlist the way the flow does and
   writes ``synth_timing.txt`` with the worst and total negative setup slack,
   the worst hold slack and the 5,000 worst endpoints.
@@ -75,7 +78,7 @@ The netlist is timed before placement, so only data pins are timed. The
 reset net reaches every flop unbuffered at this point, which would make its
 slew meaningless, so ``syn/timing.tcl`` sets a false path from ``rst_n`` and
 turns recovery and removal checks off. Both come back once the flow has
-built the reset tree in ``make pnr``. Clocks are ideal and wires carry no
+built the reset tree in ``make pnr`` (Layout). Clocks are ideal and wires carry no
 load.
 
 The flattened design reaches ABC with about 430,000 gates, and the flow's
@@ -344,6 +347,42 @@ to 1,127 ps and ``icache_uopc_evict_*`` at 1,220 ps. The receiving unit needs
 at least the difference as slack from those ports. In the other direction,
 ``clw_decode`` has 980.5 ps of slack from ``uopq_dec_ready``, which comes from
 the micro-op cache writer, so the writer can deliver it as late as 1,500 ps.
+
+Layout
+------
+
+``make pnr UNIT=clw_tage`` takes one unit through the stock OpenROAD flow on
+ASAP7 into ``build/pnr_clw_tage/``: synthesis, floorplan, placement, clock
+tree synthesis, global and detailed routing and the final report. It reads
+the same ``syn/config.mk`` as ``make synth``, and so the same
+``syn/unit.sdc`` for a unit and ``syn/constraints.sdc`` for the whole of
+``clw_ifu``. It runs outside CI and empties its folder first.
+
+- The core is sized for 40% utilization, and macros are placed with a halo
+  of 2 µm on every side.
+- Timing runs at both platform corners throughout, WC (slow) and BC (fast).
+- Hold is repaired against both corners after clock tree synthesis and
+  again after global route. The flow repairs setup in the same steps.
+- ``PNR_THREADS`` sets the OpenROAD threads (2 by default).
+- ``PNR_STOP=grt`` or ``PNR_STOP=cts`` ends the run after global route or
+  after clock tree synthesis and hold repair, for a unit that cannot route
+  on the machine at hand.
+
+After the flow, ``syn/pnr_timing.tcl`` loads the last stage that was
+written and times it with the propagated clock tree. A routed unit is timed
+on the parasitics extracted by the final report, a run that ended after
+global route on the global-route estimates, and an earlier one on the
+placement estimates. ``scripts/pnr_report`` then prints the stage, the setup
+and hold slack at each corner, the cell and macro counts, the area and
+utilization, the router's DRC count, the nets left unrouted, and the wall
+time and peak memory summed over the flow steps. Taps and fillers are not
+counted as cells.
+
+The summary ends in ``PASS`` only for a routed unit with no DRC violation, no
+unrouted net and no negative slack at either corner. Otherwise it ends in
+``FAIL`` with the reasons, and so does a run that ended early by
+``PNR_STOP``. A missing report, an unparsed line, or a flow step that
+stopped with an error fails the target.
 
 File lists
 ----------

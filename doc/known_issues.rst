@@ -64,7 +64,7 @@ when they fail, and they do not fail the target. Every other failure does.
        selection, the corrector and the loop predictor has 820 ps of slack
        to ``perf_override`` and 788 ps to ``bp_ftq_pred_s2``, both with
        520 ps of output delay. Placement and wire load are not in these
-       figures, and ``make pnr`` is not built
+       figures, and ``clw_bp`` has not been through ``make pnr``
    * - 6 micro-ops a cycle from the decoders
      - missed target
      - the decoder testbench measured 5.91 on 32-bit code and 5.96 on RVC
@@ -110,9 +110,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - blocks in flight that share an indirect entry all update from the
        counter and target read at their prediction, so some steps are lost
        where the model would take each one
-   * - ``make pnr``
-     - not built
-     - the target does not exist yet
    * - coverage in CI
      - not built
      - ``make coverage`` meets the threshold (99.5% of lines and 97.6% of
@@ -166,7 +163,7 @@ when they fail, and they do not fail the target. Every other failure does.
      - ``make synth UNIT=clw_loop`` and ``UNIT=clw_bp`` fail hold by 1.9 ps
        at the write data of the loop checkpoint register file, with an
        ideal clock (Build and test flow, Synthesis and timing). It is left
-       to the hold repair of ``make pnr``, which is not built
+       to the hold repair of ``make pnr``, which has not been run on it yet
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed

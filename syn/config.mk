@@ -38,3 +38,9 @@ export ADDER_MAP_FILE :=
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
+
+# LAYOUT
+# Hold is repaired after clock tree synthesis and again after global route,
+# against both corners.
+export SKIP_CTS_REPAIR_TIMING  = 0
+export SKIP_INCREMENTAL_REPAIR = 0
