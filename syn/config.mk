@@ -44,3 +44,7 @@ export MACRO_PLACE_HALO = 2 2
 # against both corners.
 export SKIP_CTS_REPAIR_TIMING  = 0
 export SKIP_INCREMENTAL_REPAIR = 0
+
+# A unit alone has far more ports than a block of its area would, and the
+# smallest units run out of pin slots at the default spacing of two tracks.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
