@@ -112,12 +112,14 @@ when they fail, and they do not fail the target. Every other failure does.
        where the model would take each one
    * - coverage in CI
      - not built
-     - ``make coverage`` meets the threshold (99.5% of lines and 97.6% of
-       branches, Verification, Results, Coverage), but it builds a second,
-       instrumented harness (67 minutes with ``JOBS=2`` on a loaded machine)
-       and runs the top-level list again (17 minutes), which would take CI
-       far past half an hour. The test plan's cover points are named in the
-       run list, and no tool counts them
+     - ``make coverage`` meets the threshold (99.7% of lines and 98.6% of
+       branches, Verification, Results, Coverage), but on a clean build it
+       took 47 min 25 s with ``JOBS=2 HARNESS_JOBS=2`` at a load of 23 to
+       35, of which 14 min 30 s went to the instrumented harness and
+       28 min 55 s to a second pass over the top-level list. That alone is
+       past the half hour that CI aims at, before the rest of ``.ci/run``,
+       so coverage stays outside CI. The test plan's cover points are named
+       in the run list, and no tool counts them
    * - proofs of the queue writer and the instruction buffer
      - not built
      - SymbiYosys does not finish on ``clw_uopc_writer`` or

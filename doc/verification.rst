@@ -1672,12 +1672,14 @@ the runs require as a floor, were 370 (``uopc_straddle``, floor 90), 1,158
 Coverage
 ~~~~~~~~
 
-We ran ``make coverage JOBS=2`` once on an 8-core machine at a load of about
-20, over the 129 runs of the top-level list that build the design (the list
-before the seven runs of generated programs joined it). The instrumented
-harness took 67 minutes to build and the runs 17 minutes. Two runs failed
-their own checks (``sort_uopc_hit_rate`` and ``uop3k_uopc_hit_rate``, both
-known failing tests), and their counters are included.
+We ran ``make coverage JOBS=2 HARNESS_JOBS=2`` on a clean build of the
+current design, on an 8-core machine shared with other builds at a load of
+23 to 35. It took 47 min 25 s of wall time: 4 min for the programs and
+their traces, 14 min 30 s for the instrumented harness and 28 min 55 s for
+the 136 runs of the top-level list that build the design. Four runs failed
+their own checks, all of them known failing tests (``fuzz_32_interrupts``,
+``fuzz_119_backpressure``, ``sort_uopc_hit_rate`` and
+``uop3k_uopc_hit_rate``), and their counters are included.
 
 .. list-table::
    :header-rows: 1
@@ -1688,28 +1690,19 @@ known failing tests), and their counters are included.
      - points
      - result
    * - lines
-     - 3,513
-     - 3,529
-     - 99.5%
+     - 3,518
+     - 3,527
+     - 99.7%
    * - branches
-     - 1,825
-     - 1,869
-     - 97.6%
+     - 1,856
+     - 1,883
+     - 98.6%
 
-Both clear the 90% threshold. That run printed 99.0% and 85.8%, because it
-started before the exclusions existed, and the figures above come from
-``scripts/coverage_summary`` run again on its merged data with
-``dv/coverage/exclusions.txt``. The exclusions take out 21 lines and 257
+Both clear the 90% threshold. The exclusions take out 21 lines and 257
 branches, all of them in the macro sizing functions of ``clw_ram_1p`` and
-``clw_ram_1r1w``. The points
-still missed are mostly these:
+``clw_ram_1r1w``. The points still missed are mostly these:
 
-- ``clw_icache``: the extra access for a straddle whose next window is not
-  the next block, when it must wait for its own f0 cycle, and the next
-  window's first halfword taken from a fill buffer part or a fill buffer in
-  the return queue
-- ``clw_loop``: a free way found after the first way of a set, and the age
-  decrement of every way
+- ``clw_loop``: a free way found after the first way of a set
 - ``clw_predecode``: the ``jalr`` kind table, a function that Verilator does
   not count, and a straddle at a page end whose next page has no fault
 - ``clw_rvc_expand``: ``c.ebreak``, which no program runs
