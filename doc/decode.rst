@@ -712,8 +712,8 @@ most one early redirect on ``pd_rec_early``, for the first of these cases:
        can only follow a straddle
      - ``CTI_NONE``
      - 0
-     - nothing (``offset`` one below the first instruction), the first
-       instruction
+     - nothing, and the block's entry is dropped (``empty`` set), the
+       first instruction
    * - a predicted-taken block whose last kept instruction needs the next
        window's halfword and the I-cache did not deliver it
      - ``CTI_NONE``
@@ -734,6 +734,18 @@ most one early redirect on ``pd_rec_early``, for the first of these cases:
 The record carries the block's ``ftq_idx`` and, in ``offset``, the new last
 halfword of the block. A carried ``jal`` raises the redirect for its own
 block, and the block that completed it delivers nothing.
+
+A block whose predicted-taken slot lies below its first instruction holds
+only the second half of the previous block's last instruction, which that
+block delivers (carried or completed from its next-halfword field). The
+slot usually belongs to another block that aliases in the BTB. Such a block
+would leave an FTQ entry with no micro-op and no ``eob``, so predecode sets
+``empty`` in the record instead of cutting it. Recovery then drops the entry
+together with every younger one, and the restart at the first instruction
+allocates a new entry in its place (FTQ, return stack and recovery, Empty
+blocks). ``offset`` is then one below the first instruction and has no
+effect. Every entry that predecode passes to decode therefore delivers at
+least one micro-op, the last with ``eob``.
 
 When the next halfword is missing, the instruction is carried as for a
 not-taken block, and the carry survives the redirect, so the next block
@@ -999,7 +1011,8 @@ Alignment, Fetch faults and Early redirect rules above, which takes control
 transfer kinds from the model decoder. Each path of blocks follows the
 redirects, sends wrong-path blocks that must be dropped, and ends in an
 exception or a kill. Every early redirect case, a carried straddle and an
-exception must each be reached. The testbench stands in for decode on
+exception must each be reached. With seed 1 the testbench checks 2,629
+redirects of empty blocks, each of which must carry ``empty``. The testbench stands in for decode on
 ``dec_pd_drained``, which it holds low for 0 to 2 cycles before each early
 redirect. It also checks the hint of every record without a fault against
 one computed from the model decoder's classification, and ``test_decode``

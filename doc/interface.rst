@@ -213,6 +213,12 @@ Micro-op format
      - 1, 4, 64
      - exception micro-op with cause and tval
 
+Blocks are delivered in FTQ order. Until the next mispredict or flush, each
+block ends with exactly one micro-op with ``eob`` set, and the block after
+it carries the next ``ftq_idx`` modulo 48. No index is skipped, because an
+FTQ entry that would hold no instruction is dropped before delivery (see
+Decode, Early redirect).
+
 The sequential successor of a micro-op is at
 ``{pc[63:5], 5'b0} + 2 * (offset + 1)``. A control transfer's return address
 is the same value. The field rules of each class, of fusion and of cracking

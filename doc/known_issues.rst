@@ -36,14 +36,6 @@ when they fail, and they do not fail the target. Every other failure does.
        more.
        Predecode and decode add no cycle (the ``jalr`` is written three
        cycles after the ``auipc`` and leaves the decoders three cycles later)
-   * - ``fuzz_119_backpressure``
-     - failing test
-     - FTQ entry 17 holds only the second halfword of an ``auipc`` at
-       window offset 30, which is delivered with entry 16. An early redirect
-       for entry 17 restarts fetch after the ``auipc`` as entry 18, so entry
-       17 gets no micro-op and no ``eob``, and the writer checker reports a
-       break in FTQ order. Seeds 99, 240, 279, 294, 322, 455, 494 and 503 of
-       ``make fuzz`` fail the same way under every option set
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
@@ -100,6 +92,16 @@ when they fail, and they do not fail the target. Every other failure does.
        mux, 8 key compares and the hit rule into ``fetch_ftq_ready`` and
        ``uopc_icache_valid``, and a lookup that waits uses the predecode
        straddle report in its own cycle
+   * - aliased BTB slot before a straddle's next block
+     - weakness
+     - a block that starts at a window base after a straddle and is
+       predicted taken at a slot below its first instruction is dropped
+       without training (FTQ, return stack and recovery, Empty blocks). The
+       slot, usually from another block that aliases in the BTB, therefore
+       stays, and every pass that falls through into that window pays the
+       early redirect again. In seed 119 of ``make fuzz`` the block at
+       0x8001_2280 hits the entry of the block at 0x8000_22c0 (same set and
+       tag), whose ``c.j`` sits at offset 0. Not measured
    * - loop overlay of four slots
      - weakness
      - a fifth loop in flight pushes the oldest out of the overlay. That loop

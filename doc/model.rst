@@ -102,8 +102,9 @@ instruction that reaches position 15. When the predicted-taken slot holds
 no control transfer, the block is cut after the last instruction that
 starts at or before the slot, and the next block starts at its successor.
 When the slot lies below the first instruction, which can only happen after
-a straddle, the block closes with no instruction and a new block starts at
-the first instruction.
+a straddle, the block holds no instruction. It is dropped without training,
+so its BTB entry keeps the slot, and a new block starts at the first
+instruction.
 
 At close, conditional slots that were executed train their base counters,
 slots found holding no control transfer inside the retired part of the

@@ -28,7 +28,10 @@ The predicted block is formed from the BTB entry of ``a`` as follows.
 
 The next sequential block always starts at the window base, even when the
 previous block's last instruction runs into the window. That instruction is
-owned by the previous block, and fetch skips its second halfword.
+owned by the previous block, and fetch skips its second halfword. When such
+a block is predicted taken at a slot below its first instruction, it holds
+no instruction. It is dropped without training any table, and the next
+block starts at its first instruction.
 
 On the correct path a block is cut at the first control transfer whose
 resolution differs from the prediction, and the next block starts where

@@ -253,7 +253,8 @@ module clw_bp
       .bp_loop_restart_committed(rec_bp_restart.use_committed),
       .bp_loop_restart_idx      (rec_bp_restart.ftq_idx),
       .bp_loop_restart_end      (rec_bp_restart.end_offset),
-      .bp_loop_restart_taken    (rec_bp_restart.apply_taken)
+      .bp_loop_restart_taken    (rec_bp_restart.apply_taken),
+      .bp_loop_restart_dropped  (rec_bp_restart.drop_block)
   );
 
   // INDIRECT PREDICTOR

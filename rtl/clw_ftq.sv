@@ -320,7 +320,8 @@ module clw_ftq
 
       entry_alloc[e] = alloc_write && alloc_idx == clw_ftq_idx_t'(e);
       entry_pred[e] = pred_write && bp_ftq_pred_s2.ftq_idx == clw_ftq_idx_t'(e);
-      early_hit = rec_ftq_early.valid && rec_ftq_early.ftq_idx == clw_ftq_idx_t'(e);
+      early_hit = rec_ftq_early.valid && !rec_ftq_early.empty
+          && rec_ftq_early.ftq_idx == clw_ftq_idx_t'(e);
       flush_hit = flush_cut && last_idx_next == clw_ftq_idx_t'(e);
 
       // Oldest mispredict of this entry
@@ -429,7 +430,12 @@ module clw_ftq
   end
 
   // POINTER UPDATE
+  // An early redirect for an empty block drops that block too, so no entry
+  // is left that fetch never delivers.
   logic update_fire;
+  logic drop_empty;
+
+  assign drop_empty = rec_ftq_early.valid && rec_ftq_early.empty;
 
   assign ftq_bp_update_valid = (update_ptr != commit_ptr);
   assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
@@ -446,7 +452,8 @@ module clw_ftq
       fetch_ptr_next = alloc_ptr_next;
       prefetch_ptr_next = alloc_ptr_next;
     end else if (rec_ftq_drop_valid) begin
-      alloc_ptr_next = ptr_inc(ptr_from(rec_ftq_drop_idx, commit_ptr));
+      alloc_ptr_next = ptr_from(rec_ftq_drop_idx, commit_ptr);
+      if (!drop_empty) alloc_ptr_next = ptr_inc(alloc_ptr_next);
       fetch_ptr_next = alloc_ptr_next;
       prefetch_ptr_next = alloc_ptr_next;
     end else begin

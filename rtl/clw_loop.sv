@@ -30,7 +30,8 @@ module clw_loop
     input logic         bp_loop_restart_committed,  // no checkpoint, empty the overlay
     input clw_ftq_idx_t bp_loop_restart_idx,
     input clw_offset_t  bp_loop_restart_end,
-    input logic         bp_loop_restart_taken
+    input logic         bp_loop_restart_taken,
+    input logic         bp_loop_restart_dropped     // the block is dropped, replay none of it
 );
 
   localparam int unsigned SET_WIDTH = $clog2(LOOP_SETS);
@@ -401,6 +402,7 @@ module clw_loop
   logic restore_q;
   clw_offset_t restore_end_q;
   logic restore_taken_q;
+  logic restore_dropped_q;
   overlay_t overlay_restored;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -413,8 +415,9 @@ module clw_loop
 
   always_ff @(posedge clk) begin
     if (bp_loop_restart) begin
-      restore_end_q   <= bp_loop_restart_end;
+      restore_end_q <= bp_loop_restart_end;
       restore_taken_q <= bp_loop_restart_taken;
+      restore_dropped_q <= bp_loop_restart_dropped;
     end
   end
 
@@ -436,8 +439,8 @@ module clw_loop
       tag_t tag;
       entry_restore[s] = {ckpt_read.set, ckpt_read.slots[s].way};
       tag = {ckpt_read.slots[s].offset, ckpt_read.hash};
-      applied_restore[s] = ckpt_read.slots[s].hit && holds(table_q[entry_restore[s]], tag) &&
-          ckpt_read.slots[s].offset <= last_restore;
+      applied_restore[s] = !restore_dropped_q && ckpt_read.slots[s].hit &&
+          holds(table_q[entry_restore[s]], tag) && ckpt_read.slots[s].offset <= last_restore;
       if (applied_restore[s]) begin
         overlay_restored = advance(
           overlay_restored,
@@ -448,15 +451,17 @@ module clw_loop
         );
       end
     end
-    overlay_restored = unseen(
-      overlay_restored,
-      ckpt_read.set,
-      ckpt_read.hash,
-      ckpt_read.first,
-      last_restore,
-      applied_restore,
-      entry_restore
-    );
+    if (!restore_dropped_q) begin
+      overlay_restored = unseen(
+        overlay_restored,
+        ckpt_read.set,
+        ckpt_read.hash,
+        ckpt_read.first,
+        last_restore,
+        applied_restore,
+        entry_restore
+      );
+    end
   end
 
   // TRAINING

@@ -364,6 +364,7 @@ package clw_pkg;
     clw_offset_t end_offset;  // its end after the cut
     clw_hist_ckpt_t ckpt;
     logic apply_taken;  // shift one taken transfer into ckpt
+    logic drop_block;  // the block of ckpt is dropped, replay nothing of it
     clw_pc_t branch_pc;
     clw_pc_t target;
   } clw_bp_restart_t;
@@ -391,6 +392,7 @@ package clw_pkg;
 
   typedef struct packed {
     logic valid;
+    logic empty;  // the block holds no instruction and is dropped
     clw_ftq_idx_t ftq_idx;
     clw_offset_t offset;  // new last halfword of the block
     clw_cti_kind_e kind;  // CTI_NONE when the predicted slot holds no branch

@@ -523,8 +523,11 @@ module clw_predecode
           early.taken  = 1'b1;
           early.target = jal_target;
         end
+        // The entry would get no micro-op and no eob, so it is dropped
+        // rather than cut, and fetch restarts at its first instruction.
         END_EMPTY: begin
           early.valid  = 1'b1;
+          early.empty  = 1'b1;
           early.offset = {1'b0, first_pos} - 5'd1;
           early.kind   = CTI_NONE;
           early.target = inst_pc[first_pos];

@@ -61,6 +61,7 @@ module clw_recover
     clw_redirect_src_e src;
     clw_ftq_idx_t ftq_idx;
     logic keep_none;  // flush that keeps no uncommitted block
+    logic drop_block;  // early redirect that drops its own empty block
     clw_pc_t pc;  // restart PC of a flush or an early redirect
   } rec_request_t;
 
@@ -138,7 +139,8 @@ module clw_recover
       request_next.src = REDIRECT_MISPREDICT;
     end else begin
       request_next.src = REDIRECT_EARLY;
-      request_next.pc  = pd_rec_early.target;
+      request_next.drop_block = pd_rec_early.empty;
+      request_next.pc = pd_rec_early.target;
     end
   end
 
@@ -153,13 +155,20 @@ module clw_recover
   // RESTART
   // Every kept block has its end fixed by the cut at the request edge, so
   // the restart replays that end on the block's checkpoint. A flush that
-  // keeps no uncommitted block takes the committed state instead.
+  // keeps no uncommitted block takes the committed state instead. A dropped
+  // empty block restores its own checkpoint with nothing replayed, which is
+  // the state after the block before it, even when that block has committed.
   logic from_committed;
+  logic end_taken;
+  clw_ftq_idx_t kept_idx;
   clw_pc_t branch_pc;
   clw_pc_t sequential_pc;
   clw_pc_t restart_pc;
 
   assign from_committed = request.src == REDIRECT_FLUSH && request.keep_none;
+  assign end_taken = ftq_rec_end_taken && !request.drop_block;
+  assign kept_idx = !request.drop_block ? request.ftq_idx :
+      (request.ftq_idx == '0) ? clw_ftq_idx_t'(FTQ_ENTRIES - 1) : request.ftq_idx - 1'b1;
   assign branch_pc = halfword_pc(ftq_rec_window, ftq_rec_end_offset);
   assign sequential_pc = halfword_pc(ftq_rec_window, ftq_rec_end_offset + 1'b1);
 
@@ -178,14 +187,15 @@ module clw_recover
       rec_bp_restart.ftq_idx = request.ftq_idx;
       rec_bp_restart.end_offset = ftq_rec_end_offset;
       rec_bp_restart.ckpt = ftq_rec_ckpt;
-      rec_bp_restart.apply_taken = ftq_rec_end_taken;
+      rec_bp_restart.apply_taken = end_taken;
+      rec_bp_restart.drop_block = request.drop_block;
       rec_bp_restart.branch_pc = branch_pc;
       rec_bp_restart.target = ftq_rec_end_target;
     end
 
     rec_ifu_redirect.valid = request.valid;
     rec_ifu_redirect.src = request.src;
-    rec_ifu_redirect.ftq_idx = request.ftq_idx;
+    rec_ifu_redirect.ftq_idx = kept_idx;
     rec_ifu_redirect.keep_none = from_committed;
     rec_ifu_redirect.pc = restart_pc;
   end
@@ -195,9 +205,9 @@ module clw_recover
     rec_ras_restore_valid = request.valid;
     rec_ras_restore_committed = from_committed;
     rec_ras_restore_idx = request.ftq_idx;
-    rec_ras_restore_push = ftq_rec_end_taken
+    rec_ras_restore_push = end_taken
         && (ftq_rec_end_kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL});
-    rec_ras_restore_pop = ftq_rec_end_taken && (ftq_rec_end_kind inside {CTI_RET, CTI_RET_CALL});
+    rec_ras_restore_pop = end_taken && (ftq_rec_end_kind inside {CTI_RET, CTI_RET_CALL});
     rec_ras_restore_ret_addr = sequential_pc;
   end
 

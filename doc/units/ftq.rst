@@ -93,7 +93,8 @@ entries past the update pointer.
        to the allocation pointer at a drop
    * - allocation
      - by one at an s0 allocation, to ``ftq_idx + 1`` at an override, to the
-       kept block plus one at a mispredict, early redirect or flush
+       kept block plus one at a mispredict, early redirect or flush, and to
+       the block itself at an early redirect of an empty block
 
 The prefetch pointer lies between the fetch and allocation pointers. It
 offers its block on ``ftq_icache_prefetch_valid`` when the block is final,
@@ -170,7 +171,9 @@ block, so every source replays that end on the block's history checkpoint.
    * - ``ckpt``
      - history checkpoint of the kept block
    * - ``apply_taken``
-     - end taken flag of the kept block
+     - end taken flag of the kept block, clear for an empty block
+   * - ``drop_block``
+     - set only for an empty block
    * - ``branch_pc``, ``target``
      - ``window + 2 * end`` and the end target of the kept block
 
@@ -192,6 +195,33 @@ predictor allocates nothing for a block it is about to drop.
      - restart and redirect, return stack restore at the edge
    * - c2
      - s0 of the new path, ``bp_obs_restart_s0`` and the observation points
+
+Empty blocks
+------------
+
+After a straddle, the next block can be predicted taken at a slot below its
+first instruction, usually a slot of another block that aliases in the BTB.
+The block then holds no instruction of its own, and predecode raises its
+early redirect with ``empty`` set (Decode, Early redirect). We drop such a
+block rather than keep it, so every entry that fetch delivers ends with an
+``eob`` micro-op and the queue writer sees the FTQ indices without a gap.
+
+- At the request edge the allocation, fetch and prefetch pointers move back
+  to the empty block itself. Its end is not cut and no slot is marked false.
+- The restart reads the empty block's own checkpoint and applies nothing of
+  it. ``apply_taken`` is clear, the return stack takes no op, and
+  ``drop_block`` makes the loop predictor restore its overlay checkpoint
+  without replaying a slot. A checkpoint holds the state before its block,
+  so this is the state after the block before it, also when that block has
+  already committed.
+- ``rec_ifu_redirect.ftq_idx`` names the entry before the empty one, the
+  youngest block kept.
+- The block never commits and never trains a predictor. Its BTB entry keeps
+  the slot, as in the model (Reference model, Blocks).
+
+The empty block cannot hold a retired micro-op, so it is always younger than
+the last retired one. ``clw_ftq_checker`` asserts this, and the pointer
+proof assumes it.
 
 Flush
 -----
@@ -267,7 +297,7 @@ Links between the three units
      - winning mispredict or early redirect, keep entries up to the index
    * - ``rec_ftq_early``
      - c0
-     - accepted early redirect, cuts its entry
+     - accepted early redirect, cuts its entry or, with ``empty``, drops it
    * - ``rec_ftq_ckpt_read``, ``rec_ftq_ckpt_idx``
      - c0
      - history checkpoint read, also latches the index for ``ftq_rec_window``
@@ -324,6 +354,8 @@ cover mixed traffic, call-heavy and return-heavy code (return stack overflow
 under mispredicted nesting), an update port held low for hundreds of cycles
 (FTQ full, flushes under a full FTQ), two mispredicts in one cycle, frequent
 flushes of every kind, and a reset in mid-traffic followed by an init sweep.
+About one early redirect in five drops an empty block, which delivers no
+micro-op.
 The run fails unless each directed case below was reached. Every flush
 restart is checked against the kept block's checkpoint and end, or the
 committed state when nothing is kept.
@@ -362,11 +394,20 @@ committed state when nothing is kept.
    * - committed return stack overflows
      - 64
      - pass
+   * - early redirects of empty blocks
+     - 73
+     - pass
+   * - of those, with every older block committed
+     - 12
+     - pass
 
 Seeds 1 to 16 of ``test_ftq`` and 1 to 4 of ``test_ras`` pass. One-line
 faults in the flush cut, the age compare, the port choice, the slot clearing
 and the ``eob`` commit rule each made ``test_ftq`` fail, and faults in the restore
-range check and the commit cleanup each made ``test_ras`` fail.
+range check and the commit cleanup each made ``test_ras`` fail. Keeping an
+empty block (allocation at the block plus one) and replaying its predicted
+end at the restart each made ``test_ftq`` fail, at cycles 1,724 and 1,722
+of seed 1.
 
 The checkers assert the pointer order, that no entry is allocated while 48
 are held, that the update and commit pointers move only with their
@@ -381,8 +422,8 @@ Formal proof
 proved at four entries. ``dv/formal/ftq/clw_ftq_order.sby`` binds a module
 that assumes the back-end port rules (retirements name fetched blocks in
 order and never a block in the cycle it commits, a redirect names a fetched
-block no older than the last retired micro-op, s2 names a real entry) and
-asserts as immediate assertions:
+block no older than the last retired micro-op and an empty block a younger
+one, s2 names a real entry) and asserts as immediate assertions:
 
 - every pointer index is below ``ENTRIES``
 - update, commit, fetch, prefetch and allocation stay in that order, at

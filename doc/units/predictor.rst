@@ -582,7 +582,10 @@ cycle and rebuilds the overlay in the next one. The first block of the new
 path is in s0 in that cycle and reaches s2 two cycles later, so it always
 sees the rebuilt overlay. A restart with ``use_committed`` empties the
 overlay at once. ``clw_recover`` passes the kept block's FTQ index and its
-end after the cut in ``rec_bp_restart``, next to ``apply_taken``.
+end after the cut in ``rec_bp_restart``, next to ``apply_taken``. When an
+early redirect drops an empty block, it passes that block's index with
+``drop_block`` set, and the overlay is rebuilt from the checkpoint alone,
+with no slot advanced and no exact bit cleared.
 
 .. list-table::
    :header-rows: 1
@@ -595,7 +598,8 @@ end after the cut in ``rec_bp_restart``, next to ``apply_taken``.
    * - restart
      - unchanged, checkpoint read
    * - cycle after a restart
-     - the checkpoint, filtered and advanced by the kept block
+     - the checkpoint, filtered and advanced by the kept block (only
+       filtered with ``drop_block``)
    * - live s2 block
      - advanced by the block's tracked hits on the predicted path
 
@@ -648,7 +652,9 @@ iteration limit. Blocks are predicted back to back in bursts. The bench
 checks ``confident`` and ``taken`` of every hit slot at s2, then picks the
 final directions (the loop's when confident, else mostly the truth) and
 restarts on the first slot whose truth differs. It adds random restarts on
-older blocks in flight and, less often, restarts from the committed state.
+older blocks in flight, a third of which drop that block with
+``drop_block`` while driving its end fields unchanged, and, less often,
+restarts from the committed state.
 Between bursts the oldest blocks are updated in order, and some stay in
 flight into the next burst. One block shares the window of another and
 misses the BTB, so it covers that block's loop branch without a hit.
@@ -674,17 +680,17 @@ cycles of the sweep.
    * - ``make test_loop SEED=1``
      - count
    * - hit slots checked at s2, of them confident
-     - 12,270 and 6,742
-   * - restarts, of them from the committed state
-     - 1,953 and 84
+     - 12,000 and 5,568
+   * - restarts, of them from the committed state and with ``drop_block``
+     - 2,100, 79 and 80
    * - updates, allocations, allocations with no victim
-     - 13,899, 16 and 32
+     - 14,067, 21 and 81
    * - iteration overflows
      - 2
    * - exact bits cleared by a block that covered its branch without a hit
-     - 88
+     - 47
    * - cycles with the overlay compared
-     - 47,180
+     - 47,955
 
 .. list-table::
    :header-rows: 1

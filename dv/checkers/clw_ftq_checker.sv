@@ -16,6 +16,8 @@ module clw_ftq_checker
     input logic         [FTQ_ENTRIES-1:0] entry_final,
     input logic                           last_live,
     input clw_ftq_idx_t                   last_idx,
+    input logic                           last_live_next,
+    input clw_ftq_idx_t                   last_idx_next,
 
     input clw_ftq_alloc_t bp_ftq_alloc_s0,
     input logic           ftq_bp_full,
@@ -32,7 +34,9 @@ module clw_ftq_checker
 
     input logic rec_ftq_hold,
     input logic rec_ftq_flush,
-    input logic rec_ftq_drop_valid
+    input logic rec_ftq_drop_valid,
+    input clw_ftq_idx_t rec_ftq_drop_idx,
+    input clw_early_redirect_t rec_ftq_early
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -195,6 +199,20 @@ module clw_ftq_checker
   assert property (@(posedge clk) disable iff (!active_q) rec_ftq_hold |-> !alloc_write)
   else $error("FTQ allocated during recovery");
 
+  // An empty block has no micro-op, so it is younger than every retired one
+  logic [COUNT_WIDTH-1:0] empty_age;
+  logic [COUNT_WIDTH-1:0] retired_age;
+
+  assign empty_age   = age(rec_ftq_drop_idx, commit_ptr[FTQ_IDX_WIDTH-1:0]);
+  assign retired_age = age(last_idx_next, commit_ptr[FTQ_IDX_WIDTH-1:0]);
+
+  a_empty_unretired :
+  assert property (@(posedge clk) disable iff (!active_q)
+    rec_ftq_early.valid && rec_ftq_early.empty |->
+      rec_ftq_drop_valid && rec_ftq_drop_idx == rec_ftq_early.ftq_idx
+      && (!last_live_next || empty_age > retired_age))
+  else $error("FTQ dropped an empty block that holds a retired micro-op");
+
   // COVERAGE
   c_full :
   cover property (@(posedge clk) disable iff (!active_q) alloc_count == COUNT_WIDTH'(FTQ_ENTRIES));
@@ -204,6 +222,8 @@ module clw_ftq_checker
   c_update_stall :
   cover property (@(posedge clk) disable iff (!active_q)
     ftq_bp_update_valid && !bp_ftq_update_ready && ftq_bp_full);
+  c_empty_drop :
+  cover property (@(posedge clk) disable iff (!active_q) rec_ftq_early.valid && rec_ftq_early.empty);
 
 endmodule
 
@@ -219,6 +239,8 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .entry_final              (entry_final),
     .last_live                (last_live),
     .last_idx                 (last_idx),
+    .last_live_next           (last_live_next),
+    .last_idx_next            (last_idx_next),
     .bp_ftq_alloc_s0          (bp_ftq_alloc_s0),
     .ftq_bp_full              (ftq_bp_full),
     .alloc_write              (alloc_write),
@@ -233,5 +255,7 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .ftq_icache_prefetch_idx  (ftq_icache_prefetch_idx),
     .rec_ftq_hold             (rec_ftq_hold),
     .rec_ftq_flush            (rec_ftq_flush),
-    .rec_ftq_drop_valid       (rec_ftq_drop_valid)
+    .rec_ftq_drop_valid       (rec_ftq_drop_valid),
+    .rec_ftq_drop_idx         (rec_ftq_drop_idx),
+    .rec_ftq_early            (rec_ftq_early)
 );

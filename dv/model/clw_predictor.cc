@@ -462,12 +462,12 @@ ClwRetireInfo ClwPredictor::retire(const ClwCommit& commit) {
   }
   const int position = static_cast<int>((commit.pc - block_.base) >> 1);
 
-  // A taken slot below the first instruction, after a straddle, empties the block.
-  // Predecode restarts at the first instruction, which then starts a block of its own.
+  // A taken slot below the first instruction, after a straddle, leaves the block empty.
+  // Predecode drops it without training, and the first instruction starts a block of its own.
   if (block_.judged_upto < 0 && block_.end_slot >= 0 && block_.end_offset < position) {
     ++stats.false_slots;
-    block_.judged_upto = block_.end_offset;
-    close_block(false, 0, CLW_CTI_NONE, 0);
+    --stats.blocks;
+    open_ = false;
     next_valid_ = false;
     open_block(commit.pc);
   }

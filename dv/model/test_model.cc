@@ -384,8 +384,8 @@ void test_straddle() {
     infos.push_back(emptied.retire(commit));
   }
   check(infos[16].block_start && infos[16].block_pc == window + 34, "slot below the first instruction restarts there");
-  check(emptied.btb.lookup(next) < 0 && emptied.stats.false_slots == 1, "the false slot is removed with its entry");
-  check(emptied.stats.blocks == 3, "the emptied block is counted");
+  check(emptied.btb.lookup(next) == 0 && emptied.stats.false_slots == 1, "the dropped block leaves its entry as it was");
+  check(emptied.stats.blocks == 2, "the dropped block is not counted");
 }
 
 // STATE THROUGH THE MODEL

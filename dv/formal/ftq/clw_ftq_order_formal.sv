@@ -101,6 +101,11 @@ module clw_ftq_order_formal
       if (bp_ftq_pred_s2.valid) assume (bp_ftq_pred_s2.ftq_idx < FTQ_IDX_WIDTH'(ENTRIES));
       if (rec_ftq_early.valid) begin
         assume (rec_ftq_drop_valid && rec_ftq_early.ftq_idx == rec_ftq_drop_idx);
+        // An empty block has no micro-op, so it is younger than every retired one
+        if (rec_ftq_early.empty && last_live)
+          assume (age(rec_ftq_drop_idx, commit_idx) > age(last_idx, commit_idx));
+        if (rec_ftq_early.empty && last_live_next)
+          assume (age(rec_ftq_drop_idx, commit_idx) > age(last_idx_next, commit_idx));
       end
     end
   end

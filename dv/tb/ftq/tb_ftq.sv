@@ -254,6 +254,8 @@ module tb_ftq;
   int restarts_mispredict;
   int restarts_early;
   int restarts_flush;
+  int empty_drops;
+  int empty_drops_committed;  // every block before the dropped one has committed
   int double_mispredicts;
   int older_on_port1;
   int flush_with_mispredict_retire;
@@ -681,10 +683,20 @@ module tb_ftq;
     if (decode_valid && $urandom_range(0, 99) < 4) begin
       tb_ftq_block b = decode_block;
       int last = b.uop_offset.size() - 1;
-      if (b.end_taken && b.slots[0].valid && $urandom_range(
+      // A taken block whose slot lies below its first instruction holds nothing
+      if (b.end_taken && $urandom_range(0, 3) == 0) begin
+        decode_early = 1'b1;
+        decode_early_record = '0;
+        decode_early_record.valid = 1'b1;
+        decode_early_record.empty = 1'b1;
+        decode_early_record.ftq_idx = clw_ftq_idx_t'(b.idx);
+        decode_early_record.kind = CTI_NONE;
+        decode_early_record.target = b.halfword(1);
+      end else if (b.end_taken && b.slots[0].valid && $urandom_range(
               0, 1
           ) == 0 && (b.slots[0].taken || (b.slots[1].valid && b.slots[1].taken))) begin
         decode_early = 1'b1;
+        decode_early_record = '0;
         decode_early_record.valid = 1'b1;
         decode_early_record.ftq_idx = clw_ftq_idx_t'(b.idx);
         decode_early_record.offset = b.end_offset;
@@ -697,6 +709,7 @@ module tb_ftq;
             && (at == 0 || b.uop_offset[at-1] != b.uop_offset[at])
             && b.uop_offset[at] < int'(b.end_offset)) begin
           decode_early = 1'b1;
+          decode_early_record = '0;
           decode_early_record.valid = 1'b1;
           decode_early_record.ftq_idx = clw_ftq_idx_t'(b.idx);
           decode_early_record.offset = clw_offset_t'(b.uop_offset[at]);
@@ -837,19 +850,33 @@ module tb_ftq;
       recovering = 1'b1;
       dropped = 1'b1;
     end else if (pd_rec_early.valid && ifu_init_done) begin
+      // The redirect cuts its block, or drops it with every younger one when
+      // it is empty. The restart replays the end after the cut, and nothing
+      // of an empty block.
       tb_ftq_block b;
+      int pos;
+      bit empty;
       b = blocks[decode_block.seq];
-      if (pd_rec_early.kind == CTI_NONE) begin
-        for (int s = 0; s < BTB_SLOTS; s++) begin
-          if (b.slots[s].valid && (b.slots[s].offset == pd_rec_early.offset
-              || (b.end_taken && b.slots[s].offset == b.end_offset))) begin
-            b.slot_false[s] = 1'b1;
+      pos = seq_pos(b.seq);
+      empty = pd_rec_early.empty;
+      if (empty) begin
+        empty_drops++;
+        if (pos == commit_count) empty_drops_committed++;
+        drop_after(pos - 1);
+        model_next_idx = b.idx;
+      end else begin
+        if (pd_rec_early.kind == CTI_NONE) begin
+          for (int s = 0; s < BTB_SLOTS; s++) begin
+            if (b.slots[s].valid && (b.slots[s].offset == pd_rec_early.offset
+                || (b.end_taken && b.slots[s].offset == b.end_offset))) begin
+              b.slot_false[s] = 1'b1;
+            end
           end
         end
+        b.cut_at(int'(pd_rec_early.offset), pd_rec_early.taken, pd_rec_early.kind,
+                 pd_rec_early.target);
+        drop_after(pos);
       end
-      b.cut_at(int'(pd_rec_early.offset), pd_rec_early.taken, pd_rec_early.kind,
-               pd_rec_early.target);
-      drop_after(seq_pos(b.seq));
       fetch_count = model_queue.size();
       prefetch_count = fetch_count;
       expect_restart = 1'b1;
@@ -857,15 +884,16 @@ module tb_ftq;
       expect_bp_restart.valid = 1'b1;
       expect_bp_restart.pc = pd_rec_early.target;
       expect_bp_restart.ftq_idx = clw_ftq_idx_t'(b.idx);
-      expect_bp_restart.end_offset = pd_rec_early.offset;
+      expect_bp_restart.end_offset = b.end_offset;
       expect_bp_restart.ckpt = b.ckpt;
-      expect_bp_restart.apply_taken = pd_rec_early.taken;
-      expect_bp_restart.branch_pc = b.halfword(int'(pd_rec_early.offset));
-      expect_bp_restart.target = pd_rec_early.target;
+      expect_bp_restart.apply_taken = b.end_taken && !empty;
+      expect_bp_restart.drop_block = empty;
+      expect_bp_restart.branch_pc = b.halfword(int'(b.end_offset));
+      expect_bp_restart.target = b.end_target;
       expect_redirect = '0;
       expect_redirect.valid = 1'b1;
       expect_redirect.src = REDIRECT_EARLY;
-      expect_redirect.ftq_idx = clw_ftq_idx_t'(b.idx);
+      expect_redirect.ftq_idx = clw_ftq_idx_t'(empty ? (b.idx + FTQ_ENTRIES - 1) % FTQ_ENTRIES : b.idx);
       expect_redirect.pc = pd_rec_early.target;
       recovering = 1'b1;
       dropped = 1'b1;
@@ -936,7 +964,9 @@ module tb_ftq;
       decode_dropping = 1'b0;
     end else begin
       if (decode_valid) begin
-        if (decode_early) begin
+        if (decode_early && decode_early_record.empty) begin
+          decode_dropping = 1'b1;
+        end else if (decode_early) begin
           tb_ftq_block b = decode_block;
           int keep = 0;
           if (decode_early_record.kind == CTI_NONE) begin
@@ -1140,11 +1170,13 @@ module tb_ftq;
           flush_with_mispredict_retire, flush_kinds_seen, ras_overflows);
       $display("tb_ftq: prefetch blocks taken %0d, cycles with prefetch ahead of fetch %0d",
                prefetch_fires, prefetch_ahead_cycles);
+      $display("tb_ftq: empty blocks dropped %0d, of them with every older block committed %0d",
+               empty_drops, empty_drops_committed);
       if (restarts_mispredict == 0 || restarts_early == 0 || restarts_flush == 0
           || double_mispredicts == 0 || older_on_port1 == 0 || younger_slot_cleared == 0 || resolve_with_retire == 0
           || update_stall_full == 0 || flush_when_full == 0 || flush_with_mispredict_retire == 0
           || flush_kinds_seen != '1 || ras_overflows == 0 || prefetch_fires == 0
-          || prefetch_ahead_cycles == 0) begin
+          || prefetch_ahead_cycles == 0 || empty_drops == 0 || empty_drops_committed == 0) begin
         fail("a directed case was not reached");
       end
       if (errors != 0) begin

@@ -77,6 +77,7 @@ module tb_loop;
   clw_ftq_idx_t bp_loop_restart_idx;
   clw_offset_t bp_loop_restart_end;
   logic bp_loop_restart_taken;
+  logic bp_loop_restart_dropped;
 
   clw_loop u_dut (
       .clk                      (clk),
@@ -96,7 +97,8 @@ module tb_loop;
       .bp_loop_restart_committed(bp_loop_restart_committed),
       .bp_loop_restart_idx      (bp_loop_restart_idx),
       .bp_loop_restart_end      (bp_loop_restart_end),
-      .bp_loop_restart_taken    (bp_loop_restart_taken)
+      .bp_loop_restart_taken    (bp_loop_restart_taken),
+      .bp_loop_restart_dropped  (bp_loop_restart_dropped)
   );
 
   // REFERENCE
@@ -292,6 +294,7 @@ module tb_loop;
   int confident_predictions;
   int restarts;
   int committed_restarts;
+  int dropped_restarts;
   int updates;
   int overlay_checks;
 
@@ -327,6 +330,7 @@ module tb_loop;
   int restart_idx;
   clw_offset_t restart_end;
   bit restart_taken;
+  bit restart_dropped;
   bit restore_next;
   ref_overlay_t restored;
 
@@ -346,6 +350,7 @@ module tb_loop;
     bp_loop_restart_idx = '0;
     bp_loop_restart_end = '0;
     bp_loop_restart_taken = 0;
+    bp_loop_restart_dropped = 0;
   endtask
 
   task automatic drive_restart();
@@ -354,7 +359,9 @@ module tb_loop;
     bp_loop_restart_idx = clw_ftq_idx_t'(restart_idx);
     bp_loop_restart_end = restart_end;
     bp_loop_restart_taken = restart_taken;
+    bp_loop_restart_dropped = restart_dropped;
     restarts++;
+    if (restart_dropped) dropped_restarts++;
     if (restart_committed) begin
       committed_restarts++;
       for (int k = 0; k < OVERLAY; k++) overlay_ref[k].valid = 0;
@@ -364,16 +371,22 @@ module tb_loop;
     restart_now = 0;
   endtask
 
-  // Rebuild as a restart on flight record f does
-  function automatic ref_overlay_t rebuild(flight_t f, clw_offset_t end_offset, bit end_taken);
+  // Checkpoint of flight record f without the entries trained away since
+  function automatic ref_overlay_t checkpoint_of(flight_t f);
     ref_overlay_t overlay = f.prior;
-    block_desc_t d = blocks[f.desc];
-    int last = (!end_taken && end_offset == 15) ? 16 : int'(end_offset);
-    int counted[$];
     for (int k = 0; k < OVERLAY; k++) begin
       int e = overlay[k].entry;
       if (!(table_ref[e].valid && table_ref[e].tag == overlay[k].tag)) overlay[k].valid = 0;
     end
+    return overlay;
+  endfunction
+
+  // Rebuild as a restart on flight record f does
+  function automatic ref_overlay_t rebuild(flight_t f, clw_offset_t end_offset, bit end_taken);
+    ref_overlay_t overlay = checkpoint_of(f);
+    block_desc_t d = blocks[f.desc];
+    int last = (!end_taken && end_offset == 15) ? 16 : int'(end_offset);
+    int counted[$];
     for (int s = 0; s < SLOTS; s++) begin
       int e = f.entry[s];
       if (f.hit[s] && table_ref[e].valid && table_ref[e].tag == tag_of(
@@ -507,16 +520,27 @@ module tb_loop;
       int pick = mispredict ? flights.size() - 1 : $urandom_range(0, flights.size() - 1);
       restart_now = 1;
       restart_committed = 0;
+      restart_dropped = !mispredict && $urandom_range(0, 2) == 0;
       restart_idx = flights[pick].idx;
       restart_end = flights[pick].end_offset;
       restart_taken = flights[pick].end_taken;
-      restored = rebuild(flights[pick], restart_end, restart_taken);
-      truth = flights[pick].truth_after;
-      while (flights.size() > pick + 1) void'(flights.pop_back());
-      next_idx = (restart_idx + 1) % FTQ_ENTRIES;
+      if (restart_dropped) begin
+        // A dropped block replays none of its slots, and its end fields
+        // are driven as they are and must be ignored
+        restored = checkpoint_of(flights[pick]);
+        truth = (pick > 0) ? flights[pick-1].truth_after : truth_updated;
+        while (flights.size() > pick) void'(flights.pop_back());
+        next_idx = restart_idx;
+      end else begin
+        restored = rebuild(flights[pick], restart_end, restart_taken);
+        truth = flights[pick].truth_after;
+        while (flights.size() > pick + 1) void'(flights.pop_back());
+        next_idx = (restart_idx + 1) % FTQ_ENTRIES;
+      end
     end else if ($urandom_range(0, 199) == 0) begin
       restart_now = 1;
       restart_committed = 1;
+      restart_dropped = 0;
       truth = truth_updated;
       flights.delete();
     end
@@ -654,14 +678,15 @@ module tb_loop;
     clear_inputs();
 
     $display(
-        "predictions checked %0d, confident %0d, restarts %0d (%0d from committed), updates %0d",
-        checked_predictions, confident_predictions, restarts, committed_restarts, updates);
+        "predictions checked %0d, confident %0d, restarts %0d (%0d from committed, %0d dropped), updates %0d",
+        checked_predictions, confident_predictions, restarts, committed_restarts, dropped_restarts,
+        updates);
     $display(
         "allocations %0d, allocations without a victim %0d, iteration overflows %0d, overlay checks %0d",
         allocations, no_victim, overflows, overlay_checks);
     $display("exact bits cleared by a block that covered its branch unseen %0d", unseen_clears);
     if (checked_predictions < 1000 || confident_predictions < 500 || allocations < 15 || no_victim < 5
-        || overflows < 1 || committed_restarts < 5 || unseen_clears < 20) begin
+        || overflows < 1 || committed_restarts < 5 || dropped_restarts < 5 || unseen_clears < 20) begin
       $display("ERROR: the run did not reach every case");
       errors++;
     end

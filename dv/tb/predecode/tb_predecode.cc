@@ -56,7 +56,8 @@ constexpr int kEarlyTakenLsb = 64;
 constexpr int kEarlyKindLsb = 65;
 constexpr int kEarlyOffsetLsb = 68;
 constexpr int kEarlyFtqIdxLsb = 73;
-constexpr int kEarlyValidLsb = 79;
+constexpr int kEarlyEmptyLsb = 79;
+constexpr int kEarlyValidLsb = 80;
 
 constexpr uint64_t kCodeBase = 0x80000000ull;
 constexpr uint32_t kCodeHalfwords = 2048;
@@ -135,20 +136,21 @@ struct Early {
   uint8_t kind = CLW_CTI_NONE;
   bool taken = false;
   uint64_t target = 0;
+  bool empty = false;
 
   bool operator==(const Early& other) const {
     if (!valid || !other.valid) {
       return valid == other.valid;
     }
     return ftq_idx == other.ftq_idx && offset == other.offset && kind == other.kind && taken == other.taken &&
-           target == other.target;
+           target == other.target && empty == other.empty;
   }
 };
 
 std::string early_string(const Early& early) {
-  char text[160];
-  std::snprintf(text, sizeof(text), "valid %d ftq %u offset %u kind %u taken %d target %" PRIx64, early.valid,
-                early.ftq_idx, early.offset, early.kind, early.taken, early.target);
+  char text[192];
+  std::snprintf(text, sizeof(text), "valid %d ftq %u offset %u kind %u taken %d target %" PRIx64 " empty %d",
+                early.valid, early.ftq_idx, early.offset, early.kind, early.taken, early.target, early.empty);
   return text;
 }
 
@@ -284,8 +286,9 @@ class Reference {
     size_t delivered = insts.size();
     if (block.taken) {
       if (insts.empty()) {
+        // The block holds no instruction, so its FTQ entry is dropped as well
         result.early = {true, block.ftq_idx, static_cast<uint8_t>(first - 1), CLW_CTI_NONE, false,
-                        window + 2 * static_cast<uint64_t>(first)};
+                        window + 2 * static_cast<uint64_t>(first), true};
         result.reason = kEmpty;
       } else if (straddles && !block.next_valid) {
         // The slot is dropped and the instruction completes from the next window
@@ -616,6 +619,7 @@ class Testbench {
     early.kind = static_cast<uint8_t>(get_bits(words, kEarlyKindLsb, 3));
     early.taken = get_bits(words, kEarlyTakenLsb, 1);
     early.target = get_bits(words, kEarlyTargetLsb, 64);
+    early.empty = get_bits(words, kEarlyEmptyLsb, 1);
     return early;
   }
 
