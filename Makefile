@@ -32,7 +32,7 @@ UNIT_TESTS := $(sort $(patsubst dv/tb/%/run.mk,test_%,$(wildcard dv/tb/*/run.mk)
 TEST_STEPS := programs $(UNIT_TESTS) test_model test_top
 KNOWN_ISSUES := doc/known_issues.rst
 
-.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci synth pnr clean tools
+.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci synth pnr sta clean tools
 
 all: lint elab test
 
@@ -190,6 +190,43 @@ pnr: tools
 	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=7_timing \
 	  > $(PNR_DIR)/timing.log 2>&1 || echo "error: the timing step failed, see $(PNR_DIR)/timing.log"
 	$(PYTHON) scripts/pnr_report $(PNR_DIR) $(SYNTH_TOP) | tee $(PNR_DIR)/summary.txt
+
+# WHOLE-DESIGN TIMING
+# Every unit under clw_ifu is mapped alone into a folder named by a hash of
+# its sources and the synthesis setup, so an unchanged unit is not mapped
+# again. clw_ifu is mapped with the units as black boxes, and OpenSTA then
+# times all the netlists together under syn/constraints.sdc. The units are
+# listed longest first, so a parallel make keeps its slots busy.
+STA_UNITS := clw_uopc clw_uopq clw_uopc_writer clw_icache clw_bp clw_ftq clw_decode clw_predecode \
+  clw_itlb clw_ras clw_recover
+STA_DIR := $(BUILD)/sta
+STA_HASH = $(shell mkdir -p $(STA_DIR) && cd rtl && $(SLANG) -q --top $(1) -F clw_ifu.f --depfile-trim \
+  --Mmodule $(abspath $(STA_DIR))/$(1).dep && cat $$(< $(abspath $(STA_DIR))/$(1).dep) \
+  ../syn/config.mk ../syn/$(if $(filter $(TOP),$(1)),constraints,unit).sdc | sha1sum | cut -c1-10)
+ifneq ($(filter sta,$(MAKECMDGOALS)),)
+STA_NETLISTS := $(foreach unit,$(TOP) $(STA_UNITS),$(STA_DIR)/$(unit)-$(call STA_HASH,$(unit))/netlist.v)
+endif
+STA_UNIT = $(firstword $(subst -, ,$*))
+STA_RESULTS = $(@D)/results/asap7/$(STA_UNIT)/base
+
+# OpenSTA reads no parameter list on an instance, so the lists that Yosys
+# writes on the black boxes are stripped.
+$(STA_DIR)/%/netlist.v:
+	nice -n 5 $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(@D)) $(abspath $(STA_RESULTS))/1_2_yosys.v \
+	  $(if $(filter $(TOP),$(STA_UNIT)),SYNTH_BLACKBOXES="$(STA_UNITS)" SYNTH_HIERARCHICAL=0,CLW_UNIT=$(STA_UNIT))
+	cp $(@D)/reports/asap7/$(STA_UNIT)/base/synth_stat.txt $(@D)/stat.txt
+	perl -0pe 's/ #\(\n(\s+\.\w+\([^()]*\),?\n)+\s+\)//g' $(STA_RESULTS)/1_2_yosys.v > $@
+
+sta: tools
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	$(MAKE) --no-print-directory $(STA_NETLISTS)
+	rm -f $(STA_DIR)/timing.txt
+	STA_NETLISTS="$(abspath $(STA_NETLISTS))" STA_PATHS=2000 STA_REPORT=$(abspath $(STA_DIR))/timing.txt \
+	  STA_WORST_PATHS=$(abspath $(STA_DIR))/worst_paths.txt nice -n 5 $(MAKE) --no-print-directory \
+	  -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(STA_DIR))/run \
+	  OPENROAD_EXE=$$(command -v sta) NUM_CORES=2 RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta run
+	$(PYTHON) scripts/sta_report $(STA_DIR)/timing.txt $(dir $(STA_NETLISTS)) | tee $(STA_DIR)/summary.txt
 
 clean:
 	rm -rf $(BUILD)

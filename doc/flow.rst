@@ -118,6 +118,42 @@ so a run is best started in the background.
 
 Inputs other than the clock are driven by a ``BUFx2`` cell.
 
+Whole-design timing
+~~~~~~~~~~~~~~~~~~~
+
+``make sta`` times the whole of ``clw_ifu`` under ``syn/constraints.sdc`` at
+the ASAP7 slow (WC) and fast (BC) corners. It maps the design in pieces that
+each finish on their own, so it gives a whole-design figure where the flat
+and hierarchical runs of ``make synth`` do not finish. It runs outside CI.
+
+- Every unit that ``clw_ifu`` instantiates is synthesized alone, as under
+  ``make synth UNIT=``, into ``build/sta/<unit>-<hash>/``. The hash covers
+  the unit's own source files (slang's dependency list for that top),
+  ``syn/config.mk`` and ``syn/unit.sdc``, of which mapping reads only the
+  clock period. A unit whose folder already holds a netlist is not mapped
+  again. With ``make -j2 sta`` two units are mapped at a time.
+- ``clw_ifu`` is synthesized flat with the eleven units as black boxes,
+  which leaves the top-level wiring and its few flops. Yosys writes a
+  parameter list on each black box instance, which OpenSTA does not read,
+  so the rule strips it.
+- ``syn/sta.tcl`` reads the Liberty views of both corners, every netlist and
+  ``syn/constraints.sdc`` into OpenSTA (``sta`` on ``PATH``, run through the
+  flow's ``run`` step for its library lists). An instance that has neither a
+  netlist nor a Liberty cell stops the run. The settings for data pins only
+  are those of ``syn/timing.tcl``. It writes ``build/sta/timing.txt`` with
+  the 2,000 worst endpoints of setup and hold at each corner, each with its
+  start and end point, logic levels and the units it crosses, and the
+  worst setup slack of the endpoints inside each unit.
+- ``scripts/sta_report`` prints the slacks, a row for each unit with its
+  cells, area, macros and worst slack, and the worst setup and hold paths.
+  A missing report or statistics file, a missing field, an unparsed line or
+  any negative slack fails the target.
+
+The unit constraints play no part in these figures, because every path
+between units is timed from its real launch flop. The macro views have one
+corner only, so the BC corner times the macros with the same Liberty data as
+WC. Clocks are ideal and wires carry no load, as in ``make synth``.
+
 Unit figures
 ~~~~~~~~~~~~
 
