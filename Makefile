@@ -193,16 +193,17 @@ pnr: tools
 
 # WHOLE-DESIGN TIMING
 # Every unit under clw_ifu is mapped alone into a folder named by a hash of
-# its sources and the synthesis setup, so an unchanged unit is not mapped
-# again. clw_ifu is mapped with the units as black boxes, and OpenSTA then
+# its sources and the synthesis setup (syn/config.mk above its floorplan
+# section), so an unchanged unit is not mapped again. clw_ifu is mapped with the units as black boxes, and OpenSTA then
 # times all the netlists together under syn/constraints.sdc. The units are
 # listed longest first, so a parallel make keeps its slots busy.
 STA_UNITS := clw_uopc clw_uopq clw_uopc_writer clw_icache clw_bp clw_ftq clw_decode clw_predecode \
   clw_itlb clw_ras clw_recover
 STA_DIR := $(BUILD)/sta
 STA_HASH = $(shell mkdir -p $(STA_DIR) && cd rtl && $(SLANG) -q --top $(1) -F clw_ifu.f --depfile-trim \
-  --Mmodule $(abspath $(STA_DIR))/$(1).dep && cat $$(< $(abspath $(STA_DIR))/$(1).dep) \
-  ../syn/config.mk ../syn/$(if $(filter $(TOP),$(1)),constraints,unit).sdc | sha1sum | cut -c1-10)
+  --Mmodule $(abspath $(STA_DIR))/$(1).dep && sed '/^\# FLOORPLAN/,$$$$d' ../syn/config.mk | \
+  cat $$(< $(abspath $(STA_DIR))/$(1).dep) - ../syn/$(if $(filter $(TOP),$(1)),constraints,unit).sdc | \
+  sha1sum | cut -c1-10)
 ifneq ($(filter sta,$(MAKECMDGOALS)),)
 STA_NETLISTS := $(foreach unit,$(TOP) $(STA_UNITS),$(STA_DIR)/$(unit)-$(call STA_HASH,$(unit))/netlist.v)
 endif

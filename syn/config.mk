@@ -36,6 +36,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # FLOORPLAN
+# Nothing from here on reaches synthesis, so make sta leaves it out of the
+# hash that names its unit netlists.
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 
