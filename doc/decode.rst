@@ -1012,11 +1012,12 @@ transfer kinds from the model decoder. Each path of blocks follows the
 redirects, sends wrong-path blocks that must be dropped, and ends in an
 exception or a kill. Every early redirect case, a carried straddle and an
 exception must each be reached. With seed 1 the testbench checks 2,629
-redirects of empty blocks, each of which must carry ``empty``. The testbench stands in for decode on
-``dec_pd_drained``, which it holds low for 0 to 2 cycles before each early
-redirect. It also checks the hint of every record without a fault against
-one computed from the model decoder's classification, and ``test_decode``
-writes hints computed the same way (``dv/tb/decode/decode_hint.h``).
+redirects of empty blocks, each of which must carry ``empty``. The
+testbench stands in for decode on ``dec_pd_drained``, which it holds low for
+0 to 2 cycles before each early redirect. It also checks the hint of every
+record without a fault against one computed from the model decoder's
+classification, and ``test_decode`` writes hints computed the same way
+(``dv/tb/decode/decode_hint.h``).
 
 A directed case runs first: an illegal word (``0x1234500b``) at
 ``0x80000000``, then ``c.nop``, then a ``c.j`` that the block did not

@@ -905,7 +905,7 @@ its smallest seed and kept on the run list as a failing test until fixed:
      - every set
      - writer checker, FTQ order broken. An FTQ entry that holds only the
        second half of a 32-bit instruction at window offset 30 gets no
-       micro-op after an early redirect. The entry is now dropped (FTQ,
+       micro-op after an early redirect. Such an entry is dropped (FTQ,
        return stack and recovery, Empty blocks), and all nine seeds pass
        every set and are on the run list
    * - 68, 283, 287, 444, 458, 674, 721, 739

@@ -310,6 +310,7 @@ module clw_ftq
     for (int e = 0; e < ENTRIES; e++) begin
       logic mispredict_hit;
       logic early_hit;
+      logic early_cut;  // an empty block is dropped, not cut
       logic flush_hit;
       clw_offset_t cut_offset;
       logic cut_taken;
@@ -320,8 +321,8 @@ module clw_ftq
 
       entry_alloc[e] = alloc_write && alloc_idx == clw_ftq_idx_t'(e);
       entry_pred[e] = pred_write && bp_ftq_pred_s2.ftq_idx == clw_ftq_idx_t'(e);
-      early_hit = rec_ftq_early.valid && !rec_ftq_early.empty
-          && rec_ftq_early.ftq_idx == clw_ftq_idx_t'(e);
+      early_hit = rec_ftq_early.valid && rec_ftq_early.ftq_idx == clw_ftq_idx_t'(e);
+      early_cut = early_hit && !rec_ftq_early.empty;
       flush_hit = flush_cut && last_idx_next == clw_ftq_idx_t'(e);
 
       // Oldest mispredict of this entry
@@ -343,7 +344,7 @@ module clw_ftq
       end
 
       // End of block
-      entry_end_write[e]   = entry_pred[e] || mispredict_hit || early_hit || flush_hit;
+      entry_end_write[e]   = entry_pred[e] || mispredict_hit || early_cut || flush_hit;
       entry_offset_next[e] = bp_ftq_pred_s2.end_offset;
       entry_taken_next[e]  = bp_ftq_pred_s2.taken;
       entry_kind_next[e]   = bp_ftq_pred_s2.taken_kind;
@@ -353,7 +354,7 @@ module clw_ftq
         entry_taken_next[e]  = 1'b0;
         entry_kind_next[e]   = CTI_NONE;
         entry_target_next[e] = flush_target;
-      end else if (early_hit) begin
+      end else if (early_cut) begin
         entry_offset_next[e] = rec_ftq_early.offset;
         entry_taken_next[e]  = rec_ftq_early.taken;
         entry_kind_next[e]   = rec_ftq_early.kind;
@@ -386,7 +387,7 @@ module clw_ftq
           slot_exec_next[e][s]  = 1'b0;
           slot_taken_next[e][s] = 1'b0;
         end
-        if (early_hit && rec_ftq_early.kind == CTI_NONE && slot_valid[e][s]
+        if (early_cut && rec_ftq_early.kind == CTI_NONE && slot_valid[e][s]
             && (slot_offset[e][s] == rec_ftq_early.offset
             || (entry_end_taken[e] && slot_offset[e][s] == entry_end_offset[e]))) begin
           slot_false_next[e][s] = 1'b1;
