@@ -36,6 +36,13 @@ when they fail, and they do not fail the target. Every other failure does.
        more.
        Predecode and decode add no cycle (the ``jalr`` is written three
        cycles after the ``auipc`` and leaves the decoders three cycles later)
+   * - ``make fuzz`` seeds 1006, 1051, 1197, 1221 and 1431
+     - weakness
+     - a restart through the decoders with an I-cache hit reaches rename
+       after 13 or 14 cycles, against 12. The restart is at a 32-bit
+       instruction at window offset 30, or at a fusion head at offset 26
+       whose second instruction straddles the window end. This is the
+       cause of ``fuzz_32_interrupts`` (Verification, Random programs)
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the

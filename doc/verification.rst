@@ -915,6 +915,64 @@ its smallest seed and kept on the run list as a failing test until fixed:
        since the micro-op cache stopped sharing an owner's last line with
        a block of another set
 
+Seeds 841 to 1460 ran under all five sets, in batches of 100 seeds with
+``HARNESS_JOBS=3``, on a harness built from the main branch at ``fa16c16``.
+A batch of 100 seeds took 8 to 11 minutes on the shared machine. Every
+program built and reached ``tohost`` in Spike, and 612 of the 620 seeds
+passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - set
+     - runs
+     - failed
+   * - ``plain``
+     - 620
+     - 4
+   * - ``backpressure``
+     - 620
+     - 4
+   * - ``slow_l2``
+     - 620
+     - 4
+   * - ``interrupts``
+     - 620
+     - 7
+   * - ``wrong_path``
+     - 620
+     - 4
+
+Every failure has one of the two causes already on the run list, so no
+seed was added to it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - seeds
+     - sets
+     - first error and cause
+   * - 1006, 1051, 1197, 1221
+     - ``interrupts``
+     - an interrupt restart reaches rename after 13 or 14 cycles through
+       the decoders with an I-cache hit. The restart is at a 32-bit
+       instruction at window offset 30 (1006), or at offset 26 on the head
+       of a ``lui`` + ``addi`` (1051, 1197) or ``auipc`` + ``jalr`` (1221)
+       pair whose second instruction straddles the window end. This is the
+       cause of ``fuzz_32_interrupts``
+   * - 1431
+     - every set but ``interrupts``
+     - the same after a mispredict, 13 cycles, on an ``andi`` at offset 30
+   * - 1047, 1255, 1311
+     - every set
+     - writer checker, FTQ order broken, the cause of
+       ``fuzz_119_backpressure``. The instruction at offset 30 whose second
+       halfword is left alone in the next FTQ entry is an ``auipc`` (1047),
+       a ``beqz`` (1255) or a ``lui`` (1311), each in ``vm_build``
+       (``sw/pagetable.c``), which builds the tables for the S-mode phase
+
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
