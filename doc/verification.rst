@@ -915,10 +915,11 @@ its smallest seed and kept on the run list as a failing test until fixed:
        since the micro-op cache stopped sharing an owner's last line with
        a block of another set
 
-Seeds 841 to 1460 ran under all five sets, in batches of 100 seeds with
-``HARNESS_JOBS=3``, on a harness built from the main branch at ``fa16c16``.
+Seeds 841 to 1560 ran under all five sets, in batches of 100 seeds with
+three runs at a time (two for seeds 1461 to 1560), on a harness built from
+the main branch at ``fa16c16``.
 A batch of 100 seeds took 8 to 11 minutes on the shared machine. Every
-program built and reached ``tohost`` in Spike, and 612 of the 620 seeds
+program built and reached ``tohost`` in Spike, and 712 of the 720 seeds
 passed.
 
 .. list-table::
@@ -929,23 +930,25 @@ passed.
      - runs
      - failed
    * - ``plain``
-     - 620
+     - 720
      - 4
    * - ``backpressure``
-     - 620
+     - 720
      - 4
    * - ``slow_l2``
-     - 620
+     - 720
      - 4
    * - ``interrupts``
-     - 620
+     - 720
      - 7
    * - ``wrong_path``
-     - 620
+     - 720
      - 4
 
-Every failure has one of the two causes already on the run list, so no
-seed was added to it:
+Every failure has one of the two causes that the run list already held.
+The lost FTQ entry was fixed on the main branch at ``7a9945b`` while the
+batches ran, and seeds 1047, 1255 and 1311 pass every set on a harness built
+at ``e1c595b``, so they joined the run list, each with one set.
 
 .. list-table::
    :header-rows: 1
@@ -967,11 +970,11 @@ seed was added to it:
      - the same after a mispredict, 13 cycles, on an ``andi`` at offset 30
    * - 1047, 1255, 1311
      - every set
-     - writer checker, FTQ order broken, the cause of
-       ``fuzz_119_backpressure``. The instruction at offset 30 whose second
-       halfword is left alone in the next FTQ entry is an ``auipc`` (1047),
-       a ``beqz`` (1255) or a ``lui`` (1311), each in ``vm_build``
-       (``sw/pagetable.c``), which builds the tables for the S-mode phase
+     - writer checker, FTQ order broken (the lost FTQ entry, now fixed).
+       The instruction at offset 30 whose second halfword is left alone in
+       the next FTQ entry is an ``auipc`` (1047), a ``beqz`` (1255) or a
+       ``lui`` (1311), each in ``vm_build`` (``sw/pagetable.c``), which
+       builds the tables for the S-mode phase
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
