@@ -7,18 +7,26 @@ failing cases they showed, each with the fix now in the specification and the
 run that covers it. Runs are named as in the top-level run list. A finding
 whose unit is not built yet has no run that can fail on it, and says so.
 
-Rows 13 to 18 come from a second reading of the plan. Nothing was run for
-them.
+Rows 13 to 18 come from a second reading of the plan, for which nothing was
+run.
+
+The last column gives the outcome, in one ``make test``, of every top-level
+run and unit testbench that its row names, and a row passes when all of them
+pass. In that run the top-level step reached its 30-minute limit on a loaded
+machine after 122 of its 137 runs, and every run that the table names had
+finished. ``make coverage`` ran the same top-level runs on its instrumented
+harness with the same outcomes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 30 8 30 28
+   :widths: 4 26 8 26 24 12
 
    * - #
      - failing case
      - severity
      - fix
      - covered by
+     - today
    * - 1
      - Block N hits in the micro-op cache and ends with a 32-bit instruction
        at window offset 30. Block N+1 misses and goes to the decoders, which
@@ -32,6 +40,7 @@ them.
        block to a decoded one across an instruction at offset 30, and back,
        by evicting chosen I-cache lines in every round. ``rvc`` covers the
        same straddles through the decoders alone.
+     - passes
    * - 2
      - A loop block is filled while its back-edge is predicted taken (3
        micro-ops). At the loop exit s2 extends the block to the window end,
@@ -48,6 +57,7 @@ them.
        the fixed trip counts. ``loop_exit`` runs 400 exits of varying trip
        count. ``test_uopc`` looks up blocks filled short with a not-taken
        prediction, and the reverse.
+     - passes, with ``test_uopc``
    * - 3
      - Blocks of 10 micro-ops take two writer cycles each (8, then 2), so
        RVC loops run at 5 micro-ops a cycle.
@@ -57,6 +67,7 @@ them.
        across block boundaries.
      - ``rvc_loop`` (9 to 12 micro-ops per block) with a floor of 7.2
        micro-ops a cycle, and ``rvc_loop_uopc_hit_rate``.
+     - passes
    * - 4
      - A hot loop of 40 taken blocks thrashes a 32-entry micro-BTB under LRU,
        so every block pays a 2-bubble override (2.7 micro-ops a cycle).
@@ -68,6 +79,7 @@ them.
        predictor is added at s0.
      - ``ubtb16``, ``ubtb32`` and ``ubtb40``, each reporting micro-ops per
        cycle. The first two carry the 7.2 floor.
+     - passes (``ubtb40`` reports only)
    * - 5
      - A 3,000 micro-op RVC kernel needs about 560 one-block lines against
        512, so the hit rate is at most about 88% with ideal placement and
@@ -80,6 +92,8 @@ them.
        other loop kernel of up to 3,000 micro-ops. With the shared last
        line ``uop3k`` reaches 86.50% (run ``uop3k_uopc_hit_rate``), so the
        floor is missed and listed in Known issues.
+     - fails, ``uop3k_uopc_hit_rate`` at 86.50% and ``sort_uopc_hit_rate``
+       at 86.36% (Known issues)
    * - 6
      - A branch retires in cycle t and its resolution arrives at t+2. The
        block commits, trains on the predicted outcome, is freed and reused,
@@ -95,6 +109,7 @@ them.
        resolve every branch in the cycle it retires, and the
        ``mispredict_retire_flush`` runs add an interrupt flush to that
        cycle.
+     - passes
    * - 7
      - A flush names the FTQ index of the last retired micro-op. That entry
        was already committed, freed and reused by the youngest wrong-path
@@ -108,6 +123,7 @@ them.
        full before each interrupt flush, and the ``reset_first_access``
        runs keep every ready input high from reset until each port's first
        transfer.
+     - passes
    * - 8
      - Stale micro-ops sit in the micro-op cache fill buffer when fence.i
        invalidates both caches. They are written a cycle later, and the
@@ -121,6 +137,7 @@ them.
        one loop decodes the block holding the stale word while the blocks
        behind it hit, which holds off its fill until the flush. ``smc`` and
        ``fence_i_slow_fill`` cover the I-cache fill buffers.
+     - passes
    * - 9
      - Under Sv39 a jalr to 0x0000_0040_0000_0000 (not canonical) was planned
        as an access fault. The privileged spec and Spike give an instruction
@@ -132,6 +149,7 @@ them.
      - ``noncanonical`` and ``noncanonical_slow_walk``: jumps and
        fall-through under Sv39 and Sv48, and PCs above 2^48 in M-mode and
        Bare mode.
+     - passes
    * - 10
      - fence.i drops a prefetch buffer whose AXI read is still outstanding.
        The buffer is reused with the same ID, and the old line's beats land
@@ -144,6 +162,7 @@ them.
        L2 model's latency at 100 to 300 cycles. The I-cache testbench case
        ``icache_prefetch_fence_flight`` holds two new prefetches until the
        poisoned reads return. ``fence_i_slow_fill`` covers the fill buffers.
+     - passes, with ``test_icache``
    * - 11
      - The cache path's queue write fell in the same cycle as s2, adding
        trim, count and an 8-lane rotate after the corrector sum.
@@ -154,6 +173,7 @@ them.
        ``loop_exit_uopc_redirect`` check 8 cycles on every restart that hits
        in the micro-op cache, and fail when none hits. Every such restart
        took 7 cycles.
+     - passes
    * - 12
      - Micro-op cache tags of about 57 bits for 512 lines (29 Kbit) held in
        flops push ``clw_uopc`` past its cell budget.
@@ -162,6 +182,7 @@ them.
        VA tags may sit in macros.
      - The cell count of ``clw_uopc`` in the synthesis report, which has
        none for it yet. No run fails on it.
+     - not checked, no cell count of ``clw_uopc`` exists
    * - 13
      - After a satp write changes the code at an address, a micro-op cache
        hit on a block predicted taken skips the check for a false taken
@@ -176,6 +197,7 @@ them.
        again while the BTB still predicts the other root's return.
        ``sv39`` and ``sv48`` reach the false-slot early redirect through
        the decoders.
+     - passes
    * - 14
      - A completed prefetch buffer survives fence.i and later supplies stale
        code.
@@ -189,6 +211,7 @@ them.
        ``icache_prefetch_fence_done`` and the random phases (fence.i during
        a line write from a prefetch buffer) cover it at the unit. ``smc``
        covers completed fill buffers.
+     - passes, with ``test_icache``
    * - 15
      - After a redirect nothing separated wrong-path from correct-path
        micro-ops at rename.
@@ -198,6 +221,7 @@ them.
        request cycle.
      - Every run with a redirect, and most often ``calls_backpressure`` and
        ``rvc_backpressure``, where lanes wait at rename.
+     - passes
    * - 16
      - The fusion rule ignored the source register of the second
        instruction.
@@ -206,6 +230,7 @@ them.
        first.
      - The decoder unit testbench and ``fusion``, which checks the values
        of pairs with another rs1 and another rd.
+     - passes, with ``test_decode``
    * - 17
      - The resolution offset could not locate a fused call or give its
        return address.
@@ -215,6 +240,7 @@ them.
        2 * (offset + 1), carried in the resolution and the BTB.
      - ``fusion`` (auipc and jalr calls), ``calls`` and
        ``fused_call_interrupt``.
+     - passes
    * - 18
      - A back-end flush had no correct source for restoring the histories
        and the return stack.
@@ -227,3 +253,4 @@ them.
        ``fused_call_interrupt`` and ``main_call_interrupt`` (an interrupt
        right after a fused call), the ``mispredict_retire_flush`` runs, and
        every trap in ``page_fault``, ``noncanonical`` and ``illegal``.
+     - passes
