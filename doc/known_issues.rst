@@ -49,13 +49,6 @@ when they fail, and they do not fail the target. Every other failure does.
        corrector gains less than in the model on ``search`` and ``tree``
        and adds about half a point to the suite gap (Predictor, Statistical
        corrector)
-   * - useful reset of the tagged tables
-     - weakness
-     - the halving sweep reads and writes all 512 rows on cycles that s0
-       leaves free and takes no update until it ends, so each reset holds
-       updates for at least 1,536 cycles. Predictions keep running and
-       allocation stops once the FTQ is full. It comes every 4,096
-       allocations
    * - tagged table timing
      - weakness
      - met before placement only. With ``make synth UNIT=clw_bp`` the path

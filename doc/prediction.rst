@@ -230,6 +230,15 @@ block's update carries the count past a multiple of 4,096 (it wraps), every
 ``u`` of every table is halved (``u = u >> 1``) after that block's update
 and before the next block is predicted.
 
+The RTL halves the rows with a sweep that runs beside later updates, and the
+result must be the same as a halving of every row at once. Where an update
+and the sweep meet on one row, the halving comes first: an update or a
+lookup that reaches a row before the sweep sees its counters halved, and the
+sweep then leaves that row alone. The model halves every table at the end of
+the block. The period of 4,096 is the parameter ``USEFUL_RESET_PERIOD`` of
+``clw_ifu`` (a power of two), and the count has as many bits as the period
+needs. Tests may build the design and the model with a shorter period.
+
 **Direction of a slot.** The TAGE prediction of a conditional slot is
 passed to the statistical corrector, which may reverse it. A confident loop
 predictor entry then overrides both. The result is the direction used for

@@ -140,8 +140,17 @@ run looks like this::
      - fails when fewer than N micro-op cache lookups differ in outcome from
        the lookup before them, or when the events cannot be measured
    * - ``--check-uopc-redirect``
-     - fails when a restart that hits in the micro-op cache reaches rename
-       after more than 8 cycles, or when no restart hits
+     - fails when no restart hits in the micro-op cache
+   * - ``--no-uopc-redirect-limit``
+     - does not hold restarts that hit in the micro-op cache to 8 cycles.
+       A run that names it gives its reason in the run list
+   * - ``--useful-reset-period N``
+     - fails unless the harness was built for a useful reset every N
+       allocations (see Run list), when no useful reset sweep runs, or when
+       an update waits for a sweep
+   * - ``--max-mpki-gap P``
+     - fails when the run's conditional MPKI is more than P percent above
+       the model's
 
 The process exits with 0 on ``PASS`` and 1 on ``FAIL``. The first 20 errors
 are printed with their cycle, and the last line names the run.
@@ -341,8 +350,9 @@ Invariants
        up in the micro-op cache two or more cycles after the request, and
        its outcome sorts the redirect. A restart that missed, with no
        I-cache or ITLB miss, AXI read in flight or L2 TLB request in its
-       window, must show that micro-op within 12 cycles. With
-       ``--check-uopc-redirect`` a restart that hit must show it within 8
+       window, must show that micro-op within 12 cycles. A restart that hit
+       must show it within 8, unless the run names
+       ``--no-uopc-redirect-limit``
    * - progress
      - a retirement at least every ``--watchdog`` cycles
    * - mispredict events
@@ -801,6 +811,13 @@ to hit. The runs fall into three groups:
   cache hits, and a hit-rate run with a floor of 90% for every loop kernel
   of up to 3,000 micro-ops (``PROGRAM_uopc_hit_rate``). These duplicate
   runs with default traffic, so they are left out of the MPKI suite
+- useful reset runs, which take a second harness build (``make
+  build/clw_harness_reset``) whose design and model reset the useful
+  counters every 256 allocations (``HARNESS_RESET_PERIOD``), name that
+  period with ``--useful-reset-period`` and fail when an update waits for a
+  sweep. Runs with default traffic also hold their conditional MPKI to 3%
+  above the model's (``--max-mpki-gap 3``). ``make coverage`` leaves them
+  out, because its build keeps the period of 4,096
 
 The error lines are physical line addresses from the program listings
 (``sw/NAME.dump``). ``0x80000000`` holds ``_start``, so an error there
@@ -1004,8 +1021,8 @@ Corner cases and targets
    * - conditional MPKI within 3% of the model
      - the runs with default traffic
    * - redirect latency of 8 and 12 cycles
-     - 12 through the decoders on every run, 8 on a micro-op cache hit in
-       ``uopc_redirect`` and ``loop_exit_uopc_redirect``
+     - 12 through the decoders and 8 on a micro-op cache hit on every run,
+       except the runs that name ``--no-uopc-redirect-limit``
    * - micro-op cache hit rate of 90% up to 3,000 micro-ops
      - ``uop3k_uopc_hit_rate`` and the other ``PROGRAM_uopc_hit_rate``
        runs
@@ -1126,6 +1143,9 @@ Cover points
        return in that block
    * - ``uopc_redirect_hit``
      - a restart block that hits in the micro-op cache
+   * - ``useful_reset_beside_updates``
+     - a useful reset sweep of the tagged tables while blocks update them
+       (counted by ``clw_tage_reset_observer``)
 
 Predictor unit benches
 ----------------------
@@ -1170,8 +1190,9 @@ and links the model's ``ClwTage`` and base table. A lookup is compared only
 when no update was accepted and ``tage_bp_busy`` stayed low from its s0 to
 its s2, the condition under which the predictor notes promise the model's
 values. It must then give ``taken``, ``ctr``, ``weak`` and ``conf`` of the
-hand-over for both slots, and the index, tag, TAGE direction and base
-counters of the metadata. Checkpoints come from a pool of 12 random ones,
+hand-over for both slots, the index, tag, TAGE direction and base counters
+of the metadata, and the useful counter of the entry of every table and
+slot, which the bench top reads from the s2 registers. Checkpoints come from a pool of 12 random ones,
 so the same folds and path recur and the tables fill with hits.
 
 - Random batches of up to four blocks, as for the corrector, whose updates
@@ -1182,11 +1203,16 @@ so the same folds and path recur and the tables fill with hits.
   one is taken or the block is cut, and a block that runs past both slots
   can end with a taken branch that the BTB inserts into a free slot
   (``btb_bp_insert``), conditional in three of four cases.
-- A run must see a useful reset, a forced cycle and a new provider handing
-  over the alternate's direction, or it fails. An allocation that finds no
-  free entry is counted but not required, because random traffic rarely
-  makes every entry above the provider useful. Seed 1 makes one, seed 3
-  none.
+- The bench builds the design and the model with a useful reset every 256
+  allocations (``TAGE_TB_USEFUL_PERIOD``), so that many sweeps run beside
+  the batches. Lookups during a sweep are compared like any other, because
+  the halving comes first for every row the sweep has not reached.
+- A run must see a useful reset, a forced cycle, a new provider handing
+  over the alternate's direction, an update accepted during a sweep and an
+  exact lookup read during a sweep, or it fails. The sweep is seen through
+  the bench top (``sweeping``), for these counts only. An allocation that
+  finds no free entry is counted but not required, because random traffic
+  rarely makes every entry above the provider useful.
 
 ``make test_sc SEED=1`` gave:
 
@@ -1220,19 +1246,23 @@ so the same folds and path recur and the tables fill with hits.
    * - result
      - count
    * - lookups compared (not exact, skipped)
-     - 19,924 (46,485)
+     - 19,952 (46,617)
    * - slots whose provider is a tagged table
-     - 34,905
+     - 34,852
    * - slots where a new provider handed over the alternate
-     - 10,382
+     - 10,355
    * - updates, and slots trained
-     - 19,924 and 20,430
+     - 19,952 and 20,341
    * - base insertions of a conditional
-     - 330
+     - 293
    * - useful resets, and allocations with no free entry
-     - 1 and 1
+     - 18 and 0
+   * - updates accepted during a sweep
+     - 5,459
+   * - lookups compared during a sweep
+     - 5,456
    * - cycles with a read held off by ``tage_bp_force``
-     - 9
+     - 11
 
 Micro-op cache unit bench
 -------------------------

@@ -1,7 +1,9 @@
 // Predictor pipeline from s0 to s2 with override and speculative history.
 module clw_bp
   import clw_pkg::*;
-(
+#(
+    parameter int unsigned USEFUL_RESET_PERIOD = 4096
+) (
     input logic    clk,
     input logic    rst_n,
     input clw_pc_t boot_pc,
@@ -215,7 +217,9 @@ module clw_bp
       .btb_bp_force       (btb_bp_force)
   );
 
-  clw_tage u_tage (
+  clw_tage #(
+      .USEFUL_RESET_PERIOD(USEFUL_RESET_PERIOD)
+  ) u_tage (
       .clk                 (clk),
       .rst_n               (rst_n),
       .tage_ifu_init_done  (tage_ifu_init_done),

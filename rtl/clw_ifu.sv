@@ -1,7 +1,9 @@
 // Clewiston-IFU top level, wiring only.
 module clw_ifu
   import clw_pkg::*;
-(
+#(
+    parameter int unsigned USEFUL_RESET_PERIOD = 4096  // tagged table allocations between useful resets
+) (
     input logic clk,
     input logic rst_n,
     input clw_pc_t boot_pc,
@@ -94,7 +96,9 @@ module clw_ifu
   logic btb_ifu_init_done;
   logic tage_ifu_init_done;
 
-  clw_bp u_bp (
+  clw_bp #(
+      .USEFUL_RESET_PERIOD(USEFUL_RESET_PERIOD)
+  ) u_bp (
       .clk                (clk),
       .rst_n              (rst_n),
       .boot_pc            (boot_pc),

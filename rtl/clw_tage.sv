@@ -1,7 +1,9 @@
 // TAGE direction predictor: base table and ten tagged tables.
 module clw_tage
   import clw_pkg::*;
-(
+#(
+    parameter int unsigned USEFUL_RESET_PERIOD = 4096
+) (
     input logic clk,
     input logic rst_n,
 
@@ -109,8 +111,12 @@ module clw_tage
   logic [TAGE_TABLES-1:0] update_table_cache_valid;
   logic [TAGE_TABLES-1:0][ROW_WIDTH-1:0] update_table_cache_row;
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_cache_data;
+  logic [TAGE_TABLES-1:0][ROW_WIDTH-1:0] tage_update_row_s1;
+  logic [TAGE_TABLES-1:0] update_table_halve_s1;
 
-  clw_tage_update u_update (
+  clw_tage_update #(
+      .USEFUL_RESET_PERIOD(USEFUL_RESET_PERIOD)
+  ) u_update (
       .clk                         (clk),
       .rst_n                       (rst_n),
       .tage_update_read_s0         (bp_tage_req_s0),
@@ -122,6 +128,8 @@ module clw_tage
       .update_tage_busy            (update_tage_busy),
       .update_tage_writes          (update_tage_writes),
       .update_tage_prefer_alternate(update_tage_prefer_alternate),
+      .tage_update_row_s1          (tage_update_row_s1),
+      .update_table_halve_s1       (update_table_halve_s1),
       .update_table_req            (update_table_req),
       .update_table_we             (update_table_we),
       .update_table_row            (update_table_row),
@@ -147,6 +155,10 @@ module clw_tage
     end
   end
 
+  for (genvar i = 0; i < TAGE_TABLES; i++) begin : g_row_s1
+    assign tage_update_row_s1[i] = index_s1[i][TAGE_INDEX_WIDTH-1:2];
+  end
+
   // TABLES
   for (genvar i = 0; i < TAGE_TABLES; i++) begin : g_table
     clw_tage_table #(
@@ -163,6 +175,7 @@ module clw_tage
         .update_table_cache_valid(update_table_cache_valid[i]),
         .update_table_cache_row  (update_table_cache_row[i]),
         .update_table_cache_data (update_table_cache_data[i]),
+        .update_table_halve_s1   (update_table_halve_s1[i]),
         .tage_table_index_s1     (index_s1[i]),
         .tage_table_tag_s1       (tag_s1[i]),
         .table_tage_hit_s1       (table_tage_hit_s1[i]),

@@ -25,6 +25,7 @@ module clw_tage_table
     input logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] update_table_cache_data,
 
     // S1 TAG COMPARE
+    input  logic                                     update_table_halve_s1,
     input  logic            [  TAGE_INDEX_WIDTH-1:0] tage_table_index_s1,
     input  logic            [TAGE_TAG_MAX_WIDTH-1:0] tage_table_tag_s1,
     output logic            [         BTB_SLOTS-1:0] table_tage_hit_s1,
@@ -68,12 +69,22 @@ module clw_tage_table
       (update_table_cache_row == tage_table_index_s1[TAGE_INDEX_WIDTH-1:2]);
   assign row_s1 = use_cache ? update_table_cache_data : bank_rdata;
 
+  // A bank row that the useful reset has not reached yet is halved on the way.
   for (genvar s = 0; s < BTB_SLOTS; s++) begin : g_slot
     logic bank;
+    clw_tage_entry_t entry;
 
-    assign bank = tage_table_index_s1[0] ^ 1'(s);
-    assign table_tage_entry_s1[s] = row_s1[bank][tage_table_index_s1[1]];
-    assign table_tage_hit_s1[s] = table_tage_entry_s1[s].tag == tage_table_tag_s1;
+    assign bank  = tage_table_index_s1[0] ^ 1'(s);
+    assign entry = row_s1[bank][tage_table_index_s1[1]];
+
+    always_comb begin
+      table_tage_entry_s1[s] = entry;
+      if (update_table_halve_s1 && !use_cache) begin
+        table_tage_entry_s1[s].useful = entry.useful >> 1;
+      end
+    end
+
+    assign table_tage_hit_s1[s] = entry.tag == tage_table_tag_s1;
   end
 
 endmodule

@@ -2,8 +2,9 @@
 module clw_tage_update
   import clw_pkg::*;
 #(
-    localparam int unsigned ROWS       = 512,
-    localparam int unsigned ROW_WIDTH  = $clog2(ROWS),
+    parameter int unsigned USEFUL_RESET_PERIOD = 4096,  // allocations, a power of two
+    localparam int unsigned ROWS = 512,
+    localparam int unsigned ROW_WIDTH = $clog2(ROWS),
     localparam int unsigned ENTRY_BITS = $bits(clw_tage_entry_t)
 ) (
     input logic clk,
@@ -26,6 +27,10 @@ module clw_tage_update
     output logic [TAGE_WRITES_WIDTH-1:0] update_tage_writes,           // entry changes so far
     output logic                         update_tage_prefer_alternate,
 
+    // S1 ROWS THAT THE USEFUL RESET HAS NOT HALVED YET
+    input  logic [TAGE_TABLES-1:0][ROW_WIDTH-1:0] tage_update_row_s1,
+    output logic [TAGE_TABLES-1:0]                update_table_halve_s1,
+
     // TABLE PORTS
     output logic                                                    update_table_req,
     output logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0]                   update_table_we,
@@ -40,7 +45,7 @@ module clw_tage_update
 );
 
   localparam int unsigned WAIT_LIMIT = 16;
-  localparam int unsigned ALLOC_COUNT_WIDTH = 12;  // useful reset every 4,096 allocations
+  localparam int unsigned ALLOC_COUNT_WIDTH = $clog2(USEFUL_RESET_PERIOD);
   localparam logic [TAGE_CTR_WIDTH-1:0] CTR_MAX = 3'b011;
   localparam logic [TAGE_CTR_WIDTH-1:0] CTR_MIN = 3'b100;
   localparam logic [TAGE_CTR_WIDTH-1:0] CTR_WEAK_TAKEN = 3'b000;
@@ -51,17 +56,25 @@ module clw_tage_update
   typedef logic [1:0][ENTRY_BITS-1:0] row_t;
   typedef logic [ROW_WIDTH-1:0] row_addr_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     UPD_INIT,
     UPD_IDLE,
     UPD_FLUSH,
     UPD_READ,
-    UPD_DECIDE,
-    UPD_RESET_FLUSH,
-    UPD_RESET_READ,
-    UPD_RESET_MODIFY,
-    UPD_RESET_WRITE
+    UPD_DECIDE
   } state_e;
+
+  typedef enum logic [1:0] {
+    SWEEP_IDLE,
+    SWEEP_READ,
+    SWEEP_MODIFY,
+    SWEEP_WRITE
+  } sweep_e;
+
+  if ((USEFUL_RESET_PERIOD < 2) || ((USEFUL_RESET_PERIOD & (USEFUL_RESET_PERIOD - 1)) != 0)) begin
+    : g_bad_period
+    $error("clw_tage_update needs a USEFUL_RESET_PERIOD that is a power of two");
+  end
 
   function automatic logic [TAGE_CTR_WIDTH-1:0] ctr_step(logic [TAGE_CTR_WIDTH-1:0] value,
                                                          logic taken);
@@ -84,8 +97,35 @@ module clw_tage_update
     return nonzero;
   endfunction
 
+  function automatic logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] halve(
+      logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] rows);
+    logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] result;
+    for (int b = 0; b < BTB_SLOTS; b++) begin
+      row_t row;
+      clw_tage_entry_t entry;
+      row = rows[b];
+      for (int c = 0; c < 2; c++) begin
+        entry = row[c];
+        entry.useful = entry.useful >> 1;
+        row[c] = entry;
+      end
+      result[b] = row;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [BTB_SLOTS-1:0] row_change(
+      logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] old_rows,
+      logic [BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] new_rows);
+    logic [BTB_SLOTS-1:0] change;
+    for (int b = 0; b < BTB_SLOTS; b++) change[b] = old_rows[b] != new_rows[b];
+    return change;
+  endfunction
+
   state_e state_q;
+  sweep_e sweep_state_q;
   row_addr_t sweep_row_q;
+  logic reset_pending_q;  // a wrap waits for the sweep before it
   logic [4:0] wait_q;
   logic [TAGE_WRITES_WIDTH-1:0] writes_q;
   logic [3:0] use_alt_q;
@@ -107,8 +147,6 @@ module clw_tage_update
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0] cache_dirty_q;
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] cache_data_q;
 
-  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0] we_q;
-  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] wdata_q;
 
   logic grant;
   logic waiting;
@@ -165,12 +203,31 @@ module clw_tage_update
     end
   end
 
+  // USEFUL RESET MARKS
+  // A row is marked once the reset in progress has halved it, by the sweep or
+  // by an update that read it first. Cached rows are always marked.
+  logic sweep_active;
+  logic [TAGE_TABLES-1:0][ROWS-1:0] halved_q;
+  logic [TAGE_TABLES-1:0] block_stale;  // the block's bank row still needs halving
+
+  assign sweep_active = sweep_state_q != SWEEP_IDLE;
+
+  always_comb begin
+    for (int i = 0; i < TAGE_TABLES; i++) begin
+      block_stale[i] = sweep_active && !halved_q[i][index_q[i][TAGE_INDEX_WIDTH-1:2]];
+      update_table_halve_s1[i] = sweep_active && !halved_q[i][tage_update_row_s1[i]];
+    end
+  end
+
   // DECIDE FROM THE ROWS AS READ
+  // The reset comes first on a row that an update meets before the sweep.
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] bank_rows;
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] source_rows;
 
   always_comb begin
     for (int i = 0; i < TAGE_TABLES; i++) begin
-      source_rows[i] = hit_q[i] ? cache_data_q[i] : table_update_rdata[i];
+      bank_rows[i]   = block_stale[i] ? halve(table_update_rdata[i]) : table_update_rdata[i];
+      source_rows[i] = hit_q[i] ? cache_data_q[i] : bank_rows[i];
     end
   end
 
@@ -184,6 +241,7 @@ module clw_tage_update
   logic [ALLOC_COUNT_WIDTH:0] alloc_sum;
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] decided_rows;
   logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0] decided_change;
+  logic [TAGE_TABLES-1:0] decided_update;
 
   for (genvar s = 0; s < BTB_SLOTS; s++) begin : g_slot
     logic [TAGE_TABLES-1:0][TAGE_CTR_WIDTH-1:0] ctr;
@@ -293,45 +351,108 @@ module clw_tage_update
   assign alloc_sum = {1'b0, alloc_count_q} + (ALLOC_COUNT_WIDTH + 1)'(slot_allocates[0]) +
       (ALLOC_COUNT_WIDTH + 1)'(slot_allocates[1]);
 
-  // Bank b of a table serves slot b ^ H[0].
+  // Bank b of a table serves slot b ^ H[0]. A row is dirty against the bank
+  // copy, which a stale row's halving also changes.
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] stored_rows;
+
   always_comb begin
     for (int i = 0; i < TAGE_TABLES; i++) begin
+      stored_rows[i] = hit_q[i] ? cache_data_q[i] : table_update_rdata[i];
       for (int b = 0; b < BTB_SLOTS; b++) begin
         row_t row;
         row = source_rows[i][b];
         row[index_q[i][1]] = slot_next[b^int'(index_q[i][0])][i];
         decided_rows[i][b] = row;
-        decided_change[i][b] = row != source_rows[i][b];
       end
+      decided_change[i] = row_change(stored_rows[i], decided_rows[i]);
+      decided_update[i] = decided_rows[i] != source_rows[i];
     end
   end
 
-  // USEFUL RESET ROWS
-  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] halved_rows;
-  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0] halved_change;
+  // USEFUL RESET SWEEP
+  logic wrap;
+  logic engine_port;  // the engine wants the banks this cycle
+  logic sweep_port;
+  logic sweep_step;  // the sweep is done with its row
+  logic sweep_end;
+  logic sweep_start;
+  logic [TAGE_TABLES-1:0] sweep_taken;  // rows an update has halved since the sweep read them
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] sweep_rows;
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0] sweep_change;
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0] sweep_we_q;
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] sweep_wdata_q;
+  logic [TAGE_TABLES-1:0][BTB_SLOTS-1:0][2*ENTRY_BITS-1:0] cache_halved;
 
+  assign wrap = (state_q == UPD_DECIDE) && alloc_sum[ALLOC_COUNT_WIDTH];
+  assign grant = !tage_update_read_s0;
+  assign clean = (state_q == UPD_IDLE) && grant && any_dirty;
+  assign engine_port = (state_q == UPD_FLUSH) || (state_q == UPD_READ) ||
+      ((state_q == UPD_IDLE) && any_dirty);
+  // Unlike a waiting update, the sweep never forces s0 off, because a forced
+  // cycle just after a restart delays the restart block.
+  assign sweep_port = grant && !engine_port &&
+      ((sweep_state_q == SWEEP_READ) || (sweep_state_q == SWEEP_WRITE));
+
+  // An update deciding on the sweep's row in the write cycle keeps the row
+  // in its cache, so the sweep must not write the older copy.
   always_comb begin
     for (int i = 0; i < TAGE_TABLES; i++) begin
-      for (int b = 0; b < BTB_SLOTS; b++) begin
-        row_t row;
-        clw_tage_entry_t entry;
-        row = table_update_rdata[i][b];
-        for (int c = 0; c < 2; c++) begin
-          entry = row[c];
-          entry.useful = entry.useful >> 1;
-          row[c] = entry;
-        end
-        halved_rows[i][b]   = row;
-        halved_change[i][b] = row != table_update_rdata[i][b];
+      sweep_taken[i] = halved_q[i][sweep_row_q] || ((state_q == UPD_DECIDE) &&
+          (index_q[i][TAGE_INDEX_WIDTH-1:2] == sweep_row_q));
+      sweep_rows[i] = halve(table_update_rdata[i]);
+      sweep_change[i] = sweep_taken[i] ? '0 : row_change(table_update_rdata[i], sweep_rows[i]);
+      cache_halved[i] = halve(cache_data_q[i]);
+    end
+  end
+
+  assign sweep_step = ((sweep_state_q == SWEEP_MODIFY) && (sweep_change == '0)) ||
+      ((sweep_state_q == SWEEP_WRITE) && sweep_port);
+  assign sweep_end = sweep_step && (sweep_row_q == row_addr_t'(ROWS - 1));
+  assign sweep_start = (wrap && (!sweep_active || sweep_end)) || (reset_pending_q && sweep_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_state_q   <= SWEEP_IDLE;
+      reset_pending_q <= 1'b0;
+    end else begin
+      if (wrap && sweep_active && !sweep_end) reset_pending_q <= 1'b1;
+      else if (sweep_end) reset_pending_q <= 1'b0;
+
+      case (sweep_state_q)
+        SWEEP_READ: if (sweep_port) sweep_state_q <= SWEEP_MODIFY;
+        SWEEP_MODIFY: sweep_state_q <= (sweep_change == '0) ? SWEEP_READ : SWEEP_WRITE;
+        SWEEP_WRITE: if (sweep_port) sweep_state_q <= SWEEP_READ;
+        default: ;
+      endcase
+      if (sweep_end) sweep_state_q <= SWEEP_IDLE;
+      if (sweep_start) sweep_state_q <= SWEEP_READ;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_state_q == SWEEP_MODIFY) begin
+      sweep_we_q <= sweep_change;
+      sweep_wdata_q <= sweep_rows;
+    end
+  end
+
+  // Marks need no reset, because they are read only while a sweep runs and
+  // every sweep starts by clearing them.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < TAGE_TABLES; i++) begin
+      if (sweep_start) begin
+        halved_q[i] <= '0;
+        if (state_q == UPD_DECIDE) halved_q[i][index_q[i][TAGE_INDEX_WIDTH-1:2]] <= 1'b1;
+        else if (cache_valid_q[i]) halved_q[i][cache_row_q[i]] <= 1'b1;
+      end else begin
+        if (state_q == UPD_DECIDE) halved_q[i][index_q[i][TAGE_INDEX_WIDTH-1:2]] <= 1'b1;
+        if (sweep_step) halved_q[i][sweep_row_q] <= 1'b1;
       end
     end
   end
 
-  // STATE
-  assign grant = !tage_update_read_s0;
-  assign waiting = (state_q == UPD_FLUSH) || (state_q == UPD_READ) ||
-      (state_q == UPD_RESET_FLUSH) || (state_q == UPD_RESET_READ) || (state_q == UPD_RESET_WRITE);
-  assign clean = (state_q == UPD_IDLE) && grant && any_dirty;
+  // ENGINE STATE
+  assign waiting = (state_q == UPD_FLUSH) || (state_q == UPD_READ);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,7 +468,18 @@ module clw_tage_update
       if (waiting && !grant) wait_q <= wait_q + 5'd1;
       else wait_q <= '0;
 
+      if (sweep_start) sweep_row_q <= '0;
+      else if (sweep_step) sweep_row_q <= sweep_row_q + 1'b1;
+
+      // A reset that starts while the engine is idle halves the cached rows in place.
       if (clean) cache_dirty_q <= '0;
+      if (sweep_start && (state_q != UPD_DECIDE)) begin
+        for (int i = 0; i < TAGE_TABLES; i++) begin
+          cache_dirty_q[i] <= (clean ? '0 : cache_dirty_q[i]) |
+              (cache_valid_q[i] ? row_change(cache_data_q[i], cache_halved[i]) : '0);
+        end
+      end
+      if (sweep_start) writes_q <= writes_q + 1'b1;
 
       case (state_q)
         UPD_INIT: begin
@@ -373,42 +505,15 @@ module clw_tage_update
           alloc_count_q <= alloc_sum[ALLOC_COUNT_WIDTH-1:0];
           for (int i = 0; i < TAGE_TABLES; i++) begin
             cache_valid_q[i] <= 1'b1;
-            cache_dirty_q[i] <= decided_change[i] | (hit_q[i] ? cache_dirty_q[i] : '0);
+            cache_dirty_q[i] <= decided_change[i] | (hit_q[i] ? cache_dirty_q[i] : '0) |
+                (sweep_start ? row_change(
+                decided_rows[i], halve(decided_rows[i])
+            ) : '0);
           end
-          if (|decided_change) writes_q <= writes_q + 1'b1;
-          state_q <= alloc_sum[ALLOC_COUNT_WIDTH] ? UPD_RESET_FLUSH : UPD_IDLE;
+          writes_q <= writes_q + 8'(|decided_update) + 8'(sweep_start);
+          state_q  <= UPD_IDLE;
         end
-        UPD_RESET_FLUSH: begin
-          if (grant) begin
-            cache_valid_q <= '0;
-            cache_dirty_q <= '0;
-            state_q <= UPD_RESET_READ;
-          end
-        end
-        UPD_RESET_READ: if (grant) state_q <= UPD_RESET_MODIFY;
-        UPD_RESET_MODIFY: begin
-          if (|halved_change) begin
-            state_q <= UPD_RESET_WRITE;
-          end else begin
-            sweep_row_q <= sweep_row_q + 1'b1;
-            state_q <= UPD_RESET_READ;
-            if (sweep_row_q == row_addr_t'(ROWS - 1)) begin
-              state_q  <= UPD_IDLE;
-              writes_q <= writes_q + 1'b1;
-            end
-          end
-        end
-        UPD_RESET_WRITE: begin
-          if (grant) begin
-            sweep_row_q <= sweep_row_q + 1'b1;
-            state_q <= UPD_RESET_READ;
-            if (sweep_row_q == row_addr_t'(ROWS - 1)) begin
-              state_q  <= UPD_IDLE;
-              writes_q <= writes_q + 1'b1;
-            end
-          end
-        end
-        default: state_q <= UPD_IDLE;
+        default:  state_q <= UPD_IDLE;
       endcase
     end
   end
@@ -416,13 +521,11 @@ module clw_tage_update
   always_ff @(posedge clk) begin
     if (state_q == UPD_DECIDE) begin
       for (int i = 0; i < TAGE_TABLES; i++) begin
-        cache_row_q[i] <= index_q[i][TAGE_INDEX_WIDTH-1:2];
+        cache_row_q[i]  <= index_q[i][TAGE_INDEX_WIDTH-1:2];
+        cache_data_q[i] <= sweep_start ? halve(decided_rows[i]) : decided_rows[i];
       end
-      cache_data_q <= decided_rows;
-    end
-    if (state_q == UPD_RESET_MODIFY) begin
-      we_q <= halved_change;
-      wdata_q <= halved_rows;
+    end else if (sweep_start) begin
+      cache_data_q <= cache_halved;
     end
   end
 
@@ -444,7 +547,7 @@ module clw_tage_update
         update_table_req = clean;
         update_table_we  = clean ? cache_dirty_q : '0;
       end
-      UPD_FLUSH, UPD_RESET_FLUSH: begin
+      UPD_FLUSH: begin
         update_table_req = grant;
         update_table_we  = cache_dirty_q;
       end
@@ -454,24 +557,25 @@ module clw_tage_update
           update_table_row[i] = index_q[i][TAGE_INDEX_WIDTH-1:2];
         end
       end
-      UPD_RESET_READ: begin
-        update_table_req = grant;
-        update_table_row = {TAGE_TABLES{sweep_row_q}};
-      end
-      UPD_RESET_WRITE: begin
-        update_table_req = grant;
-        update_table_we = we_q;
-        update_table_wdata = wdata_q;
-        update_table_row = {TAGE_TABLES{sweep_row_q}};
-      end
       default: ;
     endcase
+
+    if (sweep_port) begin
+      update_table_req = 1'b1;
+      update_table_row = {TAGE_TABLES{sweep_row_q}};
+      if (sweep_state_q == SWEEP_WRITE) begin
+        update_table_wdata = sweep_wdata_q;
+        for (int i = 0; i < TAGE_TABLES; i++) begin
+          update_table_we[i] = sweep_taken[i] ? '0 : sweep_we_q[i];
+        end
+      end
+    end
   end
 
   // OUTPUTS
   assign update_tage_init_done = state_q != UPD_INIT;
-  assign update_tage_ready = state_q == UPD_IDLE;
-  assign update_tage_busy = (state_q != UPD_IDLE) && (state_q != UPD_INIT);
+  assign update_tage_ready = (state_q == UPD_IDLE) && !reset_pending_q;
+  assign update_tage_busy = ((state_q != UPD_IDLE) && (state_q != UPD_INIT)) || reset_pending_q;
   assign update_tage_force = waiting && (wait_q == 5'(WAIT_LIMIT));
   assign update_tage_writes = writes_q;
   assign update_tage_prefer_alternate = !use_alt_q[3];

@@ -51,8 +51,8 @@ another unit. The observation points keep their names in ``clw_bp``.
      - provider, alternate and hand-over of one slot
      - none
    * - ``clw_tage_update``
-     - tagged update engine, use-alternate counter, useful reset
-     - flops
+     - tagged update engine, use-alternate counter, useful reset sweep
+     - flops, with a mark per row of every table (10 x 512)
    * - ``clw_loop``
      - 64-entry loop predictor, overlay and its checkpoints
      - flops, ``clw_ram_1r1w`` of 48 x 176
@@ -368,8 +368,9 @@ Ports
      - an update has waited 16 cycles for a bank
    * - ``tage_bp_busy``
      - out
-     - a base lane waits for a row read, or the tagged engine has a block
-       or the useful reset in progress
+     - a base lane waits for a row read, the tagged engine has a block in
+       progress, or a wrap of the allocation count waits for the sweep
+       before it
 
 A lookup gives exactly the model's values when no update is accepted and
 ``tage_bp_busy`` stays low from its s0 cycle to its s2 cycle. Otherwise it
@@ -440,13 +441,39 @@ several blocks of one mispredicted branch are in flight, each finds the
 entry that the previous one allocated and allocates one table higher,
 which evicts entries of other branches.
 
-When the allocation count wraps, the engine writes the dirty rows back,
-empties its cache and halves the useful counters with a sweep of all 512
-rows that reads and writes each row, taking free cycles like an update. It
-takes no block until the sweep ends. With s0 reading in every cycle the
-sweep mostly runs on forced cycles, and the FTQ then fills and frees the
-banks. Predictions during the sweep see the counters that the sweep has not
-reached yet.
+Useful reset
+~~~~~~~~~~~~
+
+When the allocation count wraps in step 3, the useful counters of every
+table are halved by a sweep over the 512 rows, and the engine goes on taking
+blocks. The sweep reads a row in all 20 banks, halves the counters in the
+next cycle and writes the row back in a third, skipping the write when every
+counter was already 0. Blocks keep priority on the banks. The sweep takes
+only cycles that s0 and the engine leave free and never raises
+``tage_bp_force``, because a forced cycle just after a restart would delay
+the restart block by a cycle.
+
+Each table keeps a mark per row, cleared when a sweep starts and set once
+the row holds halved counters. The rows in the engine cache are halved in
+place and marked when the sweep starts. Until a row is marked, its bank copy
+is stale, and every reader halves it on the way:
+
+- an s1 lookup that reads it from the bank (``update_table_halve_s1``)
+- step 3, which then caches the halved and updated row, dirty against the
+  bank, and marks it
+
+The sweep skips a marked row, and it drops its write for a table whose row
+step 3 decides in the same cycle, because the engine cache then holds the
+newer copy. A lookup or an update thus sees exactly the counters of a
+halving at once, whatever the sweep has reached, as the prediction notes
+require. The change count moves when a sweep starts.
+
+A sweep needs 512 to 1,024 free bank cycles. If the count wraps again
+before the sweep ends, the engine holds its next block
+(``tage_bp_update_ready`` low) until the sweep ends and starts the next
+one. With the period of 4,096 allocations this needs at least 2,048 blocks
+during one sweep. The useful reset runs of ``make test_top`` check that no
+update is ever held this way (Verification, Run list).
 
 Statistical corrector
 ---------------------

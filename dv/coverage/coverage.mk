@@ -2,8 +2,10 @@ COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_DIR)/clw_harness
 COVERAGE_LIST ?= $(HARNESS_LIST)
 
-# Runs on the model alone never build the design, so they are left out.
-COVERAGE_RUNS := $(shell awk '$$1 ~ /^[a-z]/ && !/--model-only/ { print $$1 }' $(COVERAGE_LIST))
+# Runs on the model alone never build the design, so they are left out, and
+# so are runs that need the harness built with another useful reset period.
+COVERAGE_RUNS := $(shell awk '$$1 ~ /^[a-z]/ && !/--model-only/ && !/--useful-reset-period/ { print $$1 }' \
+  $(COVERAGE_LIST))
 COVERAGE_SOURCES := dv/coverage/clw_coverage_dump.sv dv/coverage/clw_coverage_write.cc
 COVERAGE_THRESHOLD := 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt

@@ -756,7 +756,7 @@ void BackendModel::end_redirect(uint64_t cycle) {
   watch_.active = false;
   if (watch_.uopc_hit) {
     figures_.uopc.add(latency);
-    if (settings_.check_uopc_redirect && presented > kUopcRedirectLimit) {
+    if (settings_.uopc_redirect_limit && presented > kUopcRedirectLimit) {
       fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " reached rename after %" PRIu64
                   " cycles from a micro-op cache hit (limit %u)",
            watch_.what, watch_.start, watch_.pc, presented, kUopcRedirectLimit);

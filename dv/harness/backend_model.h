@@ -45,7 +45,8 @@ struct BackendSettings {
   bool double_mispredict = false;
   uint64_t ftq_full_wait = 4000;  // cycles an interrupt waits for a full FTQ
   uint32_t rob_entries = 192;
-  bool check_uopc_redirect = false;  // micro-op cache hit restarts within kUopcRedirectLimit
+  bool check_uopc_redirect = false;  // at least one restart must hit in the micro-op cache
+  bool uopc_redirect_limit = true;   // restarts that hit within kUopcRedirectLimit
 };
 
 // What the back end drives in one cycle

@@ -1,7 +1,9 @@
 // Harness top that gives the C++ side one port per field of the front end's structs.
 module clw_tb_top
   import clw_pkg::*;
-(
+#(
+    parameter int unsigned USEFUL_RESET_PERIOD = 4096
+) (
     input logic clk,
     input logic rst_n,
     input logic [XLEN-1:0] boot_pc,
@@ -145,7 +147,9 @@ module clw_tb_top
       };
 
   // DESIGN
-  clw_ifu u_ifu (
+  clw_ifu #(
+      .USEFUL_RESET_PERIOD(USEFUL_RESET_PERIOD)
+  ) u_ifu (
       .clk                (clk),
       .rst_n              (rst_n),
       .boot_pc            (boot_pc),

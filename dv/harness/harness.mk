@@ -6,6 +6,12 @@ HARNESS_SV := dv/harness/clw_tb_top.sv
 HARNESS_RTL := $(addprefix $(RTL)/,$(shell cat $(RTL_F)))
 HARNESS_CXXFLAGS := -std=c++17 -O2 -Wall -I$(abspath dv/model) -I$(abspath dv/harness)
 
+# A second build resets the useful counters every HARNESS_RESET_PERIOD
+# allocations, for the runs that name that period.
+HARNESS_RESET_PERIOD := 256
+HARNESS_RESET_BUILD_DIR := $(BUILD)/harness/obj_reset
+HARNESS_RESET_BIN := $(BUILD)/clw_harness_reset
+
 .PHONY: harness test_top
 
 harness: $(HARNESS_BIN)
@@ -23,6 +29,17 @@ $(HARNESS_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) 
 	  -o $(abspath $(HARNESS_BIN)) > $(BUILD)/harness/build.log 2>&1 || \
 	  { tail -50 $(BUILD)/harness/build.log; exit 1; }
 
+$(HARNESS_RESET_BIN): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(HARNESS_SV) $(CHECKERS) $(HARNESS_RTL) $(RTL_F) $(MODEL_LIB)
+	@mkdir -p $(HARNESS_RESET_BUILD_DIR)
+	@rm -f $(HARNESS_RESET_BIN)
+	$(VERILATOR) --cc --exe --build $(VERILATOR_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module clw_tb_top -GUSEFUL_RESET_PERIOD=$(HARNESS_RESET_PERIOD) -Mdir $(HARNESS_RESET_BUILD_DIR) \
+	  -F $(RTL_F) $(CHECKERS) $(HARNESS_SV) $(abspath $(HARNESS_SOURCES)) \
+	  -CFLAGS "$(HARNESS_CXXFLAGS) -DCLW_USEFUL_RESET_PERIOD=$(HARNESS_RESET_PERIOD)" \
+	  -LDFLAGS "$(abspath $(MODEL_LIB))" \
+	  -o $(abspath $(HARNESS_RESET_BIN)) > $(BUILD)/harness/build_reset.log 2>&1 || \
+	  { tail -50 $(BUILD)/harness/build_reset.log; exit 1; }
+
 # TOP-LEVEL RUNS
 # Each line of the run list is a name, a program, a seed and harness options.
 # Every run prints its own PASS or FAIL line. Runs with default traffic form
@@ -32,14 +49,16 @@ HARNESS_RUNS_DIR := $(BUILD)/harness/runs
 HARNESS_MPKI_TOLERANCE := 3
 
 # Runs go side by side, one per core, and their logs are printed in list order.
+# A run that names a useful reset period takes the second build.
 HARNESS_JOBS ?= $(shell nproc)
 
-test_top: $(HARNESS_BIN) $(HARNESS_LIST)
+test_top: $(HARNESS_BIN) $(HARNESS_RESET_BIN) $(HARNESS_LIST)
 	@rm -rf $(HARNESS_RUNS_DIR)
 	@mkdir -p $(HARNESS_RUNS_DIR)
 	@grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$$' $(HARNESS_LIST) | \
 	  xargs -P $(HARNESS_JOBS) -L 1 sh -c 'name=$$0 program=$$1 seed=$$2; shift 2; \
-	    $(HARNESS_BIN) --name $$name --elf sw/$$program.elf --commits sw/$$program.commits \
+	    binary=$(HARNESS_BIN); case " $$* " in *" --useful-reset-period "*) binary=$(HARNESS_RESET_BIN) ;; esac; \
+	    $$binary --name $$name --elf sw/$$program.elf --commits sw/$$program.commits \
 	      --seed $$seed "$$@" < /dev/null > $(HARNESS_RUNS_DIR)/$$name.log 2>&1; \
 	    echo $$? > $(HARNESS_RUNS_DIR)/$$name.rc' || true
 	@failed=0; suite=""; \

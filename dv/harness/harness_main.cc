@@ -13,13 +13,21 @@
 #include "backend_model.h"
 #include "clw_decode_model.h"
 #include "clw_model.h"
+#include "clw_tagged.h"
 #include "harness_util.h"
 #include "memory_model.h"
 #include "tlb_model.h"
 #include "trace_data.h"
 #include "verilated.h"
 
+#ifndef CLW_USEFUL_RESET_PERIOD
+#define CLW_USEFUL_RESET_PERIOD 4096
+#endif
+
 namespace {
+
+// Allocations between useful resets, the USEFUL_RESET_PERIOD this harness was built with
+constexpr int kUsefulResetPeriod = CLW_USEFUL_RESET_PERIOD;
 
 // OPTIONS
 struct Options {
@@ -48,6 +56,8 @@ struct Options {
   double min_uops_per_cycle = 0.0;
   double min_uopc_hit_rate = 0.0;  // percent
   uint64_t min_uopc_switches = 0;
+  int useful_reset_period = 0;  // 0 when the run does not ask for a build
+  double max_mpki_gap = -1.0;   // percent above the model, negative when not checked
 };
 
 void usage() {
@@ -90,8 +100,11 @@ void usage() {
       "  --min-uopc-hit-rate P    fail when the micro-op cache hit rate falls below P percent\n"
       "  --min-uopc-switches N    fail when fewer than N micro-op cache lookups differ in outcome\n"
       "                           from the lookup before them\n"
-      "  --check-uopc-redirect    fail when a restart that hits in the micro-op cache takes over 8\n"
-      "                           cycles to rename, or when no restart hits\n");
+      "  --check-uopc-redirect    fail when no restart hits in the micro-op cache\n"
+      "  --no-uopc-redirect-limit do not hold restarts that hit in the micro-op cache to 8 cycles\n"
+      "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
+      "                           allocations, or when an update waited for a useful reset sweep\n"
+      "  --max-mpki-gap P         fail when conditional MPKI exceeds the model's by over P percent\n");
 }
 
 bool parse_range(const char* text, uint32_t& low, uint32_t& high) {
@@ -211,6 +224,19 @@ bool parse_options(int argc, char** argv, Options& options) {
       options.min_uopc_switches = std::strtoull(value, nullptr, 0);
     } else if (option == "--check-uopc-redirect") {
       options.backend.check_uopc_redirect = true;
+    } else if (option == "--no-uopc-redirect-limit") {
+      options.backend.uopc_redirect_limit = false;
+    } else if (option == "--useful-reset-period") {
+      if (!needs_value()) return false;
+      options.useful_reset_period = static_cast<int>(std::strtol(value, nullptr, 0));
+      if (options.useful_reset_period != kUsefulResetPeriod) {
+        std::printf("error: --useful-reset-period %s needs a harness built with that period, this one has %d\n",
+                    value, kUsefulResetPeriod);
+        return false;
+      }
+    } else if (option == "--max-mpki-gap") {
+      if (!needs_value()) return false;
+      options.max_mpki_gap = std::strtod(value, nullptr);
     } else if (option == "--help" || option == "-h") {
       usage();
       std::exit(0);
@@ -258,6 +284,18 @@ struct FencePrefetchReport {
 
 std::vector<FencePrefetchReport> fence_prefetch_reports;
 
+// USEFUL RESET SWEEPS AND PREFETCH BUFFER WAITS FROM THE OBSERVERS
+struct UsefulResetFigures {
+  uint64_t sweeps = 0;
+  uint64_t sweep_cycles = 0;
+  uint64_t held_cycles = 0;  // an update waited for a sweep
+};
+
+UsefulResetFigures useful_resets;
+uint64_t prefetch_waits = 0;
+uint64_t prefetch_wait_cycles = 0;
+uint64_t prefetch_held_cycles = 0;  // waits while a completed line is held for its block
+
 bool ras_reported = false;
 uint8_t ras_tos = 0;
 std::array<uint64_t, 32> ras_entries{};
@@ -298,6 +336,7 @@ void print_model_figures(const ClwStats& stats) {
 
 ClwStats run_model(const TraceData& trace) {
   ClwModel model;
+  model.set_useful_period(kUsefulResetPeriod);
   model.reset();
   for (const ClwCommit& record : trace.records) {
     model.retire(record);
@@ -414,6 +453,18 @@ void clw_fence_prefetch(unsigned int id, unsigned char done, unsigned char taken
   fence_prefetch_reports.push_back(FencePrefetchReport{id, done != 0, taken != 0, line});
 }
 
+void clw_useful_reset_cycle(unsigned char start, unsigned char active, unsigned char held) {
+  useful_resets.sweeps += start != 0;
+  useful_resets.sweep_cycles += active != 0;
+  useful_resets.held_cycles += held != 0;
+}
+
+void clw_prefetch_buffer_wait(unsigned char first, unsigned char held) {
+  prefetch_waits += first != 0;
+  ++prefetch_wait_cycles;
+  prefetch_held_cycles += held != 0;
+}
+
 int main(int argc, char** argv) {
   Options options;
   if (!parse_options(argc, argv, options)) {
@@ -451,6 +502,9 @@ int main(int argc, char** argv) {
 
   std::printf("program %s, %zu instructions, seed %" PRIu64 "\n", options.elf.c_str(), trace.records.size(),
               options.seed);
+  if (kUsefulResetPeriod != ClwTage::kUsefulPeriod) {
+    std::printf("useful reset period         %d allocations in the design and the model\n", kUsefulResetPeriod);
+  }
   const ClwStats model_stats = run_model(trace);
   if (options.model_only) {
     print_model_figures(model_stats);
@@ -775,6 +829,11 @@ int main(int argc, char** argv) {
                 " with the read due, %" PRIu64 " lines taken by demand\n",
                 axi.fence_prefetch_done(), axi.fence_prefetch_flight(), axi.fence_prefetch_taken());
   }
+  std::printf("prefetch buffer waits       %" PRIu64 " (%" PRIu64 " cycles with a block to prefetch and no free buffer, %" PRIu64
+              " of them with a completed line held for its block)\n",
+              prefetch_waits, prefetch_wait_cycles, prefetch_held_cycles);
+  std::printf("useful reset sweeps         %" PRIu64 " over %" PRIu64 " cycles, updates held %" PRIu64 " cycles\n",
+              useful_resets.sweeps, useful_resets.sweep_cycles, useful_resets.held_cycles);
   std::printf("ITLB misses                 %" PRIu64 ", L2 TLB walks %" PRIu64 " (%" PRIu64 " with an access fault)\n",
               itlb_misses, tlb.walks(), tlb.access_faults());
   std::printf("restarts checked            %" PRIu64 ", bytes checked on %" PRIu64 " micro-ops, resets %" PRIu64
@@ -844,6 +903,20 @@ int main(int argc, char** argv) {
   if (!options.tlb_access_faults.empty() && (tlb.access_faults() == 0 || figures.rresp_restarts == 0)) {
     failures.report(cycle, "no injected L2 TLB access fault ended in a restart (%" PRIu64 " walks answered with one)",
                     tlb.access_faults());
+  }
+  if (options.useful_reset_period != 0 && useful_resets.sweeps == 0) {
+    failures.report(cycle, "no useful reset sweep ran");
+  }
+  if (options.useful_reset_period != 0 && useful_resets.held_cycles != 0) {
+    failures.report(cycle, "updates waited %" PRIu64 " cycles for a useful reset sweep", useful_resets.held_cycles);
+  }
+  if (options.max_mpki_gap >= 0.0) {
+    const double rtl_mpki = per_kilo(figures.cond_mispredicted);
+    const double model_mpki = model_stats.cond_mpki();
+    if (model_mpki <= 0.0 || rtl_mpki > model_mpki * (1.0 + options.max_mpki_gap / 100.0)) {
+      failures.report(cycle, "conditional MPKI %.3f against the model's %.3f, over %.1f%% above it", rtl_mpki,
+                      model_mpki, options.max_mpki_gap);
+    }
   }
   if (options.min_uops_per_cycle > 0.0 && per_cycle(figures.uops_retired) < options.min_uops_per_cycle) {
     failures.report(cycle, "%.3f micro-ops per cycle, below the target of %.2f", per_cycle(figures.uops_retired),

@@ -22,6 +22,8 @@ void ClwModel::reset() {
   impl_->uops.reset();
 }
 
+void ClwModel::set_useful_period(int period) { impl_->predictor.tage.set_useful_period(period); }
+
 ClwRetireInfo ClwModel::retire(const ClwCommit& commit) {
   ClwRetireInfo info = impl_->predictor.retire(commit);
   info.uops = impl_->uops.add(commit, info.block_start);

@@ -106,6 +106,7 @@ class ClwModel {
   ClwModel& operator=(const ClwModel&) = delete;
 
   void reset();
+  void set_useful_period(int period);  // kept by reset
   ClwRetireInfo retire(const ClwCommit& commit);
   ClwState state() const;
   ClwStats stats() const;

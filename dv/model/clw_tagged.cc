@@ -138,7 +138,7 @@ void ClwTage::update(const ClwTageLookup& lookup, int slot, bool taken) {
         entry.u = view.entries[table - 1].u - 1;
       }
     }
-    allocations_ = (allocations_ + 1) & (kUsefulPeriod - 1);
+    allocations_ = (allocations_ + 1) & (useful_period_ - 1);
     if (allocations_ == 0) {
       wrapped_ = true;
     }

@@ -54,8 +54,12 @@ class ClwTage {
   static constexpr int kIndexWidth = 11;
   static constexpr int kUsefulPeriod = 4096;
 
-  ClwTage() { reset(); }
+  explicit ClwTage(int useful_period = kUsefulPeriod) : useful_period_(useful_period) { reset(); }
   void reset();
+
+  // Allocations between useful resets, a power of two; the design takes it as a parameter
+  void set_useful_period(int period) { useful_period_ = period; }
+  int useful_period() const { return useful_period_; }
 
   static uint16_t index_of(int table, uint64_t a, const ClwTageHistory& history);
   static uint16_t tag_of(int table, uint64_t a, const ClwTageHistory& history);
@@ -65,7 +69,7 @@ class ClwTage {
   // Steps 1 to 5 for one trained slot, slot 0 first
   void update(const ClwTageLookup& lookup, int slot, bool taken);
 
-  // Useful reset when this block carried the allocation count past a multiple of 4,096
+  // Useful reset when this block carried the allocation count past a multiple of the period
   void end_block();
 
   const ClwTageEntry& entry(int table, int index) const { return tables_[table - 1][index]; }
@@ -78,7 +82,8 @@ class ClwTage {
  private:
   std::vector<std::array<ClwTageEntry, kEntries>> tables_;
   int8_t use_alt_ = 0;
-  uint16_t allocations_ = 0;  // 12 bits
+  int useful_period_ = kUsefulPeriod;
+  uint16_t allocations_ = 0;  // modulo the period
   bool wrapped_ = false;
   uint64_t useful_resets_ = 0;
   uint64_t useful_decrements_ = 0;

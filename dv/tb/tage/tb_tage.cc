@@ -22,6 +22,7 @@ constexpr int kTables = ClwTage::kTables;
 constexpr int kInitLimit = 600;
 constexpr int kBusyLimit = 5000;
 constexpr uint64_t kCodeBase = 0x80000000ull;
+constexpr int kUsefulPeriod = TAGE_TB_USEFUL_PERIOD;
 
 using Meta = std::array<uint32_t, kMetaWords>;
 
@@ -34,6 +35,7 @@ struct Block {
   Meta meta{};
   bool compare = true;  // cleared when an update or busy cycle falls between s0 and s2
   bool seen = false;
+  bool in_sweep = false;
 
   std::array<bool, 2> valid{};
   std::array<bool, 2> conditional{};
@@ -53,11 +55,13 @@ struct Counts : ClwBenchCounts {
   uint64_t alternate_used = 0;
   uint64_t inserts = 0;
   uint64_t busy_cycles = 0;
+  uint64_t sweep_updates = 0;  // updates accepted while a useful reset sweep runs
+  uint64_t sweep_lookups = 0;  // exact lookups read while a sweep runs
 };
 
 class Bench : public ClwBench<Vtb_tage_top> {
  public:
-  Bench(int argc, char** argv) : ClwBench(argc, argv) {}
+  Bench(int argc, char** argv) : ClwBench(argc, argv), tage_(kUsefulPeriod) {}
 
   // RESET
   void reset() {
@@ -92,12 +96,14 @@ class Bench : public ClwBench<Vtb_tage_top> {
     read_done = top_->req_s0;
     if (read_done) {
       read->expected = tage_.lookup(read->pc, read->history, {base_.get(read->pc, 0), base_.get(read->pc, 1)});
+      read->in_sweep = top_->sweeping;
     }
     update_done = update && top_->update_ready;
     if (update_done) {
       top_->update = 1;
       top_->eval();
       apply_model_update(*update);
+      counts.sweep_updates += top_->sweeping;
     }
 
     // A lookup is exact only with no update accepted and busy low from s0 to s2
@@ -205,6 +211,7 @@ class Bench : public ClwBench<Vtb_tage_top> {
       return;
     }
     ++counts.predictions;
+    counts.sweep_lookups += block.in_sweep;
     const ClwTageLookup& want = block.expected;
     std::string differences;
     for (int table = 0; table < kTables; ++table) {
@@ -227,6 +234,16 @@ class Bench : public ClwBench<Vtb_tage_top> {
       const int base_ctr = (top_->base_ctr_s2 >> (2 * slot)) & 3;
       counts.provider_hits += view.provider > 0;
       counts.alternate_used += view.new_provider && want.use_alt >= 0;
+      // Every table's useful counter, which a lookup during a sweep must see halved
+      for (int table = 0; table < kTables; ++table) {
+        const int useful = static_cast<int>((top_->useful_s2 >> (2 * (kTables * slot + table))) & 3);
+        if (useful != view.entries[table].u) {
+          char text[80];
+          std::snprintf(text, sizeof(text), " slot %d table %d useful %d/%d", slot, table + 1, useful,
+                        view.entries[table].u);
+          differences += text;
+        }
+      }
       if (taken != view.taken || ctr != view.ctr || weak != view.weak || conf != view.conf ||
           meta_taken != view.taken || base_ctr != view.base_ctr) {
         char text[160];
@@ -368,10 +385,15 @@ int main(int argc, char** argv) {
               ", model useful resets %" PRIu64 ", misses with no free entry %" PRIu64 "\n",
               counts.updates, counts.trained_slots, counts.inserts, tage.useful_resets(), tage.useful_decrements());
   std::printf("forced cycles %" PRIu64 ", busy cycles %" PRIu64 "\n", counts.forced_cycles, counts.busy_cycles);
+  std::printf("useful reset period %d, updates during a sweep %" PRIu64 ", exact lookups during a sweep %" PRIu64
+              "\n",
+              kUsefulPeriod, counts.sweep_updates, counts.sweep_lookups);
   // Allocations that find no free entry are rare in random traffic, so they are counted but not required
-  const bool exercised = tage.useful_resets() > 0 && counts.forced_cycles > 0 && counts.alternate_used > 0;
+  const bool exercised = tage.useful_resets() > 0 && counts.forced_cycles > 0 && counts.alternate_used > 0 &&
+                         counts.sweep_updates > 0 && counts.sweep_lookups > 0;
   if (!exercised) {
-    std::printf("  the run missed a useful reset, a forced cycle or an alternate hand-over\n");
+    std::printf("  the run missed a useful reset, a forced cycle, an alternate hand-over, or an update or\n"
+                "  lookup during a sweep\n");
   }
   const bool pass = bench.failures == 0 && exercised;
   std::printf("%s test_tage (%d mismatches)\n", pass ? "PASS" : "FAIL", bench.failures);

@@ -2,7 +2,8 @@
 module tb_tage_top
   import clw_pkg::*;
 #(
-    localparam int unsigned META_BITS = $bits(clw_tage_meta_t)
+    parameter  int unsigned USEFUL_RESET_PERIOD = 4096,
+    localparam int unsigned META_BITS           = $bits(clw_tage_meta_t)
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,7 +45,10 @@ module tb_tage_top
     input  logic                    insert_slot,
     output logic                    update_ready,
     output logic                    force_read_off,
-    output logic                    busy
+    output logic                    busy,
+    output logic                    sweeping,               // coverage only
+    // Useful counters of entry I_i,s of every table, slot 1 in the upper half
+    output logic    [           39:0] useful_s2
 );
 
   clw_hist_ckpt_t                 ckpt;
@@ -85,7 +89,9 @@ module tb_tage_top
     record.meta.tage = clw_tage_meta_t'(update_meta);
   end
 
-  clw_tage u_tage (
+  clw_tage #(
+      .USEFUL_RESET_PERIOD(USEFUL_RESET_PERIOD)
+  ) u_tage (
       .clk                 (clk),
       .rst_n               (rst_n),
       .tage_ifu_init_done  (init_done),
@@ -105,6 +111,8 @@ module tb_tage_top
   );
 
   // OUTPUTS
+  assign sweeping  = u_tage.u_update.sweep_active;
+  assign useful_s2 = u_tage.useful_s2;
   assign taken_s2 = {pred[1].taken, pred[0].taken};
   assign ctr_s2   = {pred[1].ctr, pred[0].ctr};
   assign weak_s2  = {pred[1].weak_ctr, pred[0].weak_ctr};
