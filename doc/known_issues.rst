@@ -172,13 +172,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed
        line write takes one f0 cycle per miss
-   * - prefetch buffer release behind the micro-op cache
-     - weakness
-     - a completed prefetch buffer is released for reuse when f0 of the
-       I-cache takes the block that allocated it, or at a kill or redirect.
-       A block that the micro-op cache delivers never reaches that f0, so
-       its buffer waits for the next redirect, and prefetch stops while both
-       buffers wait. Found by reading, not measured
    * - fence.i runs and completed prefetch buffers
      - weakness
      - a copy of the RTL that did not poison completed prefetch buffers at

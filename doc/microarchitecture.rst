@@ -149,6 +149,11 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_uopc``
      - ``clw_icache``
      - block that missed in the micro-op cache
+   * - ``ftq_icache_served``, ``ftq_icache_served_idx``
+     - 1, ``clw_ftq_idx_t``
+     - ``clw_ifu``
+     - ``clw_icache``
+     - fetch takes the block at the fetch pointer, for either source
    * - ``icache_pd_valid``, ``icache_pd_block``, ``pd_icache_ready``
      - ``clw_fetch_block_t``
      - ``clw_icache``

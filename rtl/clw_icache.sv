@@ -32,6 +32,8 @@ module clw_icache
     input  clw_pc_t      ftq_icache_prefetch_pc,
     input  clw_ftq_idx_t ftq_icache_prefetch_idx,
     output logic         icache_ftq_prefetch_ready,
+    input  logic         ftq_icache_served,          // fetch takes a block from either source
+    input  clw_ftq_idx_t ftq_icache_served_idx,
 
     // PREDECODE
     output logic             icache_pd_valid,
@@ -799,6 +801,8 @@ module clw_icache
       .icache_prefetch_take      (f1_take),
       .icache_prefetch_fetch_go  (new_go),
       .icache_prefetch_fetch_idx (ftq_fetch_block.ftq_idx),
+      .icache_prefetch_served    (ftq_icache_served),
+      .icache_prefetch_served_idx(ftq_icache_served_idx),
       .prefetch_icache_alloc     (prefetch_alloc),
       .prefetch_icache_alloc_line(prefetch_alloc_line),
       .prefetch_icache_taken     (prefetch_taken),

@@ -44,11 +44,13 @@ module clw_icache_prefetch
     input logic [PREFETCH_BUFFERS-1:0] icache_prefetch_buf_clean,  // no error or poison
 
     // DEMAND FETCH
-    input logic                                icache_prefetch_fill_alloc,
-    input logic         [ LINE_ADDR_WIDTH-1:0] icache_prefetch_fill_line,
-    input logic         [PREFETCH_BUFFERS-1:0] icache_prefetch_take,        // f1 uses the buffer
-    input logic                                icache_prefetch_fetch_go,
-    input clw_ftq_idx_t                        icache_prefetch_fetch_idx,
+    input logic icache_prefetch_fill_alloc,
+    input logic [LINE_ADDR_WIDTH-1:0] icache_prefetch_fill_line,
+    input logic [PREFETCH_BUFFERS-1:0] icache_prefetch_take,  // f1 uses the buffer
+    input logic icache_prefetch_fetch_go,
+    input clw_ftq_idx_t icache_prefetch_fetch_idx,
+    input logic icache_prefetch_served,  // any source takes a block
+    input clw_ftq_idx_t icache_prefetch_served_idx,
 
     // ALLOCATION
     output logic [PREFETCH_BUFFERS-1:0] prefetch_icache_alloc,
@@ -206,10 +208,13 @@ module clw_icache_prefetch
   // FLAG UPDATE
   logic [PREFETCH_BUFFERS-1:0] first_take;
 
+  // A buffer is released once its owner block reaches f0 or leaves the FTQ for
+  // the micro-op cache, which never passes it to f0.
   for (genvar k = 0; k < PREFETCH_BUFFERS; k++) begin : g_flags
     logic owner_fetched;
 
-    assign owner_fetched = icache_prefetch_fetch_go && icache_prefetch_fetch_idx == owner_q[k];
+    assign owner_fetched = (icache_prefetch_fetch_go && icache_prefetch_fetch_idx == owner_q[k])
+        || (icache_prefetch_served && icache_prefetch_served_idx == owner_q[k]);
     assign first_take[k] = icache_prefetch_take[k] && !taken_q[k];
 
     always_ff @(posedge clk or negedge rst_n) begin

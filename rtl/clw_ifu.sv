@@ -78,6 +78,7 @@ module clw_ifu
   clw_pc_t ftq_icache_prefetch_pc;
   clw_ftq_idx_t ftq_icache_prefetch_idx;
   logic icache_ftq_prefetch_ready;
+  logic ftq_icache_served;
   logic icache_pd_valid;
   clw_fetch_block_t icache_pd_block;
   logic pd_icache_ready;
@@ -311,6 +312,9 @@ module clw_ifu
       .perf_itlb_miss            (perf_itlb_miss)
   );
 
+  // Prefetch buffers are released by blocks that either source serves.
+  assign ftq_icache_served = ftq_fetch_valid && fetch_ftq_ready;
+
   clw_icache u_icache (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -325,6 +329,8 @@ module clw_ifu
       .ftq_icache_prefetch_pc    (ftq_icache_prefetch_pc),
       .ftq_icache_prefetch_idx   (ftq_icache_prefetch_idx),
       .icache_ftq_prefetch_ready (icache_ftq_prefetch_ready),
+      .ftq_icache_served         (ftq_icache_served),
+      .ftq_icache_served_idx     (ftq_fetch_block.ftq_idx),
       .icache_pd_valid           (icache_pd_valid),
       .icache_pd_block           (icache_pd_block),
       .pd_icache_ready           (pd_icache_ready),

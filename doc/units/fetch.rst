@@ -255,9 +255,14 @@ prefetch buffer keeps two flags: taken (a demand miss has used the line) and
 released (the line may be dropped for a new prefetch). A buffer is allocated
 in p1 when it is ``FB_FREE``, or when it is ``FB_DONE``, clean, not taken and
 released and f1 does not match it in that cycle. A free buffer is chosen
-before one that holds a line, and the lower number first. A buffer is released when f0 takes a block with the FTQ index
-of the block that allocated it, or at any kill or redirect. Until then a
-completed line waits for the demand fetch that the prefetch ran ahead of.
+before one that holds a line, and the lower number first. A buffer is
+released when fetch takes the block that allocated it from the FTQ
+(``ftq_icache_served`` with its FTQ index), when f0 takes that block, or at
+any kill or redirect. Until then a completed line waits for the demand fetch
+that the prefetch ran ahead of. A block that hits in the micro-op cache never
+reaches f0, so we release its buffer as it leaves the FTQ. Its line then
+stays available to a later demand miss until the buffer is reused, and a
+taken buffer is freed once its line is written into the cache.
 
 A demand access that misses in the cache looks for its line in the fill
 buffers first and then in the live prefetch buffers. The first demand access

@@ -35,7 +35,9 @@ module clw_icache_prefetch_alloc_formal
     input logic [                 3:0]           env_fill_line,
     input logic [PREFETCH_BUFFERS-1:0]           env_take,
     input logic                                  env_fetch_go,
-    input logic [   FTQ_IDX_WIDTH-1:0]           env_fetch_idx
+    input logic [   FTQ_IDX_WIDTH-1:0]           env_fetch_idx,
+    input logic                                  env_served,
+    input logic [   FTQ_IDX_WIDTH-1:0]           env_served_idx
 );
 
   // Lines are 16 pages of one line each: PPN bits 1 and 0 and set bits 1 and 0
@@ -104,6 +106,8 @@ module clw_icache_prefetch_alloc_formal
       .icache_prefetch_take      (take),
       .icache_prefetch_fetch_go  (env_fetch_go),
       .icache_prefetch_fetch_idx (env_fetch_idx),
+      .icache_prefetch_served    (env_served),
+      .icache_prefetch_served_idx(env_served_idx),
       .prefetch_icache_alloc     (alloc),
       .prefetch_icache_alloc_line(alloc_line),
       .prefetch_icache_taken     (taken),
@@ -235,6 +239,8 @@ module clw_icache_prefetch_alloc_sim;
   logic [1:0] env_take;
   logic env_fetch_go;
   logic [clw_pkg::FTQ_IDX_WIDTH-1:0] env_fetch_idx;
+  logic env_served;
+  logic [clw_pkg::FTQ_IDX_WIDTH-1:0] env_served_idx;
 
   clw_icache_prefetch_alloc_formal u_proof (
       .clk           (clk),
@@ -259,7 +265,9 @@ module clw_icache_prefetch_alloc_sim;
       .env_fill_line (env_fill_line),
       .env_take      (env_take),
       .env_fetch_go  (env_fetch_go),
-      .env_fetch_idx (env_fetch_idx)
+      .env_fetch_idx (env_fetch_idx),
+      .env_served    (env_served),
+      .env_served_idx(env_served_idx)
   );
 
   always #5 clk = ~clk;
@@ -288,6 +296,8 @@ module clw_icache_prefetch_alloc_sim;
     env_take       <= $urandom_range(0, 3) == 0 ? 2'($urandom) : 2'b00;
     env_fetch_go   <= 1'($urandom);
     env_fetch_idx  <= 6'($urandom_range(0, 47));
+    env_served     <= 1'($urandom);
+    env_served_idx <= 6'($urandom_range(0, 47));
   end
 
   // Events counted, so that a run that reaches none of them shows it

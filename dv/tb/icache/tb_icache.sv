@@ -117,6 +117,8 @@ module tb_icache;
       .ftq_icache_prefetch_pc  (ftq_icache_prefetch_pc),
       .ftq_icache_prefetch_idx (ftq_icache_prefetch_idx),
       .icache_ftq_prefetch_ready(icache_ftq_prefetch_ready),
+      .ftq_icache_served       (ftq_fetch_valid && fetch_ftq_ready),
+      .ftq_icache_served_idx   (ftq_fetch_block.ftq_idx),
       .icache_pd_valid         (icache_pd_valid),
       .icache_pd_block         (icache_pd_block),
       .pd_icache_ready         (pd_icache_ready),
