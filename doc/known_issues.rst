@@ -49,6 +49,14 @@ when they fail, and they do not fail the target. Every other failure does.
        corrector gains less than in the model on ``search`` and ``tree``
        and adds about half a point to the suite gap (Predictor, Statistical
        corrector)
+   * - end of the redirect latency window
+     - weakness
+     - the harness ends the window at the first valid rename lane after
+       the redirect, which may be a lane that the back end then drops.
+       ``flush_ftq_full`` has one interrupt restart that hit in the
+       micro-op cache and passed the 8-cycle check, but whose first
+       correct-path micro-op was taken 19 cycles after the flush. Found
+       by reading the figures of ``make test_top``, not yet traced
    * - tagged table timing
      - weakness
      - met before placement only. With ``make synth UNIT=clw_bp`` the path

@@ -1762,6 +1762,48 @@ the runs require as a floor, were 370 (``uopc_straddle``, floor 90), 1,158
 (``uopc_loop_exit``, 64), 180 (``uopc_smc``, 48), 98 (``uopc_smc_fast``,
 48) and 468 (``uopc_satp``, 16).
 
+The 8-cycle check now runs on every run. Before that, ``search`` (no
+options) had one restart that hit in the micro-op cache and reached rename
+after 1,306 cycles, a mispredict sent in cycle 85,033 to ``0x8000_2230``.
+We printed the tagged update engine's states in a local build that was not
+committed: the first useful reset sweep ran from cycle 85,023 to 86,333.
+The engine took no update for those 1,310 cycles, the FTQ filled with
+committed blocks that waited for their update, and the restart block could
+not be allocated until the sweep ended. With the sweep beside the updates
+(Predictor, Useful reset) ``make test_top`` passed every run under the
+8-cycle check except the known failing tests. ``search`` gave a worst of 7
+over 9,767 restarts that hit, and the useful reset runs gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 20 20 16
+
+   * - run
+     - sweeps
+     - conditional MPKI
+     - model MPKI
+     - updates held
+   * - ``search_useful_reset``
+     - 41
+     - 47.533
+     - 47.249 (+0.6%)
+     - 0 cycles
+   * - ``tree_useful_reset``
+     - 27
+     - 55.686
+     - 55.242 (+0.8%)
+     - 0 cycles
+   * - ``sort_useful_reset_stress``
+     - 11
+     - 47.803
+     - 46.162
+     - 0 cycles
+
+A first version let the sweep raise ``tage_bp_force`` after 16 cycles
+without a free bank cycle. ``tree_useful_reset`` then failed with one
+restart at 9 cycles, because a forced cycle fell just after the restart,
+and the sweep has since taken free cycles only.
+
 Coverage
 ~~~~~~~~
 
