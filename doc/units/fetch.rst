@@ -324,6 +324,38 @@ Prefetch served 44% and 47% of the line misses. Note that the read port
 carries one line of 16 instructions in four cycles, so straight-line code
 that misses on every line cannot pass four micro-ops a cycle.
 
+The harness also counts how often prefetch stopped for want of a buffer,
+that is, the FTQ offered a block and neither prefetch buffer could be
+allocated (``prefetch buffer waits``, counted by
+``clw_prefetch_wait_observer``). Before and after the release by
+``ftq_icache_served`` the two runs gave the same figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - run
+     - stops
+     - cycles stopped
+     - of which a completed line was held for its block
+   * - ``footprint``
+     - 2,892
+     - 12,921
+     - 162 (after)
+   * - ``footprint_slow_l2``
+     - 3,578
+     - 40,800
+     - 156 (after)
+
+``footprint`` never hits in the micro-op cache, so every block reaches f0
+and released its buffer there before the change too. A prefetch is only
+made for a line that the I-cache lacks, and the micro-op cache holds no
+block of such a line, because it is inclusive of the I-cache. The stops in
+these runs are therefore reads in flight, or a last free buffer kept for
+the block in p1, and a buffer held for a block that the micro-op cache
+serves is rare. The release makes sure that it
+cannot last until the next redirect.
+
 Meeting cases
 ~~~~~~~~~~~~~
 
