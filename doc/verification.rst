@@ -993,6 +993,15 @@ at ``e1c595b``, so they joined the run list, each with one set.
        ``lui`` (1311), each in ``vm_build`` (``sw/pagetable.c``), which
        builds the tables for the S-mode phase
 
+With empty blocks dropped at their early redirect, ``make fuzz
+FUZZ_FIRST=1 FUZZ_COUNT=300`` with all five sets in ``FUZZ_SETS`` (``JOBS=2
+HARNESS_JOBS=2``) ran 1,500 runs in 58 minutes, including the harness
+build, on the shared machine. 294 seeds passed. The six that failed (32,
+64, 227, 235 and 270 under ``interrupts``, and 229 under every set but
+``backpressure``) all fail the 12-cycle redirect check with 13 or 14
+cycles, the fault of the first two rows of the first table. Seeds 99, 119,
+240, 279 and 294 of its third row pass every set.
+
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
