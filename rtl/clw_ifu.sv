@@ -87,7 +87,7 @@ module clw_ifu
   clw_uop_t [RENAME_LANES-1:0] dec_uopq_uop;
   logic uopq_dec_ready;
   logic [RENAME_LANES-1:0] wr_uopq_valid;
-  clw_uop_t [RENAME_LANES-1:0] wr_uopq_uop;
+  clw_uop_rec_t [RENAME_LANES-1:0] wr_uopq_uop;
   logic uopq_wr_ready;
   logic rec_ifu_kill;
   clw_redirect_t rec_ifu_redirect;

@@ -119,6 +119,102 @@ package clw_pkg;
     logic [XLEN-1:0] exc_tval;
   } clw_uop_t;
 
+  // INTERNAL MICRO-OP RECORD
+  // The writer and the micro-op queue hold only what cannot be rebuilt at
+  // the rename port. A fused lui+addi or auipc+jalr sum needs one bit past
+  // the 32 that every single format sign-extends from.
+  localparam int unsigned UOP_IMM_WIDTH = 33;
+
+  typedef struct packed {
+    clw_offset_t offset;
+    logic [1:0] inst_count;
+    logic [31:0] inst;
+    clw_uop_class_e uop_class;
+    clw_fusion_e fusion;
+    clw_reg_t rd;
+    clw_reg_t rs1;
+    clw_reg_t rs2;
+    clw_reg_t rs3;
+    logic [UOP_IMM_WIDTH-1:0] imm;
+    clw_cti_kind_e cti_kind;
+  } clw_uop_body_t;
+
+  typedef struct packed {
+    clw_pc_t pc;
+    clw_ftq_idx_t ftq_idx;
+    logic eob;
+    clw_uop_body_t body;
+    logic pred_taken;
+    clw_pc_t pred_target;
+    logic exc_valid;
+    clw_exc_cause_e exc_cause;
+    logic exc_second;  // fetch fault on the second halfword
+  } clw_uop_rec_t;
+
+  // The fields left out are held once per block or rebuilt.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic clw_uop_body_t clw_uop_body(input clw_uop_t uop);
+    /* verilator lint_on UNUSEDSIGNAL */
+    clw_uop_body_t body;
+    body.offset = uop.offset;
+    body.inst_count = uop.inst_count;
+    body.inst = uop.inst;
+    body.uop_class = uop.uop_class;
+    body.fusion = uop.fusion;
+    body.rd = uop.rd;
+    body.rs1 = uop.rs1;
+    body.rs2 = uop.rs2;
+    body.rs3 = uop.rs3;
+    body.imm = uop.imm[UOP_IMM_WIDTH-1:0];
+    body.cti_kind = uop.cti_kind;
+    return body;
+  endfunction
+
+  // A fetch fault's trap value is pc or pc + 2, and the two differ in bit 1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic clw_uop_rec_t clw_uop_pack(input clw_uop_t uop);
+    /* verilator lint_on UNUSEDSIGNAL */
+    clw_uop_rec_t rec;
+    rec.pc = uop.pc;
+    rec.ftq_idx = uop.ftq_idx;
+    rec.eob = uop.eob;
+    rec.body = clw_uop_body(uop);
+    rec.pred_taken = uop.pred_taken;
+    rec.pred_target = uop.pred_target;
+    rec.exc_valid = uop.exc_valid;
+    rec.exc_cause = uop.exc_cause;
+    rec.exc_second = uop.exc_valid && (uop.exc_cause != EXC_ILLEGAL_INST) &&
+        (uop.exc_tval[1] != uop.pc[1]);
+    return rec;
+  endfunction
+
+  // An illegal instruction's trap value is its encoding, which inst holds.
+  function automatic clw_uop_t clw_uop_unpack(input clw_uop_rec_t rec);
+    clw_uop_t uop;
+    uop.pc = rec.pc;
+    uop.ftq_idx = rec.ftq_idx;
+    uop.offset = rec.body.offset;
+    uop.eob = rec.eob;
+    uop.inst_count = rec.body.inst_count;
+    uop.inst = rec.body.inst;
+    uop.uop_class = rec.body.uop_class;
+    uop.fusion = rec.body.fusion;
+    uop.rd = rec.body.rd;
+    uop.rs1 = rec.body.rs1;
+    uop.rs2 = rec.body.rs2;
+    uop.rs3 = rec.body.rs3;
+    uop.imm = XLEN'($signed(rec.body.imm));
+    uop.cti_kind = rec.body.cti_kind;
+    uop.pred_taken = rec.pred_taken;
+    uop.pred_target = rec.pred_target;
+    uop.exc_valid = rec.exc_valid;
+    uop.exc_cause = rec.exc_cause;
+    if (!rec.exc_valid) uop.exc_tval = '0;
+    else if (rec.exc_cause == EXC_ILLEGAL_INST) uop.exc_tval = XLEN'(rec.body.inst);
+    else uop.exc_tval = rec.pc + (rec.exc_second ? XLEN'(2) : XLEN'(0));
+    return uop;
+  endfunction
+
   // BACK-END PORTS
   typedef struct packed {
     logic valid;

@@ -11,9 +11,9 @@ module clw_uopq
     input logic rec_ifu_kill,
 
     // WRITE LANES
-    input  logic     [LANES-1:0] dec_uopq_valid,
-    input  clw_uop_t [LANES-1:0] dec_uopq_uop,
-    output logic                 uopq_dec_ready,
+    input  logic         [LANES-1:0] dec_uopq_valid,
+    input  clw_uop_rec_t [LANES-1:0] dec_uopq_uop,
+    output logic                     uopq_dec_ready,
 
     // RENAME LANES
     output logic     [LANES-1:0] rename_valid,
@@ -91,7 +91,7 @@ module clw_uopq
   // BANKS
   bank_t wr_bank_base;
   bank_t rd_bank_base;
-  clw_uop_t [LANES-1:0] bank_head;
+  clw_uop_rec_t [LANES-1:0] bank_head;
 
   assign wr_bank_base = wr_ptr_q[BANK_WIDTH-1:0];
   assign rd_bank_base = rd_ptr_q[BANK_WIDTH-1:0];
@@ -102,7 +102,7 @@ module clw_uopq
     row_t wr_row;
     row_t rd_row;
     logic wr_enable;
-    clw_uop_t [ROWS-1:0] rows_q;
+    clw_uop_rec_t [ROWS-1:0] rows_q;
 
     assign wr_lane = bank_t'(bank) - wr_bank_base;
     assign wr_row = row_t'((wr_ptr_q + ptr_t'(wr_lane)) >> BANK_WIDTH);
@@ -120,7 +120,7 @@ module clw_uopq
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assign rename_uop[lane] = bank_head[bank_t'(rd_bank_base+bank_t'(lane))];
+    assign rename_uop[lane] = clw_uop_unpack(bank_head[bank_t'(rd_bank_base+bank_t'(lane))]);
   end
 
 endmodule

@@ -17,13 +17,12 @@ module clw_uopc_writer_checker
     input logic [RENAME_LANES-1:0] wr_uopc_fill_valid,
     input logic [RENAME_LANES-1:0] dec_uopq_valid,
     input logic [RENAME_LANES-1:0] wr_uopq_valid,
-    input clw_uop_t [RENAME_LANES-1:0] wr_uopq_uop,
+    input clw_uop_rec_t [RENAME_LANES-1:0] wr_uopq_uop,
     input logic uopq_wr_ready,
     input logic [2:0] next_keep,
     input logic [1:0] stage_valid_q,
     input clw_ftq_idx_t [1:0] stage_idx,
-    input logic [4:0] head_count,
-    input logic [4:0] head_pos_q,
+    input logic [1:0][4:0] stage_count,
     input logic cache_turn
 );
 
@@ -109,8 +108,11 @@ module clw_uopc_writer_checker
     uopc_wr_valid |-> (uopc_wr_count != '0) && (uopc_wr_count <= 5'(UOPC_BLOCK_UOPS)))
   else $error("a hit block arrived with no or more than 16 micro-ops");
 
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q[0] |-> head_pos_q < head_count)
-  else $error("staging buffer head is written past its last micro-op");
+  for (genvar k = 0; k < 2; k++) begin : g_count
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q[k] |-> (stage_count[k] != '0) && (stage_count[k] <= 5'(UOPC_BLOCK_UOPS)))
+    else $error("staging buffer holds a block with no micro-op left or more than 16");
+  end
 
   // QUEUE HANDSHAKE
   assert property (@(posedge clk) disable iff (!rst_n) !uopq_wr_ready |-> wr_uopc_fill_valid == '0)
@@ -211,7 +213,6 @@ bind clw_uopc_writer clw_uopc_writer_checker u_clw_uopc_writer_checker (
     .next_keep         (next_keep),
     .stage_valid_q     (stage_valid_q),
     .stage_idx         ({stage_q[1].ftq_idx, stage_q[0].ftq_idx}),
-    .head_count        (stage_q[0].count),
-    .head_pos_q        (head_pos_q),
+    .stage_count       ({stage_q[1].count, stage_q[0].count}),
     .cache_turn        (cache_turn)
 );

@@ -5,16 +5,16 @@ module clw_uopq_checker
     parameter int unsigned ENTRIES = UOPQ_ENTRIES,
     parameter int unsigned LANES   = RENAME_LANES
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 ifu_init_done,
-    input logic                 rec_ifu_kill,
-    input logic     [LANES-1:0] dec_uopq_valid,
-    input clw_uop_t [LANES-1:0] dec_uopq_uop,
-    input logic                 uopq_dec_ready,
-    input logic     [LANES-1:0] rename_valid,
-    input clw_uop_t [LANES-1:0] rename_uop,
-    input logic                 rename_ready
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     ifu_init_done,
+    input logic                     rec_ifu_kill,
+    input logic         [LANES-1:0] dec_uopq_valid,
+    input clw_uop_rec_t [LANES-1:0] dec_uopq_uop,
+    input logic                     uopq_dec_ready,
+    input logic         [LANES-1:0] rename_valid,
+    input clw_uop_t     [LANES-1:0] rename_uop,
+    input logic                     rename_ready
 );
 
   localparam int unsigned INDEX_WIDTH = $clog2(ENTRIES);
@@ -24,7 +24,7 @@ module clw_uopq_checker
   // SHADOW QUEUE
   // Every accepted micro-op gets a sequence number. The queue must hand them
   // out from the head in that order, each once, until a kill drops the rest.
-  clw_uop_t shadow_q[ENTRIES];
+  clw_uop_rec_t shadow_q[ENTRIES];
   seq_t head_q;
   seq_t tail_q;
   seq_t occupancy;
@@ -75,8 +75,8 @@ module clw_uopq_checker
 
   // CONSERVATION
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rename_valid[lane] |-> rename_uop[lane] == shadow_q[INDEX_WIDTH'(head_q+seq_t'(lane))])
+    assert property (@(posedge clk) disable iff (!rst_n) rename_valid[lane] |->
+      rename_uop[lane] == clw_uop_unpack(shadow_q[INDEX_WIDTH'(head_q+seq_t'(lane))]))
     else $error("uopq lane %0d presents a micro-op out of order", lane);
   end
 

@@ -25,16 +25,28 @@ module clw_uopc_writer_order_formal
   typedef logic [SEQ_WIDTH-1:0] seq_t;
   typedef logic [COUNT_WIDTH-1:0] count_t;
 
-  // Each micro-op carries its place in the stream in pc, and its block, end
-  // and source in imm, so that a lost, repeated or mixed micro-op shows.
+  // Each micro-op carries its place in the stream in inst, and its block,
+  // end and source in imm, so that a lost, repeated or mixed micro-op shows.
+  // pc stays zero, so a hit block shares one window.
   function automatic clw_uop_t make_uop(seq_t seq, clw_ftq_idx_t idx, logic eob, logic decoded);
     clw_uop_t uop;
     uop = '0;
-    uop.pc = XLEN'(seq);
+    uop.inst = 32'(seq);
     uop.ftq_idx = idx;
     uop.eob = eob;
     uop.imm = XLEN'({decoded, idx, eob});
     return uop;
+  endfunction
+
+  function automatic clw_uop_rec_t make_record(seq_t seq, clw_ftq_idx_t idx, logic eob,
+                                               logic decoded);
+    clw_uop_rec_t rec;
+    rec = '0;
+    rec.body.inst = 32'(seq);
+    rec.ftq_idx = idx;
+    rec.eob = eob;
+    rec.body.imm = UOP_IMM_WIDTH'({decoded, idx, eob});
+    return rec;
   endfunction
 
   function automatic clw_ftq_idx_t next_idx(clw_ftq_idx_t idx);
@@ -77,7 +89,7 @@ module clw_uopc_writer_order_formal
   clw_uop_t [LANES-1:0] fill_uop;
   logic uopq_dec_ready;
   logic [LANES-1:0] write_valid;
-  clw_uop_t [LANES-1:0] write_uop;
+  clw_uop_rec_t [LANES-1:0] write_uop;
 
   logic early;
   logic early_redirect;
@@ -351,11 +363,14 @@ module clw_uopc_writer_order_formal
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_expected[lane] = !write_valid[lane] || write_uop[lane] == make_uop(
-          expected_seq[lane], write_uop[lane].ftq_idx, write_uop[lane].eob, write_uop[lane].imm[7]);
-      lane_mixed[lane] = write_valid[lane] && write_uop[lane].imm[7] != write_uop[0].imm[7];
+      lane_expected[lane] = !write_valid[lane] || write_uop[lane] == make_record(
+          expected_seq[lane], write_uop[lane].ftq_idx, write_uop[lane].eob,
+          write_uop[lane].body.imm[7]);
+      lane_mixed[lane] = write_valid[lane] &&
+          write_uop[lane].body.imm[7] != write_uop[0].body.imm[7];
       fill_expected[lane] = fill_valid[lane] == (write_valid[lane] && env_queue_ready
-          && write_uop[0].imm[7]) && (!fill_valid[lane] || fill_uop[lane] == write_uop[lane]);
+          && write_uop[0].body.imm[7]) && (!fill_valid[lane] || fill_uop[lane] == make_uop(
+          expected_seq[lane], write_uop[lane].ftq_idx, write_uop[lane].eob, 1'b1));
     end
   end
 

@@ -15,7 +15,7 @@ module clw_uopq_conservation_formal
 
   typedef logic [7:0] seq_t;
 
-  clw_uop_t [LANES-1:0] dec_uopq_uop;
+  clw_uop_rec_t [LANES-1:0] dec_uopq_uop;
   logic uopq_dec_ready;
   logic [LANES-1:0] rename_valid;
   clw_uop_t [LANES-1:0] rename_uop;
@@ -53,7 +53,7 @@ module clw_uopq_conservation_formal
   // pc is the first field, so it sits in the top bits of the packed struct.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_stamp
     assign dec_uopq_uop[lane] = {
-      XLEN'(seq_t'(write_seq + seq_t'(lane))), ($bits(clw_uop_t) - XLEN)'(0)
+      XLEN'(seq_t'(write_seq + seq_t'(lane))), ($bits(clw_uop_rec_t) - XLEN)'(0)
     };
   end
 

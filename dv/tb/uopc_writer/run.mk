@@ -1,6 +1,7 @@
 UOPC_WRITER_TB_DIR := $(BUILD)/tb/uopc_writer
 UOPC_WRITER_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_uopc_writer.sv \
-  dv/checkers/clw_uopc_writer_checker.sv dv/tb/uopc_writer/tb_uopc_writer.sv
+  dv/checkers/clw_uopc_writer_checker.sv dv/tb/common/tb_uop_pkg.sv \
+  dv/tb/uopc_writer/tb_uopc_writer.sv
 
 # SEED LIST
 # A SEED or SIM_FLAGS given on the command line runs that one seed alone.

@@ -1,6 +1,7 @@
 // Random hit and decoder blocks through clw_uopc_writer against a stream model.
 module tb_uopc_writer;
   import clw_pkg::*;
+  import tb_uop_pkg::*;
 
   localparam int unsigned LANES = RENAME_LANES;
   localparam int CYCLES = 60000;
@@ -25,7 +26,7 @@ module tb_uopc_writer;
   clw_uop_t [LANES-1:0] dec_uopq_uop;
   logic uopq_dec_ready;
   logic [LANES-1:0] wr_uopq_valid;
-  clw_uop_t [LANES-1:0] wr_uopq_uop;
+  clw_uop_rec_t [LANES-1:0] wr_uopq_uop;
   logic uopq_wr_ready;
 
   always #5 clk = ~clk;
@@ -114,74 +115,6 @@ module tb_uopc_writer;
     if (errors <= 10) $display("%0t: cycle %0d: %s", $time, cycle, message);
   endtask
 
-  // MICRO-OP CONTENTS
-  // Fields follow the micro-op format: immediates fit 33 signed bits, the
-  // trap value follows from the cause, and only a predicted-taken transfer
-  // carries a target.
-  function automatic logic [XLEN-1:0] random_imm();
-    logic [32:0] low;
-    low = {1'($urandom), 32'($urandom)};
-    return XLEN'($signed(low));
-  endfunction
-
-  function automatic clw_reg_t random_reg();
-    return clw_reg_t'(7'($urandom));
-  endfunction
-
-  function automatic clw_uop_t random_body(input clw_ftq_idx_t idx);
-    clw_uop_t uop;
-    uop = '0;
-    uop.ftq_idx = idx;
-    uop.offset = clw_offset_t'($urandom_range(16));
-    uop.inst_count = 2'($urandom_range(2));
-    uop.inst = 32'($urandom);
-    uop.uop_class = clw_uop_class_e'($urandom_range(UC_SYSTEM));
-    uop.fusion = clw_fusion_e'($urandom_range(FUSE_AUIPC_JALR));
-    uop.rd = random_reg();
-    uop.rs1 = random_reg();
-    uop.rs2 = random_reg();
-    uop.rs3 = random_reg();
-    uop.imm = random_imm();
-    uop.cti_kind = clw_cti_kind_e'($urandom_range(CTI_RET_CALL));
-    return uop;
-  endfunction
-
-  function automatic clw_pc_t random_pc();
-    return {32'($urandom), 32'($urandom)} & ~XLEN'(1);
-  endfunction
-
-  function automatic void make_exception(ref clw_uop_t uop);
-    clw_pc_t pc;
-    clw_ftq_idx_t idx;
-    clw_offset_t offset;
-    pc = uop.pc;
-    idx = uop.ftq_idx;
-    offset = uop.offset;
-    uop = '0;
-    uop.pc = pc;
-    uop.ftq_idx = idx;
-    uop.offset = offset;
-    uop.eob = 1'b1;
-    uop.inst_count = 2'd1;
-    uop.uop_class = UC_EXCEPTION;
-    uop.exc_valid = 1'b1;
-    unique case ($urandom_range(2))
-      0: begin
-        uop.exc_cause = EXC_ILLEGAL_INST;
-        uop.inst = ($urandom_range(1) == 0) ? 32'($urandom) : {16'd0, 16'($urandom)};
-        uop.exc_tval = XLEN'(uop.inst);
-      end
-      1: begin
-        uop.exc_cause = EXC_INST_PAGE_FAULT;
-        uop.exc_tval = uop.pc + (($urandom_range(1) == 0) ? XLEN'(0) : XLEN'(2));
-      end
-      default: begin
-        uop.exc_cause = EXC_INST_ACCESS_FAULT;
-        uop.exc_tval = uop.pc;
-      end
-    endcase
-  endfunction
-
   function automatic int random_count();
     return ($urandom_range(99) < long_percent) ? $urandom_range(16, 9) : $urandom_range(8, 1);
   endfunction
@@ -237,7 +170,7 @@ module tb_uopc_writer;
         uop.pred_target = random_pc();
       end
       if (uop.eob && $urandom_range(49) == 0) begin
-        make_exception(uop);
+        uop = exception_of(uop);
         stopped = 1'b1;
         exceptions++;
       end
@@ -298,7 +231,7 @@ module tb_uopc_writer;
                         wr_uopq_uop[lane].ftq_idx));
         return;
       end
-      if (wr_uopq_uop[lane] !== expected[0]) begin
+      if (wr_uopq_uop[lane] !== record_of(expected[0])) begin
         error($sformatf(
               "lane %0d writes block %0d pc %h, expected block %0d pc %h (%s)", lane,
               wr_uopq_uop[lane].ftq_idx, wr_uopq_uop[lane].pc, expected[0].ftq_idx,
@@ -308,8 +241,8 @@ module tb_uopc_writer;
       if (wr_uopc_fill_valid[lane] != expected_decoded[0]) begin
         error($sformatf("fill lane %0d is %0b for a %s micro-op", lane, wr_uopc_fill_valid[lane],
                         expected_decoded[0] ? "decoded" : "hit"));
-      end else if (wr_uopc_fill_valid[lane] && wr_uopc_fill_uop[lane] !== wr_uopq_uop[lane]) begin
-        error($sformatf("fill lane %0d differs from the write lane", lane));
+      end else if (wr_uopc_fill_valid[lane] && wr_uopc_fill_uop[lane] !== expected[0]) begin
+        error($sformatf("fill lane %0d differs from the decoded micro-op", lane));
       end
       if (lane < count - 1 && expected[0].eob) crossings++;
       void'(expected.pop_front());

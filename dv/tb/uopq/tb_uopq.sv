@@ -1,6 +1,7 @@
 // Random write, read, kill and reset traffic on clw_uopq against a queue model.
 module tb_uopq;
   import clw_pkg::*;
+  import tb_uop_pkg::*;
 
   localparam int unsigned ENTRIES = UOPQ_ENTRIES;
   localparam int unsigned LANES = RENAME_LANES;
@@ -13,7 +14,8 @@ module tb_uopq;
   logic ifu_init_done;
   logic rec_ifu_kill;
   logic [LANES-1:0] dec_uopq_valid;
-  clw_uop_t [LANES-1:0] dec_uopq_uop;
+  clw_uop_rec_t [LANES-1:0] dec_uopq_uop;
+  clw_uop_t [LANES-1:0] batch_uop;  // what rename must see for each write lane
   logic uopq_dec_ready;
   logic [LANES-1:0] rename_valid;
   clw_uop_t [LANES-1:0] rename_uop;
@@ -54,12 +56,18 @@ module tb_uopq;
   int reset_per_mille;
   bit full_batches;
 
+  // The sequence number sits in pc, and the other fields are random within
+  // the micro-op format.
   function automatic clw_uop_t random_uop();
-    logic [$bits(clw_uop_t)-1:0] bits;
     clw_uop_t uop;
-    for (int i = 0; i < $bits(clw_uop_t); i += 32) bits = {bits, 32'($urandom)};
-    uop = clw_uop_t'(bits);
-    uop.pc = sequence_number;
+    uop = random_body(clw_ftq_idx_t'($urandom_range(FTQ_ENTRIES - 1)));
+    uop.pc = sequence_number << 1;
+    uop.eob = 1'($urandom);
+    if (uop.eob && $urandom_range(1) == 0) begin
+      uop.pred_taken  = 1'b1;
+      uop.pred_target = random_pc();
+    end
+    if (uop.eob && $urandom_range(15) == 0) uop = exception_of(uop);
     sequence_number++;
     return uop;
   endfunction
@@ -74,7 +82,8 @@ module tb_uopq;
     count = full_batches ? LANES : $urandom_range(LANES, 1);
     dec_uopq_valid = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      dec_uopq_uop[lane] = random_uop();
+      batch_uop[lane] = random_uop();
+      dec_uopq_uop[lane] = record_of(batch_uop[lane]);
       if (lane < count) dec_uopq_valid[lane] = 1'b1;
     end
   endtask
@@ -198,7 +207,7 @@ module tb_uopq;
       end
       if (write_fire) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          if (dec_uopq_valid[lane]) model.push_back(dec_uopq_uop[lane]);
+          if (dec_uopq_valid[lane]) model.push_back(batch_uop[lane]);
         end
         written += $countones(dec_uopq_valid);
         batch_pending = 0;
