@@ -327,6 +327,7 @@ module clw_uopc_writer
   assign wr_uopc_ready = kept_count < 2'(STAGE_BLOCKS);
 
   // HEAD SHIFT
+  // The picks are one-hot, so each field is an AND-OR over the sources.
   stage_t head_block;
   count_t head_used;
   logic head_done;
@@ -343,15 +344,11 @@ module clw_uopc_writer
     stage_second_d = '0;
     second_done = 1'b0;
     for (int k = 0; k < SOURCES; k++) begin
-      if (head_pick[k]) begin
-        head_block = src_block[k];
-        head_used  = used[k];
-        head_done  = next_done[k];
-      end
-      if (second_pick[k]) begin
-        stage_second_d = src_block[k];
-        second_done = next_done[k];
-      end
+      head_block = head_block | (src_block[k] & {$bits(stage_t) {head_pick[k]}});
+      head_used = head_used | (used[k] & {$bits(count_t) {head_pick[k]}});
+      head_done = head_done | (next_done[k] & head_pick[k]);
+      stage_second_d = stage_second_d | (src_block[k] & {$bits(stage_t) {second_pick[k]}});
+      second_done = second_done | (next_done[k] & second_pick[k]);
     end
   end
 
