@@ -279,11 +279,18 @@ bits, which is held in flops.
      - 25
      - 1,291.7
      - ``rvc_inst`` to ``rvc_expanded``
+   * - ``clw_uopc_writer``
+     - 69,215
+     - 8,108
+     - 256.5
+     - ``dec_uopq_uop`` through the record pack, the remainder select and the
+       trap value rebuild to ``wr_uopc_fill_uop``
    * - ``clw_uopq``
-     - 154,850
-     - 20,592
-     - 1,395.3
-     - read pointer through the lane rotation to ``rename_uop``
+     - 118,684
+     - 15,149
+     - 970.0
+     - read pointer through the lane rotation and the trap value rebuild to
+       ``rename_uop``
    * - ``clw_ram_1p``
      - 10,449
      - 1,506
@@ -321,6 +328,55 @@ copy. A copy of ``clw_ghist`` with those reads replaced by fixed taps came to
 7,025 cells and 945 µm², which also drops the buffer flops that only the
 reads kept, so the reads take roughly 22,000 cells and 2,300 µm². That
 copy was synthesized once by hand and is not kept.
+
+Micro-op record
+~~~~~~~~~~~~~~~
+
+We measured the micro-op record (Microarchitecture, Micro-op record) with
+``make synth UNIT=`` on the three units that hold micro-ops or their
+instructions in flops, before and after the writer and the queue moved to
+``clw_uop_rec_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 32 24 24
+
+   * - unit
+     - what it holds
+     - before, cells and µm²
+     - after, cells and µm²
+   * - ``clw_decode_buffer``
+     - 32 predecode records of 194 bits
+     - 77,693 and 9,253
+     - not changed
+   * - ``clw_uopc_writer``
+     - two staged hit blocks of 16 micro-ops, 8 decoder micro-ops
+     - no figure. ABC was still mapping the unit when the run was stopped
+       after 50 minutes
+     - 69,215 and 8,108
+   * - ``clw_uopq``
+     - 64 micro-ops
+     - 154,850 and 20,592
+     - 118,684 and 15,149
+
+The queue holds 94 bits fewer in each entry (63 of ``exc_tval`` and 31 of
+``imm``), which removed 36,166 cells net of the rebuild at the read, about
+385 cells for each bit of an entry. At that rate ``pc`` and ``pred_target``
+cost about 24,600 cells each in the queue and ``inst`` about 12,300. A
+staged hit micro-op in the writer went from 345 bits to 113 (its
+``clw_uop_body_t`` and position), and a staged block holds 142 bits of its
+own, so a block takes 1,950 bits instead of 5,538.
+
+The writer run took 19 minutes and the queue run 38 minutes of wall time,
+with 7 and 8 minutes of CPU time, on a machine whose load average stayed
+between 24 and 30 during both. The run of the writer before the change had spent
+about 40 minutes in ABC when it was stopped.
+
+The decode buffer was left as it is. Its record is the predecode record, in
+which ``pc`` and ``pred_target`` take 128 of the 194 bits. A target is set on
+at most one record of a block, so it could be held once per block in a small
+table of its own, but that table needs flow control towards predecode and
+changes the decoder path. It is listed in the Known issues.
 
 Paths through several units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -561,6 +617,14 @@ yet, and ``m020`` was not tried.
    * - ``m030``
      - ``op_pop`` in ``clw_ras`` is read only together with ``op_apply``, and
        both branches that set ``op_apply`` also set ``op_pop``
+
+The six rows of the queue writer (``m067`` to ``m072``) run against
+``test_uopc_writer``. ``m068`` survived its first run. It changed the
+default of the head block's done flag in a priority pick, and no output
+reads that flag while no block is picked. The pick was then written as an
+AND-OR over its one-hot select, in which the same line starts the OR, and
+on the next run ``m068`` was killed with the other five. The row was not
+waived and no equivalence proof was tried.
 
 Coverage
 --------

@@ -224,6 +224,15 @@ The sequential successor of a micro-op is at
 is the same value. The field rules of each class, of fusion and of cracking
 are given in :doc:`decode`.
 
+Every micro-op at the port also keeps these rules, which the design relies
+on to hold a shorter record inside (Microarchitecture, Micro-op record):
+
+- ``imm`` is the sign extension of its low 33 bits. Every single format
+  sign-extends from 32 bits or fewer, and a fused sum needs one bit more.
+- ``exc_tval`` is zero without an exception, ``inst`` zero-extended for an
+  illegal instruction, and ``pc`` or ``pc + 2`` for a fetch fault.
+- ``pred_target`` is zero unless ``pred_taken`` is set.
+
 Resolutions
 -----------
 

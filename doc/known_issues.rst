@@ -88,12 +88,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - every field the hit decision reads sits in flops, about 62 bits for
        each of the 512 lines, so the lookup needs no RAM cycle before the
        filter decision. No synthesis count of ``clw_uopc`` exists yet
-   * - mutants of the queue writer
-     - not built
-     - ``clw_uopc_writer`` has no unit bench, and ``scripts/mutants`` draws
-       lines only from the RTL a unit bench names, so the writer has no
-       mutant rows. Its faults are seen only by the top-level runs and its
-       bound checker
    * - micro-op cache lookup timing
      - weakness
      - found by reading: u0 runs from the FTQ read through the 64-set tag
@@ -110,6 +104,13 @@ when they fail, and they do not fail the target. Every other failure does.
        early redirect again. In seed 119 of ``make fuzz`` the block at
        0x8001_2280 hits the entry of the block at 0x8000_22c0 (same set and
        tag), whose ``c.j`` sits at offset 0. Not measured
+   * - instruction buffer record
+     - weakness
+     - ``clw_decode_buffer`` holds each predecode record whole, 194 bits, of
+       which ``pc`` and ``pred_target`` take 128. A target is set on at most
+       one record of a block and could be held once per block, which needs
+       flow control of its own towards predecode. The unit stays at 77,693
+       cells (Build and test flow, Micro-op record)
    * - loop overlay of four slots
      - weakness
      - a fifth loop in flight pushes the oldest out of the overlay. That loop
@@ -155,9 +156,9 @@ when they fail, and they do not fail the target. Every other failure does.
        changes. The best figures are those of the units alone under
        ``make synth UNIT=`` (Build and test flow, Unit figures): every
        unit meets 2.6 ns with 520 ps on each port, the closest being
-       ``clw_bp`` with 159.8 ps and ``clw_icache`` with 472.7 ps, except
-       ``clw_uopc`` and ``clw_uopc_writer``, which have no figure because
-       a unit run of ``clw_uopc`` was still in ABC after 30 minutes. f0
+       ``clw_bp`` with 159.8 ps and ``clw_uopc_writer`` with 256.5 ps,
+       except ``clw_uopc``, which has no figure because a unit run was
+       still in ABC after 30 minutes. f0
        and the paths from the resolution and retirement ports into FTQ
        state and recovery meet the clock with at least 518.6 ps when added
        up from the unit netlists (Build and test flow, Paths through

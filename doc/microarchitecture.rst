@@ -350,6 +350,57 @@ taken by a demand access. It reads these signals.
      - 2
      - a demand access has taken prefetch buffer 4 or 5
 
+Micro-op record
+---------------
+
+The rename port carries the micro-op format of the Interface notes, 345 bits
+a micro-op. The queue writer and the micro-op queue hold a shorter record
+instead, ``clw_uop_rec_t``, which is defined once in ``clw_pkg`` together
+with ``clw_uop_pack`` and ``clw_uop_unpack``, the functions that convert it
+from and to ``clw_uop_t``. The record keeps what cannot be rebuilt from the
+other fields, 251 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - field at the port
+     - held in the record
+     - rebuilt at the queue read
+   * - ``imm``, 64 bits
+     - ``body.imm``, the low 33 bits
+     - sign extension of the 33 bits
+   * - ``exc_tval``, 64 bits
+     - ``exc_second``, set for a fetch fault whose trap value is ``pc + 2``
+     - zero without an exception, ``inst`` zero-extended for
+       ``EXC_ILLEGAL_INST``, otherwise ``pc`` or ``pc + 2``
+   * - every other field
+     - as it is, the fields that every micro-op of a hit block holds on its
+       own grouped as ``clw_uop_body_t``
+     - none
+
+The writer packs each decoder lane as it arrives. A fetch fault's trap
+value is ``pc`` or ``pc + 2``, and the two differ in bit 1, so the pack
+compares one bit and needs no adder. The queue keeps ``pc`` and
+``pred_target`` whole in every entry. Rename reads eight lanes from any
+entry, so a table of targets by block would need eight read ports and
+rotation of its own, which costs about what the field does.
+
+A staged hit block holds its FTQ entry, wait fields, window (``pc`` bits 63
+to 5), taken flag and target once. Each of its 16 slots holds the halfword
+position (``pc`` bits 4 to 1) and a ``clw_uop_body_t``. ``eob``,
+``pred_taken`` and ``pred_target`` go to the last micro-op as the block is
+written, and a hit micro-op carries no exception. The block's slots hold
+only the micro-ops not yet written, from slot 0. Its count drops by what a
+write used, and its slots move down by the same amount at the staging
+register, so the run of a cycle is formed by one lane rotation per source
+(see Micro-op cache unit, Queue writer).
+
+The decoders and the micro-op cache still hand ``clw_uop_t`` to the writer,
+and the writer returns ``clw_uop_t`` on the fill lanes, so neither unit
+holds the record. The cost of each field is given in Build and test flow
+(Micro-op record).
+
 Micro-op cache
 --------------
 

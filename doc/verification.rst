@@ -1377,8 +1377,10 @@ Queue writer unit bench
 ``test_uopc_writer`` drives ``clw_uopc_writer`` alone. The bench plays the
 FTQ, the micro-op cache and the decoders, and keeps the expected stream
 itself: every micro-op of every block taken from the FTQ, in FTQ order,
-with its block and source. Each written lane must be the next micro-op of
-that stream, whole, and nothing may be left in it at the end of the run, so
+with its block and source. Each written lane must be the record of the
+next micro-op of that stream, which the bench forms itself from the
+Microarchitecture notes (Micro-op record), and each fill lane must be that
+micro-op whole. Nothing may be left in the stream at the end of the run, so
 a lost, repeated, reordered or altered micro-op fails the seed.
 
 The environment follows the Microarchitecture notes:
@@ -1401,7 +1403,9 @@ The environment follows the Microarchitecture notes:
 - kills, resets in mid-traffic and queue backpressure come at random rates
   that change every 500 cycles
 
-Micro-op fields are random within the micro-op format. A hit block shares
+Micro-op fields are random within the micro-op format and its rules at the
+rename port (Interface, Micro-op format), from ``dv/tb/common/tb_uop_pkg.sv``,
+which ``test_uopq`` shares. A hit block shares
 one window and carries a target only on a predicted-taken last micro-op, as
 the micro-op cache builds it. Per cycle the bench also checks that the write
 lanes are packed from lane 0, that one write never mixes the two sources,
@@ -1608,8 +1612,9 @@ flight, and ``rec_ifu_redirect`` with ``REDIRECT_EARLY`` and that block's
 FTQ index follows in the next cycle unless a kill comes first. Every hit
 taken after the redirecting block is then dropped, while that block's own
 micro-ops still arrive, and the FTQ restarts behind it with a decoded block.
-Each micro-op carries its place in the stream in ``pc`` and its block, end
-and source in ``imm``. The properties are:
+Each micro-op carries its place in the stream in ``inst`` and its block,
+end and source in ``imm``, and ``pc`` is zero so that a hit block shares
+one window. The properties are:
 
 - the queue write lanes are packed from lane 0
 - every written micro-op is the next one of the stream, skipping the hits

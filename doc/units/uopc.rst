@@ -216,7 +216,7 @@ Ports of clw_uopc_writer
      - the remainder is empty, every decoder lane is taken
    * - ``wr_uopq_valid``, ``wr_uopq_uop``
      - out
-     - 8, ``clw_uop_t [8]``
+     - 8, ``clw_uop_rec_t [8]``
      - queue write lanes, from lane 0, all from one source
    * - ``uopq_wr_ready``
      - in
@@ -227,6 +227,21 @@ Ports of clw_uopc_writer
      - 8, ``clw_uop_t [8]``
      - the write lanes of a cycle whose source is the decoder path and
        in which the queue is ready, zero otherwise
+
+Queue writer
+------------
+
+Each cycle the writer forms a run from up to three sources, oldest first:
+the two staged blocks and the block arriving from u1. A source joins the
+run while no decoder block sits before it, and the first 8 micro-ops of the
+run are written. Every source starts at slot 0, so lane ``l`` reads slot
+``l - s`` of the source whose run starts at ``s``. Each source rotates its
+first 8 slots by ``s`` modulo 8 (three stages of 2-to-1 multiplexers), and
+each lane then picks one of the three rotated sources, so no lane has more
+than three sources. The block left part written becomes the head, and its
+slots move down by the micro-ops it gave, by four 2-to-1 stages at the
+register input. Decoder lanes that the queue did not take move down by the
+written count into the remainder the same way.
 
 Data macros
 -----------
@@ -288,8 +303,8 @@ Assertions
   collects past 16 micro-ops is marked so that it is not filled
 - the staging buffer never has to keep more than two blocks, never holds a
   second block without a head, and a hit block arrives only after
-  ``wr_uopc_ready`` in its u0 cycle, with 1 to 16 micro-ops. The head is
-  never written past its last micro-op
+  ``wr_uopc_ready`` in its u0 cycle, with 1 to 16 micro-ops. A staged
+  block always has 1 to 16 micro-ops left
 - the queue write lanes and the decoder lanes are packed from lane 0. Fill
   lanes are a subset of the written decoder lanes, and none is set while
   the queue is not ready or the cache path writes

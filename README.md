@@ -148,7 +148,7 @@ and `make synth UNIT=clw_name` does the same for one unit with 520 ps of
 delay on every port (see [flow](doc/flow.rst)). The whole design passes the
 flow's check for inferred memories, but no whole-design run has finished
 technology mapping, so there is no whole-design figure. Every unit alone
-meets 2.6 ns except the two micro-op cache units, which have no figure yet.
-The closest are `clw_bp` with 159.8 ps of slack and `clw_icache` with
-472.7 ps (unit table in [flow](doc/flow.rst)). Both gaps are listed in
+meets 2.6 ns except `clw_uopc`, which has no figure yet. The closest are
+`clw_bp` with 159.8 ps of slack and `clw_uopc_writer` with 256.5 ps (unit
+table in [flow](doc/flow.rst)). Both gaps are listed in
 [Known issues](doc/known_issues.rst).
