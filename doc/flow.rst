@@ -309,7 +309,8 @@ Hold slack before clock tree synthesis is positive in every unit above but
 design that net starts at a flop in ``clw_bp``. In ``clw_loop``, and so in
 ``clw_bp``, a loop overlay flop drives the write data of the loop checkpoint
 register file with no logic in between (-1.9 ps). Both are left to the hold
-repair of ``make pnr``, which has not been run.
+repair of ``make pnr``, which has not yet finished on either unit (Layout
+figures).
 
 Every prediction unit meets 2.6 ns alone. The worst paths of ``clw_bp``,
 ``clw_tage``, ``clw_sc`` and ``clw_loop`` start at the update record from
@@ -475,6 +476,90 @@ unrouted net and no negative slack at either corner. Otherwise it ends in
 ``FAIL`` with the reasons, and so does a run that ended early by
 ``PNR_STOP``. A missing report, an unparsed line, or a flow step that
 stopped with an error fails the target.
+
+Layout figures
+~~~~~~~~~~~~~~
+
+Each row is the summary of ``make pnr UNIT=`` with two OpenROAD threads, on
+an 8-core machine that other builds kept at a load of 20 to 35, so the wall
+times are several times those of an idle machine. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 9 9 9 9 8 9 7 10
+
+   * - unit
+     - last stage
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - cells
+     - area (µm²)
+     - DRC
+     - wall time
+   * - ``clw_rvc_expand``
+     - routed, passes
+     - 1,107.6
+     - 1,358.1
+     - 111.9
+     - 63.0
+     - 282
+     - 26.4
+     - 0
+     - 18 min
+
+The first run of ``clw_decoder`` stopped at pin placement, because its 886
+ports did not fit the 856 pin slots that the default spacing of two tracks
+leaves on a core of its size. Pins are now placed one track apart, and a
+second run has not finished yet.
+
+``make pnr UNIT=clw_loop PNR_STOP=cts`` took 84 minutes to the end of
+placement, 31 of them in synthesis, and has no summary yet. After the clock
+tree no endpoint failed setup at either corner, but 4,668 failed hold, the
+worst by 277.3 ps at the reset pin of a loop table flop. Most of them are
+paths from the unit's ports. ``syn/unit.sdc`` gives every input a minimum
+delay of 40 ps against the ideal clock edge, while the capturing flops see
+the latency of the unit's own clock tree, so every input path starts short
+by about that latency. Hold repair pads these paths with buffers one
+endpoint at a time, and it was still running, at -142.4 ps, when these
+figures were taken. The hold slack of the loop checkpoint write data after
+repair is therefore not known yet.
+
+The other units have not been through layout yet. Runs go one at a time on
+this machine, and at its present load the synthesis step alone of
+``clw_loop`` took 31 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - unit
+     - cells
+     - reason
+   * - ``clw_recover``, ``clw_ram_1p``, ``clw_ram_1r1w``, ``clw_btb``,
+       ``clw_icache_fill``, ``clw_ittage``, ``clw_npc``, ``clw_tage``,
+       ``clw_ghist``, ``clw_ras``, ``clw_itlb``, ``clw_sc``,
+       ``clw_predecode``
+     - 1,961 to 44,538
+     - small enough to route here, not run yet
+   * - ``clw_decode_buffer``, ``clw_icache_prefetch``, ``clw_decode``,
+       ``clw_ftq``
+     - 77,693 to 116,237
+     - past the 60,000 cells that take about 18 GB, so they can go as far
+       as global route here (``PNR_STOP=grt``). Not run yet
+   * - ``clw_uopc``, ``clw_uopc_writer``
+     - no figure
+     - not synthesized alone yet (Unit figures)
+   * - ``clw_uopq``
+     - 154,850
+     - will not route in 23 GB
+   * - ``clw_bp``, ``clw_icache``
+     - 197,699 and 294,005
+     - will not route in 23 GB
+   * - ``clw_ifu``
+     - about 430,000 gates before mapping
+     - will not route in 23 GB, and no whole-design synthesis has finished
 
 File lists
 ----------

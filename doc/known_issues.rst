@@ -164,7 +164,8 @@ when they fail, and they do not fail the target. Every other failure does.
        up from the unit netlists (Build and test flow, Paths through
        several units), which is an estimate and not a timed path.
        ``clw_ftq`` alone has -2.8 ps of hold slack into its checkpoint
-       macro, left to the hold repair of ``make pnr``
+       macro before clock tree synthesis, and ``make pnr`` has not been run
+       on it yet
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
@@ -175,8 +176,27 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - ``make synth UNIT=clw_loop`` and ``UNIT=clw_bp`` fail hold by 1.9 ps
        at the write data of the loop checkpoint register file, with an
-       ideal clock (Build and test flow, Synthesis and timing). It is left
-       to the hold repair of ``make pnr``, which has not been run on it yet
+       ideal clock (Build and test flow, Synthesis and timing). ``make pnr
+       UNIT=clw_loop PNR_STOP=cts`` reached hold repair after the clock
+       tree, which was still working through 4,668 failing endpoints at
+       -142.4 ps when last read, so the slack of this path after repair is
+       not known (Build and test flow, Layout figures)
+   * - layout of the units
+     - not measured
+     - ``make pnr`` has routed ``clw_rvc_expand`` only, which passes. The
+       first run of ``clw_decoder`` stopped at pin placement, the run of
+       ``clw_loop`` was in hold repair after the clock tree, and no other
+       unit has been run. ``clw_uopq``, ``clw_bp``, ``clw_icache`` and the
+       whole of ``clw_ifu`` will not route on a machine with 23 GB (Build and
+       test flow, Layout figures)
+   * - minimum input delay in layout
+     - weakness
+     - ``syn/unit.sdc`` gives unit inputs 40 ps of minimum delay against the
+       ideal clock, while the capturing flops see the latency of the unit's
+       own clock tree after clock tree synthesis. Every input path of a unit
+       in ``make pnr`` then fails hold by about that latency (worst
+       -277.3 ps in ``clw_loop``), and hold repair pads it with buffers that
+       the same path inside ``clw_ifu`` would not need
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed
