@@ -14,13 +14,15 @@ when they fail, and they do not fail the target. Every other failure does.
      - reason
    * - ``uop3k_uopc_hit_rate``
      - failing test
-     - 86.50% against the floor of 90%. The first pass over the kernel runs
-       with a cold BTB and refetches many blocks after early redirects, and
-       the eight sets that hold three I-cache lines of the kernel keep two
-       of them
+     - 86.50% against the floor of 90%. Of 1,177 misses, 432 are blocks
+       that missed before and were never written, 379 are bypasses in the
+       eight sets that hold three I-cache lines of the kernel, and 363 come
+       from the first pass (Microarchitecture, Micro-op cache, Miss causes)
    * - ``sort_uopc_hit_rate``
      - failing test
-     - 86.36% against the floor of 90%
+     - 86.36% against the floor of 90%. Of 2,967 misses, 2,314 are
+       bypasses and replacements in the sets of the partition loops, and
+       429 are blocks that missed before and were never written
    * - ``fuzz_32_interrupts``
      - failing test
      - an interrupt restart at 0x8000_2e1a reaches rename after 14 cycles
@@ -78,16 +80,11 @@ when they fail, and they do not fail the target. Every other failure does.
      - 86.50% (run ``uop3k_uopc_hit_rate``) and 86.36% (run
        ``sort_uopc_hit_rate``), each measured with the harness alone. Every
        other hit-rate run of the suite reaches 90%
-   * - micro-op cache inclusion by set
-     - deviation
-     - lines do not record the I-cache way of their bytes, so an I-cache
-       eviction clears every line of its set (Microarchitecture, Micro-op
-       cache, Invalidation and inclusion)
    * - micro-op cache tags in flops
      - weakness
      - every field the hit decision reads sits in flops, about 62 bits for
-       each of the 512 lines, so the lookup needs no RAM cycle before the
-       filter decision. No synthesis count of ``clw_uopc`` exists yet
+       each of the 512 lines, and the way links add 9 more, so the lookup
+       needs no RAM cycle before the filter decision
    * - micro-op cache lookup timing
      - weakness
      - found by reading: u0 runs from the FTQ read through the 64-set tag

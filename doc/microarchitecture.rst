@@ -485,6 +485,14 @@ every line of a block is read in one access.
    * - ``rrpv``
      - 2
      - re-reference value for replacement
+   * - ``link``
+     - 4
+     - I-cache way of the line's bytes, or the I-cache buffer that holds
+       them while ``pending`` is set (see Way links)
+   * - ``next_link``
+     - 5
+     - the same for the next window, with a valid bit. It is read only for
+       a spilling line
 
 A line whose ``last`` is set, whose ``end`` is 16 and whose key bit 5 is set
 spills: its last instruction ends in the next I-cache line, in set index
@@ -572,8 +580,8 @@ The fill buffer takes the micro-ops that the writer hands to the queue from
 the decoder path, in order, and collects one block at a time. A block is
 filled when its micro-op with ``eob`` arrives and all of these hold:
 
-- it was passed to the I-cache with no eviction report since (see
-  Invalidation)
+- the I-cache lines its bytes were read from have not been evicted since
+  (see Way links)
 - none of its micro-ops is an exception micro-op
 - it has 1 to 16 micro-ops
 - its key bits 63 to 48 equal bit 47
@@ -610,7 +618,8 @@ set whose number is not read by a hit in that cycle, whatever set the hit
 reads. Each way is one single-port macro, so a way that a hit reads cannot
 be written in the same cycle. The victim is
 
-1. the lowest-numbered invalid way, if any
+1. the lowest-numbered way that is invalid or that an eviction removes in
+   the same cycle, if any
 2. otherwise the lowest-numbered way with ``rrpv`` 3
 
 A written line gets ``rrpv`` 1, and a hit sets its ways to 0. A line
@@ -639,11 +648,11 @@ Invalidation and inclusion
 
    * - event
      - action, at the clock edge of its cycle
-   * - I-cache eviction of set s
-     - ``valid`` cleared for every line of set s and for every spilling
-       line of set s minus 1. The fill buffer and its line queue are
-       emptied, and no block passed to the I-cache before the eviction is
-       filled
+   * - I-cache eviction of set s, way w
+     - ``valid`` cleared for every line of set s linked to way w and for
+       every spilling line of set s minus 1 whose next window is linked to
+       way w. Blocks linked to (s, w) are not filled, whether they wait in
+       the line queue or are still on their way to the fill buffer
    * - fence.i, sfence.vma, satp write
      - ``valid`` cleared for every line, fill buffer and queue emptied
    * - any ``rec_ifu_kill``
@@ -654,13 +663,40 @@ Invalidation and inclusion
 
 A lookup in the cycle of an invalidation does not hit the lines it clears.
 
-The eviction report names a way as well, but we deviate from the plan and
-do not record the I-cache way in the lines. A block served from an I-cache
-fill buffer reaches predecode before its line is written into a way, so the
-way is not known when the block is filled, and reporting it would need a
-change to the I-cache. An eviction therefore clears the whole set, which
-costs hit rate only when the I-cache evicts lines from a set whose other
-lines the micro-op cache still uses.
+Way links
+~~~~~~~~~
+
+Every line records where the I-cache holds its bytes, so an eviction
+removes the lines built from that way and no others. The set needs no
+record, because a line sits in the set of its key.
+
+The I-cache reports a link for every block it reads in f1
+(``icache_uopc_link_*``), with the FTQ entry, the set and either the hit
+way or, when the bytes come from a fill or prefetch buffer, the buffer
+with ``pending`` set. A block that reads the next window in an extra
+access (a taken block that ends at offset 16 in the upper half of a line)
+gets a second report for that window. When the I-cache writes a buffer
+into a way (``icache_uopc_write_*``), every pending link to that buffer
+moves to the way in the same cycle, in the lines, the line queue and the
+records of the FTQ entries. A buffer is never reused before its line is
+written, so a pending link always names the right line.
+
+The link records are kept by FTQ entry and travel with the block into the
+line queue and the line. A block may be filled only under these rules:
+
+- The report of its own line arrived after it was taken, and no eviction
+  of a linked way came since. Taking a block clears the permission of its
+  entry and of the entry after it.
+- A block whose last instruction spills into the next line needs a link
+  for that line. It takes its own extra access, or, when it is not taken,
+  the link of the next FTQ entry, which read that line to complete the
+  instruction. The next entry must hold a permission and its set must be
+  the set after the block. Otherwise the block is not filled.
+
+A queued block whose link an eviction names is marked, and it leaves the
+queue without writing when it reaches the head, like a bypass without
+ageing. It never shares a line. An owner shares its last line only with a
+block whose own-line link is equal to its own.
 
 Line sharing
 ~~~~~~~~~~~~
@@ -701,6 +737,96 @@ is bypassed, the next block is written as if the owner had been written
 alone. Its lines start at micro-op 0, and its first line removes its older
 copy. A shared line never spills, because the owner starts in the lower
 half.
+
+Miss causes
+~~~~~~~~~~~
+
+The harness names a cause for every block that misses, from an observer
+bound into ``clw_uopc`` that tracks each copy (privilege, set, key and end
+class) through its writes, bypasses and removals. It prints the counts on
+the line ``micro-op cache miss causes``, and ``+uopc_miss_trace`` prints
+every miss, line write, bypass and block end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - cause
+     - the block, or the copy its lookup needs
+   * - cold
+     - never looked up before, and no other end class of its key was ever
+       written
+   * - no copy for this end
+     - never written, while another end class of its key was
+   * - not filled
+     - looked up and missed before, and never written or bypassed
+   * - set full and bypassed
+     - its last write was bypassed
+   * - replaced
+     - one of its lines was the victim of another block's line
+   * - removed by eviction or flush
+     - an eviction or an invalidating flush cleared one of its lines
+   * - forced after an early redirect
+     - the first block after an early redirect, which is not looked up
+   * - waiting on predecode
+     - the lookup would hit, but the predecode report gives a skip or a
+       carry
+   * - other
+     - a key out of range, or a copy that is written and not removed but
+       does not hit
+
+Measured with ``make test_top`` (runs ``uop3k_uopc_hit_rate`` and
+``sort_uopc_hit_rate``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22
+
+   * - figure
+     - ``uop3k``
+     - ``sort``
+   * - lookups
+     - 8,716
+     - 21,756
+   * - hit rate
+     - 86.50%
+     - 86.36%
+   * - cold
+     - 291
+     - 70
+   * - no copy for this end
+     - 0
+     - 26
+   * - not filled
+     - 432
+     - 429
+   * - set full and bypassed
+     - 379
+     - 1,608
+   * - replaced
+     - 1
+     - 706
+   * - removed by eviction or flush
+     - 0
+     - 0
+   * - forced after an early redirect
+     - 72
+     - 16
+   * - waiting on predecode
+     - 2
+     - 54
+   * - other
+     - 0
+     - 58
+
+In ``uop3k`` the first pass accounts for the cold misses and the forced
+ones, since its 68 jumps are early redirects until the BTB learns them.
+The bypasses fall in the eight sets that hold three I-cache lines of the
+kernel, which need nine lines for eight ways. In ``sort`` the bypasses
+and replacements come from a few sets that hold the hot loops of the
+partition. The lines from ``0x8000_2040`` to ``0x8000_207f`` alone start
+16 blocks of 1 to 11 micro-ops, with up to four end classes each, and need
+about 18 lines for 8 ways.
 
 Prefetch
 --------

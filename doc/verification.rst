@@ -667,6 +667,13 @@ Program list
      - 3,000 passes of a loop that takes one of two paths on a xorshift
        bit, so about half its branches mispredict into cached blocks
      - 46,508
+   * - ``uopc_evict``
+     - 1,500 passes of a loop in I-cache set 9 that calls one of nine
+       routines 4 KiB apart in the same set, so every pass evicts a line of
+       that set while the loop's own micro-op lines must keep hitting. The
+       run requires a hit rate of 50%, which the whole-set clear of an
+       eviction would not reach (25.65%)
+     - 16,532
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -1155,6 +1162,9 @@ Cover points
    * - ``useful_reset_beside_updates``
      - a useful reset sweep of the tagged tables while blocks update them
        (counted by ``clw_tage_reset_observer``)
+   * - ``uopc_evict_by_way``
+     - I-cache evictions in a set whose other lines the micro-op cache
+       keeps hitting
 
 Predictor unit benches
 ----------------------
@@ -1281,11 +1291,12 @@ flush and kill traffic and keeps its own model of the tags. The model
 follows the Microarchitecture notes (Micro-op cache): one copy per end
 class, lines written with ``rrpv`` 1, the lowest invalid or ``rrpv`` 3 way
 as victim among the way numbers that no hit reads, bypassed writes with
-ageing on every second bypass of a set, and the shared last line of a
-lower-half block. Every lookup outcome, every hit block and every
-handshake is compared.
+ageing on every second bypass of a set, the shared last line of a
+lower-half block, and way links that an eviction of one I-cache way
+follows. Every lookup outcome, every hit block and every handshake is
+compared.
 
-A seed runs 100,000 cycles in about 2 seconds. ``make test_uopc`` runs
+A seed runs 100,000 cycles in about 20 seconds. ``make test_uopc`` runs
 seeds 1 to 10, and each seed reports a result of its own
 (``test_uopc_seed1`` and so on). ``make test_uopc SEED=N`` runs seed N
 alone, and ``SIM_FLAGS`` given on the command line replaces the seed's
@@ -1318,9 +1329,23 @@ and the seed fails when one of them never did.
      - a whole copy of the key fails one of the hit rules
    * - out-of-range keys
      - a block key whose bits 63 to 48 differ from bit 47
-   * - evictions, spilling lines cleared
+   * - evictions, spilling lines cleared by way
      - the I-cache reports an eviction, and it clears a spilling line of the
-       set below
+       set below through its next-window link
+   * - lines kept by an eviction of their set, spilling lines kept by an
+       eviction of the next set
+     - a valid line of the evicted set, or a spilling line of the set below,
+       is linked to another way and stays
+   * - queued blocks dropped by an eviction
+     - a queued block linked to the evicted way reaches the queue head and
+       leaves without a write
+   * - lines written from a buffer, buffer writes
+     - a line is written while its link names a buffer, or the I-cache
+       writes a buffer into a way
+   * - spills linked through the next entry, spills linked by their own
+       access
+     - a spilling block that ends in the fill lanes takes the next-window
+       link of the next FTQ entry, or of its own extra access
    * - evictions, fence.i, sfence.vma and satp writes in mid-fill
      - the fill buffer holds part of a block or the line queue holds a
        block in the cycle of the event

@@ -72,9 +72,17 @@ module clw_icache
     input  logic                            axi_rlast,
 
     // MICRO-OP CACHE INCLUSION
-    output logic                 icache_uopc_evict_valid,
+    output logic icache_uopc_evict_valid,
     output logic [SET_WIDTH-1:0] icache_uopc_evict_set,
     output logic [WAY_WIDTH-1:0] icache_uopc_evict_way,
+    output logic icache_uopc_write_valid,
+    output logic [BUF_IDX_WIDTH-1:0] icache_uopc_write_buffer,
+    output logic icache_uopc_link_valid,
+    output clw_ftq_idx_t icache_uopc_link_idx,
+    output logic icache_uopc_link_next,
+    output logic [SET_WIDTH-1:0] icache_uopc_link_set,
+    output logic icache_uopc_link_pending,  // bytes still in a buffer
+    output logic [WAY_WIDTH-1:0] icache_uopc_link_id,  // way, or buffer while pending
 
     output logic perf_icache_miss,
     output logic perf_prefetch_hit
@@ -317,8 +325,10 @@ module clw_icache
   end
 
   assign icache_uopc_evict_valid = write_now && write_set_valid[write_way];
-  assign icache_uopc_evict_set   = write_set;
-  assign icache_uopc_evict_way   = write_way;
+  assign icache_uopc_evict_set = write_set;
+  assign icache_uopc_evict_way = write_way;
+  assign icache_uopc_write_valid = write_now;
+  assign icache_uopc_write_buffer = write_idx;
 
   // REPLAY PICK
   logic [RQ_ENTRIES-1:0] main_ready;
@@ -546,6 +556,16 @@ module clw_icache
 
     if (f1_q.is_next) f1_next_data = f1_data[15:0];
   end
+
+  // WAY LINKS
+  // Bytes served from a buffer are linked to it until its line is written.
+  assign icache_uopc_link_valid = f1_live && !itlb_icache_miss_f1 && !itlb_icache_exc_valid_f1 &&
+      (f1_hit || f1_fb_found || fb_free_found);
+  assign icache_uopc_link_idx = rq_block_q[f1_q.entry].ftq_idx;
+  assign icache_uopc_link_next = f1_q.is_next;
+  assign icache_uopc_link_set = f1_q.set;
+  assign icache_uopc_link_pending = !f1_hit;
+  assign icache_uopc_link_id = f1_hit ? f1_hit_way : WAY_WIDTH'(f1_part.fb);
 
   // A demand access that uses a prefetch buffer marks it taken, so the line
   // moves into the cache.

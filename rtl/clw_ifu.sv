@@ -279,10 +279,15 @@ module clw_ifu
   logic dec_icache_stop;
   logic icache_uopc_evict_valid;
   logic [5:0] icache_uopc_evict_set;
-  // Micro-op cache lines do not record the I-cache way, so an eviction clears its whole set.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] icache_uopc_evict_way;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic icache_uopc_write_valid;
+  logic [2:0] icache_uopc_write_buffer;
+  logic icache_uopc_link_valid;
+  clw_ftq_idx_t icache_uopc_link_idx;
+  logic icache_uopc_link_next;
+  logic [5:0] icache_uopc_link_set;
+  logic icache_uopc_link_pending;
+  logic [2:0] icache_uopc_link_id;
 
   clw_itlb u_itlb (
       .clk                       (clk),
@@ -362,6 +367,14 @@ module clw_ifu
       .icache_uopc_evict_valid   (icache_uopc_evict_valid),
       .icache_uopc_evict_set     (icache_uopc_evict_set),
       .icache_uopc_evict_way     (icache_uopc_evict_way),
+      .icache_uopc_write_valid   (icache_uopc_write_valid),
+      .icache_uopc_write_buffer  (icache_uopc_write_buffer),
+      .icache_uopc_link_valid    (icache_uopc_link_valid),
+      .icache_uopc_link_idx      (icache_uopc_link_idx),
+      .icache_uopc_link_next     (icache_uopc_link_next),
+      .icache_uopc_link_set      (icache_uopc_link_set),
+      .icache_uopc_link_pending  (icache_uopc_link_pending),
+      .icache_uopc_link_id       (icache_uopc_link_id),
       .perf_icache_miss          (perf_icache_miss),
       .perf_prefetch_hit         (perf_prefetch_hit)
   );
@@ -423,32 +436,41 @@ module clw_ifu
   clw_uop_t [RENAME_LANES-1:0] wr_uopc_fill_uop;
 
   clw_uopc u_uopc (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .csr_priv               (csr_priv),
-      .flush                  (flush),
-      .rec_ifu_kill           (rec_ifu_kill),
-      .rec_ifu_redirect       (rec_ifu_redirect),
-      .ftq_fetch_valid        (ftq_fetch_valid),
-      .ftq_fetch_block        (ftq_fetch_block),
-      .fetch_ftq_ready        (fetch_ftq_ready),
-      .uopc_icache_valid      (uopc_icache_valid),
-      .uopc_icache_block      (uopc_icache_block),
-      .icache_uopc_ready      (icache_uopc_ready),
-      .icache_uopc_evict_valid(icache_uopc_evict_valid),
-      .icache_uopc_evict_set  (icache_uopc_evict_set),
-      .pd_uopc_valid          (pd_uopc_valid),
-      .pd_uopc_ftq_idx        (pd_uopc_ftq_idx),
-      .pd_uopc_skip           (pd_uopc_skip),
-      .pd_uopc_carry          (pd_uopc_carry),
-      .uopc_wr_valid          (uopc_wr_valid),
-      .uopc_wr_block          (uopc_wr_block),
-      .uopc_wr_fetch_idx      (uopc_wr_fetch_idx),
-      .wr_uopc_ready          (wr_uopc_ready),
-      .wr_uopc_fill_valid     (wr_uopc_fill_valid),
-      .wr_uopc_fill_uop       (wr_uopc_fill_uop),
-      .perf_uopc_hit          (perf_uopc_hit),
-      .perf_uopc_miss         (perf_uopc_miss)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .csr_priv                (csr_priv),
+      .flush                   (flush),
+      .rec_ifu_kill            (rec_ifu_kill),
+      .rec_ifu_redirect        (rec_ifu_redirect),
+      .ftq_fetch_valid         (ftq_fetch_valid),
+      .ftq_fetch_block         (ftq_fetch_block),
+      .fetch_ftq_ready         (fetch_ftq_ready),
+      .uopc_icache_valid       (uopc_icache_valid),
+      .uopc_icache_block       (uopc_icache_block),
+      .icache_uopc_ready       (icache_uopc_ready),
+      .icache_uopc_evict_valid (icache_uopc_evict_valid),
+      .icache_uopc_evict_set   (icache_uopc_evict_set),
+      .icache_uopc_evict_way   (icache_uopc_evict_way),
+      .icache_uopc_write_valid (icache_uopc_write_valid),
+      .icache_uopc_write_buffer(icache_uopc_write_buffer),
+      .icache_uopc_link_valid  (icache_uopc_link_valid),
+      .icache_uopc_link_idx    (icache_uopc_link_idx),
+      .icache_uopc_link_next   (icache_uopc_link_next),
+      .icache_uopc_link_set    (icache_uopc_link_set),
+      .icache_uopc_link_pending(icache_uopc_link_pending),
+      .icache_uopc_link_id     (icache_uopc_link_id),
+      .pd_uopc_valid           (pd_uopc_valid),
+      .pd_uopc_ftq_idx         (pd_uopc_ftq_idx),
+      .pd_uopc_skip            (pd_uopc_skip),
+      .pd_uopc_carry           (pd_uopc_carry),
+      .uopc_wr_valid           (uopc_wr_valid),
+      .uopc_wr_block           (uopc_wr_block),
+      .uopc_wr_fetch_idx       (uopc_wr_fetch_idx),
+      .wr_uopc_ready           (wr_uopc_ready),
+      .wr_uopc_fill_valid      (wr_uopc_fill_valid),
+      .wr_uopc_fill_uop        (wr_uopc_fill_uop),
+      .perf_uopc_hit           (perf_uopc_hit),
+      .perf_uopc_miss          (perf_uopc_miss)
   );
 
   clw_uopc_writer u_uopc_writer (

@@ -23,6 +23,15 @@ module clw_uopc
     input logic icache_uopc_ready,
     input logic icache_uopc_evict_valid,
     input logic [5:0] icache_uopc_evict_set,
+    input logic [2:0] icache_uopc_evict_way,
+    input logic icache_uopc_write_valid,
+    input logic [2:0] icache_uopc_write_buffer,
+    input logic icache_uopc_link_valid,
+    input clw_ftq_idx_t icache_uopc_link_idx,
+    input logic icache_uopc_link_next,
+    input logic [5:0] icache_uopc_link_set,
+    input logic icache_uopc_link_pending,
+    input logic [2:0] icache_uopc_link_id,
 
     // PREDECODE
     input logic pd_uopc_valid,
@@ -67,6 +76,21 @@ module clw_uopc
   } tag_t;
 
   typedef tag_t [UOPC_WAYS-1:0] tag_row_t;
+
+  // I-cache way of a block's bytes, or the fill or prefetch buffer that
+  // holds them until the I-cache writes its line.
+  typedef struct packed {
+    logic pending;
+    logic [2:0] id;
+  } link_t;
+
+  typedef struct packed {
+    link_t main;
+    logic  next_valid;  // the window after the block was read from the next line
+    link_t next;
+  } links_t;
+
+  typedef links_t [UOPC_WAYS-1:0] link_row_t;
 
   typedef struct packed {
     logic [3:0] position;  // pc bits 4 to 1
@@ -140,6 +164,43 @@ module clw_uopc
     return index;
   endfunction
 
+  // A line write of the I-cache moves the links to its buffer onto its way.
+  function automatic link_t resolve_link(input link_t link);
+    link_t resolved;
+    resolved = link;
+    if (icache_uopc_write_valid && link.pending && (link.id == icache_uopc_write_buffer)) begin
+      resolved = '{pending: 1'b0, id: icache_uopc_evict_way};
+    end
+    return resolved;
+  endfunction
+
+  function automatic links_t resolve_links(input links_t links);
+    links_t resolved;
+    resolved = links;
+    resolved.main = resolve_link(links.main);
+    resolved.next = resolve_link(links.next);
+    return resolved;
+  endfunction
+
+  function automatic logic evicts(input link_t link);
+    return icache_uopc_evict_valid && !link.pending && (link.id == icache_uopc_evict_way);
+  endfunction
+
+  // Bytes of a block in this set, or of its next window in the set after,
+  // are replaced in the I-cache this cycle.
+  function automatic logic links_evicted(input links_t links, input set_t set);
+    return ((icache_uopc_evict_set == set) && evicts(links.main)) ||
+        ((icache_uopc_evict_set == set_t'(set + 1'b1)) && links.next_valid && evicts(links.next));
+  endfunction
+
+  // A line goes with the eviction of the way its bytes came from, and a
+  // spilling line also with that of its next window.
+  function automatic logic line_evicted(input tag_t tag, input links_t links, input set_t set);
+    return ((icache_uopc_evict_set == set) && evicts(links.main)) ||
+        ((icache_uopc_evict_set == set_t'(set + 1'b1)) && spills(tag) && links.next_valid &&
+         evicts(links.next));
+  endfunction
+
   // TAGS
   // The tags are one register per set, read through muxes, because a lookup
   // reads all eight ways of a set in the cycle a fill may clear them. An
@@ -147,8 +208,8 @@ module clw_uopc
   tag_row_t [UOPC_SETS-1:0] tag_q;
   tag_row_t look_row;
   tag_row_t write_row;
-  tag_row_t spill_row;
   way_mask_t valid_q[UOPC_SETS];
+  link_row_t link_q[UOPC_SETS];
   rrpv_row_t rrpv_q[UOPC_SETS];
   logic bypass_odd_q[UOPC_SETS];  // every second bypass ages the set
 
@@ -230,8 +291,7 @@ module clw_uopc
     have_count = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
       look_tag[way] = look_row[way];
-      evict_clear[way] = icache_uopc_evict_valid && ((icache_uopc_evict_set == look_set) ||
-          ((icache_uopc_evict_set == set_t'(look_set + 1'b1)) && spills(look_tag[way])));
+      evict_clear[way] = line_evicted(look_tag[way], link_q[look_set][way], look_set);
       match_own[way] = valid_q[look_set][way] && (look_tag[way].key == look_key) &&
           (look_tag[way].priv == csr_priv) && (end_class(look_tag[way].end_offset) == look_class) &&
           !evict_clear[way];
@@ -329,17 +389,56 @@ module clw_uopc
   end
 
   // FILL PERMISSION
-  // A block may be filled only if no eviction came after it was passed to
-  // the I-cache, so no fill carries bytes of an evicted line.
+  // A block may be filled only while the I-cache lines its bytes came from
+  // stay in place, so no fill carries bytes of an evicted line. Taking a
+  // block clears the permission of the entry after it, so that a spilling
+  // block can trust the link of its successor's fetch.
   logic [FTQ_ENTRIES-1:0] fill_ok_q;
+  links_t [FTQ_ENTRIES-1:0] ftq_links_q;
+  set_t [FTQ_ENTRIES-1:0] ftq_set_q;
+  link_t link_report;
+  logic link_evicted;
+  clw_ftq_idx_t take_next_idx;
+
+  assign link_report = resolve_link(
+      '{pending: icache_uopc_link_pending, id: icache_uopc_link_id}
+  );
+  assign link_evicted = (icache_uopc_evict_set == icache_uopc_link_set) && evicts(link_report);
+  assign take_next_idx = (block.ftq_idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 :
+      block.ftq_idx + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_ok_q <= '0;
-    end else if (icache_uopc_evict_valid) begin
-      fill_ok_q <= '0;
-    end else if (take && !hit) begin
-      fill_ok_q[block.ftq_idx] <= 1'b1;
+    end else begin
+      for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
+        if (links_evicted(ftq_links_q[entry], ftq_set_q[entry])) fill_ok_q[entry] <= 1'b0;
+      end
+      if (take) begin
+        fill_ok_q[block.ftq_idx] <= 1'b0;
+        fill_ok_q[take_next_idx] <= 1'b0;
+      end
+      if (icache_uopc_link_valid && !icache_uopc_link_next) begin
+        fill_ok_q[icache_uopc_link_idx] <= !link_evicted;
+      end else if (icache_uopc_link_valid && link_evicted) begin
+        fill_ok_q[icache_uopc_link_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // The links are read only while fill_ok_q is set, so they need no reset.
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
+      ftq_links_q[entry].main <= resolve_link(ftq_links_q[entry].main);
+      ftq_links_q[entry].next <= resolve_link(ftq_links_q[entry].next);
+    end
+    if (take) ftq_links_q[block.ftq_idx].next_valid <= 1'b0;
+    if (icache_uopc_link_valid && icache_uopc_link_next) begin
+      ftq_links_q[icache_uopc_link_idx].next_valid <= 1'b1;
+      ftq_links_q[icache_uopc_link_idx].next <= link_report;
+    end else if (icache_uopc_link_valid) begin
+      ftq_links_q[icache_uopc_link_idx].main <= link_report;
+      ftq_set_q[icache_uopc_link_idx] <= icache_uopc_link_set;
     end
   end
 
@@ -366,6 +465,10 @@ module clw_uopc
   end
 
   // U1
+  // A hit reads at most three lines: the one holding the head (a shared line
+  // or the own line of base 0), then own lines of base 1 to 8 and 9 to 15.
+  // Laid end to end they give the block from slot shift on, where shift is
+  // the owner count of a shared line and 0 otherwise.
   logic u1_valid_q;
   clw_ftq_idx_t u1_idx_q;
   logic [XLEN-1:5] u1_window_q;
@@ -374,10 +477,25 @@ module clw_uopc
   logic [4:0] u1_count_q;
   logic u1_taken_q;
   clw_pc_t u1_target_q;
-  way_mask_t u1_use_q;
-  logic [UOPC_WAYS-1:0][4:0] u1_low_q;  // first block index a way holds
-  logic [UOPC_WAYS-1:0][4:0] u1_high_q;  // one past its last
-  logic [UOPC_WAYS-1:0][2:0] u1_slot_q;  // slot of the first one
+  way_mask_t u1_first_q;
+  way_mask_t u1_second_q;
+  way_mask_t u1_third_q;
+  logic [2:0] u1_shift_q;
+  way_mask_t look_first;
+  way_mask_t look_second;
+  way_mask_t look_third;
+  logic [2:0] look_shift;
+
+  always_comb begin
+    look_shift = '0;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      look_first[way] = match_cont[way] || (match_own[way] && (look_tag[way].base == '0));
+      look_second[way] = match_own[way] && (look_tag[way].base != '0) &&
+          (look_tag[way].base <= 4'd8);
+      look_third[way] = match_own[way] && (look_tag[way].base > 4'd8);
+      if (match_cont[way]) look_shift = look_shift | look_tag[way].count[2:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,32 +514,28 @@ module clw_uopc
       u1_count_q <= last_total;
       u1_taken_q <= block.taken;
       u1_target_q <= block.target;
-      u1_use_q <= match;
-      for (int way = 0; way < UOPC_WAYS; way++) begin
-        if (match_cont[way]) begin
-          u1_low_q[way]  <= '0;
-          u1_high_q[way] <= 5'(4'd8 - look_tag[way].count);
-          u1_slot_q[way] <= 3'(look_tag[way].count);
-        end else begin
-          u1_low_q[way]  <= {1'b0, look_tag[way].base};
-          u1_high_q[way] <= {1'b0, look_tag[way].base} + {1'b0, look_tag[way].count};
-          u1_slot_q[way] <= '0;
-        end
-      end
+      u1_first_q <= look_first;
+      u1_second_q <= look_second;
+      u1_third_q <= look_third;
+      u1_shift_q <= look_shift;
     end
   end
 
   // HIT BLOCK
+  line_t [2:0] hit_line;
+  entry_t [3*UOPC_LINE_UOPS-1:0] hit_slots;
   entry_t [UOPC_BLOCK_UOPS-1:0] hit_entry;
 
   always_comb begin
+    hit_line = '0;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      if (u1_first_q[way]) hit_line[0] = hit_line[0] | ram_rdata[way];
+      if (u1_second_q[way]) hit_line[1] = hit_line[1] | ram_rdata[way];
+      if (u1_third_q[way]) hit_line[2] = hit_line[2] | ram_rdata[way];
+    end
+    hit_slots = hit_line;
     for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
-      hit_entry[index] = '0;
-      for (int way = 0; way < UOPC_WAYS; way++) begin
-        if (u1_use_q[way] && (5'(index) >= u1_low_q[way]) && (5'(index) < u1_high_q[way])) begin
-          hit_entry[index] = ram_rdata[way][3'(5'(u1_slot_q[way])+5'(index)-u1_low_q[way])];
-        end
-      end
+      hit_entry[index] = hit_slots[5'(index)+5'(u1_shift_q)];
     end
   end
 
@@ -506,18 +620,36 @@ module clw_uopc
     head_lanes = any_eob ? {1'b0, first_eob} + 4'd1 : lane_count;
   end
 
+  // Lanes are rotated once, so block index j always takes rotated lane j mod 8
+  // and each collected entry has two sources.
+  logic [4:0] done_base;
+  entry_t [LANES-1:0] lane_entry;
+  entry_t [LANES-1:0] head_rotated;
+
+  assign done_base = col_active_q ? col_count_q : 5'd0;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_entry[lane] = entry_of(wr_uopc_fill_uop[lane]);
+    end
+    for (int slot = 0; slot < LANES; slot++) begin
+      head_rotated[slot] = lane_entry[3'(slot)-done_base[2:0]];
+    end
+  end
+
   always_comb begin
     done_idx = col_active_q ? col_idx_q : wr_uopc_fill_uop[0].ftq_idx;
     done_pc = col_active_q ? col_pc_q : wr_uopc_fill_uop[0].pc;
     done_bad = col_active_q && col_bad_q;
-    done_count = (col_active_q ? col_count_q : 5'd0) + {1'b0, head_lanes};
-    done_uops = col_active_q ? col_uops_q : '0;
+    done_count = done_base + {1'b0, head_lanes};
     for (int lane = 0; lane < LANES; lane++) begin
-      if (4'(lane) < head_lanes) begin
-        if (wr_uopc_fill_uop[lane].exc_valid) done_bad = 1'b1;
-        if ((col_active_q ? col_count_q : 5'd0) + 5'(lane) < 5'(UOPC_BLOCK_UOPS)) begin
-          done_uops[(col_active_q?col_count_q : 5'd0)+5'(lane)] = entry_of(wr_uopc_fill_uop[lane]);
-        end
+      if ((4'(lane) < head_lanes) && wr_uopc_fill_uop[lane].exc_valid) done_bad = 1'b1;
+    end
+    for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
+      if ((5'(index) >= done_base) && (5'(index) < done_count)) begin
+        done_uops[index] = head_rotated[index%LANES];
+      end else begin
+        done_uops[index] = col_active_q ? col_uops_q[index] : '0;
       end
     end
     if (done_count > 5'(UOPC_BLOCK_UOPS)) done_bad = 1'b1;
@@ -534,12 +666,14 @@ module clw_uopc
   assign tail_any   = any_eob && (lane_count > tail_first);
 
   always_comb begin
+    logic [3:0] lane;
     tail_bad  = 1'b0;
     tail_uops = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if ((4'(lane) >= tail_first) && (4'(lane) < lane_count)) begin
-        tail_uops[4'(lane)-tail_first] = entry_of(wr_uopc_fill_uop[lane]);
-        if (wr_uopc_fill_uop[lane].exc_valid) tail_bad = 1'b1;
+    for (int slot = 0; slot < LANES; slot++) begin
+      lane = 4'(slot) + tail_first;
+      if (lane < lane_count) begin
+        tail_uops[slot] = lane_entry[lane[2:0]];
+        if (wr_uopc_fill_uop[lane[2:0]].exc_valid) tail_bad = 1'b1;
       end
     end
   end
@@ -586,10 +720,16 @@ module clw_uopc
   } fill_block_t;
 
   fill_block_t [QUEUE_BLOCKS-1:0] queue_q;
+  links_t [QUEUE_BLOCKS-1:0] queue_links_q;
   logic [QUEUE_BLOCKS-1:0] queue_valid_q;
   logic [QUEUE_BLOCKS-1:0] queue_alone_q;  // a later block ended unqueued
+  logic [QUEUE_BLOCKS-1:0] queue_dead_q;  // its I-cache bytes were replaced
   logic [QUEUE_BLOCKS-1:0] queue_valid_d;
   logic [QUEUE_BLOCKS-1:0] queue_alone_d;
+  logic [QUEUE_BLOCKS-1:0] queue_dead_d;
+  logic [QUEUE_BLOCKS-1:0] queue_evicted;
+  logic head_dead;
+  links_t push_links;
   logic [4:0] queue_used_q;  // micro-ops of the head block already written
   logic queue_started;  // a line of the head block is written
   logic queue_drop;
@@ -599,7 +739,39 @@ module clw_uopc
   logic write_valid;  // and it is written
   logic write_done;  // the head block leaves the queue this cycle
 
-  assign queue_drop = rec_ifu_kill || icache_uopc_evict_valid || invalidate_all;
+  assign queue_drop = rec_ifu_kill || invalidate_all;
+
+  // A block whose last instruction spills takes the link of its next window
+  // from its own extra access, or when it is not taken from the fetch of the
+  // entry after it, and is not filled without one.
+  clw_ftq_idx_t done_next_idx;
+  logic done_spills;
+  logic successor_ok;
+
+  assign done_next_idx = (done_idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 : done_idx + 1'b1;
+  assign done_spills = (push_block.end_offset == NEXT_WINDOW_OFFSET) && done_pc[5];
+  assign successor_ok = fill_ok_q[done_next_idx] &&
+      (ftq_set_q[done_next_idx] == set_t'(done_pc[11:6] + 1'b1)) &&
+      !links_evicted(
+      ftq_links_q[done_next_idx], ftq_set_q[done_next_idx]
+  );
+
+  always_comb begin
+    push_links = resolve_links(ftq_links_q[done_idx]);
+    if (done_spills && !done_taken && !push_links.next_valid) begin
+      push_links.next_valid = successor_ok;
+      push_links.next = resolve_link(ftq_links_q[done_next_idx].main);
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < QUEUE_BLOCKS; entry++) begin
+      queue_evicted[entry] = queue_valid_q[entry] &&
+          links_evicted(queue_links_q[entry], queue_q[entry].set);
+    end
+  end
+
+  assign head_dead = queue_dead_q[0] || queue_evicted[0];
 
   always_comb begin
     push_block.set = done_pc[11:6];
@@ -616,7 +788,12 @@ module clw_uopc
 
   logic push_ok;  // a complete block that may be filled
 
-  assign push_ok = any_eob && !done_bad && fill_ok_q[done_idx] && in_range(done_pc) && !queue_drop;
+  logic done_evicted;
+
+  assign done_evicted = links_evicted(ftq_links_q[done_idx], done_pc[11:6]);
+  assign push_ok = any_eob && !done_bad && fill_ok_q[done_idx] && in_range(
+      done_pc
+  ) && !done_evicted && !(done_spills && !push_links.next_valid) && !queue_drop;
   assign push = push_ok && !(queue_valid_q[1] && !write_done);
 
   // Only the first block to end in a cycle can be queued.
@@ -659,12 +836,16 @@ module clw_uopc
       (next.key[KEY_WIDTH-1:5] == head.key[KEY_WIDTH-1:5]) && next.key[4] &&
       (next.key[3:0] == {3'b000, head.end_offset == NEXT_WINDOW_OFFSET}) &&
       (next.priv == head.priv) && (next.end_offset >= LAST_OFFSET) &&
-      (next.count > 5'(4'd8 - write_count));
-  assign write_try = queue_valid_q[0] && !queue_drop && !(share_wait && !queue_valid_q[1]);
+      (next.count > 5'(4'd8 - write_count)) && !queue_dead_q[1] && !queue_evicted[1] &&
+      (queue_links_q[1].main == queue_links_q[0].main);
+  assign write_try = queue_valid_q[0] && !queue_drop && !head_dead &&
+      !(share_wait && !queue_valid_q[1]);
   assign write_set = head.set;
   assign bypass = write_try && !(|invalid_candidate) && !(|distant);
   assign write_valid = write_try && !bypass;
-  assign write_done = write_try && (write_last || bypass);
+  // A dead head leaves without writing, as after a bypass.
+  assign write_done = (write_try && (write_last || bypass)) ||
+      (queue_valid_q[0] && head_dead && !queue_drop);
   assign merge_write = merge && write_valid;
 
   always_comb begin
@@ -692,11 +873,14 @@ module clw_uopc
   // need no mask: they stay valid below the largest re-reference value until
   // the block leaves the queue. Only an invalid way or one at the largest
   // value is taken, otherwise the line is not filled, so a loop larger than
-  // a set keeps the lines that hit.
+  // a set keeps the lines that hit. A line that an eviction removes in the
+  // same cycle counts as invalid.
   always_comb begin
     candidate = ~read_ways;
-    invalid_candidate = candidate & ~valid_q[write_set];
     for (int way = 0; way < UOPC_WAYS; way++) begin
+      invalid_candidate[way] = candidate[way] &&
+          (!valid_q[write_set][way] ||
+           line_evicted(write_row[way], link_q[write_set][way], write_set));
       distant[way] = candidate[way] && (rrpv_q[write_set][way] == 2'd3);
     end
     victim = (|invalid_candidate) ? lowest(invalid_candidate) : lowest(distant);
@@ -715,18 +899,22 @@ module clw_uopc
   always_comb begin
     queue_valid_d = queue_valid_q;
     queue_alone_d = queue_alone_q;
+    queue_dead_d  = queue_dead_q | queue_evicted;
     if (write_done) begin
       queue_valid_d = {1'b0, queue_valid_q[1]};
       queue_alone_d = {1'b0, queue_alone_q[1]};
+      queue_dead_d  = {1'b0, queue_dead_d[1]};
     end
     if (push) begin
       queue_valid_d[queue_valid_d[0]] = 1'b1;
       queue_alone_d[queue_valid_d[0]] = 1'b0;
+      queue_dead_d[queue_valid_d[0]]  = 1'b0;
     end
     if (end_unqueued && queue_valid_d[0]) queue_alone_d[queue_valid_d[1]] = 1'b1;
     if (queue_drop) begin
       queue_valid_d = '0;
       queue_alone_d = '0;
+      queue_dead_d  = '0;
     end
   end
 
@@ -734,9 +922,11 @@ module clw_uopc
     if (!rst_n) begin
       queue_valid_q <= '0;
       queue_alone_q <= '0;
+      queue_dead_q  <= '0;
     end else begin
       queue_valid_q <= queue_valid_d;
       queue_alone_q <= queue_alone_d;
+      queue_dead_q  <= queue_dead_d;
     end
   end
 
@@ -778,12 +968,18 @@ module clw_uopc
     end
   end
 
-  // TAG AND VALID UPDATE
-  set_t spill_set;
+  // Links follow the entries and take every I-cache line write.
+  always_ff @(posedge clk) begin
+    queue_links_q[0] <= resolve_links(
+        queue_enable[0] ?
+        ((write_done && (queue_valid_q[1] || !push)) ? queue_links_q[1] : push_links) :
+        queue_links_q[0]
+    );
+    queue_links_q[1] <= queue_enable[1] ? push_links : resolve_links(queue_links_q[1]);
+  end
 
-  assign spill_set = icache_uopc_evict_set - 1'b1;
+  // TAG AND VALID UPDATE
   assign write_row = tag_q[write_set];
-  assign spill_row = tag_q[spill_set];
 
   // A block's first line write removes its older copy: its own lines, and
   // the head another line holds for it.
@@ -811,6 +1007,29 @@ module clw_uopc
         end
       end
     end
+  end
+
+  way_mask_t valid_d[UOPC_SETS];
+
+  always_comb begin
+    for (int set = 0; set < UOPC_SETS; set++) begin
+      for (int way = 0; way < UOPC_WAYS; way++) begin
+        valid_d[set][way] = valid_q[set][way] &&
+            !line_evicted(tag_q[set][way], link_q[set][way], set_t'(set));
+      end
+    end
+    if (write_valid) begin
+      valid_d[write_set] = (valid_d[write_set] & ~clear_own) | (way_mask_t'(1) << victim);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int set = 0; set < UOPC_SETS; set++) begin
+      for (int way = 0; way < UOPC_WAYS; way++) begin
+        link_q[set][way] <= resolve_links(link_q[set][way]);
+      end
+    end
+    if (write_valid) link_q[write_set][victim] <= resolve_links(queue_links_q[0]);
   end
 
   tag_row_t tag_d;
@@ -863,17 +1082,8 @@ module clw_uopc
       end
 
       // Valid bits
-      if (invalidate_all) begin
-        for (int set = 0; set < UOPC_SETS; set++) begin
-          valid_q[set] <= '0;
-        end
-      end else if (icache_uopc_evict_valid) begin
-        valid_q[icache_uopc_evict_set] <= '0;
-        for (int way = 0; way < UOPC_WAYS; way++) begin
-          if (spills(spill_row[way])) valid_q[spill_set][way] <= 1'b0;
-        end
-      end else if (write_valid) begin
-        valid_q[write_set] <= (valid_q[write_set] & ~clear_own) | (way_mask_t'(1) << victim);
+      for (int set = 0; set < UOPC_SETS; set++) begin
+        valid_q[set] <= invalidate_all ? '0 : valid_d[set];
       end
     end
   end

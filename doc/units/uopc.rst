@@ -15,9 +15,9 @@ FTQ order. The rules they follow are given in the Microarchitecture notes
      - contents
      - storage
    * - ``clw_uopc``
-     - tags, lookup and hit rule, skip tracking, fill buffer and line
-       queue, replacement, invalidation
-     - tags in flops, 8 ``clw_ram_1p`` of 64 x 1,152
+     - tags, lookup and hit rule, skip tracking, way links, fill buffer and
+       line queue, replacement, invalidation
+     - tags and links in flops, 8 ``clw_ram_1p`` of 64 x 1,152
    * - ``clw_uopc_writer``
      - staging buffer of two blocks, decoder remainder, queue writer
      - flops
@@ -128,10 +128,40 @@ Ports of clw_uopc
      - in
      - 1
      - the I-cache replaces a valid line this cycle
-   * - ``icache_uopc_evict_set``
+   * - ``icache_uopc_evict_set``, ``icache_uopc_evict_way``
+     - in
+     - 6, 3
+     - set and way of the I-cache line write, valid with either
+       ``icache_uopc_evict_valid`` or ``icache_uopc_write_valid``
+   * - ``icache_uopc_write_valid``
+     - in
+     - 1
+     - the I-cache writes a buffer into that set and way this cycle
+   * - ``icache_uopc_write_buffer``
+     - in
+     - 3
+     - the buffer written, fill buffers 0 to 3 and prefetch buffers 4 and 5
+   * - ``icache_uopc_link_valid``
+     - in
+     - 1
+     - f1 read the bytes of a block from a way or a buffer
+   * - ``icache_uopc_link_idx``
      - in
      - 6
-     - its set. The way input is not used
+     - its FTQ entry
+   * - ``icache_uopc_link_next``
+     - in
+     - 1
+     - the read is the block's extra access to the next window
+   * - ``icache_uopc_link_set``
+     - in
+     - 6
+     - set of the line read
+   * - ``icache_uopc_link_pending``, ``icache_uopc_link_id``
+     - in
+     - 1, 3
+     - the way of an I-cache hit, or with ``pending`` the buffer that holds
+       the line
    * - ``uopc_wr_valid``
      - out
      - 1
@@ -335,9 +365,15 @@ Code comes from hashes, so no program is needed:
   transfer cracks into two micro-ops, as an AMO does.
 - The content of a micro-op (encoding, class, registers, immediate) is a
   hash of its address, of a global version that fence.i, sfence.vma and
-  satp writes advance, and of a version for each I-cache set that holds one
-  of its halfwords, which an eviction of that set advances. A micro-op
-  delivered from invalidated bytes therefore differs from the expected one.
+  satp writes advance, and of a version for each I-cache line that holds
+  one of its halfwords, which an eviction of that line advances. A micro-op
+  delivered from evicted bytes therefore differs from the expected one.
+- The bench keeps the I-cache's ways and six buffers. A missed block is
+  linked to the way that holds its line, or to a buffer that is taken for
+  it, in the cycle it is taken, and a block that reads the next line links
+  that line in the next cycle. Buffers are written into a way at random,
+  the lowest invalid way first, and an eviction names a way that holds a
+  line.
 - The FTQ walks a list of entry points that each phase draws from 1, 2, 4
   or 32 sets, at low, high canonical and out-of-range addresses. A block is
   predicted taken at one of its control transfers or runs to the window
@@ -353,9 +389,10 @@ Code comes from hashes, so no program is needed:
 - Evictions, mispredict kills, flushes of every kind (a kill in the request
   cycle and the redirect in the next), early redirects after a predecode
   report, privilege changes and resets arrive at random. A third of the
-  phases are quiet, with no kill, flush or eviction, so that sets fill past
-  their ways. No miss is taken in an eviction cycle, because the notes do
-  not say whether such a block is passed before the eviction.
+  phases are quiet, with no kill, flush or random eviction, so that sets
+  fill past their ways. No miss is taken in an eviction or buffer write
+  cycle, because the notes do not say whether such a block is passed
+  before the eviction, nor in the cycle of a next-line report.
 
 In every cycle the testbench checks the following:
 
@@ -367,8 +404,9 @@ In every cycle the testbench checks the following:
   its outcome and that path is ready
 - the outcome of every lookup is the model's. The model writes one line a
   cycle from a queue of two blocks, with the victim rule, ageing, the
-  clearing of other copies and the hits of the same cycle, and writes no
-  line in a cycle with a kill, an eviction or an invalidating flush
+  clearing of other copies and the hits of the same cycle. It writes no
+  line in a cycle with a kill or an invalidating flush, and an eviction
+  removes only the lines and queued blocks linked to its way
 - a hit block in u1 equals the decoded block at lookup time in every field,
   ``wait_valid`` and ``wait_idx`` included, with zero entries past
   ``count``

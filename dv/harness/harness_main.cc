@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cinttypes>
 #include <cstdio>
@@ -296,6 +297,13 @@ uint64_t prefetch_waits = 0;
 uint64_t prefetch_wait_cycles = 0;
 uint64_t prefetch_held_cycles = 0;  // waits while a completed line is held for its block
 
+// MICRO-OP CACHE MISSES BY CAUSE FROM THE OBSERVER
+// Names in the order of the observer's cause numbers
+constexpr std::array<const char*, 9> kUopcMissCauses = {
+    "cold",     "no copy for this end", "not filled",         "set full and bypassed", "replaced",
+    "removed by eviction or flush",     "forced after an early redirect", "waiting on predecode", "other"};
+std::array<uint64_t, kUopcMissCauses.size()> uopc_miss_causes{};
+
 bool ras_reported = false;
 uint8_t ras_tos = 0;
 std::array<uint64_t, 32> ras_entries{};
@@ -377,6 +385,11 @@ void report_uopc(const Options& options, const BackendFigures& figures, uint64_t
     std::printf("micro-op cache hit rate     %.2f%% (%" PRIu64 " hits, %" PRIu64 " misses)\n",
                 100.0 * hits / (hits + misses), hits, misses);
     std::printf("micro-op cache mode switches %" PRIu64 "\n", switches);
+    std::printf("micro-op cache miss causes ");
+    for (size_t cause = 0; cause < kUopcMissCauses.size(); ++cause) {
+      std::printf("%s %s %" PRIu64, cause == 0 ? "" : ",", kUopcMissCauses[cause], uopc_miss_causes[cause]);
+    }
+    std::printf("\n");
   }
 
   if (options.min_uopc_hit_rate > 0.0) {
@@ -463,6 +476,11 @@ void clw_prefetch_buffer_wait(unsigned char first, unsigned char held) {
   prefetch_waits += first != 0;
   ++prefetch_wait_cycles;
   prefetch_held_cycles += held != 0;
+}
+
+// Causes past the known names count as other
+void clw_uopc_miss(unsigned int cause) {
+  ++uopc_miss_causes[std::min<size_t>(cause, kUopcMissCauses.size() - 1)];
 }
 
 int main(int argc, char** argv) {

@@ -13,6 +13,7 @@ module tb_uopc;
   localparam int FILL_LANES = 8;
   localparam int FILL_QUEUE_BLOCKS = 2;
   localparam int FLUSH_KINDS = 6;
+  localparam int BUFFERS = 6;  // fill and prefetch buffers of the I-cache
 
   localparam logic [63:0] CODE_BASE = 64'h0000_0000_8000_0000;
   localparam logic [63:0] HIGH_BASE = 64'hffff_8000_0000_0000;  // in range, bit 47 set
@@ -36,6 +37,15 @@ module tb_uopc;
   logic pd_uopc_carry;
   logic icache_uopc_evict_valid;
   logic [5:0] icache_uopc_evict_set;
+  logic [2:0] icache_uopc_evict_way;
+  logic icache_uopc_write_valid;
+  logic [2:0] icache_uopc_write_buffer;
+  logic icache_uopc_link_valid;
+  clw_ftq_idx_t icache_uopc_link_idx;
+  logic icache_uopc_link_next;
+  logic [5:0] icache_uopc_link_set;
+  logic icache_uopc_link_pending;
+  logic [2:0] icache_uopc_link_id;
   logic uopc_wr_valid;
   clw_uopc_block_t uopc_wr_block;
   clw_ftq_idx_t uopc_wr_fetch_idx;
@@ -48,32 +58,41 @@ module tb_uopc;
   always #5 clk = ~clk;
 
   clw_uopc u_dut (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .csr_priv               (csr_priv),
-      .flush                  (flush),
-      .rec_ifu_kill           (rec_ifu_kill),
-      .rec_ifu_redirect       (rec_ifu_redirect),
-      .ftq_fetch_valid        (ftq_fetch_valid),
-      .ftq_fetch_block        (ftq_fetch_block),
-      .fetch_ftq_ready        (fetch_ftq_ready),
-      .uopc_icache_valid      (uopc_icache_valid),
-      .uopc_icache_block      (uopc_icache_block),
-      .icache_uopc_ready      (icache_uopc_ready),
-      .pd_uopc_valid          (pd_uopc_valid),
-      .pd_uopc_ftq_idx        (pd_uopc_ftq_idx),
-      .pd_uopc_skip           (pd_uopc_skip),
-      .pd_uopc_carry          (pd_uopc_carry),
-      .icache_uopc_evict_valid(icache_uopc_evict_valid),
-      .icache_uopc_evict_set  (icache_uopc_evict_set),
-      .uopc_wr_valid          (uopc_wr_valid),
-      .uopc_wr_block          (uopc_wr_block),
-      .uopc_wr_fetch_idx      (uopc_wr_fetch_idx),
-      .wr_uopc_ready          (wr_uopc_ready),
-      .wr_uopc_fill_valid     (wr_uopc_fill_valid),
-      .wr_uopc_fill_uop       (wr_uopc_fill_uop),
-      .perf_uopc_hit          (perf_uopc_hit),
-      .perf_uopc_miss         (perf_uopc_miss)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .csr_priv                (csr_priv),
+      .flush                   (flush),
+      .rec_ifu_kill            (rec_ifu_kill),
+      .rec_ifu_redirect        (rec_ifu_redirect),
+      .ftq_fetch_valid         (ftq_fetch_valid),
+      .ftq_fetch_block         (ftq_fetch_block),
+      .fetch_ftq_ready         (fetch_ftq_ready),
+      .uopc_icache_valid       (uopc_icache_valid),
+      .uopc_icache_block       (uopc_icache_block),
+      .icache_uopc_ready       (icache_uopc_ready),
+      .pd_uopc_valid           (pd_uopc_valid),
+      .pd_uopc_ftq_idx         (pd_uopc_ftq_idx),
+      .pd_uopc_skip            (pd_uopc_skip),
+      .pd_uopc_carry           (pd_uopc_carry),
+      .icache_uopc_evict_valid (icache_uopc_evict_valid),
+      .icache_uopc_evict_set   (icache_uopc_evict_set),
+      .icache_uopc_evict_way   (icache_uopc_evict_way),
+      .icache_uopc_write_valid (icache_uopc_write_valid),
+      .icache_uopc_write_buffer(icache_uopc_write_buffer),
+      .icache_uopc_link_valid  (icache_uopc_link_valid),
+      .icache_uopc_link_idx    (icache_uopc_link_idx),
+      .icache_uopc_link_next   (icache_uopc_link_next),
+      .icache_uopc_link_set    (icache_uopc_link_set),
+      .icache_uopc_link_pending(icache_uopc_link_pending),
+      .icache_uopc_link_id     (icache_uopc_link_id),
+      .uopc_wr_valid           (uopc_wr_valid),
+      .uopc_wr_block           (uopc_wr_block),
+      .uopc_wr_fetch_idx       (uopc_wr_fetch_idx),
+      .wr_uopc_ready           (wr_uopc_ready),
+      .wr_uopc_fill_valid      (wr_uopc_fill_valid),
+      .wr_uopc_fill_uop        (wr_uopc_fill_uop),
+      .perf_uopc_hit           (perf_uopc_hit),
+      .perf_uopc_miss          (perf_uopc_miss)
   );
 
   // CODE MODEL
@@ -81,11 +100,17 @@ module tb_uopc;
   // boundaries of a window follow from the halfword where decoding starts,
   // and whether a window ends across its last halfword depends on the path
   // into it. The content of an instruction changes with the global version
-  // (fence.i, sfence.vma, satp) and with the versions of the I-cache sets its
-  // halfwords sit in, which an eviction bumps, so a micro-op delivered from
-  // invalidated bytes differs.
+  // (fence.i, sfence.vma, satp) and with the versions of the I-cache lines
+  // its halfwords sit in, which an eviction of the line bumps, so a micro-op
+  // delivered from evicted bytes differs.
   int unsigned global_version;
-  int unsigned set_version[SETS];
+  int unsigned line_version[logic [63:0]];
+
+  function automatic int unsigned version_of(logic [63:0] address);
+    logic [63:0] line;
+    line = {address[63:6], 6'b0};
+    return line_version.exists(line) ? line_version[line] : 0;
+  endfunction
 
   function automatic bit window_straddles(logic [63:0] window);
     return mix(window ^ 64'h5a5a) % 2 == 0;
@@ -139,10 +164,10 @@ module tb_uopc;
     pc = window + 64'(2 * layout.start[index]);
     last = window + 64'(2 * (layout.start[index] + layout.halfwords[index] - 1));
     seed = mix(
-        pc ^ (64'(global_version) << 40) ^ (64'(set_version[set_of(
+        pc ^ (64'(global_version) << 40) ^ (64'(version_of(
             pc
-        )]) << 20) ^ 64'(set_version[set_of(
-            last)]) ^ 64'(part)
+        )) << 20) ^ 64'(version_of(
+            last)) ^ 64'(part)
     );
     bits = mix(seed);
     uop = '0;
@@ -194,6 +219,13 @@ module tb_uopc;
   endfunction
 
   // TAG MODEL
+  // A link names the I-cache way of a block's bytes, or the buffer that
+  // holds them until the I-cache writes the line.
+  typedef struct packed {
+    bit pending;
+    int id;
+  } link_t;
+
   typedef struct {
     bit valid;
     logic [63:0] key;
@@ -206,6 +238,9 @@ module tb_uopc;
     int end_offset;
     clw_cti_kind_e kind;
     int rrpv;
+    link_t main;
+    bit next_valid;
+    link_t next;  // the next window, for a spilling line
   } line_t;
 
   typedef struct {
@@ -222,6 +257,10 @@ module tb_uopc;
     int first_cycle;  // first cycle the block may write a line
     bit [WAYS-1:0] used;  // ways written by the block so far
     bit alone;  // the owner's last line may no longer be shared
+    link_t main;
+    bit next_valid;
+    link_t next;
+    bit dead;  // an eviction took the bytes of the block
   } fill_t;
 
   line_t lines[SETS][WAYS];
@@ -349,7 +388,7 @@ module tb_uopc;
   function automatic bit may_follow(fill_t owner, fill_t next);
     int free;
     free = LINE_UOPS - owner.count % LINE_UOPS;
-    return next.key[47:6] == owner.key[47:6] && next.key[5] &&
+    return !next.dead && next.main == owner.main && next.key[47:6] == owner.key[47:6] && next.key[5] &&
         int'(next.key[4:1]) == (owner.end_offset == 16 ? 1 : 0) && next.priv == owner.priv &&
         next.end_offset >= 15 && next.count > free;
   endfunction
@@ -381,7 +420,13 @@ module tb_uopc;
     int line;
     int base;
     leaves = 1'b0;
-    fill = line_queue[0];
+    fill   = line_queue[0];
+    if (fill.dead) begin
+      trace(fill.set, $sformatf("evicted block %h leaves the queue", fill.key));
+      dead_heads++;
+      leaves = 1'b1;
+      return;
+    end
     line = fill.next_line;
     base = fill.first + LINE_UOPS * line;
     is_last = line == own_lines(fill) - 1;
@@ -440,6 +485,10 @@ module tb_uopc;
     lines[fill.set][victim].end_offset = fill.end_offset;
     lines[fill.set][victim].kind = fill.kind;
     lines[fill.set][victim].rrpv = 1;
+    lines[fill.set][victim].main = fill.main;
+    lines[fill.set][victim].next_valid = fill.next_valid;
+    lines[fill.set][victim].next = fill.next;
+    if (fill.main.pending) pending_line_writes++;
     line_queue[0].used[victim] = 1'b1;
     line_queue[0].next_line++;
     leaves = is_last;
@@ -468,7 +517,85 @@ module tb_uopc;
   int errors;
   int cycle;
   int seed;
-  int last_eviction;
+
+  // I-CACHE MODEL
+  // Lines are placed in a way only when a buffer is written, and every way
+  // link the bench reports comes from this model.
+  bit icache_valid[SETS][WAYS];
+  logic [63:0] icache_line[SETS][WAYS];
+  bit buffer_busy[BUFFERS];
+  logic [63:0] buffer_line[BUFFERS];
+
+  // Link records by FTQ entry, as the notes keep them for the fill permission
+  bit ftq_ok[FTQ_ENTRIES];
+  int ftq_set[FTQ_ENTRIES];
+  link_t ftq_main[FTQ_ENTRIES];
+  bit ftq_next_valid[FTQ_ENTRIES];
+  link_t ftq_next[FTQ_ENTRIES];
+
+  // Next-window link of the block taken in the cycle before
+  bit next_report;
+  clw_ftq_idx_t next_report_idx;
+  link_t next_report_link;
+  int next_report_set;
+
+  function automatic int way_of(logic [63:0] line);
+    for (int way = 0; way < WAYS; way++)
+    if (icache_valid[set_of(line)][way] && icache_line[set_of(line)][way] == line) return way;
+    return -1;
+  endfunction
+
+  function automatic int buffer_of(logic [63:0] line);
+    for (int buffer = 0; buffer < BUFFERS; buffer++)
+    if (buffer_busy[buffer] && buffer_line[buffer] == line) return buffer;
+    return -1;
+  endfunction
+
+  function automatic int free_buffers();
+    int count;
+    count = 0;
+    for (int buffer = 0; buffer < BUFFERS; buffer++) if (!buffer_busy[buffer]) count++;
+    return count;
+  endfunction
+
+  // Lines a block reads, its own line and the next one for an extra access
+  function automatic int lines_missing(clw_ftq_fetch_t block);
+    logic [63:0] line;
+    int count;
+    line  = {block.start_pc[63:6], 6'b0};
+    count = way_of(line) < 0 && buffer_of(line) < 0 ? 1 : 0;
+    if (block.end_offset == 5'd16 && block.start_pc[5] && way_of(
+            line + 64
+        ) < 0 && buffer_of(
+            line + 64
+        ) < 0)
+      count++;
+    return count;
+  endfunction
+
+  // The way of a line, or a buffer that is taken for it
+  function automatic link_t link_line(logic [63:0] line);
+    link_t link;
+    int buffer;
+    if (way_of(line) >= 0) return '{pending: 1'b0, id: way_of(line)};
+    buffer = buffer_of(line);
+    if (buffer < 0) begin
+      for (int index = BUFFERS - 1; index >= 0; index--) if (!buffer_busy[index]) buffer = index;
+      buffer_busy[buffer] = 1'b1;
+      buffer_line[buffer] = line;
+    end
+    link = '{pending: 1'b1, id: buffer};
+    return link;
+  endfunction
+
+  function automatic link_t resolve(link_t link, int buffer, int way);
+    if (link.pending && link.id == buffer) return '{pending: 1'b0, id: way};
+    return link;
+  endfunction
+
+  function automatic bit evicts(link_t link, int way);
+    return !link.pending && link.id == way;
+  endfunction
 
   // State of the previous block taken, for the skip rule
   bit prev_valid;
@@ -532,6 +659,13 @@ module tb_uopc;
   int refusals[4];  // misses on a whole copy, by the rule that refused it
   int resets;
   int lookups_after_reset;  // blocks presented in the first cycle after rst_n rises
+  int kept_lines;  // lines an eviction of their set leaves in place
+  int kept_spills;  // spilling lines an eviction of the next set leaves in place
+  int dead_heads;  // queued blocks that leave after an eviction of their bytes
+  int pending_line_writes;  // lines written while their bytes sit in a buffer
+  int buffer_writes;
+  int successor_links;  // spilling blocks linked through the next FTQ entry
+  int extra_links;  // blocks linked to the next line by their own access
 
   task automatic error(string message);
     errors++;
@@ -664,6 +798,9 @@ module tb_uopc;
     expect_delivery = 1'b0;
     prev_missed_report = 1'b0;
     redirect_next = 1'b0;
+    next_report = 1'b0;
+    foreach (ftq_ok[entry]) ftq_ok[entry] = 1'b0;
+    foreach (buffer_busy[buffer]) buffer_busy[buffer] = 1'b0;
     ftq_hold = $urandom_range(2) == 0 ? 2 : 0;
     restart_walk();
   endtask
@@ -681,6 +818,15 @@ module tb_uopc;
     pd_uopc_carry = 1'b0;
     icache_uopc_evict_valid = 1'b0;
     icache_uopc_evict_set = '0;
+    icache_uopc_evict_way = '0;
+    icache_uopc_write_valid = 1'b0;
+    icache_uopc_write_buffer = '0;
+    icache_uopc_link_valid = 1'b0;
+    icache_uopc_link_idx = '0;
+    icache_uopc_link_next = 1'b0;
+    icache_uopc_link_set = '0;
+    icache_uopc_link_pending = 1'b0;
+    icache_uopc_link_id = '0;
     wr_uopc_ready = 1'b0;
     wr_uopc_fill_valid = '0;
     wr_uopc_fill_uop = '0;
@@ -740,9 +886,26 @@ module tb_uopc;
     fill.first_cycle = cycle + 1;
     fill.used = '0;
     fill.alone = job.successor_hit;
+    fill.main = ftq_main[fill.ftq_idx];
+    fill.next_valid = ftq_next_valid[fill.ftq_idx];
+    fill.next = ftq_next[fill.ftq_idx];
+    fill.dead = 1'b0;
+    // A spilling block without a next-window access of its own is linked to
+    // the fetch of the entry after it when it is not taken, and is not
+    // filled without a link.
+    if (fill.end_offset == 16 && fill.key[5] && !fill.taken && !fill.next_valid) begin
+      int successor;
+      successor = (int'(fill.ftq_idx) + 1) % FTQ_ENTRIES;
+      fill.next_valid = ftq_ok[successor] && ftq_set[successor] == (fill.set + 1) % SETS;
+      fill.next = ftq_main[successor];
+      if (fill.next_valid && first_in_cycle) successor_links++;
+    end
+    if (fill.end_offset == 16 && fill.key[5] && ftq_next_valid[fill.ftq_idx] && first_in_cycle)
+      extra_links++;
     if (first_in_cycle && !job.exception && fill.count <= BLOCK_UOPS && key_in_range(
             fill.key
-        ) && job.pass_cycle > last_eviction) begin
+        ) && ftq_ok[fill.ftq_idx] &&
+            !(fill.end_offset == 16 && fill.key[5] && !fill.next_valid)) begin
       if (line_queue.size() < FILL_QUEUE_BLOCKS || head_done) begin
         fills++;
         line_queue.push_back(fill);
@@ -794,21 +957,66 @@ module tb_uopc;
 
   // EVICTION
   // Applied before the lookup of its cycle, which must not hit the lines it
-  // clears. A hit can never need the bumped version, since its lines would go.
-  task automatic apply_eviction(int set);
+  // removes. A hit can never need the bumped version, since its lines would go.
+  task automatic apply_eviction(int set, int way);
     int previous;
+    int next;
     previous = (set + SETS - 1) % SETS;
     evictions++;
-    set_version[set]++;
-    last_eviction = cycle;
-    if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) lost_writes++;
-    line_queue.delete();
-    clear_set(set);
-    for (int way = 0; way < WAYS; way++) begin
-      if (spills(lines[previous][way])) begin
-        lines[previous][way].valid = 1'b0;
+    trace(set, $sformatf("eviction of way %0d", way));
+    trace(previous, $sformatf("eviction of way %0d of the next set", way));
+    if (icache_valid[set][way]) line_version[icache_line[set][way]]++;
+    icache_valid[set][way] = 1'b0;
+    for (int other = 0; other < WAYS; other++) begin
+      if (!lines[set][other].valid) continue;
+      if (evicts(lines[set][other].main, way)) lines[set][other].valid = 1'b0;
+      else kept_lines++;
+    end
+    for (int other = 0; other < WAYS; other++) begin
+      if (!spills(lines[previous][other])) continue;
+      if (lines[previous][other].next_valid && evicts(lines[previous][other].next, way)) begin
+        lines[previous][other].valid = 1'b0;
         spill_clears++;
+      end else begin
+        kept_spills++;
       end
+    end
+    foreach (line_queue[index]) begin
+      next = (line_queue[index].set + 1) % SETS;
+      if ((line_queue[index].set == set && evicts(
+              line_queue[index].main, way
+          )) || (next == set && line_queue[index].next_valid && evicts(
+              line_queue[index].next, way
+          )))
+        line_queue[index].dead = 1'b1;
+    end
+    for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
+      next = (ftq_set[entry] + 1) % SETS;
+      if ((ftq_set[entry] == set && evicts(
+              ftq_main[entry], way
+          )) || (next == set && ftq_next_valid[entry] && evicts(
+              ftq_next[entry], way
+          )))
+        ftq_ok[entry] = 1'b0;
+    end
+  endtask
+
+  // The I-cache writes a buffer's line into a way at the clock edge, and
+  // every link to the buffer moves to the way.
+  task automatic resolve_buffer(int buffer, int way);
+    for (int set = 0; set < SETS; set++) begin
+      for (int other = 0; other < WAYS; other++) begin
+        lines[set][other].main = resolve(lines[set][other].main, buffer, way);
+        lines[set][other].next = resolve(lines[set][other].next, buffer, way);
+      end
+    end
+    foreach (line_queue[index]) begin
+      line_queue[index].main = resolve(line_queue[index].main, buffer, way);
+      line_queue[index].next = resolve(line_queue[index].next, buffer, way);
+    end
+    for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
+      ftq_main[entry] = resolve(ftq_main[entry], buffer, way);
+      ftq_next[entry] = resolve(ftq_next[entry], buffer, way);
     end
   endtask
 
@@ -886,6 +1094,15 @@ module tb_uopc;
     bit [WAYS-1:0] hit_mask;
     bit evict_now;
     int evict_set;
+    int evict_way;
+    bit write_now;
+    int write_buffer;
+    bit report_next_now;
+    bit take_now;
+    clw_ftq_idx_t take_idx;
+    bit take_link_now;
+    link_t take_link;
+    int take_set;
     bit hit_in_u1;
     bit redirect_now;
     bit hit_taken;
@@ -902,9 +1119,8 @@ module tb_uopc;
     seed = 0;
     void'($value$plusargs("seed=%d", seed));
     global_version = 0;
-    foreach (set_version[set]) set_version[set] = 0;
+    foreach (icache_valid[set, way]) icache_valid[set][way] = 1'b0;
     next_idx = '0;
-    last_eviction = -1;
     csr_priv = PRIV_M;
     {lookups, hits, misses, fills, evictions, spill_clears} = '0;
     {flushes_with_queue, evictions_mid_fill, evictions_with_queue, queue_drops} = '0;
@@ -916,6 +1132,8 @@ module tb_uopc;
     end
     {replacements, wild_lookups, resets, lookups_after_reset, lost_writes, reported_hits} = '0;
     {bypasses, shared_writes, shared_hits} = '0;
+    {kept_lines, kept_spills, dead_heads, pending_line_writes, buffer_writes} = '0;
+    {successor_links, extra_links} = '0;
     rst_n = 1'b0;
     drive_idle();
     new_phase();
@@ -970,13 +1188,47 @@ module tb_uopc;
         end
       end
 
-      // EVICTION
-      evict_now = $urandom_range(999) < evict_per_mille;
+      // EVICTION AND BUFFER WRITE
+      // The cycle after a block that reads the next line carries that link,
+      // with no eviction or new block, as the I-cache reports it from f1.
+      report_next_now = next_report;
+      next_report = 1'b0;
+      write_now = 1'b0;
+      evict_now = 1'b0;
+      evict_way = 0;
       evict_set = $urandom_range(3) == 0 ? $urandom_range(SETS - 1) :
           set_of(hot.size() != 0 ? hot[$urandom_range(hot.size()-1)] : CODE_BASE);
-      if (evict_now) begin
-        icache_uopc_evict_valid = 1'b1;
-        icache_uopc_evict_set   = 6'(evict_set);
+      if (report_next_now && !do_kill && !redirect_now) begin
+        icache_uopc_link_valid = 1'b1;
+        icache_uopc_link_idx = next_report_idx;
+        icache_uopc_link_next = 1'b1;
+        icache_uopc_link_set = 6'(next_report_set);
+        icache_uopc_link_pending = next_report_link.pending;
+        icache_uopc_link_id = 3'(next_report_link.id);
+      end else if (!report_next_now && $urandom_range(999) < evict_per_mille) begin
+        int occupied[$];
+        for (int way = 0; way < WAYS; way++)
+        if (icache_valid[evict_set][way]) occupied.push_back(way);
+        if (occupied.size() != 0) begin
+          evict_now = 1'b1;
+          evict_way = occupied[$urandom_range(occupied.size()-1)];
+        end
+      end else if (!report_next_now && free_buffers() < BUFFERS && $urandom_range(3) == 0) begin
+        do write_buffer = $urandom_range(BUFFERS - 1); while (!buffer_busy[write_buffer]);
+        write_now = 1'b1;
+        evict_set = set_of(buffer_line[write_buffer]);
+        evict_way = -1;
+        for (int way = WAYS - 1; way >= 0; way--)
+        if (!icache_valid[evict_set][way]) evict_way = way;
+        if (evict_way < 0) evict_way = $urandom_range(WAYS - 1);
+        evict_now = icache_valid[evict_set][evict_way];
+      end
+      if (evict_now || write_now) begin
+        icache_uopc_evict_valid  = evict_now;
+        icache_uopc_evict_set    = 6'(evict_set);
+        icache_uopc_evict_way    = 3'(evict_way);
+        icache_uopc_write_valid  = write_now;
+        icache_uopc_write_buffer = 3'(write_buffer);
       end
 
       // PREDECODE REPORT
@@ -1002,9 +1254,11 @@ module tb_uopc;
       end
       head = ftq[0];
       if (first_after_reset && ftq_fetch_valid) lookups_after_reset++;
-      // No miss is taken in an eviction cycle, where the notes leave open
-      // whether the block counts as passed before the eviction
-      icache_uopc_ready = !evict_now && $urandom_range(99) < icache_ready_percent;
+      // No miss is taken in an eviction or buffer write cycle, where the notes
+      // leave open whether the block counts as passed before the eviction, or
+      // while its lines find no free buffer
+      icache_uopc_ready = !evict_now && !write_now && !report_next_now &&
+          lines_missing(ftq[0]) <= free_buffers() && $urandom_range(99) < icache_ready_percent;
       wr_uopc_ready = $urandom_range(99) < staging_ready_percent;
       if (!do_kill && !redirect_now) drive_fill_lanes();
       else begin
@@ -1021,7 +1275,7 @@ module tb_uopc;
         if (hit_in_u1) evictions_mid_delivery++;
         if (hit_in_u1 && evict_set == set_of(staged_block.uops[0].pc)) evictions_of_delivery++;
         if (line_queue.size() != 0) evictions_with_queue++;
-        apply_eviction(evict_set);
+        apply_eviction(evict_set, evict_way);
         outcome = expected_outcome(ftq[0]);
         if (lookup_could_hit && !outcome.hit && !outcome.waits) evicted_lookups++;
       end
@@ -1089,7 +1343,11 @@ module tb_uopc;
               outcome.hit ? "hit" : "miss"
               ));
 
+      take_now = 1'b0;
+      take_link_now = 1'b0;
       if (taken && ftq_fetch_valid && !do_kill && !redirect_now) begin
+        take_now = 1'b1;
+        take_idx = head.ftq_idx;
         lookups++;
         if (outcome.waits) begin
           error($sformatf(
@@ -1144,8 +1402,27 @@ module tb_uopc;
             if (hit_shared) shared_hits++;
           end
         end else if (perf_uopc_miss) begin
+          logic [63:0] line;
           misses++;
           start_job(head, outcome.decode_skip);
+
+          // Way links, the own line now and the next line in the next cycle
+          line = {head.start_pc[63:6], 6'b0};
+          take_link_now = 1'b1;
+          take_link = link_line(line);
+          take_set = set_of(line);
+          icache_uopc_link_valid = 1'b1;
+          icache_uopc_link_idx = head.ftq_idx;
+          icache_uopc_link_next = 1'b0;
+          icache_uopc_link_set = 6'(take_set);
+          icache_uopc_link_pending = take_link.pending;
+          icache_uopc_link_id = 3'(take_link.id);
+          if (head.end_offset == 5'd16 && head.start_pc[5]) begin
+            next_report = 1'b1;
+            next_report_idx = head.ftq_idx;
+            next_report_link = link_line(line + 64);
+            next_report_set = set_of(line + 64);
+          end
         end
 
         prev_valid = 1'b1;
@@ -1218,6 +1495,31 @@ module tb_uopc;
           line_queue[0].first_cycle = cycle + 1;
       end
 
+      // LINK RECORDS AT THE EDGE
+      // Taking a block clears the fill permission of its entry and of the
+      // one after it, and the link report of a miss sets it again.
+      if (take_now) begin
+        ftq_ok[take_idx] = 1'b0;
+        ftq_ok[(int'(take_idx)+1)%FTQ_ENTRIES] = 1'b0;
+        ftq_next_valid[take_idx] = 1'b0;
+      end
+      if (take_link_now) begin
+        ftq_ok[take_idx]   = 1'b1;
+        ftq_set[take_idx]  = take_set;
+        ftq_main[take_idx] = take_link;
+      end
+      if (icache_uopc_link_valid && icache_uopc_link_next) begin
+        ftq_next_valid[next_report_idx] = 1'b1;
+        ftq_next[next_report_idx] = next_report_link;
+      end
+      if (write_now) begin
+        buffer_writes++;
+        icache_valid[evict_set][evict_way] = 1'b1;
+        icache_line[evict_set][evict_way] = buffer_line[write_buffer];
+        buffer_busy[write_buffer] = 1'b0;
+        resolve_buffer(write_buffer, evict_way);
+      end
+
       // KILL, FLUSH AND REDIRECT AT THE EDGE
       if (do_kill) begin
         if (mid_fill || jobs.size() != 0) kills_mid_fill++;
@@ -1288,7 +1590,14 @@ module tb_uopc;
     count_event("copies refused for a jump at the window end", refusals[MISS_JUMP]);
     count_event("blocks dropped at a full line queue", queue_drops);
     count_event("evictions", evictions);
-    count_event("spilling lines cleared", spill_clears);
+    count_event("spilling lines cleared by way", spill_clears);
+    count_event("lines kept by an eviction of their set", kept_lines);
+    count_event("spilling lines kept by an eviction of the next set", kept_spills);
+    count_event("queued blocks dropped by an eviction", dead_heads);
+    count_event("lines written from a buffer", pending_line_writes);
+    count_event("buffer writes", buffer_writes);
+    count_event("spills linked through the next entry", successor_links);
+    count_event("spills linked by their own access", extra_links);
     count_event("evictions in mid-fill", evictions_mid_fill);
     count_event("evictions with a line queued", evictions_with_queue);
     count_event("evictions in mid-delivery", evictions_mid_delivery);
