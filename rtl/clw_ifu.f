@@ -42,6 +42,7 @@ clw_decoder.sv
 clw_decode_buffer.sv
 clw_predecode.sv
 clw_decode.sv
+clw_uopc_hit.sv
 clw_uopc.sv
 clw_uopc_writer.sv
 clw_ifu.sv

@@ -516,6 +516,24 @@ package clw_pkg;
   localparam int unsigned UOPC_LINE_UOPS = 8;
   localparam int unsigned UOPC_BLOCK_UOPS = 16;
 
+  // A micro-op as a data way stores it. The hit rebuilds every other field.
+  typedef struct packed {
+    logic [3:0] position;  // pc bits 4 to 1
+    clw_offset_t offset;
+    logic [1:0] inst_count;
+    logic [31:0] inst;
+    clw_uop_class_e uop_class;
+    clw_fusion_e fusion;
+    clw_reg_t rd;
+    clw_reg_t rs1;
+    clw_reg_t rs2;
+    clw_reg_t rs3;
+    logic [XLEN-1:0] imm;
+    clw_cti_kind_e cti_kind;
+  } clw_uopc_entry_t;
+
+  typedef clw_uopc_entry_t [UOPC_LINE_UOPS-1:0] clw_uopc_line_t;
+
   typedef struct packed {
     clw_ftq_idx_t ftq_idx;
     logic wait_valid;  // a decoder block was taken from the FTQ just before

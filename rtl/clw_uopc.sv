@@ -92,22 +92,8 @@ module clw_uopc
 
   typedef links_t [UOPC_WAYS-1:0] link_row_t;
 
-  typedef struct packed {
-    logic [3:0] position;  // pc bits 4 to 1
-    clw_offset_t offset;
-    logic [1:0] inst_count;
-    logic [31:0] inst;
-    clw_uop_class_e uop_class;
-    clw_fusion_e fusion;
-    clw_reg_t rd;
-    clw_reg_t rs1;
-    clw_reg_t rs2;
-    clw_reg_t rs3;
-    logic [XLEN-1:0] imm;
-    clw_cti_kind_e cti_kind;
-  } entry_t;
-
-  typedef entry_t [UOPC_LINE_UOPS-1:0] line_t;
+  typedef clw_uopc_entry_t entry_t;
+  typedef clw_uopc_line_t line_t;
 
   // Helpers read only some bits of their arguments.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -164,6 +150,11 @@ module clw_uopc
     return index;
   endfunction
 
+  // An eviction also reaches the spilling lines of the set before it.
+  set_t spill_set;
+
+  assign spill_set = icache_uopc_evict_set - 1'b1;
+
   // A line write of the I-cache moves the links to its buffer onto its way.
   function automatic link_t resolve_link(input link_t link);
     link_t resolved;
@@ -197,8 +188,7 @@ module clw_uopc
   // spilling line also with that of its next window.
   function automatic logic line_evicted(input tag_t tag, input links_t links, input set_t set);
     return ((icache_uopc_evict_set == set) && evicts(links.main)) ||
-        ((icache_uopc_evict_set == set_t'(set + 1'b1)) && spills(tag) && links.next_valid &&
-         evicts(links.next));
+        ((spill_set == set) && spills(tag) && links.next_valid && evicts(links.next));
   endfunction
 
   // TAGS
@@ -467,24 +457,10 @@ module clw_uopc
   // U1
   // A hit reads at most three lines: the one holding the head (a shared line
   // or the own line of base 0), then own lines of base 1 to 8 and 9 to 15.
-  // Laid end to end they give the block from slot shift on, where shift is
-  // the owner count of a shared line and 0 otherwise.
-  logic u1_valid_q;
-  clw_ftq_idx_t u1_idx_q;
-  logic [XLEN-1:5] u1_window_q;
-  logic u1_wait_valid_q;
-  clw_ftq_idx_t u1_wait_idx_q;
-  logic [4:0] u1_count_q;
-  logic u1_taken_q;
-  clw_pc_t u1_target_q;
-  way_mask_t u1_first_q;
-  way_mask_t u1_second_q;
-  way_mask_t u1_third_q;
-  logic [2:0] u1_shift_q;
   way_mask_t look_first;
   way_mask_t look_second;
   way_mask_t look_third;
-  logic [2:0] look_shift;
+  logic [2:0] look_shift;  // owner count of a shared line
 
   always_comb begin
     look_shift = '0;
@@ -497,82 +473,27 @@ module clw_uopc
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      u1_valid_q <= 1'b0;
-    end else begin
-      u1_valid_q <= take_hit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_hit) begin
-      u1_idx_q <= block.ftq_idx;
-      u1_window_q <= look_pc[XLEN-1:5];
-      u1_wait_valid_q <= prev_valid_q && !prev_hit_q;
-      u1_wait_idx_q <= prev_idx_q;
-      u1_count_q <= last_total;
-      u1_taken_q <= block.taken;
-      u1_target_q <= block.target;
-      u1_first_q <= look_first;
-      u1_second_q <= look_second;
-      u1_third_q <= look_third;
-      u1_shift_q <= look_shift;
-    end
-  end
-
-  // HIT BLOCK
-  line_t [2:0] hit_line;
-  entry_t [3*UOPC_LINE_UOPS-1:0] hit_slots;
-  entry_t [UOPC_BLOCK_UOPS-1:0] hit_entry;
-
-  always_comb begin
-    hit_line = '0;
-    for (int way = 0; way < UOPC_WAYS; way++) begin
-      if (u1_first_q[way]) hit_line[0] = hit_line[0] | ram_rdata[way];
-      if (u1_second_q[way]) hit_line[1] = hit_line[1] | ram_rdata[way];
-      if (u1_third_q[way]) hit_line[2] = hit_line[2] | ram_rdata[way];
-    end
-    hit_slots = hit_line;
-    for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
-      hit_entry[index] = hit_slots[5'(index)+5'(u1_shift_q)];
-    end
-  end
-
-  always_comb begin
-    entry_t entry;
-    uopc_wr_block = '0;
-    uopc_wr_block.ftq_idx = u1_idx_q;
-    uopc_wr_block.wait_valid = u1_wait_valid_q;
-    uopc_wr_block.wait_idx = u1_wait_idx_q;
-    uopc_wr_block.count = u1_count_q;
-    for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
-      entry = hit_entry[index];
-      if (5'(index) < u1_count_q) begin
-        uopc_wr_block.uops[index].pc = {u1_window_q, entry.position, 1'b0};
-        uopc_wr_block.uops[index].ftq_idx = u1_idx_q;
-        uopc_wr_block.uops[index].offset = entry.offset;
-        uopc_wr_block.uops[index].eob = 5'(index) == u1_count_q - 5'd1;
-        uopc_wr_block.uops[index].inst_count = entry.inst_count;
-        uopc_wr_block.uops[index].inst = entry.inst;
-        uopc_wr_block.uops[index].uop_class = entry.uop_class;
-        uopc_wr_block.uops[index].fusion = entry.fusion;
-        uopc_wr_block.uops[index].rd = entry.rd;
-        uopc_wr_block.uops[index].rs1 = entry.rs1;
-        uopc_wr_block.uops[index].rs2 = entry.rs2;
-        uopc_wr_block.uops[index].rs3 = entry.rs3;
-        uopc_wr_block.uops[index].imm = entry.imm;
-        uopc_wr_block.uops[index].cti_kind = entry.cti_kind;
-        if (u1_taken_q && (5'(index) == u1_count_q - 5'd1)) begin
-          uopc_wr_block.uops[index].pred_taken  = 1'b1;
-          uopc_wr_block.uops[index].pred_target = u1_target_q;
-        end
-      end
-    end
-  end
-
-  // A redirect in the u1 cycle drops the block, as it clears f1.
-  assign uopc_wr_valid = u1_valid_q && !rec_ifu_kill && !rec_ifu_redirect.valid;
+  clw_uopc_hit u_hit (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rec_ifu_kill          (rec_ifu_kill),
+      .rec_ifu_redirect_valid(rec_ifu_redirect.valid),
+      .look_take_hit         (take_hit),
+      .look_ftq_idx          (block.ftq_idx),
+      .look_window           (look_pc[XLEN-1:5]),
+      .look_wait_valid       (prev_valid_q && !prev_hit_q),
+      .look_wait_idx         (prev_idx_q),
+      .look_count            (last_total),
+      .look_taken            (block.taken),
+      .look_target           (block.target),
+      .look_first            (look_first),
+      .look_second           (look_second),
+      .look_third            (look_third),
+      .look_shift            (look_shift),
+      .ram_rdata             (ram_rdata),
+      .uopc_wr_valid         (uopc_wr_valid),
+      .uopc_wr_block         (uopc_wr_block)
+  );
 
   // FILL COLLECTOR
   // Lanes up to the first eob finish the block being collected, and lanes
@@ -838,14 +759,14 @@ module clw_uopc
       (next.priv == head.priv) && (next.end_offset >= LAST_OFFSET) &&
       (next.count > 5'(4'd8 - write_count)) && !queue_dead_q[1] && !queue_evicted[1] &&
       (queue_links_q[1].main == queue_links_q[0].main);
-  assign write_try = queue_valid_q[0] && !queue_drop && !head_dead &&
-      !(share_wait && !queue_valid_q[1]);
+  // A dead head leaves at once without writing, as a bypass that does not
+  // age the set.
+  assign write_try = queue_valid_q[0] && !queue_drop &&
+      (head_dead || !(share_wait && !queue_valid_q[1]));
   assign write_set = head.set;
-  assign bypass = write_try && !(|invalid_candidate) && !(|distant);
+  assign bypass = write_try && (head_dead || (!(|invalid_candidate) && !(|distant)));
   assign write_valid = write_try && !bypass;
-  // A dead head leaves without writing, as after a bypass.
-  assign write_done = (write_try && (write_last || bypass)) ||
-      (queue_valid_q[0] && head_dead && !queue_drop);
+  assign write_done = write_try && (write_last || bypass);
   assign merge_write = merge && write_valid;
 
   always_comb begin
@@ -1066,7 +987,7 @@ module clw_uopc
       if (write_valid) begin
         rrpv_q[write_set][victim] <= 2'd1;
       end
-      if (bypass) begin
+      if (bypass && !head_dead) begin
         bypass_odd_q[write_set] <= !bypass_odd_q[write_set];
         if (bypass_odd_q[write_set]) begin
           for (int way = 0; way < UOPC_WAYS; way++) begin

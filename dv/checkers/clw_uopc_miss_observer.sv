@@ -223,7 +223,7 @@ bind clw_uopc clw_uopc_miss_observer u_uopc_miss_observer (
     .look_key      (look_key),
     .look_class    (look_class),
     .write_valid   (write_valid),
-    .bypass        (bypass),
+    .bypass        (bypass && !head_dead),
     .write_set     (write_set),
     .victim        (victim),
     .clear_own     (clear_own),
