@@ -1,10 +1,11 @@
 Micro-op cache unit
 ===================
 
-The micro-op cache is built from two modules. ``clw_uopc`` holds the tags,
-the data macros, the lookup filter in front of the I-cache and the fill
-buffer. ``clw_uopc_writer`` holds the staging buffer and writes the queue in
-FTQ order. The rules they follow are given in the Microarchitecture notes
+The micro-op cache is built from three modules. ``clw_uopc`` holds the
+tags, the data macros, the lookup filter in front of the I-cache and the
+fill buffer, and ``clw_uopc_hit`` inside it builds the hit block from the
+data ways. ``clw_uopc_writer`` holds the staging buffer and writes the
+queue in FTQ order. The rules they follow are given in the Microarchitecture notes
 (Micro-op cache). This page gives their ports, storage and checks.
 
 .. list-table::
@@ -18,6 +19,10 @@ FTQ order. The rules they follow are given in the Microarchitecture notes
      - tags, lookup and hit rule, skip tracking, way links, fill buffer and
        line queue, replacement, invalidation
      - tags and links in flops, 8 ``clw_ram_1p`` of 64 x 1,152
+   * - ``clw_uopc_hit``
+     - u1 registers of a hit, the three lines laid end to end and shifted
+       by the owner count of a shared line, rebuilt micro-op fields
+     - flops
    * - ``clw_uopc_writer``
      - staging buffer of two blocks, decoder remainder, queue writer
      - flops
@@ -25,7 +30,9 @@ FTQ order. The rules they follow are given in the Microarchitecture notes
 Shared types
 ------------
 
-``clw_pkg`` holds the record of a hit block.
+``clw_pkg`` holds the record of a hit block, and the stored micro-op
+(``clw_uopc_entry_t``) and line (``clw_uopc_line_t``) of the data ways,
+whose fields are listed under Data macros.
 
 .. list-table::
    :header-rows: 1
