@@ -401,8 +401,10 @@ module clw_uopc
     if (!rst_n) begin
       fill_ok_q <= '0;
     end else begin
-      for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
-        if (links_evicted(ftq_links_q[entry], ftq_set_q[entry])) fill_ok_q[entry] <= 1'b0;
+      if (icache_uopc_evict_valid) begin
+        for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
+          if (links_evicted(ftq_links_q[entry], ftq_set_q[entry])) fill_ok_q[entry] <= 1'b0;
+        end
       end
       if (take) begin
         fill_ok_q[block.ftq_idx] <= 1'b0;
@@ -418,9 +420,11 @@ module clw_uopc
 
   // The links are read only while fill_ok_q is set, so they need no reset.
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
-      ftq_links_q[entry].main <= resolve_link(ftq_links_q[entry].main);
-      ftq_links_q[entry].next <= resolve_link(ftq_links_q[entry].next);
+    if (icache_uopc_write_valid) begin
+      for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
+        ftq_links_q[entry].main <= resolve_link(ftq_links_q[entry].main);
+        ftq_links_q[entry].next <= resolve_link(ftq_links_q[entry].next);
+      end
     end
     if (take) ftq_links_q[block.ftq_idx].next_valid <= 1'b0;
     if (icache_uopc_link_valid && icache_uopc_link_next) begin
@@ -933,10 +937,14 @@ module clw_uopc
   way_mask_t valid_d[UOPC_SETS];
 
   always_comb begin
-    for (int set = 0; set < UOPC_SETS; set++) begin
-      for (int way = 0; way < UOPC_WAYS; way++) begin
-        valid_d[set][way] = valid_q[set][way] &&
-            !line_evicted(tag_q[set][way], link_q[set][way], set_t'(set));
+    valid_d = valid_q;
+    if (icache_uopc_evict_valid) begin
+      for (int set = 0; set < UOPC_SETS; set++) begin
+        for (int way = 0; way < UOPC_WAYS; way++) begin
+          if (line_evicted(tag_q[set][way], link_q[set][way], set_t'(set))) begin
+            valid_d[set][way] = 1'b0;
+          end
+        end
       end
     end
     if (write_valid) begin
@@ -945,9 +953,11 @@ module clw_uopc
   end
 
   always_ff @(posedge clk) begin
-    for (int set = 0; set < UOPC_SETS; set++) begin
-      for (int way = 0; way < UOPC_WAYS; way++) begin
-        link_q[set][way] <= resolve_links(link_q[set][way]);
+    if (icache_uopc_write_valid) begin
+      for (int set = 0; set < UOPC_SETS; set++) begin
+        for (int way = 0; way < UOPC_WAYS; way++) begin
+          link_q[set][way] <= resolve_links(link_q[set][way]);
+        end
       end
     end
     if (write_valid) link_q[write_set][victim] <= resolve_links(queue_links_q[0]);
