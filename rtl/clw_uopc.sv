@@ -199,7 +199,7 @@ module clw_uopc
   tag_row_t look_row;
   tag_row_t write_row;
   way_mask_t valid_q[UOPC_SETS];
-  link_row_t link_q[UOPC_SETS];
+  link_row_t [UOPC_SETS-1:0] link_q;  // packed, as an unpacked array is inferred as a memory
   rrpv_row_t rrpv_q[UOPC_SETS];
   logic bypass_odd_q[UOPC_SETS];  // every second bypass ages the set
 
