@@ -105,7 +105,9 @@ void usage() {
       "  --no-uopc-redirect-limit do not hold restarts that hit in the micro-op cache to 8 cycles\n"
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
-      "  --max-mpki-gap P         fail when conditional MPKI exceeds the model's by over P percent\n");
+      "  --max-mpki-gap P         fail when conditional MPKI exceeds the model's by over P percent\n"
+      "  +uopc_miss_trace         print every micro-op cache miss with its cause, line write and\n"
+      "                           block end\n");
 }
 
 bool parse_range(const char* text, uint32_t& low, uint32_t& high) {
@@ -243,6 +245,8 @@ bool parse_options(int argc, char** argv, Options& options) {
       std::exit(0);
     } else if (option.rfind("+verilator", 0) == 0) {
       continue;
+    } else if (option.rfind("+", 0) == 0) {
+      // Plusargs are read by the simulation itself
     } else {
       std::printf("error: unknown option %s\n", option.c_str());
       return false;
