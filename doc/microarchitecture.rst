@@ -819,14 +819,31 @@ Measured with ``make test_top`` (runs ``uop3k_uopc_hit_rate`` and
      - 0
      - 58
 
-In ``uop3k`` the first pass accounts for the cold misses and the forced
-ones, since its 68 jumps are early redirects until the BTB learns them.
-The bypasses fall in the eight sets that hold three I-cache lines of the
-kernel, which need nine lines for eight ways. In ``sort`` the bypasses
-and replacements come from a few sets that hold the hot loops of the
-partition. The lines from ``0x8000_2040`` to ``0x8000_207f`` alone start
-16 blocks of 1 to 11 micro-ops, with up to four end classes each, and need
-about 18 lines for 8 ways.
+In ``uop3k`` the first pass over the kernel costs 763 of the 1,177
+misses (285 cold, 409 not filled, 68 forced, 1 waiting on predecode). Its
+68 jumps are early redirects while the BTB is cold. Each one takes a
+forced miss, and the blocks that the FTQ had already looked up past the
+jump are dropped and looked up again before any of them is filled, which
+gives the misses of blocks not filled. The jumps
+go to the next window, so the refetched blocks are the same ones. From the
+second pass on, the misses are the bypasses in the eight sets that hold
+three I-cache lines of the kernel. They need 66 micro-ops in nine lines
+for 64 slots, so at least one window of each of those sets misses on every
+pass, 232 misses over the 29 passes against the 379 bypasses measured.
+The first pass and that floor together leave at most 88.6% as the harness
+counts it, so
+the hit rule, the fill and the replacement cannot reach 90% on ``uop3k``
+alone.
+
+In ``sort`` the bypasses and replacements come from a few sets that hold
+the hot loops of the partition. The lines from ``0x8000_2040`` to
+``0x8000_207f`` alone start 16 blocks of 1 to 11 micro-ops, with up to
+four end classes each, and need about 18 lines for 8 ways. The blocks not
+filled are lookups on wrong paths that never retire, such as the window
+at ``0x8000_2200`` past the end of ``main``, which is looked up 50 times
+and never decoded. Serving a lookup from a longer copy of the same key
+that holds its end (one copy for every end of a block) would remove most
+of the pressure in those sets. It is not built.
 
 Prefetch
 --------

@@ -1763,12 +1763,17 @@ path with an I-cache hit, in cycles, with rename always ready.
 Micro-op cache
 ~~~~~~~~~~~~~~
 
-We ran ``make test_top`` with ``HARNESS_JOBS=2`` on the main branch after
-the micro-op cache and its testbench landed. Every ``uopc_`` run passed,
-and every restart that hit in the micro-op cache reached rename in 7
-cycles with rename always ready (``uopc_redirect``, 1,541 restarts, and
-``loop_exit_uopc_redirect``, 222). Four hit-rate runs miss the floor of
-90%:
+With the way links in place we ran 84 of the 146 runs of ``make test_top``
+(the micro-op cache, hit-rate, throughput, prefetch, footprint and
+generated program runs), two at a time, on a harness built before the
+useful reset sweep and the prefetch buffer release joined the main
+branch. Every run passed but the known failing tests
+``uop3k_uopc_hit_rate``, ``sort_uopc_hit_rate`` and
+``fuzz_32_interrupts``. Every ``uopc_redirect`` restart that hit reached
+rename in 7 cycles (1,539 restarts, and 40 in
+``loop_exit_uopc_redirect``). The hit rates were as follows, and the
+misses of the two failing hit-rate runs are broken down in
+Microarchitecture, Micro-op cache, Miss causes.
 
 .. list-table::
    :header-rows: 1
@@ -1778,28 +1783,25 @@ cycles with rename always ready (``uopc_redirect``, 1,541 restarts, and
      - hit rate
      - result
    * - ``uop3k_uopc_hit_rate``
-     - 81.52%
-     - fails, no shared last line
-   * - ``loop_exit_uopc_hit_rate``
-     - 74.78%
-     - fails, one copy per key
+     - 86.50%
+     - fails, known
    * - ``sort_uopc_hit_rate``
-     - 88.97%
-     - fails, one copy per key
-   * - ``search_uopc_hit_rate``
-     - 88.46%
-     - fails, one copy per key
-   * - ``correlate``, ``indirect``
-     - 92.60%, 92.78%
+     - 86.36%
+     - fails, known
+   * - ``indirect_uopc_hit_rate``, ``search_uopc_hit_rate``
+     - 92.54%, 94.58%
      - pass
-   * - the other 14 kernels
-     - 95.14% to 99.94%
+   * - the other 16 hit-rate runs
+     - 96.98% to 99.93%
      - pass
+   * - ``uopc_evict``
+     - 68.87%
+     - passes its floor of 50%
 
 The directed runs are not held to a hit rate. Their mode switches, which
-the runs require as a floor, were 370 (``uopc_straddle``, floor 90), 1,158
-(``uopc_loop_exit``, 64), 180 (``uopc_smc``, 48), 98 (``uopc_smc_fast``,
-48) and 468 (``uopc_satp``, 16).
+the runs require as a floor, were 898 (``uopc_straddle``, floor 90), 586
+(``uopc_loop_exit``, 64), 172 (``uopc_smc``, 48), 72 (``uopc_smc_fast``,
+48) and 918 (``uopc_satp``, 16).
 
 The 8-cycle check now runs on every run. Before that, ``search`` (no
 options) had one restart that hit in the micro-op cache and reached rename
