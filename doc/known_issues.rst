@@ -38,7 +38,17 @@ when they fail, and they do not fail the target. Every other failure does.
        more.
        Predecode and decode add no cycle (the ``jalr`` is written three
        cycles after the ``auipc`` and leaves the decoders three cycles later)
-   * - ``make fuzz`` seeds 1006, 1051, 1197, 1221 and 1431
+   * - ``fuzz_1897_backpressure``
+     - failing test
+     - the ``ret`` at 0x8001_4088 hits the BTB entry of the block at
+       0x8000_40c0 (same set and tag), whose slot at the same halfword holds
+       a ``jalr ra, 0(t0)`` of kind ``CTI_RET_CALL``. The pop gives the
+       right target, so no mispredict follows, and the push of 0x8001_408a
+       stays on the speculative return stack. After the next mispredict
+       ``tos`` is 26 against the model's 25, under every option set.
+       Predecode raises no early redirect for a slot whose kind differs in
+       its return-stack action (Predecode and decode, Early redirect)
+   * - ``make fuzz`` seeds 1006, 1051, 1197, 1221, 1431, 1895, 2425 and 2461
      - weakness
      - a restart through the decoders with an I-cache hit reaches rename
        after 13 or 14 cycles, against 12. The restart is at a 32-bit

@@ -939,12 +939,36 @@ its smallest seed and kept on the run list as a failing test until fixed:
        since the micro-op cache stopped sharing an owner's last line with
        a block of another set
 
-Seeds 841 to 1560 ran under all five sets, in batches of 100 seeds with
-three runs at a time (two for seeds 1461 to 1560), on a harness built from
-the main branch at ``fa16c16``.
-A batch of 100 seeds took 8 to 11 minutes on the shared machine. Every
-program built and reached ``tohost`` in Spike, and 712 of the 720 seeds
-passed.
+Seeds 841 to 1910 and 2341 to 2490 ran under all five sets, 1,220 seeds and
+6,100 runs, in batches of 100 or 50 seeds with ``make fuzz``. Three runs
+went at a time until 01:30 and six after that, from two ``make fuzz`` with
+their own ``FUZZ_DIR``. A batch of 100 seeds took 8 to 14 minutes at three
+runs on the shared machine. The harness was rebuilt from the main branch
+about once an hour, so the seeds ran on these designs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - seeds
+     - harness from main at
+     - seeds
+     - failed
+   * - 841 to 1560
+     - ``fa16c16``
+     - 720
+     - 8
+   * - 1561 to 1660
+     - ``dc6eac9``
+     - 100
+     - 0
+   * - 1661 to 1910, 2341 to 2490
+     - ``e1c595b``
+     - 400
+     - 4
+
+Every program built and reached ``tohost`` in Spike. A seed fails when any
+set fails, and the runs of each set were:
 
 .. list-table::
    :header-rows: 1
@@ -954,51 +978,61 @@ passed.
      - runs
      - failed
    * - ``plain``
-     - 720
-     - 4
+     - 1,220
+     - 6
    * - ``backpressure``
-     - 720
-     - 4
+     - 1,220
+     - 5
    * - ``slow_l2``
-     - 720
-     - 4
+     - 1,220
+     - 5
    * - ``interrupts``
-     - 720
-     - 7
+     - 1,220
+     - 11
    * - ``wrong_path``
-     - 720
-     - 4
+     - 1,220
+     - 6
 
-Every failure has one of the two causes that the run list already held.
-The lost FTQ entry was fixed on the main branch at ``7a9945b`` while the
-batches ran, and seeds 1047, 1255 and 1311 pass every set on a harness built
-at ``e1c595b``, so they joined the run list, each with one set.
+The failures have three causes, one of them new:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 24 20 56
 
    * - seeds
      - sets
      - first error and cause
-   * - 1006, 1051, 1197, 1221
+   * - 1006, 1051, 1197, 1221, 1895, 2425
      - ``interrupts``
      - an interrupt restart reaches rename after 13 or 14 cycles through
        the decoders with an I-cache hit. The restart is at a 32-bit
-       instruction at window offset 30 (1006), or at offset 26 on the head
-       of a ``lui`` + ``addi`` (1051, 1197) or ``auipc`` + ``jalr`` (1221)
-       pair whose second instruction straddles the window end. This is the
-       cause of ``fuzz_32_interrupts``
-   * - 1431
-     - every set but ``interrupts``
-     - the same after a mispredict, 13 cycles, on an ``andi`` at offset 30
+       instruction at window offset 30 (1006, 1895, 2425), or at offset 26
+       on the head of a ``lui`` + ``addi`` (1051, 1197) or ``auipc`` +
+       ``jalr`` (1221) pair whose second instruction straddles the window
+       end. This is the fault of ``fuzz_32_interrupts``, not fixed while
+       the batches ran
+   * - 1431, 2461
+     - every set but ``interrupts`` (1431), ``plain``, ``interrupts`` and
+       ``wrong_path`` (2461)
+     - the same after a mispredict, 13 cycles on an ``andi`` (1431) and 14
+       on a ``j`` (2461) at offset 30
    * - 1047, 1255, 1311
      - every set
-     - writer checker, FTQ order broken (the lost FTQ entry, now fixed).
-       The instruction at offset 30 whose second halfword is left alone in
-       the next FTQ entry is an ``auipc`` (1047), a ``beqz`` (1255) or a
-       ``lui`` (1311), each in ``vm_build`` (``sw/pagetable.c``), which
-       builds the tables for the S-mode phase
+     - writer checker, FTQ order broken (the lost FTQ entry). The
+       instruction at offset 30 whose second halfword is left alone in the
+       next FTQ entry is an ``auipc`` (1047), a ``beqz`` (1255) or a
+       ``lui`` (1311), each in ``vm_build`` (``sw/pagetable.c``). Fixed on
+       the main branch at ``7a9945b``. All three pass every set on the
+       harness built at ``e1c595b`` and joined the run list, each with one
+       set
+   * - 1897
+     - every set
+     - new. After a mispredict the return stack holds one entry more than
+       the model (``tos`` 26 against 25). The ``ret`` at 0x8001_4088 hits
+       the BTB entry of the block at 0x8000_40c0, whose slot at the same
+       halfword is a ``jalr ra, 0(t0)`` of kind ``CTI_RET_CALL``. The pop
+       gives the right target, so nothing repairs the push. On the run list
+       as ``fuzz_1897_backpressure``, a failing test (Known issues)
 
 With empty blocks dropped at their early redirect, ``make fuzz
 FUZZ_FIRST=1 FUZZ_COUNT=300`` with all five sets in ``FUZZ_SETS`` (``JOBS=2
