@@ -56,8 +56,10 @@ first.
   without a wrapper stops the run.
 - ``syn/config.mk`` keeps the module hierarchy, so ABC maps one module at a
   time. ABC on the flattened design did not finish in more than two hours.
-  No whole-design run has reached the timing step yet, so the report
-  script has not been tried on a hierarchical netlist.
+  No whole-design run has reached the timing step yet, so the timing part
+  of the report script has not been tried on a hierarchical netlist. Its
+  statistics part takes the totals from the hierarchy section of the Yosys
+  statistics, where the per-module sections would count a macro twice.
 - ``syn/constraints.sdc`` holds the 2.6 ns core clock and the port delays
   below. ``make pnr`` reads the same file.
 - ``syn/timing.tcl`` loads the synthesized netlist the way the flow does and
@@ -153,6 +155,73 @@ The unit constraints play no part in these figures, because every path
 between units is timed from its real launch flop. The macro views have one
 corner only, so the BC corner times the macros with the same Liberty data as
 WC. Clocks are ideal and wires carry no load, as in ``make synth``.
+
+No run of ``make sta`` has finished yet. Its unit step mapped the units in
+the table below on a machine shared with other jobs, at a load average of 25
+to 30 on 8 cores, which made mapping several times slower than in the unit
+figures further down. ``clw_uopc`` was still in ABC after 65 minutes, and
+``clw_predecode`` after 60 minutes. ``clw_decode``, ``clw_ftq``, ``clw_bp``
+and ``clw_uopc_writer`` were not reached, so there is no whole-design figure
+(see the Known issues). Area includes the macros. The ``clw_ifu`` row is the
+top-level wiring and its four cells.
+
+.. list-table:: Units mapped by ``make sta``
+   :header-rows: 1
+   :widths: 24 14 14 10 14 24
+
+   * - unit
+     - cells
+     - area (µm²)
+     - macros
+     - mapping time
+     - worst slack, whole design
+   * - ``clw_icache``
+     - 297,757
+     - 63,856.9
+     - 16
+     - 48 min
+     - not timed
+   * - ``clw_uopq``
+     - 154,850
+     - 20,591.5
+     - 0
+     - 17 min
+     - not timed
+   * - ``clw_itlb``
+     - 32,869
+     - 4,984.7
+     - 0
+     - 11 min
+     - not timed
+   * - ``clw_ras``
+     - 31,932
+     - 5,270.8
+     - 4
+     - 3.7 min
+     - not timed
+   * - ``clw_recover``
+     - 1,936
+     - 199.1
+     - 0
+     - 20 s
+     - not timed
+   * - ``clw_ifu`` (top level)
+     - 4
+     - 0.6
+     - 0
+     - 12 s
+     - not timed
+
+We also ran ``syn/sta.tcl`` by hand on these six netlists with its check for
+missing netlists taken out, so the seven other units were empty black boxes.
+Such a run times only the paths that start and end in mapped units or at the
+ports, and it is no substitute for ``make sta``. Its worst setup slack at WC
+was 587.6 ps, from ``flush`` through the fence.i handling of ``clw_icache``
+into a tag row. The worst path into the ITLB f1 register, from the fill
+buffer state through the I-cache replay pick and the ITLB compare, had
+589.4 ps over 43 logic levels. The worst hold slack at BC was 3.0 ps, at the
+write data of the return-stack checkpoint macro. No path of that run missed
+the clock.
 
 Unit figures
 ~~~~~~~~~~~~
@@ -384,8 +453,8 @@ Paths through several units
 
 A unit alone sees 520 ps on each port. It does not check a path that runs
 through two or three units, and it gives the back-end inputs 260 ps less
-than ``syn/constraints.sdc``. Until the whole-design run reports, we add up
-such paths from the unit netlists. OpenSTA's ``report_checks -from`` and
+than ``syn/constraints.sdc``. These paths are what ``make sta`` times.
+Until it completes a run, we add up such paths from the unit netlists. OpenSTA's ``report_checks -from`` and
 ``-to`` on the netlist in ``build/synth_<unit>/`` give the arrival at the
 unit's output and the slack from its input, and the arrival at the next
 unit's input replaces the 520 ps of the constraint. Every unit counts its

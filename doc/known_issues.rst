@@ -151,28 +151,26 @@ when they fail, and they do not fail the target. Every other failure does.
        holds at a reduced size only
    * - timing at 2.6 ns
      - not measured
-     - no whole-design figure exists after two attempts. ``make synth`` on
-       the whole of ``clw_ifu`` passes the flow's memory check, but
-       technology mapping does not finish in hours on this machine. A run
-       of the flattened design was stopped after more than two hours in
-       ABC. A run with the hierarchy kept (now the setting in
-       ``syn/config.mk``) had mapped every unit up to ``clw_predecode`` and
-       the predictor tables after two and a half hours, and was still in
-       ``clw_uopc`` 45 minutes later, with ``clw_uopc_writer`` and
-       ``clw_uopq`` to go. Both ran on the design before the unit timing
-       changes. The best figures are those of the units alone under
-       ``make synth UNIT=`` (Build and test flow, Unit figures): every
-       unit meets 2.6 ns with 520 ps on each port, the closest being
-       ``clw_bp`` with 159.8 ps and ``clw_uopc_writer`` with 256.5 ps,
-       except ``clw_uopc``, which has no figure because a unit run was
-       still in ABC after 30 minutes. f0
-       and the paths from the resolution and retirement ports into FTQ
-       state and recovery meet the clock with at least 518.6 ps when added
-       up from the unit netlists (Build and test flow, Paths through
-       several units), which is an estimate and not a timed path.
-       ``clw_ftq`` alone has -2.8 ps of hold slack into its checkpoint
-       macro before clock tree synthesis, and ``make pnr`` has not been run
-       on it yet
+     - the flat and the hierarchical ``make synth`` runs of the whole
+       design did not finish mapping in hours. ``make sta`` times the whole
+       design from netlists of each unit mapped alone, but no run of it has
+       finished either. On a machine shared at a load average of 25 to 30,
+       ``clw_uopc`` was still in ABC after 65 minutes and ``clw_predecode``
+       after 60, and ``clw_decode``, ``clw_ftq``, ``clw_bp`` and
+       ``clw_uopc_writer`` were not reached (Build and test flow,
+       Whole-design timing). A run of ``syn/sta.tcl`` by hand on the six
+       netlists that were mapped, with the other units left as black boxes,
+       found no path that misses 2.6 ns: 587.6 ps of setup slack at WC and
+       3.0 ps of hold slack at BC. The best figures for the rest are those
+       of the units alone under ``make synth UNIT=`` (Build and test flow,
+       Unit figures): every unit meets 2.6 ns with 520 ps on each port, the
+       closest being ``clw_bp`` with 159.8 ps and ``clw_uopc_writer`` with
+       256.5 ps, except ``clw_uopc``, which has no figure. Paths through the
+       FTQ, the predictor and the decoders are still only added up from the
+       unit netlists, with at least 518.6 ps (Build and test flow, Paths
+       through several units). ``clw_ftq`` alone has -2.8 ps of hold slack
+       into its checkpoint macro before clock tree synthesis, and ``make
+       pnr`` has not been run on it yet
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer

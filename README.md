@@ -133,6 +133,7 @@ every run's figures). Targets are those of the requirements.
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run without options |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 over 85,573 restarts that hit, one exception in `flush_ftq_full` (known issues) | every run |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel | 90% | 86.50%, missed | `uop3k_uopc_hit_rate` |
+| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | not measured, no run has finished | `make sta` |
 
 The hit-rate target is missed on `uop3k`, whose first pass runs with a cold
 BTB and whose busiest sets hold more lines than a set has ways. `make coverage`
@@ -142,13 +143,13 @@ excluded because they run only at elaboration.
 
 ### Synthesis
 
-`make synth` synthesizes the whole of `clw_ifu` with the stock OpenROAD flow
-on ASAP7 at the slow corner and times the netlist at 2.6 ns before placement,
-and `make synth UNIT=clw_name` does the same for one unit with 520 ps of
-delay on every port (see [flow](doc/flow.rst)). The whole design passes the
-flow's check for inferred memories, but no whole-design run has finished
-technology mapping, so there is no whole-design figure. Every unit alone
-meets 2.6 ns except `clw_uopc`, which has no figure yet. The closest are
-`clw_bp` with 159.8 ps of slack and `clw_uopc_writer` with 256.5 ps (unit
-table in [flow](doc/flow.rst)). Both gaps are listed in
-[Known issues](doc/known_issues.rst).
+`make sta` gives the whole-design figure. It maps each unit alone once,
+maps `clw_ifu` with the units as black boxes, and times all the netlists
+together under the top-level constraints at the ASAP7 slow and fast corners
+(see [flow](doc/flow.rst)). No run of it has finished yet, because mapping
+`clw_uopc` had not ended after an hour, so there is no whole-design figure.
+`make synth UNIT=clw_name` synthesizes one unit with 520 ps of delay on
+every port. Every unit alone meets 2.6 ns except `clw_uopc`, which has no
+figure yet. The closest are `clw_bp` with 159.8 ps of slack and
+`clw_uopc_writer` with 256.5 ps (unit table in [flow](doc/flow.rst)). Both
+gaps are listed in [Known issues](doc/known_issues.rst).
