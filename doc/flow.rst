@@ -158,12 +158,14 @@ WC. Clocks are ideal and wires carry no load, as in ``make synth``.
 
 No run of ``make sta`` has finished yet. Its unit step mapped the units in
 the table below on a machine shared with other jobs, at a load average of 25
-to 30 on 8 cores, which made mapping several times slower than in the unit
+to 30 on 8 cores, which slowed mapping down against the unit
 figures further down. ``clw_uopc`` was still in ABC after 65 minutes, and
 ``clw_predecode`` after 60 minutes. ``clw_decode``, ``clw_ftq``, ``clw_bp``
 and ``clw_uopc_writer`` were not reached, so there is no whole-design figure
-(see the Known issues). Area includes the macros. The ``clw_ifu`` row is the
-top-level wiring and its four cells.
+(see the Known issues). ``clw_uopq`` was mapped as well, in 17 minutes, but
+on the micro-op record before the queue kept its own reduced record, so it
+is left out of the table. Area includes the macros. The ``clw_ifu`` row is
+the top-level wiring and its four cells.
 
 .. list-table:: Units mapped by ``make sta``
    :header-rows: 1
@@ -180,12 +182,6 @@ top-level wiring and its four cells.
      - 63,856.9
      - 16
      - 48 min
-     - not timed
-   * - ``clw_uopq``
-     - 154,850
-     - 20,591.5
-     - 0
-     - 17 min
      - not timed
    * - ``clw_itlb``
      - 32,869
@@ -212,8 +208,9 @@ top-level wiring and its four cells.
      - 12 s
      - not timed
 
-We also ran ``syn/sta.tcl`` by hand on these six netlists with its check for
-missing netlists taken out, so the seven other units were empty black boxes.
+We also ran ``syn/sta.tcl`` by hand on these netlists and the earlier one of
+``clw_uopq``, with its check for missing netlists taken out, so the other six
+units were empty black boxes.
 Such a run times only the paths that start and end in mapped units or at the
 ports, and it is no substitute for ``make sta``. Its worst setup slack at WC
 was 587.6 ps, from ``flush`` through the fence.i handling of ``clw_icache``

@@ -159,7 +159,8 @@ when they fail, and they do not fail the target. Every other failure does.
        after 60, and ``clw_decode``, ``clw_ftq``, ``clw_bp`` and
        ``clw_uopc_writer`` were not reached (Build and test flow,
        Whole-design timing). A run of ``syn/sta.tcl`` by hand on the six
-       netlists that were mapped, with the other units left as black boxes,
+       netlists that were mapped (``clw_uopq`` on its earlier record), with
+       the other units left as black boxes,
        found no path that misses 2.6 ns: 587.6 ps of setup slack at WC and
        3.0 ps of hold slack at BC. The best figures for the rest are those
        of the units alone under ``make synth UNIT=`` (Build and test flow,
