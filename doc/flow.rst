@@ -375,8 +375,8 @@ Hold slack before clock tree synthesis is positive in every unit above but
 design that net starts at a flop in ``clw_bp``. In ``clw_loop``, and so in
 ``clw_bp``, a loop overlay flop drives the write data of the loop checkpoint
 register file with no logic in between (-1.9 ps). Both are left to the hold
-repair of ``make pnr``, which has not yet finished on either unit (Layout
-figures).
+repair of ``make pnr``, which clears the ``clw_loop`` miss after the clock
+tree and has not been run on ``clw_ftq`` (Layout figures).
 
 Every prediction unit meets 2.6 ns alone. The worst paths of ``clw_bp``,
 ``clw_tage``, ``clw_sc`` and ``clw_loop`` start at the update record from
@@ -581,16 +581,17 @@ leaves on a core of its size. Pins are now placed one track apart, and a
 second run has not finished yet.
 
 ``make pnr UNIT=clw_loop PNR_STOP=cts`` took 84 minutes to the end of
-placement, 31 of them in synthesis, and has no summary yet. After the clock
-tree no endpoint failed setup at either corner, but 4,668 failed hold, the
-worst by 277.3 ps at the reset pin of a loop table flop. Most of them are
-paths from the unit's ports. ``syn/unit.sdc`` gives every input a minimum
-delay of 40 ps against the ideal clock edge, while the capturing flops see
-the latency of the unit's own clock tree, so every input path starts short
-by about that latency. Hold repair pads these paths with buffers one
-endpoint at a time, and it was still running, at -142.4 ps, when these
-figures were taken. The hold slack of the loop checkpoint write data after
-repair is therefore not known yet.
+placement, 31 of them in synthesis. After the clock tree no endpoint failed
+setup at either corner, but 4,668 failed hold, the worst by 277.3 ps at the
+reset pin of a loop table flop. Most of them are paths from the unit's
+ports. ``syn/unit.sdc`` gives every input a minimum delay of 40 ps against
+the ideal clock edge, while the capturing flops see the latency of the
+unit's own clock tree, so every input path starts short by about that
+latency. Hold repair inserted 1,138 buffers (1.4% of the cell area) and
+ended with no endpoint failing hold at either corner, the worst at
++0.001 ps, so the 1.9 ps miss at the loop checkpoint write data is repaired
+with the rest. These figures come from the flow's own log of the clock tree
+step. The run had not yet written its summary when they were taken.
 
 The other units have not been through layout yet. Runs go one at a time on
 this machine, and at its present load the synthesis step alone of

@@ -182,19 +182,19 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - ``make synth UNIT=clw_loop`` and ``UNIT=clw_bp`` fail hold by 1.9 ps
        at the write data of the loop checkpoint register file, with an
-       ideal clock (Build and test flow, Synthesis and timing). ``make pnr
-       UNIT=clw_loop PNR_STOP=cts`` reached hold repair after the clock
-       tree, which was still working through 4,668 failing endpoints at
-       -142.4 ps when last read, so the slack of this path after repair is
-       not known (Build and test flow, Layout figures)
+       ideal clock (Build and test flow, Synthesis and timing). In ``make
+       pnr UNIT=clw_loop PNR_STOP=cts`` hold repair after the clock tree left
+       no endpoint failing hold (worst +0.001 ps). It is not yet checked
+       after routing or in ``clw_bp``
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand`` only, which passes. The
-       first run of ``clw_decoder`` stopped at pin placement, the run of
-       ``clw_loop`` was in hold repair after the clock tree, and no other
-       unit has been run. ``clw_uopq``, ``clw_bp``, ``clw_icache`` and the
-       whole of ``clw_ifu`` will not route on a machine with 23 GB (Build and
-       test flow, Layout figures)
+       first run of ``clw_decoder`` stopped at pin placement, ``clw_loop``
+       has been taken to the clock tree and hold repair only, and no other
+       unit has been run, so the hold miss of ``clw_ftq`` at its
+       checkpoint macro is not yet checked after repair. ``clw_uopq``,
+       ``clw_bp``, ``clw_icache`` and the whole of ``clw_ifu`` will not
+       route on a machine with 23 GB (Build and test flow, Layout figures)
    * - minimum input delay in layout
      - weakness
      - ``syn/unit.sdc`` gives unit inputs 40 ps of minimum delay against the
@@ -202,7 +202,8 @@ when they fail, and they do not fail the target. Every other failure does.
        own clock tree after clock tree synthesis. Every input path of a unit
        in ``make pnr`` then fails hold by about that latency (worst
        -277.3 ps in ``clw_loop``), and hold repair pads it with buffers that
-       the same path inside ``clw_ifu`` would not need
+       the same path inside ``clw_ifu`` would not need (1,138 buffers and
+       1.4% of the area in ``clw_loop``)
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed
