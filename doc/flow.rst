@@ -368,6 +368,14 @@ bits, which is held in flops.
      - 1,686.3
      - ``rd_addr`` through the 64 to 1 read mux to ``rd_data``
 
+``clw_uopc`` has no row. Its unit run was still in ABC on the ``clw_uopc``
+module after 50 minutes, after the hit block was split out into
+``clw_uopc_hit`` and each slot of the hit block and the fill collector was
+given a few fixed sources. The line write from the block queue still
+selects from 16 entries. The run before those changes was
+stopped after 106 minutes in ABC. The lookup path therefore has no figure
+either (Known issues).
+
 Hold slack before clock tree synthesis is positive in every unit above but
 ``clw_ftq``, ``clw_loop`` and ``clw_bp``. In ``clw_ftq``,
 ``bp_ftq_alloc_s0`` reaches the write data of the checkpoint macro with the

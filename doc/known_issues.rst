@@ -89,18 +89,33 @@ when they fail, and they do not fail the target. Every other failure does.
      - missed target
      - 86.50% (run ``uop3k_uopc_hit_rate``) and 86.36% (run
        ``sort_uopc_hit_rate``), each measured with the harness alone. Every
-       other hit-rate run of the suite reaches 90%
+       other hit-rate run of the suite reaches 90%. No change of the hit
+       rule, fill or replacement was tried against these two runs. Their
+       misses show that ``uop3k`` cannot pass 88.6% as the harness counts
+       it (Microarchitecture, Micro-op cache, Miss causes)
    * - micro-op cache tags in flops
      - weakness
      - every field the hit decision reads sits in flops, about 62 bits for
        each of the 512 lines, and the way links add 9 more, so the lookup
        needs no RAM cycle before the filter decision
    * - micro-op cache lookup timing
-     - weakness
+     - not measured
      - found by reading: u0 runs from the FTQ read through the 64-set tag
        mux, 8 key compares and the hit rule into ``fetch_ftq_ready`` and
        ``uopc_icache_valid``, and a lookup that waits uses the predecode
-       straddle report in its own cycle
+       straddle report in its own cycle. It has no timing figure, because
+       ``clw_uopc`` has none
+   * - ``clw_uopc`` synthesis
+     - not measured
+     - ``make synth UNIT=clw_uopc`` gives no figure after two attempts. A
+       run of the unit before the hit block was split out and its
+       selections fixed at slot positions was stopped after 106 minutes in
+       ABC on ``clw_uopc``. A run of the current unit mapped the data ways
+       and was still in ABC on
+       ``clw_uopc`` after 50 minutes, with about 25,000 coarse cells there
+       (37,500 flop bits, most of them the tags). The stored micro-op
+       still holds 64 bits of immediate where the internal record of the
+       queue holds 33
    * - aliased BTB slot before a straddle's next block
      - weakness
      - a block that starts at a window base after a straddle and is
@@ -166,7 +181,8 @@ when they fail, and they do not fail the target. Every other failure does.
        of the units alone under ``make synth UNIT=`` (Build and test flow,
        Unit figures): every unit meets 2.6 ns with 520 ps on each port, the
        closest being ``clw_bp`` with 159.8 ps and ``clw_uopc_writer`` with
-       256.5 ps, except ``clw_uopc``, which has no figure. Paths through the
+       256.5 ps, except ``clw_uopc``, which has no figure (see ``clw_uopc``
+       synthesis). Paths through the
        FTQ, the predictor and the decoders are still only added up from the
        unit netlists, with at least 518.6 ps (Build and test flow, Paths
        through several units). ``clw_ftq`` alone has -2.8 ps of hold slack
