@@ -939,12 +939,14 @@ its smallest seed and kept on the run list as a failing test until fixed:
        since the micro-op cache stopped sharing an owner's last line with
        a block of another set
 
-Seeds 841 to 1910 and 2341 to 2490 ran under all five sets, 1,220 seeds and
-6,100 runs, in batches of 100 or 50 seeds with ``make fuzz``. Three runs
-went at a time until 01:30 and six after that, from two ``make fuzz`` with
-their own ``FUZZ_DIR``. A batch of 100 seeds took 8 to 14 minutes at three
-runs on the shared machine. The harness was rebuilt from the main branch
-about once an hour, so the seeds ran on these designs:
+Seeds 841 to 2060 and 2341 to 2590 ran under all five sets, 1,470 seeds
+and 7,350 runs, in batches of 100 or 50 seeds with ``make fuzz``. Three runs
+went at a time up to seed 1860, and six after that from two ``make fuzz``
+with their own ``FUZZ_DIR``. A batch of 100 seeds took 8 to 14 minutes at
+three runs on the shared machine, so the campaign stopped short of the 2,000
+new seeds it was meant to run, and seeds 2061 to 2340 and 2591 to 2840 have
+not run. The harness was rebuilt from the main branch about once an hour,
+so the seeds ran on these designs:
 
 .. list-table::
    :header-rows: 1
@@ -962,10 +964,14 @@ about once an hour, so the seeds ran on these designs:
      - ``dc6eac9``
      - 100
      - 0
-   * - 1661 to 1910, 2341 to 2490
+   * - 1661 to 1960, 2341 to 2540
      - ``e1c595b``
-     - 400
+     - 500
      - 4
+   * - 1961 to 2060, 2541 to 2590
+     - ``c077229``
+     - 150
+     - 1
 
 Every program built and reached ``tohost`` in Spike. A seed fails when any
 set fails, and the runs of each set were:
@@ -978,20 +984,20 @@ set fails, and the runs of each set were:
      - runs
      - failed
    * - ``plain``
-     - 1,220
+     - 1,470
      - 6
    * - ``backpressure``
-     - 1,220
+     - 1,470
      - 5
    * - ``slow_l2``
-     - 1,220
+     - 1,470
      - 5
    * - ``interrupts``
-     - 1,220
+     - 1,470
      - 11
    * - ``wrong_path``
-     - 1,220
-     - 6
+     - 1,470
+     - 7
 
 The failures have three causes, one of them new:
 
@@ -1011,11 +1017,12 @@ The failures have three causes, one of them new:
        ``jalr`` (1221) pair whose second instruction straddles the window
        end. This is the fault of ``fuzz_32_interrupts``, not fixed while
        the batches ran
-   * - 1431, 2461
-     - every set but ``interrupts`` (1431), ``plain``, ``interrupts`` and
-       ``wrong_path`` (2461)
-     - the same after a mispredict, 13 cycles on an ``andi`` (1431) and 14
-       on a ``j`` (2461) at offset 30
+   * - 1431, 2022, 2461
+     - every set but ``interrupts`` (1431), ``wrong_path`` (2022),
+       ``plain``, ``interrupts`` and ``wrong_path`` (2461)
+     - the same after a mispredict, 13 or 14 cycles, on an ``andi`` (1431)
+       and a ``j`` (2461) at offset 30 and a ``lui`` + ``addi`` pair at
+       offset 26 (2022)
    * - 1047, 1255, 1311
      - every set
      - writer checker, FTQ order broken (the lost FTQ entry). The
@@ -1033,6 +1040,11 @@ The failures have three causes, one of them new:
        halfword is a ``jalr ra, 0(t0)`` of kind ``CTI_RET_CALL``. The pop
        gives the right target, so nothing repairs the push. On the run list
        as ``fuzz_1897_backpressure``, a failing test (Known issues)
+
+The nine seeds of the first two rows still fail the same way on the harness
+built at ``c077229``. They stay off the run list, which already holds their
+cause in ``fuzz_32_interrupts``, and the Known issues list them as a
+weakness.
 
 With empty blocks dropped at their early redirect, ``make fuzz
 FUZZ_FIRST=1 FUZZ_COUNT=300`` with all five sets in ``FUZZ_SETS`` (``JOBS=2
