@@ -383,8 +383,8 @@ Hold slack before clock tree synthesis is positive in every unit above but
 design that net starts at a flop in ``clw_bp``. In ``clw_loop``, and so in
 ``clw_bp``, a loop overlay flop drives the write data of the loop checkpoint
 register file with no logic in between (-1.9 ps). Both are left to the hold
-repair of ``make pnr``, which clears the ``clw_loop`` miss after the clock
-tree and has not been run on ``clw_ftq`` (Layout figures).
+repair of ``make pnr``, which has been run on ``clw_loop`` up to the clock
+tree and not on ``clw_ftq`` (Layout figures).
 
 Every prediction unit meets 2.6 ns alone. The worst paths of ``clw_bp``,
 ``clw_tage``, ``clw_sc`` and ``clw_loop`` start at the update record from
@@ -582,6 +582,16 @@ times are several times those of an idle machine. Slack is in ps.
      - 26.4
      - 0
      - 18 min
+   * - ``clw_loop``
+     - clock tree, ``PNR_STOP=cts``
+     - 109.0
+     - 1,165.5
+     - 70.7
+     - -0.8
+     - 46,846
+     - 5,987.3
+     - not routed
+     - 1 h 59 min
 
 The first run of ``clw_decoder`` stopped at pin placement, because its 886
 ports did not fit the 856 pin slots that the default spacing of two tracks
@@ -596,10 +606,11 @@ ports. ``syn/unit.sdc`` gives every input a minimum delay of 40 ps against
 the ideal clock edge, while the capturing flops see the latency of the
 unit's own clock tree, so every input path starts short by about that
 latency. Hold repair inserted 1,138 buffers (1.4% of the cell area) and
-ended with no endpoint failing hold at either corner, the worst at
-+0.001 ps, so the 1.9 ps miss at the loop checkpoint write data is repaired
-with the rest. These figures come from the flow's own log of the clock tree
-step. The run had not yet written its summary when they were taken.
+ended with no endpoint failing hold at either corner by its own count, the
+worst at +0.001 ps. The summary times the placed design again with
+placement parasitics and finds -0.8 ps of hold slack at BC, and 109.0 ps of
+setup slack at WC against 512.1 ps before placement. The paths behind these
+two figures have not been read yet.
 
 The other units have not been through layout yet. Runs go one at a time on
 this machine, and at its present load the synthesis step alone of

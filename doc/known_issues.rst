@@ -200,9 +200,11 @@ when they fail, and they do not fail the target. Every other failure does.
      - ``make synth UNIT=clw_loop`` and ``UNIT=clw_bp`` fail hold by 1.9 ps
        at the write data of the loop checkpoint register file, with an
        ideal clock (Build and test flow, Synthesis and timing). In ``make
-       pnr UNIT=clw_loop PNR_STOP=cts`` hold repair after the clock tree left
-       no endpoint failing hold (worst +0.001 ps). It is not yet checked
-       after routing or in ``clw_bp``
+       pnr UNIT=clw_loop PNR_STOP=cts`` hold repair after the clock tree
+       ended at +0.001 ps by its own count, but the summary, timed again
+       with placement parasitics, gives -0.8 ps of hold slack at BC (Build
+       and test flow, Layout figures). It is not checked after routing or
+       in ``clw_bp``
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand`` only, which passes. The
