@@ -48,8 +48,8 @@ when they fail, and they do not fail the target. Every other failure does.
        ``tos`` is 26 against the model's 25, under every option set.
        Predecode raises no early redirect for a slot whose kind differs in
        its return-stack action (Predecode and decode, Early redirect)
-   * - ``make fuzz`` seeds 1006, 1051, 1197, 1221, 1431, 1895, 2022, 2425
-       and 2461
+   * - ``make fuzz`` seeds 1006, 1051, 1197, 1221, 1431, 1895, 2022, 2075,
+       2081, 2425 and 2461
      - weakness
      - a restart through the decoders with an I-cache hit reaches rename
        after 13 or 14 cycles, against 12. The restart is at a 32-bit

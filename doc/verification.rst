@@ -939,12 +939,12 @@ its smallest seed and kept on the run list as a failing test until fixed:
        since the micro-op cache stopped sharing an owner's last line with
        a block of another set
 
-Seeds 841 to 2060 and 2341 to 2590 ran under all five sets, 1,470 seeds
-and 7,350 runs, in batches of 100 or 50 seeds with ``make fuzz``. Three runs
+Seeds 841 to 2160 and 2341 to 2590 ran under all five sets, 1,570 seeds
+and 7,850 runs, in batches of 100 or 50 seeds with ``make fuzz``. Three runs
 went at a time up to seed 1860, and six after that from two ``make fuzz``
 with their own ``FUZZ_DIR``. A batch of 100 seeds took 8 to 14 minutes at
 three runs on the shared machine, so the campaign stopped short of the 2,000
-new seeds it was meant to run, and seeds 2061 to 2340 and 2591 to 2840 have
+new seeds it was meant to run, and seeds 2161 to 2340 and 2591 to 2840 have
 not run. The harness was rebuilt from the main branch about once an hour,
 so the seeds ran on these designs:
 
@@ -968,10 +968,10 @@ so the seeds ran on these designs:
      - ``e1c595b``
      - 500
      - 4
-   * - 1961 to 2060, 2541 to 2590
+   * - 1961 to 2160, 2541 to 2590
      - ``c077229``
-     - 150
-     - 1
+     - 250
+     - 3
 
 Every program built and reached ``tohost`` in Spike. A seed fails when any
 set fails, and the runs of each set were:
@@ -984,20 +984,20 @@ set fails, and the runs of each set were:
      - runs
      - failed
    * - ``plain``
-     - 1,470
+     - 1,570
      - 6
    * - ``backpressure``
-     - 1,470
+     - 1,570
      - 5
    * - ``slow_l2``
-     - 1,470
+     - 1,570
      - 5
    * - ``interrupts``
-     - 1,470
-     - 11
+     - 1,570
+     - 12
    * - ``wrong_path``
-     - 1,470
-     - 7
+     - 1,570
+     - 8
 
 The failures have three causes, one of them new:
 
@@ -1008,21 +1008,21 @@ The failures have three causes, one of them new:
    * - seeds
      - sets
      - first error and cause
-   * - 1006, 1051, 1197, 1221, 1895, 2425
+   * - 1006, 1051, 1197, 1221, 1895, 2075, 2425
      - ``interrupts``
      - an interrupt restart reaches rename after 13 or 14 cycles through
        the decoders with an I-cache hit. The restart is at a 32-bit
        instruction at window offset 30 (1006, 1895, 2425), or at offset 26
        on the head of a ``lui`` + ``addi`` (1051, 1197) or ``auipc`` +
-       ``jalr`` (1221) pair whose second instruction straddles the window
-       end. This is the fault of ``fuzz_32_interrupts``, not fixed while
-       the batches ran
-   * - 1431, 2022, 2461
-     - every set but ``interrupts`` (1431), ``wrong_path`` (2022),
+       ``jalr`` (1221, 2075) pair whose second instruction straddles the
+       window end. This is the fault of ``fuzz_32_interrupts``, not fixed
+       while the batches ran
+   * - 1431, 2022, 2081, 2461
+     - every set but ``interrupts`` (1431), ``wrong_path`` (2022, 2081),
        ``plain``, ``interrupts`` and ``wrong_path`` (2461)
-     - the same after a mispredict, 13 or 14 cycles, on an ``andi`` (1431)
-       and a ``j`` (2461) at offset 30 and a ``lui`` + ``addi`` pair at
-       offset 26 (2022)
+     - the same after a mispredict, 13 or 14 cycles, on an ``andi`` (1431),
+       a ``lui`` (2081) and a ``j`` (2461) at offset 30 and a ``lui`` +
+       ``addi`` pair at offset 26 (2022)
    * - 1047, 1255, 1311
      - every set
      - writer checker, FTQ order broken (the lost FTQ entry). The
@@ -1041,7 +1041,7 @@ The failures have three causes, one of them new:
        gives the right target, so nothing repairs the push. On the run list
        as ``fuzz_1897_backpressure``, a failing test (Known issues)
 
-The nine seeds of the first two rows still fail the same way on the harness
+The eleven seeds of the first two rows still fail the same way on the harness
 built at ``c077229``. They stay off the run list, which already holds their
 cause in ``fuzz_32_interrupts``, and the Known issues list them as a
 weakness.
