@@ -939,12 +939,12 @@ its smallest seed and kept on the run list as a failing test until fixed:
        since the micro-op cache stopped sharing an owner's last line with
        a block of another set
 
-Seeds 841 to 2160 and 2341 to 2590 ran under all five sets, 1,570 seeds
-and 7,850 runs, in batches of 100 or 50 seeds with ``make fuzz``. Three runs
+Seeds 841 to 2260 and 2341 to 2590 ran under all five sets, 1,670 seeds
+and 8,350 runs, in batches of 100 or 50 seeds with ``make fuzz``. Three runs
 went at a time up to seed 1860, and six after that from two ``make fuzz``
 with their own ``FUZZ_DIR``. A batch of 100 seeds took 8 to 14 minutes at
 three runs on the shared machine, so the campaign stopped short of the 2,000
-new seeds it was meant to run, and seeds 2161 to 2340 and 2591 to 2840 have
+new seeds it was meant to run, and seeds 2261 to 2340 and 2591 to 2840 have
 not run. The harness was rebuilt from the main branch about once an hour,
 so the seeds ran on these designs:
 
@@ -968,10 +968,10 @@ so the seeds ran on these designs:
      - ``e1c595b``
      - 500
      - 4
-   * - 1961 to 2160, 2541 to 2590
+   * - 1961 to 2260, 2541 to 2590
      - ``c077229``
-     - 250
-     - 3
+     - 350
+     - 4
 
 Every program built and reached ``tohost`` in Spike. A seed fails when any
 set fails, and the runs of each set were:
@@ -984,20 +984,20 @@ set fails, and the runs of each set were:
      - runs
      - failed
    * - ``plain``
-     - 1,570
-     - 6
+     - 1,670
+     - 7
    * - ``backpressure``
-     - 1,570
-     - 5
+     - 1,670
+     - 6
    * - ``slow_l2``
-     - 1,570
-     - 5
+     - 1,670
+     - 6
    * - ``interrupts``
-     - 1,570
-     - 12
+     - 1,670
+     - 13
    * - ``wrong_path``
-     - 1,570
-     - 8
+     - 1,670
+     - 9
 
 The failures have three causes, one of them new:
 
@@ -1032,14 +1032,16 @@ The failures have three causes, one of them new:
        the main branch at ``7a9945b``. All three pass every set on the
        harness built at ``e1c595b`` and joined the run list, each with one
        set
-   * - 1897
+   * - 1897, 2239
      - every set
      - new. After a mispredict the return stack holds one entry more than
        the model (``tos`` 26 against 25). The ``ret`` at 0x8001_4088 hits
        the BTB entry of the block at 0x8000_40c0, whose slot at the same
        halfword is a ``jalr ra, 0(t0)`` of kind ``CTI_RET_CALL``. The pop
        gives the right target, so nothing repairs the push. On the run list
-       as ``fuzz_1897_backpressure``, a failing test (Known issues)
+       as ``fuzz_1897_backpressure``, a failing test (Known issues). Seed
+       2239 shows the same extra entry 0x8001_408a at the same ``ret``. The
+       block it aliases with was not looked for
 
 The eleven seeds of the first two rows still fail the same way on the harness
 built at ``c077229``. They stay off the run list, which already holds their
