@@ -47,7 +47,8 @@ when they fail, and they do not fail the target. Every other failure does.
        stays on the speculative return stack. After the next mispredict
        ``tos`` is 26 against the model's 25, under every option set.
        Predecode raises no early redirect for a slot whose kind differs in
-       its return-stack action (Predecode and decode, Early redirect)
+       its return-stack action (Predecode and decode, Early redirect). Seed
+       2239 of ``make fuzz`` leaves the same extra entry at the same ``ret``
    * - ``make fuzz`` seeds 1006, 1051, 1197, 1221, 1431, 1895, 2022, 2075,
        2081, 2425 and 2461
      - weakness
