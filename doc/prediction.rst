@@ -26,6 +26,15 @@ The predicted block is formed from the BTB entry of ``a`` as follows.
 - With no taken slot the block ends at position 15 and the next block starts
   at ``{a[63:5], 5'b0} + 32``.
 
+When the BTB misses, the block carries no prediction of the BTB's own. If
+the micro-BTB (below) hit with an unconditional kind, its block stands: it
+ends at the micro-BTB's end offset with its kind, and its target is the RAS
+top for a return, the indirect predictor's target for an indirect jump or
+call when a table hits, and the micro-BTB's target otherwise. Every other
+BTB miss gives a block that ends at position 15, as above. A conditional
+micro-BTB block is not kept, because a not-taken outcome inserts nothing into
+the BTB, so nothing would ever correct the micro-BTB entry.
+
 The next sequential block always starts at the window base, even when the
 previous block's last instruction runs into the window. That instruction is
 owned by the previous block, and fetch skips its second halfword. When such
@@ -578,9 +587,11 @@ Branch target buffer
 --------------------
 
 The BTB holds 4,096 entries in 1,024 sets of 4 ways, one entry per block
-start PC.
+start PC. The start offset ``a[4:1]`` is in both the set and the tag. Blocks
+that start at different halfwords of one window (after restarts into the
+middle of it) therefore fall into sets 64 apart and do not evict each other.
 
-- set: ``a[14:5] ^ a[24:15]``
+- set: ``a[14:5] ^ a[24:15] ^ (a[4:1] << 6)``
 - tag: ``{a[4:1], a[38:25]}``, 18 bits
 - slot: valid, offset of the branch's last halfword (0 to 16), kind, and
   target bits 47 to 1. A predicted target is sign-extended from bit 47.
@@ -619,10 +630,10 @@ A miss assumes the block is not taken.
 
 Every block that reaches s2 updates it:
 
-- final prediction taken and the entry hit with the same end and target: the
-  useful counter counts up, saturating at 3
-- final prediction taken and the entry hit with another end or target: the
-  end, kind and target are rewritten
+- final prediction taken and the entry hit with the same end, kind and
+  target: the useful counter counts up, saturating at 3
+- final prediction taken and the entry hit with another end, kind or target:
+  the end, kind and target are rewritten
 - final prediction taken and no hit: the lowest invalid entry, or with none
   invalid the lowest entry with a useful count of 0, is allocated with a count
   of 0. If there is none, the entry named by a 5-bit round-robin pointer
@@ -632,8 +643,13 @@ Every block that reaches s2 updates it:
 - final prediction not taken and the entry hit: the entry is invalidated
 
 A loop of up to 32 taken blocks therefore stays resident, and a larger loop
-keeps most of its blocks rather than evicting all of them in turn. The
-micro-BTB only decides bubbles, so the model does not keep one.
+keeps most of its blocks rather than evicting all of them in turn.
+
+The model does not keep a micro-BTB, because its contents depend on the
+timing of s2. Where the RTL keeps a right micro-BTB block on a BTB miss, the
+model predicts a fall-through and is redirected by the transfer, so it starts
+its next block at the same target and both form the same blocks. Neither
+considers a conditional slot in such a block.
 
 Return stack
 ------------

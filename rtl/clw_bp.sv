@@ -43,6 +43,7 @@ module clw_bp
     logic [2*TAGE_TABLES-1:0] drop;  // oldest history bits of each table
     logic assumed_taken;  // s0 followed a micro-BTB hit
     clw_offset_t assumed_end;
+    clw_cti_kind_e assumed_kind;
     clw_pc_t assumed_target;
   } block_t;
 
@@ -61,6 +62,7 @@ module clw_bp
   clw_pc_t npc_bp_pc_s0;
   logic npc_bp_hit_s0;
   clw_offset_t npc_bp_end_s0;
+  clw_cti_kind_e npc_bp_kind_s0;
   clw_pc_t npc_bp_target_s0;
   logic [PATH_WIDTH-1:0] npc_bp_branch_s0;
   clw_hist_ckpt_t ghist_bp_ckpt_s0;
@@ -95,6 +97,9 @@ module clw_bp
   logic [BTB_SLOTS-1:0] slot_taken_s2;
   clw_pc_t [BTB_SLOTS-1:0] slot_target_s2;
   logic [BTB_SLOTS-1:0] slot_differs_s2;  // taking this slot would override s0
+  logic keep_s2;  // the BTB missed and the micro-BTB block stands
+  clw_pc_t keep_target_s2;
+  logic keep_differs_s2;
   logic taken_index_s2;
   logic taken_s2;
   clw_offset_t end_s2;
@@ -164,12 +169,14 @@ module clw_bp
       .npc_bp_pc_s0          (npc_bp_pc_s0),
       .npc_bp_hit_s0         (npc_bp_hit_s0),
       .npc_bp_end_s0         (npc_bp_end_s0),
+      .npc_bp_kind_s0        (npc_bp_kind_s0),
       .npc_bp_target_s0      (npc_bp_target_s0),
       .npc_bp_branch_s0      (npc_bp_branch_s0),
       .bp_npc_train_s2       (live_s2),
       .bp_npc_train_pc_s2    (s2_q.pc),
       .bp_npc_train_taken_s2 (taken_s2),
       .bp_npc_train_end_s2   (end_s2),
+      .bp_npc_train_kind_s2  (kind_s2),
       .bp_npc_train_target_s2(target_s2)
   );
 
@@ -326,6 +333,7 @@ module clw_bp
       s1_q.drop <= ghist_bp_drop_s0;
       s1_q.assumed_taken <= npc_bp_hit_s0;
       s1_q.assumed_end <= npc_bp_hit_s0 ? npc_bp_end_s0 : LAST_OFFSET;
+      s1_q.assumed_kind <= npc_bp_hit_s0 ? npc_bp_kind_s0 : CTI_NONE;
       s1_q.assumed_target <= npc_bp_hit_s0 ? npc_bp_target_s0 :
           {npc_bp_pc_s0[XLEN-1:5] + 59'd1, 5'b0};
     end
@@ -381,23 +389,53 @@ module clw_bp
     end
   end
 
+  // MICRO-BTB BLOCK ON A BTB MISS
+  // An unconditional micro-BTB block stands when the BTB misses, because the
+  // miss says nothing about it. A conditional one is still overridden, since
+  // a not-taken outcome inserts nothing into the BTB and the entry would
+  // never be corrected.
+  assign keep_s2 = !s2_btb_hit_q && s2_q.assumed_taken && (s2_q.assumed_kind != CTI_COND);
+
+  always_comb begin
+    if ((s2_q.assumed_kind == CTI_RET) || (s2_q.assumed_kind == CTI_RET_CALL)) begin
+      keep_target_s2 = ras_bp_top;
+    end else if (((s2_q.assumed_kind == CTI_IND) || (s2_q.assumed_kind == CTI_IND_CALL)) &&
+                 ittage_bp_hit_s2) begin
+      keep_target_s2 = ittage_bp_target_s2;
+    end else begin
+      keep_target_s2 = s2_q.assumed_target;
+    end
+  end
+
+  assign keep_differs_s2 = keep_target_s2 != s2_q.assumed_target;
+
   always_comb begin
     for (int s = 0; s < BTB_SLOTS; s++) begin
       slot_taken_s2[s] = slot_seen_s2[s] && ((s2_slots_q[s].kind != CTI_COND) || direction_s2[s]);
     end
     taken_index_s2 = !(slot_taken_s2[0] &&
         (!slot_taken_s2[1] || (s2_slots_q[0].offset <= s2_slots_q[1].offset)));
-    taken_s2 = |slot_taken_s2;
-    end_s2 = taken_s2 ? s2_slots_q[taken_index_s2].offset : LAST_OFFSET;
-    kind_s2 = taken_s2 ? s2_slots_q[taken_index_s2].kind : CTI_NONE;
-    target_s2 = taken_s2 ? slot_target_s2[taken_index_s2] : sequential_s2;
+    taken_s2 = keep_s2 || (|slot_taken_s2);
+    if (keep_s2) begin
+      end_s2 = s2_q.assumed_end;
+      kind_s2 = s2_q.assumed_kind;
+      target_s2 = keep_target_s2;
+    end else begin
+      end_s2 = taken_s2 ? s2_slots_q[taken_index_s2].offset : LAST_OFFSET;
+      kind_s2 = taken_s2 ? s2_slots_q[taken_index_s2].kind : CTI_NONE;
+      target_s2 = taken_s2 ? slot_target_s2[taken_index_s2] : sequential_s2;
+    end
   end
 
   assign branch_s2 = end_s2[4] ? sequential_s2[16:1] : {s2_q.pc[16:5], end_s2[3:0]};
   assign return_pc_s2 = window_s2 + XLEN'({end_s2 + 5'd1, 1'b0});
 
   // OVERRIDE
-  assign override_s2 = live_s2 && (taken_s2 ? slot_differs_s2[taken_index_s2] : s2_q.assumed_taken);
+  always_comb begin
+    if (keep_s2) override_s2 = live_s2 && keep_differs_s2;
+    else if (taken_s2) override_s2 = live_s2 && slot_differs_s2[taken_index_s2];
+    else override_s2 = live_s2 && s2_q.assumed_taken;
+  end
   assign perf_override = override_s2;
 
   // FINAL PREDICTION

@@ -71,8 +71,10 @@ module clw_btb
   // INDEX AND TAG
   // The hashes and slot conversions take whole records and use some bits.
   /* verilator lint_off UNUSEDSIGNAL */
+  // The start offset moves a block 64 sets away, so the blocks that start
+  // at different halfwords of one window do not evict each other.
   function automatic set_t set_of(clw_pc_t pc);
-    return pc[14:5] ^ pc[24:15];
+    return pc[14:5] ^ pc[24:15] ^ {pc[4:1], 6'b0};
   endfunction
 
   function automatic logic [TAG_WIDTH-1:0] tag_of(clw_pc_t pc);

@@ -15,20 +15,22 @@ module clw_npc
     input logic    bp_npc_advance_s0,
 
     // S0 BLOCK
-    output clw_pc_t                      npc_bp_pc_s0,
-    output logic                         npc_bp_hit_s0,
-    output clw_offset_t                  npc_bp_end_s0,
-    output clw_pc_t                      npc_bp_target_s0,
-    output logic        [PATH_WIDTH-1:0] npc_bp_branch_s0,  // b[16:1] of the hit entry
+    output clw_pc_t                        npc_bp_pc_s0,
+    output logic                           npc_bp_hit_s0,
+    output clw_offset_t                    npc_bp_end_s0,
+    output clw_cti_kind_e                  npc_bp_kind_s0,
+    output clw_pc_t                        npc_bp_target_s0,
+    output logic          [PATH_WIDTH-1:0] npc_bp_branch_s0,  // b[16:1] of the hit entry
 
     // TRAINING FROM S2
-    input logic        bp_npc_train_s2,
+    input logic          bp_npc_train_s2,
     // Training keeps the tag bits of the start PC and drops target bit 0.
     /* verilator lint_off UNUSEDSIGNAL */
-    input clw_pc_t     bp_npc_train_pc_s2,
-    input logic        bp_npc_train_taken_s2,
-    input clw_offset_t bp_npc_train_end_s2,
-    input clw_pc_t     bp_npc_train_target_s2
+    input clw_pc_t       bp_npc_train_pc_s2,
+    input logic          bp_npc_train_taken_s2,
+    input clw_offset_t   bp_npc_train_end_s2,
+    input clw_cti_kind_e bp_npc_train_kind_s2,
+    input clw_pc_t       bp_npc_train_target_s2
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -45,6 +47,7 @@ module clw_npc
   logic [ENTRIES-1:0][1:0] useful_q;
   tag_t [ENTRIES-1:0] tag_q;
   clw_offset_t [ENTRIES-1:0] end_q;
+  clw_cti_kind_e [ENTRIES-1:0] kind_q;
   logic [ENTRIES-1:0][XLEN-2:0] target_q;  // bits 63 to 1
   logic [ENTRIES-1:0][PATH_WIDTH-1:0] branch_q;
   index_t victim_q;
@@ -57,6 +60,7 @@ module clw_npc
   logic table_hit;
   logic lookup_hit;
   clw_offset_t table_end;
+  clw_cti_kind_e table_kind;
   clw_pc_t table_target;
   logic [PATH_WIDTH-1:0] table_branch;
   logic train_forward;
@@ -66,6 +70,7 @@ module clw_npc
   tag_t train_tag_q;  // start PC bits 23 to 1
   logic train_taken_q;
   clw_offset_t train_end_q;
+  clw_cti_kind_e train_kind_q;
   logic [XLEN-2:0] train_target_q;
 
   logic [ENTRIES-1:0] train_match;
@@ -120,12 +125,14 @@ module clw_npc
   // matches and the hit entry is read through an AND-OR tree.
   always_comb begin
     table_end = '0;
+    table_kind = CTI_NONE;
     table_target = '0;
     table_branch = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       lookup_match[i] = valid_q[i] && (tag_q[i] == pc_q[TAG_WIDTH:1]);
       if (lookup_match[i]) begin
         table_end = table_end | end_q[i];
+        table_kind = clw_cti_kind_e'(table_kind | kind_q[i]);
         table_target = table_target | {target_q[i], 1'b0};
         table_branch = table_branch | branch_q[i];
       end
@@ -144,10 +151,12 @@ module clw_npc
 
   always_comb begin
     npc_bp_end_s0 = table_end;
+    npc_bp_kind_s0 = table_kind;
     npc_bp_target_s0 = table_target;
     npc_bp_branch_s0 = table_branch;
     if (train_forward) begin
       npc_bp_end_s0 = train_end_q;
+      npc_bp_kind_s0 = train_kind_q;
       npc_bp_target_s0 = {train_target_q, 1'b0};
       npc_bp_branch_s0 = train_branch;
     end
@@ -189,6 +198,7 @@ module clw_npc
       train_tag_q <= bp_npc_train_pc_s2[TAG_WIDTH:1];
       train_taken_q <= bp_npc_train_taken_s2;
       train_end_q <= bp_npc_train_end_s2;
+      train_kind_q <= bp_npc_train_kind_s2;
       train_target_q <= bp_npc_train_target_s2[XLEN-1:1];
     end
   end
@@ -215,7 +225,7 @@ module clw_npc
   assign train_any_free = train_invalid_found || train_unused_found;
   assign train_free_index = train_invalid_found ? train_invalid_index : train_unused_index;
 
-  assign train_same = (end_q[train_index] == train_end_q) &&
+  assign train_same = (end_q[train_index] == train_end_q) && (kind_q[train_index] == train_kind_q) &&
       (target_q[train_index] == train_target_q);
   assign train_branch = {train_tag_q[15:4], 4'b0} + PATH_WIDTH'(train_end_q);
 
@@ -267,6 +277,7 @@ module clw_npc
     if (write_entry) begin
       tag_q[write_index] <= train_tag_q;
       end_q[write_index] <= train_end_q;
+      kind_q[write_index] <= train_kind_q;
       target_q[write_index] <= train_target_q;
       branch_q[write_index] <= train_branch;
     end

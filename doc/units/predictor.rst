@@ -130,6 +130,15 @@ The s2 block overrides when its direction differs from the s0 assumption,
 or when both are taken and the end offset or the target differs. A micro-BTB
 miss assumes a not-taken block that ends at position 15.
 
+On a BTB miss the s2 block is the micro-BTB block when s0 followed an
+unconditional micro-BTB hit (``keep_s2``), as the prediction notes say. Its
+target is picked from the return stack, the indirect predictor or the s0
+assumption by the kind carried from s0, and it overrides only when that
+target differs from the assumption. A restart into the middle of a window
+whose BTB entry has been evicted therefore keeps its zero-bubble prediction.
+``keep_s2`` depends on registers only, so it adds one multiplexer level to
+the end, target and override outputs and nothing to the direction path.
+
 Each slot's target (BTB, indirect or RAS) and its compare with the s0
 assumption are formed before the directions are known. The TAGE provider,
 the corrector and the loop predictor then only pick the first taken slot and
@@ -193,11 +202,12 @@ Micro-BTB
 ---------
 
 Each of the 32 entries holds a valid bit, a 2-bit useful counter, the tag
-``a[23:1]``, the end offset, target bits 63 to 1, and ``b[16:1]`` of the
-taken transfer, so s0 forms the history update without an adder. We keep no
-kind, because nothing in s0 uses it. Training allocates only on a miss, so
-at most one tag matches, and s0 reads the hit entry through an AND-OR tree
-without a priority encoder. The checker asserts that the match is one-hot.
+``a[23:1]``, the end offset, the kind, target bits 63 to 1, and ``b[16:1]``
+of the taken transfer, so s0 forms the history update without an adder. The
+kind travels with the s0 block to s2, which needs it on a BTB miss.
+Training allocates only on a miss, so at most one tag matches, and s0 reads
+the hit entry through an AND-OR tree without a priority encoder. The checker
+asserts that the match is one-hot.
 
 Training runs one cycle after s2, from a register, to keep the CAM compare
 off the s2 path. It looks the block up again, so an entry changed by an older
@@ -205,7 +215,7 @@ block in the meantime is seen. The replacement follows the prediction notes,
 with invalid entries taken before unused ones. The table is written at the
 end of the training cycle, so the training record is also forwarded to the
 s0 lookup of that cycle. A lookup whose tag equals the record's takes the
-record's direction, end and target instead of the table's. A one-block loop
+record's direction, end, kind and target instead of the table's. A one-block loop
 therefore hits after one override, and longer loops take one per block. A
 taken record that finds no free entry is forwarded all the same, so its
 block hits once and then misses.
@@ -796,9 +806,10 @@ three blocks, often the same one, before their three updates, so updates
 meet state written after their prediction.
 
 A third bench drives ``clw_npc`` alone against a model of the micro-BTB
-table and its replacement. Six of its lookups fall in the cycle in which the
-block's training record sits in the training stage (new blocks, a changed
-target and a block trained not taken), and must show the record's outcome.
+table and its replacement, with the end, kind and target of every hit
+checked. Seven of its lookups fall in the cycle in which the block's training
+record sits in the training stage (new blocks, a changed target, a changed
+kind and a block trained not taken), and must show the record's outcome.
 
 ``make test_bp SEED=1`` gave the following counts.
 

@@ -134,7 +134,9 @@ void ClwBtb::reset() {
   round_robin_ = 0;
 }
 
-uint32_t ClwBtb::set_of(uint64_t a) { return static_cast<uint32_t>(((a >> 5) ^ (a >> 15)) & 0x3ff); }
+uint32_t ClwBtb::set_of(uint64_t a) {
+  return static_cast<uint32_t>(((a >> 5) ^ (a >> 15) ^ (((a >> 1) & 0xf) << 6)) & 0x3ff);
+}
 
 uint32_t ClwBtb::tag_of(uint64_t a) {
   return static_cast<uint32_t>((((a >> 1) & 0xf) << 14) | ((a >> 25) & 0x3fff));

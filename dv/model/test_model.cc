@@ -312,6 +312,7 @@ void test_btb_replacement() {
   // Set and tag of a known start
   // a[14:5] = 0x22b and a[24:15] = 0x246
   check(ClwBtb::set_of(0x0000000001234560ull) == 0x06d, "set is a[14:5] ^ a[24:15]");
+  check(ClwBtb::set_of(0x000000000123457aull) == 0x32d, "start offset 13 moves the set by 13 << 6");
   check(ClwBtb::tag_of(0x000000400200001aull) == ((0xdu << 14) | 0x2001u), "tag is a[4:1] over a[38:25]");
   check(ClwBtb::stored_target(0x0000912345678ffeull) == 0xffff912345678ffeull, "target sign-extended from bit 47");
 }

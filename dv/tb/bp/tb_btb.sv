@@ -78,7 +78,7 @@ module tb_btb;
   logic [1:0] ref_counter[8192];
 
   function automatic int set_of(clw_pc_t a);
-    return int'(a[14:5] ^ a[24:15]);
+    return int'(a[14:5] ^ a[24:15] ^ {a[4:1], 6'b0});
   endfunction
 
   function automatic logic [17:0] tag_of(clw_pc_t a);
@@ -470,10 +470,11 @@ module tb_btb;
     for (int i = 0; i < POOL; i++) begin
       logic [9:0] high;
       logic [9:0] set;
+      logic [3:0] offset;
       high = 10'($urandom);
       set = (i < 14) ? 10'(base_set) : 10'($urandom);
-      a = {25'h0, 14'($urandom), high, set ^ high, 5'b0};
-      a[4:1] = 4'(i % 3 == 0 ? 0 : $urandom_range(0, 15));
+      offset = 4'(i % 3 == 0 ? 0 : $urandom_range(0, 15));
+      a = {25'h0, 14'($urandom), high, set ^ high ^ {offset, 6'b0}, offset, 1'b0};
       pool[i] = a;
     end
 

@@ -20,12 +20,14 @@ module tb_npc;
   clw_pc_t npc_bp_pc_s0;
   logic npc_bp_hit_s0;
   clw_offset_t npc_bp_end_s0;
+  clw_cti_kind_e npc_bp_kind_s0;
   clw_pc_t npc_bp_target_s0;
   logic [PATH_WIDTH-1:0] npc_bp_branch_s0;
   logic train;
   clw_pc_t train_pc;
   logic train_taken;
   clw_offset_t train_end;
+  clw_cti_kind_e train_kind;
   clw_pc_t train_target;
 
   always #5 clk = ~clk;
@@ -43,12 +45,14 @@ module tb_npc;
       .npc_bp_pc_s0          (npc_bp_pc_s0),
       .npc_bp_hit_s0         (npc_bp_hit_s0),
       .npc_bp_end_s0         (npc_bp_end_s0),
+      .npc_bp_kind_s0        (npc_bp_kind_s0),
       .npc_bp_target_s0      (npc_bp_target_s0),
       .npc_bp_branch_s0      (npc_bp_branch_s0),
       .bp_npc_train_s2       (train),
       .bp_npc_train_pc_s2    (train_pc),
       .bp_npc_train_taken_s2 (train_taken),
       .bp_npc_train_end_s2   (train_end),
+      .bp_npc_train_kind_s2  (train_kind),
       .bp_npc_train_target_s2(train_target)
   );
 
@@ -57,6 +61,7 @@ module tb_npc;
   logic [1:0] model_useful[ENTRIES];
   logic [22:0] model_tag[ENTRIES];
   clw_offset_t model_end[ENTRIES];
+  clw_cti_kind_e model_kind[ENTRIES];
   clw_pc_t model_target[ENTRIES];
   int model_pointer;
 
@@ -88,16 +93,18 @@ module tb_npc;
   endfunction
 
   function automatic void model_train(clw_pc_t pc, logic taken, clw_offset_t end_offset,
-                                      clw_pc_t target);
+                                      clw_cti_kind_e kind, clw_pc_t target);
     int hit;
     int slot;
     hit = model_find(pc);
 
     if (taken && hit >= 0) begin
-      if (model_end[hit] == end_offset && model_target[hit] == target) begin
+      if (model_end[hit] == end_offset && model_kind[hit] == kind && model_target[hit] == target)
+      begin
         if (model_useful[hit] != 2'd3) model_useful[hit]++;
       end else begin
         model_end[hit] = end_offset;
+        model_kind[hit] = kind;
         model_target[hit] = target;
       end
       return;
@@ -117,6 +124,7 @@ module tb_npc;
       model_useful[slot] = 2'd0;
       model_tag[slot] = tag_of(pc);
       model_end[slot] = end_offset;
+      model_kind[slot] = kind;
       model_target[slot] = target;
       allocations++;
     end else begin
@@ -136,6 +144,10 @@ module tb_npc;
     return clw_offset_t'(8 + block % 8);
   endfunction
 
+  function automatic clw_cti_kind_e block_kind(int block);
+    return clw_cti_kind_e'(CTI_COND + block % 7);
+  endfunction
+
   function automatic clw_pc_t block_target(int block);
     return block_pc((block + 1) % POOL);
   endfunction
@@ -147,8 +159,8 @@ module tb_npc;
 
   // STEPS
   // Look the block up in s0, then train it as s2 would.
-  task automatic step(clw_pc_t pc, logic taken, clw_offset_t end_offset, clw_pc_t target,
-                      output logic hit);
+  task automatic step(clw_pc_t pc, logic taken, clw_offset_t end_offset, clw_cti_kind_e kind,
+                      clw_pc_t target, output logic hit);
     int expected;
     expected = model_find(pc);
 
@@ -165,6 +177,7 @@ module tb_npc;
       fail($sformatf("block %h: hit %0b, expected %0b", pc, npc_bp_hit_s0, expected >= 0));
     end else if (expected >= 0) begin
       if (npc_bp_end_s0 != model_end[expected]) fail($sformatf("block %h: end offset", pc));
+      if (npc_bp_kind_s0 != model_kind[expected]) fail($sformatf("block %h: kind", pc));
       if (npc_bp_target_s0 != model_target[expected]) fail($sformatf("block %h: target", pc));
     end
     if (npc_bp_hit_s0) hits++;
@@ -173,10 +186,11 @@ module tb_npc;
     train_pc <= pc;
     train_taken <= taken;
     train_end <= end_offset;
+    train_kind <= kind;
     train_target <= target;
     @(posedge clk);
     train <= 1'b0;
-    model_train(pc, taken, end_offset, target);
+    model_train(pc, taken, end_offset, kind, target);
 
     // training stage, then the entry write
     repeat (2) @(posedge clk);
@@ -185,11 +199,13 @@ module tb_npc;
   // Look the block up in the cycle its training record is in the training
   // stage. The record must be forwarded, as the table is written only at the
   // end of that cycle.
-  task automatic forward_step(clw_pc_t pc, logic taken, clw_offset_t end_offset, clw_pc_t target);
+  task automatic forward_step(clw_pc_t pc, logic taken, clw_offset_t end_offset,
+                              clw_cti_kind_e kind, clw_pc_t target);
     train <= 1'b1;
     train_pc <= pc;
     train_taken <= taken;
     train_end <= end_offset;
+    train_kind <= kind;
     train_target <= target;
     restart <= 1'b1;
     restart_pc <= pc;
@@ -202,10 +218,11 @@ module tb_npc;
     forwards++;
     if (npc_bp_hit_s0 != taken) begin
       fail($sformatf("block %h in training: hit %0b, expected %0b", pc, npc_bp_hit_s0, taken));
-    end else if (taken && (npc_bp_end_s0 != end_offset || npc_bp_target_s0 != target)) begin
-      fail($sformatf("block %h in training: end or target not forwarded", pc));
+    end else if (taken && (npc_bp_end_s0 != end_offset || npc_bp_kind_s0 != kind ||
+                           npc_bp_target_s0 != target)) begin
+      fail($sformatf("block %h in training: end, kind or target not forwarded", pc));
     end
-    model_train(pc, taken, end_offset, target);
+    model_train(pc, taken, end_offset, kind, target);
     repeat (2) @(posedge clk);
   endtask
 
@@ -214,7 +231,7 @@ module tb_npc;
     pass_hits = 0;
     for (int pass = 0; pass < passes; pass++) begin
       for (int block = 0; block < blocks; block++) begin
-        step(block_pc(block), 1'b1, block_end(block), block_target(block), hit);
+        step(block_pc(block), 1'b1, block_end(block), block_kind(block), block_target(block), hit);
         if (hit) pass_hits++;
       end
     end
@@ -237,6 +254,7 @@ module tb_npc;
     train_pc = '0;
     train_taken = 1'b0;
     train_end = '0;
+    train_kind = CTI_NONE;
     train_target = '0;
     model_reset();
     repeat (3) @(posedge clk);
@@ -247,12 +265,14 @@ module tb_npc;
     // block trained not taken
     forwards = 0;
     for (int block = 0; block < 4; block++) begin
-      forward_step(block_pc(block), 1'b1, block_end(block), block_target(block));
+      forward_step(block_pc(block), 1'b1, block_end(block), block_kind(block),
+                   block_target(block));
     end
-    forward_step(block_pc(1), 1'b1, block_end(1), block_target(7));
-    forward_step(block_pc(2), 1'b0, block_end(2), block_target(2));
+    forward_step(block_pc(1), 1'b1, block_end(1), block_kind(1), block_target(7));
+    forward_step(block_pc(3), 1'b1, block_end(3), CTI_RET, block_target(3));
+    forward_step(block_pc(2), 1'b0, block_end(2), block_kind(2), block_target(2));
     for (int block = 0; block < 4; block++) begin
-      step(block_pc(block), 1'b1, block_end(block), block_target(block), hit);
+      step(block_pc(block), 1'b1, block_end(block), block_kind(block), block_target(block), hit);
     end
 
     // Hot loop of 32 blocks, trained until every entry is useful
@@ -270,6 +290,7 @@ module tb_npc;
           : $urandom_range(0, HOT_BLOCKS + COLD_BLOCKS - 1);
       step(block_pc(block), $urandom_range(0, 15) != 0,
            $urandom_range(0, 7) == 0 ? clw_offset_t'($urandom_range(0, 15)) : block_end(block),
+           $urandom_range(0, 7) == 0 ? clw_cti_kind_e'($urandom_range(1, 7)) : block_kind(block),
            $urandom_range(0, 7) == 0 ? block_pc($urandom_range(0, POOL - 1)) : block_target(block),
            hit);
     end
