@@ -3,8 +3,8 @@ Fetch, I-cache and ITLB
 
 Fetch takes the final FTQ blocks in order and hands each one to predecode as
 a ``clw_fetch_block_t``: the whole aligned 32-byte window, its fault, and,
-for a block whose end offset is 16, the first halfword of the next window
-with its own fault. Beside it, a prefetch probe reads ahead the lines of the
+for the blocks listed under Next halfword, the first halfword of the next
+window with its own fault. Beside it, a prefetch probe reads ahead the lines of the
 blocks that the FTQ prefetch pointer offers. Four modules do the work.
 
 .. list-table::
@@ -100,20 +100,26 @@ and f0 takes nothing.
 Next halfword
 -------------
 
-A block whose ``end_offset`` is 16 carries ``next_valid`` and the first
-halfword of the next window.
+A block carries ``next_valid`` and the first halfword of the next window
+when its ``end_offset`` is 16, or when it is predicted not taken and starts
+in the lower half of a line.
 
 - In the lower half of a line, the next window is the upper half of the
   same line. f0 reads both data halves of every way in one access, so the
   halfword comes with the window, from the same tag compare or fill buffer.
 - In the upper half of a line, the next window is in the next line, and at
-  offset ``0xfe0`` of a page it is also in the next page. The block then
-  takes an extra access in the following f0 cycle, with its own ITLB lookup
-  of ``{start_pc[63:5] + 1, 5'b0}``. It can miss in the ITLB or the cache
-  and wait like any other access.
+  offset ``0xfe0`` of a page it is also in the next page. A block whose
+  ``end_offset`` is 16 then takes an extra access in the following f0
+  cycle, with its own ITLB lookup of ``{start_pc[63:5] + 1, 5'b0}``. It can
+  miss in the ITLB or the cache and wait like any other access.
 
-``next_valid`` is clear for every other block, so predecode carries a
-straddling instruction of a not-taken block itself.
+The halfword costs a not-taken block in the lower half nothing, and it lets
+predecode finish a 32-bit instruction at position 15 with the block itself.
+A restart at such an instruction then reaches the decoders without waiting
+for the next block. ``next_valid`` is clear for every other block, so
+predecode carries a straddling instruction of a not-taken block in the
+upper half itself. We take no extra access for that case, because it would
+take the f0 cycle of the next block, which brings the same halfword.
 
 Arrays
 ------
@@ -545,8 +551,8 @@ may hold and check the number of walks after every block.
        taking a new burst and new bytes
    * - ``icache_next_halfword``
      - end offset 16 in the lower half, at the top of a line and at the end
-       of a page, an ITLB miss on the second page, and faults on the second
-       page
+       of a page, an ITLB miss on the second page, faults on the second
+       page, and not-taken blocks in both halves of a line
    * - ``itlb_canonical_and_range``
      - non-canonical and out-of-range PCs in M-mode, Bare, Sv39 and Sv48
    * - ``itlb_page_sizes``

@@ -436,6 +436,7 @@ module tb_icache;
     xlate_t next;
     logic main_fault;
     logic next_fault;
+    logic want_next;
     clw_pc_t next_va;
 
     if (halted) error("block delivered after a fault");
@@ -492,9 +493,12 @@ module tb_icache;
     end
 
     next_fault = 1'b0;
-    if (want.end_offset == 5'd16) begin
-      if (!got.next_valid)
-        error($sformatf("pc %h: end offset 16 without the next halfword", want.start_pc));
+    want_next = (want.end_offset == 5'd16) || (!want.taken && !want.start_pc[5]);
+    if (got.next_valid != want_next) begin
+      error($sformatf("pc %h end %0d taken %0b: next halfword valid %0b, want %0b", want.start_pc,
+                      want.end_offset, want.taken, got.next_valid, want_next));
+    end
+    if (want_next) begin
       if (!main_fault) begin
         next_va = {want.start_pc[XLEN-1:5] + 1'b1, 5'b0};
         next = expect_xlate(next_va);
@@ -925,6 +929,8 @@ module tb_icache;
     fetch_one(64'h0000_0000_0001_003e, 5'd16);  // top of a line
     fetch_one(64'h0000_0000_0001_0020, 5'd16);
     fetch_one(64'h0000_0000_0001_0ffe, 5'd16);  // end of a page
+    fetch_one(64'h0000_0000_0001_105e, 5'd15);  // not taken, lower half
+    fetch_one(64'h0000_0000_0001_107e, 5'd15);  // not taken, upper half
 
     satp = satp_of(SATP_MODE_SV39, 16'd3);
     tlb_model_enabled = 1'b1;
