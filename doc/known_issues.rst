@@ -23,21 +23,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - 86.36% against the floor of 90%. Of 2,967 misses, 2,314 are
        bypasses and replacements in the sets of the partition loops, and
        429 are blocks that missed before and were never written
-   * - ``fuzz_32_interrupts``
-     - failing test
-     - an interrupt restart at 0x8000_2e1a reaches rename after 14 cycles
-       through the decoders with an I-cache hit, against 12. The restart is
-       the ``auipc`` of a call whose ``jalr`` straddles the window end.
-       Seeds 64, 227, 229, 235, 270, 394, 534, 609, 729 and 784 of ``make
-       fuzz`` give 13 or 14 cycles on restarts at 32-bit instructions at
-       window offset 30, after interrupts and after mispredicts. In the
-       seed 32 run the micro-BTB hits for the restart block (start
-       0x8000_2e1a, taken at offset 16) and the BTB misses, because its tag
-       holds the start offset and it has no entry for a block starting
-       there. The s2 override costs two cycles and the carried ``jalr`` one
-       more.
-       Predecode and decode add no cycle (the ``jalr`` is written three
-       cycles after the ``auipc`` and leaves the decoders three cycles later)
    * - ``fuzz_1897_backpressure``
      - failing test
      - the ``ret`` at 0x8001_4088 hits the BTB entry of the block at

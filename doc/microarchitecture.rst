@@ -285,10 +285,20 @@ Redirect timing
 Predecode registers the fetched window at its input, so f1 and the
 alignment sit in separate cycles. Decode selects a run in one cycle and
 decodes it in the next, to keep the loop through the buffer head pointer
-inside the clock. The first micro-op shows at rename in c11 or c12. The budget is 12 cycles through the decoders. The harness measures every
-redirect from the cycle of the request to the first correct-path micro-op
-accepted at rename. The micro-op cache path is given under Micro-op cache,
-Timing.
+inside the clock. The first micro-op shows at rename in c11 or c12. The
+budget is 12 cycles through the decoders.
+
+A restart onto a 32-bit instruction at position 15 needs the first halfword
+of the next window as well. In the lower half of a line the I-cache delivers
+it with the window, so the restart keeps the timing above. In the upper half
+the halfword comes one f0 cycle later, from the next block or from the extra
+access of a taken block. A restart into the middle of a window whose BTB
+entry is missing keeps an unconditional micro-BTB block (Prediction, Block
+formation), so a right one costs no override.
+
+The harness measures every redirect from the cycle of the request to the
+first correct-path micro-op accepted at rename. The micro-op cache path is
+given under Micro-op cache, Timing.
 
 Observation points
 ------------------
