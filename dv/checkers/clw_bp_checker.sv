@@ -194,6 +194,13 @@ module clw_bp_checker
     bp_ftq_pred_s2.valid && !bp_ftq_pred_s2.taken |-> bp_ftq_pred_s2.end_offset == 5'd15)
   else $error("a not-taken block does not end at position 15");
 
+  // Only an unconditional micro-BTB block survives a BTB miss.
+  a_miss_taken_kind :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_pred_s2.valid && bp_ftq_pred_s2.taken && !bp_ftq_pred_s2.btb_hit |->
+      bp_ftq_pred_s2.taken_kind != CTI_COND && bp_ftq_pred_s2.taken_kind != CTI_NONE)
+  else $error("a block predicted taken on a BTB miss has kind %0d", bp_ftq_pred_s2.taken_kind);
+
   // RESTART
   a_restart_pc :
   assert property (@(posedge clk) disable iff (!active_q)
