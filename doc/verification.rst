@@ -1057,17 +1057,18 @@ build, on the shared machine. 294 seeds passed. The six that failed (32,
 cycles, the fault of the first two rows of the first table. Seeds 99, 119,
 240, 279 and 294 of its third row pass every set.
 
-The restarts of the first two rows lost two cycles to an s2 override of a
-right micro-BTB block on a BTB miss, and one cycle to predecode carrying the
-straddling instruction to the next block. The BTB missed because the blocks
+The restarts of the first two rows of the first table lost two cycles to an
+s2 override of a right micro-BTB block on a BTB miss, and one cycle to
+predecode carrying the straddling instruction to the next block. The BTB missed because the blocks
 that start at different halfwords of one window (seed 32 had six, after
 restarts into a recursive function) all fell into one set of four ways and
 evicted each other. The BTB set now depends on the start offset, an
 unconditional micro-BTB block stands on a BTB miss (Prediction, Block
 formation), and a not-taken block in the lower half of a line brings the
 next halfword (Fetch, I-cache and ITLB, Next halfword). Seeds 32, 64, 227,
-229, 235, 270, 394, 534, 609, 729 and 784 then passed ``make fuzz`` under
-all five sets, and each is on the run list under a set in which it failed.
+229, 235, 270, 394, 534, 609, 729 and 784, and seeds 1006, 1051, 1197, 1221
+and 1431 of the second table, then passed ``make fuzz`` under all five sets,
+and each is on the run list under a set in which it failed.
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -129,7 +129,7 @@ every run's figures). Targets are those of the requirements.
 | micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 7.85, 7.78, 5.36 (40 reported only) | `ubtb16`, `ubtb32`, `ubtb40` |
 | micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
-| conditional MPKI over the program suite against the model | within 3% | 8.485 against 8.257 (+2.8%) | `top_target_mpki` |
+| conditional MPKI over the program suite against the model | within 3% | 8.461 against 8.236 (+2.7%) | `top_target_mpki` |
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run without options |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 over 85,573 restarts that hit, one exception in `flush_ftq_full` (known issues) | every run |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel | 90% | 86.50%, missed | `uop3k_uopc_hit_rate` |
