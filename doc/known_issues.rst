@@ -20,7 +20,8 @@ when they fail, and they do not fail the target. Every other failure does.
        from the first pass (Microarchitecture, Micro-op cache, Miss causes)
    * - ``sort_uopc_hit_rate``
      - failing test
-     - 86.36% against the floor of 90%. Of 2,967 misses, 2,314 are
+     - 86.00% against the floor of 90% (86.36% before the next halfword of
+       not-taken blocks). Of the 2,967 misses before that change, 2,314 are
        bypasses and replacements in the sets of the partition loops, and
        429 are blocks that missed before and were never written
    * - ``fuzz_1897_backpressure``
@@ -74,7 +75,7 @@ when they fail, and they do not fail the target. Every other failure does.
        level no longer measures the decoder path alone
    * - 90% micro-op cache hit rate
      - missed target
-     - 86.50% (run ``uop3k_uopc_hit_rate``) and 86.36% (run
+     - 86.50% (run ``uop3k_uopc_hit_rate``) and 86.00% (run
        ``sort_uopc_hit_rate``), each measured with the harness alone. Every
        other hit-rate run of the suite reaches 90%. No change of the hit
        rule, fill or replacement was tried against these two runs. Their
