@@ -582,6 +582,16 @@ times are several times those of an idle machine. Slack is in ps.
      - 26.4
      - 0
      - 18 min
+   * - ``clw_decoder``
+     - routed, passes
+     - 274.9
+     - 976.9
+     - 20.2
+     - 20.1
+     - 2,013
+     - 175.6
+     - 0
+     - 9 min
    * - ``clw_loop``
      - clock tree, ``PNR_STOP=cts``
      - 109.0
@@ -595,8 +605,8 @@ times are several times those of an idle machine. Slack is in ps.
 
 The first run of ``clw_decoder`` stopped at pin placement, because its 886
 ports did not fit the 856 pin slots that the default spacing of two tracks
-leaves on a core of its size. Pins are now placed one track apart, and a
-second run has not finished yet.
+leaves on a core of its size. Pins are now placed one track apart, and the
+second run, in the table, routes and passes.
 
 ``make pnr UNIT=clw_loop PNR_STOP=cts`` took 84 minutes to the end of
 placement, 31 of them in synthesis. After the clock tree no endpoint failed

@@ -194,9 +194,8 @@ when they fail, and they do not fail the target. Every other failure does.
        in ``clw_bp``
    * - layout of the units
      - not measured
-     - ``make pnr`` has routed ``clw_rvc_expand`` only, which passes. The
-       first run of ``clw_decoder`` stopped at pin placement, ``clw_loop``
-       has been taken to the clock tree and hold repair only, and no other
+     - ``make pnr`` has routed ``clw_rvc_expand`` and ``clw_decoder``
+       only, and both pass. ``clw_loop`` has been taken to the clock tree and hold repair only, and no other
        unit has been run, so the hold miss of ``clw_ftq`` at its
        checkpoint macro is not yet checked after repair. ``clw_uopq``,
        ``clw_bp``, ``clw_icache`` and the whole of ``clw_ifu`` will not
