@@ -555,7 +555,7 @@ Layout figures
 ~~~~~~~~~~~~~~
 
 Each row is the summary of ``make pnr UNIT=`` with two OpenROAD threads, on
-an 8-core machine that other builds kept at a load of 20 to 35, so the wall
+an 8-core machine that other builds kept at a load of 10 to 35, so the wall
 times are several times those of an idle machine. Slack is in ps.
 
 .. list-table::
