@@ -35,14 +35,6 @@ when they fail, and they do not fail the target. Every other failure does.
        Predecode raises no early redirect for a slot whose kind differs in
        its return-stack action (Predecode and decode, Early redirect). Seed
        2239 of ``make fuzz`` leaves the same extra entry at the same ``ret``
-   * - ``make fuzz`` seeds 1895, 2022, 2075, 2081, 2425 and 2461
-     - weakness
-     - a restart through the decoders with an I-cache hit reached rename
-       after 13 or 14 cycles, against 12, at a 32-bit instruction at window
-       offset 30 or at a fusion head at offset 26 whose second instruction
-       straddles the window end. The same cause was fixed for the seeds on
-       the run list (Verification, Random programs), and these six were not
-       run again after that fix
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the

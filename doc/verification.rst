@@ -1068,7 +1068,10 @@ formation), and a not-taken block in the lower half of a line brings the
 next halfword (Fetch, I-cache and ITLB, Next halfword). Seeds 32, 64, 227,
 229, 235, 270, 394, 534, 609, 729 and 784, and seeds 1006, 1051, 1197, 1221
 and 1431 of the second table, then passed ``make fuzz`` under all five sets,
-and each is on the run list under a set in which it failed.
+and each is on the run list under a set in which it failed. Seeds 1895,
+2022, 2075, 2081, 2425 and 2461, which failed the same way later in the
+campaign, passed all five sets on the main branch with these changes and
+joined the run list too.
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
