@@ -62,6 +62,13 @@ module clw_predecode
     endcase
   endfunction
 
+  // Return stack action of a kind, as {push, pop}
+  function automatic logic [1:0] stack_action(input clw_cti_kind_e kind);
+    return {
+      kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL}, kind inside {CTI_RET, CTI_RET_CALL}
+    };
+  endfunction
+
   // The decoder finds the same kinds from the expanded encoding.
   function automatic cti_scan_t scan_cti(input logic [31:0] word);
     cti_scan_t scan;
@@ -240,8 +247,10 @@ module clw_predecode
   logic next_fault;
   logic [POSITIONS-1:0] slot_end;  // a transfer whose last halfword is the taken slot
   logic [POSITIONS-1:0] target_wrong;
+  logic [POSITIONS-1:0] kind_wrong;
   logic slot_match;
   logic last_target_wrong;
+  logic last_kind_wrong;
 
   assign any_kept = |kept;
   assign straddle_last = kept[POSITIONS-1] && wide[POSITIONS-1];
@@ -252,11 +261,13 @@ module clw_predecode
       slot_end[pos] = block.taken && (end_pos[pos] == block.end_offset) &&
           (scan[pos].kind != CTI_NONE) && !((pos == POSITIONS - 1) && next_fault);
       target_wrong[pos] = scan[pos].direct && (direct_target[pos] != block.target);
+      kind_wrong[pos] = stack_action(scan[pos].kind) != stack_action(block.taken_kind);
     end
   end
 
   assign slot_match = |(last & slot_end);
   assign last_target_wrong = |(last & target_wrong);
+  assign last_kind_wrong = |(last & kind_wrong);
 
   // UNPREDICTED JUMPS
   logic [POSITIONS-1:0] jal_found;
@@ -303,7 +314,8 @@ module clw_predecode
     END_EMPTY = 3'd2,  // taken slot before the first instruction
     END_NO_NEXT = 3'd3,  // taken block, last instruction lacks its second half, carry it
     END_NO_CTI = 3'd4,  // taken slot holds no transfer ending there
-    END_TARGET = 3'd5  // direct transfer with a wrong predicted target
+    END_TARGET = 3'd5,  // direct transfer with a wrong predicted target
+    END_KIND = 3'd6  // taken slot's stack action differs from its transfer
   } block_end_e;
 
   block_end_e block_end;
@@ -326,6 +338,8 @@ module clw_predecode
         block_end = END_NO_CTI;
       end else if (last_target_wrong) begin
         block_end = END_TARGET;
+      end else if (last_kind_wrong) begin
+        block_end = END_KIND;
       end
     end
   end
@@ -338,7 +352,8 @@ module clw_predecode
 
   assign carry_hold = !window_fault && !carry_ends_block && !jal_any && straddle_last &&
       !fetch_q.next_valid;
-  assign slot_taken = block.taken && slot_match && (block_end == END_PLAIN || block_end == END_TARGET);
+  assign slot_taken = block.taken && slot_match &&
+      (block_end == END_PLAIN || block_end == END_TARGET || block_end == END_KIND);
 
   always_comb begin
     for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
@@ -550,6 +565,15 @@ module clw_predecode
           early.kind   = last_kind;
           early.taken  = 1'b1;
           early.target = last_target;
+        end
+        // An aliased BTB slot can carry the right target with the wrong
+        // kind, so the stack is repaired here, as no mispredict will come.
+        END_KIND: begin
+          early.valid  = 1'b1;
+          early.offset = last_offset;
+          early.kind   = last_kind;
+          early.taken  = 1'b1;
+          early.target = block.target;
         end
         default: early.valid = 1'b0;
       endcase

@@ -91,6 +91,7 @@ struct Block {
   uint64_t start_pc = 0;
   uint8_t end_offset = 15;
   bool taken = false;
+  uint8_t taken_kind = 0;
   uint64_t target = 0;
   uint16_t data[16] = {};
   bool exc_valid = false;
@@ -168,7 +169,7 @@ class Reference {
     int reason = kNoRedirect;
   };
 
-  enum Reason { kNoRedirect, kCarriedJump, kJump, kEmpty, kNoNext, kNoTransfer, kTarget, kReasons };
+  enum Reason { kNoRedirect, kCarriedJump, kJump, kEmpty, kNoNext, kNoTransfer, kTarget, kKind, kReasons };
 
   void reset() { straddle_ = Straddle::kNone; }
 
@@ -255,6 +256,11 @@ class Reference {
       return inst.decoded.legal && inst.complete && !inst.record.exc_valid ? inst.decoded.uop.cti_kind
                                                                               : CLW_CTI_NONE;
     };
+    auto stack_action = [](uint8_t kind) {
+      const bool push = kind == CLW_CTI_CALL || kind == CLW_CTI_IND_CALL || kind == CLW_CTI_RET_CALL;
+      const bool pop = kind == CLW_CTI_RET || kind == CLW_CTI_RET_CALL;
+      return (push ? 2 : 0) | (pop ? 1 : 0);
+    };
     auto target_of = [](const Inst& inst) { return inst.record.pc + inst.decoded.uop.imm; };
     auto direct = [&](const Inst& inst) {
       const uint8_t kind = kind_of(inst);
@@ -314,6 +320,11 @@ class Reference {
           result.early = {true, block.ftq_idx, static_cast<uint8_t>(last.last), kind_of(last), true,
                           target_of(last)};
           result.reason = kTarget;
+        } else if (stack_action(kind_of(last)) != stack_action(block.taken_kind)) {
+          // The slot's kind came from another block, so the stack is repaired
+          result.early = {true, block.ftq_idx, static_cast<uint8_t>(last.last), kind_of(last), true,
+                          block.target};
+          result.reason = kKind;
         }
       }
     } else if (straddles && !block.next_valid) {
@@ -515,6 +526,7 @@ class Testbench {
     block.next_data = halfword_at(window + 32);
     const int first = after_straddle ? 1 : static_cast<int>((pc >> 1) & 15);
 
+    block.taken_kind = static_cast<uint8_t>(random_below(8));
     if (chance(45)) {
       block.taken = true;
       const uint32_t how = random_below(10);
@@ -577,7 +589,7 @@ class Testbench {
     put_bits(words, kStartPcLsb, 64, block.start_pc);
     put_bits(words, kEndOffsetLsb, 5, block.end_offset);
     put_bits(words, kTakenLsb, 1, block.taken);
-    put_bits(words, kTakenKindLsb, 3, random_below(8));
+    put_bits(words, kTakenKindLsb, 3, block.taken_kind);
     put_bits(words, kTargetLsb, 64, block.target);
     for (int position = 0; position < 16; ++position) {
       put_bits(words, kDataLsb + 16 * position, 16, block.data[position]);
@@ -903,7 +915,8 @@ int main(int argc, char** argv) {
               " carried straddles, %" PRIu64 " exceptions, %d errors\n",
               tb.blocks(), tb.records(), tb.earlies(), tb.carries(), tb.exceptions(), tb.errors());
   const char* reason_names[] = {"", "carried jump", "unpredicted jump", "slot before the block",
-                                "missing next halfword", "slot without a transfer", "wrong target"};
+                                "missing next halfword", "slot without a transfer", "wrong target",
+                                "wrong stack action"};
   for (int reason = Reference::kCarriedJump; reason < Reference::kReasons; ++reason) {
     std::printf("  early redirect, %-24s %7" PRIu64 "\n", reason_names[reason], tb.reasons(reason));
     if (tb.reasons(reason) == 0) {
