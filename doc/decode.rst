@@ -730,6 +730,11 @@ most one early redirect on ``pd_rec_early``, for the first of these cases:
      - its kind
      - 1
      - the transfer, the computed target
+   * - a predicted-taken transfer whose return-stack action (push, pop,
+       both or none) differs from that of the slot's ``taken_kind``
+     - its kind
+     - 1
+     - the transfer, the block target
 
 The record carries the block's ``ftq_idx`` and, in ``offset``, the new last
 halfword of the block. A carried ``jal`` raises the redirect for its own
@@ -746,6 +751,16 @@ allocates a new entry in its place (FTQ, return stack and recovery, Empty
 blocks). ``offset`` is then one below the first instruction and has no
 effect. Every entry that predecode passes to decode therefore delivers at
 least one micro-op, the last with ``eob``.
+
+A slot read from an aliased BTB entry can hold a transfer of another kind
+at the same halfword with the right target, for example a ``ret`` whose
+slot says ``CTI_RET_CALL`` (``make fuzz`` seed 1897). The back end then sees
+no mispredict, and the return stack would keep the wrong push or pop until
+the next flush, so predecode redirects for the transfer with its own kind.
+Recovery restores the block's checkpoint and applies the stack action of
+that kind, and fetch restarts at the block target. A kind that differs
+only in direction or indirection (``CTI_JUMP`` for ``CTI_IND``, say) leaves
+the stack alone and is fixed by the BTB update at commit.
 
 When the next halfword is missing, the instruction is carried as for a
 not-taken block, and the carry survives the redirect, so the next block
@@ -1011,7 +1026,9 @@ Alignment, Fetch faults and Early redirect rules above, which takes control
 transfer kinds from the model decoder. Each path of blocks follows the
 redirects, sends wrong-path blocks that must be dropped, and ends in an
 exception or a kill. Every early redirect case, a carried straddle and an
-exception must each be reached. With seed 1 the testbench checks 2,629
+exception must each be reached. The block's ``taken_kind`` is drawn at
+random, so a slot whose stack action differs from its transfer's is common
+(1,042 redirects with seed 1). With seed 1 the testbench checks 2,629
 redirects of empty blocks, each of which must carry ``empty``. The
 testbench stands in for decode on ``dec_pd_drained``, which it holds low for
 0 to 2 cycles before each early redirect. It also checks the hint of every

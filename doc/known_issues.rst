@@ -24,17 +24,6 @@ when they fail, and they do not fail the target. Every other failure does.
        not-taken blocks). Of the 2,967 misses before that change, 2,314 are
        bypasses and replacements in the sets of the partition loops, and
        429 are blocks that missed before and were never written
-   * - ``fuzz_1897_backpressure``
-     - failing test
-     - the ``ret`` at 0x8001_4088 hits the BTB entry of the block at
-       0x8000_40c0 (same set and tag), whose slot at the same halfword holds
-       a ``jalr ra, 0(t0)`` of kind ``CTI_RET_CALL``. The pop gives the
-       right target, so no mispredict follows, and the push of 0x8001_408a
-       stays on the speculative return stack. After the next mispredict
-       ``tos`` is 26 against the model's 25, under every option set.
-       Predecode raises no early redirect for a slot whose kind differs in
-       its return-stack action (Predecode and decode, Early redirect). Seed
-       2239 of ``make fuzz`` leaves the same extra entry at the same ``ret``
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the

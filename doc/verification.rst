@@ -1038,15 +1038,15 @@ The failures have three causes, one of them new:
        the model (``tos`` 26 against 25). The ``ret`` at 0x8001_4088 hits
        the BTB entry of the block at 0x8000_40c0, whose slot at the same
        halfword is a ``jalr ra, 0(t0)`` of kind ``CTI_RET_CALL``. The pop
-       gives the right target, so nothing repairs the push. On the run list
-       as ``fuzz_1897_backpressure``, a failing test (Known issues). Seed
-       2239 shows the same extra entry 0x8001_408a at the same ``ret``. The
-       block it aliases with was not looked for
+       gives the right target, so nothing repairs the push. Seed 2239
+       shows the same extra entry 0x8001_408a at the same ``ret``. The
+       block it aliases with was not looked for. Fixed by an early
+       redirect for a taken slot whose return-stack action differs from
+       its transfer's (Predecode and decode, Early redirect). Both seeds
+       then passed every set and are on the run list
 
-The eleven seeds of the first two rows still fail the same way on the harness
-built at ``c077229``. They stay off the run list, which already holds their
-cause in ``fuzz_32_interrupts``, and the Known issues list them as a
-weakness.
+The eleven seeds of the first two rows still failed the same way on the
+harness built at ``c077229``, before the restart changes described below.
 
 With empty blocks dropped at their early redirect, ``make fuzz
 FUZZ_FIRST=1 FUZZ_COUNT=300`` with all five sets in ``FUZZ_SETS`` (``JOBS=2
