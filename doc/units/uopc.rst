@@ -348,6 +348,10 @@ Assertions
 - every written micro-op continues the block that is open or starts the
   FTQ entry after the last block that ended, until a kill. Each block is
   therefore written once, in FTQ order
+- every decoder micro-op and every micro-op of a hit block keeps the rules
+  of the Interface notes (Micro-op format) that the internal record relies
+  on, and the micro-ops of a hit block share one window, carry no exception
+  and have ``pred_taken`` on the last one only
 - a hit block enters the staging buffer once and leaves it once, with its
   ``eob`` micro-op, unless a kill or an early redirect drops it. The
   checker keeps the FTQ entries in flight and requires them to match the

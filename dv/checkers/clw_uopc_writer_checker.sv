@@ -10,12 +10,16 @@ module clw_uopc_writer_checker
     input clw_redirect_t rec_ifu_redirect,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic uopc_wr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input clw_uopc_block_t uopc_wr_block,
+    /* verilator lint_on UNUSEDSIGNAL */
     input clw_ftq_idx_t uopc_wr_idx,
     input clw_ftq_idx_t uopc_wr_fetch_idx,
     input logic [4:0] uopc_wr_count,
     input logic wr_uopc_ready,
     input logic [RENAME_LANES-1:0] wr_uopc_fill_valid,
     input logic [RENAME_LANES-1:0] dec_uopq_valid,
+    input clw_uop_t [RENAME_LANES-1:0] dec_uopq_uop,
     input logic [RENAME_LANES-1:0] wr_uopq_valid,
     input clw_uop_rec_t [RENAME_LANES-1:0] wr_uopq_uop,
     input logic uopq_wr_ready,
@@ -191,6 +195,42 @@ module clw_uopc_writer_checker
     else $error("staging buffer holds a block that did not enter it");
   end
 
+  // RECORD RULES
+  // The writer keeps only the internal record, so a micro-op that breaks
+  // the port rules it relies on would reach rename changed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic record_ok(input clw_uop_t uop);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic imm_ok;
+    logic tval_ok;
+    imm_ok = uop.imm == XLEN'($signed(uop.imm[UOP_IMM_WIDTH-1:0]));
+    if (!uop.exc_valid) tval_ok = uop.exc_tval == '0;
+    else if (uop.exc_cause == EXC_ILLEGAL_INST) tval_ok = uop.exc_tval == XLEN'(uop.inst);
+    else tval_ok = (uop.exc_tval == uop.pc) || (uop.exc_tval == uop.pc + XLEN'(2));
+    return imm_ok && tval_ok && (uop.pred_taken || uop.pred_target == '0);
+  endfunction
+
+  logic [LANES-1:0] decoded_ok;
+  logic [UOPC_BLOCK_UOPS-1:0] hit_ok;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      decoded_ok[lane] = !dec_uopq_valid[lane] || record_ok(dec_uopq_uop[lane]);
+    end
+    for (int slot = 0; slot < UOPC_BLOCK_UOPS; slot++) begin
+      hit_ok[slot] = (5'(slot) >= uopc_wr_block.count) ||
+          (record_ok(uopc_wr_block.uops[slot]) && !uopc_wr_block.uops[slot].exc_valid &&
+           (uopc_wr_block.uops[slot].pc[XLEN-1:5] == uopc_wr_block.uops[0].pc[XLEN-1:5]) &&
+           (5'(slot) + 5'd1 == uopc_wr_block.count || !uopc_wr_block.uops[slot].pred_taken));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) &decoded_ok)
+  else $error("a decoder micro-op breaks the immediate, trap value or target rule");
+
+  assert property (@(posedge clk) disable iff (!rst_n) uopc_wr_valid |-> &hit_ok)
+  else $error("a hit block leaves its window, carries an exception or a target before its end");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -201,12 +241,14 @@ bind clw_uopc_writer clw_uopc_writer_checker u_clw_uopc_writer_checker (
     .rec_ifu_kill      (rec_ifu_kill),
     .rec_ifu_redirect  (rec_ifu_redirect),
     .uopc_wr_valid     (uopc_wr_valid),
+    .uopc_wr_block     (uopc_wr_block),
     .uopc_wr_idx       (uopc_wr_block.ftq_idx),
     .uopc_wr_fetch_idx (uopc_wr_fetch_idx),
     .uopc_wr_count     (uopc_wr_block.count),
     .wr_uopc_ready     (wr_uopc_ready),
     .wr_uopc_fill_valid(wr_uopc_fill_valid),
     .dec_uopq_valid    (dec_uopq_valid),
+    .dec_uopq_uop      (dec_uopq_uop),
     .wr_uopq_valid     (wr_uopq_valid),
     .wr_uopq_uop       (wr_uopq_uop),
     .uopq_wr_ready     (uopq_wr_ready),
