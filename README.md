@@ -47,6 +47,29 @@ reference model.
                                                        +------------------+
 ```
 
+## Release 1.0
+
+This is release 1.0 of the front end. Every unit of the plan is built,
+integrated and tested at the top level, and the figures below are what the
+make targets measured on this design. What the release does not reach:
+
+- The 90% micro-op cache hit rate is missed on the two runs that measure it
+  (`uop3k_uopc_hit_rate` 86.50% and `sort_uopc_hit_rate` 86.00%, failing
+  tests in the known issues). Every other hit-rate run passes.
+- The decoders give 6 micro-ops a cycle from the first to the last
+  micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
+- Timing at 2.6 ns is not measured for the whole design. `make sta` exists,
+  but no run of it has finished on this machine, and `clw_uopc` has no unit
+  figure. Every other unit meets 2.6 ns alone under `make synth UNIT=`.
+- Layout (`make pnr UNIT=`) has routed `clw_rvc_expand` and `clw_decoder`
+  only. `clw_loop` reached its clock tree and misses hold by 0.8 ps at the
+  fast corner, and the other units have not been laid out.
+- Coverage meets its threshold but runs outside CI, because it takes
+  longer than CI allows.
+
+Each of these, and every deviation and weakness found so far, is a row of
+[Known issues](doc/known_issues.rst) with its reason.
+
 ## Features
 
 Built and running at the top level:
@@ -136,10 +159,13 @@ every run's figures). Targets are those of the requirements.
 | worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | not measured, no run has finished | `make sta` |
 
 The hit-rate target is missed on `uop3k`, whose first pass runs with a cold
-BTB and whose busiest sets hold more lines than a set has ways. `make coverage`
-reached 99.5% of RTL lines and 97.6% of branches over the top-level list,
-against a threshold of 90% for both, with the RAM wrappers' sizing functions
-excluded because they run only at elaboration.
+BTB and whose busiest sets hold more lines than a set has ways (miss causes
+in [microarchitecture](doc/microarchitecture.rst)). `make coverage` reached
+99.7% of RTL lines and 98.6% of branches over the top-level list, against a
+threshold of 90% for both, with the RAM wrappers' sizing functions excluded
+because they run only at elaboration. `make fuzz` ran 2,000 random programs
+(seeds 841 to 2840) under all five option sets; every seed that failed was
+fixed and is on the run list (Verification, Random programs).
 
 ### Synthesis
 
