@@ -462,9 +462,8 @@ module clw_bp
   always_comb begin
     bp_ras_op_s2.valid = live_s2;
     bp_ras_op_s2.ftq_idx = s2_q.ftq_idx;
-    bp_ras_op_s2.push = live_s2 && taken_s2 &&
-        ((kind_s2 == CTI_CALL) || (kind_s2 == CTI_IND_CALL) || (kind_s2 == CTI_RET_CALL));
-    bp_ras_op_s2.pop = live_s2 && taken_s2 && ((kind_s2 == CTI_RET) || (kind_s2 == CTI_RET_CALL));
+    bp_ras_op_s2.push = live_s2 && taken_s2 && clw_cti_push(kind_s2);
+    bp_ras_op_s2.pop = live_s2 && taken_s2 && clw_cti_pop(kind_s2);
     bp_ras_op_s2.ret_addr = return_pc_s2;
   end
 

@@ -197,8 +197,8 @@ module clw_ftq
 
     ftq_ras_commit_valid = commit_fire;
     ftq_ras_commit_idx = commit_idx;
-    ftq_ras_commit_push = end_taken && (end_kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL});
-    ftq_ras_commit_pop = end_taken && (end_kind inside {CTI_RET, CTI_RET_CALL});
+    ftq_ras_commit_push = end_taken && clw_cti_push(end_kind);
+    ftq_ras_commit_pop = end_taken && clw_cti_pop(end_kind);
     ftq_ras_commit_ret_addr = halfword_pc(window, end_offset + 1'b1);
   end
 

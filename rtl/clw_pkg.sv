@@ -60,6 +60,15 @@ package clw_pkg;
     CTI_RET_CALL = 3'd7  // jalr that pops, then pushes
   } clw_cti_kind_e;
 
+  // Return stack action of a taken transfer
+  function automatic logic clw_cti_push(input clw_cti_kind_e kind);
+    return kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL};
+  endfunction
+
+  function automatic logic clw_cti_pop(input clw_cti_kind_e kind);
+    return kind inside {CTI_RET, CTI_RET_CALL};
+  endfunction
+
   // EXCEPTION CAUSES
   typedef enum logic [3:0] {
     EXC_INST_ACCESS_FAULT = 4'd1,

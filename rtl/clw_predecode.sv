@@ -62,13 +62,6 @@ module clw_predecode
     endcase
   endfunction
 
-  // Return stack action of a kind, as {push, pop}
-  function automatic logic [1:0] stack_action(input clw_cti_kind_e kind);
-    return {
-      kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL}, kind inside {CTI_RET, CTI_RET_CALL}
-    };
-  endfunction
-
   // The decoder finds the same kinds from the expanded encoding.
   function automatic cti_scan_t scan_cti(input logic [31:0] word);
     cti_scan_t scan;
@@ -261,7 +254,8 @@ module clw_predecode
       slot_end[pos] = block.taken && (end_pos[pos] == block.end_offset) &&
           (scan[pos].kind != CTI_NONE) && !((pos == POSITIONS - 1) && next_fault);
       target_wrong[pos] = scan[pos].direct && (direct_target[pos] != block.target);
-      kind_wrong[pos] = stack_action(scan[pos].kind) != stack_action(block.taken_kind);
+      kind_wrong[pos] = (clw_cti_push(scan[pos].kind) != clw_cti_push(block.taken_kind)) ||
+          (clw_cti_pop(scan[pos].kind) != clw_cti_pop(block.taken_kind));
     end
   end
 

@@ -205,9 +205,8 @@ module clw_recover
     rec_ras_restore_valid = request.valid;
     rec_ras_restore_committed = from_committed;
     rec_ras_restore_idx = request.ftq_idx;
-    rec_ras_restore_push = end_taken
-        && (ftq_rec_end_kind inside {CTI_CALL, CTI_IND_CALL, CTI_RET_CALL});
-    rec_ras_restore_pop = end_taken && (ftq_rec_end_kind inside {CTI_RET, CTI_RET_CALL});
+    rec_ras_restore_push = end_taken && clw_cti_push(ftq_rec_end_kind);
+    rec_ras_restore_pop = end_taken && clw_cti_pop(ftq_rec_end_kind);
     rec_ras_restore_ret_addr = sequential_pc;
   end
 
