@@ -102,9 +102,11 @@ instruction that reaches position 15. When the predicted-taken slot holds
 no control transfer, the block is cut after the last instruction that
 starts at or before the slot, and the next block starts at its successor.
 When the slot lies below the first instruction, which can only happen after
-a straddle, the block holds no instruction. It is dropped without training,
-so its BTB entry keeps the slot, and a new block starts at the first
-instruction.
+a straddle, the block holds no instruction. It is dropped, and a new block
+starts at the first instruction. The early redirect that drops it removes
+the slot from the BTB entry that the block read, moving the other slot down
+or invalidating the entry when no slot is left. No other table trains on
+the dropped block.
 
 At close, conditional slots that were executed train their base counters,
 slots found holding no control transfer inside the retired part of the
@@ -228,7 +230,9 @@ Self-test
   removal, invalidation of an empty entry, and round-robin replacement
 - conditional mispredicts of a ten-iteration loop over three passes
 - the block after a straddling instruction starting at the window base, and
-  the empty block when its taken slot lies below the first instruction
+  the empty block when its taken slot lies below the first instruction, which
+  removes that slot, keeps the entry's other slot, and is not dropped again
+  on a second pass
 - outcomes read from records with and without a trap, stack kinds of
   ``jalr``, the base table index, and the commit log reader
 - tagged table index and tag of a known start and history, allocation

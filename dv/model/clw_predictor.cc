@@ -446,6 +446,20 @@ void ClwPredictor::close_block(bool taken_end, int end_offset, uint8_t end_kind,
   open_ = false;
 }
 
+// The entry keeps its other slot, moved down to slot 0, or is invalidated
+void ClwPredictor::remove_end_slot() {
+  ClwBtbEntry updated = block_.entry;
+  updated.slots[block_.end_slot] = ClwBtbSlot{};
+  if (block_.end_slot == 0) {
+    std::swap(updated.slots[0], updated.slots[1]);
+  }
+  if (updated.slots[0].valid) {
+    btb.write(block_.set, block_.way, updated);
+  } else {
+    btb.invalidate(block_.set, block_.way);
+  }
+}
+
 ClwRetireInfo ClwPredictor::retire(const ClwCommit& commit) {
   ClwRetireInfo info;
   info.outcome = clw_model_outcome(commit);
@@ -465,10 +479,12 @@ ClwRetireInfo ClwPredictor::retire(const ClwCommit& commit) {
   const int position = static_cast<int>((commit.pc - block_.base) >> 1);
 
   // A taken slot below the first instruction, after a straddle, leaves the block empty.
-  // Predecode drops it without training, and the first instruction starts a block of its own.
+  // Predecode drops it, and the first instruction starts a block of its own. The
+  // early redirect removes the slot, and no other table trains.
   if (block_.judged_upto < 0 && block_.end_slot >= 0 && block_.end_offset < position) {
     ++stats.false_slots;
     --stats.blocks;
+    remove_end_slot();
     open_ = false;
     next_valid_ = false;
     open_block(commit.pc);

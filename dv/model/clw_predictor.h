@@ -183,6 +183,7 @@ class ClwPredictor {
 
   void open_block(uint64_t pc);
   void close_block(bool taken_end, int end_offset, uint8_t end_kind, uint64_t end_target);
+  void remove_end_slot();
 
   bool open_ = false;
   Block block_;

@@ -385,8 +385,28 @@ void test_straddle() {
     infos.push_back(emptied.retire(commit));
   }
   check(infos[16].block_start && infos[16].block_pc == window + 34, "slot below the first instruction restarts there");
-  check(emptied.btb.lookup(next) == 0 && emptied.stats.false_slots == 1, "the dropped block leaves its entry as it was");
+  check(emptied.btb.lookup(next) < 0 && emptied.stats.false_slots == 1, "the dropped block removes its only slot");
   check(emptied.stats.blocks == 2, "the dropped block is not counted");
+
+  // With a second slot the entry stays, holding that slot alone
+  ClwPredictor kept;
+  ClwBtbSlot other = slot;
+  other.offset = 9;
+  other.kind = CLW_CTI_COND;
+  entry.slots[1] = other;
+  kept.btb.write(ClwBtb::set_of(next), 0, entry);
+  for (const ClwCommit& commit : trace.records) {
+    kept.retire(commit);
+  }
+  const ClwBtbEntry& left = kept.btb.entry(ClwBtb::set_of(next), 0);
+  check(kept.btb.lookup(next) == 0 && left.slots[0].valid && left.slots[0].offset == 9 && !left.slots[1].valid,
+        "the dropped block keeps the other slot in slot 0");
+
+  // A second pass over the same code finds no empty block
+  for (const ClwCommit& commit : trace.records) {
+    emptied.retire(commit);
+  }
+  check(emptied.stats.false_slots == 1, "the removed slot does not drop the block again");
 }
 
 // STATE THROUGH THE MODEL
