@@ -24,20 +24,18 @@ when they fail, and they do not fail the target. Every other failure does.
        not-taken blocks). Of the 2,967 misses before that change, 2,314 are
        bypasses and replacements in the sets of the partition loops, and
        429 are blocks that missed before and were never written
+   * - ``fuzz_119_early_redirect``
+     - failing test
+     - the block at 0x8001_2280 of ``make fuzz`` seed 119 is dropped at an
+       early redirect in pass 1 and again in pass 3 of its 4 passes, because
+       the slot below its first instruction stays in the aliased BTB entry
+       (see aliased BTB slot before a straddle's next block)
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
        corrector gains less than in the model on ``search`` and ``tree``
        and adds about half a point to the suite gap (Predictor, Statistical
        corrector)
-   * - end of the redirect latency window
-     - weakness
-     - the harness ends the window at the first valid rename lane after
-       the redirect, which may be a lane that the back end then drops.
-       ``flush_ftq_full`` has one interrupt restart that hit in the
-       micro-op cache and passed the 8-cycle check, but whose first
-       correct-path micro-op was taken 19 cycles after the flush. Found
-       by reading the figures of ``make test_top``, not yet traced
    * - tagged table timing
      - weakness
      - met before placement only. With ``make synth UNIT=clw_bp`` the path
@@ -94,7 +92,8 @@ when they fail, and they do not fail the target. Every other failure does.
        stays, and every pass that falls through into that window pays the
        early redirect again. In seed 119 of ``make fuzz`` the block at
        0x8001_2280 hits the entry of the block at 0x8000_22c0 (same set and
-       tag), whose ``c.j`` sits at offset 0. Not measured
+       tag), whose ``c.j`` sits at offset 0. Run
+       ``fuzz_119_early_redirect`` counts two such redirects in 4 passes
    * - instruction buffer record
      - weakness
      - ``clw_decode_buffer`` holds each predecode record whole, 194 bits, of

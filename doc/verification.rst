@@ -151,6 +151,13 @@ run looks like this::
    * - ``--max-mpki-gap P``
      - fails when the run's conditional MPKI is more than P percent above
        the model's
+   * - ``--early-redirect-once PC``
+     - counts the early redirects that predecode raises for the block at
+       PC (or PC + 2 after a straddle), by pass through its window, and
+       fails on one after the first pass or when there is none. A pass
+       starts when a micro-op of the window retires after one outside it.
+       ``clw_early_redirect_observer``, bound into ``clw_predecode``,
+       reports each redirect with the start PC of its block
 
 The process exits with 0 on ``PASS`` and 1 on ``FAIL``. The first 20 errors
 are printed with their cycle, and the last line names the run.
@@ -345,14 +352,16 @@ Invariants
        must fault. Translated fetches are not checked between a store to a
        page-table page and the next sfence.vma or satp write
    * - redirect latency
-     - from the cycle a mispredict or flush is sent to the first micro-op of
-       the new path at rename. The restart block is the first block looked
-       up in the micro-op cache two or more cycles after the request, and
-       its outcome sorts the redirect. A restart that missed, with no
-       I-cache or ITLB miss, AXI read in flight or L2 TLB request in its
-       window, must show that micro-op within 12 cycles. A restart that hit
-       must show it within 8, unless the run names
-       ``--no-uopc-redirect-limit``
+     - from the cycle a mispredict or flush is sent to the first cycle in
+       which the first correct-path micro-op is valid at rename, that is the
+       first micro-op that matches the trace. The restart block is the first
+       block looked up in the micro-op cache two or more cycles after the
+       request, and its outcome sorts the redirect. A restart that missed,
+       with no I-cache or ITLB miss, AXI read in flight or L2 TLB request in
+       its window, must show that micro-op within 12 cycles. A restart that
+       hit must show it within 8, unless the run names
+       ``--no-uopc-redirect-limit``. Restarts that the back end delays are
+       counted under their own heading, as given below
    * - progress
      - a retirement at least every ``--watchdog`` cycles
    * - mispredict events
@@ -366,6 +375,23 @@ Invariants
 
 The lockstep model is stepped when an instruction is first delivered, and
 keeps the state after every record that is delivered and not yet retired.
+
+A lane that rename does not take holds its micro-op until it is taken or a
+mispredict or flush is sent, so the harness keeps, for each lane, the first
+cycle of its micro-op and ends the latency there. The back end can delay the
+first correct-path micro-op in three ways, and the run prints each count on
+the line ``restarts the back end delayed``:
+
+- held at rename. The micro-op was valid with ``rename_ready`` low and was
+  taken later. The latency still ends in its first valid cycle and is
+  checked.
+- dropped at rename. A newer mispredict or flush was sent in a cycle in
+  which lane 0 held the restart pc, so the back end dropped the lane as the
+  Interface notes require. The latency ends in that lane's first valid
+  cycle and is checked.
+- overtaken. A newer mispredict or flush was sent before the micro-op was
+  valid at rename. The run fails if the restart's limit had already passed
+  by then.
 
 Port checker
 ------------
@@ -428,7 +454,8 @@ Figures
        whole trace
    * - redirect latency
      - worst and mean for the decoder path with an I-cache hit, with a
-       miss, and for micro-op cache hits
+       miss, and for micro-op cache hits, ending at the first correct-path
+       micro-op at rename (see Invariants)
    * - override bubbles
      - two per ``perf_override`` pulse
    * - micro-op cache hit rate
@@ -900,6 +927,15 @@ Seeds on the run list are named in ``SW_FUZZ_SEEDS`` of ``sw/sw.mk``, so
 ``make programs`` builds them as ``sw/fuzz_N.elf``. Their runs always carry
 options, which keeps them out of the MPKI suite.
 
+``fuzz_119_early_redirect`` runs seed 119 with ``--early-redirect-once
+0x80012280``. The block at 0x8001_2280 follows a straddling ``auipc`` and
+reads the BTB entry of the block at 0x8000_22c0 (same set and tag), whose
+``c.j`` slot at halfword 0 lies below the block's first instruction. The
+early redirect of the first pass must remove that slot, so no later pass
+through the window redirects again. On the design before that rule the run
+counted one redirect in pass 1 and one in pass 3 of 4 (a block moved 2 bytes
+in, at 0x8001_2282) and failed at cycle 3,048.
+
 Seeds 1 to 640 gave programs of 168 to 177,004 instructions (median
 6,918), and 278 of them have the S-mode phase. ``make fuzz FUZZ_COUNT=40
 HARNESS_JOBS=2`` (160 runs) took 82 seconds after the harness build, and
@@ -1160,6 +1196,9 @@ Cover points
      - an ITLB fill that replaces a valid entry of a full ITLB
    * - ``early_redirect_false_slot``
      - a predicted-taken slot that holds no control transfer
+   * - ``early_redirect_empty_block``
+     - a block after a straddle whose predicted-taken slot lies below its
+       first instruction, dropped at its early redirect
    * - ``exc_page_fault``, ``exc_access_fault``, ``exc_illegal``,
        ``exc_illegal_rvc``, ``exc_illegal_straddle``
      - exception micro-ops of each cause, an illegal RVC, an illegal word

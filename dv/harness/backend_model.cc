@@ -77,6 +77,7 @@ void BackendModel::reset_mid_run() {
   chain_valid_ = false;
   pending_.clear();
   watch_ = Watch{};
+  overtaken_ = Watch{};
   delivered_valid_ = false;
   ftq_hold_start_ = 0;
 
@@ -394,6 +395,12 @@ void BackendModel::retire_one(uint64_t cycle, const Held& held, BackendDrive::Re
     }
   }
 
+  if (settings_.pass_window != 0) {
+    const bool inside = (held.uop.pc & ~uint64_t{31}) == settings_.pass_window;
+    figures_.window_passes += inside && !in_pass_window_;
+    in_pass_window_ = inside;
+  }
+
   ++figures_.uops_retired;
   figures_.insts_retired += held.items;
   figures_.last_retire_cycle = cycle;
@@ -435,6 +442,8 @@ void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& s
   pending.what = what;
   pending_.push_back(pending);
 
+  // Two redirects of one cycle have no lanes between them
+  overtaken_ = watch_.active && cycle > watch_.start ? watch_ : Watch{};
   watch_ = Watch{};
   watch_.active = true;
   watch_.start = cycle;
@@ -443,7 +452,8 @@ void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& s
 }
 
 // RENAME LANES
-void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes) {
+void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes,
+                          const std::array<uint64_t, kRenameLanes>& shown) {
   for (int lane = 0; lane < valid_lanes; ++lane) {
     const ClwUop& uop = lanes[lane];
     ++figures_.delivered;
@@ -481,9 +491,12 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
     held.ready_cycle = cycle + random_.range(settings_.execute_min, settings_.execute_max);
     rob_.push_back(held);
 
-    // Redirect latency ends at the first micro-op of the new path
+    // Redirect latency ends when the first micro-op of the new path reached
+    // rename, which is earlier than now when the back end held it there
     if (watch_.active && cycle > watch_.start) {
-      end_redirect(cycle);
+      watch_.active = false;
+      figures_.restarts_held += shown[lane] < cycle;
+      end_redirect(cycle, shown[lane], watch_, "");
     }
   }
 }
@@ -732,8 +745,7 @@ void BackendModel::check_bytes(uint64_t cycle, const ClwUop& uop) {
 // The restart block is the first one looked up in the micro-op cache after the
 // redirect. It reaches s0 two cycles after the request at the earliest, so
 // lookups before that belong to blocks that the redirect kills.
-void BackendModel::observe_events(uint64_t cycle, bool rename_valid, bool miss_event, bool uopc_lookup,
-                                  bool uopc_hit) {
+void BackendModel::observe_events(uint64_t cycle, bool miss_event, bool uopc_lookup, bool uopc_hit) {
   if (!watch_.active || cycle <= watch_.start) {
     return;
   }
@@ -742,34 +754,57 @@ void BackendModel::observe_events(uint64_t cycle, bool rename_valid, bool miss_e
     watch_.uopc_looked_up = true;
     watch_.uopc_hit = uopc_hit;
   }
-  if (rename_valid && !watch_.presented) {
-    watch_.presented = true;
-    watch_.present_cycle = cycle;
+}
+
+// A restart that a newer redirect overtook is closed in the newer one's
+// cycle. If lane 0 then holds the restart pc, the first micro-op did reach
+// rename and only the back end dropped it, as the kill rule requires.
+// Otherwise it had not reached rename by this cycle.
+void BackendModel::rename_seen(uint64_t cycle, int valid_lanes, uint64_t lane0_pc, uint64_t lane0_shown) {
+  if (!overtaken_.active) {
+    return;
+  }
+  const Watch old = overtaken_;
+  overtaken_ = Watch{};
+  if (valid_lanes > 0 && lane0_pc == old.pc && lane0_shown > old.start) {
+    ++figures_.restarts_dropped;
+    end_redirect(cycle, lane0_shown, old, ", and the back end dropped it for a newer redirect");
+    return;
+  }
+  ++figures_.restarts_overtaken;
+  const uint32_t limit = redirect_limit(old);
+  if (limit != 0 && cycle - old.start > limit) {
+    fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " had not reached rename after %" PRIu64
+                " cycles %s (limit %u), when a newer redirect overtook it",
+         old.what, old.start, old.pc, cycle - old.start,
+         old.uopc_hit ? "from a micro-op cache hit" : "through the decoders with an I-cache hit", limit);
   }
 }
 
 // A restart that hit in the micro-op cache is held to its own limit whatever
-// the I-cache did, because the I-cache is not on its path
-void BackendModel::end_redirect(uint64_t cycle) {
-  const uint64_t latency = cycle - watch_.start;
-  const uint64_t presented = watch_.presented ? watch_.present_cycle - watch_.start : latency;
-  watch_.active = false;
-  if (watch_.uopc_hit) {
+// the I-cache did, because the I-cache is not on its path. A decoder restart
+// with a miss in its window has no limit.
+uint32_t BackendModel::redirect_limit(const Watch& watch) const {
+  if (watch.uopc_hit) {
+    return settings_.uopc_redirect_limit ? kUopcRedirectLimit : 0;
+  }
+  return watch.miss ? 0 : kDecoderRedirectLimit;
+}
+
+void BackendModel::end_redirect(uint64_t cycle, uint64_t shown, const Watch& watch, const char* how) {
+  const uint64_t latency = shown - watch.start;
+  if (watch.uopc_hit) {
     figures_.uopc.add(latency);
-    if (settings_.uopc_redirect_limit && presented > kUopcRedirectLimit) {
-      fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " reached rename after %" PRIu64
-                  " cycles from a micro-op cache hit (limit %u)",
-           watch_.what, watch_.start, watch_.pc, presented, kUopcRedirectLimit);
-    }
-  } else if (watch_.miss) {
+  } else if (watch.miss) {
     figures_.decoder_miss.add(latency);
   } else {
     figures_.decoder_hit.add(latency);
-    if (presented > kDecoderRedirectLimit) {
-      fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " reached rename after %" PRIu64
-                  " cycles through the decoders with an I-cache hit (limit %u)",
-           watch_.what, watch_.start, watch_.pc, presented, kDecoderRedirectLimit);
-    }
+  }
+  const uint32_t limit = redirect_limit(watch);
+  if (limit != 0 && latency > limit) {
+    fail(cycle, "%s sent in cycle %" PRIu64 " to 0x%" PRIx64 " reached rename after %" PRIu64 " cycles %s (limit %u)%s",
+         watch.what, watch.start, watch.pc, latency,
+         watch.uopc_hit ? "from a micro-op cache hit" : "through the decoders with an I-cache hit", limit, how);
   }
 }
 

@@ -47,6 +47,7 @@ struct BackendSettings {
   uint32_t rob_entries = 192;
   bool check_uopc_redirect = false;  // at least one restart must hit in the micro-op cache
   bool uopc_redirect_limit = true;   // restarts that hit within kUopcRedirectLimit
+  uint64_t pass_window = 0;          // window whose entries on the retired stream count passes, 0 for none
 };
 
 // What the back end drives in one cycle
@@ -113,6 +114,9 @@ struct BackendFigures {
   LatencyFigures decoder_hit;  // decoder path, no I-cache or ITLB miss
   LatencyFigures decoder_miss;
   LatencyFigures uopc;
+  uint64_t restarts_held = 0;       // first micro-op held at rename by the back end
+  uint64_t restarts_dropped = 0;    // first micro-op dropped by a newer redirect in its cycle
+  uint64_t restarts_overtaken = 0;  // newer redirect before the first micro-op reached rename
   uint64_t restarts_checked = 0;
   uint64_t loop_slots_checked = 0;  // exact overlay slots compared with a confident model entry
   uint64_t bytes_checked = 0;
@@ -121,6 +125,7 @@ struct BackendFigures {
   uint64_t ftq_full_flushes = 0;
   uint64_t ftq_full_timeouts = 0;
   uint64_t double_mispredicts = 0;
+  uint64_t window_passes = 0;  // retired entries into the pass window
 };
 
 // Replays the commit trace as the core's back end: takes micro-ops from the
@@ -138,8 +143,11 @@ class BackendModel {
   // One cycle: plan decides what is driven, accept takes the rename lanes at
   // the edge, then perf and restart reports of that edge are fed back.
   void plan(uint64_t cycle, BackendDrive& drive);
-  void accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes);
-  void observe_events(uint64_t cycle, bool rename_valid, bool miss_event, bool uopc_lookup, bool uopc_hit);
+  // shown gives the cycle since which each lane has been valid and unchanged
+  void accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes,
+              const std::array<uint64_t, kRenameLanes>& shown);
+  void observe_events(uint64_t cycle, bool miss_event, bool uopc_lookup, bool uopc_hit);
+  void rename_seen(uint64_t cycle, int valid_lanes, uint64_t lane0_pc, uint64_t lane0_shown);
   void restart_seen(uint64_t cycle, uint64_t start_pc, const std::array<uint64_t, 10>& ghist, uint16_t path,
                     bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras);
   void check_pending(uint64_t cycle);
@@ -203,8 +211,6 @@ class BackendModel {
     bool miss = false;
     bool uopc_looked_up = false;  // the restart block's lookup has been seen
     bool uopc_hit = false;
-    bool presented = false;
-    uint64_t present_cycle = 0;
   };
 
   const ClwState& state_after(uint32_t commit);
@@ -220,7 +226,8 @@ class BackendModel {
   void retire_one(uint64_t cycle, const Held& held, BackendDrive::Retire& lane);
   void send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind, uint64_t pc, uint32_t restart_item);
   void start_redirect(uint64_t cycle, uint64_t pc, const ClwState& state, const char* what, int64_t commit);
-  void end_redirect(uint64_t cycle);
+  void end_redirect(uint64_t cycle, uint64_t shown, const Watch& watch, const char* how);
+  uint32_t redirect_limit(const Watch& watch) const;
   std::string describe(const Pending& pending) const;
 
   Match match(uint64_t cycle, const ClwUop& uop, Held& held);
@@ -273,9 +280,11 @@ class BackendModel {
   uint32_t delivered_ftq_ = 0;
   uint64_t ftq_hold_start_ = 0;
   uint64_t retire_mispredicts_ = 0;
+  bool in_pass_window_ = false;
 
   std::vector<Pending> pending_;
   Watch watch_;
+  Watch overtaken_;  // restart still open when a newer redirect started in this cycle
   BackendFigures figures_;
 };
 

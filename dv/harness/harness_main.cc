@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -59,6 +60,7 @@ struct Options {
   uint64_t min_uopc_switches = 0;
   int useful_reset_period = 0;  // 0 when the run does not ask for a build
   double max_mpki_gap = -1.0;   // percent above the model, negative when not checked
+  uint64_t early_redirect_block = 0;  // block whose early redirects may come in its first pass only
 };
 
 void usage() {
@@ -106,6 +108,8 @@ void usage() {
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
       "  --max-mpki-gap P         fail when conditional MPKI exceeds the model's by over P percent\n"
+      "  --early-redirect-once PC fail when the block at PC takes an early redirect after the first\n"
+      "                           pass through its window, or never takes one\n"
       "  +uopc_miss_trace         print every micro-op cache miss with its cause, line write and\n"
       "                           block end\n");
 }
@@ -237,6 +241,11 @@ bool parse_options(int argc, char** argv, Options& options) {
                     value, kUsefulResetPeriod);
         return false;
       }
+    } else if (option == "--early-redirect-once") {
+      if (!needs_value()) return false;
+      options.early_redirect_block = std::strtoull(value, nullptr, 0);
+      if (options.early_redirect_block == 0) return false;
+      options.backend.pass_window = options.early_redirect_block & ~uint64_t{31};
     } else if (option == "--max-mpki-gap") {
       if (!needs_value()) return false;
       options.max_mpki_gap = std::strtod(value, nullptr);
@@ -307,6 +316,14 @@ constexpr std::array<const char*, 9> kUopcMissCauses = {
     "cold",     "no copy for this end", "not filled",         "set full and bypassed", "replaced",
     "removed by eviction or flush",     "forced after an early redirect", "waiting on predecode", "other"};
 std::array<uint64_t, kUopcMissCauses.size()> uopc_miss_causes{};
+
+// EARLY REDIRECTS FROM THE OBSERVER
+struct EarlyRedirectReport {
+  uint64_t start_pc = 0;
+  bool empty = false;
+};
+
+std::vector<EarlyRedirectReport> early_redirect_reports;
 
 bool ras_reported = false;
 uint8_t ras_tos = 0;
@@ -482,6 +499,10 @@ void clw_prefetch_buffer_wait(unsigned char first, unsigned char held) {
   prefetch_held_cycles += held != 0;
 }
 
+void clw_early_redirect(unsigned long long start_pc, unsigned char empty) {
+  early_redirect_reports.push_back(EarlyRedirectReport{start_pc, empty != 0});
+}
+
 // Causes past the known names count as other
 void clw_uopc_miss(unsigned int cause) {
   ++uopc_miss_causes[std::min<size_t>(cause, kUopcMissCauses.size() - 1)];
@@ -572,6 +593,9 @@ int main(int argc, char** argv) {
   uint64_t overrides = 0;
   uint64_t mispredict_pulses = 0;
   uint64_t early_redirects = 0;
+  uint64_t early_redirects_raised = 0;
+  std::map<uint64_t, uint64_t> block_redirects;  // by pass, from 0
+  uint64_t block_empty_redirects = 0;
   uint64_t icache_misses = 0;
   uint64_t prefetch_hits = 0;
   uint64_t itlb_misses = 0;
@@ -581,6 +605,8 @@ int main(int argc, char** argv) {
   UopcSwitches uopc_switches;
   uint64_t resets = 0;
   BackendDrive drive;
+  std::array<uint64_t, kRenameLanes> lane_shown{};  // first cycle each lane held its micro-op
+  int lanes_held = 0;                                // lanes valid and not taken in the last cycle
 
   // First transfer of each port after the latest reset, for --ready-after-reset
   enum Port { kRename, kAddress, kWalk, kPorts };
@@ -726,21 +752,36 @@ int main(int argc, char** argv) {
       uopc_switches.lookup(uopc_hit, uopc_miss);
       // A fill in flight may hold the restart line, and a walk in flight
       // makes the restart wait for the ITLB, so both count as a miss
-      backend.observe_events(cycle, valid_lanes > 0,
+      backend.observe_events(cycle,
                              top->perf_icache_miss || top->perf_itlb_miss || ar_fire || axi.busy() || top->ptw_req_valid ||
                                  tlb.busy(),
                              uopc_hit || uopc_miss, uopc_hit);
-      if (top->rename_ready && valid_lanes > 0) {
-        std::array<ClwUop, kRenameLanes> lanes;
-        for (int lane = 0; lane < valid_lanes; ++lane) {
-          lanes[lane] = lane_uop(*top, lane);
-        }
-        backend.accept(cycle, lanes, valid_lanes);
+
+      // A lane left untaken holds its micro-op until taken or killed, so it
+      // reached rename in the first cycle it was valid
+      bool kill = drive.flush.valid;
+      for (const BackendDrive::Resolve& resolve : drive.resolve) {
+        kill |= resolve.valid && resolve.mispredict;
       }
+      for (int lane = std::min(lanes_held, valid_lanes); lane < valid_lanes; ++lane) {
+        lane_shown[lane] = cycle;
+      }
+      std::array<ClwUop, kRenameLanes> lanes;
+      for (int lane = 0; lane < valid_lanes; ++lane) {
+        lanes[lane] = lane_uop(*top, lane);
+      }
+      backend.rename_seen(cycle, valid_lanes, valid_lanes > 0 ? lanes[0].pc : 0, lane_shown[0]);
+      if (top->rename_ready && valid_lanes > 0) {
+        backend.accept(cycle, lanes, valid_lanes, lane_shown);
+      }
+      lanes_held = top->rename_ready || kill ? 0 : valid_lanes;
+    } else {
+      lanes_held = 0;
     }
 
     restart_reports.clear();
     fence_prefetch_reports.clear();
+    early_redirect_reports.clear();
     ras_reported = false;
     loop_reported = false;
     top->clk = 1;
@@ -757,6 +798,23 @@ int main(int argc, char** argv) {
     }
     for (const FencePrefetchReport& report : fence_prefetch_reports) {
       axi.fence_prefetch_seen(cycle, report.id, report.done, report.taken, report.line);
+    }
+
+    // A block moved 2 bytes in after a straddle keeps its BTB entry
+    for (const EarlyRedirectReport& report : early_redirect_reports) {
+      ++early_redirects_raised;
+      const uint64_t block = options.early_redirect_block;
+      if (block == 0 || (report.start_pc != block && report.start_pc != block + 2)) {
+        continue;
+      }
+      const uint64_t pass = backend.figures().window_passes;
+      ++block_redirects[pass];
+      block_empty_redirects += report.empty;
+      if (pass != 0) {
+        failures.report(cycle, "early redirect of the block at 0x%" PRIx64 " in pass %" PRIu64
+                               " through its window, after the first",
+                        report.start_pc, pass + 1);
+      }
     }
     backend.check_pending(cycle);
     if (context->errorCount() != assertion_errors) {
@@ -832,12 +890,33 @@ int main(int argc, char** argv) {
               " with an I-cache hit; worst %" PRIu64 ", mean %.2f over %" PRIu64 " with a miss\n",
               figures.decoder_hit.worst, figures.decoder_hit.mean(), figures.decoder_hit.count,
               figures.decoder_miss.worst, figures.decoder_miss.mean(), figures.decoder_miss.count);
+  std::printf("restarts the back end delayed %" PRIu64 " held at rename, %" PRIu64 " dropped at rename for a newer"
+              " redirect, %" PRIu64 " overtaken before rename\n",
+              figures.restarts_held, figures.restarts_dropped, figures.restarts_overtaken);
   report_uopc(options, figures, uopc_hits, uopc_misses, uopc_conflicts, uopc_switches.count, cycle, failures);
   std::printf("mispredict events            %" PRIu64 " pulses for %" PRIu64 " mispredicts applied\n",
               mispredict_pulses, figures.mispredicts_applied);
   std::printf("override bubbles            %" PRIu64 " (%" PRIu64 " overrides)\n", 2 * overrides, overrides);
   std::printf("micro-BTB hit rate          not observable at the ports\n");
-  std::printf("early redirects             %" PRIu64 "\n", early_redirects);
+  std::printf("early redirects             %" PRIu64 " applied, %" PRIu64 " raised by predecode\n", early_redirects,
+              early_redirects_raised);
+  if (options.early_redirect_block != 0) {
+    uint64_t total = 0;
+    std::string passes;
+    for (const auto& [pass, count] : block_redirects) {
+      total += count;
+      passes += (passes.empty() ? "" : ", ") + std::string("pass ") + std::to_string(pass + 1) + ": " +
+                std::to_string(count);
+    }
+    std::printf("early redirects of 0x%" PRIx64 " %" PRIu64 " over %" PRIu64 " passes, %" PRIu64
+                " dropping the block (%s)\n",
+                options.early_redirect_block, total, figures.window_passes, block_empty_redirects,
+                passes.empty() ? "none" : passes.c_str());
+    if (total == 0) {
+      failures.report(cycle, "the block at 0x%" PRIx64 " took no early redirect, so the case did not occur",
+                      options.early_redirect_block);
+    }
+  }
   std::printf("I-cache misses              %" PRIu64 ", prefetch hits %" PRIu64 ", AXI reads %" PRIu64
               " (%" PRIu64 " with an error), prefetch reads %" PRIu64 " (%" PRIu64 " with an error)\n",
               icache_misses, prefetch_hits, axi.reads(), axi.error_reads(), axi.prefetch_reads(),
