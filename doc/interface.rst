@@ -154,6 +154,14 @@ the micro-op queue and the fetch pipeline. Lanes
 presented in the same cycle as the mispredict or flush are from the old path.
 The back end must discard what it accepts in that cycle.
 
+Each micro-op names the source that delivered it in ``from_uopc``. Every
+micro-op of a block comes from one source, because a block hits in the
+micro-op cache only when its lines cover the whole block. The hit rate of
+record is the share of retired micro-ops that carry ``from_uopc``, counted
+from reset to the end of the run, with the first pass over cold code
+included. Micro-ops that are dropped on a wrong path or by a flush never
+retire and are not counted.
+
 Micro-op format
 ---------------
 
@@ -212,6 +220,10 @@ Micro-op format
    * - ``exc_valid``, ``exc_cause``, ``exc_tval``
      - 1, 4, 64
      - exception micro-op with cause and tval
+   * - ``from_uopc``
+     - 1
+     - set when the micro-op cache delivered the micro-op, clear when the
+       decoders did (the least significant bit of ``clw_uop_t``)
 
 Blocks are delivered in FTQ order. Until the next mispredict or flush, each
 block ends with exactly one micro-op with ``eob`` set, and the block after

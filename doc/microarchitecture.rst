@@ -363,12 +363,12 @@ taken by a demand access. It reads these signals.
 Micro-op record
 ---------------
 
-The rename port carries the micro-op format of the Interface notes, 345 bits
+The rename port carries the micro-op format of the Interface notes, 346 bits
 a micro-op. The queue writer and the micro-op queue hold a shorter record
 instead, ``clw_uop_rec_t``, which is defined once in ``clw_pkg`` together
 with ``clw_uop_pack`` and ``clw_uop_unpack``, the functions that convert it
 from and to ``clw_uop_t``. The record keeps what cannot be rebuilt from the
-other fields, 251 bits:
+other fields, 252 bits:
 
 .. list-table::
    :header-rows: 1

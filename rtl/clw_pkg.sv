@@ -126,6 +126,7 @@ package clw_pkg;
     logic exc_valid;
     clw_exc_cause_e exc_cause;
     logic [XLEN-1:0] exc_tval;
+    logic from_uopc;  // delivered by the micro-op cache
   } clw_uop_t;
 
   // INTERNAL MICRO-OP RECORD
@@ -158,6 +159,7 @@ package clw_pkg;
     logic exc_valid;
     clw_exc_cause_e exc_cause;
     logic exc_second;  // fetch fault on the second halfword
+    logic from_uopc;
   } clw_uop_rec_t;
 
   // The fields left out are held once per block or rebuilt.
@@ -194,6 +196,7 @@ package clw_pkg;
     rec.exc_cause = uop.exc_cause;
     rec.exc_second = uop.exc_valid && (uop.exc_cause != EXC_ILLEGAL_INST) &&
         (uop.exc_tval[1] != uop.pc[1]);
+    rec.from_uopc = uop.from_uopc;
     return rec;
   endfunction
 
@@ -221,6 +224,7 @@ package clw_pkg;
     if (!rec.exc_valid) uop.exc_tval = '0;
     else if (rec.exc_cause == EXC_ILLEGAL_INST) uop.exc_tval = XLEN'(rec.body.inst);
     else uop.exc_tval = rec.pc + (rec.exc_second ? XLEN'(2) : XLEN'(0));
+    uop.from_uopc = rec.from_uopc;
     return uop;
   endfunction
 

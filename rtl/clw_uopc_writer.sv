@@ -216,6 +216,7 @@ module clw_uopc_writer
           cache_uop[lane].body = lane_body[k][lane];
           cache_uop[lane].pred_taken = lane_eob[k][lane] && src_block[k].taken;
           cache_uop[lane].pred_target = lane_eob[k][lane] ? src_block[k].target : '0;
+          cache_uop[lane].from_uopc = 1'b1;
         end
       end
     end
@@ -233,6 +234,7 @@ module clw_uopc_writer
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       dsrc_uop[lane] = (|rem_valid_q) ? rem_q[lane] : clw_uop_pack(dec_uopq_uop[lane]);
+      dsrc_uop[lane].from_uopc = 1'b0;
     end
   end
 

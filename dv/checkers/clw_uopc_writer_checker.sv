@@ -231,6 +231,18 @@ module clw_uopc_writer_checker
   assert property (@(posedge clk) disable iff (!rst_n) uopc_wr_valid |-> &hit_ok)
   else $error("a hit block leaves its window, carries an exception or a target before its end");
 
+  // SOURCE BIT
+  logic [LANES-1:0] source_ok;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      source_ok[lane] = !wr_uopq_valid[lane] || (wr_uopq_uop[lane].from_uopc == cache_turn);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) &source_ok)
+  else $error("a written micro-op names the wrong source");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -46,6 +46,7 @@ module clw_uopc_writer_order_formal
     rec.ftq_idx = idx;
     rec.eob = eob;
     rec.body.imm = UOP_IMM_WIDTH'({decoded, idx, eob});
+    rec.from_uopc = !decoded;
     return rec;
   endfunction
 

@@ -47,6 +47,7 @@ package tb_uop_pkg;
     uop.eob = 1'b1;
     uop.inst_count = 2'd1;
     uop.uop_class = UC_EXCEPTION;
+    uop.from_uopc = source.from_uopc;
     uop.exc_valid = 1'b1;
     unique case ($urandom_range(2))
       0: begin
@@ -90,6 +91,7 @@ package tb_uop_pkg;
     rec.exc_cause = uop.exc_cause;
     rec.exc_second = uop.exc_valid && uop.exc_cause != EXC_ILLEGAL_INST &&
         uop.exc_tval == uop.pc + XLEN'(2);
+    rec.from_uopc = uop.from_uopc;
     return rec;
   endfunction
 

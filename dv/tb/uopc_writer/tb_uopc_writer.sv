@@ -137,6 +137,7 @@ module tb_uopc_writer;
     block.count = 5'(count);
     for (int slot = 0; slot < count; slot++) begin
       block.uops[slot] = random_body(idx);
+      block.uops[slot].from_uopc = 1'($urandom);
       block.uops[slot].pc = window | XLEN'(position * 2);
       block.uops[slot].eob = slot == count - 1;
       if (slot == count - 1 && taken) begin
@@ -153,7 +154,15 @@ module tb_uopc_writer;
     return (expected_block.size() == 0) ? 0 : take_block - expected_block[0];
   endfunction
 
+  // A fill copy's source bit is free
+  function automatic bit fill_matches(input clw_uop_t fill, input clw_uop_t uop);
+    fill.from_uopc = uop.from_uopc;
+    return fill === uop;
+  endfunction
+
+  // The source bit of the input is random, and the writer sets it by path.
   task automatic push_expected(input clw_uop_t uop, input int block, input bit decoded);
+    uop.from_uopc = !decoded;
     expected.push_back(uop);
     expected_block.push_back(block);
     expected_decoded.push_back(decoded);
@@ -163,6 +172,7 @@ module tb_uopc_writer;
     clw_uop_t uop;
     for (int slot = 0; slot < count; slot++) begin
       uop = random_body(idx);
+      uop.from_uopc = 1'($urandom);
       uop.pc = random_pc();
       uop.eob = slot == count - 1;
       if (uop.eob && $urandom_range(1) == 0) begin
@@ -231,6 +241,10 @@ module tb_uopc_writer;
                         wr_uopq_uop[lane].ftq_idx));
         return;
       end
+      if (wr_uopq_uop[lane].from_uopc !== expected[0].from_uopc) begin
+        error($sformatf("lane %0d source bit is %b for a %s micro-op", lane,
+                        wr_uopq_uop[lane].from_uopc, expected_decoded[0] ? "decoded" : "hit"));
+      end
       if (wr_uopq_uop[lane] !== record_of(expected[0])) begin
         error($sformatf(
               "lane %0d writes block %0d pc %h, expected block %0d pc %h (%s)", lane,
@@ -241,7 +255,8 @@ module tb_uopc_writer;
       if (wr_uopc_fill_valid[lane] != expected_decoded[0]) begin
         error($sformatf("fill lane %0d is %0b for a %s micro-op", lane, wr_uopc_fill_valid[lane],
                         expected_decoded[0] ? "decoded" : "hit"));
-      end else if (wr_uopc_fill_valid[lane] && wr_uopc_fill_uop[lane] !== expected[0]) begin
+      end else if (wr_uopc_fill_valid[lane] &&
+                   !fill_matches(wr_uopc_fill_uop[lane], expected[0])) begin
         error($sformatf("fill lane %0d differs from the decoded micro-op", lane));
       end
       if (lane < count - 1 && expected[0].eob) crossings++;

@@ -63,6 +63,7 @@ module tb_uopq;
     uop = random_body(clw_ftq_idx_t'($urandom_range(FTQ_ENTRIES - 1)));
     uop.pc = sequence_number << 1;
     uop.eob = 1'($urandom);
+    uop.from_uopc = 1'($urandom);
     if (uop.eob && $urandom_range(1) == 0) begin
       uop.pred_taken  = 1'b1;
       uop.pred_target = random_pc();
