@@ -205,9 +205,18 @@ Decoder model
 micro-ops of one decode group to a vector, as the decoder testbench expects.
 ``ClwUop`` has one member per field of ``clw_uop_t`` under the same name,
 and ``ClwReg`` mirrors ``clw_reg_t``. ``clw_uop_pack`` and
-``clw_uop_unpack`` convert to the packed 345-bit layout in 32-bit words,
+``clw_uop_unpack`` convert to the packed 346-bit layout in 32-bit words,
 word 0 holding bit 0, which is how Verilator presents the struct.
 ``clw_uop_diff`` names the fields that differ.
+
+``from_uopc``, the struct's bit 0, names the source of a delivered micro-op.
+The group decoder leaves it clear, and the harness copies it from the
+delivered micro-op before the compare, because both sources must give the
+same micro-op. The micro-op cache hit rate of record is counted from this
+bit: the share of retired micro-ops that carry it, from reset to the end of
+the run with the first pass included. A micro-op is counted only when it
+retires against the commit stream, so wrong-path and flushed micro-ops are
+not in the figure (Verification, Figures).
 
 The group decoder expands RVC, checks every encoding against the decode
 notes, cracks AMOs, fuses ``lui`` + ``addi`` and ``auipc`` + ``jalr`` inside

@@ -19,6 +19,8 @@ BackendModel::BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi,
                            Failures& failures, const BackendSettings& settings)
     : trace_(trace), memory_(memory), axi_(axi), tlb_(tlb), random_(random), failures_(failures),
       settings_(settings) {
+  figures_.redirect_window.base = settings_.pass_window;
+  figures_.uopc_window.base = settings_.uopc_window;
   model_.reset();
   priv_ = trace_.records.front().priv;
 }
@@ -395,14 +397,26 @@ void BackendModel::retire_one(uint64_t cycle, const Held& held, BackendDrive::Re
     }
   }
 
-  if (settings_.pass_window != 0) {
-    const bool inside = (held.uop.pc & ~uint64_t{31}) == settings_.pass_window;
-    figures_.window_passes += inside && !in_pass_window_;
-    in_pass_window_ = inside;
-  }
-
+  // Hit rate of record, by source at retirement
   ++figures_.uops_retired;
   figures_.insts_retired += held.items;
+  if (held.uop.from_uopc) {
+    ++figures_.uops_retired_uopc;
+    figures_.insts_retired_uopc += held.items;
+  } else {
+    figures_.insts_retired_decoded += held.items;
+  }
+
+  // Passes through the watched windows
+  figures_.redirect_window.retire(held.uop.pc);
+  if (figures_.uopc_window.retire(held.uop.pc) && figures_.uopc_window.passes > settings_.uopc_window_warmup) {
+    ++figures_.uopc_window_uops;
+    if (!held.uop.from_uopc && figures_.uopc_window_decoded++ == 0) {
+      fail(cycle, "micro-op at 0x%" PRIx64 " retired from the decoders in pass %" PRIu64
+                  " through its window, after %" PRIu64 " warm-up passes",
+           held.uop.pc, figures_.uopc_window.passes, settings_.uopc_window_warmup);
+    }
+  }
   figures_.last_retire_cycle = cycle;
   if (held.cond) {
     ++figures_.cond_retired;
@@ -457,6 +471,7 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
   for (int lane = 0; lane < valid_lanes; ++lane) {
     const ClwUop& uop = lanes[lane];
     ++figures_.delivered;
+    figures_.delivered_uopc += uop.from_uopc;
 
     // Lanes of a kill cycle were fetched before it, and a fence.i that
     // flushes in this cycle has already been applied to memory
@@ -687,6 +702,7 @@ void BackendModel::compare_fields(uint64_t cycle, const ClwUop& expected_in, con
   ClwUop expected = expected_in;
   expected.ftq_idx = actual.ftq_idx;
   expected.eob = actual.eob;
+  expected.from_uopc = actual.from_uopc;
   if (expected != actual) {
     fail(cycle, "micro-op at 0x%" PRIx64 " (record %u) differs from the decoder model: %s", actual.pc, commit,
          clw_uop_diff(expected, actual).c_str());

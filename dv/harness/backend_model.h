@@ -48,6 +48,23 @@ struct BackendSettings {
   bool check_uopc_redirect = false;  // at least one restart must hit in the micro-op cache
   bool uopc_redirect_limit = true;   // restarts that hit within kUopcRedirectLimit
   uint64_t pass_window = 0;          // window whose entries on the retired stream count passes, 0 for none
+  uint64_t uopc_window = 0;          // window whose micro-ops must retire from the micro-op cache, 0 for none
+  uint64_t uopc_window_warmup = 0;   // passes through it before the check
+};
+
+// Entries into one aligned 32-byte window on the retired stream
+struct WindowPasses {
+  uint64_t base = 0;  // 0 for none
+  uint64_t passes = 0;
+  bool inside = false;
+
+  // True when pc lies in the window
+  bool retire(uint64_t pc) {
+    const bool now = base != 0 && (pc & ~uint64_t{31}) == base;
+    passes += now && !inside;
+    inside = now;
+    return now;
+  }
 };
 
 // What the back end drives in one cycle
@@ -125,7 +142,14 @@ struct BackendFigures {
   uint64_t ftq_full_flushes = 0;
   uint64_t ftq_full_timeouts = 0;
   uint64_t double_mispredicts = 0;
-  uint64_t window_passes = 0;  // retired entries into the pass window
+  WindowPasses redirect_window;  // passes of --early-redirect-once
+  WindowPasses uopc_window;      // passes of --uopc-window
+  uint64_t uopc_window_uops = 0;     // retired there after the warm-up passes
+  uint64_t uopc_window_decoded = 0;  // of those, delivered by the decoders
+  uint64_t uops_retired_uopc = 0;    // retired micro-ops that carried from_uopc
+  uint64_t insts_retired_uopc = 0;
+  uint64_t insts_retired_decoded = 0;
+  uint64_t delivered_uopc = 0;  // taken at rename with from_uopc, wrong path included
 };
 
 // Replays the commit trace as the core's back end: takes micro-ops from the
@@ -280,7 +304,6 @@ class BackendModel {
   uint32_t delivered_ftq_ = 0;
   uint64_t ftq_hold_start_ = 0;
   uint64_t retire_mispredicts_ = 0;
-  bool in_pass_window_ = false;
 
   std::vector<Pending> pending_;
   Watch watch_;

@@ -108,6 +108,8 @@ void usage() {
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
       "  --max-mpki-gap P         fail when conditional MPKI exceeds the model's by over P percent\n"
+      "  --uopc-window PC:N       fail when a micro-op of the window at PC retires from the decoders\n"
+      "                           after the first N passes through the window\n"
       "  --early-redirect-once PC fail when the block at PC takes an early redirect after the first\n"
       "                           pass through its window, or never takes one\n"
       "  +uopc_miss_trace         print every micro-op cache miss with its cause, line write and\n"
@@ -241,6 +243,13 @@ bool parse_options(int argc, char** argv, Options& options) {
                     value, kUsefulResetPeriod);
         return false;
       }
+    } else if (option == "--uopc-window") {
+      if (!needs_value()) return false;
+      char* end = nullptr;
+      const uint64_t window = std::strtoull(value, &end, 0);
+      if (*end != ':' || window == 0 || (window & 31) != 0) return false;
+      options.backend.uopc_window = window;
+      options.backend.uopc_window_warmup = std::strtoull(end + 1, nullptr, 0);
     } else if (option == "--early-redirect-once") {
       if (!needs_value()) return false;
       options.early_redirect_block = std::strtoull(value, nullptr, 0);
@@ -389,21 +398,41 @@ struct UopcSwitches {
   }
 };
 
-// A figure that was asked for and cannot be measured fails the run
-void report_uopc(const Options& options, const BackendFigures& figures, uint64_t hits, uint64_t misses,
-                 uint64_t conflicts, uint64_t switches, uint64_t cycle, Failures& failures) {
-  const bool measured = hits + misses != 0 && conflicts == 0;
+// A figure that was asked for and cannot be measured fails the run. The
+// figure of record counts retired micro-ops by source. The rate per lookup
+// and the share at rename, wrong path included, are printed beside it.
+void report_uopc(const Options& options, const BackendFigures& figures, uint64_t records, uint64_t hits,
+                 uint64_t misses, uint64_t conflicts, uint64_t switches, uint64_t cycle, Failures& failures) {
+  const bool events = hits + misses != 0 && conflicts == 0;
+  const uint64_t counted = figures.insts_retired_uopc + figures.insts_retired_decoded;
+  const bool retired = figures.uops_retired != 0;
+  const double rate = retired ? 100.0 * figures.uops_retired_uopc / figures.uops_retired : 0.0;
   if (conflicts != 0) {
     std::printf("micro-op cache events       hit and miss pulsed together in %" PRIu64 " cycles, so not driven\n",
                 conflicts);
   }
-  if (!measured) {
+  if (counted != records) {
+    failures.report(cycle, "micro-ops counted by source complete %" PRIu64 " instructions, the trace has %" PRIu64,
+                    counted, records);
+  }
+  if (!retired) {
+    std::printf("micro-op cache hit rate     not measured: no micro-op retired\n");
+  } else {
+    std::printf("micro-op cache hit rate     %.2f%% of retired micro-ops (%" PRIu64 " of %" PRIu64
+                " from the cache, completing %" PRIu64 " of %" PRIu64 " instructions)\n",
+                rate, figures.uops_retired_uopc, figures.uops_retired, figures.insts_retired_uopc, counted);
+  }
+  if (figures.delivered != 0) {
+    std::printf("micro-op cache at rename    %.2f%% of %" PRIu64 " micro-ops taken, wrong path included\n",
+                100.0 * figures.delivered_uopc / figures.delivered, figures.delivered);
+  }
+  if (!events) {
     std::printf("redirect latency, uop cache not measured: the micro-op cache is not built yet\n");
-    std::printf("micro-op cache hit rate     not measured: the micro-op cache is not built yet\n");
+    std::printf("micro-op cache per lookup   not measured: the micro-op cache is not built yet\n");
   } else {
     std::printf("redirect latency, uop cache worst %" PRIu64 ", mean %.2f over %" PRIu64 " restarts that hit\n",
                 figures.uopc.worst, figures.uopc.mean(), figures.uopc.count);
-    std::printf("micro-op cache hit rate     %.2f%% (%" PRIu64 " hits, %" PRIu64 " misses)\n",
+    std::printf("micro-op cache per lookup   %.2f%% (%" PRIu64 " hits, %" PRIu64 " misses)\n",
                 100.0 * hits / (hits + misses), hits, misses);
     std::printf("micro-op cache mode switches %" PRIu64 "\n", switches);
     std::printf("micro-op cache miss causes ");
@@ -412,20 +441,30 @@ void report_uopc(const Options& options, const BackendFigures& figures, uint64_t
     }
     std::printf("\n");
   }
-
-  if (options.min_uopc_hit_rate > 0.0) {
-    if (!measured) {
-      failures.report(cycle, "no micro-op cache hit rate to hold to %.1f%%", options.min_uopc_hit_rate);
-    } else if (100.0 * hits / (hits + misses) < options.min_uopc_hit_rate) {
-      failures.report(cycle, "micro-op cache hit rate %.2f%%, below the target of %.1f%%",
-                      100.0 * hits / (hits + misses), options.min_uopc_hit_rate);
+  if (options.backend.uopc_window != 0) {
+    std::printf("micro-op cache window 0x%" PRIx64 " %" PRIu64 " passes, %" PRIu64 " micro-ops retired after %" PRIu64
+                " warm-up passes, %" PRIu64 " of them from the decoders\n",
+                options.backend.uopc_window, figures.uopc_window.passes, figures.uopc_window_uops,
+                options.backend.uopc_window_warmup, figures.uopc_window_decoded);
+    if (figures.uopc_window_uops == 0) {
+      failures.report(cycle, "no micro-op of the window at 0x%" PRIx64 " retired after its warm-up",
+                      options.backend.uopc_window);
     }
   }
-  if (options.min_uopc_switches != 0 && (!measured || switches < options.min_uopc_switches)) {
-    failures.report(cycle, "%" PRIu64 " switches between cache and decode mode, below the %" PRIu64 " the program makes",
-                    measured ? switches : 0, options.min_uopc_switches);
+
+  if (options.min_uopc_hit_rate > 0.0) {
+    if (!retired) {
+      failures.report(cycle, "no micro-op cache hit rate to hold to %.1f%%", options.min_uopc_hit_rate);
+    } else if (rate < options.min_uopc_hit_rate) {
+      failures.report(cycle, "micro-op cache hit rate %.2f%% of retired micro-ops, below the target of %.1f%%",
+                      rate, options.min_uopc_hit_rate);
+    }
   }
-  if (options.backend.check_uopc_redirect && (!measured || figures.uopc.count == 0)) {
+  if (options.min_uopc_switches != 0 && (!events || switches < options.min_uopc_switches)) {
+    failures.report(cycle, "%" PRIu64 " switches between cache and decode mode, below the %" PRIu64 " the program makes",
+                    events ? switches : 0, options.min_uopc_switches);
+  }
+  if (options.backend.check_uopc_redirect && (!events || figures.uopc.count == 0)) {
     failures.report(cycle, "no restart hit in the micro-op cache, so its redirect latency was not checked");
   }
 }
@@ -807,7 +846,7 @@ int main(int argc, char** argv) {
       if (block == 0 || (report.start_pc != block && report.start_pc != block + 2)) {
         continue;
       }
-      const uint64_t pass = backend.figures().window_passes;
+      const uint64_t pass = backend.figures().redirect_window.passes;
       ++block_redirects[pass];
       block_empty_redirects += report.empty;
       if (pass != 0) {
@@ -893,7 +932,8 @@ int main(int argc, char** argv) {
   std::printf("restarts the back end delayed %" PRIu64 " held at rename, %" PRIu64 " dropped at rename for a newer"
               " redirect, %" PRIu64 " overtaken before rename\n",
               figures.restarts_held, figures.restarts_dropped, figures.restarts_overtaken);
-  report_uopc(options, figures, uopc_hits, uopc_misses, uopc_conflicts, uopc_switches.count, cycle, failures);
+  report_uopc(options, figures, trace.records.size(), uopc_hits, uopc_misses, uopc_conflicts, uopc_switches.count, cycle,
+              failures);
   std::printf("mispredict events            %" PRIu64 " pulses for %" PRIu64 " mispredicts applied\n",
               mispredict_pulses, figures.mispredicts_applied);
   std::printf("override bubbles            %" PRIu64 " (%" PRIu64 " overrides)\n", 2 * overrides, overrides);
@@ -910,7 +950,7 @@ int main(int argc, char** argv) {
     }
     std::printf("early redirects of 0x%" PRIx64 " %" PRIu64 " over %" PRIu64 " passes, %" PRIu64
                 " dropping the block (%s)\n",
-                options.early_redirect_block, total, figures.window_passes, block_empty_redirects,
+                options.early_redirect_block, total, figures.redirect_window.passes, block_empty_redirects,
                 passes.empty() ? "none" : passes.c_str());
     if (total == 0) {
       failures.report(cycle, "the block at 0x%" PRIx64 " took no early redirect, so the case did not occur",

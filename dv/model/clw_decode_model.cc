@@ -621,7 +621,7 @@ bool ClwUop::operator==(const ClwUop& other) const {
          fusion == other.fusion && rd == other.rd && rs1 == other.rs1 && rs2 == other.rs2 && rs3 == other.rs3 &&
          imm == other.imm && cti_kind == other.cti_kind && pred_taken == other.pred_taken &&
          pred_target == other.pred_target && exc_valid == other.exc_valid && exc_cause == other.exc_cause &&
-         exc_tval == other.exc_tval;
+         exc_tval == other.exc_tval && from_uopc == other.from_uopc;
 }
 
 namespace {
@@ -699,6 +699,7 @@ void clw_uop_pack(const ClwUop& uop, uint32_t* words) {
   cursor.put(uop.exc_valid, 1);
   cursor.put(uop.exc_cause, 4);
   cursor.put(uop.exc_tval, 64);
+  cursor.put(uop.from_uopc, 1);
 }
 
 ClwUop clw_uop_unpack(const uint32_t* words) {
@@ -723,6 +724,7 @@ ClwUop clw_uop_unpack(const uint32_t* words) {
   uop.exc_valid = cursor.get(1);
   uop.exc_cause = static_cast<uint8_t>(cursor.get(4));
   uop.exc_tval = cursor.get(64);
+  uop.from_uopc = cursor.get(1);
   return uop;
 }
 
@@ -772,6 +774,7 @@ std::string clw_uop_string(const ClwUop& uop) {
   append_hex(text, "exc", uop.exc_valid);
   append_hex(text, "cause", uop.exc_cause);
   append_hex(text, "tval", uop.exc_tval);
+  append_hex(text, "uopc", uop.from_uopc);
   return text;
 }
 
@@ -796,5 +799,6 @@ std::string clw_uop_diff(const ClwUop& expected, const ClwUop& actual) {
   diff_field(text, "exc_valid", expected.exc_valid, actual.exc_valid);
   diff_field(text, "exc_cause", expected.exc_cause, actual.exc_cause);
   diff_field(text, "exc_tval", expected.exc_tval, actual.exc_tval);
+  diff_field(text, "from_uopc", expected.from_uopc, actual.from_uopc);
   return text;
 }

@@ -41,6 +41,7 @@ struct ClwUop {
   bool exc_valid = false;
   uint8_t exc_cause = 0;
   uint64_t exc_tval = 0;
+  bool from_uopc = false;  // delivered by the micro-op cache
 
   bool operator==(const ClwUop& other) const;
   bool operator!=(const ClwUop& other) const { return !(*this == other); }
@@ -79,7 +80,7 @@ struct ClwDecoded {
 ClwDecoded clw_decode_inst(uint32_t bits);
 
 // clw_uop_t as Verilator packs it, 32-bit words with bit 0 of word 0 the struct's bit 0
-constexpr int kClwUopBits = 345;
+constexpr int kClwUopBits = 346;
 constexpr int kClwUopWords = (kClwUopBits + 31) / 32;
 void clw_uop_pack(const ClwUop& uop, uint32_t* words);
 ClwUop clw_uop_unpack(const uint32_t* words);

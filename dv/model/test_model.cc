@@ -824,20 +824,22 @@ void test_packing() {
     uop.exc_valid = random() & 1;
     uop.exc_cause = random() & 0xf;
     uop.exc_tval = random();
+    uop.from_uopc = random() & 1;
     uint32_t words[kClwUopWords];
     clw_uop_pack(uop, words);
     round_trip = round_trip && clw_uop_unpack(words) == uop;
   }
   check(round_trip, "pack and unpack round trip");
 
-  // exc_tval is the struct's low 64 bits and pc its top 64
+  // from_uopc is the struct's bit 0, exc_tval the 64 bits above it and pc its top 64
   ClwUop uop;
+  uop.from_uopc = true;
   uop.exc_tval = 0x0123456789abcdefull;
   uop.pc = 0x8000000000000001ull;
   uint32_t words[kClwUopWords];
   clw_uop_pack(uop, words);
-  check(words[0] == 0x89abcdef && words[1] == 0x01234567, "exc_tval in words 0 and 1");
-  check(((words[10] >> 24) & 1) == 1 && ((words[8] >> 25) & 1) == 1, "pc occupies bits 344 down to 281");
+  check(words[0] == 0x13579bdf && words[1] == 0x02468acf && (words[2] & 1) == 0, "from_uopc and exc_tval in words 0 to 2");
+  check(((words[10] >> 25) & 1) == 1 && ((words[8] >> 26) & 1) == 1, "pc occupies bits 345 down to 282");
 }
 
 // TAGGED TABLES
