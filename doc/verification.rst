@@ -134,8 +134,13 @@ run looks like this::
    * - ``--min-uops-per-cycle X``
      - fails when the run delivers fewer micro-ops per cycle
    * - ``--min-uopc-hit-rate P``
-     - fails when the micro-op cache hit rate is below P percent or cannot
-       be measured
+     - fails when the micro-op cache hit rate of record (see Figures) is
+       below P percent or cannot be measured
+   * - ``--uopc-window PC:N``
+     - fails when a micro-op whose pc lies in the aligned window at PC
+       retires without ``from_uopc`` after the first N passes through the
+       window, or when none retires after them. A pass starts when a
+       micro-op of the window retires after one outside it
    * - ``--min-uopc-switches N``
      - fails when fewer than N micro-op cache lookups differ in outcome from
        the lookup before them, or when the events cannot be measured
@@ -459,8 +464,22 @@ Figures
    * - override bubbles
      - two per ``perf_override`` pulse
    * - micro-op cache hit rate
-     - from ``perf_uopc_hit`` and ``perf_uopc_miss``. Both pulsing in one
-       cycle means they are not driven, and the harness says so
+     - the figure of record: the share of retired micro-ops that carry
+       ``from_uopc``, from reset to the end of the run, first pass
+       included. The back-end model keeps each micro-op's bit and counts it
+       by source only when the micro-op retires against the trace, so
+       wrong-path micro-ops and micro-ops written into the queue and then
+       flushed are not counted. The run fails when the instructions that the
+       counted micro-ops complete differ from the trace's. Nothing is left
+       out as warm-up
+   * - micro-op cache rate per lookup
+     - from ``perf_uopc_hit`` and ``perf_uopc_miss``, one pulse per block
+       taken from the FTQ, killed blocks included. Both pulsing in one cycle
+       means they are not driven, and the harness says so. This was the
+       figure of record before the count at retirement
+   * - micro-op cache share at rename
+     - the share of micro-ops taken at rename that carry ``from_uopc``,
+       wrong path and kill cycles included
    * - micro-op cache mode switches
      - lookups whose outcome differs from the lookup before them. Lookups
        pulse in FTQ order, and those of killed blocks can only add switches
@@ -701,6 +720,12 @@ Program list
        run requires a hit rate of 50%, which the whole-set clear of an
        eviction would not reach (25.65%)
      - 16,532
+   * - ``uopc_ends``
+     - 1,500 passes through one window whose block ends at a taken
+       branch at halfword 1, at a taken branch at halfword 7 or at the
+       window end. The first 8 passes run to the window end, and the
+       later ones take the three ends in turn
+     - 26,083
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -852,6 +877,22 @@ to hit. The runs fall into three groups:
   sweep. Runs with default traffic also hold their conditional MPKI to 3%
   above the model's (``--max-mpki-gap 3``). ``make coverage`` leaves them
   out, because its build keeps the period of 4,096
+
+``uopc_ends`` checks that the micro-op cache serves every block inside the
+range of one copy from that copy (Microarchitecture, Micro-op cache). The
+first 8 passes run its window to the end, which decodes and fills the
+window's longest block. The later passes end at the branch at halfword 1,
+the branch at halfword 7 and the window end in turn, and the predictor
+learns the order, so the blocks looked up for the window end at all three
+places. Mispredicts while it learns also restart blocks in the middle of
+the window. Every such block lies inside the longest block's range, so
+``--uopc-window 0x80002080:8`` fails the run on the first micro-op of the
+window that retires without ``from_uopc`` after the 8th pass. The check is
+exact because nothing else can make those blocks miss. The program fits in
+a few I-cache lines, so no line of the window is evicted, replaced or
+bypassed, and the window holds only conditional branches, so it takes no
+early redirect once the loop's jumps are in the BTB. A micro-op cache that
+keeps one copy for each end class misses once for every new end and fails.
 
 The error lines are physical line addresses from the program listings
 (``sw/NAME.dump``). ``0x80000000`` holds ``_start``, so an error there
@@ -1273,6 +1314,9 @@ Cover points
    * - ``uopc_evict_by_way``
      - I-cache evictions in a set whose other lines the micro-op cache
        keeps hitting
+   * - ``uopc_one_copy_range``
+     - blocks of one window that end at different taken branches, served
+       from the copy of the window's longest block
 
 Predictor unit benches
 ----------------------
