@@ -456,8 +456,11 @@ void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& s
   pending.what = what;
   pending_.push_back(pending);
 
-  // Two redirects of one cycle have no lanes between them
-  overtaken_ = watch_.active && cycle > watch_.start ? watch_ : Watch{};
+  // Two redirects of one cycle have no lanes between them, so the second
+  // leaves the restart that the first overtook in place
+  if (watch_.active && cycle > watch_.start) {
+    overtaken_ = watch_;
+  }
   watch_ = Watch{};
   watch_.active = true;
   watch_.start = cycle;
