@@ -1834,7 +1834,90 @@ model of about 6,300 flops, and abc ``bmc3`` needed 55 s for depth 5.
 Results
 -------
 
-The last ``make test_top`` run passed 76 of the 82 runs of the list and
+Hit rate of record and corrected redirect checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make test_top JOBS=1 HARNESS_JOBS=1`` on the design with
+``from_uopc`` at the rename port and the harness that counts the hit rate at
+retirement and ends every redirect check at the first correct-path micro-op.
+Every run passed except the three known failing tests ``sort_uopc_hit_rate``,
+``uopc_ends`` and ``fuzz_119_early_redirect``, and ``top_target_mpki``
+passed with 8.461 against 8.236 (+2.7%).
+
+Every restart met its limit. The worst micro-op cache restart took 7 cycles
+over 74,341 restarts that hit, and the worst decoder restart with an
+I-cache hit took 12 cycles over 9,751, both over the whole list. On the
+line ``restarts the back end delayed`` the runs counted 2,676 restarts held
+at rename, all in runs with ``--rename-backpressure``, and 9 dropped at
+rename for a newer redirect and 139 overtaken before rename, all in runs
+with interrupts or a wrong path. None of them passed its limit.
+``flush_ftq_full`` gave a worst of 7 over its 20 restarts that hit, with the
+old window end and with the new one, so the 19-cycle restart found earlier
+in that run does not occur on this design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 20 16 10
+
+   * - run
+     - retired micro-ops from the cache
+     - per lookup
+     - at rename
+     - result
+   * - ``uop3k_uopc_hit_rate``
+     - 92.25%
+     - 86.50%
+     - 92.23%
+     - passes
+   * - ``sort_uopc_hit_rate``
+     - 87.81%
+     - 86.00%
+     - 85.93%
+     - fails, known
+   * - ``search_uopc_hit_rate``
+     - 94.75%
+     - 94.08%
+     - 94.08%
+     - passes
+   * - ``tree_uopc_hit_rate``
+     - 98.61%
+     - 97.43%
+     - 96.81%
+     - passes
+   * - ``loops_short_uopc_hit_rate``
+     - 99.53%
+     - 96.98%
+     - 99.41%
+     - passes
+   * - ``loop_exit_uopc_hit_rate``
+     - 99.50%
+     - 97.14%
+     - 99.31%
+     - passes
+   * - ``calls_uopc_hit_rate``
+     - 99.57%
+     - 97.12%
+     - 99.05%
+     - passes
+   * - the other 13 hit-rate runs
+     - 99.36% to 99.99%
+     - 98.89% to 99.93%
+     - 99.20% to 99.99%
+     - pass
+   * - ``uopc_evict`` (floor 50%)
+     - 77.63%
+     - 68.87%
+     - 85.75%
+     - passes
+
+The per-lookup rate counts blocks rather than micro-ops, and it counts
+every lookup, including those of blocks that a redirect kills and of blocks
+looked up again after an early redirect. In ``uop3k`` 409 of the first
+pass's misses are lookups of blocks not yet filled (Microarchitecture,
+Micro-op cache, Miss causes), which the share at retirement does not see
+unless the block's micro-ops retire from the decoders.
+
+The last ``make test_top`` run before these changes passed 76 of the 82 runs of the list and
 ``top_target_mpki``. The throughput targets (``loops``, ``ubtb16``,
 ``ubtb32`` and ``rvc_loop``) failed. The two double-mispredict runs failed
 on a port rule that the Interface notes have since dropped, and pass with
