@@ -932,8 +932,8 @@ int main(int argc, char** argv) {
   std::printf("restarts the back end delayed %" PRIu64 " held at rename, %" PRIu64 " dropped at rename for a newer"
               " redirect, %" PRIu64 " overtaken before rename\n",
               figures.restarts_held, figures.restarts_dropped, figures.restarts_overtaken);
-  report_uopc(options, figures, trace.records.size(), uopc_hits, uopc_misses, uopc_conflicts, uopc_switches.count, cycle,
-              failures);
+  report_uopc(options, figures, trace.records.size(), uopc_hits, uopc_misses, uopc_conflicts, uopc_switches.count,
+              cycle, failures);
   std::printf("mispredict events            %" PRIu64 " pulses for %" PRIu64 " mispredicts applied\n",
               mispredict_pulses, figures.mispredicts_applied);
   std::printf("override bubbles            %" PRIu64 " (%" PRIu64 " overrides)\n", 2 * overrides, overrides);

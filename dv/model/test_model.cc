@@ -838,7 +838,8 @@ void test_packing() {
   uop.pc = 0x8000000000000001ull;
   uint32_t words[kClwUopWords];
   clw_uop_pack(uop, words);
-  check(words[0] == 0x13579bdf && words[1] == 0x02468acf && (words[2] & 1) == 0, "from_uopc and exc_tval in words 0 to 2");
+  check(words[0] == 0x13579bdf && words[1] == 0x02468acf && (words[2] & 1) == 0,
+        "from_uopc and exc_tval in words 0 to 2");
   check(((words[10] >> 25) & 1) == 1 && ((words[8] >> 26) & 1) == 1, "pc occupies bits 345 down to 282");
 }
 
