@@ -737,7 +737,9 @@ most one early redirect on ``pd_rec_early``, for the first of these cases:
      - the transfer, the block target
 
 The record carries the block's ``ftq_idx`` and, in ``offset``, the new last
-halfword of the block. A carried ``jal`` raises the redirect for its own
+halfword of the block. ``fix_slot`` is set in the second, fourth and sixth
+cases, where the predicted-taken slot itself is wrong, so that the BTB
+corrects it (Prediction, Branch target buffer, Slot corrections). A carried ``jal`` raises the redirect for its own
 block, and the block that completed it delivers nothing.
 
 A block whose predicted-taken slot lies below its first instruction holds

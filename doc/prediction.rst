@@ -39,8 +39,9 @@ The next sequential block always starts at the window base, even when the
 previous block's last instruction runs into the window. That instruction is
 owned by the previous block, and fetch skips its second halfword. When such
 a block is predicted taken at a slot below its first instruction, it holds
-no instruction. It is dropped without training any table, and the next
-block starts at its first instruction.
+no instruction. It is dropped without training any table, apart from the
+BTB slot correction of its early redirect (Branch target buffer, Slot
+corrections), and the next block starts at its first instruction.
 
 On the correct path a block is cut at the first control transfer whose
 resolution differs from the prediction, and the next block starts where
@@ -619,6 +620,45 @@ changed. An entry that missed is allocated only when a transfer is inserted,
 into the lowest invalid way of the set, or else into the way named by a 2-bit
 round-robin counter shared by all sets, which starts at zero after reset and
 advances after every such replacement. An entry left with no valid slot is invalidated.
+
+Slot corrections
+~~~~~~~~~~~~~~~~
+
+An early redirect that finds the predicted-taken slot wrong corrects that
+slot in the BTB when it is raised, whether its block is then kept or
+dropped. Predecode finds three such cases (Decode, Early redirect):
+
+- the slot lies below the block's first instruction, so the block is empty
+- the slot's offset is not the last halfword of a control transfer
+- the slot's transfer has another return-stack action than the slot's kind
+
+The correction acts on the entry of the block's start ``a`` and on its slot
+at the block's predicted end offset. In the first two cases that slot is
+removed, the other slot moves to slot 0, and an entry left with no valid
+slot is invalidated. In the third case the slot takes the transfer's kind
+and the block's predicted target. An entry changes only if it holds the tag
+of ``a`` and a valid slot at that offset when the correction is written.
+A correction allocates no entry, leaves the other slot and the round-robin
+counter alone, and trains no other table.
+
+The correction is not the block's update. A kept block still updates every
+predictor exactly once, at commit and in commit order, and its rewrite by
+rules 1 and 2 gives the same slot again. A dropped block updates no
+predictor, so the correction is all that it leaves behind.
+
+The model applies the rule on the correct path. When it drops an empty
+block, it removes the predicted-taken slot from the entry of the block's
+start as above, before it predicts the next block. A kept block needs
+nothing new in the model, because the rewrite at close gives the same
+entry. The RTL also corrects slots that it finds on wrong paths and for
+blocks that are dropped later, which the model never sees, so the two BTBs
+can differ after such a path.
+
+In the RTL the FTQ registers the correction (start, predicted end offset,
+kind and target of the redirect) at the request edge, and the BTB holds one
+correction, which it writes ahead of the next commit update. A correction
+that arrives while another one waits is dropped, which at worst costs that
+slot one more early redirect.
 
 Micro-BTB
 ---------

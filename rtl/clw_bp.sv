@@ -28,6 +28,7 @@ module clw_bp
     input  clw_bp_update_t ftq_bp_update,
     output logic           bp_ftq_update_ready,
     input  clw_bp_commit_t ftq_bp_commit,
+    input  clw_btb_fix_t   ftq_bp_fix,
 
     // RECOVERY
     input clw_bp_restart_t rec_bp_restart,
@@ -218,6 +219,7 @@ module clw_bp
       .btb_bp_slots_s1    (btb_bp_slots_s1),
       .bp_btb_update      (update_fire),
       .ftq_bp_update      (ftq_bp_update),
+      .ftq_btb_fix        (ftq_bp_fix),
       .btb_bp_update_ready(btb_bp_update_ready),
       .btb_bp_insert      (btb_bp_insert),
       .btb_bp_insert_slot (btb_bp_insert_slot),

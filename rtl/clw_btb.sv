@@ -21,6 +21,7 @@ module clw_btb
     /* verilator lint_off UNUSEDSIGNAL */
     input  clw_bp_update_t ftq_bp_update,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  clw_btb_fix_t   ftq_btb_fix,          // slot correction from an early redirect
     output logic           btb_bp_update_ready,
     output logic           btb_bp_insert,        // the update inserts a transfer
     output logic           btb_bp_insert_slot,
@@ -260,6 +261,21 @@ module clw_btb
   assign btb_bp_insert = predicted_rewrite.insert;
   assign btb_bp_insert_slot = predicted_rewrite.insert_slot;
 
+  // SLOT CORRECTION
+  // A correction waits in one register and goes ahead of the next update. A
+  // second one that arrives while it waits is dropped, which only leaves
+  // the slot to redirect once more.
+  logic fix_pending_q;
+  clw_pc_t fix_pc_q;
+  btb_slot_t fix_end_q;
+  logic fix_start;
+  slots_t fix_slots;
+
+  always_comb begin
+    fix_slots = '0;
+    fix_slots[0] = fix_end_q;
+  end
+
   // UPDATE STATE
   update_state_e state_q;
   set_t update_set_q;
@@ -268,6 +284,7 @@ module clw_btb
   logic [1:0] update_way_q;
   slots_t update_slots_q;
   logic [BTB_SLOTS-1:0] update_false_q;
+  logic update_fix_q;  // the rewrite is a correction
   logic update_end_taken_q;
   btb_slot_t update_end_q;
   btb_entry_t write_entry_q;
@@ -292,7 +309,9 @@ module clw_btb
 
   assign update_bank = update_set_q[0];
   assign update_grant = !sweep_q && !(bp_btb_req_s0 && (pred_bank == update_bank));
-  assign btb_bp_update_ready = !sweep_q &&
+  assign btb_bp_update_ready = !sweep_q && !fix_pending_q &&
+      ((state_q == UPDATE_IDLE) || ((state_q == UPDATE_WRITE) && update_grant));
+  assign fix_start = !sweep_q && fix_pending_q &&
       ((state_q == UPDATE_IDLE) || ((state_q == UPDATE_WRITE) && update_grant));
   assign btb_bp_force = ((state_q == UPDATE_READ) || (state_q == UPDATE_WRITE)) &&
       (wait_q == 5'(WAIT_LIMIT));
@@ -344,13 +363,17 @@ module clw_btb
     end
     pick_write = pick_found ? (pick_rewrite.slots != pick_base) :
         (pick_entry.slots[0].valid || pick_entry.slots[1].valid);
+
+    // A correction changes a slot that is still there and adds nothing
+    if (update_fix_q && (!pick_found || pick_rewrite.insert)) pick_write = 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= UPDATE_IDLE;
-      wait_q   <= '0;
+      state_q <= UPDATE_IDLE;
+      wait_q <= '0;
       victim_q <= '0;
+      fix_pending_q <= 1'b0;
     end else begin
       case (state_q)
         UPDATE_READ: if (update_grant) state_q <= UPDATE_PICK;
@@ -360,6 +383,9 @@ module clw_btb
       endcase
 
       if (bp_btb_update && (predicted_rewrite.slots != update_slots)) state_q <= UPDATE_READ;
+      if (fix_start) state_q <= UPDATE_READ;
+
+      fix_pending_q <= ftq_btb_fix.valid || (fix_pending_q && !fix_start);
 
       if (((state_q == UPDATE_READ) || (state_q == UPDATE_WRITE)) && !update_grant) begin
         wait_q <= wait_q + 5'd1;
@@ -372,6 +398,13 @@ module clw_btb
   end
 
   always_ff @(posedge clk) begin
+    if (ftq_btb_fix.valid && (!fix_pending_q || fix_start)) begin
+      fix_pc_q <= ftq_btb_fix.start_pc;
+      fix_end_q.valid <= 1'b1;
+      fix_end_q.offset <= ftq_btb_fix.offset;
+      fix_end_q.kind <= ftq_btb_fix.kind;
+      fix_end_q.target <= ftq_btb_fix.target[VA_WIDTH-1:1];
+    end
     if (bp_btb_update) begin
       update_set_q <= set_of(ftq_bp_update.start_pc);
       update_tag_q <= tag_of(ftq_bp_update.start_pc);
@@ -379,8 +412,18 @@ module clw_btb
       update_way_q <= ftq_bp_update.btb_way;
       update_slots_q <= update_slots;
       update_false_q <= ftq_bp_update.slot_false;
+      update_fix_q <= 1'b0;
       update_end_taken_q <= ftq_bp_update.end_taken;
       update_end_q <= update_end;
+    end else if (fix_start) begin
+      update_set_q <= set_of(fix_pc_q);
+      update_tag_q <= tag_of(fix_pc_q);
+      update_hit_q <= 1'b0;
+      update_slots_q <= fix_slots;
+      update_false_q <= {1'b0, fix_end_q.kind == CTI_NONE};
+      update_fix_q <= 1'b1;
+      update_end_taken_q <= fix_end_q.kind != CTI_NONE;
+      update_end_q <= fix_end_q;
     end
     if (state_q == UPDATE_PICK) begin
       update_way_q  <= pick_way;

@@ -17,6 +17,7 @@ module clw_ftq
     output clw_bp_update_t ftq_bp_update,
     input  logic           bp_ftq_update_ready,
     output clw_bp_commit_t ftq_bp_commit,
+    output clw_btb_fix_t   ftq_bp_fix,
 
     // FETCH
     output logic           ftq_fetch_valid,
@@ -428,6 +429,40 @@ module clw_ftq
         end
       end
     end
+  end
+
+  // BTB SLOT CORRECTION
+  // The slot an early redirect found wrong is corrected apart from the
+  // block's update, because a dropped block never updates, and its slot
+  // would redirect every later pass that reaches it.
+  clw_btb_fix_t fix_next;
+
+  always_comb begin
+    clw_ftq_idx_t idx;
+    idx = rec_ftq_early.ftq_idx;
+    fix_next = '0;
+    fix_next.valid = rec_ftq_early.valid && rec_ftq_early.fix_slot && entry_end_taken[idx];
+    fix_next.start_pc = entry_start_pc[idx];
+    fix_next.offset = entry_end_offset[idx];
+    fix_next.kind = rec_ftq_early.kind;
+    fix_next.target = rec_ftq_early.target;
+  end
+
+  logic fix_valid_q;
+  clw_btb_fix_t fix_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fix_valid_q <= 1'b0;
+    else fix_valid_q <= fix_next.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fix_next.valid) fix_q <= fix_next;
+  end
+
+  always_comb begin
+    ftq_bp_fix = fix_q;
+    ftq_bp_fix.valid = fix_valid_q;
   end
 
   // POINTER UPDATE

@@ -66,6 +66,7 @@ module clw_ifu
   clw_bp_update_t ftq_bp_update;
   logic bp_ftq_update_ready;
   clw_bp_commit_t ftq_bp_commit;
+  clw_btb_fix_t ftq_bp_fix;
   clw_bp_restart_t rec_bp_restart;
   logic rec_bp_hold;
   logic ftq_fetch_valid;
@@ -116,6 +117,7 @@ module clw_ifu
       .ftq_bp_update      (ftq_bp_update),
       .bp_ftq_update_ready(bp_ftq_update_ready),
       .ftq_bp_commit      (ftq_bp_commit),
+      .ftq_bp_fix         (ftq_bp_fix),
       .rec_bp_restart     (rec_bp_restart),
       .rec_bp_hold        (rec_bp_hold),
       .perf_override      (perf_override)
@@ -166,6 +168,7 @@ module clw_ifu
       .ftq_bp_update            (ftq_bp_update),
       .bp_ftq_update_ready      (bp_ftq_update_ready),
       .ftq_bp_commit            (ftq_bp_commit),
+      .ftq_bp_fix               (ftq_bp_fix),
       .ftq_fetch_valid          (ftq_fetch_valid),
       .ftq_fetch_block          (ftq_fetch_block),
       .fetch_ftq_ready          (fetch_ftq_ready),

@@ -465,6 +465,15 @@ package clw_pkg;
     clw_pc_t target;
   } clw_bp_commit_t;
 
+  // BTB slot correction from an early redirect
+  typedef struct packed {
+    logic valid;
+    clw_pc_t start_pc;
+    clw_offset_t offset;
+    clw_cti_kind_e kind;  // CTI_NONE removes the slot
+    clw_pc_t target;
+  } clw_btb_fix_t;
+
   typedef struct packed {
     logic valid;
     clw_pc_t pc;
@@ -502,6 +511,7 @@ package clw_pkg;
   typedef struct packed {
     logic valid;
     logic empty;  // the block holds no instruction and is dropped
+    logic fix_slot;  // the predicted-taken slot is removed, or takes kind and target
     clw_ftq_idx_t ftq_idx;
     clw_offset_t offset;  // new last halfword of the block
     clw_cti_kind_e kind;  // CTI_NONE when the predicted slot holds no branch

@@ -535,10 +535,11 @@ module clw_predecode
         // The entry would get no micro-op and no eob, so it is dropped
         // rather than cut, and fetch restarts at its first instruction.
         END_EMPTY: begin
-          early.valid  = 1'b1;
-          early.empty  = 1'b1;
+          early.valid = 1'b1;
+          early.empty = 1'b1;
+          early.fix_slot = 1'b1;
           early.offset = {1'b0, first_pos} - 5'd1;
-          early.kind   = CTI_NONE;
+          early.kind = CTI_NONE;
           early.target = inst_pc[first_pos];
         end
         END_NO_NEXT: begin
@@ -548,9 +549,10 @@ module clw_predecode
           early.target = window + XLEN'(BLOCK_BYTES);
         end
         END_NO_CTI: begin
-          early.valid  = 1'b1;
+          early.valid = 1'b1;
+          early.fix_slot = 1'b1;
           early.offset = last_offset;
-          early.kind   = CTI_NONE;
+          early.kind = CTI_NONE;
           early.target = last_target;
         end
         END_TARGET: begin
@@ -563,10 +565,11 @@ module clw_predecode
         // An aliased BTB slot can carry the right target with the wrong
         // kind, so the stack is repaired here, as no mispredict will come.
         END_KIND: begin
-          early.valid  = 1'b1;
+          early.valid = 1'b1;
+          early.fix_slot = 1'b1;
           early.offset = last_offset;
-          early.kind   = last_kind;
-          early.taken  = 1'b1;
+          early.kind = last_kind;
+          early.taken = 1'b1;
           early.target = block.target;
         end
         default: early.valid = 1'b0;

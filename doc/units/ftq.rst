@@ -216,8 +216,9 @@ block rather than keep it, so every entry that fetch delivers ends with an
   already committed.
 - ``rec_ifu_redirect.ftq_idx`` names the entry before the empty one, the
   youngest block kept.
-- The block never commits and never trains a predictor. Its BTB entry keeps
-  the slot, as in the model (Reference model, Blocks).
+- The block never commits and never trains a predictor. The redirect
+  corrects its slot in the BTB instead, through ``ftq_bp_fix`` (Prediction,
+  Branch target buffer, Slot corrections).
 
 The empty block cannot hold a retired micro-op, so it is always younger than
 the last retired one. ``clw_ftq_checker`` asserts this, and the pointer
@@ -298,6 +299,10 @@ Links between the three units
    * - ``rec_ftq_early``
      - c0
      - accepted early redirect, cuts its entry or, with ``empty``, drops it
+   * - ``ftq_bp_fix``
+     - c1
+     - BTB slot correction of an accepted early redirect with ``fix_slot``,
+       whose block was predicted taken
    * - ``rec_ftq_ckpt_read``, ``rec_ftq_ckpt_idx``
      - c0
      - history checkpoint read, also latches the index for ``ftq_rec_window``

@@ -98,6 +98,7 @@ module tb_bp;
       .ftq_bp_update      (ftq_bp_update),
       .bp_ftq_update_ready(bp_ftq_update_ready),
       .ftq_bp_commit      (ftq_bp_commit),
+      .ftq_bp_fix         ('0),
       .rec_bp_restart     (rec_bp_restart),
       .rec_bp_hold        (rec_bp_hold),
       .perf_override      (perf_override)

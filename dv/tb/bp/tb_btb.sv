@@ -1,4 +1,4 @@
-// Update rules of the BTB and the TAGE base table against a reference written from the prediction notes.
+// Update and correction rules of the BTB and the TAGE base table against a reference written from the prediction notes.
 module tb_btb;
   import clw_pkg::*;
 
@@ -29,6 +29,7 @@ module tb_btb;
   logic btb_bp_insert;
   logic btb_bp_insert_slot;
   logic btb_bp_force;
+  clw_btb_fix_t fix;
   logic tage_bp_force;
   logic tage_bp_busy;
 
@@ -48,6 +49,7 @@ module tb_btb;
       .btb_bp_slots_s1    (btb_bp_slots_s1),
       .bp_btb_update      (update_fire),
       .ftq_bp_update      (ftq_bp_update),
+      .ftq_btb_fix        (fix),
       .btb_bp_update_ready(btb_bp_update_ready),
       .btb_bp_insert      (btb_bp_insert),
       .btb_bp_insert_slot (btb_bp_insert_slot),
@@ -240,6 +242,36 @@ module tb_btb;
     if (inserted && u.end_kind == CTI_COND) ref_counter[counter_index(u.start_pc, position)] = 2'd2;
   endtask
 
+  // A correction finds the entry by its tag and changes the slot at its
+  // offset only: it is removed for CTI_NONE and otherwise takes the kind and
+  // target. The remaining slot moves to slot 0.
+  task automatic ref_fix(input clw_btb_fix_t f, output logic changed);
+    logic hit;
+    int way;
+    slots_t slots;
+    int set;
+    changed = 1'b0;
+    ref_lookup(f.start_pc, hit, way, slots);
+    if (!hit) return;
+    set = set_of(f.start_pc);
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      if (slots[s].valid && slots[s].offset == f.offset) begin
+        if (f.kind == CTI_NONE) begin
+          slots[s] = '0;
+        end else begin
+          slots[s].kind   = f.kind;
+          slots[s].target = f.target;
+        end
+      end
+    end
+    if (!slots[0].valid) begin
+      slots[0] = slots[1];
+      slots[1] = '0;
+    end
+    changed = slots != ref_slots[set][way];
+    ref_slots[set][way] = slots;
+  endtask
+
   // STIMULUS
   clw_pc_t pool[POOL];
   int errors;
@@ -248,6 +280,9 @@ module tb_btb;
   int hits;
   int inserts;
   int replacements;
+  int fixes_changed;
+  int fixes_unchanged;
+  int fixes_dropped;
 
   function automatic clw_pc_t canonical(logic [63:0] value);
     return {{16{value[47]}}, value[47:1], 1'b0};
@@ -344,6 +379,35 @@ module tb_btb;
     if (cycles > 80) fail($sformatf("update took %0d cycles", cycles));
   endtask
 
+  // Drive a correction for one cycle and wait until it has been written.
+  task automatic send_fix(clw_btb_fix_t f);
+    int cycles;
+    @(negedge clk);
+    fix = f;
+    fix.valid = 1'b1;
+    @(negedge clk);
+    fix = '0;
+    cycles = 0;
+    while (!btb_bp_update_ready || cycles < 3) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles > 80) fail($sformatf("correction took %0d cycles", cycles));
+  endtask
+
+  // A correction for one of the block's slots, or now and then for an offset
+  // that holds no slot, with a kind that removes the slot half the time.
+  function automatic clw_btb_fix_t random_fix(clw_pc_t a, slots_t slots);
+    clw_btb_fix_t f;
+    f = '0;
+    f.start_pc = a;
+    f.offset = slots[$urandom_range(0, slots[1].valid ? 1 : 0)].offset;
+    if ($urandom_range(0, 5) == 0) f.offset = 5'($urandom_range(0, 16));
+    f.kind = ($urandom_range(0, 1) == 1) ? CTI_NONE : clw_cti_kind_e'($urandom_range(1, 7));
+    f.target = canonical({$urandom, $urandom});
+    return f;
+  endfunction
+
   task automatic check_prediction(int n, clw_pc_t a, logic hit, logic [1:0] way, slots_t slots,
                                   logic [BTB_SLOTS-1:0][1:0] counters);
     logic ref_hit;
@@ -435,6 +499,8 @@ module tb_btb;
     logic [BTB_SLOTS-1:0][1:0] counters;
     logic [BTB_SLOTS-1:0][7:0] writes;
     clw_bp_update_t batch[3];
+    logic dropped[3];
+    int last_sent;
     int group;
     logic stall;
     clw_pc_t a;
@@ -451,6 +517,10 @@ module tb_btb;
     hits = 0;
     inserts = 0;
     replacements = 0;
+    fixes_changed = 0;
+    fixes_unchanged = 0;
+    fixes_dropped = 0;
+    fix = '0;
     req_s0 = 1'b0;
     pc_s0 = '0;
     pc_s1 = '0;
@@ -494,18 +564,43 @@ module tb_btb;
         predict(a, hit, way, slots, counters, writes);
         check_prediction(n + g, a, hit, way, slots, counters);
         batch[g] = random_update(a, hit, way, slots, counters, writes);
+        dropped[g] = 1'b0;
+
+        // An early redirect corrects a slot of the block as predicted, and
+        // a dropped block then sends no update.
+        if (hit && $urandom_range(0, 7) == 0) begin
+          clw_btb_fix_t f;
+          logic changed;
+          f = random_fix(a, slots);
+          ref_fix(f, changed);
+          send_fix(f);
+          dropped[g] = f.kind == CTI_NONE && $urandom_range(0, 1) == 1;
+          if (changed) fixes_changed++;
+          else fixes_unchanged++;
+          if (dropped[g]) fixes_dropped++;
+          predict(a, hit, way, slots, counters, writes);
+          check_prediction(n + g, a, hit, way, slots, counters);
+        end
       end
+      last_sent = -1;
+      for (int g = 0; g < group; g++) if (!dropped[g]) last_sent = g;
       for (int g = 0; g < group; g++) begin
+        if (dropped[g]) continue;
         ref_update(batch[g]);
         stall = (group == 1) ? (n >= TRANSACTIONS / 3 && n % 4 == 0) : (n % 2 == 0);
-        send(batch[g], stall, g == group - 1, group == 1);
+        send(batch[g], stall, g == last_sent, group == 1);
       end
     end
 
     $display("transactions %0d, hits %0d, inserts %0d, replacements %0d, forced cycles %0d",
              TRANSACTIONS, hits, inserts, replacements, forced);
     $display("counter reads during an update %0d", bypass_reads);
+    $display("corrections %0d that changed a slot, %0d that found none, %0d of dropped blocks",
+             fixes_changed, fixes_unchanged, fixes_dropped);
     if (replacements < 20) fail("too few round-robin replacements");
+    if (fixes_changed < 50 || fixes_unchanged < 10 || fixes_dropped < 20) begin
+      fail("too few corrections of each kind");
+    end
     if (forced == 0) fail("no update was ever forced");
     if (errors == 0) begin
       $display("PASS tb_btb");

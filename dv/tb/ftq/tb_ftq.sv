@@ -50,6 +50,7 @@ module tb_ftq;
   clw_bp_update_t ftq_bp_update;
   logic bp_ftq_update_ready;
   clw_bp_commit_t ftq_bp_commit;
+  clw_btb_fix_t ftq_bp_fix;
   clw_bp_restart_t rec_bp_restart;
   logic rec_bp_hold;
   logic ftq_fetch_valid;
@@ -112,6 +113,7 @@ module tb_ftq;
       .ftq_bp_update          (ftq_bp_update),
       .bp_ftq_update_ready    (bp_ftq_update_ready),
       .ftq_bp_commit          (ftq_bp_commit),
+      .ftq_bp_fix             (ftq_bp_fix),
       .ftq_fetch_valid        (ftq_fetch_valid),
       .ftq_fetch_block        (ftq_fetch_block),
       .fetch_ftq_ready        (fetch_ftq_ready),
@@ -249,6 +251,8 @@ module tb_ftq;
   clw_bp_restart_t expect_bp_restart;
   clw_redirect_t expect_redirect;
   bit recovering;
+  bit expect_fix;  // BTB slot correction, one cycle after the request
+  clw_btb_fix_t expect_fix_record;
 
   // Coverage
   int restarts_mispredict;
@@ -256,6 +260,8 @@ module tb_ftq;
   int restarts_flush;
   int empty_drops;
   int empty_drops_committed;  // every block before the dropped one has committed
+  int slot_fixes;
+  int empty_slot_fixes;
   int double_mispredicts;
   int older_on_port1;
   int flush_with_mispredict_retire;
@@ -377,6 +383,14 @@ module tb_ftq;
         last_commit_cycle = cycle;
       end
     end
+
+    // BTB slot correction
+    if (ftq_bp_fix.valid !== expect_fix) begin
+      fail($sformatf("slot correction valid %0b, model %0b", ftq_bp_fix.valid, expect_fix));
+    end else if (expect_fix && ftq_bp_fix !== expect_fix_record) begin
+      fail($sformatf("slot correction %h, model %h", ftq_bp_fix, expect_fix_record));
+    end
+    expect_fix = 1'b0;
 
     // Restart, one cycle after the request
     if (expect_restart) begin
@@ -689,6 +703,7 @@ module tb_ftq;
         decode_early_record = '0;
         decode_early_record.valid = 1'b1;
         decode_early_record.empty = 1'b1;
+        decode_early_record.fix_slot = 1'b1;
         decode_early_record.ftq_idx = clw_ftq_idx_t'(b.idx);
         decode_early_record.kind = CTI_NONE;
         decode_early_record.target = b.halfword(1);
@@ -699,6 +714,7 @@ module tb_ftq;
         decode_early_record = '0;
         decode_early_record.valid = 1'b1;
         decode_early_record.ftq_idx = clw_ftq_idx_t'(b.idx);
+        decode_early_record.fix_slot = 1'b1;
         decode_early_record.offset = b.end_offset;
         decode_early_record.kind = CTI_NONE;
         decode_early_record.taken = 1'b0;
@@ -859,6 +875,19 @@ module tb_ftq;
       b = blocks[decode_block.seq];
       pos = seq_pos(b.seq);
       empty = pd_rec_early.empty;
+
+      // The predicted-taken slot, at the block's end before the cut
+      if (pd_rec_early.fix_slot && b.end_taken) begin
+        expect_fix = 1'b1;
+        expect_fix_record = '0;
+        expect_fix_record.valid = 1'b1;
+        expect_fix_record.start_pc = b.start_pc;
+        expect_fix_record.offset = b.end_offset;
+        expect_fix_record.kind = pd_rec_early.kind;
+        expect_fix_record.target = pd_rec_early.target;
+        slot_fixes++;
+        if (empty) empty_slot_fixes++;
+      end
       if (empty) begin
         empty_drops++;
         if (pos == commit_count) empty_drops_committed++;
@@ -1065,6 +1094,7 @@ module tb_ftq;
     foreach (model_stack[p]) model_stack[p] = '0;
     model_tos = 0;
     expect_restart = 1'b0;
+    expect_fix = 1'b0;
     recovering = 1'b0;
     fetch_pipe.delete();
     fetch_ready_cycle.delete();
@@ -1172,11 +1202,14 @@ module tb_ftq;
                prefetch_fires, prefetch_ahead_cycles);
       $display("tb_ftq: empty blocks dropped %0d, of them with every older block committed %0d",
                empty_drops, empty_drops_committed);
+      $display("tb_ftq: slot corrections %0d, of them for empty blocks %0d", slot_fixes,
+               empty_slot_fixes);
       if (restarts_mispredict == 0 || restarts_early == 0 || restarts_flush == 0
           || double_mispredicts == 0 || older_on_port1 == 0 || younger_slot_cleared == 0 || resolve_with_retire == 0
           || update_stall_full == 0 || flush_when_full == 0 || flush_with_mispredict_retire == 0
           || flush_kinds_seen != '1 || ras_overflows == 0 || prefetch_fires == 0
-          || prefetch_ahead_cycles == 0 || empty_drops == 0 || empty_drops_committed == 0) begin
+          || prefetch_ahead_cycles == 0 || empty_drops == 0 || empty_drops_committed == 0
+          || slot_fixes == 0 || empty_slot_fixes == 0) begin
         fail("a directed case was not reached");
       end
       if (errors != 0) begin

@@ -56,8 +56,9 @@ constexpr int kEarlyTakenLsb = 64;
 constexpr int kEarlyKindLsb = 65;
 constexpr int kEarlyOffsetLsb = 68;
 constexpr int kEarlyFtqIdxLsb = 73;
-constexpr int kEarlyEmptyLsb = 79;
-constexpr int kEarlyValidLsb = 80;
+constexpr int kEarlyFixSlotLsb = 79;
+constexpr int kEarlyEmptyLsb = 80;
+constexpr int kEarlyValidLsb = 81;
 
 constexpr uint64_t kCodeBase = 0x80000000ull;
 constexpr uint32_t kCodeHalfwords = 2048;
@@ -138,20 +139,22 @@ struct Early {
   bool taken = false;
   uint64_t target = 0;
   bool empty = false;
+  bool fix_slot = false;  // the predicted-taken slot is corrected in the BTB
 
   bool operator==(const Early& other) const {
     if (!valid || !other.valid) {
       return valid == other.valid;
     }
     return ftq_idx == other.ftq_idx && offset == other.offset && kind == other.kind && taken == other.taken &&
-           target == other.target && empty == other.empty;
+           target == other.target && empty == other.empty && fix_slot == other.fix_slot;
   }
 };
 
 std::string early_string(const Early& early) {
-  char text[192];
-  std::snprintf(text, sizeof(text), "valid %d ftq %u offset %u kind %u taken %d target %" PRIx64 " empty %d",
-                early.valid, early.ftq_idx, early.offset, early.kind, early.taken, early.target, early.empty);
+  char text[208];
+  std::snprintf(text, sizeof(text),
+                "valid %d ftq %u offset %u kind %u taken %d target %" PRIx64 " empty %d fix %d", early.valid,
+                early.ftq_idx, early.offset, early.kind, early.taken, early.target, early.empty, early.fix_slot);
   return text;
 }
 
@@ -294,7 +297,7 @@ class Reference {
       if (insts.empty()) {
         // The block holds no instruction, so its FTQ entry is dropped as well
         result.early = {true, block.ftq_idx, static_cast<uint8_t>(first - 1), CLW_CTI_NONE, false,
-                        window + 2 * static_cast<uint64_t>(first), true};
+                        window + 2 * static_cast<uint64_t>(first), true, true};
         result.reason = kEmpty;
       } else if (straddles && !block.next_valid) {
         // The slot is dropped and the instruction completes from the next window
@@ -310,7 +313,7 @@ class Reference {
       } else if (!slot_match) {
         const Inst& last = insts.back();
         result.early = {true, block.ftq_idx, static_cast<uint8_t>(last.last), CLW_CTI_NONE, false,
-                        window + 2 * static_cast<uint64_t>(last.last + 1)};
+                        window + 2 * static_cast<uint64_t>(last.last + 1), false, true};
         result.reason = kNoTransfer;
       } else {
         Inst& last = insts.back();
@@ -323,7 +326,7 @@ class Reference {
         } else if (stack_action(kind_of(last)) != stack_action(block.taken_kind)) {
           // The slot's kind came from another block, so the stack is repaired
           result.early = {true, block.ftq_idx, static_cast<uint8_t>(last.last), kind_of(last), true,
-                          block.target};
+                          block.target, false, true};
           result.reason = kKind;
         }
       }
@@ -632,6 +635,7 @@ class Testbench {
     early.taken = get_bits(words, kEarlyTakenLsb, 1);
     early.target = get_bits(words, kEarlyTargetLsb, 64);
     early.empty = get_bits(words, kEarlyEmptyLsb, 1);
+    early.fix_slot = get_bits(words, kEarlyFixSlotLsb, 1);
     return early;
   }
 
