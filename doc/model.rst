@@ -103,10 +103,12 @@ no control transfer, the block is cut after the last instruction that
 starts at or before the slot, and the next block starts at its successor.
 When the slot lies below the first instruction, which can only happen after
 a straddle, the block holds no instruction. It is dropped, and a new block
-starts at the first instruction. The early redirect that drops it removes
-the slot from the BTB entry that the block read, moving the other slot down
-or invalidating the entry when no slot is left. No other table trains on
-the dropped block.
+starts at the first instruction. Before the next block is predicted, the
+predicted-taken slot is removed from the entry of the block's start, the
+other slot moves to slot 0, and an entry left with no valid slot is
+invalidated (Prediction, Branch target buffer, Slot corrections). No other
+table trains on the dropped block. The RTL makes the same correction for
+slots that it finds on wrong paths, which the model never sees.
 
 At close, conditional slots that were executed train their base counters,
 slots found holding no control transfer inside the retired part of the
