@@ -28,9 +28,11 @@ when they fail, and they do not fail the target. Every other failure does.
    * - ``fuzz_119_early_redirect``
      - failing test
      - the block at 0x8001_2280 of ``make fuzz`` seed 119 is dropped at an
-       early redirect in pass 1 and again in pass 3 of its 4 passes, because
-       the slot below its first instruction stays in the aliased BTB entry
-       (see aliased BTB slot before a straddle's next block)
+       early redirect in both runs of its window (passes 1 and 3 of 4, the
+       second at cycle 3,045), also with the slot corrections of Prediction,
+       Branch target buffer. The slot below its first instruction is still
+       in the aliased BTB entry at the second run, although no block that
+       shares the entry runs in between. Not traced in the RTL
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
@@ -87,13 +89,12 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - a block that starts at a window base after a straddle and is
        predicted taken at a slot below its first instruction is dropped
-       without training (FTQ, return stack and recovery, Empty blocks). The
-       slot, usually from another block that aliases in the BTB, therefore
-       stays, and every pass that falls through into that window pays the
-       early redirect again. In seed 119 of ``make fuzz`` the block at
-       0x8001_2280 hits the entry of the block at 0x8000_22c0 (same set and
-       tag), whose ``c.j`` sits at offset 0. Run
-       ``fuzz_119_early_redirect`` counts two such redirects in 4 passes
+       (FTQ, return stack and recovery, Empty blocks). Its early redirect
+       must remove the slot, usually from another block that aliases in
+       the BTB, so that later passes do not redirect again. In seed 119 of
+       ``make fuzz`` the block at 0x8001_2280 hits the entry of the block at
+       0x8000_22c0 (same set and tag), whose ``c.j`` sits at offset 0, and
+       run ``fuzz_119_early_redirect`` still counts a second redirect
    * - instruction buffer record
      - weakness
      - ``clw_decode_buffer`` holds each predecode record whole, 194 bits, of

@@ -972,10 +972,16 @@ options, which keeps them out of the MPKI suite.
 0x80012280``. The block at 0x8001_2280 follows a straddling ``auipc`` and
 reads the BTB entry of the block at 0x8000_22c0 (same set and tag), whose
 ``c.j`` slot at halfword 0 lies below the block's first instruction. The
-early redirect of the first pass must remove that slot, so no later pass
-through the window redirects again. On the design before that rule the run
-counted one redirect in pass 1 and one in pass 3 of 4 (a block moved 2 bytes
-in, at 0x8001_2282) and failed at cycle 3,048.
+early redirect of the first pass must remove that slot (Prediction, Branch
+target buffer, Slot corrections), so no later pass through the window
+redirects again. The window is entered 4 times on the retired stream,
+because ``vm_build`` runs twice and each time calls ``pt_slot`` from the
+window and returns into it, so passes 1 and 3 are the two runs of the
+empty block. No other block that shares the entry runs after 0x8000_22c0.
+Both before and after the slot corrections joined the branch, the run
+counted one redirect in pass 1 and one in pass 3, each dropping the block
+(fetched 2 bytes in, at 0x8001_2282), and failed (cycle 3,048 before, 3,045
+after).
 
 Seeds 1 to 640 gave programs of 168 to 177,004 instructions (median
 6,918), and 278 of them have the S-mode phase. ``make fuzz FUZZ_COUNT=40
