@@ -1844,22 +1844,24 @@ Hit rate of record and corrected redirect checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We ran ``make test_top JOBS=1 HARNESS_JOBS=1`` on the design with
-``from_uopc`` at the rename port and the harness that counts the hit rate at
-retirement and ends every redirect check at the first correct-path micro-op.
-Every run passed except the three known failing tests ``sort_uopc_hit_rate``,
-``uopc_ends`` and ``fuzz_119_early_redirect``, and ``top_target_mpki``
-passed with 8.461 against 8.236 (+2.7%).
+``from_uopc`` at the rename port and the slot corrections of the BTB, with
+the harness that counts the hit rate at retirement and ends every redirect
+check at the first correct-path micro-op. 174 of the 177 runs passed. The
+three that failed are the known failing tests ``sort_uopc_hit_rate``,
+``uopc_ends`` and ``fuzz_119_early_redirect``. ``top_target_mpki`` passed
+with 8.461 against 8.236 (+2.7%).
 
-Every restart met its limit. The worst micro-op cache restart took 7 cycles
-over 74,341 restarts that hit, and the worst decoder restart with an
-I-cache hit took 12 cycles over 9,751, both over the whole list. On the
-line ``restarts the back end delayed`` the runs counted 2,676 restarts held
-at rename, all in runs with ``--rename-backpressure``, and 9 dropped at
-rename for a newer redirect and 139 overtaken before rename, all in runs
-with interrupts or a wrong path. None of them passed its limit.
-``flush_ftq_full`` gave a worst of 7 over its 20 restarts that hit, with the
-old window end and with the new one, so the 19-cycle restart found earlier
-in that run does not occur on this design.
+Every restart met its limit. Over the 133 runs with rename always ready
+the worst micro-op cache restart took 7 cycles over 87,859 restarts that
+hit, and the worst decoder restart with an I-cache hit took 12 cycles over
+9,070. Over the whole list the figures are 7 over 93,698 and 12 over
+11,581. On the line ``restarts the back end delayed`` the list counted
+3,956 restarts held at rename, all in runs with ``--rename-backpressure``,
+and 8 dropped at rename for a newer redirect and 141 overtaken before
+rename, all in runs with interrupts or a wrong path. None of them passed
+its limit. ``flush_ftq_full`` gave a worst of 7 over its 20 restarts that
+hit, with the old window end and with the new one, so the 19-cycle restart
+found earlier in that run does not occur on this design.
 
 .. list-table::
    :header-rows: 1
@@ -1911,9 +1913,9 @@ in that run does not occur on this design.
      - 99.20% to 99.99%
      - pass
    * - ``uopc_evict`` (floor 50%)
-     - 77.63%
-     - 68.87%
-     - 85.75%
+     - 79.47%
+     - 70.94%
+     - 87.09%
      - passes
 
 The per-lookup rate counts blocks rather than micro-ops, and it counts
