@@ -725,7 +725,7 @@ Program list
        branch at halfword 1, at a taken branch at halfword 7 or at the
        window end. The first 8 passes run to the window end, and the
        later ones take the three ends in turn
-     - 26,083
+     - 30,075
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
