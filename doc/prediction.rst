@@ -639,7 +639,8 @@ slot is invalidated. In the third case the slot takes the transfer's kind
 and the block's predicted target. An entry changes only if it holds the tag
 of ``a`` and a valid slot at that offset when the correction is written.
 A correction allocates no entry, leaves the other slot and the round-robin
-counter alone, and trains no other table.
+counter alone, and trains no other table of the model. In the RTL it also
+clears the matching micro-BTB entry (Micro-BTB).
 
 The correction is not the block's update. A kept block still updates every
 predictor exactly once, at commit and in commit order, and its rewrite by
@@ -681,6 +682,11 @@ Every block that reaches s2 updates it:
   because a new entry starts at 0, so each allocation would otherwise evict
   the one made just before it
 - final prediction not taken and the entry hit: the entry is invalidated
+
+A BTB slot correction (Branch target buffer, Slot corrections) also
+invalidates the entry of the block's start whose end offset is the corrected
+slot's. Such a block is kept on a BTB miss when its kind is unconditional, so
+without this it would predict the removed slot again.
 
 A loop of up to 32 taken blocks therefore stays resident, and a larger loop
 keeps most of its blocks rather than evicting all of them in turn.

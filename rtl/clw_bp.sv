@@ -178,7 +178,10 @@ module clw_bp
       .bp_npc_train_taken_s2 (taken_s2),
       .bp_npc_train_end_s2   (end_s2),
       .bp_npc_train_kind_s2  (kind_s2),
-      .bp_npc_train_target_s2(target_s2)
+      .bp_npc_train_target_s2(target_s2),
+      .bp_npc_fix            (ftq_bp_fix.valid),
+      .bp_npc_fix_pc         (ftq_bp_fix.start_pc),
+      .bp_npc_fix_end        (ftq_bp_fix.offset)
   );
 
   // HISTORY

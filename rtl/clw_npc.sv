@@ -30,8 +30,15 @@ module clw_npc
     input logic          bp_npc_train_taken_s2,
     input clw_offset_t   bp_npc_train_end_s2,
     input clw_cti_kind_e bp_npc_train_kind_s2,
-    input clw_pc_t       bp_npc_train_target_s2
+    input clw_pc_t       bp_npc_train_target_s2,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // BTB SLOT CORRECTION
+    input logic        bp_npc_fix,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input clw_pc_t     bp_npc_fix_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input clw_offset_t bp_npc_fix_end
 );
 
   localparam int unsigned ENTRIES = 32;
@@ -229,6 +236,17 @@ module clw_npc
       (target_q[train_index] == train_target_q);
   assign train_branch = {train_tag_q[15:4], 4'b0} + PATH_WIDTH'(train_end_q);
 
+  // A corrected BTB slot also removes the micro-BTB block that ends there,
+  // which would otherwise stand on the BTB miss and predict it again.
+  logic [ENTRIES-1:0] fix_match;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      fix_match[i] = bp_npc_fix && valid_q[i] && (tag_q[i] == bp_npc_fix_pc[TAG_WIDTH:1]) &&
+          (end_q[i] == bp_npc_fix_end);
+    end
+  end
+
   // Decide the entry write and the new valid and useful state.
   always_comb begin
     valid_next = valid_q;
@@ -259,6 +277,7 @@ module clw_npc
         valid_next[train_index] = 1'b0;
       end
     end
+    valid_next = valid_next & ~fix_match;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -266,6 +266,14 @@ Finding the tag first also keeps a missed block that an older update has
 just allocated from taking a second way, so a set never holds a tag twice.
 A changed entry therefore costs a read and a write.
 
+A slot correction from an early redirect (``ftq_bp_fix``, Prediction,
+Branch target buffer, Slot corrections) waits in one register and takes the
+update engine ahead of the next commit update, with ``btb_bp_update_ready``
+low while it waits. It reads the set like an update, finds the entry by its
+tag and writes it only if a slot at the corrected offset is still there. It
+never allocates, so it takes no victim. The micro-BTB clears the entry of
+the same start that ends at that offset in the cycle the correction arrives.
+
 Base table
 ----------
 

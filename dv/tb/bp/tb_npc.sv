@@ -29,6 +29,9 @@ module tb_npc;
   clw_offset_t train_end;
   clw_cti_kind_e train_kind;
   clw_pc_t train_target;
+  logic fix;
+  clw_pc_t fix_pc;
+  clw_offset_t fix_end;
 
   always #5 clk = ~clk;
 
@@ -53,7 +56,10 @@ module tb_npc;
       .bp_npc_train_taken_s2 (train_taken),
       .bp_npc_train_end_s2   (train_end),
       .bp_npc_train_kind_s2  (train_kind),
-      .bp_npc_train_target_s2(train_target)
+      .bp_npc_train_target_s2(train_target),
+      .bp_npc_fix            (fix),
+      .bp_npc_fix_pc         (fix_pc),
+      .bp_npc_fix_end        (fix_end)
   );
 
   // REFERENCE MODEL
@@ -72,6 +78,8 @@ module tb_npc;
   int allocations;
   int rotation_hits;
   int forwards;
+  int fixes_removed;
+  int fixes_kept;
 
   function automatic logic [22:0] tag_of(clw_pc_t pc);
     return pc[23:1];
@@ -133,6 +141,28 @@ module tb_npc;
       countdowns++;
     end
   endfunction
+
+  // A BTB slot correction removes the entry of the block that ends at the
+  // corrected offset, and leaves an entry that ends elsewhere.
+  function automatic void model_fix(clw_pc_t pc, clw_offset_t end_offset);
+    int hit;
+    hit = model_find(pc);
+    if (hit >= 0 && model_end[hit] == end_offset) begin
+      model_valid[hit] = 1'b0;
+      fixes_removed++;
+    end else begin
+      fixes_kept++;
+    end
+  endfunction
+
+  task automatic correct(clw_pc_t pc, clw_offset_t end_offset);
+    fix <= 1'b1;
+    fix_pc <= pc;
+    fix_end <= end_offset;
+    @(posedge clk);
+    fix <= 1'b0;
+    model_fix(pc, end_offset);
+  endtask
 
   // BLOCKS
   // Every block has its own tag and a taken branch at a fixed end.
@@ -256,6 +286,11 @@ module tb_npc;
     train_end = '0;
     train_kind = CTI_NONE;
     train_target = '0;
+    fix = 1'b0;
+    fix_pc = '0;
+    fix_end = '0;
+    fixes_removed = 0;
+    fixes_kept = 0;
     model_reset();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -293,6 +328,11 @@ module tb_npc;
            $urandom_range(0, 7) == 0 ? clw_cti_kind_e'($urandom_range(1, 7)) : block_kind(block),
            $urandom_range(0, 7) == 0 ? block_pc($urandom_range(0, POOL - 1)) : block_target(block),
            hit);
+      if ($urandom_range(0, 15) == 0) begin
+        block = $urandom_range(0, HOT_BLOCKS + COLD_BLOCKS - 1);
+        correct(block_pc(block), $urandom_range(0, 3) == 0 ? clw_offset_t'($urandom_range(0, 15)) :
+                block_end(block));
+      end
     end
 
     // Reset clears every entry and the pointer
@@ -306,7 +346,10 @@ module tb_npc;
 
     $display("lookups %0d, hits %0d, allocations %0d, count-downs %0d, forwarded %0d", lookups,
              hits, allocations, countdowns, forwards);
+    $display("slot corrections %0d that removed an entry, %0d that found none", fixes_removed,
+             fixes_kept);
     if (countdowns < 2 * ENTRIES) fail("too few count-downs at the round-robin pointer");
+    if (fixes_removed < 20 || fixes_kept < 20) fail("too few slot corrections of each kind");
     if (errors == 0) begin
       $display("PASS tb_npc");
       $finish;
