@@ -32,12 +32,20 @@ when they fail, and they do not fail the target. Every other failure does.
        corrector)
    * - end of the redirect latency window
      - weakness
-     - the harness ends the window at the first valid rename lane after
-       the redirect, which may be a lane that the back end then drops.
-       ``flush_ftq_full`` has one interrupt restart that hit in the
-       micro-op cache and passed the 8-cycle check, but whose first
-       correct-path micro-op was taken 19 cycles after the flush. Found
-       by reading the figures of ``make test_top``, not yet traced
+     - the harness checks the window at the first valid rename lane after
+       the redirect, which may be a lane that the back end then drops,
+       and reports the figure at the first correct-path micro-op taken,
+       which includes cycles in which the back end holds
+       ``rename_ready`` low. The 19-cycle restart of ``flush_ftq_full``
+       was traced on the design of that time: a mispredict sent in cycle
+       50,829 to 0x8000_2120 put that correct-path micro-op on lane 0 in
+       cycle 50,836 (7 cycles) and held it while the back-end model's
+       192-entry reorder buffer was full under ``--execute-delay
+       200:400``, until cycle 50,848. No lane was dropped and the front
+       end was not at fault. On this design the run's worst is 7, and
+       none of the 85,576 restarts of the 131 runs without
+       ``--rename-backpressure`` takes more than 8 cycles (hit) or 12
+       (decoders, I-cache hit) to its first correct-path micro-op taken
    * - tagged table timing
      - weakness
      - met before placement only. With ``make synth UNIT=clw_bp`` the path
@@ -85,16 +93,21 @@ when they fail, and they do not fail the target. Every other failure does.
        (37,500 flop bits, most of them the tags). The stored micro-op
        still holds 64 bits of immediate where the internal record of the
        queue holds 33
-   * - aliased BTB slot before a straddle's next block
+   * - BTB slot corrections on aliased entries
      - weakness
-     - a block that starts at a window base after a straddle and is
-       predicted taken at a slot below its first instruction is dropped
-       without training (FTQ, return stack and recovery, Empty blocks). The
-       slot, usually from another block that aliases in the BTB, therefore
-       stays, and every pass that falls through into that window pays the
-       early redirect again. In seed 119 of ``make fuzz`` the block at
-       0x8001_2280 hits the entry of the block at 0x8000_22c0 (same set and
-       tag), whose ``c.j`` sits at offset 0. Not measured
+     - an early redirect removes a wrong predicted-taken slot from the
+       entry of its block's start (Prediction, Branch target buffer, Slot
+       corrections). That entry may belong to another block that aliases
+       in the BTB, which then pays an early redirect of its own and inserts
+       the slot again at its commit, so two such blocks in one loop would
+       take turns. Corrections are also made on wrong paths, which the
+       model never sees. In seed 119 of ``make fuzz`` the block at
+       0x8001_2280 (aliasing the entry of 0x8000_22c0) now redirects once,
+       on its first pass, in each of the four option sets, against 2, 4, 2
+       and 3 times before (plain, interrupts, backpressure, slow_l2). The
+       correct path reaches that window twice. These counts come from a
+       trace of the early redirects in a local build and are not checked
+       by a committed run
    * - instruction buffer record
      - weakness
      - ``clw_decode_buffer`` holds each predecode record whole, 194 bits, of
