@@ -85,16 +85,20 @@ when they fail, and they do not fail the target. Every other failure does.
        (37,500 flop bits, most of them the tags). The stored micro-op
        still holds 64 bits of immediate where the internal record of the
        queue holds 33
-   * - aliased BTB slot before a straddle's next block
+   * - BTB slot corrections on aliased entries
      - weakness
-     - a block that starts at a window base after a straddle and is
-       predicted taken at a slot below its first instruction is dropped
-       (FTQ, return stack and recovery, Empty blocks). Its early redirect
-       must remove the slot, usually from another block that aliases in
-       the BTB, so that later passes do not redirect again. In seed 119 of
-       ``make fuzz`` the block at 0x8001_2280 hits the entry of the block at
-       0x8000_22c0 (same set and tag), whose ``c.j`` sits at offset 0, and
-       run ``fuzz_119_early_redirect`` still counts a second redirect
+     - an early redirect removes a wrong predicted-taken slot from the
+       entry of its block's start (Prediction, Branch target buffer, Slot
+       corrections). That entry may belong to another block that aliases
+       in the BTB, which then pays an early redirect of its own and inserts
+       the slot again at its commit, so two such blocks in one loop would
+       take turns. Corrections are also made on wrong paths, which the
+       model never sees. In seed 119 of ``make fuzz`` the block at
+       0x8001_2280 (aliasing the entry of 0x8000_22c0) now redirects once,
+       on its first pass, in each of the four option sets, against 2, 4, 2
+       and 3 times before (plain, interrupts, backpressure, slow_l2). The
+       correct path reaches that window twice. Run
+       ``fuzz_119_early_redirect`` checks the plain set
    * - instruction buffer record
      - weakness
      - ``clw_decode_buffer`` holds each predecode record whole, 194 bits, of
