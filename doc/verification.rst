@@ -1859,9 +1859,13 @@ hit, and the worst decoder restart with an I-cache hit took 12 cycles over
 3,956 restarts held at rename, all in runs with ``--rename-backpressure``,
 and 8 dropped at rename for a newer redirect and 141 overtaken before
 rename, all in runs with interrupts or a wrong path. None of them passed
-its limit. ``flush_ftq_full`` gave a worst of 7 over its 20 restarts that
-hit, with the old window end and with the new one, so the 19-cycle restart
-found earlier in that run does not occur on this design.
+its limit. The 19-cycle restart found earlier in ``flush_ftq_full`` was
+traced on the design of that time. Its first correct-path micro-op reached
+lane 0 after 7 cycles and was held there while the back-end model's
+192-entry reorder buffer was full under ``--execute-delay 200:400``, so the
+check now ends it after 7 cycles and counts it as held at rename. On this
+design the run gives a worst of 7 over its 20 restarts that hit and holds
+none.
 
 .. list-table::
    :header-rows: 1
