@@ -25,14 +25,6 @@ when they fail, and they do not fail the target. Every other failure does.
        halfword 7, and a restart at 0x8000_2084, each miss once (21
        micro-ops from the decoders, the first in pass 16). It passes only
        when one copy serves every block inside its range
-   * - ``fuzz_119_early_redirect``
-     - failing test
-     - the block at 0x8001_2280 of ``make fuzz`` seed 119 is dropped at an
-       early redirect in both runs of its window (passes 1 and 3 of 4, the
-       second at cycle 3,045), also with the slot corrections of Prediction,
-       Branch target buffer. The slot below its first instruction is still
-       in the aliased BTB entry at the second run, although no block that
-       shares the entry runs in between. Not traced in the RTL
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the

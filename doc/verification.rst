@@ -978,10 +978,11 @@ redirects again. The window is entered 4 times on the retired stream,
 because ``vm_build`` runs twice and each time calls ``pt_slot`` from the
 window and returns into it, so passes 1 and 3 are the two runs of the
 empty block. No other block that shares the entry runs after 0x8000_22c0.
-Both before and after the slot corrections joined the branch, the run
-counted one redirect in pass 1 and one in pass 3, each dropping the block
-(fetched 2 bytes in, at 0x8001_2282), and failed (cycle 3,048 before, 3,045
-after).
+Before the slot corrections, and with them but without the micro-BTB clear
+of a corrected block (Prediction, Micro-BTB), the run counted one redirect
+in pass 1 and one in pass 3, each dropping the block (fetched 2 bytes in,
+at 0x8001_2282), and failed at cycle 3,048 and 3,045. With both it counts
+one redirect, in pass 1, and passes.
 
 Seeds 1 to 640 gave programs of 168 to 177,004 instructions (median
 6,918), and 278 of them have the S-mode phase. ``make fuzz FUZZ_COUNT=40
