@@ -146,6 +146,9 @@ run looks like this::
        the lookup before them, or when the events cannot be measured
    * - ``--check-uopc-redirect``
      - fails when no restart hits in the micro-op cache
+   * - ``--check-restart-held``
+     - fails when no restart's first correct-path micro-op waits at rename
+       (see Invariants)
    * - ``--no-uopc-redirect-limit``
      - does not hold restarts that hit in the micro-op cache to 8 cycles.
        A run that names it gives its reason in the run list
@@ -1315,6 +1318,9 @@ Cover points
        return in that block
    * - ``uopc_redirect_hit``
      - a restart block that hits in the micro-op cache
+   * - ``restart_held_at_rename``
+     - a restart whose first correct-path micro-op waits at rename while
+       the back-end model's reorder buffer is full
    * - ``useful_reset_beside_updates``
      - a useful reset sweep of the tagged tables while blocks update them
        (counted by ``clw_tage_reset_observer``)
@@ -1845,20 +1851,20 @@ Hit rate of record and corrected redirect checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We ran ``make test_top JOBS=1 HARNESS_JOBS=1`` on the design with
-``from_uopc`` at the rename port and the slot corrections of the BTB, with
-the harness that counts the hit rate at retirement and ends every redirect
-check at the first correct-path micro-op. 174 of the 177 runs passed. The
-three that failed are the known failing tests ``sort_uopc_hit_rate``,
-``uopc_ends`` and ``fuzz_119_early_redirect``. ``top_target_mpki`` passed
-with 8.461 against 8.236 (+2.7%).
+``from_uopc`` at the rename port, the slot corrections of the BTB and the
+micro-BTB clear of a corrected block, with the harness that counts the hit
+rate at retirement and ends every redirect check at the first correct-path
+micro-op. 175 of the 177 runs passed. The two that failed are the known
+failing tests ``sort_uopc_hit_rate`` and ``uopc_ends``. ``top_target_mpki``
+passed with 8.461 against 8.236 (+2.7%).
 
 Every restart met its limit. Over the 133 runs with rename always ready
-the worst micro-op cache restart took 7 cycles over 87,859 restarts that
+the worst micro-op cache restart took 7 cycles over 87,949 restarts that
 hit, and the worst decoder restart with an I-cache hit took 12 cycles over
-9,070. Over the whole list the figures are 7 over 93,698 and 12 over
-11,581. On the line ``restarts the back end delayed`` the list counted
-3,956 restarts held at rename, all in runs with ``--rename-backpressure``,
-and 8 dropped at rename for a newer redirect and 141 overtaken before
+9,116. Over the whole list the figures are 7 over 93,946 and 12 over
+11,631. On the line ``restarts the back end delayed`` the list counted
+3,991 restarts held at rename, all in runs with ``--rename-backpressure``,
+and 9 dropped at rename for a newer redirect and 135 overtaken before
 rename, all in runs with interrupts or a wrong path. None of them passed
 its limit. The 19-cycle restart found earlier in ``flush_ftq_full`` was
 traced on the design of that time. Its first correct-path micro-op reached
@@ -1866,7 +1872,9 @@ lane 0 after 7 cycles and was held there while the back-end model's
 192-entry reorder buffer was full under ``--execute-delay 200:400``, so the
 check now ends it after 7 cycles and counts it as held at rename. On this
 design the run gives a worst of 7 over its 20 restarts that hit and holds
-none.
+none. ``restart_held_rob_full`` (``calls`` with ``--execute-delay 200:400``
+and no rename backpressure) gives the same case on this design, one restart
+held at rename by the full reorder buffer, and fails if none is held.
 
 .. list-table::
    :header-rows: 1
@@ -1918,9 +1926,9 @@ none.
      - 99.20% to 99.99%
      - pass
    * - ``uopc_evict`` (floor 50%)
-     - 79.47%
-     - 70.94%
-     - 87.09%
+     - 79.23%
+     - 70.54%
+     - 86.84%
      - passes
 
 The per-lookup rate counts blocks rather than micro-ops, and it counts

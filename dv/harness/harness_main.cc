@@ -61,6 +61,7 @@ struct Options {
   int useful_reset_period = 0;  // 0 when the run does not ask for a build
   double max_mpki_gap = -1.0;   // percent above the model, negative when not checked
   uint64_t early_redirect_block = 0;  // block whose early redirects may come in its first pass only
+  bool check_restart_held = false;
 };
 
 void usage() {
@@ -104,6 +105,7 @@ void usage() {
       "  --min-uopc-switches N    fail when fewer than N micro-op cache lookups differ in outcome\n"
       "                           from the lookup before them\n"
       "  --check-uopc-redirect    fail when no restart hits in the micro-op cache\n"
+      "  --check-restart-held     fail when no restart's first micro-op waits at rename\n"
       "  --no-uopc-redirect-limit do not hold restarts that hit in the micro-op cache to 8 cycles\n"
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
@@ -231,6 +233,8 @@ bool parse_options(int argc, char** argv, Options& options) {
     } else if (option == "--min-uopc-switches") {
       if (!needs_value()) return false;
       options.min_uopc_switches = std::strtoull(value, nullptr, 0);
+    } else if (option == "--check-restart-held") {
+      options.check_restart_held = true;
     } else if (option == "--check-uopc-redirect") {
       options.backend.check_uopc_redirect = true;
     } else if (option == "--no-uopc-redirect-limit") {
@@ -1015,6 +1019,9 @@ int main(int argc, char** argv) {
   }
   if (options.backend.interrupt_ftq_full && figures.ftq_full_flushes == 0) {
     failures.report(cycle, "no interrupt flush found the FTQ full");
+  }
+  if (options.check_restart_held && figures.restarts_held == 0) {
+    failures.report(cycle, "no restart's first micro-op waited at rename, so the held case did not occur");
   }
   if (options.backend.double_mispredict && figures.double_mispredicts == 0) {
     failures.report(cycle, "no cycle carried two mispredicts");
