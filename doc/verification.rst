@@ -1874,7 +1874,8 @@ check now ends it after 7 cycles and counts it as held at rename. On this
 design the run gives a worst of 7 over its 20 restarts that hit and holds
 none. ``restart_held_rob_full`` (``calls`` with ``--execute-delay 200:400``
 and no rename backpressure) gives the same case on this design, one restart
-held at rename by the full reorder buffer, and fails if none is held.
+held at rename by the full reorder buffer, and fails if none is held. It
+joined the list after the full run above and passed when run alone.
 
 .. list-table::
    :header-rows: 1
