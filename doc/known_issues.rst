@@ -24,6 +24,16 @@ when they fail, and they do not fail the target. Every other failure does.
        not-taken blocks). Of the 2,967 misses before that change, 2,314 are
        bypasses and replacements in the sets of the partition loops, and
        429 are blocks that missed before and were never written
+   * - source bit in the decoder model and the harness
+     - not built
+     - ``clw_uop_t`` now ends with ``from_uopc`` (Interface, Micro-op
+       format) and is 346 bits. The decoder model and the harness still
+       unpack the 345-bit layout, so ``test_decode`` (27,108 errors) and
+       every top-level run fail with this RTL until the model's layout
+       takes the bit as its least significant one and the harness counts
+       the hit rate of record from it. The top-level figures given with
+       the slot corrections were measured with that layout change made
+       locally and not committed
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
