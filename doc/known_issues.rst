@@ -52,10 +52,11 @@ when they fail, and they do not fail the target. Every other failure does.
        cycle 50,836 (7 cycles) and held it while the back-end model's
        192-entry reorder buffer was full under ``--execute-delay
        200:400``, until cycle 50,848. No lane was dropped and the front
-       end was not at fault. On this design the run's worst is 7, and
-       none of the 85,576 restarts of the 131 runs without
-       ``--rename-backpressure`` takes more than 8 cycles (hit) or 12
-       (decoders, I-cache hit) to its first correct-path micro-op taken
+       end was not at fault. On this design the run's worst is 7. Over
+       the 131 runs of ``make test_top`` without ``--rename-backpressure``
+       the first correct-path micro-op was taken after at most 7 cycles
+       in 87,797 restarts that hit in the micro-op cache and at most 12
+       in 9,059 restarts through the decoders with an I-cache hit
    * - tagged table timing
      - weakness
      - met before placement only. With ``make synth UNIT=clw_bp`` the path
