@@ -634,7 +634,7 @@ dropped. Predecode finds three such cases (Decode, Early redirect):
 
 The correction acts on the entry of the block's start ``a`` and on its slot
 at the block's predicted end offset. In the first two cases that slot is
-removed, the other slot moves to slot 0, and an entry left with no valid
+removed, a valid slot 1 moves to slot 0, and an entry left with no valid
 slot is invalidated. In the third case the slot takes the transfer's kind
 and the block's predicted target. An entry changes only if it holds the tag
 of ``a`` and a valid slot at that offset when the correction is written.
