@@ -42,6 +42,12 @@ clw_decoder.sv
 clw_decode_buffer.sv
 clw_predecode.sv
 clw_decode.sv
+clw_uopc_pkg.sv
+clw_uopc_lookup.sv
+clw_uopc_tags.sv
+clw_uopc_fill.sv
+clw_uopc_links.sv
+clw_uopc_queue.sv
 clw_uopc_hit.sv
 clw_uopc.sv
 clw_uopc_writer.sv

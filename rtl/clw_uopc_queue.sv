@@ -1,0 +1,299 @@
+// Block queue of the micro-op cache, with the line write, line sharing and replacement.
+module clw_uopc_queue
+  import clw_pkg::*;
+  import clw_uopc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input clw_priv_e csr_priv,
+    input logic queue_drop,  // kill or invalidating flush
+    input clw_uopc_icache_t icache,
+
+    // BLOCK END
+    input logic done_valid,
+    input logic done_shared,
+    input logic done_bad,
+    input logic done_taken,
+    input clw_ftq_idx_t done_idx,
+    input clw_pc_t done_pc,
+    input logic [4:0] done_count,
+    input clw_uopc_entry_t [UOPC_BLOCK_UOPS-1:0] done_uops,
+    output logic done_spills,
+    input logic done_fill_ok,
+    input logic done_evicted,
+    input clw_uopc_links_t done_links,
+
+    // LINE WRITE
+    output clw_ftq_idx_t head_idx,
+    input logic head_next_hit,
+    input clw_uopc_ways_t read_ways,  // ways a hit reads this cycle
+    output clw_uopc_set_t write_set,
+    input clw_uopc_tag_row_t write_row,
+    input clw_uopc_ways_t write_row_valid,
+    input clw_uopc_link_row_t write_row_links,
+    input clw_uopc_rrpv_row_t write_row_rrpv,
+    output logic write_valid,
+    output clw_uopc_way_t victim,
+    output clw_uopc_tag_t write_tag,
+    output clw_uopc_links_t write_links,
+    output clw_uopc_line_t write_line,
+    output clw_uopc_ways_t clear_own,
+    output clw_uopc_ways_t clear_cont,
+    output logic bypass,
+    output logic head_dead,
+
+    // Checker and observer view
+    output logic push,
+    output logic push_ok,
+    output logic [UOPC_QUEUE_BLOCKS-1:0] queue_valid_q,
+    output logic [UOPC_QUEUE_BLOCKS-1:0] queue_alone_q,
+    output logic write_done,
+    output logic [4:0] queue_used_q,
+    output clw_uopc_fill_block_t head,
+    output clw_uopc_fill_block_t next,
+    output clw_uopc_fill_block_t push_block,
+    output logic merge_write
+);
+
+  localparam int unsigned QUEUE_BLOCKS = UOPC_QUEUE_BLOCKS;
+
+  clw_uopc_fill_block_t [QUEUE_BLOCKS-1:0] queue_q;
+  clw_uopc_links_t [QUEUE_BLOCKS-1:0] queue_links_q;
+  logic [QUEUE_BLOCKS-1:0] queue_dead_q;  // its I-cache bytes were replaced
+  logic [QUEUE_BLOCKS-1:0] queue_valid_d;
+  logic [QUEUE_BLOCKS-1:0] queue_alone_d;
+  logic [QUEUE_BLOCKS-1:0] queue_dead_d;
+  logic [QUEUE_BLOCKS-1:0] queue_evicted;
+  logic queue_started;  // a line of the head block is written
+  logic write_try;  // the head block has a line to write this cycle
+
+  // BLOCK IN
+  assign done_spills = (push_block.end_offset == UOPC_NEXT_WINDOW_OFFSET) && done_pc[5];
+
+  always_comb begin
+    push_block.set = done_pc[11:6];
+    push_block.key = clw_uopc_key_of(done_pc);
+    push_block.priv = csr_priv;
+    push_block.count = done_count;
+    push_block.end_offset = done_uops[4'(done_count-5'd1)].offset;
+    push_block.kind = done_uops[4'(done_count-5'd1)].cti_kind;
+    push_block.ftq_idx = done_idx;
+    push_block.share = !done_pc[5] && !done_taken &&
+        (push_block.end_offset >= UOPC_LAST_OFFSET) && (done_count[2:0] != '0);
+    push_block.uops = done_uops;
+  end
+
+  assign push_ok = done_valid && !done_bad && done_fill_ok && clw_uopc_in_range(
+      done_pc
+  ) && !done_evicted && !(done_spills && !done_links.next_valid) && !queue_drop;
+  assign push = push_ok && !(queue_valid_q[1] && !write_done);
+
+  // Only the first block to end in a cycle can be queued.
+  logic end_unqueued;
+
+  assign end_unqueued = done_valid && !queue_drop && (!push || done_shared);
+
+  always_comb begin
+    for (int entry = 0; entry < QUEUE_BLOCKS; entry++) begin
+      queue_evicted[entry] = queue_valid_q[entry] &&
+          clw_uopc_links_evicted(queue_links_q[entry], queue_q[entry].set, icache);
+    end
+  end
+
+  assign head_dead = queue_dead_q[0] || queue_evicted[0];
+
+  // LINE WRITE
+  // The last line of a lower-half block that did not end taken waits for
+  // the next block, and takes that block's head when it is the sequential
+  // successor and does not end inside the line.
+  logic [4:0] write_rest;
+  logic [3:0] write_count;
+  logic write_last;
+  logic share_wait;
+  logic head_alone;
+  logic merge;
+  clw_uopc_ways_t candidate;
+  clw_uopc_ways_t invalid_candidate;
+  clw_uopc_ways_t distant;
+
+  assign head = queue_q[0];
+  assign next = queue_q[1];
+  assign head_idx = head.ftq_idx;
+  assign write_rest = head.count - queue_used_q;
+  assign write_last = write_rest <= 5'd8;
+  assign write_count = write_last ? 4'(write_rest) : 4'd8;
+  assign head_alone = queue_alone_q[0] || head_next_hit;
+  assign share_wait = head.share && write_last && !head_alone;
+  // The key holds no set bits, so the same I-cache line also needs the same set.
+  assign merge = share_wait && queue_valid_q[1] && (next.set == head.set) &&
+      (next.key[UOPC_KEY_WIDTH-1:5] == head.key[UOPC_KEY_WIDTH-1:5]) && next.key[4] &&
+      (next.key[3:0] == {3'b000, head.end_offset == UOPC_NEXT_WINDOW_OFFSET}) &&
+      (next.priv == head.priv) && (next.end_offset >= UOPC_LAST_OFFSET) &&
+      (next.count > 5'(4'd8 - write_count)) && !queue_dead_q[1] && !queue_evicted[1] &&
+      (queue_links_q[1].main == queue_links_q[0].main);
+  // A dead head leaves at once without writing, as a bypass that does not
+  // age the set.
+  assign write_try = queue_valid_q[0] && !queue_drop &&
+      (head_dead || !(share_wait && !queue_valid_q[1]));
+  assign write_set = head.set;
+  assign bypass = write_try && (head_dead || (!(|invalid_candidate) && !(|distant)));
+  assign write_valid = write_try && !bypass;
+  assign write_done = write_try && (write_last || bypass);
+  assign merge_write = merge && write_valid;
+  assign write_links = clw_uopc_resolve_links(queue_links_q[0], icache);
+
+  always_comb begin
+    write_tag.key = head.key;
+    write_tag.priv = head.priv;
+    write_tag.base = queue_used_q[3:0];
+    write_tag.count = write_count;
+    write_tag.cont = merge_write;
+    write_tag.last = write_last;
+    write_tag.end_offset = head.end_offset;
+    write_tag.kind = head.kind;
+    for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
+      if (4'(slot) < write_count) begin
+        write_line[slot] = head.uops[4'(queue_used_q+5'(slot))];
+      end else if (merge) begin
+        write_line[slot] = next.uops[3'(4'(slot)-write_count)];
+      end else begin
+        write_line[slot] = '0;
+      end
+    end
+  end
+
+  // VICTIM
+  // Victims avoid the ways a hit reads this cycle in any set, because each
+  // way is one single-port macro. Lines already written for the head block
+  // need no mask: they stay valid below the largest re-reference value until
+  // the block leaves the queue. Only an invalid way or one at the largest
+  // value is taken, otherwise the line is not filled, so a loop larger than
+  // a set keeps the lines that hit. A line that an eviction removes in the
+  // same cycle counts as invalid.
+  always_comb begin
+    candidate = ~read_ways;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      invalid_candidate[way] = candidate[way] &&
+          (!write_row_valid[way] ||
+           clw_uopc_line_evicted(write_row[way], write_row_links[way], write_set, icache));
+      distant[way] = candidate[way] && (write_row_rrpv[way] == 2'd3);
+    end
+    victim = (|invalid_candidate) ? clw_uopc_lowest(invalid_candidate) : clw_uopc_lowest(distant);
+  end
+
+  // OLDER COPY
+  // A block's first line write removes its older copy: its own lines, and
+  // the head another line holds for it.
+  always_comb begin
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      clear_own[way]  = 1'b0;
+      clear_cont[way] = 1'b0;
+      if (write_valid && (clw_uopc_way_t'(way) != victim)) begin
+        if (!queue_started) begin
+          clear_own[way] = (write_row[way].key == head.key) &&
+              (write_row[way].priv == head.priv) &&
+              (clw_uopc_end_class(write_row[way].end_offset) ==
+              clw_uopc_end_class(head.end_offset));
+          clear_cont[way] = clw_uopc_continues_to(write_row[way], head.key) &&
+              (write_row[way].priv == head.priv) && (head.end_offset >= UOPC_LAST_OFFSET);
+        end
+        if (merge_write) begin
+          clear_own[way] = clear_own[way] || ((write_row[way].key == next.key) &&
+              (write_row[way].priv == next.priv) &&
+              (clw_uopc_end_class(write_row[way].end_offset) == UOPC_LAST_OFFSET));
+          clear_cont[way] = clear_cont[way] || (clw_uopc_continues_to(write_row[way], next.key) &&
+                                                (write_row[way].priv == next.priv));
+        end
+      end
+    end
+  end
+
+  // QUEUE STATE
+  // A block that ends unqueued releases the block queued last, from the
+  // next cycle on.
+  always_comb begin
+    queue_valid_d = queue_valid_q;
+    queue_alone_d = queue_alone_q;
+    queue_dead_d  = queue_dead_q | queue_evicted;
+    if (write_done) begin
+      queue_valid_d = {1'b0, queue_valid_q[1]};
+      queue_alone_d = {1'b0, queue_alone_q[1]};
+      queue_dead_d  = {1'b0, queue_dead_d[1]};
+    end
+    if (push) begin
+      queue_valid_d[queue_valid_d[0]] = 1'b1;
+      queue_alone_d[queue_valid_d[0]] = 1'b0;
+      queue_dead_d[queue_valid_d[0]]  = 1'b0;
+    end
+    if (end_unqueued && queue_valid_d[0]) queue_alone_d[queue_valid_d[1]] = 1'b1;
+    if (queue_drop) begin
+      queue_valid_d = '0;
+      queue_alone_d = '0;
+      queue_dead_d  = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= '0;
+      queue_alone_q <= '0;
+      queue_dead_q  <= '0;
+    end else begin
+      queue_valid_q <= queue_valid_d;
+      queue_alone_q <= queue_alone_d;
+      queue_dead_q  <= queue_dead_d;
+    end
+  end
+
+  // The next block starts after the head micro-ops the shared line took.
+  // A shared line holds 1 to 7 of them, so a block has a line written
+  // exactly when its count of written micro-ops is not zero.
+  assign queue_started = queue_used_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_used_q <= '0;
+    end else if (queue_drop) begin
+      queue_used_q <= '0;
+    end else if (write_done) begin
+      queue_used_q <= merge_write ? 5'(4'd8 - write_count) : '0;
+    end else if (write_valid) begin
+      queue_used_q <= queue_used_q + 5'd8;
+    end
+  end
+
+  // QUEUE ENTRIES
+  // Each entry is its own register, because an unpacked array of blocks is
+  // inferred as a memory over the flow's size limit.
+  logic [QUEUE_BLOCKS-1:0] queue_enable;
+  clw_uopc_fill_block_t [QUEUE_BLOCKS-1:0] queue_d;
+
+  // Entry 1 moves up as the head leaves, unless it is empty and a push
+  // lands straight in entry 0.
+  always_comb begin
+    queue_enable[0] = write_done || (push && !queue_valid_q[0]);
+    queue_d[0] = (write_done && (queue_valid_q[1] || !push)) ? queue_q[1] : push_block;
+    queue_enable[1] = push && (write_done ? queue_valid_q[1] : queue_valid_q[0]);
+    queue_d[1] = push_block;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < QUEUE_BLOCKS; entry++) begin
+      if (queue_enable[entry]) queue_q[entry] <= queue_d[entry];
+    end
+  end
+
+  // Links follow the entries and take every I-cache line write.
+  always_ff @(posedge clk) begin
+    queue_links_q[0] <= clw_uopc_resolve_links(
+        queue_enable[0] ?
+        ((write_done && (queue_valid_q[1] || !push)) ? queue_links_q[1] : done_links) :
+        queue_links_q[0],
+        icache
+    );
+    queue_links_q[1] <= queue_enable[1] ? done_links : clw_uopc_resolve_links(
+        queue_links_q[1], icache
+    );
+  end
+
+endmodule
