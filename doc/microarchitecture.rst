@@ -433,10 +433,11 @@ one line, and a block of 9 to 16 takes two, unless its head sits in the
 shared last line of the block before it (see Line sharing). A block of 17 or
 more micro-ops is never filled.
 
-A block keeps one copy for each end class. The end class of an end offset
-below 15 is that offset, and every end offset of 15 or 16 forms one class
-(the long class). A loop block filled with its back edge taken and again at
-the loop exit therefore keeps both copies.
+A start keeps one copy at most, and that copy serves every block that
+starts there and ends at a control transfer it holds or, when it runs to the
+window end, at the window end. A loop block filled at the loop exit
+therefore also serves the passes that take the back edge, from the same
+lines.
 
 The key of a block is the address of its first decoded halfword:
 
@@ -484,14 +485,21 @@ every line of a block is read in one access.
        (see Line sharing)
    * - ``last``
      - 1
-     - the line holds the block's last micro-op
+     - the line holds the copy's last micro-op
+   * - ``hidden``
+     - 1
+     - written while an older copy of the start is in place. A hidden line
+       never matches (see Fill)
    * - ``end``
      - 5
-     - ``offset`` of the block's last micro-op (0 to 16), in every line of
-       the block
+     - ``offset`` of the line's last own micro-op (0 to 16)
    * - ``kind``
      - 3
-     - ``cti_kind`` of the block's last micro-op
+     - ``cti_kind`` of that micro-op
+   * - ``branch``
+     - 2 x 12
+     - the first two other control transfers in slots 0 to 7, own or
+       shared, each with a valid bit, its slot, ``offset`` and ``cti_kind``
    * - ``rrpv``
      - 2
      - re-reference value for replacement
@@ -517,46 +525,58 @@ exception micro-op.
 Lookup and hit rule
 ~~~~~~~~~~~~~~~~~~~
 
-A lookup happens in the cycle the block is presented and taken (u0). The
-lookup's end class is that of the FTQ ``end_offset`` for a block predicted
-taken, and the long class otherwise. A way of the set matches when it is
-valid, its ``priv`` equals ``csr_priv``, it is not invalidated in the same
-cycle (an eviction report for its set, or for the next set when the line
-spills), and either
+A lookup happens in the cycle the block is presented and taken (u0). A way
+of the set matches when it is valid, not hidden, its ``priv`` equals
+``csr_priv``, it is not invalidated in the same cycle (an eviction report
+for its set, or for the next set when the line spills), and either
 
-- its key equals the block's key and its ``end`` is in the lookup's class
-  (an own line), or
-- the lookup's class is long and the way holds the block's head in its
-  ``cont`` slots (a shared line)
+- its key equals the block's key (an own line, holding block micro-ops
+  ``base`` to ``base`` plus ``count`` minus 1), or
+- it holds the block's head in its ``cont`` slots (a shared line, holding
+  block micro-ops 0 to 7 minus ``count``)
 
-The block hits when all of the following hold:
+A matching line is complete when the matching lines that start below it hold
+as many micro-ops as its first index, which holds exactly when every
+micro-op before it is present, because the lines of one copy never overlap.
+The block hits on a complete line that holds its end:
 
-- a matching own line has ``last`` set, a matching line holds micro-op 0
-  (an own line with ``base`` 0 or a shared line), and the matching lines
-  together hold ``base`` plus ``count`` of the last line micro-ops, counting
-  8 minus ``count`` for a shared line
-- the coverage reaches the FTQ end. For a block predicted not taken the last
-  line's ``end`` is 15 or 16. For a block predicted taken ``end`` equals the
-  FTQ ``end_offset`` exactly
-- for a block predicted taken, ``kind`` equals the FTQ ``taken_kind``
-- for a block predicted not taken, ``kind`` is neither ``CTI_JUMP`` nor
-  ``CTI_CALL`` (predecode would raise an early redirect for that jump)
+- predicted taken: an own line whose ``end`` and ``kind`` equal the FTQ
+  ``end_offset`` and ``taken_kind`` (``kind`` not ``CTI_NONE``), or a
+  ``branch`` record with that offset and kind in the line's own slots
+  (own line) or its shared slots (shared line). The block ends at that
+  micro-op
+- predicted not taken: an own line with ``last`` set, ``end`` 15 or 16 and
+  a ``kind`` that is neither ``CTI_JUMP`` nor ``CTI_CALL`` (predecode would
+  raise an early redirect for that jump). The block ends at the copy's end
 
-Otherwise the block misses. A block that is not looked up at all (below)
-also counts as a miss. ``perf_uopc_hit`` or ``perf_uopc_miss`` pulses once
-for every block taken from the FTQ, in the cycle it is taken.
+Any other block misses and goes through predecode, which raises its early
+redirect where one is due and corrects the slot. This covers an empty range
+(a taken end before the block's first instruction, as after a straddle), a
+taken end on an instruction that is no transfer or on a transfer that the
+line does not record, and a taken end past the copy's lines that are left.
+A copy holds one transfer at an offset, so at most one way holds the end. A
+block that is not looked up at all (below) also counts as a miss.
+``perf_uopc_hit`` or ``perf_uopc_miss`` pulses once for every block taken
+from the FTQ, in the cycle it is taken.
+
+The leading lines of a copy serve the ends they hold by themselves, so a
+copy that has lost its last line (bypassed, chosen as a victim, or removed
+with the eviction of a spilled next line) still serves every taken end in
+the lines before it.
 
 The predicted target of a direct transfer is not compared with the
 instruction. A hit on a block whose BTB target is wrong delivers the BTB
 target in ``pred_target``, and the back end corrects it as a mispredict,
 where predecode would have raised an early redirect.
 
-A hit sets ``rrpv`` of every way it reads to 0. The micro-ops of a hit are read in u0
-and sit in the writer's staging buffer at the end of u1, with these fields
-rebuilt: ``pc`` from the key's window and the stored halfword position,
-``ftq_idx`` from the FTQ record, ``eob`` on the last micro-op, and
-``pred_taken`` and ``pred_target`` (the FTQ target) on the last micro-op of a
-block predicted taken. Every other micro-op has both clear.
+A hit reads the matching lines that hold a micro-op up to the end and sets
+their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and sit in the
+writer's staging buffer at the end of u1, with these fields rebuilt: ``pc``
+from the key's window and the stored halfword position, ``ftq_idx`` from
+the FTQ record, ``eob`` on the micro-op at the predicted end, and
+``pred_taken`` and ``pred_target`` (the FTQ target) on that micro-op of a
+block predicted taken. Every other micro-op has both clear, and micro-ops of
+the copy past the end are not delivered.
 
 Skip and carry
 ~~~~~~~~~~~~~~
@@ -601,12 +621,31 @@ the ``offset`` of its last micro-op, and ``priv`` is ``csr_priv``.
 Complete blocks wait in a queue of two blocks, and their lines are written
 in order, one a cycle. A block that finds the queue full is not filled. A
 block that starts and ends behind another block's ``eob`` in the same cycle
-of the writer is not filled either. The first line written of a block
-removes its older copy of the same end class. It clears ``valid`` of every
-other way in the set with the same key, ``priv`` and end class, and for the
-long class it clears ``cont`` of every line with the same ``priv`` that
-holds the block's head. There is therefore never more than one copy of a
-block in an end class.
+of the writer is not filled either.
+
+A start has one visible copy at most. Before the first line of a queued
+block (the head) is written, its end is looked up in its set under the hit
+rule, with the head's ``priv`` for ``csr_priv``:
+
+- when the start's copy serves that end, the block is already covered. The
+  head leaves the queue without writing a line, like a bypass that does
+  not age the set
+- when a line of the start is in the set but does not serve the end (a
+  shorter copy, or one that lost a line), the head replaces that copy. Its
+  lines before the last are written with ``hidden`` set, and its last line
+  clears ``hidden`` of those lines, clears ``valid`` of every other own
+  line of the start and clears ``cont`` of every line that holds the
+  start's head, all in one write. A lookup therefore sees the old copy up
+  to that edge and the new one after it, never both
+- otherwise its lines are written visible, one a cycle
+
+The older copy is removed at the new copy's last line and not before, so
+when the new copy loses a line to a bypass, a kill or an eviction before
+its last line, the older copy stays and keeps serving its ends. Its hidden
+lines are then left behind and count as invalid for replacement. The check
+at the first line compares every way of the set, because a copy can be
+written, lose a line or be removed between the lookup that missed and the
+fill, so a mask taken at lookup time would be stale.
 
 A block is queued at the clock edge of the cycle in which the writer hands
 its ``eob`` micro-op to the queue, if the queue then holds fewer than two
@@ -628,19 +667,21 @@ set whose number is not read by a hit in that cycle, whatever set the hit
 reads. Each way is one single-port macro, so a way that a hit reads cannot
 be written in the same cycle. The victim is
 
-1. the lowest-numbered way that is invalid or that an eviction removes in
-   the same cycle, if any
-2. otherwise the lowest-numbered way with ``rrpv`` 3
+1. the lowest-numbered way that is invalid, hidden and not written for the
+   head block, or that an eviction removes in the same cycle, if any
+2. for a head that replaces an older copy, a line of that copy, the one
+   with base 9 to 15 first, then 1 to 8, then 0, so the older copy keeps its
+   leading lines as long as it can
+3. otherwise the lowest-numbered way with ``rrpv`` 3
 
 A written line gets ``rrpv`` 1, and a hit sets its ways to 0. A line
-written earlier for the same block is never chosen, because it stays valid
-with ``rrpv`` 0 or 1 until the block leaves the queue.
+written earlier for the head block is never chosen.
 
 When no way qualifies, the line and the rest of its block are not written
 (a bypass). The head leaves the queue at the clock edge of the bypass, which
-counts as writing its last line for the queue rule in Fill. A bypassed first
-line removes no older copy. Lines written before a bypass stay valid but
-cannot hit without the rest of their block.
+counts as writing its last line for the queue rule in Fill. A bypass
+removes no older copy. Visible lines written before a bypass keep serving
+the ends they hold.
 
 Each bypass toggles the bypass bit of its set. A bypass that finds the bit
 set also raises the ``rrpv`` of every way of the set by one, up to 3. A hit
@@ -741,12 +782,14 @@ if the head is still busy with an earlier line:
 The last two events hold for the owner from then on, so its line is
 written alone even if a qualifying block is queued later.
 
-The shared line write also removes the next block's older long-class copy,
-and the next block's own lines do not remove anything. When the shared line
-is bypassed, the next block is written as if the owner had been written
-alone. Its lines start at micro-op 0, and its first line removes its older
-copy. A shared line never spills, because the owner starts in the lower
-half.
+The shared line write also removes every older line of the next block's
+start and every other line that holds its head, so the next block's own
+lines are written visible and remove nothing. The next block is not checked
+for cover, and its older copy goes at the shared write rather than at its
+own last line. When the shared line is bypassed, the next block is written
+as if the owner had been written alone. Its lines start at micro-op 0, and
+it goes through the check of Fill. A shared line never spills, because the
+owner starts in the lower half.
 
 Miss causes
 ~~~~~~~~~~~

@@ -107,10 +107,10 @@ module clw_uopc
   clw_uopc_tag_row_t look_row;
   clw_uopc_ways_t look_valid;
   clw_uopc_link_row_t look_links;
-  clw_offset_t look_class;
   clw_uopc_ways_t match;
-  clw_uopc_ways_t match_last;
-  clw_uopc_ways_t match_head;
+  clw_uopc_ways_t look_head;
+  clw_uopc_ways_t look_middle;
+  clw_uopc_ways_t look_tail;
   logic look_hit;
   logic look_straddle;
   logic [4:0] look_count;
@@ -132,6 +132,7 @@ module clw_uopc
       look_pc
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
   clw_uopc_lookup u_lookup (
       .csr_priv       (csr_priv),
       .icache         (icache),
@@ -143,18 +144,20 @@ module clw_uopc
       .look_row       (look_row),
       .look_valid     (look_valid),
       .look_links     (look_links),
-      .look_class     (look_class),
-      .match          (match),
-      .match_last     (match_last),
-      .match_head     (match_head),
+      .look_any       (),
+      .look_head      (look_head),
+      .look_middle    (look_middle),
+      .look_tail      (look_tail),
       .look_hit       (look_hit),
       .look_straddle  (look_straddle),
       .look_count     (look_count),
+      .match          (match),
       .look_first     (look_first),
       .look_second    (look_second),
       .look_third     (look_third),
       .look_shift     (look_shift)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign hit = !no_lookup && look_hit;
   assign wait_pd = need_pd && !pd_done_q && !pd_now && look_hit && clw_uopc_in_range(look_pc);
@@ -295,8 +298,8 @@ module clw_uopc
   clw_uopc_line_t write_line;
   clw_uopc_ways_t clear_own;
   clw_uopc_ways_t clear_cont;
+  clw_uopc_ways_t reveal;
   logic bypass;
-  logic head_dead;
   logic push;
   logic push_ok;
   logic [UOPC_QUEUE_BLOCKS-1:0] queue_valid_q;
@@ -346,8 +349,8 @@ module clw_uopc
       .write_line     (write_line),
       .clear_own      (clear_own),
       .clear_cont     (clear_cont),
+      .reveal         (reveal),
       .bypass         (bypass),
-      .head_dead      (head_dead),
       .push           (push),
       .push_ok        (push_ok),
       .queue_valid_q  (queue_valid_q),
@@ -386,7 +389,8 @@ module clw_uopc
       .write_links     (write_links),
       .write_clear_own (clear_own),
       .write_clear_cont(clear_cont),
-      .write_bypass    (bypass && !head_dead),
+      .write_reveal    (reveal),
+      .write_bypass    (bypass),
       .valid_q         (valid_q),
       .valid_d         (valid_d)
   );

@@ -19,13 +19,14 @@ module clw_uopc_lookup
     input clw_uopc_link_row_t look_links,
 
     // RESULT
-    output clw_offset_t look_class,
-    output clw_uopc_ways_t match,
-    output clw_uopc_ways_t match_last,
-    output clw_uopc_ways_t match_head,
-    output logic look_hit,  // the lines hold the block up to its end
+    output logic look_any,  // a line of the start's copy is in the set
+    output clw_uopc_ways_t look_head,  // lines of the copy by position, for the checker
+    output clw_uopc_ways_t look_middle,
+    output clw_uopc_ways_t look_tail,
+    output logic look_hit,  // the copy holds the block up to its predicted end
     output logic look_straddle,  // the block ends at offset 16
     output logic [4:0] look_count,
+    output clw_uopc_ways_t match,  // lines the hit reads
     output clw_uopc_ways_t look_first,  // the line with the block's head
     output clw_uopc_ways_t look_second,  // own line of base 1 to 8
     output clw_uopc_ways_t look_third,  // own line of base 9 to 15
@@ -35,55 +36,112 @@ module clw_uopc_lookup
   clw_uopc_ways_t evict_clear;
   clw_uopc_ways_t match_own;
   clw_uopc_ways_t match_cont;
-  clw_uopc_tag_t last_tag;
-  logic [6:0] have_count;  // micro-ops of the block the matching lines hold
-  logic complete;
-  logic covered;
-
-  assign look_class = look_taken ? clw_uopc_end_class(look_end_offset) : UOPC_LAST_OFFSET;
+  clw_uopc_ways_t match_any;
+  logic [UOPC_WAYS-1:0][3:0] first_index;  // block index of the line's first micro-op
+  logic [UOPC_WAYS-1:0][3:0] size;  // micro-ops of the block in the line
+  clw_uopc_ways_t prefix_ok;  // every micro-op before the line is held
 
   // MATCHES
+  // A hidden line belongs to a block still being written and never matches.
   always_comb begin
-    last_tag   = '0;
-    have_count = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
       evict_clear[way] = clw_uopc_line_evicted(look_row[way], look_links[way], look_set, icache);
-      match_own[way] = look_valid[way] && (look_row[way].key == look_key) &&
-          (look_row[way].priv == csr_priv) &&
-          (clw_uopc_end_class(look_row[way].end_offset) == look_class) && !evict_clear[way];
-      match_cont[way] = look_valid[way] && clw_uopc_continues_to(look_row[way], look_key) &&
-          (look_row[way].priv == csr_priv) && (look_class == UOPC_LAST_OFFSET) && !evict_clear[way];
-      match[way] = match_own[way] || match_cont[way];
-      match_last[way] = match_own[way] && look_row[way].last;
-      match_head[way] = (match_own[way] && (look_row[way].base == '0)) || match_cont[way];
-      if (match_last[way]) last_tag = last_tag | look_row[way];
-      if (match_own[way]) have_count = have_count + 7'(look_row[way].count);
-      if (match_cont[way]) have_count = have_count + 7'(4'd8 - look_row[way].count);
+      match_any[way] = look_valid[way] && !look_row[way].hidden &&
+          (look_row[way].priv == csr_priv) && !evict_clear[way];
+      match_own[way] = match_any[way] && (look_row[way].key == look_key);
+      match_cont[way] = match_any[way] && clw_uopc_continues_to(look_row[way], look_key);
+      first_index[way] = match_cont[way] ? 4'd0 : look_row[way].base;
+      size[way] = match_cont[way] ? 4'd8 - look_row[way].count : look_row[way].count;
     end
   end
 
-  // HIT RULE
-  // There is one copy of a block at most, so the lines are complete when
-  // they hold as many micro-ops as the last line says the block has.
-  assign look_count = {1'b0, last_tag.base} + {1'b0, last_tag.count};
-  assign complete = (|match_last) && (|match_head) && (have_count == 7'(look_count));
-  assign covered = look_taken ?
-      ((last_tag.end_offset == look_end_offset) && (last_tag.kind == look_taken_kind)) :
-      ((last_tag.end_offset >= UOPC_LAST_OFFSET) && (last_tag.kind != CTI_JUMP) &&
-       (last_tag.kind != CTI_CALL));
-  assign look_hit = complete && covered;
-  assign look_straddle = last_tag.end_offset == UOPC_NEXT_WINDOW_OFFSET;
+  assign look_any = |(match_own | match_cont);
+
+  // PREFIX
+  // The lines of one copy follow each other without overlap, so the lines
+  // starting below a line hold all of its predecessors when their sizes add
+  // up to its first index.
+  always_comb begin
+    logic [4:0] below;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      below = '0;
+      for (int other = 0; other < UOPC_WAYS; other++) begin
+        if ((match_own[other] || match_cont[other]) && (first_index[other] < first_index[way])) begin
+          below = below + 5'(size[other]);
+        end
+      end
+      prefix_ok[way] = below == 5'(first_index[way]);
+    end
+  end
+
+  // ENDS
+  // A taken end hits on a recorded transfer with the predicted offset and
+  // kind. A not-taken end needs the copy's last line at the window end.
+  clw_uopc_ways_t end_hit;
+  logic [UOPC_WAYS-1:0][3:0] end_index;
+
+  always_comb begin
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      end_hit[way]   = 1'b0;
+      end_index[way] = look_row[way].base + look_row[way].count - 4'd1;
+      if (!look_taken) begin
+        end_hit[way] = match_own[way] && look_row[way].last &&
+            (look_row[way].end_offset >= UOPC_LAST_OFFSET) && (look_row[way].kind != CTI_JUMP) &&
+            (look_row[way].kind != CTI_CALL);
+      end else begin
+        end_hit[way] = match_own[way] && (look_row[way].end_offset == look_end_offset) &&
+            (look_row[way].kind == look_taken_kind) && (look_taken_kind != CTI_NONE);
+        for (int branch = 0; branch < UOPC_LINE_BRANCHES; branch++) begin
+          if (look_row[way].branch[branch].valid &&
+              (look_row[way].branch[branch].offset == look_end_offset) &&
+              (look_row[way].branch[branch].kind == look_taken_kind)) begin
+            if (match_own[way] && ({1'b0, look_row[way].branch[branch].slot} <
+                                   look_row[way].count)) begin
+              end_hit[way]   = 1'b1;
+              end_index[way] = look_row[way].base + {1'b0, look_row[way].branch[branch].slot};
+            end
+            if (match_cont[way] && ({1'b0, look_row[way].branch[branch].slot} >=
+                                    look_row[way].count)) begin
+              end_hit[way]   = 1'b1;
+              end_index[way] = {1'b0, look_row[way].branch[branch].slot} - look_row[way].count;
+            end
+          end
+        end
+      end
+      end_hit[way] = end_hit[way] && prefix_ok[way];
+    end
+  end
+
+  // A copy holds one transfer at an offset, so at most one way hits.
+  always_comb begin
+    look_count = '0;
+    look_straddle = 1'b0;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      if (end_hit[way]) begin
+        look_count = look_count | (5'(end_index[way]) + 5'd1);
+        look_straddle = look_straddle ||
+            (!look_taken && (look_row[way].end_offset == UOPC_NEXT_WINDOW_OFFSET));
+      end
+    end
+  end
+
+  assign look_hit = |end_hit;
 
   // LINES TO READ
   // A hit reads at most three lines: the one holding the head (a shared line
-  // or the own line of base 0), then own lines of base 1 to 8 and 9 to 15.
+  // or the own line of base 0), then own lines of base 1 to 8 and 9 to 15,
+  // each only when it holds a micro-op below the end.
   always_comb begin
     look_shift = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
-      look_first[way] = match_cont[way] || (match_own[way] && (look_row[way].base == '0));
-      look_second[way] = match_own[way] && (look_row[way].base != '0) &&
+      look_head[way] = match_cont[way] || (match_own[way] && (look_row[way].base == '0));
+      look_middle[way] = match_own[way] && (look_row[way].base != '0) &&
           (look_row[way].base <= 4'd8);
-      look_third[way] = match_own[way] && (look_row[way].base > 4'd8);
+      look_tail[way] = match_own[way] && (look_row[way].base > 4'd8);
+      match[way] = (match_own[way] || match_cont[way]) && (5'(first_index[way]) < look_count);
+      look_first[way] = look_head[way] && match[way];
+      look_second[way] = look_middle[way] && match[way];
+      look_third[way] = look_tail[way] && match[way];
       if (match_cont[way]) look_shift = look_shift | look_row[way].count[2:0];
     end
   end

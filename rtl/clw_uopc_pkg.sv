@@ -16,6 +16,16 @@ package clw_uopc_pkg;
   typedef logic [UOPC_WAYS-1:0] clw_uopc_ways_t;
   typedef logic [UOPC_WAYS-1:0][1:0] clw_uopc_rrpv_row_t;
 
+  // A control transfer in a line other than its last own micro-op
+  typedef struct packed {
+    logic valid;
+    logic [2:0] slot;
+    clw_offset_t offset;
+    clw_cti_kind_e kind;
+  } clw_uopc_branch_t;
+
+  localparam int unsigned UOPC_LINE_BRANCHES = 2;
+
   typedef struct packed {
     clw_uopc_key_t key;
     clw_priv_e priv;
@@ -23,8 +33,10 @@ package clw_uopc_pkg;
     logic [3:0] count;  // 1 to 8 micro-ops of the block
     logic cont;  // the slots after count hold the head of the next block
     logic last;
-    clw_offset_t end_offset;  // offset of the block's last micro-op, with last
-    clw_cti_kind_e kind;  // kind of the block's last micro-op, with last
+    logic hidden;  // written while an older copy of the start is in place
+    clw_offset_t end_offset;  // offset of the line's last own micro-op
+    clw_cti_kind_e kind;  // kind of the line's last own micro-op
+    clw_uopc_branch_t [UOPC_LINE_BRANCHES-1:0] branch;
   } clw_uopc_tag_t;
 
   typedef clw_uopc_tag_t [UOPC_WAYS-1:0] clw_uopc_tag_row_t;
@@ -61,6 +73,7 @@ package clw_uopc_pkg;
     logic [4:0] count;
     clw_offset_t end_offset;
     clw_cti_kind_e kind;
+    logic taken;
     clw_ftq_idx_t ftq_idx;
     logic share;  // its last line may take the head of the next block
     clw_uopc_entry_t [UOPC_BLOCK_UOPS-1:0] uops;
@@ -79,12 +92,6 @@ package clw_uopc_pkg;
   // The last instruction ends in the next I-cache line.
   function automatic logic clw_uopc_spills(input clw_uopc_tag_t tag);
     return tag.last && (tag.end_offset == UOPC_NEXT_WINDOW_OFFSET) && tag.key[4];
-  endfunction
-
-  // A block keeps one copy for each predicted end: one for every taken end
-  // before the window end, and one that reaches the window end.
-  function automatic clw_offset_t clw_uopc_end_class(input clw_offset_t end_offset);
-    return (end_offset >= UOPC_LAST_OFFSET) ? UOPC_LAST_OFFSET : end_offset;
   endfunction
 
   // The line's last slots hold the head of the block with this key, which

@@ -39,8 +39,8 @@ module clw_uopc_queue
     output clw_uopc_line_t write_line,
     output clw_uopc_ways_t clear_own,
     output clw_uopc_ways_t clear_cont,
+    output clw_uopc_ways_t reveal,
     output logic bypass,
-    output logic head_dead,
 
     // Checker and observer view
     output logic push,
@@ -65,6 +65,10 @@ module clw_uopc_queue
   logic [QUEUE_BLOCKS-1:0] queue_dead_d;
   logic [QUEUE_BLOCKS-1:0] queue_evicted;
   logic queue_started;  // a line of the head block is written
+  logic head_dead;
+  logic head_leave;  // the head leaves the queue without writing a line
+  clw_uopc_ways_t head_ways_q;  // ways written for the head block
+  logic head_hidden_q;  // its lines are hidden until its last line
   logic write_try;  // the head block has a line to write this cycle
 
   // BLOCK IN
@@ -77,6 +81,7 @@ module clw_uopc_queue
     push_block.count = done_count;
     push_block.end_offset = done_uops[4'(done_count-5'd1)].offset;
     push_block.kind = done_uops[4'(done_count-5'd1)].cti_kind;
+    push_block.taken = done_taken;
     push_block.ftq_idx = done_idx;
     push_block.share = !done_pc[5] && !done_taken &&
         (push_block.end_offset >= UOPC_LAST_OFFSET) && (done_count[2:0] != '0);
@@ -112,8 +117,13 @@ module clw_uopc_queue
   logic share_wait;
   logic head_alone;
   logic merge;
+  logic served;  // the start's copy already holds the head block's end
+  logic older;  // a line of the start's copy is in the set
+  logic replace;  // the head block replaces an older copy of its start
+  logic hide;
   clw_uopc_ways_t candidate;
   clw_uopc_ways_t invalid_candidate;
+  clw_uopc_ways_t older_candidate;  // lines of the copy the head block replaces
   clw_uopc_ways_t distant;
 
   assign head = queue_q[0];
@@ -131,26 +141,68 @@ module clw_uopc_queue
       (next.priv == head.priv) && (next.end_offset >= UOPC_LAST_OFFSET) &&
       (next.count > 5'(4'd8 - write_count)) && !queue_dead_q[1] && !queue_evicted[1] &&
       (queue_links_q[1].main == queue_links_q[0].main);
-  // A dead head leaves at once without writing, as a bypass that does not
-  // age the set.
+
+  // COVERED BLOCK
+  // The head block's end is looked up in its set before its first line. A
+  // block that the start's copy already serves is not written. Otherwise
+  // its lines stay hidden while an older copy is in place, and its last
+  // line shows them and removes the older copy in the same write, so a
+  // lookup never sees two copies of one start.
+  /* verilator lint_off PINCONNECTEMPTY */
+  clw_uopc_lookup u_covered (
+      .csr_priv       (head.priv),
+      .icache         (icache),
+      .look_set       (write_set),
+      .look_key       (head.key),
+      .look_taken     (head.taken),
+      .look_end_offset(head.end_offset),
+      .look_taken_kind(head.kind),
+      .look_row       (write_row),
+      .look_valid     (write_row_valid),
+      .look_links     (write_row_links),
+      .look_any       (older),
+      .look_head      (),
+      .look_middle    (),
+      .look_tail      (),
+      .look_hit       (served),
+      .look_straddle  (),
+      .look_count     (),
+      .match          (),
+      .look_first     (),
+      .look_second    (),
+      .look_third     (),
+      .look_shift     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // A dead or covered head leaves at once without writing, as a bypass
+  // that does not age the set.
   assign write_try = queue_valid_q[0] && !queue_drop &&
       (head_dead || !(share_wait && !queue_valid_q[1]));
+  assign head_leave = write_try && (head_dead || (!queue_started && served));
   assign write_set = head.set;
-  assign bypass = write_try && (head_dead || (!(|invalid_candidate) && !(|distant)));
-  assign write_valid = write_try && !bypass;
-  assign write_done = write_try && (write_last || bypass);
+  assign bypass = write_try && !head_leave && !(|invalid_candidate) && !(|older_candidate) &&
+      !(|distant);
+  assign write_valid = write_try && !head_leave && !bypass;
+  assign write_done = write_try && (write_last || bypass || head_leave);
   assign merge_write = merge && write_valid;
   assign write_links = clw_uopc_resolve_links(queue_links_q[0], icache);
+  assign replace = queue_started ? head_hidden_q : older;
+  assign hide = !write_last && replace;
+  assign reveal = (write_valid && write_last) ? head_ways_q : '0;
 
+  // Transfers of the line other than its last own micro-op, first two
   always_comb begin
+    int unsigned found;
     write_tag.key = head.key;
     write_tag.priv = head.priv;
     write_tag.base = queue_used_q[3:0];
     write_tag.count = write_count;
     write_tag.cont = merge_write;
     write_tag.last = write_last;
-    write_tag.end_offset = head.end_offset;
-    write_tag.kind = head.kind;
+    write_tag.hidden = hide;
+    write_tag.branch = '0;
+    found = 0;
     for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
       if (4'(slot) < write_count) begin
         write_line[slot] = head.uops[4'(queue_used_q+5'(slot))];
@@ -160,51 +212,93 @@ module clw_uopc_queue
         write_line[slot] = '0;
       end
     end
+    write_tag.end_offset = write_line[3'(write_count-4'd1)].offset;
+    write_tag.kind = write_line[3'(write_count-4'd1)].cti_kind;
+    for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
+      if ((write_line[slot].cti_kind != CTI_NONE) && (4'(slot) != write_count - 4'd1) &&
+          ((4'(slot) < write_count) || merge) && (found < UOPC_LINE_BRANCHES)) begin
+        write_tag.branch[found] = '{
+            valid: 1'b1,
+            slot: 3'(slot),
+            offset: write_line[slot].offset,
+            kind: write_line[slot].cti_kind
+        };
+        found = found + 1;
+      end
+    end
   end
 
   // VICTIM
   // Victims avoid the ways a hit reads this cycle in any set, because each
-  // way is one single-port macro. Lines already written for the head block
-  // need no mask: they stay valid below the largest re-reference value until
-  // the block leaves the queue. Only an invalid way or one at the largest
+  // way is one single-port macro, and the lines already written for the
+  // head block. Only an invalid way or one at the largest re-reference
   // value is taken, otherwise the line is not filled, so a loop larger than
   // a set keeps the lines that hit. A line that an eviction removes in the
-  // same cycle counts as invalid.
+  // same cycle, and a hidden line of a block that left the queue unfinished,
+  // count as invalid. Next come the lines of the copy that the head block
+  // replaces, last line first, so the older copy keeps its leading lines for
+  // as long as it can.
   always_comb begin
-    candidate = ~read_ways;
+    clw_uopc_ways_t older_line;
+    logic [1:0] older_rank;  // 2 for base 9 to 15, 1 for base 1 to 8, 0 for base 0
+    candidate  = ~read_ways & ~head_ways_q;
+    older_rank = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
       invalid_candidate[way] = candidate[way] &&
-          (!write_row_valid[way] ||
+          (!write_row_valid[way] || write_row[way].hidden ||
            clw_uopc_line_evicted(write_row[way], write_row_links[way], write_set, icache));
+      older_line[way] = candidate[way] && replace && write_row_valid[way] &&
+          (write_row[way].key == head.key) && (write_row[way].priv == head.priv);
+      if (older_line[way] && (write_row[way].base > 4'd8)) older_rank = 2'd2;
+      else if (older_line[way] && (write_row[way].base != '0) && (older_rank == '0))
+        older_rank = 2'd1;
       distant[way] = candidate[way] && (write_row_rrpv[way] == 2'd3);
     end
-    victim = (|invalid_candidate) ? clw_uopc_lowest(invalid_candidate) : clw_uopc_lowest(distant);
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      older_candidate[way] = older_line[way] &&
+          ((older_rank == 2'd2) ? (write_row[way].base > 4'd8) :
+           (older_rank == 2'd1) ? ((write_row[way].base != '0) && (write_row[way].base <= 4'd8)) :
+           (write_row[way].base == '0));
+    end
+    victim = (|invalid_candidate) ? clw_uopc_lowest(invalid_candidate) : (|older_candidate) ?
+        clw_uopc_lowest(older_candidate) : clw_uopc_lowest(distant);
   end
 
   // OLDER COPY
-  // A block's first line write removes its older copy: its own lines, and
-  // the head another line holds for it.
+  // The last line of a hidden block removes every other line of its start
+  // and the head that another line holds for it. A shared line removes the
+  // next block's copy, so the next block's own lines remove nothing.
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
       clear_own[way]  = 1'b0;
       clear_cont[way] = 1'b0;
-      if (write_valid && (clw_uopc_way_t'(way) != victim)) begin
-        if (!queue_started) begin
+      if (write_valid && (clw_uopc_way_t'(way) != victim) && !head_ways_q[way]) begin
+        if (write_last && replace) begin
           clear_own[way] = (write_row[way].key == head.key) &&
-              (write_row[way].priv == head.priv) &&
-              (clw_uopc_end_class(write_row[way].end_offset) ==
-              clw_uopc_end_class(head.end_offset));
+              (write_row[way].priv == head.priv) && !write_row[way].hidden;
           clear_cont[way] = clw_uopc_continues_to(write_row[way], head.key) &&
-              (write_row[way].priv == head.priv) && (head.end_offset >= UOPC_LAST_OFFSET);
+              (write_row[way].priv == head.priv);
         end
         if (merge_write) begin
           clear_own[way] = clear_own[way] || ((write_row[way].key == next.key) &&
-              (write_row[way].priv == next.priv) &&
-              (clw_uopc_end_class(write_row[way].end_offset) == UOPC_LAST_OFFSET));
+              (write_row[way].priv == next.priv) && !write_row[way].hidden);
           clear_cont[way] = clear_cont[way] || (clw_uopc_continues_to(write_row[way], next.key) &&
                                                 (write_row[way].priv == next.priv));
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ways_q   <= '0;
+      head_hidden_q <= 1'b0;
+    end else if (queue_drop || write_done) begin
+      head_ways_q   <= '0;
+      head_hidden_q <= 1'b0;
+    end else if (write_valid) begin
+      head_ways_q   <= head_ways_q | (clw_uopc_ways_t'(1) << victim);
+      head_hidden_q <= replace;
     end
   end
 

@@ -28,7 +28,8 @@ module clw_uopc_tags
     input clw_uopc_links_t write_links,
     input clw_uopc_ways_t write_clear_own,
     input clw_uopc_ways_t write_clear_cont,
-    input logic write_bypass,  // a bypass that ages the set
+    input clw_uopc_ways_t write_reveal,
+    input logic write_bypass,
 
     // Observer view
     output clw_uopc_ways_t valid_q[UOPC_SETS],
@@ -92,6 +93,7 @@ module clw_uopc_tags
     tag_d = write_row;
     for (int way = 0; way < UOPC_WAYS; way++) begin
       if (write_clear_cont[way]) tag_d[way].cont = 1'b0;
+      if (write_reveal[way]) tag_d[way].hidden = 1'b0;
     end
     tag_d[write_victim] = write_tag;
   end

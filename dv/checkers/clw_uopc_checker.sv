@@ -10,8 +10,9 @@ module clw_uopc_checker
     input logic icache_uopc_ready,
     input logic perf_uopc_hit,
     input logic perf_uopc_miss,
-    input logic [UOPC_WAYS-1:0] match_last,
-    input logic [UOPC_WAYS-1:0] match_head,
+    input logic [UOPC_WAYS-1:0] look_head,
+    input logic [UOPC_WAYS-1:0] look_middle,
+    input logic [UOPC_WAYS-1:0] look_tail,
     input logic [UOPC_WAYS-1:0] read_ways,
     input logic write_valid,
     input logic [$clog2(UOPC_WAYS)-1:0] victim,
@@ -48,12 +49,16 @@ module clw_uopc_checker
   else $error("uopc offered a hit block to the I-cache");
 
   // SINGLE COPY
+  // Each position of a copy is held by one line, so a second line at any
+  // position is a second copy of the start.
   assert property (@(posedge clk) disable iff (!rst_n) ftq_fetch_valid |-> $onehot0(
-      match_last
+      look_head
   ) && $onehot0(
-      match_head
+      look_middle
+  ) && $onehot0(
+      look_tail
   ))
-  else $error("uopc set holds two copies of one block");
+  else $error("uopc lookup matches two copies of one start");
 
   // FILL QUEUE
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !(queue_valid_q[1] && !write_done))
@@ -101,8 +106,9 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .icache_uopc_ready (icache_uopc_ready),
     .perf_uopc_hit     (perf_uopc_hit),
     .perf_uopc_miss    (perf_uopc_miss),
-    .match_last        (match_last),
-    .match_head        (match_head),
+    .look_head         (look_head),
+    .look_middle       (look_middle),
+    .look_tail         (look_tail),
     .read_ways         (read_ways),
     .write_valid       (write_valid),
     .victim            (victim),

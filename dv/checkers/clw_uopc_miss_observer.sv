@@ -18,7 +18,8 @@ module clw_uopc_miss_observer
     input logic [1:0] csr_priv,
     input logic [SET_WIDTH-1:0] look_set,
     input logic [KEY_WIDTH-1:0] look_key,
-    input logic [4:0] look_class,
+    input logic look_taken,
+    input logic [4:0] look_end,
 
     // LINE WRITE
     input logic write_valid,
@@ -26,9 +27,10 @@ module clw_uopc_miss_observer
     input logic [SET_WIDTH-1:0] write_set,
     input logic [WAY_WIDTH-1:0] victim,
     input logic [UOPC_WAYS-1:0] clear_own,
+    input logic write_hidden,
+    input logic [UOPC_WAYS-1:0] reveal,
     input logic [KEY_WIDTH-1:0] head_key,
     input logic [1:0] head_priv,
-    input logic [4:0] head_end,
     input logic merge_write,
     input logic [KEY_WIDTH-1:0] next_key,
     input logic [1:0] next_priv,
@@ -69,26 +71,19 @@ module clw_uopc_miss_observer
     COPY_REMOVED
   } copy_e;
 
-  localparam logic [4:0] LONG_CLASS = 5'd15;
-
-  // A copy is named by privilege, set, key and end class.
-  typedef logic [2+SET_WIDTH+KEY_WIDTH+5-1:0] copy_id_t;
-  typedef logic [2+SET_WIDTH+KEY_WIDTH-1:0] block_id_t;
+  // A copy is named by privilege, set and key, as a start has one copy.
+  typedef logic [2+SET_WIDTH+KEY_WIDTH-1:0] copy_id_t;
 
   typedef struct packed {
     logic valid;
+    logic hidden;
     logic cont;
     copy_id_t own;
     copy_id_t next;
   } shadow_t;
 
-  function automatic logic [4:0] end_class(input logic [4:0] end_offset);
-    return (end_offset >= LONG_CLASS) ? LONG_CLASS : end_offset;
-  endfunction
-
   copy_e copy_state[copy_id_t];
   bit looked_up[copy_id_t];
-  bit block_filled[block_id_t];
   shadow_t shadow[UOPC_SETS][UOPC_WAYS];
 
   // +uopc_miss_trace prints every miss with its cause and every block end
@@ -115,16 +110,15 @@ module clw_uopc_miss_observer
         COPY_BYPASSED: return CAUSE_BYPASSED;
         COPY_REPLACED: return CAUSE_REPLACED;
         COPY_REMOVED: return CAUSE_REMOVED;
-        default: return CAUSE_OTHER;
+        default: return CAUSE_OTHER_END;
       endcase
     end
     if (looked_up.exists(id)) return CAUSE_NOT_FILLED;
-    if (block_filled.exists(id[$bits(copy_id_t)-1:5])) return CAUSE_OTHER_END;
     return CAUSE_COLD;
   endfunction
 
   task automatic lose(input shadow_t line, input copy_e reason);
-    if (!line.valid) return;
+    if (!line.valid || line.hidden) return;
     copy_state[line.own] = reason;
     if (line.cont) copy_state[line.next] = reason;
   endtask
@@ -136,18 +130,17 @@ module clw_uopc_miss_observer
     copy_id_t id;
     copy_id_t head_id;
     copy_id_t next_id;
-    shadow_t old_line;
+    shadow_t  old_line;
 
     if (!active_q) begin
       copy_state.delete();
       looked_up.delete();
-      block_filled.delete();
       for (int set = 0; set < UOPC_SETS; set++) begin
         for (int way = 0; way < UOPC_WAYS; way++) shadow[set][way] = '0;
       end
     end else begin
       // Lookup outcome
-      id = {csr_priv, look_set, look_key, look_class};
+      id = {csr_priv, look_set, look_key};
       cycle++;
       if (take && !hit) begin
         cause_e cause;
@@ -157,12 +150,27 @@ module clw_uopc_miss_observer
         else cause = classify(id);
         clw_uopc_miss(cause);
         if (trace_on)
-          $display("uopc miss %0d: set %0d key %h class %0d cause %0s", cycle, look_set, look_key,
-                   look_class, cause.name());
+          $display(
+              "uopc miss %0d: set %0d key %h end %0d%0s cause %0s",
+              cycle,
+              look_set,
+              look_key,
+              look_end,
+              look_taken ? " taken" : "",
+              cause.name()
+          );
       end
       if (trace_on && any_eob)
-        $display("uopc eob %0d: pc %h count %0d bad %0b fill_ok %0b push_ok %0b push %0b", cycle,
-                 done_pc, done_count, done_bad, done_fill_ok, push_ok, push);
+        $display(
+            "uopc eob %0d: pc %h count %0d bad %0b fill_ok %0b push_ok %0b push %0b",
+            cycle,
+            done_pc,
+            done_count,
+            done_bad,
+            done_fill_ok,
+            push_ok,
+            push
+        );
       if (take && !no_lookup) looked_up[id] = 1'b1;
 
       // Invalidation
@@ -179,30 +187,35 @@ module clw_uopc_miss_observer
       end
 
       // Line write and bypass
-      head_id = {head_priv, write_set, head_key, end_class(head_end)};
-      next_id = {next_priv, write_set, next_key, LONG_CLASS};
+      head_id = {head_priv, write_set, head_key};
+      next_id = {next_priv, write_set, next_key};
       if (bypass) copy_state[head_id] = COPY_BYPASSED;
       if (trace_on && (bypass || write_valid))
-        $display("uopc %0s %0d: set %0d key %h way %0d%0s", bypass ? "bypass" : "write", cycle,
-                 write_set, head_key, victim, merge_write ? " shared" : "");
+        $display(
+            "uopc %0s %0d: set %0d key %h way %0d%0s",
+            bypass ? "bypass" : "write",
+            cycle,
+            write_set,
+            head_key,
+            victim,
+            merge_write ? " shared" : ""
+        );
       if (write_valid) begin
         for (int way = 0; way < UOPC_WAYS; way++) begin
           if (clear_own[way]) shadow[write_set][way].valid = 1'b0;
+          if (reveal[way]) shadow[write_set][way].hidden = 1'b0;
         end
         old_line = shadow[write_set][victim];
         if (old_line.valid && (old_line.own != head_id)) lose(old_line, COPY_REPLACED);
         shadow[write_set][victim] = '{
             valid: 1'b1,
+            hidden: write_hidden,
             cont: merge_write,
             own: head_id,
             next: next_id
         };
-        copy_state[head_id] = COPY_FILLED;
-        block_filled[head_id[$bits(copy_id_t)-1:5]] = 1'b1;
-        if (merge_write) begin
-          copy_state[next_id] = COPY_FILLED;
-          block_filled[next_id[$bits(copy_id_t)-1:5]] = 1'b1;
-        end
+        if (!write_hidden) copy_state[head_id] = COPY_FILLED;
+        if (merge_write) copy_state[next_id] = COPY_FILLED;
       end
     end
   end
@@ -221,15 +234,17 @@ bind clw_uopc clw_uopc_miss_observer u_uopc_miss_observer (
     .csr_priv      (csr_priv),
     .look_set      (look_set),
     .look_key      (look_key),
-    .look_class    (look_class),
+    .look_taken    (block.taken),
+    .look_end      (block.end_offset),
     .write_valid   (write_valid),
-    .bypass        (bypass && !head_dead),
+    .bypass        (bypass),
     .write_set     (write_set),
     .victim        (victim),
     .clear_own     (clear_own),
+    .write_hidden  (write_tag.hidden),
+    .reveal        (reveal),
     .head_key      (head.key),
     .head_priv     (head.priv),
-    .head_end      (head.end_offset),
     .merge_write   (merge_write),
     .next_key      (next.key),
     .next_priv     (next.priv),

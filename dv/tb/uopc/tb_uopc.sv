@@ -226,8 +226,18 @@ module tb_uopc;
     int id;
   } link_t;
 
+  // A transfer that a line records: its last own micro-op, and the first
+  // two other transfers of its slots, which may belong to the shared head
+  typedef struct {
+    bit cont;  // in the head of the next block
+    int index;  // block index of the micro-op
+    int offset;
+    clw_cti_kind_e kind;
+  } record_t;
+
   typedef struct {
     bit valid;
+    bit hidden;  // written while an older copy of the start was in place
     logic [63:0] key;
     clw_priv_e priv;
     int base;
@@ -235,8 +245,9 @@ module tb_uopc;
     bit cont;
     logic [63:0] cont_key;  // key of the block whose head fills the free slots
     bit last;
-    int end_offset;
+    int end_offset;  // of the last own micro-op
     clw_cti_kind_e kind;
+    record_t records[$];
     int rrpv;
     link_t main;
     bit next_valid;
@@ -253,6 +264,9 @@ module tb_uopc;
     int end_offset;
     clw_cti_kind_e kind;
     bit taken;
+    int offsets[BLOCK_UOPS];
+    clw_cti_kind_e kinds[BLOCK_UOPS];
+    bit hidden;  // an older copy of the start was in place at the first line
     int next_line;
     int first_cycle;  // first cycle the block may write a line
     bit [WAYS-1:0] used;  // ways written by the block so far
@@ -264,13 +278,21 @@ module tb_uopc;
   } fill_t;
 
   line_t lines[SETS][WAYS];
+
+  // How a start's copy lost its last line while its first line stayed
+  typedef enum {
+    TAIL_BYPASSED,
+    TAIL_SPILL_EVICTED
+  } tail_loss_e;
+  tail_loss_e tail_lost[logic [63:0]];
   bit bypass_bit[SETS];
   fill_t line_queue[$];
 
   task automatic clear_set(int set);
     for (int way = 0; way < WAYS; way++) begin
-      lines[set][way].valid = 1'b0;
-      lines[set][way].cont  = 1'b0;
+      lines[set][way].valid  = 1'b0;
+      lines[set][way].hidden = 1'b0;
+      lines[set][way].cont   = 1'b0;
     end
   endtask
 
@@ -282,13 +304,11 @@ module tb_uopc;
     return key[63:48] == {16{key[47]}};
   endfunction
 
-  // Offsets 15 and 16 form the long class
-  function automatic int end_class(int end_offset);
-    return end_offset >= 15 ? 15 : end_offset;
-  endfunction
-
   // Hit rule of the notes, with the ways read in hit_ways and the rule that
-  // refused a whole copy in miss_reason
+  // refused a copy in miss_reason. A taken end needs a recorded transfer of
+  // the predicted offset and kind, a not-taken end the copy's last line at
+  // the window end, and every micro-op of the block up to the end must be
+  // held by a visible line of the start.
   typedef enum {
     MISS_NONE,
     MISS_END,
@@ -297,55 +317,92 @@ module tb_uopc;
   } miss_reason_e;
 
   int hit_ways[$];
+  int hit_count;
   bit hit_shared;
+  bit hit_longer;  // the copy holds micro-ops past the end
+  bit hit_no_last;  // the copy has lost its last line
+  bit copy_seen;  // a visible line of the start is in the set
   miss_reason_e miss_reason;
 
-  function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
-    int lookup_class;
-    int last_way;
-    int held;
-    bit head;
-    bit other_class;
-    lookup_class = block.taken ? end_class(int'(block.end_offset)) : 15;
-    last_way = -1;
-    held = 0;
-    head = 1'b0;
-    other_class = 1'b0;
+  function automatic bit usable(int set, int way, clw_priv_e priv);
+    return lines[set][way].valid && !lines[set][way].hidden && lines[set][way].priv == priv;
+  endfunction
+
+  function automatic bit copy_hit(int set, logic [63:0] key, clw_priv_e priv, bit taken,
+                                  int end_offset, clw_cti_kind_e kind);
+    bit held[BLOCK_UOPS];
+    int end_index;
+    bit kind_seen;
+    bit jump_seen;
+    end_index = -1;
+    kind_seen = 1'b0;
+    jump_seen = 1'b0;
+    copy_seen = 1'b0;
     hit_ways.delete();
+    hit_count   = 0;
     hit_shared  = 1'b0;
     miss_reason = MISS_NONE;
+    foreach (held[index]) held[index] = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
       line_t line;
+      if (!usable(set, way, priv)) continue;
       line = lines[set][way];
-      if (!line.valid || line.priv != csr_priv) continue;
-      if (line.key == key && end_class(line.end_offset) == lookup_class) begin
-        hit_ways.push_back(way);
-        held += line.count;
-        if (line.base == 0) head = 1'b1;
-        if (line.last && last_way < 0) last_way = way;
-      end else if (line.key == key && line.last) begin
-        other_class = 1'b1;
+      if (line.key == key) begin
+        copy_seen = 1'b1;
+        for (int index = line.base; index < line.base + line.count; index++) held[index] = 1'b1;
+        if (!taken && line.last && line.end_offset >= 15) begin
+          if (line.kind inside {CTI_JUMP, CTI_CALL}) jump_seen = 1'b1;
+          else end_index = line.base + line.count - 1;
+        end
+        if (taken && line.end_offset == end_offset && line.kind != CTI_NONE) begin
+          if (line.kind == kind) end_index = line.base + line.count - 1;
+          else kind_seen = 1'b1;
+        end
+        foreach (line.records[index]) begin
+          if (taken && !line.records[index].cont && line.records[index].offset == end_offset) begin
+            if (line.records[index].kind == kind) end_index = line.records[index].index;
+            else kind_seen = 1'b1;
+          end
+        end
       end
-      if (lookup_class == 15 && line.cont && line.cont_key == key) begin
+      if (line.cont && line.cont_key == key) begin
+        copy_seen = 1'b1;
+        for (int index = 0; index < LINE_UOPS - line.count; index++) held[index] = 1'b1;
+        foreach (line.records[index]) begin
+          if (taken && line.records[index].cont && line.records[index].offset == end_offset) begin
+            if (line.records[index].kind == kind) end_index = line.records[index].index;
+            else kind_seen = 1'b1;
+          end
+        end
+      end
+    end
+    if (end_index < 0) begin
+      if (copy_seen) miss_reason = jump_seen ? MISS_JUMP : kind_seen ? MISS_KIND : MISS_END;
+      return 0;
+    end
+    for (int index = 0; index <= end_index; index++) begin
+      if (!held[index]) begin
+        if (copy_seen) miss_reason = MISS_END;
+        return 0;
+      end
+    end
+    hit_count   = end_index + 1;
+    hit_longer  = end_index < BLOCK_UOPS - 1 && held[end_index+1];
+    hit_no_last = 1'b1;
+    for (int way = 0; way < WAYS; way++) begin
+      if (!usable(set, way, priv)) continue;
+      if (lines[set][way].key == key && lines[set][way].last) hit_no_last = 1'b0;
+      if (lines[set][way].key == key && lines[set][way].base <= end_index) hit_ways.push_back(way);
+      if (lines[set][way].cont && lines[set][way].cont_key == key) begin
         hit_ways.push_back(way);
-        held += LINE_UOPS - line.count;
-        head = 1'b1;
         hit_shared = 1'b1;
       end
     end
-    if (last_way < 0 || !head) begin
-      if (other_class) miss_reason = MISS_END;
-      return 0;
-    end
-    if (held != lines[set][last_way].base + lines[set][last_way].count) return 0;
-    if (block.taken) begin
-      if (lines[set][last_way].end_offset != int'(block.end_offset)) miss_reason = MISS_END;
-      else if (lines[set][last_way].kind != block.taken_kind) miss_reason = MISS_KIND;
-    end else begin
-      if (lines[set][last_way].end_offset < 15) miss_reason = MISS_END;
-      else if (lines[set][last_way].kind inside {CTI_JUMP, CTI_CALL}) miss_reason = MISS_JUMP;
-    end
-    return miss_reason == MISS_NONE;
+    return 1;
+  endfunction
+
+  function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
+    return copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind);
   endfunction
 
   // +trace_set=N prints the model's view of set N at each of its lookups and
@@ -359,7 +416,7 @@ module tb_uopc;
     for (int way = 0; way < WAYS; way++) begin
       if (lines[set][way].valid)
         $display(
-            "  way %0d key %h priv %0d base %0d count %0d cont %0d %h last %0d end %0d kind %0d rrpv %0d",
+            "  way %0d key %h priv %0d base %0d count %0d cont %0d %h last %0d end %0d kind %0d rrpv %0d hidden %0d",
             way,
             lines[set][way].key,
             lines[set][way].priv,
@@ -370,7 +427,8 @@ module tb_uopc;
             lines[set][way].last,
             lines[set][way].end_offset,
             lines[set][way].kind,
-            lines[set][way].rrpv
+            lines[set][way].rrpv,
+            lines[set][way].hidden
         );
     end
   endtask
@@ -393,19 +451,13 @@ module tb_uopc;
         next.end_offset >= 15 && next.count > free;
   endfunction
 
-  // Older copy in the block's end class, and for the long class any line
-  // that holds its head
-  task automatic remove_copy(int set, int keep, logic [63:0] key, clw_priv_e priv, int end_offset);
+  // Every other visible line of a start, and the head another line holds
+  // for it
+  task automatic remove_copy(int set, bit [WAYS-1:0] keep, logic [63:0] key, clw_priv_e priv);
     for (int way = 0; way < WAYS; way++) begin
-      if (way == keep || !lines[set][way].valid || lines[set][way].priv != priv) continue;
-      if (lines[set][way].key == key && end_class(
-              lines[set][way].end_offset
-          ) == end_class(
-              end_offset
-          ))
-        lines[set][way].valid = 1'b0;
-      if (end_class(end_offset) == 15 && lines[set][way].cont && lines[set][way].cont_key == key)
-        lines[set][way].cont = 1'b0;
+      if (keep[way] || !lines[set][way].valid || lines[set][way].priv != priv) continue;
+      if (lines[set][way].key == key && !lines[set][way].hidden) lines[set][way].valid = 1'b0;
+      if (lines[set][way].cont && lines[set][way].cont_key == key) lines[set][way].cont = 1'b0;
     end
   endtask
 
@@ -437,21 +489,54 @@ module tb_uopc;
       if (line_queue.size() > 1) shared = !fill.alone && may_follow(fill, line_queue[1]);
       else if (!fill.alone) return;
     end
+    // A block that the start's copy already serves is not written
+    if (line == 0 && fill.first == 0) begin
+      if (copy_hit(fill.set, fill.key, fill.priv, fill.taken, fill.end_offset, fill.kind)) begin
+        trace(fill.set, $sformatf("covered block %h leaves the queue", fill.key));
+        covered_drops++;
+        leaves = 1'b1;
+        return;
+      end
+      line_queue[0].hidden = copy_seen;
+      fill.hidden = copy_seen;
+    end
+
     if (shared) line_queue[1].first = LINE_UOPS - fill.count % LINE_UOPS;
 
     // Victim
     // Every way is its own single-port macro, so a way number that a hit
     // reads in any set is passed over.
-    blocked = hit_mask;
+    blocked = hit_mask | fill.used;
     victim  = -1;
     for (int way = 0; way < WAYS && victim < 0; way++)
-      if (!blocked[way] && !lines[fill.set][way].valid) victim = way;
+      if (!blocked[way] && (!lines[fill.set][way].valid || lines[fill.set][way].hidden))
+        victim = way;
+    // Then a line of the copy that the block replaces, the one holding the
+    // latest micro-ops first
+    if (victim < 0 && fill.hidden) begin
+      int top;
+      top = -1;
+      for (int way = 0; way < WAYS; way++) begin
+        if (blocked[way] || !usable(
+                fill.set, way, fill.priv
+            ) || lines[fill.set][way].key != fill.key)
+          continue;
+        if (lines[fill.set][way].base > top) begin
+          top = lines[fill.set][way].base;
+          victim = way;
+        end
+      end
+    end
     for (int way = 0; way < WAYS && victim < 0; way++)
       if (!blocked[way] && lines[fill.set][way].rrpv == 3) victim = way;
 
     if (victim < 0) begin
       trace(fill.set, $sformatf("bypass of line %0d of %h", line, fill.key));
       bypasses++;
+      if (line != 0 && !fill.hidden) begin
+        tail_bypasses++;
+        tail_lost[fill.key] = TAIL_BYPASSED;
+      end
       if (shared) line_queue[1].first = 0;
       if (bypass_bit[fill.set]) begin
         for (int way = 0; way < WAYS; way++)
@@ -462,19 +547,27 @@ module tb_uopc;
       return;
     end
 
-    if (fill.used[victim])
-      error($sformatf("model chose way %0d again for a line of %h", victim, fill.key));
-    if (line == 0 && fill.first == 0)
-      remove_copy(fill.set, victim, fill.key, fill.priv, fill.end_offset);
-    if (shared)
-      remove_copy(fill.set, victim, line_queue[1].key, line_queue[1].priv,
-                  line_queue[1].end_offset);
+    // The last line of a block written while an older copy was in place
+    // shows its lines and removes the older copy
+    if (is_last && fill.hidden) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (!fill.used[way] && way != victim && usable(
+                fill.set, way, fill.priv
+            ) && lines[fill.set][way].key == fill.key)
+          replaced_copies++;
+      end
+      for (int way = 0; way < WAYS; way++) if (fill.used[way]) lines[fill.set][way].hidden = 1'b0;
+      remove_copy(fill.set, fill.used | (WAYS'(1) << victim), fill.key, fill.priv);
+    end
+    if (shared) remove_copy(fill.set, WAYS'(1) << victim, line_queue[1].key, line_queue[1].priv);
     trace(fill.set, $sformatf(
           "before line %0d of %h into way %0d%0s", line, fill.key, victim, shared ? " shared" : ""
           ));
     if (lines[fill.set][victim].valid) replacements++;
     if (shared) shared_writes++;
+    if (is_last) tail_lost.delete(fill.key);
     lines[fill.set][victim].valid = 1'b1;
+    lines[fill.set][victim].hidden = !is_last && fill.hidden;
     lines[fill.set][victim].key = fill.key;
     lines[fill.set][victim].priv = fill.priv;
     lines[fill.set][victim].base = base;
@@ -482,8 +575,36 @@ module tb_uopc;
     lines[fill.set][victim].cont = shared;
     lines[fill.set][victim].cont_key = shared ? line_queue[1].key : '0;
     lines[fill.set][victim].last = is_last;
-    lines[fill.set][victim].end_offset = fill.end_offset;
-    lines[fill.set][victim].kind = fill.kind;
+    begin
+      int own_count;
+      own_count = is_last ? fill.count - base : LINE_UOPS;
+      lines[fill.set][victim].end_offset = fill.offsets[base+own_count-1];
+      lines[fill.set][victim].kind = fill.kinds[base+own_count-1];
+      lines[fill.set][victim].records.delete();
+      for (int slot = 0; slot < LINE_UOPS; slot++) begin
+        record_t record;
+        if (slot == own_count - 1) continue;
+        if (slot < own_count) begin
+          record = '{
+              cont: 1'b0,
+              index: base + slot,
+              offset: fill.offsets[base+slot],
+              kind: fill.kinds[base+slot]
+          };
+        end else if (shared) begin
+          record = '{
+              cont: 1'b1,
+              index: slot - own_count,
+              offset: line_queue[1].offsets[slot-own_count],
+              kind: line_queue[1].kinds[slot-own_count]
+          };
+        end else begin
+          continue;
+        end
+        if (record.kind != CTI_NONE && lines[fill.set][victim].records.size() < 2)
+          lines[fill.set][victim].records.push_back(record);
+      end
+    end
     lines[fill.set][victim].rrpv = 1;
     lines[fill.set][victim].main = fill.main;
     lines[fill.set][victim].next_valid = fill.next_valid;
@@ -504,6 +625,7 @@ module tb_uopc;
     int pass_cycle;
     bit exception;
     bit successor_hit;  // the block after it in fetch order was a hit
+    bit skip;  // decoded from its second halfword
   } job_t;
 
   clw_ftq_fetch_t ftq[$];
@@ -666,6 +788,15 @@ module tb_uopc;
   int buffer_writes;
   int successor_links;  // spilling blocks linked through the next FTQ entry
   int extra_links;  // blocks linked to the next line by their own access
+  int covered_drops;  // queued blocks that the start's copy already serves
+  int replaced_copies;  // older copies removed by a last line
+  int tail_bypasses;  // bypasses after the first line of a visible copy
+  int longer_hits;  // hits on a copy that holds micro-ops past the end
+  int prefix_hits[2];  // hits on a copy without its last line, by how it was lost
+  int same_start_queued[2];  // a block queued behind one of its start, shorter then longer
+  int empty_lookups;  // taken ends before the first instruction
+  int plain_end_lookups;  // taken ends on an instruction that is no transfer
+  int forced_end;  // 0 normal, 1 empty range, 2 end on a plain instruction
 
   task automatic error(string message);
     errors++;
@@ -703,6 +834,20 @@ module tb_uopc;
     repeat (hot_size) hot.push_back(random_start());
   endtask
 
+  // Taken end of a block at key: 1 before the first instruction, 2 on an
+  // instruction that is no transfer, 0 otherwise
+  function automatic int end_case(logic [63:0] key, clw_ftq_fetch_t block);
+    layout_t layout;
+    if (!block.taken) return 0;
+    layout = layout_of({key[63:5], 5'b0}, int'(key[4:1]));
+    if (layout.count == 0 || int'(block.end_offset) < layout.start[0]) return 1;
+    for (int index = 0; index < layout.count; index++) begin
+      if (layout.start[index] + layout.halfwords[index] - 1 == int'(block.end_offset))
+        return layout.kind[index] == CTI_NONE ? 2 : 0;
+    end
+    return 0;
+  endfunction
+
   // The next FTQ block from walk_pc. A block may not run past a jump or call
   // that predecode would find, so it ends at the first one it covers.
   task automatic push_block();
@@ -726,7 +871,32 @@ module tb_uopc;
     // hit rule must then refuse
     last_jump = ctis.size() != 0 && layout.kind[ctis[$]] inside {CTI_JUMP, CTI_CALL};
     if (last_jump && ctis[$] == layout.count - 1 && $urandom_range(1) == 0) last_jump = 1'b0;
-    if (ctis.size() != 0 && ($urandom_range(99) < taken_percent || last_jump)) begin
+    // Now and then a taken end that predecode rejects: before the first
+    // instruction, or on an instruction that is no transfer
+    forced_end = $urandom_range(49) == 0 ? $urandom_range(2, 1) : 0;
+    if (forced_end == 1 && layout.start[0] == 0) forced_end = 0;
+    if (forced_end == 2 && !last_jump) begin
+      int plain[$];
+      for (int index = 0; index < layout.count; index++)
+      if (layout.kind[index] == CTI_NONE) plain.push_back(index);
+      if (plain.size() == 0) begin
+        forced_end = 0;
+      end else begin
+        int index;
+        index = plain[$urandom_range(plain.size()-1)];
+        block.end_offset = clw_offset_t'(layout.start[index] + layout.halfwords[index] - 1);
+      end
+    end else if (forced_end == 2) begin
+      forced_end = 0;
+    end
+    if (forced_end == 1) block.end_offset = clw_offset_t'(layout.start[0] - 1);
+    if (forced_end != 0) begin
+      block.taken = 1'b1;
+      block.taken_kind = CTI_COND;
+      walk_pc = random_start();
+      walk_skip = 1'b0;
+      block.target = walk_pc;
+    end else if (ctis.size() != 0 && ($urandom_range(99) < taken_percent || last_jump)) begin
       int index;
       index = ($urandom_range(3) == 0) ? ctis[$urandom_range(ctis.size()-1)] : ctis[$];
       block.taken = 1'b1;
@@ -882,6 +1052,13 @@ module tb_uopc;
     fill.end_offset = int'(job.uops[$].offset);
     fill.kind = job.uops[$].cti_kind;
     fill.taken = job.uops[$].pred_taken;
+    foreach (job.uops[index]) begin
+      if (index < BLOCK_UOPS) begin
+        fill.offsets[index] = int'(job.uops[index].offset);
+        fill.kinds[index]   = job.uops[index].cti_kind;
+      end
+    end
+    fill.hidden = 1'b0;
     fill.next_line = 0;
     fill.first_cycle = cycle + 1;
     fill.used = '0;
@@ -908,6 +1085,9 @@ module tb_uopc;
             !(fill.end_offset == 16 && fill.key[5] && !fill.next_valid)) begin
       if (line_queue.size() < FILL_QUEUE_BLOCKS || head_done) begin
         fills++;
+        if (line_queue.size() != 0 && line_queue[$].key == fill.key &&
+            line_queue[$].priv == fill.priv && line_queue[$].count != fill.count)
+          same_start_queued[line_queue[$].count<fill.count?0 : 1]++;
         line_queue.push_back(fill);
         trace(fill.set, $sformatf("eob of %h queued behind %0d", fill.key, line_queue.size() - 1));
         return;
@@ -955,6 +1135,25 @@ module tb_uopc;
     return outcome;
   endfunction
 
+  // Predecode completes an instruction across the window end with the bytes
+  // of the next block's fetch, so a straddling micro-op not yet handed to the
+  // fill lanes takes the bytes of the next line as they are after an
+  // eviction. A block whose next fetch came before the eviction is not
+  // filled, as the eviction removes its link.
+  task automatic refresh_straddles(logic [63:0] line);
+    foreach (jobs[job]) begin
+      for (int index = (job == 0 ? lanes_sent : 0); index < jobs[job].uops.size(); index++) begin
+        clw_uop_t uop;
+        uop = jobs[job].uops[index];
+        if (uop.offset != 5'd16 || {uop.pc[63:5] + 59'd1, 5'b0} >> 6 != line >> 6) continue;
+        decode_block(jobs[job].block, jobs[job].skip);
+        jobs[job].uops[index] = decoded[index];
+        jobs[job].uops[index].exc_valid = uop.exc_valid;
+        jobs[job].uops[index].exc_cause = uop.exc_cause;
+      end
+    end
+  endtask
+
   // EVICTION
   // Applied before the lookup of its cycle, which must not hit the lines it
   // removes. A hit can never need the bumped version, since its lines would go.
@@ -965,7 +1164,10 @@ module tb_uopc;
     evictions++;
     trace(set, $sformatf("eviction of way %0d", way));
     trace(previous, $sformatf("eviction of way %0d of the next set", way));
-    if (icache_valid[set][way]) line_version[icache_line[set][way]]++;
+    if (icache_valid[set][way]) begin
+      line_version[icache_line[set][way]]++;
+      refresh_straddles(icache_line[set][way]);
+    end
     icache_valid[set][way] = 1'b0;
     for (int other = 0; other < WAYS; other++) begin
       if (!lines[set][other].valid) continue;
@@ -976,6 +1178,8 @@ module tb_uopc;
       if (!spills(lines[previous][other])) continue;
       if (lines[previous][other].next_valid && evicts(lines[previous][other].next, way)) begin
         lines[previous][other].valid = 1'b0;
+        if (lines[previous][other].base != 0)
+          tail_lost[lines[previous][other].key] = TAIL_SPILL_EVICTED;
         spill_clears++;
       end else begin
         kept_spills++;
@@ -1069,6 +1273,7 @@ module tb_uopc;
     job.carry_next = 1'b0;
     job.skip_next = 1'b0;
     job.successor_hit = 1'b0;
+    job.skip = skip;
     if (!block.taken && job.uops.size() != 0 && job.uops[$].offset == 5'd16) begin
       if ($urandom_range(1) == 0) job.carry_next = 1'b1;
       else job.skip_next = 1'b1;
@@ -1077,8 +1282,12 @@ module tb_uopc;
       job.uops[$].exc_valid = 1'b1;
       job.uops[$].exc_cause = EXC_INST_PAGE_FAULT;
     end
-    if (job.uops.size() == 0)
-      error($sformatf("block %0d at %h has no instruction", block.ftq_idx, block.start_pc));
+    // A block with no instruction reaches no decoder
+    if (job.uops.size() == 0) begin
+      if (!block.taken || int'(block.end_offset) >= int'(block.start_pc[4:1]) + (skip ? 1 : 0))
+        error($sformatf("block %0d at %h has no instruction", block.ftq_idx, block.start_pc));
+      return;
+    end
     jobs.push_back(job);
   endtask
 
@@ -1133,7 +1342,10 @@ module tb_uopc;
     {replacements, wild_lookups, resets, lookups_after_reset, lost_writes, reported_hits} = '0;
     {bypasses, shared_writes, shared_hits} = '0;
     {kept_lines, kept_spills, dead_heads, pending_line_writes, buffer_writes} = '0;
-    {successor_links, extra_links} = '0;
+    {successor_links, extra_links, covered_drops, replaced_copies, tail_bypasses} = '0;
+    {longer_hits, empty_lookups, plain_end_lookups} = '0;
+    prefix_hits = '{0, 0};
+    same_start_queued = '{0, 0};
     rst_n = 1'b0;
     drive_idle();
     new_phase();
@@ -1196,8 +1408,16 @@ module tb_uopc;
       write_now = 1'b0;
       evict_now = 1'b0;
       evict_way = 0;
-      evict_set = $urandom_range(3) == 0 ? $urandom_range(SETS - 1) :
-          set_of(hot.size() != 0 ? hot[$urandom_range(hot.size()-1)] : CODE_BASE);
+      // One pick in four takes the set after a hot start, where its
+      // spilling lines lose their next window
+      evict_set = set_of(hot.size() != 0 ? hot[$urandom_range(hot.size()-1)] : CODE_BASE);
+      case ($urandom_range(
+          3
+      ))
+        0: evict_set = $urandom_range(SETS - 1);
+        1: evict_set = (evict_set + 1) % SETS;
+        default: ;
+      endcase
       if (report_next_now && !do_kill && !redirect_now) begin
         icache_uopc_link_valid = 1'b1;
         icache_uopc_link_idx = next_report_idx;
@@ -1207,11 +1427,36 @@ module tb_uopc;
         icache_uopc_link_id = 3'(next_report_link.id);
       end else if (!report_next_now && $urandom_range(999) < evict_per_mille) begin
         int occupied[$];
-        for (int way = 0; way < WAYS; way++)
-        if (icache_valid[evict_set][way]) occupied.push_back(way);
-        if (occupied.size() != 0) begin
+        int spilling[$];
+        // One eviction in eight takes the next window of a two-line copy
+        // that spills, and the copy's start turns hot, so its first line is
+        // looked up without the lost tail.
+        if ($urandom_range(7) == 0) begin
+          for (int set = 0; set < SETS; set++) begin
+            for (int way = 0; way < WAYS; way++) begin
+              if (spills(
+                      lines[set][way]
+                  ) && !lines[set][way].hidden && lines[set][way].base != 0 &&
+                      lines[set][way].next_valid && !lines[set][way].next.pending &&
+                      icache_valid[(set+1)%SETS][lines[set][way].next.id])
+                spilling.push_back(set * WAYS + way);
+            end
+          end
+        end
+        if (spilling.size() != 0) begin
+          int pick;
+          pick = spilling[$urandom_range(spilling.size()-1)];
+          evict_set = (pick / WAYS + 1) % SETS;
+          evict_way = lines[pick/WAYS][pick%WAYS].next.id;
           evict_now = 1'b1;
-          evict_way = occupied[$urandom_range(occupied.size()-1)];
+          if (hot.size() != 0) hot[$urandom_range(hot.size()-1)] = lines[pick/WAYS][pick%WAYS].key;
+        end else begin
+          for (int way = 0; way < WAYS; way++)
+          if (icache_valid[evict_set][way]) occupied.push_back(way);
+          if (occupied.size() != 0) begin
+            evict_now = 1'b1;
+            evict_way = occupied[$urandom_range(occupied.size()-1)];
+          end
         end
       end else if (!report_next_now && free_buffers() < BUFFERS && $urandom_range(3) == 0) begin
         do write_buffer = $urandom_range(BUFFERS - 1); while (!buffer_busy[write_buffer]);
@@ -1374,6 +1619,8 @@ module tb_uopc;
                 perf_uopc_hit ? "hit" : "miss",
                 outcome.hit ? "hit" : "miss"
                 ));
+        if (outcome.lookup && end_case(outcome.key, head) == 1) empty_lookups++;
+        if (outcome.lookup && end_case(outcome.key, head) == 2) plain_end_lookups++;
         if (outcome.skip && prev_hit) cache_skips++;
         if (perf_uopc_miss && outcome.decode_skip && !outcome.skip) carry_skips++;
         if (perf_uopc_hit && outcome.after_miss) reported_hits++;
@@ -1400,6 +1647,8 @@ module tb_uopc;
             hit_set = set;
             foreach (hit_ways[index]) hit_mask[hit_ways[index]] = 1'b1;
             if (hit_shared) shared_hits++;
+            if (hit_longer) longer_hits++;
+            if (hit_no_last && tail_lost.exists(outcome.key)) prefix_hits[tail_lost[outcome.key]]++;
           end
         end else if (perf_uopc_miss) begin
           logic [63:0] line;
@@ -1580,6 +1829,16 @@ module tb_uopc;
     count_event("bypassed line writes", bypasses);
     count_event("shared line writes", shared_writes);
     count_event("hits through a shared line", shared_hits);
+    count_event("hits on a longer copy", longer_hits);
+    count_event("prefix hits after a bypassed tail", prefix_hits[TAIL_BYPASSED]);
+    count_event("prefix hits after a spill eviction of the tail", prefix_hits[TAIL_SPILL_EVICTED]);
+    count_event("blocks queued behind a shorter block of their start", same_start_queued[0]);
+    count_event("blocks queued behind a longer block of their start", same_start_queued[1]);
+    count_event("queued blocks dropped as covered", covered_drops);
+    count_event("older copies removed by a last line", replaced_copies);
+    count_event("bypasses after a first line", tail_bypasses);
+    count_event("lookups with an empty range", empty_lookups);
+    count_event("lookups ending on a plain instruction", plain_end_lookups);
     count_event("hits after a predecode report", reported_hits);
     count_event("hits that a predecode report turns into misses", report_misses);
     count_event("skips after a hit", cache_skips);
