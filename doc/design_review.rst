@@ -254,3 +254,76 @@ harness with the same outcomes.
        right after a fused call), the ``mispredict_retire_flush`` runs, and
        every trap in ``page_fault``, ``noncanonical`` and ``illegal``.
      - passes
+
+Micro-op cache range change
+---------------------------
+
+A later change lets one copy of a start serve every block that ends at a
+transfer it holds. One reviewer read the requirements, the Micro-op cache
+notes and the plan of that change. Rows 19 to 23 are the failing cases shown,
+and the rows below are those of the micro-op cache itself. Row 21 (the count
+of the hit rate at retirement) belongs to the harness and is not in this
+table. The last column gives the outcome of ``make test_uopc`` and of the
+named top-level runs on the harness alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 26 8 26 24 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - today
+   * - 19
+     - A short copy (taken at a back edge) and a long copy (falling
+       through) of one start, missed back to back, are both written. Both
+       match every later lookup, and the hit merges their data.
+     - high
+     - A start has one visible copy. Before its first line a queued block
+       is looked up against the start's copy in its set and dropped when
+       covered. A block that replaces a copy writes hidden lines, and its
+       last line shows them and removes the older copy and any head that
+       another line holds for it.
+     - ``test_uopc``: blocks queued behind a shorter and behind a longer
+       block of their start (11 to 32 a seed each), with every outcome
+       compared with the bench's model, and the checker assertion that a
+       lookup never matches two lines at one position of a copy.
+     - passes
+   * - 20
+     - The short copy is removed at the long copy's first line, and the
+       long copy's tail line is then bypassed, chosen as victim, or removed
+       with its spilled next line, so the hot prefix misses every pass.
+     - high
+     - The older copy goes only with the new copy's last line. Every line
+       records its last own micro-op and two other transfers, so the leading
+       lines of a copy serve the ends they hold.
+     - ``test_uopc``: prefix hits after a bypassed tail (6 to 26 a seed)
+       and after a spill eviction of the tail (14 to 103 a seed).
+     - passes
+   * - 22
+     - A lookup stage after the hit decision delays every miss by a cycle
+       (decoder restarts at 12 of 12 go to 13).
+     - medium
+     - No stage is added after the lookup. If the lookup misses 2.6 ns it
+       is pipelined ahead, with the tag row of the next block read and
+       compared a cycle early.
+     - ``make synth UNIT=clw_uopc`` for the lookup path (Build and test
+       flow, Synthesis), and the redirect and throughput runs ``loops``,
+       ``ubtb16``, ``ubtb32``, ``rvc_loop`` and ``uopc_redirect``.
+     - runs pass, synthesis see Build and test flow
+   * - 23
+     - A prefix rule accepts ends that predecode rejects: an empty range
+       after a straddle, a stale slot that ends on an instruction that is
+       no transfer, and entry at the second half of a fused pair.
+     - high
+     - A taken end hits only on a recorded transfer of the copy with the
+       FTQ offset and kind. A not-taken end needs the copy's last line at
+       the window end. Blocks enter a copy only at its start, so no block
+       enters inside a fused pair.
+     - ``test_uopc``: lookups with an empty range and lookups ending on a
+       plain instruction (389 to 487 a seed each), which the model has
+       miss. Entry at a later start is not built, so there is no fused-pair
+       entry to test.
+     - passes

@@ -14,16 +14,11 @@ when they fail, and they do not fail the target. Every other failure does.
      - reason
    * - ``uop3k_uopc_hit_rate``
      - failing test
-     - 86.50% against the floor of 90%. Of 1,177 misses, 432 are blocks
-       that missed before and were never written, 379 are bypasses in the
-       eight sets that hold three I-cache lines of the kernel, and 363 come
-       from the first pass (Microarchitecture, Micro-op cache, Miss causes)
-   * - ``sort_uopc_hit_rate``
-     - failing test
-     - 86.00% against the floor of 90% (86.36% before the next halfword of
-       not-taken blocks). Of the 2,967 misses before that change, 2,314 are
-       bypasses and replacements in the sets of the partition loops, and
-       429 are blocks that missed before and were never written
+     - 86.51% against the floor of 90% with one copy per start (86.50%
+       before). Of 1,176 misses, 763 come from the first pass, 261 are one
+       bypassed window a pass in each of nine over-full sets, and 116 are
+       blocks that end in the same writer cycle as the block before them
+       and are never filled (Microarchitecture, Micro-op cache, Miss causes)
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
@@ -56,12 +51,11 @@ when they fail, and they do not fail the target. Every other failure does.
        level no longer measures the decoder path alone
    * - 90% micro-op cache hit rate
      - missed target
-     - 86.50% (run ``uop3k_uopc_hit_rate``) and 86.00% (run
-       ``sort_uopc_hit_rate``), each measured with the harness alone. Every
-       other hit-rate run of the suite reaches 90%. No change of the hit
-       rule, fill or replacement was tried against these two runs. Their
-       misses show that ``uop3k`` cannot pass 88.6% as the harness counts
-       it (Microarchitecture, Micro-op cache, Miss causes)
+     - 86.51% on ``uop3k`` (run ``uop3k_uopc_hit_rate``), measured with the
+       harness alone and counted per lookup. ``sort_uopc_hit_rate`` reaches
+       93.13% since a start keeps one copy that serves every end it holds.
+       The first pass and the over-full sets leave ``uop3k`` at most 88.6%
+       per lookup (Microarchitecture, Micro-op cache, Miss causes)
    * - micro-op cache tags in flops
      - weakness
      - every field the hit decision reads sits in flops, about 62 bits for

@@ -795,8 +795,8 @@ Miss causes
 ~~~~~~~~~~~
 
 The harness names a cause for every block that misses, from an observer
-bound into ``clw_uopc`` that tracks each copy (privilege, set, key and end
-class) through its writes, bypasses and removals. It prints the counts on
+bound into ``clw_uopc`` that tracks the copy of each start (privilege, set
+and key) through its writes, bypasses and removals. It prints the counts on
 the line ``micro-op cache miss causes``, and ``+uopc_miss_trace`` prints
 every miss, line write, bypass and block end.
 
@@ -805,98 +805,117 @@ every miss, line write, bypass and block end.
    :widths: 28 72
 
    * - cause
-     - the block, or the copy its lookup needs
+     - the block, or the copy of its start
    * - cold
-     - never looked up before, and no other end class of its key was ever
-       written
+     - the start was never looked up or written before
    * - no copy for this end
-     - never written, while another end class of its key was
+     - the start's copy is in place as last written but does not hold the
+       end (a shorter copy, or a taken end it does not record)
    * - not filled
-     - looked up and missed before, and never written or bypassed
+     - the start was looked up and missed before, and never written or
+       bypassed
    * - set full and bypassed
-     - its last write was bypassed
+     - the last write of the start's copy was bypassed
    * - replaced
-     - one of its lines was the victim of another block's line
+     - a line of the copy was the victim of another block's line
    * - removed by eviction or flush
-     - an eviction or an invalidating flush cleared one of its lines
+     - an eviction or an invalidating flush cleared a line of the copy
    * - forced after an early redirect
      - the first block after an early redirect, which is not looked up
    * - waiting on predecode
      - the lookup would hit, but the predecode report gives a skip or a
        carry
    * - other
-     - a key out of range, or a copy that is written and not removed but
-       does not hit
+     - a key out of range
 
-Measured with ``make test_top`` (runs ``uop3k_uopc_hit_rate`` and
-``sort_uopc_hit_rate``):
+Figures are per lookup, as the harness prints them, from runs
+``uop3k_uopc_hit_rate`` and ``sort_uopc_hit_rate`` of the harness alone.
+Before is the design with one copy per end class, after is the design
+described above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22
+   :widths: 34 16 16 16 16
 
    * - figure
-     - ``uop3k``
-     - ``sort``
+     - ``uop3k`` before
+     - ``uop3k`` after
+     - ``sort`` before
+     - ``sort`` after
    * - lookups
      - 8,716
-     - 21,756
+     - 8,715
+     - 22,029
+     - 21,093
    * - hit rate
      - 86.50%
-     - 86.36%
+     - 86.51%
+     - 86.00%
+     - 93.13%
    * - cold
      - 291
-     - 70
+     - 291
+     - not recorded
+     - 64
    * - no copy for this end
      - 0
-     - 26
+     - 0
+     - not recorded
+     - 272
    * - not filled
      - 432
-     - 429
+     - 432
+     - not recorded
+     - 375
    * - set full and bypassed
      - 379
-     - 1,608
+     - 379
+     - not recorded
+     - 622
    * - replaced
      - 1
-     - 706
-   * - removed by eviction or flush
      - 0
-     - 0
+     - not recorded
+     - 54
    * - forced after an early redirect
      - 72
+     - 72
+     - not recorded
      - 16
    * - waiting on predecode
      - 2
-     - 54
-   * - other
-     - 0
-     - 58
+     - 2
+     - not recorded
+     - 47
 
-In ``uop3k`` the first pass over the kernel costs 763 of the 1,177
-misses (285 cold, 409 not filled, 68 forced, 1 waiting on predecode). Its
-68 jumps are early redirects while the BTB is cold. Each one takes a
-forced miss, and the blocks that the FTQ had already looked up past the
-jump are dropped and looked up again before any of them is filled, which
-gives the misses of blocks not filled. The jumps
-go to the next window, so the refetched blocks are the same ones. From the
-second pass on, the misses are the bypasses in the eight sets that hold
-three I-cache lines of the kernel. They need 66 micro-ops in nine lines
-for 64 slots, so at least one window of each of those sets misses on every
-pass, 232 misses over the 29 passes against the 379 bypasses measured.
-The first pass and that floor together leave at most 88.6% as the harness
-counts it, so
-the hit rule, the fill and the replacement cannot reach 90% on ``uop3k``
-alone.
+The ``sort`` breakdown before this change was last printed at 86.36%
+(21,756 lookups, 1,608 bypasses, 706 replacements, 429 not filled, 26 with
+no copy for the end). Its 86.00% run gave the rate only. A first version of
+this design, which did not take the older copy's lines as victims, measured
+83.16% on ``uop3k`` (603 bypasses) and 92.54% on ``sort``.
 
-In ``sort`` the bypasses and replacements come from a few sets that hold
-the hot loops of the partition. The lines from ``0x8000_2040`` to
-``0x8000_207f`` alone start 16 blocks of 1 to 11 micro-ops, with up to
-four end classes each, and need about 18 lines for 8 ways. The blocks not
-filled are lookups on wrong paths that never retire, such as the window
-at ``0x8000_2200`` past the end of ``main``, which is looked up 50 times
-and never decoded. Serving a lookup from a longer copy of the same key
-that holds its end (one copy for every end of a block) would remove most
-of the pressure in those sets. It is not built.
+In ``uop3k`` the first pass over the kernel costs 763 of the 1,176 misses,
+as before. From the second pass on, nine sets (0 to 8) each miss one
+bypassed window a pass (261 misses over 29 passes), which is what a set
+that needs nine lines for eight ways leaves with the kernel's order. In
+sets 2, 4, 6 and 8 a second window misses every pass as well (116 misses):
+its block ends at offset 3 in the same writer cycle as the block before
+it, which ends at 15, and the fill buffer queues only the first block to
+end in a cycle, so that block is never written. Replacement therefore
+stands at its floor on this kernel, and the rest is the fill buffer. The
+first pass and that floor leave at most 88.6% as the harness counts it.
+
+In ``sort`` set 1, which holds the partition loops at ``0x8000_2040`` to
+``0x8000_207f``, gives 780 of the 1,450 misses. The starts at window
+halfwords 2, 8 and 14 of the lower half and 6 and 12 of the upper half give
+about 330 of them, and each keeps a copy of its own. Serving those blocks
+from the copy that starts at halfword 0 (entry at a later start, with a
+start mask per copy) would take most of that pressure off the set. It is
+not built. The 272 misses with no copy for the end are mostly not-taken
+lookups at ``0x8000_2040``, ``0x8000_2044``, ``0x8000_2060`` and
+``0x8000_21e0`` whose start
+holds a copy filled at a taken end, and whose longer fill is bypassed in
+the same set.
 
 Prefetch
 --------

@@ -1357,13 +1357,25 @@ Micro-op cache unit bench
 
 ``test_uopc`` drives ``clw_uopc`` alone with random fetch, fill, eviction,
 flush and kill traffic and keeps its own model of the tags. The model
-follows the Microarchitecture notes (Micro-op cache): one copy per end
-class, lines written with ``rrpv`` 1, the lowest invalid or ``rrpv`` 3 way
-as victim among the way numbers that no hit reads, bypassed writes with
-ageing on every second bypass of a set, the shared last line of a
-lower-half block, and way links that an eviction of one I-cache way
-follows. Every lookup outcome, every hit block and every handshake is
-compared.
+follows the Microarchitecture notes (Micro-op cache): one visible copy per
+start, the transfers each line records, the check of a queued block against
+the start's copy, hidden lines shown and the older copy removed by the last
+line, lines written with ``rrpv`` 1, the victim order among the way numbers
+that no hit reads, bypassed writes with ageing on every second bypass of a
+set, the shared last line of a lower-half block, and way links that an
+eviction of one I-cache way follows. The model decides a hit by marking
+every block index that a visible line of the start holds and requiring all
+of them up to the end, not by the sums the design uses. Every lookup
+outcome, every hit block and every handshake is compared.
+
+One FTQ block in fifty is predicted taken at an end that predecode
+rejects: before the block's first instruction (an empty range) or on an
+instruction that is no transfer. One random eviction in eight takes the
+next window of a two-line copy that spills, and turns the copy's start hot,
+so that its first line is looked up after the tail is gone. A straddling
+micro-op that has not reached the fill lanes takes the bytes of the next
+line as they are after an eviction, because predecode completes it from the
+next block's fetch.
 
 A seed runs 100,000 cycles in about 20 seconds. ``make test_uopc`` runs
 seeds 1 to 10, and each seed reports a result of its own
@@ -1395,7 +1407,25 @@ and the seed fails when one of them never did.
        into misses, skips after a hit, blocks decoded after a straddle
      - the cases of Skip and carry
    * - copies refused for their end, their kind or a jump at the window end
-     - a whole copy of the key fails one of the hit rules
+     - the start's copy is in the set but holds no transfer at the end, or
+       one of another kind, or ends at the window end with a jump or call
+   * - hits on a longer copy
+     - a hit whose copy holds the micro-op after the end
+   * - prefix hits after a bypassed tail, prefix hits after a spill
+       eviction of the tail
+     - a hit on a copy without its last line, whose last line was bypassed,
+       or removed by the eviction of its next window
+   * - blocks queued behind a shorter block of their start, blocks queued
+       behind a longer block of their start
+     - two misses of one start reach the line queue back to back, short
+       then long and long then short. The checker's single-copy assertion
+       and the model's outcomes then show one copy
+   * - queued blocks dropped as covered, older copies removed by a last
+       line, bypasses after a first line
+     - the cases of Fill and Replacement
+   * - lookups with an empty range, lookups ending on a plain instruction
+     - a taken end before the first instruction of the key, or on an
+       instruction that is no transfer. The model has both miss
    * - out-of-range keys
      - a block key whose bits 63 to 48 differ from bit 47
    * - evictions, spilling lines cleared by way
@@ -1442,9 +1472,8 @@ report turns into misses (5 to 14 a seed) and the three flush kinds in
 mid-delivery (8 to 26 each a seed).
 
 The model takes the owner's taken transfer (Line sharing) to be
-``pred_taken`` on the owner's last micro-op. It also checks the claim of
-Replacement that a line written earlier for a block is never chosen again
-for the same block, and fails the seed if its own victim rule ever does so.
+``pred_taken`` on the owner's last micro-op, and it leaves the lines written
+earlier for the head block out of its victims, as Replacement says.
 
 The bench cannot see the following:
 

@@ -44,6 +44,7 @@ clw_predecode.sv
 clw_decode.sv
 clw_uopc_pkg.sv
 clw_uopc_lookup.sv
+clw_uopc_tag_bank.sv
 clw_uopc_tags.sv
 clw_uopc_fill.sv
 clw_uopc_links.sv

@@ -12,6 +12,14 @@ package clw_uopc_pkg;
 
   typedef logic [UOPC_KEY_WIDTH-1:0] clw_uopc_key_t;
   typedef logic [UOPC_SET_WIDTH-1:0] clw_uopc_set_t;
+
+  // The tag store is built from identical banks of sets, so that synthesis
+  // maps one bank once.
+  localparam int unsigned UOPC_TAG_BANKS = 4;
+  localparam int unsigned UOPC_BANK_SETS = UOPC_SETS / UOPC_TAG_BANKS;
+  localparam int unsigned UOPC_BANK_WIDTH = $clog2(UOPC_TAG_BANKS);
+  typedef logic [UOPC_BANK_WIDTH-1:0] clw_uopc_bank_t;
+  typedef logic [UOPC_SET_WIDTH-UOPC_BANK_WIDTH-1:0] clw_uopc_index_t;
   typedef logic [UOPC_WAY_WIDTH-1:0] clw_uopc_way_t;
   typedef logic [UOPC_WAYS-1:0] clw_uopc_ways_t;
   typedef logic [UOPC_WAYS-1:0][1:0] clw_uopc_rrpv_row_t;

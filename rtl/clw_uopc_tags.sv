@@ -1,4 +1,4 @@
-// Tag, valid, link and replacement state of the micro-op cache lines.
+// Tag, valid, link and replacement state of the micro-op cache lines, in banks of sets.
 module clw_uopc_tags
   import clw_pkg::*;
   import clw_uopc_pkg::*;
@@ -36,111 +36,58 @@ module clw_uopc_tags
     output clw_uopc_ways_t valid_d[UOPC_SETS]
 );
 
-  // STATE
-  // The tags are one register per set, read through muxes, because a lookup
-  // reads all eight ways of a set in the cycle a fill may clear them. An
-  // unpacked array here is inferred as a memory and fails the flow's check.
-  clw_uopc_tag_row_t [UOPC_SETS-1:0] tag_q;
-  clw_uopc_link_row_t [UOPC_SETS-1:0] link_q;  // packed, as an unpacked array is inferred as a memory
-  clw_uopc_rrpv_row_t rrpv_q[UOPC_SETS];
-  logic bypass_odd_q[UOPC_SETS];  // every second bypass ages the set
+  // BANKS
+  clw_uopc_bank_t look_bank;
+  clw_uopc_bank_t write_bank;
+  clw_uopc_tag_row_t [UOPC_TAG_BANKS-1:0] bank_look_row;
+  clw_uopc_ways_t [UOPC_TAG_BANKS-1:0] bank_look_valid;
+  clw_uopc_link_row_t [UOPC_TAG_BANKS-1:0] bank_look_links;
+  clw_uopc_tag_row_t [UOPC_TAG_BANKS-1:0] bank_write_row;
+  clw_uopc_ways_t [UOPC_TAG_BANKS-1:0] bank_write_valid;
+  clw_uopc_link_row_t [UOPC_TAG_BANKS-1:0] bank_write_links;
+  clw_uopc_rrpv_row_t [UOPC_TAG_BANKS-1:0] bank_write_rrpv;
+
+  assign look_bank  = look_set[UOPC_SET_WIDTH-1-:UOPC_BANK_WIDTH];
+  assign write_bank = write_set[UOPC_SET_WIDTH-1-:UOPC_BANK_WIDTH];
+
+  for (genvar bank = 0; bank < UOPC_TAG_BANKS; bank++) begin : g_bank
+    clw_uopc_tag_bank u_bank (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .invalidate_all  (invalidate_all),
+        .icache          (icache),
+        .bank            (clw_uopc_bank_t'(bank)),
+        .look_set        (clw_uopc_index_t'(look_set)),
+        .look_row        (bank_look_row[bank]),
+        .look_valid      (bank_look_valid[bank]),
+        .look_links      (bank_look_links[bank]),
+        .look_take_hit   (look_take_hit && (look_bank == clw_uopc_bank_t'(bank))),
+        .look_read_ways  (look_read_ways),
+        .write_set       (clw_uopc_index_t'(write_set)),
+        .write_row       (bank_write_row[bank]),
+        .write_row_valid (bank_write_valid[bank]),
+        .write_row_links (bank_write_links[bank]),
+        .write_row_rrpv  (bank_write_rrpv[bank]),
+        .write_valid     (write_valid && (write_bank == clw_uopc_bank_t'(bank))),
+        .write_victim    (write_victim),
+        .write_tag       (write_tag),
+        .write_links     (write_links),
+        .write_clear_own (write_clear_own),
+        .write_clear_cont(write_clear_cont),
+        .write_reveal    (write_reveal),
+        .write_bypass    (write_bypass && (write_bank == clw_uopc_bank_t'(bank))),
+        .valid_q         (valid_q[bank*UOPC_BANK_SETS+:UOPC_BANK_SETS]),
+        .valid_d         (valid_d[bank*UOPC_BANK_SETS+:UOPC_BANK_SETS])
+    );
+  end
 
   // READ PORTS
-  assign look_row = tag_q[look_set];
-  assign look_valid = valid_q[look_set];
-  assign look_links = link_q[look_set];
-  assign write_row = tag_q[write_set];
-  assign write_row_valid = valid_q[write_set];
-  assign write_row_links = link_q[write_set];
-  assign write_row_rrpv = rrpv_q[write_set];
-
-  // VALID UPDATE
-  always_comb begin
-    valid_d = valid_q;
-    if (icache.evict_valid) begin
-      for (int set = 0; set < UOPC_SETS; set++) begin
-        for (int way = 0; way < UOPC_WAYS; way++) begin
-          if (clw_uopc_line_evicted(
-                  tag_q[set][way], link_q[set][way], clw_uopc_set_t'(set), icache
-              )) begin
-            valid_d[set][way] = 1'b0;
-          end
-        end
-      end
-    end
-    if (write_valid) begin
-      valid_d[write_set] = (valid_d[write_set] & ~write_clear_own) |
-          (clw_uopc_ways_t'(1) << write_victim);
-    end
-  end
-
-  // LINKS
-  always_ff @(posedge clk) begin
-    if (icache.write_valid) begin
-      for (int set = 0; set < UOPC_SETS; set++) begin
-        for (int way = 0; way < UOPC_WAYS; way++) begin
-          link_q[set][way] <= clw_uopc_resolve_links(link_q[set][way], icache);
-        end
-      end
-    end
-    if (write_valid) link_q[write_set][write_victim] <= write_links;
-  end
-
-  // TAGS
-  clw_uopc_tag_row_t tag_d;
-
-  always_comb begin
-    tag_d = write_row;
-    for (int way = 0; way < UOPC_WAYS; way++) begin
-      if (write_clear_cont[way]) tag_d[way].cont = 1'b0;
-      if (write_reveal[way]) tag_d[way].hidden = 1'b0;
-    end
-    tag_d[write_victim] = write_tag;
-  end
-
-  for (genvar set = 0; set < UOPC_SETS; set++) begin : g_tag_set
-    logic row_enable;
-    clw_uopc_tag_row_t row_q;
-
-    assign row_enable = write_valid && (write_set == clw_uopc_set_t'(set));
-    assign tag_q[set] = row_q;
-
-    always_ff @(posedge clk) begin
-      if (row_enable) row_q <= tag_d;
-    end
-  end
-
-  // VALID AND REPLACEMENT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int set = 0; set < UOPC_SETS; set++) begin
-        valid_q[set] <= '0;
-        rrpv_q[set] <= '0;
-        bypass_odd_q[set] <= 1'b0;
-      end
-    end else begin
-      if (write_valid) begin
-        rrpv_q[write_set][write_victim] <= 2'd1;
-      end
-      if (write_bypass) begin
-        bypass_odd_q[write_set] <= !bypass_odd_q[write_set];
-        if (bypass_odd_q[write_set]) begin
-          for (int way = 0; way < UOPC_WAYS; way++) begin
-            if (rrpv_q[write_set][way] != 2'd3)
-              rrpv_q[write_set][way] <= rrpv_q[write_set][way] + 1'b1;
-          end
-        end
-      end
-      if (look_take_hit) begin
-        for (int way = 0; way < UOPC_WAYS; way++) begin
-          if (look_read_ways[way]) rrpv_q[look_set][way] <= 2'd0;
-        end
-      end
-
-      for (int set = 0; set < UOPC_SETS; set++) begin
-        valid_q[set] <= invalidate_all ? '0 : valid_d[set];
-      end
-    end
-  end
+  assign look_row = bank_look_row[look_bank];
+  assign look_valid = bank_look_valid[look_bank];
+  assign look_links = bank_look_links[look_bank];
+  assign write_row = bank_write_row[write_bank];
+  assign write_row_valid = bank_write_valid[write_bank];
+  assign write_row_links = bank_write_links[write_bank];
+  assign write_row_rrpv = bank_write_rrpv[write_bank];
 
 endmodule

@@ -1,12 +1,13 @@
 Micro-op cache unit
 ===================
 
-The micro-op cache is built from three modules. ``clw_uopc`` holds the
-tags, the data macros, the lookup filter in front of the I-cache and the
-fill buffer, and ``clw_uopc_hit`` inside it builds the hit block from the
-data ways. ``clw_uopc_writer`` holds the staging buffer and writes the
-queue in FTQ order. The rules they follow are given in the Microarchitecture notes
-(Micro-op cache). This page gives their ports, storage and checks.
+The micro-op cache is ``clw_uopc`` with seven modules inside it, and
+``clw_uopc_writer`` beside it, which holds the staging buffer and writes the
+queue in FTQ order. ``clw_uopc`` itself keeps the skip tracking of the
+previous block, takes the lookup decision and drives the data macros. The
+parts are split by function so that synthesis maps each one alone. The rules
+they follow are given in the Microarchitecture notes (Micro-op cache). This
+page gives their ports, storage and checks.
 
 .. list-table::
    :header-rows: 1
@@ -16,9 +17,32 @@ queue in FTQ order. The rules they follow are given in the Microarchitecture not
      - contents
      - storage
    * - ``clw_uopc``
-     - tags, lookup and hit rule, skip tracking, way links, fill buffer and
-       line queue, replacement, invalidation
-     - tags and links in flops, 8 ``clw_ram_1p`` of 64 x 1,152
+     - skip tracking, lookup decision, data macros, wiring
+     - 8 ``clw_ram_1p`` of 64 x 1,152
+   * - ``clw_uopc_tags``
+     - four ``clw_uopc_tag_bank`` of 16 sets each, and the bank select of
+       the two row reads (lookup and line write)
+     - none
+   * - ``clw_uopc_tag_bank``
+     - tags, valid bits, way links and re-reference values of the lines of
+       16 sets, the two row reads, the row update and the clearing of lines
+       on an eviction. The banks are identical, so synthesis maps one
+     - flops
+   * - ``clw_uopc_lookup``
+     - matches, prefix check and hit rule on one tag row, and the lines a
+       hit reads. Instanced twice, for the lookup and for the check of a
+       queued block against the start's copy
+     - none
+   * - ``clw_uopc_fill``
+     - fill buffer that collects decoder micro-ops into blocks
+     - flops
+   * - ``clw_uopc_links``
+     - way links, fill permission and successor-hit bit of each FTQ entry
+     - flops
+   * - ``clw_uopc_queue``
+     - line queue of two blocks, line write with sharing, transfer records,
+       hidden lines and removal of the older copy, victim choice
+     - flops
    * - ``clw_uopc_hit``
      - u1 registers of a hit, the three lines laid end to end and shifted
        by the owner count of a shared line, rebuilt micro-op fields
@@ -26,6 +50,10 @@ queue in FTQ order. The rules they follow are given in the Microarchitecture not
    * - ``clw_uopc_writer``
      - staging buffer of two blocks, decoder remainder, queue writer
      - flops
+
+``clw_uopc_pkg`` holds the tag, link and queued block types and the helper
+functions that more than one of these modules uses (key, spill, eviction and
+link resolution).
 
 Shared types
 ------------
@@ -330,7 +358,8 @@ Assertions
 - a block taken from the FTQ pulses exactly one of the two events, a block
   passed to the I-cache is a taken miss, and a hit is never offered to the
   I-cache
-- a set never holds two copies of one key and privilege in a lookup
+- a lookup never matches two lines at one position of a copy (the head,
+  base 1 to 8, base 9 to 15), so it never sees two copies of one start
 - the fill queue never overflows, never holds a second block without a
   head, and marks no empty entry as released. A queued block has 1 to 16
   micro-ops, the head never writes past its last micro-op, and a line is
@@ -414,8 +443,9 @@ In every cycle the testbench checks the following:
   report that its hit waits for, and a block is taken when the model gives
   its outcome and that path is ready
 - the outcome of every lookup is the model's. The model writes one line a
-  cycle from a queue of two blocks, with the victim rule, ageing, the
-  clearing of other copies and the hits of the same cycle. It writes no
+  cycle from a queue of two blocks, with the check against the start's
+  copy, hidden lines, the victim rule, ageing, the removal of the older copy
+  at the last line and the hits of the same cycle. It writes no
   line in a cycle with a kill or an invalidating flush, and an eviction
   removes only the lines and queued blocks linked to its way
 - a hit block in u1 equals the decoded block at lookup time in every field,

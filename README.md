@@ -53,9 +53,9 @@ This is release 1.0 of the front end. Every unit of the plan is built,
 integrated and tested at the top level, and the figures below are what the
 make targets measured on this design. What the release does not reach:
 
-- The 90% micro-op cache hit rate is missed on the two runs that measure it
-  (`uop3k_uopc_hit_rate` 86.50% and `sort_uopc_hit_rate` 86.00%, failing
-  tests in the known issues). Every other hit-rate run passes.
+- The 90% micro-op cache hit rate is missed on `uop3k_uopc_hit_rate`
+  (86.51% per lookup, a failing test in the known issues). Every other
+  hit-rate run passes, `sort_uopc_hit_rate` with 93.13%.
 - The decoders give 6 micro-ops a cycle from the first to the last
   micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
 - Timing at 2.6 ns is not measured for the whole design. `make sta` exists,
@@ -155,7 +155,7 @@ every run's figures). Targets are those of the requirements.
 | conditional MPKI over the program suite against the model | within 3% | 8.461 against 8.236 (+2.7%) | `top_target_mpki` |
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run without options |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 over 85,573 restarts that hit, one exception in `flush_ftq_full` (known issues) | every run |
-| micro-op cache hit rate, 3,000 micro-op RVC kernel | 90% | 86.50%, missed | `uop3k_uopc_hit_rate` |
+| micro-op cache hit rate, 3,000 micro-op RVC kernel | 90% | 86.51% per lookup, missed | `uop3k_uopc_hit_rate` |
 | worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | not measured, no run has finished | `make sta` |
 
 The hit-rate target is missed on `uop3k`, whose first pass runs with a cold
