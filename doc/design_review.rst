@@ -90,10 +90,10 @@ harness with the same outcomes.
      - ``uop3k_uopc_hit_rate``, a floor of 90% on ``uop3k`` (272 RVC
        windows of 11 micro-ops, 30 passes), and the same floor on every
        other loop kernel of up to 3,000 micro-ops. With the shared last
-       line ``uop3k`` reaches 86.50% (run ``uop3k_uopc_hit_rate``), so the
+       line ``uop3k`` reaches 86.51% (run ``uop3k_uopc_hit_rate``), so the
        floor is missed and listed in Known issues.
-     - fails, ``uop3k_uopc_hit_rate`` at 86.50% and ``sort_uopc_hit_rate``
-       at 86.36% (Known issues)
+     - fails, ``uop3k_uopc_hit_rate`` at 86.51%. ``sort_uopc_hit_rate``
+       passes with 93.13% since the range change (Known issues)
    * - 6
      - A branch retires in cycle t and its resolution arrives at t+2. The
        block commits, trains on the predicted outcome, is freed and reused,
@@ -312,7 +312,9 @@ named top-level runs on the harness alone.
      - ``make synth UNIT=clw_uopc`` for the lookup path (Build and test
        flow, Synthesis), and the redirect and throughput runs ``loops``,
        ``ubtb16``, ``ubtb32``, ``rvc_loop`` and ``uopc_redirect``.
-     - runs pass, synthesis see Build and test flow
+     - runs pass. ``make synth UNIT=clw_uopc`` gives -2,363.2 ps on the
+       lookup path to a data macro address, so the pipelining ahead is
+       still due (Known issues)
    * - 23
      - A prefix rule accepts ends that predecode rejects: an empty range
        after a straddle, a stale slot that ends on an instruction that is

@@ -345,6 +345,13 @@ bits, which is held in flops.
      - 25
      - 1,291.7
      - ``rvc_inst`` to ``rvc_expanded``
+   * - ``clw_uopc``
+     - 546,392
+     - 91,276
+     - -2,363.2
+     - ``ftq_fetch_block`` start PC through the tag row read, the key
+       compares, the hit rule and the read ways to a data macro address
+       (see below)
    * - ``clw_uopc_writer``
      - 69,215
      - 8,108
@@ -368,13 +375,69 @@ bits, which is held in flops.
      - 1,686.3
      - ``rd_addr`` through the 64 to 1 read mux to ``rd_data``
 
-``clw_uopc`` has no row. Its unit run was still in ABC on the ``clw_uopc``
-module after 50 minutes, after the hit block was split out into
-``clw_uopc_hit`` and each slot of the hit block and the fill collector was
-given a few fixed sources. The line write from the block queue still
-selects from 16 entries. The run before those changes was
-stopped after 106 minutes in ABC. The lookup path therefore has no figure
-either (Known issues).
+``clw_uopc`` is kept as the modules of the Micro-op cache unit notes, so
+ABC maps each one alone. ``make synth UNIT=clw_uopc`` on the design with one
+copy per start and the tag store in four banks took 43 minutes of wall time
+(05:46 to 06:29 on a machine at a load of about 12 on 8 cores), of which ABC
+took 29.4 minutes. The times per module below are when ABC started on the
+next module, read from the log while the run went on. Area includes the 336
+macros of the data ways (42 macros of 64 x 28 for each way).
+
+.. list-table:: ``clw_uopc`` modules in ``make synth UNIT=clw_uopc``
+   :header-rows: 1
+   :widths: 34 14 14 14
+
+   * - module
+     - cells
+     - area (µm²)
+     - ABC (min)
+   * - ``clw_uopc_tag_bank``, each of 4
+     - 96,972 to 98,330
+     - 12,124 to 12,207
+     - 3.0 to 3.7
+   * - ``clw_uopc_tags``
+     - 11,918
+     - 1,037
+     - under 0.3
+   * - ``clw_uopc_queue``
+     - 52,994
+     - 6,077
+     - 4.7
+   * - ``clw_uopc_hit``
+     - 42,274
+     - 4,562
+     - 4.0
+   * - ``clw_uopc_fill`` with ``clw_uopc``
+     - 29,992 and 441
+     - 3,420 and 45
+     - 2.7
+   * - ``clw_uopc_links``
+     - 8,775
+     - 1,092
+     - 1.0
+   * - ``clw_uopc_lookup``, lookup and cover check
+     - 5,189 and 5,087
+     - 588 and 581
+     - 2.4 and 1.3
+
+The lookup misses 2.6 ns. On the worst path the start PC arrives at
+555 ps, the bank and row select of the tag row ends at 1,068 ps, the key
+compares, the prefix sums and the end match of ``clw_uopc_lookup`` end at
+2,652 ps, and the read ways then select the address of every data macro of
+a way. That select drives 42 macros a way with no buffer before placement,
+which adds 2,261 ps, and gives -2,363.2 ps at the macro address. Without
+that fanout the logic alone would still end about 150 ps past the 2,550 ps
+that the macro's setup leaves. The worst path into the tag flops (a valid
+bit, through the same lookup and the hit's re-reference update) has
+-2,284.3 ps. The lookup must therefore be pipelined ahead, with the tag row
+and the key compares of the block at fetch pointer plus 1 taken a cycle
+early (Known issues). Every other unit of this table meets 2.6 ns.
+
+A run of the unit split into modules but with the tag store in one module
+was stopped after 46 minutes (05:01 to 05:47), after 21 minutes of ABC on
+that module. Every other module of the unit had been mapped in the
+24 minutes before. The run before the split had been stopped after
+106 minutes in ABC.
 
 Hold slack before clock tree synthesis is positive in every unit above but
 ``clw_ftq``, ``clw_loop`` and ``clw_bp``. In ``clw_ftq``,

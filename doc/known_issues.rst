@@ -58,27 +58,38 @@ when they fail, and they do not fail the target. Every other failure does.
        per lookup (Microarchitecture, Micro-op cache, Miss causes)
    * - micro-op cache tags in flops
      - weakness
-     - every field the hit decision reads sits in flops, about 62 bits for
-       each of the 512 lines, and the way links add 9 more, so the lookup
-       needs no RAM cycle before the filter decision
+     - every field the hit decision reads sits in flops, 86 bits for each
+       of the 512 lines with the transfer records, and the way links add 9
+       more, so the lookup needs no RAM cycle before the filter decision.
+       The four tag banks take 71% of the cells of ``clw_uopc``
    * - micro-op cache lookup timing
-     - not measured
-     - found by reading: u0 runs from the FTQ read through the 64-set tag
-       mux, 8 key compares and the hit rule into ``fetch_ftq_ready`` and
-       ``uopc_icache_valid``, and a lookup that waits uses the predecode
-       straddle report in its own cycle. It has no timing figure, because
-       ``clw_uopc`` has none
-   * - ``clw_uopc`` synthesis
-     - not measured
-     - ``make synth UNIT=clw_uopc`` gives no figure after two attempts. A
-       run of the unit before the hit block was split out and its
-       selections fixed at slot positions was stopped after 106 minutes in
-       ABC on ``clw_uopc``. A run of the current unit mapped the data ways
-       and was still in ABC on
-       ``clw_uopc`` after 50 minutes, with about 25,000 coarse cells there
-       (37,500 flop bits, most of them the tags). The stored micro-op
-       still holds 64 bits of immediate where the internal record of the
-       queue holds 33
+     - missed target
+     - ``make synth UNIT=clw_uopc`` gives -2,363.2 ps at 2.6 ns. The
+       lookup logic from the start PC through the tag row read, the key
+       compares and the hit rule ends at 2,652 ps, and the read ways then
+       drive the address of 42 data macros a way with no buffer before
+       placement (Build and test flow, Unit figures). The fix is to read the
+       tag row and compare the keys of the block at fetch pointer plus 1 a
+       cycle early and register the per-way matches, corrected for that
+       cycle's line write and eviction. That needs the FTQ to present that
+       block and is not built
+   * - ``clw_uopc`` synthesis time
+     - weakness
+     - ``make synth UNIT=clw_uopc`` finishes in 43 minutes, 29 of them in
+       ABC, on a machine at a load of about 12, against a goal of about 30
+       minutes. The four tag banks take 13 minutes of ABC together
+   * - blocks that end behind another block in one writer cycle
+     - weakness
+     - the fill buffer queues only the first block to end in a writer
+       cycle, so a short block that always ends in the same cycle as the
+       block before it is never filled. In ``uop3k`` this costs 116 misses
+       (one window a pass in each of four sets)
+   * - entry at a later start
+     - not built
+     - a block that starts inside the copy of an earlier start in its
+       window misses unless it has a copy of its own. In ``sort`` such
+       starts give about 330 of the 1,450 misses, all in set 1
+       (Microarchitecture, Micro-op cache, Miss causes)
    * - aliased BTB slot before a straddle's next block
      - weakness
      - a block that starts at a window base after a straddle and is
@@ -144,8 +155,8 @@ when they fail, and they do not fail the target. Every other failure does.
        of the units alone under ``make synth UNIT=`` (Build and test flow,
        Unit figures): every unit meets 2.6 ns with 520 ps on each port, the
        closest being ``clw_bp`` with 159.8 ps and ``clw_uopc_writer`` with
-       256.5 ps, except ``clw_uopc``, which has no figure (see ``clw_uopc``
-       synthesis). Paths through the
+       256.5 ps, except ``clw_uopc``, which misses by 2,363.2 ps (see
+       micro-op cache lookup timing). Paths through the
        FTQ, the predictor and the decoders are still only added up from the
        unit netlists, with at least 518.6 ps (Build and test flow, Paths
        through several units). ``clw_ftq`` alone has -2.8 ps of hold slack

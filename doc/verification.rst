@@ -1896,6 +1896,20 @@ Microarchitecture, Micro-op cache, Miss causes.
      - 68.87%
      - passes its floor of 50%
 
+With one copy per start (Microarchitecture, Micro-op cache) we ran, on
+the harness alone, one at a time, the 20 hit-rate runs and the 22 runs of
+the list that use the micro-op cache most: ``loops``, ``ubtb16``,
+``ubtb32``, ``rvc_loop``, ``uop3k``, ``sort``, ``rvc_loop_backpressure``,
+``flush_fill_in_flight`` and every ``uopc_`` run. Every one passed but
+``uop3k_uopc_hit_rate`` (86.51%, known). ``sort_uopc_hit_rate`` passed with
+93.13% and ``indirect_uopc_hit_rate`` rose to 98.95%. The other hit-rate
+runs gave 96.98% to 99.93%. The throughput runs gave 7.98 (``loops``),
+7.85 (``ubtb16``), 7.78 (``ubtb32``) and 7.91 (``rvc_loop``) micro-ops a
+cycle. In the runs with rename always ready every restart that hit reached
+rename in at most 7 cycles (1,525 in ``uopc_redirect``, 2,830 in ``sort``),
+and the runs with rename backpressure passed their own checks with worst
+figures of 8 to 13 cycles, as before the change.
+
 The directed runs are not held to a hit rate. Their mode switches, which
 the runs require as a floor, were 898 (``uopc_straddle``, floor 90), 586
 (``uopc_loop_exit``, 64), 172 (``uopc_smc``, 48), 72 (``uopc_smc_fast``,

@@ -13,8 +13,8 @@ package clw_uopc_pkg;
   typedef logic [UOPC_KEY_WIDTH-1:0] clw_uopc_key_t;
   typedef logic [UOPC_SET_WIDTH-1:0] clw_uopc_set_t;
 
-  // The tag store is built from identical banks of sets, so that synthesis
-  // maps one bank once.
+  // The tag store is built from banks of sets, so that synthesis maps each
+  // bank alone.
   localparam int unsigned UOPC_TAG_BANKS = 4;
   localparam int unsigned UOPC_BANK_SETS = UOPC_SETS / UOPC_TAG_BANKS;
   localparam int unsigned UOPC_BANK_WIDTH = $clog2(UOPC_TAG_BANKS);

@@ -26,7 +26,7 @@ page gives their ports, storage and checks.
    * - ``clw_uopc_tag_bank``
      - tags, valid bits, way links and re-reference values of the lines of
        16 sets, the two row reads, the row update and the clearing of lines
-       on an eviction. The banks are identical, so synthesis maps one
+       on an eviction. Synthesis maps each bank alone
      - flops
    * - ``clw_uopc_lookup``
      - matches, prefix check and hit rule on one tag row, and the lines a

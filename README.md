@@ -59,8 +59,9 @@ make targets measured on this design. What the release does not reach:
 - The decoders give 6 micro-ops a cycle from the first to the last
   micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
 - Timing at 2.6 ns is not measured for the whole design. `make sta` exists,
-  but no run of it has finished on this machine, and `clw_uopc` has no unit
-  figure. Every other unit meets 2.6 ns alone under `make synth UNIT=`.
+  but no run of it has finished on this machine. `clw_uopc` misses 2.6 ns
+  alone by 2,363.2 ps in its lookup (`make synth UNIT=clw_uopc`), and every
+  other unit meets 2.6 ns alone under `make synth UNIT=`.
 - Layout (`make pnr UNIT=`) has routed `clw_rvc_expand` and `clw_decoder`
   only. `clw_loop` reached its clock tree and misses hold by 0.8 ps at the
   fast corner, and the other units have not been laid out.
@@ -175,7 +176,8 @@ together under the top-level constraints at the ASAP7 slow and fast corners
 (see [flow](doc/flow.rst)). No run of it has finished yet, because mapping
 `clw_uopc` had not ended after an hour, so there is no whole-design figure.
 `make synth UNIT=clw_name` synthesizes one unit with 520 ps of delay on
-every port. Every unit alone meets 2.6 ns except `clw_uopc`, which has no
-figure yet. The closest are `clw_bp` with 159.8 ps of slack and
+every port. Every unit alone meets 2.6 ns except `clw_uopc`, whose lookup
+misses by 2,363.2 ps and must be pipelined ahead of the fetch pointer. The
+closest of the others are `clw_bp` with 159.8 ps of slack and
 `clw_uopc_writer` with 256.5 ps (unit table in [flow](doc/flow.rst)). Both
 gaps are listed in [Known issues](doc/known_issues.rst).
