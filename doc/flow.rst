@@ -427,7 +427,10 @@ compares, the prefix sums and the end match of ``clw_uopc_lookup`` end at
 a way. That select drives 42 macros a way with no buffer before placement,
 which adds 2,261 ps, and gives -2,363.2 ps at the macro address. Without
 that fanout the logic alone would still end about 150 ps past the 2,550 ps
-that the macro's setup leaves. The worst path into the tag flops (a valid
+that the macro's setup leaves. The same lookup reaches ``fetch_ftq_ready``
+at 2,654 ps and ``uopc_icache_valid`` at 2,653 ps, -574.3 ps and -573.0 ps
+against the 520 ps of output delay (a ``report_checks`` to those ports on
+the netlist of that run). The worst path into the tag flops (a valid
 bit, through the same lookup and the hit's re-reference update) has
 -2,284.3 ps. The lookup must therefore be pipelined ahead, with the tag row
 and the key compares of the block at fetch pointer plus 1 taken a cycle
@@ -861,6 +864,17 @@ yet, and ``m020`` was not tried.
    * - ``m030``
      - ``op_pop`` in ``clw_ras`` is read only together with ``op_apply``, and
        both branches that set ``op_apply`` also set ``op_pop``
+
+The micro-op cache rows run against ``test_uopc``. When ``clw_uopc`` was
+split into modules, rows ``m057``, ``m059``, ``m061``, ``m064``, ``m065``
+and ``m066`` moved with their lines to ``clw_uopc_fill`` and
+``clw_uopc_queue``. The lines of ``m055``, ``m056``, ``m058`` and ``m062``
+were rewritten by the change to one copy per start, so those rows left the
+table, and four rows (``m073`` to ``m076``) were drawn from the unit's files
+in their place. On a machine at a load of about 12, four of the ten rows
+first ran past the 300 s time-out, because a failing seed runs to its end.
+Each of them failed its first seed when run by hand, and all ten were
+killed when the four were run again at a lower load.
 
 The six rows of the queue writer (``m067`` to ``m072``) run against
 ``test_uopc_writer``. ``m068`` survived its first run. It changed the

@@ -64,9 +64,10 @@ when they fail, and they do not fail the target. Every other failure does.
        The four tag banks take 71% of the cells of ``clw_uopc``
    * - micro-op cache lookup timing
      - missed target
-     - ``make synth UNIT=clw_uopc`` gives -2,363.2 ps at 2.6 ns. The
-       lookup logic from the start PC through the tag row read, the key
-       compares and the hit rule ends at 2,652 ps, and the read ways then
+     - ``make synth UNIT=clw_uopc`` gives -2,363.2 ps at 2.6 ns, and
+       -574.3 ps to ``fetch_ftq_ready``. The lookup logic from the start
+       PC through the tag row read, the key compares and the hit rule ends
+       at 2,652 ps, and the read ways then
        drive the address of 42 data macros a way with no buffer before
        placement (Build and test flow, Unit figures). The fix is to read the
        tag row and compare the keys of the block at fetch pointer plus 1 a
@@ -84,6 +85,12 @@ when they fail, and they do not fail the target. Every other failure does.
        cycle, so a short block that always ends in the same cycle as the
        block before it is never filled. In ``uop3k`` this costs 116 misses
        (one window a pass in each of four sets)
+   * - lines with more than two other transfers
+     - weakness
+     - a line records its last own micro-op and the first two other
+       transfers of its slots, so a taken end at a third one misses. Its
+       fill then replaces the longer copy, and the next lookup that needs
+       the longer copy misses in turn. Found by reading, not measured
    * - entry at a later start
      - not built
      - a block that starts inside the copy of an earlier start in its

@@ -1908,7 +1908,9 @@ runs gave 96.98% to 99.93%. The throughput runs gave 7.98 (``loops``),
 cycle. In the runs with rename always ready every restart that hit reached
 rename in at most 7 cycles (1,525 in ``uopc_redirect``, 2,830 in ``sort``),
 and the runs with rename backpressure passed their own checks with worst
-figures of 8 to 13 cycles, as before the change.
+figures of 8 to 13 cycles, as before the change. ``make test_top`` with one job
+then passed 174 of its 175 runs, all but ``uop3k_uopc_hit_rate``, and
+``top_target_mpki`` with a suite gap of 2.6% (8.449 against 8.236).
 
 The directed runs are not held to a hit rate. Their mode switches, which
 the runs require as a floor, were 898 (``uopc_straddle``, floor 90), 586

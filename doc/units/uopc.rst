@@ -419,8 +419,10 @@ Code comes from hashes, so no program is needed:
   predicted taken at one of its control transfers or runs to the window
   end. It never runs past a jump or call, except one that ends its window,
   which is left not taken in half the cases so that the hit rule must
-  refuse it. One taken block in twenty carries a wrong kind. The FTQ stops
-  40 entries past the oldest block in the decoders.
+  refuse it. One taken block in twenty carries a wrong kind, and one block
+  in fifty is predicted taken before its first instruction or on an
+  instruction that is no transfer. The FTQ stops 40 entries past the oldest
+  block in the decoders.
 - A missed block is decoded in the cycle the I-cache takes it. Predecode
   reports 1 to 6 cycles later, with a carry or a skip when a not-taken block
   ends across the window, and the micro-ops reach the fill lanes in FTQ
