@@ -1,0 +1,93 @@
+// Tag, valid, link and replacement state of the micro-op cache lines, in banks of sets.
+module clw_uopc_tags
+  import clw_pkg::*;
+  import clw_uopc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic invalidate_all,
+    input clw_uopc_icache_t icache,
+
+    // LOOKUP
+    input clw_uopc_set_t look_set,
+    output clw_uopc_tag_row_t look_row,
+    output clw_uopc_ways_t look_valid,
+    output clw_uopc_link_row_t look_links,
+    input logic look_take_hit,
+    input clw_uopc_ways_t look_read_ways,
+
+    // LINE WRITE
+    input clw_uopc_set_t write_set,
+    output clw_uopc_tag_row_t write_row,
+    output clw_uopc_ways_t write_row_valid,
+    output clw_uopc_link_row_t write_row_links,
+    output clw_uopc_rrpv_row_t write_row_rrpv,
+    input logic write_valid,
+    input clw_uopc_way_t write_victim,
+    input clw_uopc_tag_t write_tag,
+    input clw_uopc_links_t write_links,
+    input clw_uopc_ways_t write_clear_own,
+    input clw_uopc_ways_t write_clear_cont,
+    input clw_uopc_ways_t write_reveal,
+    input logic write_bypass,
+
+    // Observer view
+    output clw_uopc_ways_t valid_q[UOPC_SETS],
+    output clw_uopc_ways_t valid_d[UOPC_SETS]
+);
+
+  // BANKS
+  clw_uopc_bank_t look_bank;
+  clw_uopc_bank_t write_bank;
+  clw_uopc_tag_row_t [UOPC_TAG_BANKS-1:0] bank_look_row;
+  clw_uopc_ways_t [UOPC_TAG_BANKS-1:0] bank_look_valid;
+  clw_uopc_link_row_t [UOPC_TAG_BANKS-1:0] bank_look_links;
+  clw_uopc_tag_row_t [UOPC_TAG_BANKS-1:0] bank_write_row;
+  clw_uopc_ways_t [UOPC_TAG_BANKS-1:0] bank_write_valid;
+  clw_uopc_link_row_t [UOPC_TAG_BANKS-1:0] bank_write_links;
+  clw_uopc_rrpv_row_t [UOPC_TAG_BANKS-1:0] bank_write_rrpv;
+
+  assign look_bank  = look_set[UOPC_SET_WIDTH-1-:UOPC_BANK_WIDTH];
+  assign write_bank = write_set[UOPC_SET_WIDTH-1-:UOPC_BANK_WIDTH];
+
+  for (genvar bank = 0; bank < UOPC_TAG_BANKS; bank++) begin : g_bank
+    clw_uopc_tag_bank u_bank (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .invalidate_all  (invalidate_all),
+        .icache          (icache),
+        .bank            (clw_uopc_bank_t'(bank)),
+        .look_set        (clw_uopc_index_t'(look_set)),
+        .look_row        (bank_look_row[bank]),
+        .look_valid      (bank_look_valid[bank]),
+        .look_links      (bank_look_links[bank]),
+        .look_take_hit   (look_take_hit && (look_bank == clw_uopc_bank_t'(bank))),
+        .look_read_ways  (look_read_ways),
+        .write_set       (clw_uopc_index_t'(write_set)),
+        .write_row       (bank_write_row[bank]),
+        .write_row_valid (bank_write_valid[bank]),
+        .write_row_links (bank_write_links[bank]),
+        .write_row_rrpv  (bank_write_rrpv[bank]),
+        .write_valid     (write_valid && (write_bank == clw_uopc_bank_t'(bank))),
+        .write_victim    (write_victim),
+        .write_tag       (write_tag),
+        .write_links     (write_links),
+        .write_clear_own (write_clear_own),
+        .write_clear_cont(write_clear_cont),
+        .write_reveal    (write_reveal),
+        .write_bypass    (write_bypass && (write_bank == clw_uopc_bank_t'(bank))),
+        .valid_q         (valid_q[bank*UOPC_BANK_SETS+:UOPC_BANK_SETS]),
+        .valid_d         (valid_d[bank*UOPC_BANK_SETS+:UOPC_BANK_SETS])
+    );
+  end
+
+  // READ PORTS
+  assign look_row = bank_look_row[look_bank];
+  assign look_valid = bank_look_valid[look_bank];
+  assign look_links = bank_look_links[look_bank];
+  assign write_row = bank_write_row[write_bank];
+  assign write_row_valid = bank_write_valid[write_bank];
+  assign write_row_links = bank_write_links[write_bank];
+  assign write_row_rrpv = bank_write_rrpv[write_bank];
+
+endmodule
