@@ -297,7 +297,7 @@ entry is missing keeps an unconditional micro-BTB block (Prediction, Block
 formation), so a right one costs no override.
 
 The harness measures every redirect from the cycle of the request to the
-first correct-path micro-op accepted at rename. The micro-op cache path is
+first cycle in which the first correct-path micro-op is valid at rename. The micro-op cache path is
 given under Micro-op cache, Timing.
 
 Observation points
