@@ -1879,6 +1879,55 @@ Results
 Hit rate of record and corrected redirect checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+With the micro-op cache's one copy per start merged as well, we ran
+``make test_top HARNESS_JOBS=4`` once more on the whole design. 178 of its
+179 runs and ``top_target_mpki`` passed (8.449 against 8.236, +2.6%). The
+one failure is the known failing test ``uopc_ends``, with 13 decoded
+micro-ops of its window after warm-up against 21 before. Every hit-rate
+run now meets 90% of retired micro-ops:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 20 16 10
+
+   * - run
+     - retired micro-ops from the cache
+     - per lookup
+     - at rename
+     - result
+   * - ``uop3k_uopc_hit_rate``
+     - 92.25%
+     - 86.51%
+     - 92.24%
+     - passes
+   * - ``sort_uopc_hit_rate``
+     - 94.39%
+     - 93.13%
+     - 92.74%
+     - passes
+   * - ``tree_uopc_hit_rate``
+     - 98.97%
+     - 98.26%
+     - 97.39%
+     - passes
+   * - the other 17 hit-rate runs
+     - 99.48% to 99.99%
+     - 96.98% to 99.93%
+     - 99.15% to 99.99%
+     - pass
+   * - ``uopc_evict`` (floor 50%)
+     - 84.76%
+     - 80.00%
+     - 90.49%
+     - passes
+
+Throughput was 7.977 (``loops``), 7.850 (``ubtb16``), 7.778 (``ubtb32``)
+and 7.905 (``rvc_loop``) micro-ops a cycle, with 5.364 on ``ubtb40``.
+Every restart met its limit, the worst being 7 cycles on a micro-op cache
+hit and 12 through the decoders with an I-cache hit. The list counted 4,108
+restarts held at rename, 4 dropped at rename and 149 overtaken, none past
+its limit. The figures below come from the run before the merge.
+
 We ran ``make test_top JOBS=1 HARNESS_JOBS=1`` on the design with
 ``from_uopc`` at the rename port, the slot corrections of the BTB and the
 micro-BTB clear of a corrected block, with the harness that counts the hit
