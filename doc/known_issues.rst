@@ -124,8 +124,10 @@ when they fail, and they do not fail the target. Every other failure does.
        where the model would take each one
    * - coverage in CI
      - not built
-     - ``make coverage`` meets the threshold (99.7% of lines and 98.6% of
-       branches, Verification, Results, Coverage), but on a clean build it
+     - ``make coverage`` met the threshold (99.7% of lines and 98.6% of
+       branches, Verification, Results, Coverage) on the design before the
+       micro-op cache range change and the BTB slot corrections, and was
+       not run again on this design. On a clean build it
        took 47 min 25 s with ``JOBS=2 HARNESS_JOBS=2`` at a load of 23 to
        35, of which 14 min 30 s went to the instrumented harness and
        28 min 55 s to a second pass over the top-level list. That alone is
