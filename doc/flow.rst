@@ -554,9 +554,11 @@ stopped with an error fails the target.
 Layout figures
 ~~~~~~~~~~~~~~
 
-Each row is the summary of ``make pnr UNIT=`` with two OpenROAD threads, on
-an 8-core machine that other builds kept at a load of 10 to 35, so the wall
-times are several times those of an idle machine. Slack is in ps.
+Each row is the summary of ``make pnr UNIT=``. The runs shared an 8-core
+machine with other builds, so the wall times are several times those of an
+idle machine. Slack is in ps. Cells are counted after layout, so they
+include the port buffers, the clock tree and the hold buffers that the flow
+adds.
 
 .. list-table::
    :header-rows: 1
@@ -602,6 +604,50 @@ times are several times those of an idle machine. Slack is in ps.
      - 5,987.3
      - not routed
      - 1 h 59 min
+   * - ``clw_recover``
+     - routed, passes
+     - 810.9
+     - 1,221.1
+     - 2.8
+     - 12.3
+     - 3,362
+     - 302.4
+     - 0
+     - 46 min
+
+The conditions of each run are below. The load is the range of the
+one-minute load average over the run, and the peak memory is that of the
+largest flow step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 14 22 24
+
+   * - unit
+     - RTL commit
+     - threads
+     - load
+     - peak memory
+   * - ``clw_rvc_expand``
+     - not recorded
+     - 2
+     - 10 to 35
+     - not recorded
+   * - ``clw_decoder``
+     - not recorded
+     - 2
+     - 10 to 35
+     - not recorded
+   * - ``clw_loop``
+     - not recorded
+     - 2
+     - 10 to 35
+     - not recorded
+   * - ``clw_recover``
+     - ``48414fe``
+     - 1
+     - 6.6 to 13.1
+     - 2.9 GB (detailed route)
 
 The first run of ``clw_decoder`` stopped at pin placement, because its 886
 ports did not fit the 856 pin slots that the default spacing of two tracks
@@ -622,9 +668,17 @@ placement parasitics and finds -0.8 ps of hold slack at BC, and 109.0 ps of
 setup slack at WC against 512.1 ps before placement. The paths behind these
 two figures have not been read yet.
 
+``clw_recover`` went from 1,961 cells after synthesis to 3,362, mostly
+because the flow puts a buffer on each of its ports (723 inputs and 858
+outputs). Its 1,740 pins sit one track apart. Detailed route took 40 of the
+46 minutes. From its 5th to its 15th iteration the router kept two metal
+spacing violations on M5, between the clock pin's wire and the pins of
+``flush_pc[50]`` and ``resolve[26]`` on either side of it, and it cleared
+them in the 16th. Hold repair after the clock tree fixed 85 endpoints with
+55 buffers, and none failed after global route.
+
 The other units have not been through layout yet. Runs go one at a time on
-this machine, and at its present load the synthesis step alone of
-``clw_loop`` took 31 minutes.
+this machine.
 
 .. list-table::
    :header-rows: 1
@@ -633,22 +687,34 @@ this machine, and at its present load the synthesis step alone of
    * - unit
      - cells
      - reason
-   * - ``clw_recover``, ``clw_ram_1p``, ``clw_ram_1r1w``, ``clw_btb``,
+   * - ``clw_ram_1p``, ``clw_ram_1r1w``, ``clw_btb``,
        ``clw_icache_fill``, ``clw_ittage``, ``clw_npc``, ``clw_tage``,
-       ``clw_ghist``, ``clw_ras``, ``clw_itlb``, ``clw_sc``,
-       ``clw_predecode``
-     - 1,961 to 44,538
+       ``clw_ghist``, ``clw_ras``, ``clw_itlb``, ``clw_sc``
+     - 10,449 to 39,576
      - small enough to route here, not run yet
-   * - ``clw_decode_buffer``, ``clw_icache_prefetch``, ``clw_decode``,
-       ``clw_ftq``
-     - 77,693 to 116,237
+   * - ``clw_predecode``
+     - 44,538
+     - small enough to route here. Not run, because its RTL is being
+       changed
+   * - ``clw_ftq``
+     - 116,237
+     - not run, because its RTL is being changed and its size takes it past
+       what routes here. So the -2.8 ps of hold slack at the checkpoint
+       macro before clock tree synthesis (Unit figures) is still unchecked
+       after hold repair. A run to the clock tree (``PNR_STOP=cts``) on the
+       new RTL would check it
+   * - ``clw_decode_buffer``, ``clw_icache_prefetch``, ``clw_decode``
+     - 77,693 to 114,214
      - past the 60,000 cells that take about 18 GB, so they can go as far
        as global route here (``PNR_STOP=grt``). Not run yet
-   * - ``clw_uopc``, ``clw_uopc_writer``
+   * - ``clw_uopc``
      - no figure
      - not synthesized alone yet (Unit figures)
+   * - ``clw_uopc_writer``
+     - 69,215
+     - past the 60,000 cells that take about 18 GB. Not run yet
    * - ``clw_uopq``
-     - 154,850
+     - 118,684
      - will not route in 23 GB
    * - ``clw_bp``, ``clw_icache``
      - 197,699 and 294,005

@@ -175,10 +175,11 @@ when they fail, and they do not fail the target. Every other failure does.
        in ``clw_bp``
    * - layout of the units
      - not measured
-     - ``make pnr`` has routed ``clw_rvc_expand`` and ``clw_decoder``
-       only, and both pass. ``clw_loop`` has been taken to the clock tree and hold repair only, and no other
-       unit has been run, so the hold miss of ``clw_ftq`` at its
-       checkpoint macro is not yet checked after repair. ``clw_uopq``,
+     - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder`` and
+       ``clw_recover`` only, and all three pass. ``clw_loop`` has been
+       taken to the clock tree and hold repair only, and no other unit has
+       been run. ``clw_ftq`` waits for its changed RTL, so its hold miss at
+       the checkpoint macro is not yet checked after repair. ``clw_uopq``,
        ``clw_bp``, ``clw_icache`` and the whole of ``clw_ifu`` will not
        route on a machine with 23 GB (Build and test flow, Layout figures)
    * - minimum input delay in layout
