@@ -666,7 +666,10 @@ ended with no endpoint failing hold at either corner by its own count, the
 worst at +0.001 ps. The summary times the placed design again with
 placement parasitics and finds -0.8 ps of hold slack at BC, and 109.0 ps of
 setup slack at WC against 512.1 ps before placement. The paths behind these
-two figures have not been read yet.
+two figures have not been read yet. The flow's clock tree step legalizes the
+placement once more after its hold repair, which moves the new buffers and
+changes the wire estimates that repair had timed, and this is the likely
+cause of the -0.8 ps. A routed run repairs hold again after global route.
 
 ``clw_recover`` went from 1,961 cells after synthesis to 3,362, mostly
 because the flow puts a buffer on each of its ports (723 inputs and 858

@@ -171,8 +171,9 @@ when they fail, and they do not fail the target. Every other failure does.
        pnr UNIT=clw_loop PNR_STOP=cts`` hold repair after the clock tree
        ended at +0.001 ps by its own count, but the summary, timed again
        with placement parasitics, gives -0.8 ps of hold slack at BC (Build
-       and test flow, Layout figures). It is not checked after routing or
-       in ``clw_bp``
+       and test flow, Layout figures). The flow legalizes the placement
+       again after that repair, which is the likely cause, but the path was
+       not read. It is not checked after routing or in ``clw_bp``
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder`` and
