@@ -614,6 +614,17 @@ adds.
      - 302.4
      - 0
      - 46 min
+   * - ``clw_icache_fill``
+     - detailed route, stopped by hand in its 2nd iteration. Timed after
+       global route, fails as not routed
+     - 1,407.4
+     - 1,767.3
+     - 42.0
+     - 15.8
+     - 17,768
+     - 2,498.2
+     - not routed
+     - 1 h 40 min
 
 The conditions of each run are below. The load is the range of the
 one-minute load average over the run, and the peak memory is that of the
@@ -648,6 +659,11 @@ largest flow step.
      - 1
      - 6.6 to 13.1
      - 2.9 GB (detailed route)
+   * - ``clw_icache_fill``
+     - ``48414fe``
+     - 1
+     - 4.8 to 15.9
+     - 5.0 GB (detailed route)
 
 The first run of ``clw_decoder`` stopped at pin placement, because its 886
 ports did not fit the 856 pin slots that the default spacing of two tracks
@@ -680,6 +696,18 @@ spacing violations on M5, between the clock pin's wire and the pins of
 them in the 16th. Hold repair after the clock tree fixed 85 endpoints with
 55 buffers, and none failed after global route.
 
+``clw_icache_fill`` went from 11,764 cells after synthesis to 17,768. After
+the clock tree 3,205 endpoints failed hold, the worst by 139.6 ps, nearly
+all of them line and data flops of the fill buffers loaded from the
+``axi_r*`` inputs, and hold repair inserted 2,523 buffers (7.9% of the cell
+area). No endpoint failed hold or setup after global route. With one
+thread, pin access took 19 minutes in global route and 20 in detailed
+route, and the first routing iteration took 39 minutes and left
+3,746 violations, mostly metal spacing and end-of-line spacing on M1 to M3.
+The run was stopped in the second iteration to free the machine, so it has
+no DRC figure, and the summary times the global route. It needs a run with
+more threads or an idle machine to finish.
+
 The other units have not been through layout yet. Runs go one at a time on
 this machine.
 
@@ -690,9 +718,9 @@ this machine.
    * - unit
      - cells
      - reason
-   * - ``clw_ram_1p``, ``clw_ram_1r1w``, ``clw_btb``,
-       ``clw_icache_fill``, ``clw_ittage``, ``clw_npc``, ``clw_tage``,
-       ``clw_ghist``, ``clw_ras``, ``clw_itlb``, ``clw_sc``
+   * - ``clw_ram_1p``, ``clw_ram_1r1w``, ``clw_btb``, ``clw_ittage``,
+       ``clw_npc``, ``clw_tage``, ``clw_ghist``, ``clw_ras``, ``clw_itlb``,
+       ``clw_sc``
      - 10,449 to 39,576
      - small enough to route here, not run yet
    * - ``clw_predecode``

@@ -178,8 +178,9 @@ when they fail, and they do not fail the target. Every other failure does.
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder`` and
        ``clw_recover`` only, and all three pass. ``clw_loop`` has been
-       taken to the clock tree and hold repair only, and no other unit has
-       been run. ``clw_ftq`` waits for its changed RTL, so its hold miss at
+       taken to the clock tree and hold repair only. ``clw_icache_fill``
+       was stopped in detailed route, with no negative slack after global
+       route, and no other unit has been run. ``clw_ftq`` waits for its changed RTL, so its hold miss at
        the checkpoint macro is not yet checked after repair. ``clw_uopq``,
        ``clw_bp``, ``clw_icache`` and the whole of ``clw_ifu`` will not
        route on a machine with 23 GB (Build and test flow, Layout figures)
@@ -191,7 +192,8 @@ when they fail, and they do not fail the target. Every other failure does.
        in ``make pnr`` then fails hold by about that latency (worst
        -277.3 ps in ``clw_loop``), and hold repair pads it with buffers that
        the same path inside ``clw_ifu`` would not need (1,138 buffers and
-       1.4% of the area in ``clw_loop``)
+       1.4% of the area in ``clw_loop``, 2,523 buffers and 7.9% in
+       ``clw_icache_fill``, 55 buffers and 1.3% in ``clw_recover``)
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed
