@@ -662,7 +662,7 @@ largest flow step.
    * - ``clw_icache_fill``
      - ``48414fe``
      - 1
-     - 4.8 to 15.9
+     - 4.3 to 15.9
      - 5.0 GB (detailed route)
 
 The first run of ``clw_decoder`` stopped at pin placement, because its 886
