@@ -62,9 +62,11 @@ make targets measured on this design. What the release does not reach:
   but no run of it has finished on this machine. `clw_uopc` misses 2.6 ns
   alone by 2,363.2 ps in its lookup (`make synth UNIT=clw_uopc`), and every
   other unit meets 2.6 ns alone under `make synth UNIT=`.
-- Layout (`make pnr UNIT=`) has routed `clw_rvc_expand` and `clw_decoder`
-  only. `clw_loop` reached its clock tree and misses hold by 0.8 ps at the
-  fast corner, and the other units have not been laid out.
+- Layout (`make pnr UNIT=`) has routed `clw_rvc_expand`, `clw_decoder`
+  and `clw_recover`, which pass. `clw_loop` reached its clock tree and
+  misses hold by 0.8 ps at the fast corner, `clw_icache_fill` was stopped
+  in detailed routing after 1 h 40 min on one thread, and the other units
+  have not been laid out.
 - Coverage meets its threshold but runs outside CI, because it takes
   longer than CI allows.
 
