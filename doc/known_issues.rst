@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 This is the one list of failing tests, missed targets, features not built yet
 and weaknesses found so far. ``make test`` reads the rows of kind
 ``failing test``: those tests still run and print ``KNOWN`` with the reason
