@@ -156,18 +156,17 @@ between units is timed from its real launch flop. The macro views have one
 corner only, so the BC corner times the macros with the same Liberty data as
 WC. Clocks are ideal and wires carry no load, as in ``make synth``.
 
-No run of ``make sta`` has finished yet. Its unit step mapped the units in
-the table below on a machine shared with other jobs, at a load average of 25
-to 30 on 8 cores, which slowed mapping down against the unit
-figures further down. ``clw_uopc`` was still in ABC after 65 minutes, and
-``clw_predecode`` after 60 minutes. ``clw_decode``, ``clw_ftq``, ``clw_bp``
-and ``clw_uopc_writer`` were not reached, so there is no whole-design figure
-(see the Known issues). ``clw_uopq`` was mapped as well, in 17 minutes, but
-on the micro-op record before the queue kept its own reduced record, so it
-is left out of the table. Area includes the macros. The ``clw_ifu`` row is
-the top-level wiring and its four cells.
+The first whole-design run of ``make sta`` finished on the design of this
+release, with ``make -j3 sta`` at a load of 2 to 12 on 8 cores. It fails,
+because the micro-op cache lookup misses the clock by 2,678.2 ps. The
+``clw_uopc`` netlist was mapped from sources that differ from the committed
+ones only in one comment line of ``clw_uopc_pkg.sv``, and was copied into
+the folder of the committed hash. Every other netlist was mapped from the
+committed sources. Area includes the macros, and the ``clw_ifu`` row is the
+top-level wiring. The slack column is the worst setup slack of the
+endpoints inside each unit, at either corner.
 
-.. list-table:: Units mapped by ``make sta``
+.. list-table:: ``make sta`` on the whole design
    :header-rows: 1
    :widths: 24 14 14 10 14 24
 
@@ -176,49 +175,123 @@ the top-level wiring and its four cells.
      - area (µm²)
      - macros
      - mapping time
-     - worst slack, whole design
+     - worst slack (ps)
+   * - ``clw_bp``
+     - 260,777
+     - 85,471.2
+     - 154
+     - 72 min
+     - -4.0
+   * - ``clw_uopc``
+     - 547,271
+     - 91,355.1
+     - 336
+     - 28 min
+     - -2,678.2
    * - ``clw_icache``
-     - 297,757
-     - 63,856.9
+     - 303,141
+     - 64,018.8
      - 16
+     - 27 min
+     - -1,040.8
+   * - ``clw_predecode``
+     - 44,525
+     - 4,899.4
+     - 0
      - 48 min
-     - not timed
+     - 765.8
+   * - ``clw_uopq``
+     - 118,615
+     - 15,215.7
+     - 0
+     - 13 min
+     - 54.5
+   * - ``clw_uopc_writer``
+     - 71,418
+     - 8,324.1
+     - 0
+     - 6 min
+     - 260.5
+   * - ``clw_ftq``
+     - 121,714
+     - 17,543.3
+     - 18
+     - 12 min
+     - -640.8
+   * - ``clw_decode``
+     - 124,655
+     - 14,543.4
+     - 0
+     - 13 min
+     - 740.2
    * - ``clw_itlb``
      - 32,869
      - 4,984.7
      - 0
-     - 11 min
-     - not timed
+     - 6 min
+     - -866.4
    * - ``clw_ras``
      - 31,932
      - 5,270.8
      - 4
-     - 3.7 min
-     - not timed
+     - 4 min
+     - 672.8
    * - ``clw_recover``
-     - 1,936
+     - 1,937
      - 199.1
      - 0
-     - 20 s
-     - not timed
+     - 25 s
+     - 990.2
    * - ``clw_ifu`` (top level)
-     - 4
-     - 0.6
+     - 5
+     - 0.7
      - 0
-     - 12 s
-     - not timed
+     - 7 s
+     - 2,113.2
+   * - total
+     - 1,658,859
+     - 311,826.2
+     - 528
+     -
+     - -2,678.2
 
-We also ran ``syn/sta.tcl`` by hand on these netlists and the earlier one of
-``clw_uopq``, with its check for missing netlists taken out, so the other six
-units were empty black boxes.
-Such a run times only the paths that start and end in mapped units or at the
-ports, and it is no substitute for ``make sta``. Its worst setup slack at WC
-was 587.6 ps, from ``flush`` through the fence.i handling of ``clw_icache``
-into a tag row. The worst path into the ITLB f1 register, from the fill
-buffer state through the I-cache replay pick and the ITLB compare, had
-589.4 ps over 43 logic levels. The worst hold slack at BC was 3.0 ps, at the
-write data of the return-stack checkpoint macro. No path of that run missed
-the clock.
+.. list-table:: Worst slack of ``make sta``, in ps
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - corner
+     - setup
+     - hold
+     - failing endpoints of the 2,000 worst
+   * - WC
+     - -2,678.2
+     - 47.7
+     - 2,000 setup, 0 hold
+   * - BC
+     - -175.0
+     - -2.0
+     - 2,000 setup, 593 hold
+
+Every one of the 2,000 worst setup endpoints at WC lies on a path through
+the lookup of ``clw_uopc``. The worst starts at a fill buffer state flop of
+``clw_icache``, runs through the I-cache's report to the micro-op cache, the
+tag row selection, key compares and hit rule of ``clw_uopc_lookup`` and ends
+at the address of a data way macro, over 58 logic levels. The other 1,050
+endpoints among them are the tag store flops that the lookup updates. The
+negative endpoint slack inside ``clw_icache``, ``clw_itlb``, ``clw_ftq`` and
+``clw_bp`` falls outside those 2,000 paths and was not traced path by path.
+A run by hand of ``syn/sta.tcl`` at the start of this release, on the
+earlier design with ``clw_uopc`` left as an empty black box and its check
+for missing netlists taken out, found no path that missed 2.6 ns (74.4 ps of
+setup slack at WC, from the FTQ update index through the BTB and TAGE ready
+terms back into the FTQ), which points at paths through the lookup here too.
+The lookup is the micro-op cache's known timing miss (Known issues).
+
+The 593 hold failures at BC are the two macro write paths known from the
+unit runs: 560 at the write data of the FTQ payload macro, driven by
+prediction flops of ``clw_bp`` with no logic in between (-2.0 ps), and 33 at
+the loop checkpoint register file (-1.9 ps). Both are left to the hold
+repair of ``make pnr``.
 
 Unit figures
 ~~~~~~~~~~~~
@@ -522,64 +595,9 @@ changes the decoder path. It is listed in the Known issues.
 Paths through several units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit alone sees 520 ps on each port. It does not check a path that runs
-through two or three units, and it gives the back-end inputs 260 ps less
-than ``syn/constraints.sdc``. These paths are what ``make sta`` times.
-Until it completes a run, we add up such paths from the unit netlists. OpenSTA's ``report_checks -from`` and
-``-to`` on the netlist in ``build/synth_<unit>/`` give the arrival at the
-unit's output and the slack from its input, and the arrival at the next
-unit's input replaces the 520 ps of the constraint. Every unit counts its
-own ``BUFx2`` input driver, so a sum is pessimistic by about one buffer per
-crossing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
-
-   * - path
-     - slack (ps)
-   * - f0 of a new block: FTQ fetch pointer, ``ftq_fetch_block``, I-cache f0
-       select, ITLB compare and permission checks into the f1 register
-     - 823.3
-   * - f0 of a replay: ITLB walk state, ``itlb_icache_busy``, I-cache replay
-       pick, ITLB compare into the f1 register
-     - 518.6
-   * - f1: ITLB PPN register, I-cache tag compare and hit select,
-       ``icache_pd_block`` into the predecode input register
-     - 1,243.5
-   * - predecode records: fetch register, ``pd_dec_inst``, decode buffer write
-       rotation into the buffer entries
-     - 717.1
-   * - mispredict: ``resolve``, recovery arbitration, ``rec_ftq_drop_idx`` into
-       the FTQ allocation pointer
-     - 780.5
-   * - kill: ``resolve``, ``rec_ifu_kill`` into the I-cache registers
-     - 871.8
-   * - flush after retirements: ``retire``, last retired micro-op,
-       ``ftq_rec_flush_idx``, recovery, ``rec_ftq_ckpt_idx`` into the FTQ
-       checkpoint index
-     - 770.0
-   * - flush cut: ``retire`` into the end target of an FTQ entry
-     - 582.8
-   * - fence.i: ``flush`` into the I-cache array address
-     - 743.0
-   * - restart: FTQ checkpoint index register, ``ftq_rec_end_offset``, recovery
-       restart PC, ``rec_ifu_redirect`` into the I-cache registers
-     - 710.0
-
-Back-end inputs (``resolve``, ``retire``, ``flush``) are taken at the
-780 ps of ``syn/constraints.sdc``. The kill path had 314 ps before the
-I-cache selected its f0 access fields on its pending state instead of on the
-go signals. Kill and decode stop now reach only the array enables, and the
-cycle behaviour is unchanged.
-
-Some fetch outputs end in units measured elsewhere and arrive later than the
-520 ps that those units assume: ``ftq_fetch_block`` at 748 ps,
-``pd_uopc_*`` at 853 ps, ``rec_ifu_redirect`` and ``rec_bp_restart`` at up
-to 1,127 ps and ``icache_uopc_evict_*`` at 1,220 ps. The receiving unit needs
-at least the difference as slack from those ports. In the other direction,
-``clw_decode`` has 980.5 ps of slack from ``uopq_dec_ready``, which comes from
-the micro-op cache writer, so the writer can deliver it as late as 1,500 ps.
+Paths that cross units are timed by ``make sta`` from their real launch
+flops (Whole-design timing). The sums that were added up by hand from unit
+netlists before it ran are no longer kept.
 
 Layout
 ------

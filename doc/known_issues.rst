@@ -147,29 +147,19 @@ when they fail, and they do not fail the target. Every other failure does.
        depth 24 only, and every proof but ``clw_icache_prefetch_alloc``
        holds at a reduced size only
    * - timing at 2.6 ns
-     - not measured
-     - the flat and the hierarchical ``make synth`` runs of the whole
-       design did not finish mapping in hours. ``make sta`` times the whole
-       design from netlists of each unit mapped alone, but no run of it has
-       finished either. On a machine shared at a load average of 25 to 30,
-       ``clw_uopc`` was still in ABC after 65 minutes and ``clw_predecode``
-       after 60, and ``clw_decode``, ``clw_ftq``, ``clw_bp`` and
-       ``clw_uopc_writer`` were not reached (Build and test flow,
-       Whole-design timing). A run of ``syn/sta.tcl`` by hand on the six
-       netlists that were mapped (``clw_uopq`` on its earlier record), with
-       the other units left as black boxes,
-       found no path that misses 2.6 ns: 587.6 ps of setup slack at WC and
-       3.0 ps of hold slack at BC. The best figures for the rest are those
-       of the units alone under ``make synth UNIT=`` (Build and test flow,
-       Unit figures): every unit meets 2.6 ns with 520 ps on each port, the
-       closest being ``clw_bp`` with 159.8 ps and ``clw_uopc_writer`` with
-       256.5 ps, except ``clw_uopc``, which misses by 2,363.2 ps (see
-       micro-op cache lookup timing). Paths through the
-       FTQ, the predictor and the decoders are still only added up from the
-       unit netlists, with at least 518.6 ps (Build and test flow, Paths
-       through several units). ``clw_ftq`` alone has -2.8 ps of hold slack
-       into its checkpoint macro before clock tree synthesis, and ``make
-       pnr`` has not been run on it yet
+     - missed target
+     - ``make sta`` times the whole design at -2,678.2 ps of setup slack at
+       WC and -175.0 ps at BC. Every one of the 2,000 worst endpoints lies
+       on a path through the micro-op cache lookup (see micro-op cache
+       lookup timing), and the negative endpoint slack in ``clw_icache``
+       (-1,040.8 ps), ``clw_itlb`` (-866.4 ps), ``clw_ftq`` (-640.8 ps) and
+       ``clw_bp`` (-4.0 ps) was not traced path by path (Build and test
+       flow, Whole-design timing). The run fails hold at BC by -2.0 ps at
+       the FTQ payload macro and by -1.9 ps at the loop checkpoint register
+       file, both direct flop-to-macro paths left to the hold repair of
+       ``make pnr``, which has not been run on ``clw_ftq``. This is the
+       first whole-design figure, and no fix of the lookup was tried
+       against it
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer

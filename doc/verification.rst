@@ -1065,6 +1065,12 @@ branch about once an hour, so the seeds ran on these designs:
      - 330
      - 0
 
+Seeds 2841 to 3000 ran under all five sets on the RTL of the micro-op
+cache range change and the BTB slot corrections (``a7fd2cb``), 800 runs in
+two ``make fuzz`` with ``HARNESS_JOBS=3`` and ``4`` that took about 10 and
+13 minutes. Every program built and every run passed. The set counts below
+are those of the 2,000 seeds before them.
+
 Every program built and reached ``tohost`` in Spike. A seed fails when any
 set fails, and the runs of each set were:
 

@@ -58,10 +58,10 @@ make targets measured on this design. What the release does not reach:
   `uop3k` stays at 86.51%.
 - The decoders give 6 micro-ops a cycle from the first to the last
   micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
-- Timing at 2.6 ns is not measured for the whole design. `make sta` exists,
-  but no run of it has finished on this machine. `clw_uopc` misses 2.6 ns
-  alone by 2,363.2 ps in its lookup (`make synth UNIT=clw_uopc`), and every
-  other unit meets 2.6 ns alone under `make synth UNIT=`.
+- Timing at 2.6 ns is missed. `make sta` times the whole design at
+  -2,678.2 ps of setup slack at the slow corner, on paths through the
+  micro-op cache lookup, which is not yet pipelined ahead of the fetch
+  pointer. Hold fails by 2.0 ps at one macro, left to layout.
 - Layout (`make pnr UNIT=`) has routed `clw_rvc_expand`, `clw_decoder`
   and `clw_recover`, which pass. `clw_loop` reached its clock tree and
   misses hold by 0.8 ps at the fast corner, `clw_icache_fill` was stopped
@@ -160,7 +160,8 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.51% per lookup) | `uop3k_uopc_hit_rate` |
 | micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 94.39% (93.13% per lookup) | `sort_uopc_hit_rate` |
-| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | not measured, no run has finished | `make sta` |
+| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -2,678.2 ps, missed | `make sta` |
+| worst hold slack, whole design, fast corner, before layout | 0 ps | -2.0 ps, missed | `make sta` |
 
 The hit rate of record is the share of retired micro-ops that came from the
 micro-op cache (Verification, Figures). The renamer is fed by micro-ops, so
@@ -176,18 +177,20 @@ and BTB changes, against a threshold of 90% for both, with the RAM
 wrappers' sizing functions excluded because they run only at elaboration.
 It was not run again on this design. `make fuzz` ran 2,000 random programs
 (seeds 841 to 2840) under all five option sets; every seed that failed was
-fixed and is on the run list (Verification, Random programs).
+fixed and is on the run list (Verification, Random programs). Seeds 2841 to
+3000 ran on this release's design under all five sets and passed.
 
 ### Synthesis
 
 `make sta` gives the whole-design figure. It maps each unit alone once,
 maps `clw_ifu` with the units as black boxes, and times all the netlists
 together under the top-level constraints at the ASAP7 slow and fast corners
-(see [flow](doc/flow.rst)). No run of it has finished yet, because mapping
-`clw_uopc` had not ended after an hour, so there is no whole-design figure.
-`make synth UNIT=clw_name` synthesizes one unit with 520 ps of delay on
-every port. Every unit alone meets 2.6 ns except `clw_uopc`, whose lookup
-misses by 2,363.2 ps and must be pipelined ahead of the fetch pointer. The
-closest of the others are `clw_bp` with 159.8 ps of slack and
-`clw_uopc_writer` with 256.5 ps (unit table in [flow](doc/flow.rst)). Both
-gaps are listed in [Known issues](doc/known_issues.rst).
+(see [flow](doc/flow.rst)). Its run on this release fails with -2,678.2 ps of
+setup slack at the slow corner: every one of its 2,000 worst endpoints lies
+on a path through the micro-op cache lookup, from the tag row selection and
+key compares to the data way addresses. The design holds 1,658,859 cells and
+528 macros in 311,826 µm² before layout. `make synth UNIT=clw_name`
+synthesizes one unit with 520 ps of delay on every port. Every unit alone
+meets 2.6 ns except `clw_uopc`, whose lookup misses by 2,363.2 ps. Both
+misses are listed in [Known issues](doc/known_issues.rst).
+
