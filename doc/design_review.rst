@@ -12,10 +12,10 @@ run.
 
 The last column gives the outcome, in one ``make test``, of every top-level
 run and unit testbench that its row names, and a row passes when all of them
-pass. In that run the top-level step reached its 30-minute limit on a loaded
-machine after 122 of its 137 runs, and every run that the table names had
-finished. ``make coverage`` ran the same top-level runs on its instrumented
-harness with the same outcomes.
+pass. That run was the ``make test`` of ``.ci/run`` on a clean clone of this
+release, which passed 230 steps and failed none, with ``uopc_ends`` failing
+as a known issue. ``make coverage`` ran the same top-level runs on its
+instrumented harness on an earlier design.
 
 .. list-table::
    :header-rows: 1
@@ -180,9 +180,10 @@ harness with the same outcomes.
      - low
      - Only the fields needed for a same-cycle invalidation sit in flops.
        VA tags may sit in macros.
-     - The cell count of ``clw_uopc`` in the synthesis report, which has
-       none for it yet. No run fails on it.
-     - not checked, no cell count of ``clw_uopc`` exists
+     - The cell count of ``clw_uopc`` in the synthesis report. No run
+       fails on it.
+     - not met. ``make sta`` maps ``clw_uopc`` to 547,271 cells, the largest
+       unit, of which the four tag banks in flops take 71% (Known issues)
    * - 13
      - After a satp write changes the code at an address, a micro-op cache
        hit on a block predicted taken skips the check for a false taken
