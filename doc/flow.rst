@@ -277,15 +277,20 @@ the lookup of ``clw_uopc``. The worst starts at a fill buffer state flop of
 ``clw_icache``, runs through the I-cache's report to the micro-op cache, the
 tag row selection, key compares and hit rule of ``clw_uopc_lookup`` and ends
 at the address of a data way macro, over 58 logic levels. The other 1,050
-endpoints among them are the tag store flops that the lookup updates. The
-negative endpoint slack inside ``clw_icache``, ``clw_itlb``, ``clw_ftq`` and
-``clw_bp`` falls outside those 2,000 paths and was not traced path by path.
-A run by hand of ``syn/sta.tcl`` at the start of this release, on the
-earlier design with ``clw_uopc`` left as an empty black box and its check
-for missing netlists taken out, found no path that missed 2.6 ns (74.4 ps of
-setup slack at WC, from the FTQ update index through the BTB and TAGE ready
-terms back into the FTQ), which points at paths through the lookup here too.
-The lookup is the micro-op cache's known timing miss (Known issues).
+endpoints among them are the tag store flops that the lookup updates.
+
+We also traced the worst path into the worst endpoint of every unit with
+negative slack, in one OpenSTA session by hand on the same netlists. The
+paths into ``clw_icache`` (-1,040.8 ps, a tag row), ``clw_itlb`` (-866.4 ps,
+the L2 TLB request), ``clw_ftq`` (-640.8 ps, the prefetch pointer) and the
+ports (-885.5 ps, ``perf_uopc_hit``) all start at the same fill buffer state
+flop and run through the micro-op cache lookup. The one miss outside it is
+in ``clw_bp``, -4.0 ps over 56 levels, from the FTQ update index through the
+update-ready terms of the BTB and TAGE into the write enable of the
+corrector's local history. A run by hand at the start of this release, on
+the earlier design with ``clw_uopc`` as an empty black box, gave 74.4 ps on
+the same kind of path into the FTQ update index, before the BTB gained its
+slot corrections.
 
 The 593 hold failures at BC are the two macro write paths known from the
 unit runs: 560 at the write data of the FTQ payload macro, driven by

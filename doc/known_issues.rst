@@ -149,12 +149,13 @@ when they fail, and they do not fail the target. Every other failure does.
    * - timing at 2.6 ns
      - missed target
      - ``make sta`` times the whole design at -2,678.2 ps of setup slack at
-       WC and -175.0 ps at BC. Every one of the 2,000 worst endpoints lies
-       on a path through the micro-op cache lookup (see micro-op cache
-       lookup timing), and the negative endpoint slack in ``clw_icache``
-       (-1,040.8 ps), ``clw_itlb`` (-866.4 ps), ``clw_ftq`` (-640.8 ps) and
-       ``clw_bp`` (-4.0 ps) was not traced path by path (Build and test
-       flow, Whole-design timing). The run fails hold at BC by -2.0 ps at
+       WC and -175.0 ps at BC. The 2,000 worst endpoints, and the worst path
+       into each of ``clw_icache``, ``clw_itlb``, ``clw_ftq`` and the ports,
+       run through the micro-op cache lookup (see micro-op cache lookup timing). One path of
+       ``clw_bp`` misses by 4.0 ps, from the FTQ update index through the
+       update-ready terms of the BTB and TAGE into the corrector's local
+       history write enable, and no fix was tried (Build and test flow,
+       Whole-design timing). The run fails hold at BC by -2.0 ps at
        the FTQ payload macro and by -1.9 ps at the loop checkpoint register
        file, both direct flop-to-macro paths left to the hold repair of
        ``make pnr``, which has not been run on ``clw_ftq``. This is the
