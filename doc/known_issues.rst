@@ -125,16 +125,13 @@ when they fail, and they do not fail the target. Every other failure does.
        where the model would take each one
    * - coverage in CI
      - not built
-     - ``make coverage`` met the threshold (99.7% of lines and 98.6% of
-       branches, Verification, Results, Coverage) on the design before the
-       micro-op cache range change and the BTB slot corrections, and was
-       not run again on this design. On a clean build it
-       took 47 min 25 s with ``JOBS=2 HARNESS_JOBS=2`` at a load of 23 to
-       35, of which 14 min 30 s went to the instrumented harness and
-       28 min 55 s to a second pass over the top-level list. That alone is
-       past the half hour that CI aims at, before the rest of ``.ci/run``,
-       so coverage stays outside CI. The test plan's cover points are named
-       in the run list, and no tool counts them
+     - ``make coverage`` meets the threshold on this design (99.7% of lines
+       and 98.5% of branches, Verification, Results, Coverage). It took
+       9 min 11 s with ``JOBS=6`` on a machine with little else running,
+       and ``.ci/run`` without it took 29 min 39 s at a load of about 10,
+       so together they would pass the half hour that CI aims at. Coverage
+       stays outside CI. The test plan's cover points are named in the run
+       list, and no tool counts them
    * - proofs of the queue writer and the instruction buffer
      - not built
      - SymbiYosys does not finish on ``clw_uopc_writer`` or

@@ -2205,14 +2205,14 @@ and the sweep has since taken free cycles only.
 Coverage
 ~~~~~~~~
 
-We ran ``make coverage JOBS=2 HARNESS_JOBS=2`` on a clean build of the
-current design, on an 8-core machine shared with other builds at a load of
-23 to 35. It took 47 min 25 s of wall time: 4 min for the programs and
-their traces, 14 min 30 s for the instrumented harness and 28 min 55 s for
-the 136 runs of the top-level list that build the design. Four runs failed
-their own checks, all of them known failing tests (``fuzz_32_interrupts``,
-``fuzz_119_backpressure``, ``sort_uopc_hit_rate`` and
-``uop3k_uopc_hit_rate``), and their counters are included.
+We ran ``make coverage JOBS=6`` on the design with one copy per start in
+the micro-op cache and the BTB slot corrections, on a machine with little
+else running. It took 9 min 11 s of wall time for the instrumented harness
+and the 174 runs of the top-level list that build the design. One run
+failed its own checks, the known failing test ``uopc_ends``, and its
+counters are included. An earlier run on the design before those changes,
+on a machine at a load of 23 to 35, took 47 min 25 s and gave 99.7% of
+lines and 98.6% of branches.
 
 .. list-table::
    :header-rows: 1
@@ -2223,13 +2223,13 @@ their own checks, all of them known failing tests (``fuzz_32_interrupts``,
      - points
      - result
    * - lines
-     - 3,518
-     - 3,527
+     - 3,775
+     - 3,788
      - 99.7%
    * - branches
-     - 1,856
-     - 1,883
-     - 98.6%
+     - 2,048
+     - 2,079
+     - 98.5%
 
 Both clear the 90% threshold. The exclusions take out 21 lines and 257
 branches, all of them in the macro sizing functions of ``clw_ram_1p`` and
@@ -2241,8 +2241,10 @@ branches, all of them in the macro sizing functions of ``clw_ram_1p`` and
 - ``clw_rvc_expand``: ``c.ebreak``, which no program runs
 - ``clw_tage_update``: the default arm of the update state machine
 - single branches in ``clw_ftq``, ``clw_sc``, ``clw_tage_base``,
-  ``clw_decoder``, ``clw_ras``, ``clw_recover`` and ``clw_uopc``, most of
-  them in functions that end in ``return``
+  ``clw_decoder``, ``clw_ras`` and ``clw_recover``, most of them in
+  functions that end in ``return``
+- one branch in ``clw_btb`` and one line and branch in ``clw_uopc_links``,
+  new with this design, whose annotated points were not read
 
 Open points
 -----------

@@ -68,8 +68,8 @@ make targets measured on this design. What the release does not reach:
   misses hold by 0.8 ps at the fast corner, `clw_icache_fill` was stopped
   in detailed routing after 1 h 40 min on one thread, and the other units
   have not been laid out.
-- Coverage meets its threshold but runs outside CI, because it takes
-  longer than CI allows.
+- Coverage meets its threshold but runs outside CI, because with it
+  `.ci/run` would pass the half hour that CI aims at.
 
 Each of these, and every deviation and weakness found so far, is a row of
 [Known issues](doc/known_issues.rst) with its reason.
@@ -172,11 +172,10 @@ gives 86.51%, because its first pass runs with a cold BTB and its busiest
 sets hold more lines than a set has ways (miss causes in
 [microarchitecture](doc/microarchitecture.rst)). The redirect figures end
 at the first cycle in which the first correct-path micro-op is valid at
-rename. `make coverage` reached 99.7% of RTL lines and 98.6% of branches
-over the top-level list on the design before this release's micro-op cache
-and BTB changes, against a threshold of 90% for both, with the RAM
-wrappers' sizing functions excluded because they run only at elaboration.
-It was not run again on this design. `make fuzz` ran 2,000 random programs
+rename. `make coverage` reached 99.7% of RTL lines and 98.5% of branches over
+the top-level list on this design, against a threshold of 90% for both, with
+the RAM wrappers' sizing functions excluded because they run only at
+elaboration. `make fuzz` ran 2,000 random programs
 (seeds 841 to 2840) under all five option sets; every seed that failed was
 fixed and is on the run list (Verification, Random programs). Seeds 2841 to
 3000 ran on this release's design under all five sets and passed.
