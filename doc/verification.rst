@@ -1066,7 +1066,7 @@ branch about once an hour, so the seeds ran on these designs:
      - 0
 
 Seeds 2841 to 3000 ran under all five sets on the RTL of the micro-op
-cache range change and the BTB slot corrections (``a7fd2cb``), 800 runs in
+cache range change and the BTB slot corrections (``f2f4696``), 800 runs in
 two ``make fuzz`` with ``HARNESS_JOBS=3`` and ``4`` that took about 10 and
 13 minutes. Every program built and every run passed. The set counts below
 are those of the 2,000 seeds before them.
