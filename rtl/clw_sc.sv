@@ -135,11 +135,17 @@ module clw_sc
 
   // S0 INDICES
   local_t local_q[ROWS];
+  logic local_write_q;  // a history write is held for one cycle
+  row_t local_write_entry_q;
+  local_t local_write_data_q;
+  row_t pred_entry_s0;
   local_t local_hist_s0;
   row_t [BIAS_TABLES-1:0] bias_row_s0;
   index_t [GEHL_TABLES-1:0] gehl_index_s0;
 
-  assign local_hist_s0  = local_q[local_entry(bp_sc_pc_s0)];
+  assign pred_entry_s0 = local_entry(bp_sc_pc_s0);
+  assign local_hist_s0 = (local_write_q && (local_write_entry_q == pred_entry_s0)) ?
+      local_write_data_q : local_q[pred_entry_s0];
   assign bias_row_s0[0] = bp_sc_pc_s0[8:1];
   assign bias_row_s0[1] = bp_sc_pc_s0[8:1] ^ bp_sc_ckpt_s0.path[7:0];
 
@@ -272,18 +278,37 @@ module clw_sc
   end
 
   // LOCAL HISTORY
+  // The history of an accepted update is written a cycle later, so the
+  // update handshake drives one flop rather than the enables of 256 rows.
+  // Both reads of the table take the held write until it lands.
   assign update_entry = local_entry(ftq_bp_update.start_pc);
 
   always_comb begin
-    local_next = local_q[update_entry];
+    if (local_write_q && (local_write_entry_q == update_entry)) local_next = local_write_data_q;
+    else local_next = local_q[update_entry];
     for (int s = 0; s < BTB_SLOTS; s++) begin
       if (train[s]) local_next = {local_next[SC_LOCAL_WIDTH-2:0], update_taken[s]};
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_write_q <= 1'b0;
+    end else begin
+      local_write_q <= bp_sc_update && |train;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|train) begin
+      local_write_entry_q <= update_entry;
+      local_write_data_q  <= local_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (sweep_q) local_q[sweep_row_q] <= '0;
-    else if (bp_sc_update && |train) local_q[update_entry] <= local_next;
+    else if (local_write_q) local_q[local_write_entry_q] <= local_write_data_q;
   end
 
   // THRESHOLDS
