@@ -1346,6 +1346,9 @@ Predictor unit benches
 model's sum (``centered_sum`` of the metadata) and reverse bit for both
 slots. Table effects show up in the sums and reverse bits of later
 predictions, because every block is predicted against the model's tables.
+The local history of the metadata (``local_hist``) must equal the model's
+in every read that reaches s2, compared or not, because only updates write
+that table.
 
 - Random batches. Up to four blocks are predicted back to back, from pools
   of 48 start PCs, 12 paths and 24 histories, with random TAGE directions
@@ -1366,6 +1369,13 @@ predictions, because every block is predicted against the model's tables.
 - Lower corner. The same with the counter at -64 and a right outcome, which
   must lower the threshold. The probe reads a sum one above the new
   threshold, which only the lowered threshold reverses.
+- Local history back to back. A fresh block is trained taken until its sum
+  clears the threshold, then predicted twice from the same history. The
+  first update is wrong and starts a job, the second is right and needs
+  none, so they are accepted in consecutive cycles. The block is read in the
+  cycle of the second update and in the next one, where each read and the
+  second update meet a history write that has not yet reached the table.
+  Eight blocks must reach this case, or the run fails.
 
 We add no top-level run for this corner. The harness sees neither the sum
 nor the threshold, and it compares the front end with the model only
@@ -1413,15 +1423,19 @@ so the same folds and path recur and the tables fill with hits.
    * - result
      - count
    * - predictions compared
-     - 7,754
+     - 7,803
    * - updates, and slots trained
-     - 7,754 and 9,548
+     - 7,803 and 9,597
    * - reverse bits seen set
-     - 440
+     - 450
    * - threshold moves in the model
      - 6
    * - cycles with a read held off by ``sc_bp_force``
      - 3
+   * - local histories compared
+     - 25,868
+   * - back-to-back local history blocks
+     - 8 of 8
    * - upper corner (sum 35 at threshold 35, counter 63), probe at 37
      - reached, threshold raised to 36
    * - lower corner (sum 33 at threshold 33, counter -64), probe at 33

@@ -52,6 +52,8 @@ struct Counts : ClwBenchCounts {
   uint64_t threshold_moves = 0;
   uint64_t upper_corners = 0;
   uint64_t lower_corners = 0;
+  uint64_t local_checks = 0;
+  uint64_t back_to_back = 0;
 };
 
 class Bench : public ClwBench<Vtb_sc_top> {
@@ -180,6 +182,13 @@ class Bench : public ClwBench<Vtb_sc_top> {
       block.meta[word] = top_->meta_s2[word];
     }
     block.seen = true;
+
+    // The local history is written only by updates, so every read is checked
+    const uint16_t local = static_cast<uint16_t>(block.meta[0] & 0xffff);
+    ++counts.local_checks;
+    if (local != block.expected.local) {
+      fail("block 0x%" PRIx64 ": expected local history 0x%04x, seen 0x%04x", block.pc, block.expected.local, local);
+    }
     if (!block.compare) {
       return;
     }
@@ -439,6 +448,76 @@ bool run_corner(Bench& bench, int group, bool upper) {
   return false;
 }
 
+// LOCAL HISTORY BACK TO BACK
+// Two predictions of one block read the same history. The first update is
+// wrong and starts a job, the second is right above the threshold and needs
+// none, so the two are accepted in consecutive cycles. Reads of the block in
+// those cycles and the second update meet a history write that has not landed.
+bool run_back_to_back(Bench& bench) {
+  std::mt19937_64& random = bench.random();
+  const uint64_t pc = random_pc(random);
+  const uint16_t path = static_cast<uint16_t>(random());
+  const uint64_t recent = random();
+  const bool dir = random() & 1;
+  const uint8_t conf = random() & 3;
+  auto copy = [&]() { return make_block(pc, path, recent, dir, conf); };
+
+  // train slot 0 taken until its sum clears the threshold
+  for (int round = 0; round < kCornerRounds; ++round) {
+    const ClwScLookup lookup = bench.model().lookup(pc, copy()->dir, copy()->conf, path,
+                                                    ClwCorrector::global_folds(recent));
+    if (lookup.slots[0].sum > bench.model().threshold(lookup.slots[0].bucket)) {
+      break;
+    }
+    auto shaping = copy();
+    train_slot0(*shaping, true);
+    bench.predict_and_update(shaping);
+  }
+
+  bool read_done = false;
+  bool update_done = false;
+  auto first = copy();
+  auto second = copy();
+  for (const auto& block : {first, second}) {
+    do {
+      bench.cycle(block, nullptr, read_done, update_done);
+    } while (!read_done);
+  }
+  while (!second->seen) {
+    bench.cycle(nullptr, nullptr, read_done, update_done);
+  }
+  const int sum = first->expected.slots[0].sum;
+  if (sum <= first->expected.slots[0].threshold) {
+    bench.fail("block 0x%" PRIx64 " did not clear its threshold (sum %d)", pc, sum);
+    return false;
+  }
+
+  train_slot0(*first, false);
+  train_slot0(*second, true);
+  do {
+    bench.cycle(nullptr, first.get(), read_done, update_done);
+  } while (!update_done);
+  auto same_cycle = copy();
+  same_cycle->compare = false;
+  bench.cycle(same_cycle, second.get(), read_done, update_done);
+  const bool reached = update_done && read_done;
+  auto next_cycle = copy();
+  next_cycle->compare = false;
+  bench.cycle(next_cycle, nullptr, read_done, update_done);
+  bench.idle(kDrainCycles + 16);
+
+  auto settled = copy();
+  train_slot0(*settled, true);
+  bench.predict_and_update(settled);
+  if (!reached) {
+    bench.fail("block 0x%" PRIx64 ": the second update and its read were not taken in the next cycle", pc);
+    return false;
+  }
+  std::printf("  block 0x%" PRIx64 ": history 0x%04x, then 0x%04x and 0x%04x\n", pc, first->expected.local,
+              same_cycle->expected.local, next_cycle->expected.local);
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -454,12 +533,19 @@ int main(int argc, char** argv) {
   bench.counts.upper_corners = upper;
   bench.counts.lower_corners = lower;
 
+  std::printf("local history back to back\n");
+  for (int round = 0; round < 8; ++round) {
+    bench.counts.back_to_back += run_back_to_back(bench);
+  }
+
   const Counts& counts = bench.counts;
   std::printf("predictions checked %" PRIu64 ", reversals seen %" PRIu64 ", updates %" PRIu64
-              ", slots trained %" PRIu64 ", threshold moves %" PRIu64 ", forced cycles %" PRIu64 "\n",
+              ", slots trained %" PRIu64 ", threshold moves %" PRIu64 ", forced cycles %" PRIu64
+              ", local histories checked %" PRIu64 ", back-to-back rounds %" PRIu64 "\n",
               counts.predictions, counts.reversals, counts.updates, counts.trained_slots, counts.threshold_moves,
-              counts.forced_cycles);
-  const bool pass = bench.failures == 0 && upper && lower && counts.reversals > 0 && counts.forced_cycles > 0;
+              counts.forced_cycles, counts.local_checks, counts.back_to_back);
+  const bool pass = bench.failures == 0 && upper && lower && counts.reversals > 0 && counts.forced_cycles > 0 &&
+                    counts.back_to_back == 8;
   if (counts.reversals == 0 || counts.forced_cycles == 0) {
     std::printf("  the run made no %s\n", counts.reversals == 0 ? "reversal" : "forced cycle");
   }
