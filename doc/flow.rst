@@ -292,6 +292,17 @@ the earlier design with ``clw_uopc`` as an empty black box, gave 74.4 ps on
 the same kind of path into the FTQ update index, before the BTB gained its
 slot corrections.
 
+A second session by hand on the same netlists showed that the handshake of
+the update in ``clw_bp`` (``update_fire``) arrived at 2,035.8 ps on that
+path, and the last 548.8 ps went to its fanout through the row decode to the
+4,096 local history flops. Those flops were the only endpoints of ``clw_bp``
+below 75.6 ps of slack. The worst other endpoint, a loop checkpoint write
+register, had 75.6 ps on a path that starts in ``clw_loop``, and a useful
+bit of ``clw_ittage`` behind the same handshake had 112.9 ps. The corrector
+has since been changed to hold its local history write in a register for one
+cycle (Prediction, Local history), so the handshake now ends there at one
+flop. ``make sta`` has not been run again on that change.
+
 The 593 hold failures at BC are the two macro write paths known from the
 unit runs: 560 at the write data of the FTQ payload macro, driven by
 prediction flops of ``clw_bp`` with no logic in between (-2.0 ps), and 33 at

@@ -149,10 +149,14 @@ when they fail, and they do not fail the target. Every other failure does.
        WC and -175.0 ps at BC. The 2,000 worst endpoints, and the worst path
        into each of ``clw_icache``, ``clw_itlb``, ``clw_ftq`` and the ports,
        run through the micro-op cache lookup (see micro-op cache lookup timing). One path of
-       ``clw_bp`` misses by 4.0 ps, from the FTQ update index through the
-       update-ready terms of the BTB and TAGE into the corrector's local
-       history write enable, and no fix was tried (Build and test flow,
-       Whole-design timing). The run fails hold at BC by -2.0 ps at
+       ``clw_bp`` missed, from the FTQ update index through the update-ready
+       terms of the BTB and TAGE into the corrector's local history write
+       enable (Build and test flow, Whole-design timing). The corrector now
+       holds that write in a register for one cycle and bypasses it to both
+       reads (Prediction, Local history), so the handshake ends at one flop.
+       ``make sta`` has not been run on this change, and the other endpoints
+       of the update handshake in ``clw_bp`` still lie behind the same ready
+       terms. The run fails hold at BC by -2.0 ps at
        the FTQ payload macro and by -1.9 ps at the loop checkpoint register
        file, both direct flop-to-macro paths left to the hold repair of
        ``make pnr``, which has not been run on ``clw_ftq``. This is the

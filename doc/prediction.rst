@@ -353,6 +353,14 @@ history, slot 0 first: ``l' = ((l << 1) | t) mod 2^16``. This happens whether
 or not the counters were trained. Global and path history are those of the
 previous sections, before the block.
 
+The RTL writes the history when the FTQ's update of the block is accepted.
+The new history is held in a register for one cycle and written to the table
+in the next, so the update handshake drives one flop and not the write
+enables of all 256 rows, which had put it on a path that missed 2.6 ns. A
+prediction or an update that reads the same entry while the write is held
+takes the held history, so every read sees the table as if the write had
+been made at once.
+
 Loop predictor
 --------------
 

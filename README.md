@@ -61,7 +61,8 @@ make targets measured on this design. What the release does not reach:
 - Timing at 2.6 ns is missed. `make sta` times the whole design at
   -2,678.2 ps of setup slack at the slow corner, on paths through the
   micro-op cache lookup, which is not yet pipelined ahead of the fetch
-  pointer, and by 4.0 ps on one predictor update path. Hold fails by 2.0 ps
+  pointer, and by 4.0 ps on one predictor update path, which the RTL has
+  since changed and which has not been timed again. Hold fails by 2.0 ps
   at one macro, left to layout.
 - Layout (`make pnr UNIT=`) has routed `clw_rvc_expand`, `clw_decoder`
   and `clw_recover`, which pass. `clw_loop` reached its clock tree and
