@@ -200,10 +200,11 @@ pnr: tools
 STA_UNITS := clw_uopc clw_uopq clw_uopc_writer clw_icache clw_bp clw_ftq clw_decode clw_predecode \
   clw_itlb clw_ras clw_recover
 STA_DIR := $(BUILD)/sta
-STA_HASH = $(shell mkdir -p $(STA_DIR) && cd rtl && $(SLANG) -q --top $(1) -F clw_ifu.f --depfile-trim \
-  --Mmodule $(abspath $(STA_DIR))/$(1).dep && sed '/^\# FLOORPLAN/,$$$$d' ../syn/config.mk | \
+# A failed step names the folder <unit>-failed, which the netlist rule refuses.
+STA_HASH = $(shell set -o pipefail; { mkdir -p $(STA_DIR) && cd rtl && $(SLANG) -q --top $(1) -F clw_ifu.f \
+  --depfile-trim --Mmodule $(abspath $(STA_DIR))/$(1).dep && sed '/^\# FLOORPLAN/,$$d' ../syn/config.mk | \
   cat $$(< $(abspath $(STA_DIR))/$(1).dep) - ../syn/$(if $(filter $(TOP),$(1)),constraints,unit).sdc | \
-  sha1sum | cut -c1-10)
+  sha1sum | cut -c1-10; } 2>/dev/null || echo failed)
 ifneq ($(filter sta,$(MAKECMDGOALS)),)
 STA_NETLISTS := $(foreach unit,$(TOP) $(STA_UNITS),$(STA_DIR)/$(unit)-$(call STA_HASH,$(unit))/netlist.v)
 endif
@@ -213,6 +214,7 @@ STA_RESULTS = $(@D)/results/asap7/$(STA_UNIT)/base
 # OpenSTA reads no parameter list on an instance, so the lists that Yosys
 # writes on the black boxes are stripped.
 $(STA_DIR)/%/netlist.v:
+	@case "$*" in *-failed) echo "error: the source hash of $(STA_UNIT) could not be made"; exit 1;; esac
 	nice -n 5 $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(@D)) $(abspath $(STA_RESULTS))/1_2_yosys.v \
 	  $(if $(filter $(TOP),$(STA_UNIT)),SYNTH_BLACKBOXES="$(STA_UNITS)" SYNTH_HIERARCHICAL=0,CLW_UNIT=$(STA_UNIT))
