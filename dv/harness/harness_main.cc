@@ -62,7 +62,13 @@ struct Options {
   double max_mpki_gap = -1.0;   // percent above the model, negative when not checked
   uint64_t early_redirect_block = 0;  // block whose early redirects may come in its first pass only
   bool check_restart_held = false;
+  std::vector<std::pair<std::string, uint64_t>> min_counts;  // event name and least count
 };
+
+// Events that --min-count can hold to a least count
+constexpr std::array<const char*, 12> kCountNames = {
+    "uopc_hit",      "uopc_miss",     "uopc_switch",   "uopc_restart_hit", "uopc_miss_bypassed", "uopc_miss_replaced",
+    "uopc_miss_removed", "icache_miss", "early_redirect", "override",       "mispredict",         "restart_held"};
 
 void usage() {
   std::printf(
@@ -106,6 +112,10 @@ void usage() {
       "                           from the lookup before them\n"
       "  --check-uopc-redirect    fail when no restart hits in the micro-op cache\n"
       "  --check-restart-held     fail when no restart's first micro-op waits at rename\n"
+      "  --min-count EVENT:N      fail when EVENT counted fewer than N times, EVENT one of uopc_hit,\n"
+      "                           uopc_miss, uopc_switch, uopc_restart_hit, uopc_miss_bypassed,\n"
+      "                           uopc_miss_replaced, uopc_miss_removed, icache_miss, early_redirect,\n"
+      "                           override, mispredict, restart_held\n"
       "  --no-uopc-redirect-limit do not hold restarts that hit in the micro-op cache to 8 cycles\n"
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
@@ -235,6 +245,19 @@ bool parse_options(int argc, char** argv, Options& options) {
       options.min_uopc_switches = std::strtoull(value, nullptr, 0);
     } else if (option == "--check-restart-held") {
       options.check_restart_held = true;
+    } else if (option == "--min-count") {
+      if (!needs_value()) return false;
+      const char* colon = std::strchr(value, ':');
+      if (colon == nullptr) return false;
+      const std::string event(value, colon - value);
+      if (std::find(kCountNames.begin(), kCountNames.end(), event) == kCountNames.end()) {
+        std::printf("error: --min-count names no known event %s\n", event.c_str());
+        return false;
+      }
+      char* end = nullptr;
+      const uint64_t least = std::strtoull(colon + 1, &end, 0);
+      if (*end != 0 || least == 0) return false;
+      options.min_counts.emplace_back(event, least);
     } else if (option == "--check-uopc-redirect") {
       options.backend.check_uopc_redirect = true;
     } else if (option == "--no-uopc-redirect-limit") {
@@ -1022,6 +1045,34 @@ int main(int argc, char** argv) {
   }
   if (options.check_restart_held && figures.restarts_held == 0) {
     failures.report(cycle, "no restart's first micro-op waited at rename, so the held case did not occur");
+  }
+  // Events asked for by --min-count, so that a run fails when its hazard did not occur
+  if (!options.min_counts.empty()) {
+    const std::map<std::string, uint64_t> counts = {
+        {"uopc_hit", uopc_hits},
+        {"uopc_miss", uopc_misses},
+        {"uopc_switch", uopc_switches.count},
+        {"uopc_restart_hit", figures.uopc.count},
+        {"uopc_miss_bypassed", uopc_miss_causes[3]},
+        {"uopc_miss_replaced", uopc_miss_causes[4]},
+        {"uopc_miss_removed", uopc_miss_causes[5]},
+        {"icache_miss", icache_misses},
+        {"early_redirect", early_redirects},
+        {"override", overrides},
+        {"mispredict", mispredict_pulses},
+        {"restart_held", figures.restarts_held}};
+    std::string line;
+    for (const auto& [event, least] : options.min_counts) {
+      const uint64_t count = counts.at(event);
+      line += (line.empty() ? "" : ", ") + event + " " + std::to_string(count) + " of " + std::to_string(least);
+      if (uopc_conflicts != 0 && event.rfind("uopc_", 0) == 0) {
+        failures.report(cycle, "%s cannot be counted, the micro-op cache events are not driven", event.c_str());
+      } else if (count < least) {
+        failures.report(cycle, "%s counted %" PRIu64 " times, below the %" PRIu64 " the run needs", event.c_str(),
+                        count, least);
+      }
+    }
+    std::printf("events held to a least count %s\n", line.c_str());
   }
   if (options.backend.double_mispredict && figures.double_mispredicts == 0) {
     failures.report(cycle, "no cycle carried two mispredicts");
