@@ -146,6 +146,18 @@ run looks like this::
        the lookup before them, or when the events cannot be measured
    * - ``--check-uopc-redirect``
      - fails when no restart hits in the micro-op cache
+   * - ``--min-count EVENT:N``
+     - fails when an event was counted fewer than N times, so that a run
+       whose case never occurred cannot pass. The events are the pulses of
+       ``perf_uopc_hit``, ``perf_uopc_miss``, ``perf_icache_miss``,
+       ``perf_early_redirect``, ``perf_override`` and ``perf_mispredict``
+       (``uopc_hit``, ``uopc_miss``, ``icache_miss``, ``early_redirect``,
+       ``override``, ``mispredict``), the micro-op cache mode switches
+       (``uopc_switch``), restarts that hit (``uopc_restart_hit``), restarts
+       held at rename (``restart_held``) and three miss causes of the
+       observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
+       ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
+       causes). The option may be given more than once
    * - ``--check-restart-held``
      - fails when no restart's first correct-path micro-op waits at rename
        (see Invariants)
@@ -729,6 +741,26 @@ Program list
        window end. The first 8 passes run to the window end, and the
        later ones take the three ends in turn
      - 30,075
+   * - ``uopc_set_churn``
+     - a loop of five short blocks in one line (micro-op cache set 19),
+       one of them behind a 32-bit instruction at offset 30, that calls a
+       routine on one of 12 pages at the same page offset on every pass,
+       entered at each of the 16 halfwords of its first window in turn,
+       768 passes
+     - 20,515
+   * - ``uopc_evict_hot``
+     - 1,200 passes of a loop of short blocks in one line (set 28), whose
+       every fourth pass calls a chain of 10 jumps at the same page offset
+       on other pages, so the loop's own I-cache line is evicted
+     - 24,637
+   * - ``uopc_redirect_set``
+     - 3,000 passes that branch twice on random bits into one of four
+       paths, all in set 12, one ending in a straddling instruction
+     - 122,331
+   * - ``uopc_smc_hot``
+     - 300 passes that call a routine in set 23 three times, patch its
+       ``addi`` immediate, run fence.i and call it three times more
+     - 14,738
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -896,6 +928,35 @@ a few I-cache lines, so no line of the window is evicted, replaced or
 bypassed, and the window holds only conditional branches, so it takes no
 early redirect once the loop's jumps are in the BTB. A micro-op cache that
 keeps one copy for each end class misses once for every new end and fails.
+
+Six runs drive the hazards of a lookup that reads the tag row and compares
+the keys a cycle before the hit is decided. Each one names the events that
+show its case with ``--min-count``, at a count well under what the
+program's structure makes (about one a pass), and fails without them.
+
+- ``uopc_set_churn`` and ``uopc_set_churn_stall`` keep five short blocks
+  of one set hitting while every pass misses a pool line of the same
+  I-cache set, evicts another and fills a new key into the micro-op cache
+  set. One loop block starts at halfword 1 behind a straddling ``neg``, so
+  its key depends on the hit before it. The first round meets every pool
+  entry's jump for the first time, so predecode redirects early. The
+  second run adds rename backpressure, a random retire width, an execute
+  delay of up to 40 cycles and random AXI timing, so the head block waits
+  while the set changes.
+- ``uopc_evict_hot`` and ``uopc_evict_hot_slow`` evict the loop's own line
+  every fourth pass. The blocks behind the chain's return are looked up
+  while the chain's misses are outstanding, and a hit waits in the writer
+  behind them, so the evicting fill can land between a lookup and its
+  delivery. The second run spreads the AXI latency over 20 to 80 cycles
+  and adds rename backpressure.
+- ``uopc_redirect_set`` restarts into cached blocks of one set on about
+  one pass in two, and its random branches also give s2 overrides of
+  blocks already looked up.
+- ``uopc_smc_hot_stall`` patches a routine that the three calls before the
+  store hit, so the calls fetched behind the fence.i hit its stale copy
+  before the flush. Rename backpressure holds the head block at the same
+  time. The no-stale-bytes invariant and the program's own sum check each
+  patch.
 
 The error lines are physical line addresses from the program listings
 (``sw/NAME.dump``). ``0x80000000`` holds ``_start``, so an error there
@@ -1336,6 +1397,20 @@ Cover points
    * - ``uopc_one_copy_range``
      - blocks of one window that end at different taken branches, served
        from the copy of the window's longest block
+   * - ``uopc_fill_beside_hits``
+     - line writes, I-cache evictions and early redirects in the set of a
+       loop whose blocks keep hitting
+   * - ``uopc_straddle_skip``
+     - a block that starts at halfword 1 behind a cached block ending in a
+       32-bit instruction at offset 30
+   * - ``uopc_evict_behind_miss``
+     - an I-cache eviction of the line of cached blocks that wait to be
+       taken behind older misses
+   * - ``uopc_redirect_same_set``
+     - mispredicts that restart into cached blocks of one set every pass
+   * - ``uopc_fence_i_hot``
+     - fence.i while the blocks fetched behind it have hit on the copy that
+       the store made stale
 
 Predictor unit benches
 ----------------------
