@@ -761,6 +761,11 @@ Program list
      - 300 passes that call a routine in set 23 three times, patch its
        ``addi`` immediate, run fence.i and call it three times more
      - 14,738
+   * - ``uopc_priv``
+     - 400 rounds that mret into one VA in S-mode and then in M-mode, where
+       an Sv39 leaf maps the S-mode view of that page to another page
+       holding other code with the same block starts
+     - 18,463, 800 traps
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -929,7 +934,7 @@ bypassed, and the window holds only conditional branches, so it takes no
 early redirect once the loop's jumps are in the BTB. A micro-op cache that
 keeps one copy for each end class misses once for every new end and fails.
 
-Six runs drive the hazards of a lookup that reads the tag row and compares
+Seven runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
 show its case with ``--min-count``, at a count well under what the
 program's structure makes (about one a pass), and fails without them.
@@ -952,6 +957,11 @@ program's structure makes (about one a pass), and fails without them.
 - ``uopc_redirect_set`` restarts into cached blocks of one set on about
   one pass in two, and its random branches also give s2 overrides of
   blocks already looked up.
+- ``uopc_priv_stall`` restarts at one VA after every mret, alternately in
+  S-mode and M-mode, and the two modes see different code there. The
+  restart block is looked up in the cycle that ``csr_priv`` changes, and a
+  hit on the other mode's copy would deliver the other routine's ``addi``.
+  Rename backpressure holds blocks meanwhile.
 - ``uopc_smc_hot_stall`` patches a routine that the three calls before the
   store hit, so the calls fetched behind the fence.i hit its stale copy
   before the flush. Rename backpressure holds the head block at the same
@@ -1408,6 +1418,9 @@ Cover points
        taken behind older misses
    * - ``uopc_redirect_same_set``
      - mispredicts that restart into cached blocks of one set every pass
+   * - ``uopc_priv_same_key``
+     - a restart at a key whose copy under the other privilege mode holds
+       other micro-ops
    * - ``uopc_fence_i_hot``
      - fence.i while the blocks fetched behind it have hit on the copy that
        the store made stale
