@@ -2290,6 +2290,49 @@ without a free bank cycle. ``tree_useful_reset`` then failed with one
 restart at 9 cycles, because a forced cycle fell just after the restart,
 and the sweep has since taken free cycles only.
 
+Lookup hazard runs
+~~~~~~~~~~~~~~~~~~
+
+We ran the seven lookup hazard runs of the run list one at a time on the
+harness built from ``626b791`` of the main branch, whose lookup is not
+pipelined. All seven passed, with these counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - run
+     - events held to a least count
+     - hits, per lookup and retired
+   * - ``uopc_set_churn``
+     - 6,699 hits, 6,145 misses, 998 I-cache misses, 629 early redirects
+     - 52.16%, 40.99%
+   * - ``uopc_set_churn_stall``
+     - 18,849 hits, 6,431 misses, 1,054 I-cache misses, 608 early
+       redirects, 328 restarts held at rename
+     - 74.56%, 43.07%
+   * - ``uopc_evict_hot``
+     - 2,756 hits, 1,328 I-cache misses, 1,575 misses removed by
+       eviction or flush
+     - 22.07%, 39.27%
+   * - ``uopc_evict_hot_slow``
+     - 2,918 hits, 1,181 I-cache misses, 1,829 misses removed by
+       eviction or flush
+     - 24.92%, 42.07%
+   * - ``uopc_redirect_set``
+     - 3,090 mispredicts, 3,075 restarts that hit, 4,003 overrides
+     - 99.45%, 99.89%
+   * - ``uopc_priv_stall``
+     - 1,600 restarts that hit
+     - 59.49%, 99.39%
+   * - ``uopc_smc_hot_stall``
+     - 4,541 hits, 4,493 misses removed by eviction or flush, 127
+       restarts held at rename
+     - 49.57%, 9.25%
+
+In ``uopc_smc_hot_stall`` most hits are of blocks behind a fence.i, which
+the flush drops, so few micro-ops retire from the cache.
+
 Coverage
 ~~~~~~~~
 
