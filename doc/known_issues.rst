@@ -21,6 +21,16 @@ when they fail, and they do not fail the target. Every other failure does.
        branch at halfword 1 after a redirect, inside the window's copy.
        Entry at a later start is not built, so that lookup misses. Where
        the other 12 come from was not traced
+   * - ``fuzz_3245_wrong_path``
+     - failing test
+     - the mispredict sent in cycle 17,365 to 0xffff_8000_8000_253a (the
+       Sv48 kernel alias of 0x8000_253a) reaches rename after 13 cycles
+       through the decoders with an I-cache hit, against the limit of 12
+       (error at cycle 17,378, seed 3245, ``wrong_path`` set of ``make
+       fuzz``). The restart is a ``lui t0`` at offset 26 of the upper
+       window of its line, and the ``jalr t0`` after it sits at offset 30
+       and runs into the next line. The other four sets pass. The restart
+       was not traced further
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
