@@ -748,6 +748,11 @@ Program list
        entered at each of the 16 halfwords of its first window in turn,
        768 passes
      - 20,515
+   * - ``uopc_fall_churn``
+     - 512 passes of a loop that calls a routine on one of 4 pages at the
+       page offset of set 19, entered at each halfword of its first
+       window in turn, which falls through into its second window
+     - 12,835
    * - ``uopc_evict_hot``
      - 1,200 passes of a loop of short blocks in one line (set 28), whose
        every fourth pass calls a chain of 10 jumps at the same page offset
@@ -934,7 +939,7 @@ bypassed, and the window holds only conditional branches, so it takes no
 early redirect once the loop's jumps are in the BTB. A micro-op cache that
 keeps one copy for each end class misses once for every new end and fails.
 
-Seven runs drive the hazards of a lookup that reads the tag row and compares
+Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
 show its case with ``--min-count``, at a count well under what the
 program's structure makes (about one a pass), and fails without them.
@@ -948,6 +953,11 @@ program's structure makes (about one a pass), and fails without them.
   second run adds rename backpressure, a random retire width, an execute
   delay of up to 40 cycles and random AXI timing, so the head block waits
   while the set changes.
+- ``uopc_fall_churn`` enters a routine at a new halfword of its first
+  window on most passes. That block misses and is predicted not taken, so
+  the second window's block is looked up without a skip, and a hit there
+  waits for the predecode report while the missed block's line is written
+  into the same set.
 - ``uopc_evict_hot`` and ``uopc_evict_hot_slow`` evict the loop's own line
   every fourth pass. The blocks behind the chain's return are looked up
   while the chain's misses are outstanding, and a hit waits in the writer
@@ -1421,6 +1431,10 @@ Cover points
    * - ``uopc_straddle_skip``
      - a block that starts at halfword 1 behind a cached block ending in a
        32-bit instruction at offset 30
+   * - ``uopc_hit_waits_beside_fill``
+     - a hit behind a missed block that is predicted not taken, waiting
+       for the predecode report while the missed block is filled into the
+       same set
    * - ``uopc_evict_behind_miss``
      - an I-cache eviction of the line of cached blocks that wait to be
        taken behind older misses
@@ -2301,9 +2315,9 @@ and the sweep has since taken free cycles only.
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
 
-We ran the seven lookup hazard runs of the run list one at a time on the
+We ran the eight lookup hazard runs of the run list one at a time on the
 harness built from ``626b791`` of the main branch, whose lookup is not
-pipelined. All seven passed, with these counts:
+pipelined. All eight passed, with these counts:
 
 .. list-table::
    :header-rows: 1
@@ -2319,6 +2333,9 @@ pipelined. All seven passed, with these counts:
      - 18,849 hits, 6,431 misses, 1,054 I-cache misses, 608 early
        redirects, 328 restarts held at rename
      - 74.56%, 43.07%
+   * - ``uopc_fall_churn``
+     - 3,854 hits, 750 misses
+     - 83.71%, 65.29%
    * - ``uopc_evict_hot``
      - 2,756 hits, 1,328 I-cache misses, 1,575 misses removed by
        eviction or flush
