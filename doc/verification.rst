@@ -2358,6 +2358,27 @@ pipelined. All eight passed, with these counts:
 In ``uopc_smc_hot_stall`` most hits are of blocks behind a fence.i, which
 the flush drops, so few micro-ops retire from the cache.
 
+Beside the list, we ran the programs under seven option sets, the five of
+``make fuzz``, ``--execute-delay 200:400`` (a full reorder buffer) and
+rename backpressure with a random retire width and an execute delay of up
+to 40 cycles, each with seeds 1 to 3. On the main branch's design
+``uopc_set_churn``, ``uopc_evict_hot``, ``uopc_redirect_set``,
+``uopc_smc_hot`` and ``uopc_fall_churn`` passed all 105 runs, and
+``uopc_priv`` passed 12 runs under four of the sets and 16 more with seeds
+4 to 6. These runs only count their events, without a least count.
+
+We also ran them on two versions of the look-ahead lookup of the micro-op
+cache before its merge, each built apart with these runs merged in:
+``ff19f5d`` (registered matches corrected for line writes and evictions)
+and ``aaa8cf5`` (with the line write of the read cycle bypassed into the
+matches). On ``ff19f5d`` the eight runs, the 126 option-set runs of the
+programs above and the whole run list but the useful reset runs passed,
+except the two known failing tests ``uopc_ends`` (13 decoded micro-ops
+after warm-up, as on the main branch) and ``fuzz_3245_wrong_path`` (the
+same 13-cycle restart at the same cycle). ``make fuzz`` seeds 3001 to 3100
+passed all five sets there. On ``aaa8cf5`` the eight runs passed, and
+``fuzz_3245_wrong_path`` failed as before.
+
 Coverage
 ~~~~~~~~
 
