@@ -31,6 +31,17 @@ when they fail, and they do not fail the target. Every other failure does.
        window of its line, and the ``jalr t0`` after it sits at offset 30
        and runs into the next line. The other four sets pass. The restart
        was not traced further
+   * - stale lookups seen at the top level
+     - weakness
+     - the lookup hazard runs (Verification, Run list) see a hit on a line
+       that an eviction or a copy replacement removed only when its way
+       holds other micro-ops by the time it is read, or when the bytes
+       changed. A removed line whose way still holds the same micro-ops
+       delivers the right stream, so the trace and byte checks pass, and
+       only the assertions of ``clw_uopc_checker`` would catch it. A
+       wrong hit shows in the stream in ``uopc_priv_stall``, whose two
+       copies of one key hold different code, and in
+       ``uopc_smc_hot_stall``, whose routine changes at every fence.i
    * - corrector gain behind the model's
      - weakness
      - local history is read at prediction and written at commit, so the
