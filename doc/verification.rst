@@ -1152,13 +1152,15 @@ two ``make fuzz`` with ``HARNESS_JOBS=3`` and ``4`` that took about 10 and
 13 minutes. Every program built and every run passed. The set counts below
 are those of the 2,000 seeds before them.
 
-Seeds 3001 to 3300 ran under all five sets on the design of ``626b791``,
-1,500 runs in two ``make fuzz`` with ``JOBS=1 HARNESS_JOBS=1`` (seeds 3001
-to 3100 in 7 min 36 s, 3101 to 3300 in 19 min 55 s, beside other runs).
-Every program built and reached ``tohost`` in Spike, and 299 seeds passed.
-Seed 3245 failed under ``wrong_path`` only, with a restart that reached
-rename after 13 cycles through the decoders. It is on the run list as
-``fuzz_3245_wrong_path`` and listed as a known issue with its case.
+Seeds 3001 to 3556 ran under all five sets on the design of ``626b791``,
+2,780 runs in four ``make fuzz`` with ``JOBS=1 HARNESS_JOBS=1`` beside other
+runs (seeds 3001 to 3100 in 7 min 36 s, 3101 to 3300 in 19 min 55 s, 3301
+to 3500 in 27 min 49 s, and a batch from 3501 that we stopped after seed
+3556 to free the machine). Every program built and reached ``tohost`` in
+Spike, and 555 seeds passed. Seed 3245 failed under ``wrong_path`` only,
+with a restart that reached rename after 13 cycles through the decoders.
+It is on the run list as ``fuzz_3245_wrong_path`` and listed as a known
+issue with its case.
 
 Every program built and reached ``tohost`` in Spike. A seed fails when any
 set fails, and the runs of each set were:
