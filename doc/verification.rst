@@ -2369,17 +2369,19 @@ to 40 cycles, each with seeds 1 to 3. On the main branch's design
 ``uopc_priv`` passed 12 runs under four of the sets and 16 more with seeds
 4 to 6. These runs only count their events, without a least count.
 
-We also ran them on two versions of the look-ahead lookup of the micro-op
-cache before its merge, each built apart with these runs merged in:
-``ff19f5d`` (registered matches corrected for line writes and evictions)
-and ``aaa8cf5`` (with the line write of the read cycle bypassed into the
-matches). On ``ff19f5d`` the eight runs, the 126 option-set runs of the
-programs above and the whole run list but the useful reset runs passed,
-except the two known failing tests ``uopc_ends`` (13 decoded micro-ops
-after warm-up, as on the main branch) and ``fuzz_3245_wrong_path`` (the
-same 13-cycle restart at the same cycle). ``make fuzz`` seeds 3001 to 3100
-passed all five sets there. On ``aaa8cf5`` the eight runs passed, and
-``fuzz_3245_wrong_path`` failed as before.
+We also ran them on three versions of the look-ahead lookup of the
+micro-op cache before its merge, each built apart with these runs merged
+in: ``ff19f5d`` (registered matches corrected for line writes and
+evictions), ``aaa8cf5`` (with the line write of the read cycle bypassed
+into the matches) and ``d42de06`` (the same RTL with the key range check
+named once, unchanged in RTL at ``b0a0c11``). On each of them the eight
+runs passed, the whole run list but the three useful reset runs passed
+except the two known failing tests, and ``make fuzz`` seeds 3001 to 3100
+passed all five sets. ``uopc_ends`` gave 13 decoded micro-ops after
+warm-up and ``fuzz_3245_wrong_path`` the same 13-cycle restart at cycle
+17,378, both as on the main branch. The 126 option-set runs of the programs
+above passed on ``ff19f5d``, and 17 of them (``uopc_set_churn``) on
+``aaa8cf5`` before we stopped them for the later version.
 
 Coverage
 ~~~~~~~~
