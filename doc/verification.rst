@@ -146,6 +146,18 @@ run looks like this::
        the lookup before them, or when the events cannot be measured
    * - ``--check-uopc-redirect``
      - fails when no restart hits in the micro-op cache
+   * - ``--min-count EVENT:N``
+     - fails when an event was counted fewer than N times, so that a run
+       whose case never occurred cannot pass. The events are the pulses of
+       ``perf_uopc_hit``, ``perf_uopc_miss``, ``perf_icache_miss``,
+       ``perf_early_redirect``, ``perf_override`` and ``perf_mispredict``
+       (``uopc_hit``, ``uopc_miss``, ``icache_miss``, ``early_redirect``,
+       ``override``, ``mispredict``), the micro-op cache mode switches
+       (``uopc_switch``), restarts that hit (``uopc_restart_hit``), restarts
+       held at rename (``restart_held``) and three miss causes of the
+       observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
+       ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
+       causes). The option may be given more than once
    * - ``--check-restart-held``
      - fails when no restart's first correct-path micro-op waits at rename
        (see Invariants)
@@ -729,6 +741,36 @@ Program list
        window end. The first 8 passes run to the window end, and the
        later ones take the three ends in turn
      - 30,075
+   * - ``uopc_set_churn``
+     - a loop of five short blocks in one line (micro-op cache set 19),
+       one of them behind a 32-bit instruction at offset 30, that calls a
+       routine on one of 12 pages at the same page offset on every pass,
+       entered at each of the 16 halfwords of its first window in turn,
+       768 passes
+     - 20,515
+   * - ``uopc_fall_churn``
+     - 512 passes of a loop that calls a routine on one of 4 pages at the
+       page offset of set 19, entered at each halfword of its first
+       window in turn, which falls through into its second window
+     - 12,835
+   * - ``uopc_evict_hot``
+     - 1,200 passes of a loop of short blocks in one line (set 28), whose
+       every fourth pass calls a chain of 10 jumps at the same page offset
+       on other pages, so the loop's own I-cache line is evicted
+     - 24,637
+   * - ``uopc_redirect_set``
+     - 3,000 passes that branch twice on random bits into one of four
+       paths, all in set 12, one ending in a straddling instruction
+     - 122,331
+   * - ``uopc_smc_hot``
+     - 300 passes that call a routine in set 23 three times, patch its
+       ``addi`` immediate, run fence.i and call it three times more
+     - 14,738
+   * - ``uopc_priv``
+     - 400 rounds that mret into one VA in S-mode and then in M-mode, where
+       an Sv39 leaf maps the S-mode view of that page to another page
+       holding other code with the same block starts
+     - 18,463, 800 traps
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -896,6 +938,45 @@ a few I-cache lines, so no line of the window is evicted, replaced or
 bypassed, and the window holds only conditional branches, so it takes no
 early redirect once the loop's jumps are in the BTB. A micro-op cache that
 keeps one copy for each end class misses once for every new end and fails.
+
+Eight runs drive the hazards of a lookup that reads the tag row and compares
+the keys a cycle before the hit is decided. Each one names the events that
+show its case with ``--min-count``, at a count well under what the
+program's structure makes (about one a pass), and fails without them.
+
+- ``uopc_set_churn`` and ``uopc_set_churn_stall`` keep five short blocks
+  of one set hitting while every pass misses a pool line of the same
+  I-cache set, evicts another and fills a new key into the micro-op cache
+  set. One loop block starts at halfword 1 behind a straddling ``neg``, so
+  its key depends on the hit before it. The first round meets every pool
+  entry's jump for the first time, so predecode redirects early. The
+  second run adds rename backpressure, a random retire width, an execute
+  delay of up to 40 cycles and random AXI timing, so the head block waits
+  while the set changes.
+- ``uopc_fall_churn`` enters a routine at a new halfword of its first
+  window on most passes. That block misses and is predicted not taken, so
+  the second window's block is looked up without a skip, and a hit there
+  waits for the predecode report while the missed block's line is written
+  into the same set.
+- ``uopc_evict_hot`` and ``uopc_evict_hot_slow`` evict the loop's own line
+  every fourth pass. The blocks behind the chain's return are looked up
+  while the chain's misses are outstanding, and a hit waits in the writer
+  behind them, so the evicting fill can land between a lookup and its
+  delivery. The second run spreads the AXI latency over 20 to 80 cycles
+  and adds rename backpressure.
+- ``uopc_redirect_set`` restarts into cached blocks of one set on about
+  one pass in two, and its random branches also give s2 overrides of
+  blocks already looked up.
+- ``uopc_priv_stall`` restarts at one VA after every mret, alternately in
+  S-mode and M-mode, and the two modes see different code there. The
+  restart block is looked up in the cycle that ``csr_priv`` changes, and a
+  hit on the other mode's copy would deliver the other routine's ``addi``.
+  Rename backpressure holds blocks meanwhile.
+- ``uopc_smc_hot_stall`` patches a routine that the three calls before the
+  store hit, so the calls fetched behind the fence.i hit its stale copy
+  before the flush. Rename backpressure holds the head block at the same
+  time. The no-stale-bytes invariant and the program's own sum check each
+  patch.
 
 The error lines are physical line addresses from the program listings
 (``sw/NAME.dump``). ``0x80000000`` holds ``_start``, so an error there
@@ -1070,6 +1151,16 @@ cache range change and the BTB slot corrections (``f2f4696``), 800 runs in
 two ``make fuzz`` with ``HARNESS_JOBS=3`` and ``4`` that took about 10 and
 13 minutes. Every program built and every run passed. The set counts below
 are those of the 2,000 seeds before them.
+
+Seeds 3001 to 3556 ran under all five sets on the design of ``626b791``,
+2,780 runs in four ``make fuzz`` with ``JOBS=1 HARNESS_JOBS=1`` beside other
+runs (seeds 3001 to 3100 in 7 min 36 s, 3101 to 3300 in 19 min 55 s, 3301
+to 3500 in 27 min 49 s, and a batch from 3501 that we stopped after seed
+3556 to free the machine). Every program built and reached ``tohost`` in
+Spike, and 555 seeds passed. Seed 3245 failed under ``wrong_path`` only,
+with a restart that reached rename after 13 cycles through the decoders.
+It is on the run list as ``fuzz_3245_wrong_path`` and listed as a known
+issue with its case.
 
 Every program built and reached ``tohost`` in Spike. A seed fails when any
 set fails, and the runs of each set were:
@@ -1336,6 +1427,27 @@ Cover points
    * - ``uopc_one_copy_range``
      - blocks of one window that end at different taken branches, served
        from the copy of the window's longest block
+   * - ``uopc_fill_beside_hits``
+     - line writes, I-cache evictions and early redirects in the set of a
+       loop whose blocks keep hitting
+   * - ``uopc_straddle_skip``
+     - a block that starts at halfword 1 behind a cached block ending in a
+       32-bit instruction at offset 30
+   * - ``uopc_hit_waits_beside_fill``
+     - a hit behind a missed block that is predicted not taken, waiting
+       for the predecode report while the missed block is filled into the
+       same set
+   * - ``uopc_evict_behind_miss``
+     - an I-cache eviction of the line of cached blocks that wait to be
+       taken behind older misses
+   * - ``uopc_redirect_same_set``
+     - mispredicts that restart into cached blocks of one set every pass
+   * - ``uopc_priv_same_key``
+     - a restart at a key whose copy under the other privilege mode holds
+       other micro-ops
+   * - ``uopc_fence_i_hot``
+     - fence.i while the blocks fetched behind it have hit on the copy that
+       the store made stale
 
 Predictor unit benches
 ----------------------
@@ -2215,6 +2327,75 @@ A first version let the sweep raise ``tage_bp_force`` after 16 cycles
 without a free bank cycle. ``tree_useful_reset`` then failed with one
 restart at 9 cycles, because a forced cycle fell just after the restart,
 and the sweep has since taken free cycles only.
+
+Lookup hazard runs
+~~~~~~~~~~~~~~~~~~
+
+We ran the eight lookup hazard runs of the run list one at a time on the
+harness built from ``626b791`` of the main branch, whose lookup is not
+pipelined. All eight passed, with these counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - run
+     - events held to a least count
+     - hits, per lookup and retired
+   * - ``uopc_set_churn``
+     - 6,699 hits, 6,145 misses, 998 I-cache misses, 629 early redirects
+     - 52.16%, 40.99%
+   * - ``uopc_set_churn_stall``
+     - 18,849 hits, 6,431 misses, 1,054 I-cache misses, 608 early
+       redirects, 328 restarts held at rename
+     - 74.56%, 43.07%
+   * - ``uopc_fall_churn``
+     - 3,854 hits, 750 misses
+     - 83.71%, 65.29%
+   * - ``uopc_evict_hot``
+     - 2,756 hits, 1,328 I-cache misses, 1,575 misses removed by
+       eviction or flush
+     - 22.07%, 39.27%
+   * - ``uopc_evict_hot_slow``
+     - 2,918 hits, 1,181 I-cache misses, 1,829 misses removed by
+       eviction or flush
+     - 24.92%, 42.07%
+   * - ``uopc_redirect_set``
+     - 3,090 mispredicts, 3,075 restarts that hit, 4,003 overrides
+     - 99.45%, 99.89%
+   * - ``uopc_priv_stall``
+     - 1,600 restarts that hit
+     - 59.49%, 99.39%
+   * - ``uopc_smc_hot_stall``
+     - 4,541 hits, 4,493 misses removed by eviction or flush, 127
+       restarts held at rename
+     - 49.57%, 9.25%
+
+In ``uopc_smc_hot_stall`` most hits are of blocks behind a fence.i, which
+the flush drops, so few micro-ops retire from the cache.
+
+Beside the list, we ran the programs under seven option sets, the five of
+``make fuzz``, ``--execute-delay 200:400`` (a full reorder buffer) and
+rename backpressure with a random retire width and an execute delay of up
+to 40 cycles, each with seeds 1 to 3. On the main branch's design
+``uopc_set_churn``, ``uopc_evict_hot``, ``uopc_redirect_set``,
+``uopc_smc_hot`` and ``uopc_fall_churn`` passed all 105 runs, and
+``uopc_priv`` passed 12 runs under four of the sets and 16 more with seeds
+4 to 6. These runs only count their events, without a least count.
+
+We also ran them on three versions of the look-ahead lookup of the
+micro-op cache before its merge, each built apart with these runs merged
+in: ``ff19f5d`` (registered matches corrected for line writes and
+evictions), ``aaa8cf5`` (with the line write of the read cycle bypassed
+into the matches) and ``d42de06`` (the same RTL with the key range check
+named once, unchanged in RTL at ``b0a0c11``). On each of them the eight
+runs passed, the whole run list but the three useful reset runs passed
+except the two known failing tests, and ``make fuzz`` seeds 3001 to 3100
+passed all five sets. ``uopc_ends`` gave 13 decoded micro-ops after
+warm-up and ``fuzz_3245_wrong_path`` the same 13-cycle restart at cycle
+17,378, both as on the main branch. The 126 option-set runs of the programs
+above passed on ``ff19f5d``, and 17 of them (``uopc_set_churn``) on
+``aaa8cf5`` before we stopped them for the later version.
 
 Coverage
 ~~~~~~~~
