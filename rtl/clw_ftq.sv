@@ -23,6 +23,9 @@ module clw_ftq
     output logic           ftq_fetch_valid,
     output clw_ftq_fetch_t ftq_fetch_block,
     input  logic           fetch_ftq_ready,
+    output logic           ftq_fetch_alloc,       // the fetch entry holds its start PC
+    output logic           ftq_fetch_next_valid,
+    output clw_pc_t        ftq_fetch_next_pc,
 
     // PREFETCH
     output logic         ftq_icache_prefetch_valid,
@@ -236,6 +239,16 @@ module clw_ftq
   assign fetch_idx = fetch_ptr.idx;
   assign ftq_fetch_valid = (fetch_ptr != alloc_ptr) && entry_final[fetch_idx];
   assign fetch_fire = ftq_fetch_valid && fetch_ftq_ready;
+
+  // The entry after the fetch entry, for the look-ahead of the micro-op
+  // cache. Its start PC is written at allocation, at least two cycles before
+  // the entry turns final, so no bypass of the allocation is needed.
+  ftq_ptr_t fetch_next_ptr;
+
+  assign fetch_next_ptr = ptr_inc(fetch_ptr);
+  assign ftq_fetch_alloc = fetch_ptr != alloc_ptr;
+  assign ftq_fetch_next_valid = ftq_fetch_alloc && (fetch_next_ptr != alloc_ptr);
+  assign ftq_fetch_next_pc = entry_start_pc[fetch_next_ptr.idx];
 
   always_comb begin
     ftq_fetch_block.ftq_idx = fetch_idx;

@@ -104,6 +104,12 @@ never drops an entry behind the prefetch pointer. The prefetch port has no
 effect on any other pointer or on fetch. When fetch and prefetch take the
 same block in one cycle, both pointers move by one.
 
+For the look-ahead of the micro-op cache the FTQ also gives the start PC of
+the entry after the fetch pointer (``ftq_fetch_next_pc``), with
+``ftq_fetch_next_valid`` set when that entry lies before the allocation
+pointer, and ``ftq_fetch_alloc`` when the fetch entry itself does. Start PCs
+are written at allocation, so both hold before the entry is final.
+
 ``ftq_bp_full`` is set when 48 entries are held, in a restart cycle and
 before ``ifu_init_done``. An s2 record is written only to an entry between the fetch
 and allocation pointers that is not yet final. A record that fails this test

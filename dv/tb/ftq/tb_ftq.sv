@@ -56,6 +56,9 @@ module tb_ftq;
   logic ftq_fetch_valid;
   clw_ftq_fetch_t ftq_fetch_block;
   logic fetch_ftq_ready;
+  logic ftq_fetch_alloc;
+  logic ftq_fetch_next_valid;
+  clw_pc_t ftq_fetch_next_pc;
   logic ftq_icache_prefetch_valid;
   clw_pc_t ftq_icache_prefetch_pc;
   clw_ftq_idx_t ftq_icache_prefetch_idx;
@@ -117,6 +120,9 @@ module tb_ftq;
       .ftq_fetch_valid        (ftq_fetch_valid),
       .ftq_fetch_block        (ftq_fetch_block),
       .fetch_ftq_ready        (fetch_ftq_ready),
+      .ftq_fetch_alloc        (ftq_fetch_alloc),
+      .ftq_fetch_next_valid   (ftq_fetch_next_valid),
+      .ftq_fetch_next_pc      (ftq_fetch_next_pc),
       .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
       .ftq_icache_prefetch_pc (ftq_icache_prefetch_pc),
       .ftq_icache_prefetch_idx(ftq_icache_prefetch_idx),
@@ -442,6 +448,26 @@ module tb_ftq;
       end else if (want_valid && ftq_fetch_block !== model_queue[fetch_count].fetch_record()) begin
         fail($sformatf(
              "fetch block %h, model %h", ftq_fetch_block, model_queue[fetch_count].fetch_record()));
+      end
+    end
+
+    // Look-ahead of the micro-op cache
+    begin
+      bit want_alloc;
+      bit want_next;
+      want_alloc = fetch_count < model_queue.size();
+      want_next  = fetch_count + 1 < model_queue.size();
+      if (ftq_fetch_alloc !== want_alloc) begin
+        fail($sformatf("fetch entry allocated %0b, model %0b", ftq_fetch_alloc, want_alloc));
+      end else if (want_alloc && ftq_fetch_block.start_pc !== model_queue[fetch_count].start_pc) begin
+        fail($sformatf("fetch entry pc %h, model %h", ftq_fetch_block.start_pc,
+                       model_queue[fetch_count].start_pc));
+      end
+      if (ftq_fetch_next_valid !== want_next) begin
+        fail($sformatf("next fetch entry valid %0b, model %0b", ftq_fetch_next_valid, want_next));
+      end else if (want_next && ftq_fetch_next_pc !== model_queue[fetch_count+1].start_pc) begin
+        fail($sformatf("next fetch entry pc %h, model %h", ftq_fetch_next_pc,
+                       model_queue[fetch_count+1].start_pc));
       end
     end
 
