@@ -328,9 +328,10 @@ named top-level runs on the harness alone.
      - ``make synth UNIT=clw_uopc`` for the lookup path (Build and test
        flow, Synthesis), and the redirect and throughput runs ``loops``,
        ``ubtb16``, ``ubtb32``, ``rvc_loop`` and ``uopc_redirect``.
-     - runs pass. ``make synth UNIT=clw_uopc`` gives -2,363.2 ps on the
-       lookup path to a data macro address, so the pipelining ahead is
-       still due (Known issues)
+     - runs pass. ``make synth UNIT=clw_uopc`` gave -2,363.2 ps on the
+       lookup path to a data macro address, so the tag row read and key
+       compares were moved a cycle ahead. The new design is not yet
+       synthesized (Known issues)
    * - 23
      - A prefix rule accepts ends that predecode rejects: an empty range
        after a straddle, a stale slot that ends on an instruction that is

@@ -510,9 +510,11 @@ at 2,654 ps and ``uopc_icache_valid`` at 2,653 ps, -574.3 ps and -573.0 ps
 against the 520 ps of output delay (a ``report_checks`` to those ports on
 the netlist of that run). The worst path into the tag flops (a valid
 bit, through the same lookup and the hit's re-reference update) has
--2,284.3 ps. The lookup must therefore be pipelined ahead, with the tag row
-and the key compares of the block at fetch pointer plus 1 taken a cycle
-early (Known issues). Every other unit of this table meets 2.6 ns.
+-2,284.3 ps. Every other unit of this table meets 2.6 ns. The tag row
+read and the key compares have since been moved a cycle ahead
+(Microarchitecture, Micro-op cache, Look-ahead). The figures of this
+section are of the design before that change, and the unit has not been
+synthesized again.
 
 A run of the unit split into modules but with the tag store in one module
 was stopped after 46 minutes (05:01 to 05:47), after 21 minutes of ABC on

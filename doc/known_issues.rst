@@ -59,16 +59,18 @@ when they fail, and they do not fail the target. Every other failure does.
        The four tag banks take 71% of the cells of ``clw_uopc``
    * - micro-op cache lookup timing
      - missed target
-     - ``make synth UNIT=clw_uopc`` gives -2,363.2 ps at 2.6 ns, and
-       -574.3 ps to ``fetch_ftq_ready``. The lookup logic from the start
-       PC through the tag row read, the key compares and the hit rule ends
-       at 2,652 ps, and the read ways then
-       drive the address of 42 data macros a way with no buffer before
-       placement (Build and test flow, Unit figures). The fix is to read the
-       tag row and compare the keys of the block at fetch pointer plus 1 a
-       cycle early and register the per-way matches, corrected for that
-       cycle's line write and eviction. That needs the FTQ to present that
-       block and is not built
+     - ``make synth UNIT=clw_uopc`` gave -2,363.2 ps at 2.6 ns, and
+       -574.3 ps to ``fetch_ftq_ready``, on the design that read the tag
+       row and compared the keys in the decision cycle (Build and test
+       flow, Unit figures). The tag row read and the key compares now run a
+       cycle ahead in ``clw_uopc_ahead``, on the block after the fetch
+       pointer, and the decision reads registered matches corrected for
+       line writes and evictions. The data macros take their address and
+       enable from those registers, and the victim of a line write avoids
+       the ways they read. The eviction of the decision cycle, the prefix
+       sums and the end compare stay on the path to ``fetch_ftq_ready``.
+       Neither ``make synth UNIT=clw_uopc`` nor ``make sta`` has been run on
+       this design, so the slack is not known
    * - ``clw_uopc`` synthesis time
      - weakness
      - ``make synth UNIT=clw_uopc`` finishes in 43 minutes, 29 of them in

@@ -138,6 +138,12 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_ftq``
      - ``clw_uopc``
      - next predicted block at the fetch pointer
+   * - ``ftq_fetch_alloc``, ``ftq_fetch_next_valid``, ``ftq_fetch_next_pc``
+     - 1, 1, ``clw_pc_t``
+     - ``clw_ftq``
+     - ``clw_uopc``
+     - the entry at the fetch pointer is allocated, and the entry after it
+       is allocated with this start PC, for the look-ahead
    * - ``ftq_icache_prefetch_valid``, ``ftq_icache_prefetch_pc``,
        ``ftq_icache_prefetch_idx``, ``icache_ftq_prefetch_ready``
      - 1, ``clw_pc_t``, ``clw_ftq_idx_t``, 1
@@ -415,10 +421,12 @@ Micro-op cache
 --------------
 
 The micro-op cache (``clw_uopc``) sits between the FTQ fetch pointer and the
-I-cache. Every block leaving the FTQ is looked up in the cycle it is
-presented. A hit is taken from the FTQ by the cache alone and never reaches
-the I-cache. A miss is passed on to the I-cache in the same cycle, so the
-decoder path gains no cycle. The queue writer (``clw_uopc_writer``) merges
+I-cache. The tag row of a block is read and its keys compared one cycle
+ahead, in a look-ahead stage, and every block leaving the FTQ is decided in
+the cycle it is presented from those registered matches (u0). A hit is taken
+from the FTQ by the cache alone and never reaches the I-cache. A miss is
+passed on to the I-cache in the same cycle, so the decoder path gains no
+cycle. The queue writer (``clw_uopc_writer``) merges
 the cache path and the decoder path in FTQ order into ``clw_uopq``. Fills
 are taken from the decoder micro-ops that the writer hands to the queue.
 Ports and module split are given in the unit notes (Micro-op cache unit).
@@ -522,13 +530,51 @@ key, and ``ftq_idx``, ``eob``, ``pred_taken``, ``pred_target`` and the
 exception fields come from the FTQ record. A filled block never holds an
 exception micro-op.
 
+Look-ahead
+~~~~~~~~~~
+
+The look-ahead stage reads the tag row of one block, computes the way
+matches below for its key, and registers them with the fields the hit rule
+reads (``base``, ``count``, ``last``, ``end``, ``kind``, ``branch``), the
+way links, the set, and the FTQ index and start PC of the block. Whether a
+block begins with a skip is known only once the block before it is
+decided, so the stage compares both keys, the start PC and the start PC
+with bit 1 set, and the decision picks one. Both keys share a set.
+
+The stage reads, in every cycle:
+
+- the entry after the head (``ftq_fetch_next_pc``) when the registered
+  matches are those of the head, read by FTQ index. They are loaded only
+  when the head is taken, and kept otherwise
+- the head block itself (``ftq_fetch_block.start_pc``, allocated when
+  ``ftq_fetch_alloc`` is set) in any other cycle
+
+The registered matches belong to the head when their FTQ index and start
+PC both equal the head's. The PC compare catches an entry that an
+override reallocated after it was read. A start PC is written at
+allocation, at least two cycles before the entry turns final, so the head
+is always read in time after a redirect, and the block after the head is
+allocated when the head is taken in a stream of blocks.
+
+While they are held, the matches are corrected at every clock edge. A way
+leaves them when a line write of the same set chooses it as victim or
+clears it (``clear_own``, and ``clear_cont`` for a shared line), and when
+an eviction removes it. ``rec_ifu_kill``, ``rec_ifu_redirect`` and every
+flush drop the stage. A line written or shown after the read is not seen
+until the stage reads its set again. A removed line can only turn a hit
+into a miss, because the hit rule needs every line up to the end, and the
+lines of the one visible copy of a start never overlap, so the prefix sum
+of a line only falls. A missed line only costs a miss.
+
 Lookup and hit rule
 ~~~~~~~~~~~~~~~~~~~
 
-A lookup happens in the cycle the block is presented and taken (u0). A way
-of the set matches when it is valid, not hidden, its ``priv`` equals
-``csr_priv``, it is not invalidated in the same cycle (an eviction report
-for its set, or for the next set when the line spills), and either
+A block is decided in the cycle it is presented and taken (u0). It must
+be looked up, and waits a cycle, when the look-ahead does not yet hold its
+matches. A way of the set matches when it is valid, not hidden, its
+``priv`` equals ``csr_priv``, it is not invalidated in the same cycle (an
+eviction report for its set, or for the next set when the line spills),
+and either
 
 - its key equals the block's key (an own line, holding block micro-ops
   ``base`` to ``base`` plus ``count`` minus 1), or
@@ -569,8 +615,11 @@ instruction. A hit on a block whose BTB target is wrong delivers the BTB
 target in ``pred_target``, and the back end corrects it as a mispredict,
 where predecode would have raised an early redirect.
 
-A hit reads the matching lines that hold a micro-op up to the end and sets
-their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and sit in the
+The data macros read every way that the held look-ahead matched, for
+either key, in the cycle of the decision, so their address and enable come
+from flops. A hit uses the matching lines that hold a micro-op up to the
+end and sets their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and
+sit in the
 writer's staging buffer at the end of u1, with these fields rebuilt: ``pc``
 from the key's window and the stored halfword position, ``ftq_idx`` from
 the FTQ record, ``eob`` on the micro-op at the predicted end, and
@@ -655,7 +704,8 @@ queued or after the previous block's last line. A last line that may be
 shared waits as Line sharing says. A line write changes tags,
 ``valid`` and ``rrpv`` at the clock edge of its cycle, so a lookup in that
 cycle sees the set as it was before the write, including the copies the
-write clears. In a cycle with ``rec_ifu_kill``, an eviction report or an
+write clears. A look-ahead read in that cycle sees the copies the write
+clears removed and the new line absent. In a cycle with ``rec_ifu_kill``, an eviction report or an
 invalidating flush no line is written and the queue is emptied.
 
 Replacement
@@ -663,9 +713,10 @@ Replacement
 
 Each line has a 2-bit re-reference value (``rrpv``) and each set a bypass
 bit. The victim of a line write is chosen in its cycle among the ways of its
-set whose number is not read by a hit in that cycle, whatever set the hit
-reads. Each way is one single-port macro, so a way that a hit reads cannot
-be written in the same cycle. The victim is
+set whose number the data macros do not read in that cycle, whatever set
+they read. These are the ways that the held look-ahead matched. Each way is
+one single-port macro, so a way that is read cannot be written in the same
+cycle. The victim is
 
 1. the lowest-numbered way that is invalid, hidden and not written for the
    head block, or that an eviction removes in the same cycle, if any
@@ -707,10 +758,11 @@ Invalidation and inclusion
    * - fence.i, sfence.vma, satp write
      - ``valid`` cleared for every line, fill buffer and queue emptied
    * - any ``rec_ifu_kill``
-     - fill buffer and queue emptied, lookup pipeline cleared
+     - fill buffer and queue emptied, lookup pipeline and look-ahead
+       cleared
    * - early redirect applied
-     - lookup pipeline cleared, staged hit blocks younger than the
-       redirecting block dropped
+     - lookup pipeline and look-ahead cleared, staged hit blocks younger
+       than the redirecting block dropped
 
 A lookup in the cycle of an invalidation does not hit the lines it clears.
 

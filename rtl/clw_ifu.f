@@ -43,7 +43,9 @@ clw_decode_buffer.sv
 clw_predecode.sv
 clw_decode.sv
 clw_uopc_pkg.sv
+clw_uopc_match.sv
 clw_uopc_lookup.sv
+clw_uopc_ahead.sv
 clw_uopc_tag_bank.sv
 clw_uopc_tags.sv
 clw_uopc_fill.sv

@@ -72,6 +72,9 @@ module clw_ifu
   logic ftq_fetch_valid;
   clw_ftq_fetch_t ftq_fetch_block;
   logic fetch_ftq_ready;
+  logic ftq_fetch_alloc;
+  logic ftq_fetch_next_valid;
+  clw_pc_t ftq_fetch_next_pc;
   logic uopc_icache_valid;
   clw_ftq_fetch_t uopc_icache_block;
   logic icache_uopc_ready;
@@ -172,6 +175,9 @@ module clw_ifu
       .ftq_fetch_valid          (ftq_fetch_valid),
       .ftq_fetch_block          (ftq_fetch_block),
       .fetch_ftq_ready          (fetch_ftq_ready),
+      .ftq_fetch_alloc          (ftq_fetch_alloc),
+      .ftq_fetch_next_valid     (ftq_fetch_next_valid),
+      .ftq_fetch_next_pc        (ftq_fetch_next_pc),
       .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
       .ftq_icache_prefetch_pc   (ftq_icache_prefetch_pc),
       .ftq_icache_prefetch_idx  (ftq_icache_prefetch_idx),
@@ -448,6 +454,9 @@ module clw_ifu
       .ftq_fetch_valid         (ftq_fetch_valid),
       .ftq_fetch_block         (ftq_fetch_block),
       .fetch_ftq_ready         (fetch_ftq_ready),
+      .ftq_fetch_alloc         (ftq_fetch_alloc),
+      .ftq_fetch_next_valid    (ftq_fetch_next_valid),
+      .ftq_fetch_next_pc       (ftq_fetch_next_pc),
       .uopc_icache_valid       (uopc_icache_valid),
       .uopc_icache_block       (uopc_icache_block),
       .icache_uopc_ready       (icache_uopc_ready),

@@ -17,6 +17,9 @@ module clw_uopc
     input  logic           ftq_fetch_valid,
     input  clw_ftq_fetch_t ftq_fetch_block,
     output logic           fetch_ftq_ready,
+    input  logic           ftq_fetch_alloc,
+    input  logic           ftq_fetch_next_valid,
+    input  clw_pc_t        ftq_fetch_next_pc,
 
     // I-CACHE
     output logic uopc_icache_valid,
@@ -100,13 +103,25 @@ module clw_uopc
   assign skip = prev_valid_q && prev_hit_q && !prev_taken_q && prev_straddle_q;
 
   // LOOKUP
+  // The tag row and the way matches come from the look-ahead stage, read a
+  // cycle before. A head block that must be looked up waits until the stage
+  // holds its matches.
   clw_ftq_fetch_t block;
   clw_pc_t look_pc;
   clw_uopc_set_t look_set;
   clw_uopc_key_t look_key;
+  clw_uopc_set_t row_set;
   clw_uopc_tag_row_t look_row;
   clw_uopc_ways_t look_valid;
   clw_uopc_link_row_t look_links;
+  logic ahead_drop;
+  logic ahead_ready;
+  clw_uopc_set_t ahead_set;
+  clw_uopc_ways_t match_own;
+  clw_uopc_ways_t match_cont;
+  logic ahead_lost;
+  clw_uopc_end_row_t ahead_ends;
+  clw_uopc_ways_t read_ways;
   clw_uopc_ways_t match;
   clw_uopc_ways_t look_head;
   clw_uopc_ways_t look_middle;
@@ -118,11 +133,19 @@ module clw_uopc
   clw_uopc_ways_t look_second;
   clw_uopc_ways_t look_third;
   logic [2:0] look_shift;
+  logic wait_ahead;
   logic hit;
   logic decide;
   logic take;
   logic take_hit;
-  clw_uopc_ways_t read_ways;
+  clw_uopc_ways_t hit_ways;
+
+  // Line write, declared here for the look-ahead corrections
+  clw_uopc_set_t write_set;
+  logic write_valid;
+  clw_uopc_way_t victim;
+  clw_uopc_ways_t clear_own;
+  clw_uopc_ways_t clear_cont;
 
   assign block = ftq_fetch_block;
   assign look_pc = skip ? (block.start_pc | XLEN'(2)) : block.start_pc;
@@ -131,19 +154,47 @@ module clw_uopc
   assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || !clw_uopc_in_range(
       look_pc
   );
+  assign ahead_drop = rec_ifu_kill || rec_ifu_redirect.valid || flush.valid;
+
+  clw_uopc_ahead u_ahead (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_priv            (csr_priv),
+      .icache              (icache),
+      .ahead_drop          (ahead_drop),
+      .ftq_fetch_alloc     (ftq_fetch_alloc),
+      .ftq_fetch_idx       (block.ftq_idx),
+      .ftq_fetch_pc        (block.start_pc),
+      .ftq_fetch_next_valid(ftq_fetch_next_valid),
+      .ftq_fetch_next_pc   (ftq_fetch_next_pc),
+      .look_set            (row_set),
+      .look_row            (look_row),
+      .look_valid          (look_valid),
+      .look_links          (look_links),
+      .write_valid         (write_valid),
+      .write_set           (write_set),
+      .write_victim        (victim),
+      .write_clear_own     (clear_own),
+      .write_clear_cont    (clear_cont),
+      .take                (take),
+      .skip                (skip),
+      .ahead_ready         (ahead_ready),
+      .ahead_set           (ahead_set),
+      .match_own           (match_own),
+      .match_cont          (match_cont),
+      .ahead_lost          (ahead_lost),
+      .ahead_ends          (ahead_ends),
+      .read_ways           (read_ways)
+  );
 
   /* verilator lint_off PINCONNECTEMPTY */
   clw_uopc_lookup u_lookup (
-      .csr_priv       (csr_priv),
-      .icache         (icache),
-      .look_set       (look_set),
-      .look_key       (look_key),
       .look_taken     (block.taken),
       .look_end_offset(block.end_offset),
       .look_taken_kind(block.taken_kind),
-      .look_row       (look_row),
-      .look_valid     (look_valid),
-      .look_links     (look_links),
+      .match_own      (match_own),
+      .match_cont     (match_cont),
+      .look_row       (ahead_ends),
       .look_any       (),
       .look_head      (look_head),
       .look_middle    (look_middle),
@@ -159,14 +210,18 @@ module clw_uopc
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign hit = !no_lookup && look_hit;
-  assign wait_pd = need_pd && !pd_done_q && !pd_now && look_hit && clw_uopc_in_range(look_pc);
+  assign hit = !no_lookup && look_hit && !ahead_lost;
+  assign wait_ahead = !no_lookup && !ahead_ready;
+  assign wait_pd = need_pd && !pd_done_q && !pd_now && look_hit && !ahead_lost && clw_uopc_in_range(
+      look_pc
+  );
 
-  assign decide = ftq_fetch_valid && !wait_pd && !rec_ifu_kill && !rec_ifu_redirect.valid;
+  assign decide = ftq_fetch_valid && !wait_ahead && !wait_pd && !rec_ifu_kill &&
+      !rec_ifu_redirect.valid;
   assign fetch_ftq_ready = decide && (hit ? wr_uopc_ready : icache_uopc_ready);
   assign take = fetch_ftq_ready;
   assign take_hit = take && hit;
-  assign read_ways = take_hit ? match : '0;
+  assign hit_ways = take_hit ? match : '0;
 
   assign uopc_icache_valid = decide && !hit;
   always_comb begin
@@ -286,18 +341,13 @@ module clw_uopc
 
   // BLOCK QUEUE AND LINE WRITE
   logic queue_drop;
-  clw_uopc_set_t write_set;
   clw_uopc_tag_row_t write_row;
   clw_uopc_ways_t write_row_valid;
   clw_uopc_link_row_t write_row_links;
   clw_uopc_rrpv_row_t write_row_rrpv;
-  logic write_valid;
-  clw_uopc_way_t victim;
   clw_uopc_tag_t write_tag;
   clw_uopc_links_t write_links;
   clw_uopc_line_t write_line;
-  clw_uopc_ways_t clear_own;
-  clw_uopc_ways_t clear_cont;
   clw_uopc_ways_t reveal;
   logic bypass;
   logic push;
@@ -372,12 +422,13 @@ module clw_uopc
       .rst_n           (rst_n),
       .invalidate_all  (invalidate_all),
       .icache          (icache),
-      .look_set        (look_set),
+      .look_set        (row_set),
       .look_row        (look_row),
       .look_valid      (look_valid),
       .look_links      (look_links),
-      .look_take_hit   (take_hit),
-      .look_read_ways  (read_ways),
+      .hit_take        (take_hit),
+      .hit_set         (ahead_set),
+      .hit_ways        (hit_ways),
       .write_set       (write_set),
       .write_row       (write_row),
       .write_row_valid (write_row_valid),
@@ -396,6 +447,9 @@ module clw_uopc
   );
 
   // DATA ARRAYS
+  // Every way that the look-ahead matched is read in the decision cycle,
+  // whether the block hits or not, so the macro address and enable come
+  // from flops. The victim of a line write is never one of these ways.
   logic [UOPC_WAYS-1:0] ram_req;
   logic [UOPC_WAYS-1:0] ram_we;
   clw_uopc_set_t ram_addr[UOPC_WAYS];
@@ -405,7 +459,7 @@ module clw_uopc
     for (int way = 0; way < UOPC_WAYS; way++) begin
       ram_req[way]  = read_ways[way] || (write_valid && (victim == clw_uopc_way_t'(way)));
       ram_we[way]   = !read_ways[way];
-      ram_addr[way] = read_ways[way] ? look_set : write_set;
+      ram_addr[way] = read_ways[way] ? ahead_set : write_set;
     end
   end
 

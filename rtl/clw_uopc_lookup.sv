@@ -1,22 +1,17 @@
-// Way matches and hit rule of a micro-op cache lookup on one tag row.
+// Prefix check and hit rule of a micro-op cache lookup on the matching ways of one tag row.
 module clw_uopc_lookup
   import clw_pkg::*;
   import clw_uopc_pkg::*;
 (
-    input clw_priv_e csr_priv,
-    input clw_uopc_icache_t icache,
-
     // LOOKUP
-    input clw_uopc_set_t look_set,
-    input clw_uopc_key_t look_key,
     input logic look_taken,
     input clw_offset_t look_end_offset,
     input clw_cti_kind_e look_taken_kind,
 
-    // TAG ROW
-    input clw_uopc_tag_row_t look_row,
-    input clw_uopc_ways_t look_valid,
-    input clw_uopc_link_row_t look_links,
+    // MATCHING WAYS
+    input clw_uopc_ways_t match_own,
+    input clw_uopc_ways_t match_cont,
+    input clw_uopc_end_row_t look_row,
 
     // RESULT
     output logic look_any,  // a line of the start's copy is in the set
@@ -33,23 +28,12 @@ module clw_uopc_lookup
     output logic [2:0] look_shift  // owner count of a shared line
 );
 
-  clw_uopc_ways_t evict_clear;
-  clw_uopc_ways_t match_own;
-  clw_uopc_ways_t match_cont;
-  clw_uopc_ways_t match_any;
   logic [UOPC_WAYS-1:0][3:0] first_index;  // block index of the line's first micro-op
   logic [UOPC_WAYS-1:0][3:0] size;  // micro-ops of the block in the line
   clw_uopc_ways_t prefix_ok;  // every micro-op before the line is held
 
-  // MATCHES
-  // A hidden line belongs to a block still being written and never matches.
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
-      evict_clear[way] = clw_uopc_line_evicted(look_row[way], look_links[way], look_set, icache);
-      match_any[way] = look_valid[way] && !look_row[way].hidden &&
-          (look_row[way].priv == csr_priv) && !evict_clear[way];
-      match_own[way] = match_any[way] && (look_row[way].key == look_key);
-      match_cont[way] = match_any[way] && clw_uopc_continues_to(look_row[way], look_key);
       first_index[way] = match_cont[way] ? 4'd0 : look_row[way].base;
       size[way] = match_cont[way] ? 4'd8 - look_row[way].count : look_row[way].count;
     end

@@ -49,6 +49,18 @@ package clw_uopc_pkg;
 
   typedef clw_uopc_tag_t [UOPC_WAYS-1:0] clw_uopc_tag_row_t;
 
+  // Fields of a line that the hit rule reads after the way matches
+  typedef struct packed {
+    logic [3:0] base;
+    logic [3:0] count;
+    logic last;
+    clw_offset_t end_offset;
+    clw_cti_kind_e kind;
+    clw_uopc_branch_t [UOPC_LINE_BRANCHES-1:0] branch;
+  } clw_uopc_end_t;
+
+  typedef clw_uopc_end_t [UOPC_WAYS-1:0] clw_uopc_end_row_t;
+
   // I-cache way of a block's bytes, or the fill or prefetch buffer that
   // holds them until the I-cache writes its line.
   typedef struct packed {
@@ -108,6 +120,27 @@ package clw_uopc_pkg;
                                                  input clw_uopc_key_t key);
     return tag.cont && (tag.key[UOPC_KEY_WIDTH-1:5] == key[UOPC_KEY_WIDTH-1:5]) && !tag.key[4] &&
         key[4] && (key[3:0] == {3'b000, tag.end_offset == UOPC_NEXT_WINDOW_OFFSET});
+  endfunction
+
+  // The line belongs to the copy of this start.
+  function automatic logic clw_uopc_same_start(input clw_uopc_tag_t tag, input clw_uopc_key_t key,
+                                               input clw_priv_e priv);
+    return (tag.key == key) && (tag.priv == priv);
+  endfunction
+
+  function automatic clw_uopc_end_row_t clw_uopc_ends_of(input clw_uopc_tag_row_t row);
+    clw_uopc_end_row_t ends;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      ends[way] = '{
+          base: row[way].base,
+          count: row[way].count,
+          last: row[way].last,
+          end_offset: row[way].end_offset,
+          kind: row[way].kind,
+          branch: row[way].branch
+      };
+    end
+    return ends;
   endfunction
 
   function automatic clw_uopc_entry_t clw_uopc_entry_of(input clw_uop_t uop);

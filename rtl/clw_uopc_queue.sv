@@ -26,7 +26,7 @@ module clw_uopc_queue
     // LINE WRITE
     output clw_ftq_idx_t head_idx,
     input logic head_next_hit,
-    input clw_uopc_ways_t read_ways,  // ways a hit reads this cycle
+    input clw_uopc_ways_t read_ways,  // ways the data macros read this cycle
     output clw_uopc_set_t write_set,
     input clw_uopc_tag_row_t write_row,
     input clw_uopc_ways_t write_row_valid,
@@ -148,18 +148,29 @@ module clw_uopc_queue
   // its lines stay hidden while an older copy is in place, and its last
   // line shows them and removes the older copy in the same write, so a
   // lookup never sees two copies of one start.
+  clw_uopc_ways_t covered_own;
+  clw_uopc_ways_t covered_cont;
+
+  clw_uopc_match u_covered_match (
+      .csr_priv  (head.priv),
+      .icache    (icache),
+      .look_set  (write_set),
+      .look_key  (head.key),
+      .look_row  (write_row),
+      .look_valid(write_row_valid),
+      .look_links(write_row_links),
+      .match_own (covered_own),
+      .match_cont(covered_cont)
+  );
+
   /* verilator lint_off PINCONNECTEMPTY */
   clw_uopc_lookup u_covered (
-      .csr_priv       (head.priv),
-      .icache         (icache),
-      .look_set       (write_set),
-      .look_key       (head.key),
       .look_taken     (head.taken),
       .look_end_offset(head.end_offset),
       .look_taken_kind(head.kind),
-      .look_row       (write_row),
-      .look_valid     (write_row_valid),
-      .look_links     (write_row_links),
+      .match_own      (covered_own),
+      .match_cont     (covered_cont),
+      .look_row       (clw_uopc_ends_of(write_row)),
       .look_any       (older),
       .look_head      (),
       .look_middle    (),
@@ -229,9 +240,9 @@ module clw_uopc_queue
   end
 
   // VICTIM
-  // Victims avoid the ways a hit reads this cycle in any set, because each
-  // way is one single-port macro, and the lines already written for the
-  // head block. Only an invalid way or one at the largest re-reference
+  // Victims avoid the ways the data macros read this cycle in any set,
+  // because each way is one single-port macro, and the lines already written
+  // for the head block. Only an invalid way or one at the largest re-reference
   // value is taken, otherwise the line is not filled, so a loop larger than
   // a set keeps the lines that hit. A line that an eviction removes in the
   // same cycle, and a hidden line of a block that left the queue unfinished,
@@ -248,7 +259,7 @@ module clw_uopc_queue
           (!write_row_valid[way] || write_row[way].hidden ||
            clw_uopc_line_evicted(write_row[way], write_row_links[way], write_set, icache));
       older_line[way] = candidate[way] && replace && write_row_valid[way] &&
-          (write_row[way].key == head.key) && (write_row[way].priv == head.priv);
+          clw_uopc_same_start(write_row[way], head.key, head.priv);
       if (older_line[way] && (write_row[way].base > 4'd8)) older_rank = 2'd2;
       else if (older_line[way] && (write_row[way].base != '0) && (older_rank == '0))
         older_rank = 2'd1;
@@ -274,14 +285,14 @@ module clw_uopc_queue
       clear_cont[way] = 1'b0;
       if (write_valid && (clw_uopc_way_t'(way) != victim) && !head_ways_q[way]) begin
         if (write_last && replace) begin
-          clear_own[way] = (write_row[way].key == head.key) &&
-              (write_row[way].priv == head.priv) && !write_row[way].hidden;
+          clear_own[way] = clw_uopc_same_start(write_row[way], head.key, head.priv) &&
+              !write_row[way].hidden;
           clear_cont[way] = clw_uopc_continues_to(write_row[way], head.key) &&
               (write_row[way].priv == head.priv);
         end
         if (merge_write) begin
-          clear_own[way] = clear_own[way] || ((write_row[way].key == next.key) &&
-              (write_row[way].priv == next.priv) && !write_row[way].hidden);
+          clear_own[way] = clear_own[way] ||
+              (clw_uopc_same_start(write_row[way], next.key, next.priv) && !write_row[way].hidden);
           clear_cont[way] = clear_cont[way] || (clw_uopc_continues_to(write_row[way], next.key) &&
                                                 (write_row[way].priv == next.priv));
         end

@@ -14,8 +14,11 @@ module clw_uopc_tag_bank
     output clw_uopc_tag_row_t look_row,
     output clw_uopc_ways_t look_valid,
     output clw_uopc_link_row_t look_links,
-    input logic look_take_hit,
-    input clw_uopc_ways_t look_read_ways,
+
+    // HIT
+    input logic hit_take,
+    input clw_uopc_index_t hit_set,
+    input clw_uopc_ways_t hit_ways,
 
     // LINE WRITE
     input clw_uopc_index_t write_set,
@@ -134,9 +137,9 @@ module clw_uopc_tag_bank
           end
         end
       end
-      if (look_take_hit) begin
+      if (hit_take) begin
         for (int way = 0; way < UOPC_WAYS; way++) begin
-          if (look_read_ways[way]) rrpv_q[look_set][way] <= 2'd0;
+          if (hit_ways[way]) rrpv_q[hit_set][way] <= 2'd0;
         end
       end
 

@@ -13,8 +13,11 @@ module clw_uopc_tags
     output clw_uopc_tag_row_t look_row,
     output clw_uopc_ways_t look_valid,
     output clw_uopc_link_row_t look_links,
-    input logic look_take_hit,
-    input clw_uopc_ways_t look_read_ways,
+
+    // HIT
+    input logic hit_take,
+    input clw_uopc_set_t hit_set,
+    input clw_uopc_ways_t hit_ways,
 
     // LINE WRITE
     input clw_uopc_set_t write_set,
@@ -38,6 +41,7 @@ module clw_uopc_tags
 
   // BANKS
   clw_uopc_bank_t look_bank;
+  clw_uopc_bank_t hit_bank;
   clw_uopc_bank_t write_bank;
   clw_uopc_tag_row_t [UOPC_TAG_BANKS-1:0] bank_look_row;
   clw_uopc_ways_t [UOPC_TAG_BANKS-1:0] bank_look_valid;
@@ -48,6 +52,7 @@ module clw_uopc_tags
   clw_uopc_rrpv_row_t [UOPC_TAG_BANKS-1:0] bank_write_rrpv;
 
   assign look_bank  = look_set[UOPC_SET_WIDTH-1-:UOPC_BANK_WIDTH];
+  assign hit_bank   = hit_set[UOPC_SET_WIDTH-1-:UOPC_BANK_WIDTH];
   assign write_bank = write_set[UOPC_SET_WIDTH-1-:UOPC_BANK_WIDTH];
 
   for (genvar bank = 0; bank < UOPC_TAG_BANKS; bank++) begin : g_bank
@@ -61,8 +66,9 @@ module clw_uopc_tags
         .look_row        (bank_look_row[bank]),
         .look_valid      (bank_look_valid[bank]),
         .look_links      (bank_look_links[bank]),
-        .look_take_hit   (look_take_hit && (look_bank == clw_uopc_bank_t'(bank))),
-        .look_read_ways  (look_read_ways),
+        .hit_take        (hit_take && (hit_bank == clw_uopc_bank_t'(bank))),
+        .hit_set         (clw_uopc_index_t'(hit_set)),
+        .hit_ways        (hit_ways),
         .write_set       (clw_uopc_index_t'(write_set)),
         .write_row       (bank_write_row[bank]),
         .write_row_valid (bank_write_valid[bank]),

@@ -1,7 +1,7 @@
 Micro-op cache unit
 ===================
 
-The micro-op cache is ``clw_uopc`` with seven modules inside it, and
+The micro-op cache is ``clw_uopc`` with nine modules inside it, and
 ``clw_uopc_writer`` beside it, which holds the staging buffer and writes the
 queue in FTQ order. ``clw_uopc`` itself keeps the skip tracking of the
 previous block, takes the lookup decision and drives the data macros. The
@@ -28,10 +28,20 @@ page gives their ports, storage and checks.
        16 sets, the two row reads, the row update and the clearing of lines
        on an eviction. Synthesis maps each bank alone
      - flops
+   * - ``clw_uopc_ahead``
+     - look-ahead stage: candidate select, tag row read, matches for the
+       keys with and without the skip, their correction for line writes and
+       evictions, and the ways the data macros read
+     - flops
+   * - ``clw_uopc_match``
+     - own and shared matches of one key on one tag row. Instanced twice in
+       the look-ahead and once for the check of a queued block
+     - none
    * - ``clw_uopc_lookup``
-     - matches, prefix check and hit rule on one tag row, and the lines a
-       hit reads. Instanced twice, for the lookup and for the check of a
-       queued block against the start's copy
+     - prefix check and hit rule on the matching ways, and the lines a hit
+       reads. Instanced twice, for the decision on the look-ahead's
+       registered matches and for the check of a queued block against the
+       start's copy, which stays combinational
      - none
    * - ``clw_uopc_fill``
      - fill buffer that collects decoder micro-ops into blocks
@@ -127,7 +137,16 @@ Ports of clw_uopc
    * - ``ftq_fetch_block``
      - in
      - ``clw_ftq_fetch_t``
-     - the block
+     - the block, valid as the look-ahead candidate whenever
+       ``ftq_fetch_alloc`` is set
+   * - ``ftq_fetch_alloc``
+     - in
+     - 1
+     - the entry at the fetch pointer is allocated, its start PC is written
+   * - ``ftq_fetch_next_valid``, ``ftq_fetch_next_pc``
+     - in
+     - 1, ``clw_pc_t``
+     - the entry after the fetch pointer is allocated, with its start PC
    * - ``fetch_ftq_ready``
      - out
      - 1
@@ -227,8 +246,9 @@ Ports of clw_uopc
      - 1 each
      - one pulse in the cycle each block is taken from the FTQ
 
-``fetch_ftq_ready`` and ``uopc_icache_valid`` are low while a hit waits for
-a predecode report, during ``rec_ifu_kill`` and in the cycle
+``fetch_ftq_ready`` and ``uopc_icache_valid`` are low while a block that
+must be looked up waits for the look-ahead, while a hit waits for a
+predecode report, during ``rec_ifu_kill`` and in the cycle
 ``rec_ifu_redirect`` is valid. ``uopc_icache_valid`` is set only in a cycle
 in which the block misses, so a hit is never offered to the I-cache. A miss
 offered while the I-cache is not ready is looked up again in the next
@@ -364,7 +384,9 @@ Assertions
   head, and marks no empty entry as released. A queued block has 1 to 16
   micro-ops, the head never writes past its last micro-op, and a line is
   written only for a head block and never in a cycle that empties the queue
-- a line write never lands on a way that a hit reads in the same cycle
+- a line write never lands on a way that the data macros read in the same
+  cycle, a hit uses only ways that they read, and a hit is taken only on
+  the look-ahead's matches of its own block
 - the fill lanes are packed from lane 0, and a block that the fill buffer
   collects past 16 micro-ops is marked so that it is not filled
 - the staging buffer never has to keep more than two blocks, never holds a
@@ -441,13 +463,18 @@ In every cycle the testbench checks the following:
 - a block taken pulses exactly one event, a hit is never offered to the
   I-cache, and a miss offered carries the FTQ record, with ``start_pc`` 2
   bytes in after a hit that ran into the window
-- no block is taken in a kill or redirect cycle, or before the predecode
-  report that its hit waits for, and a block is taken when the model gives
-  its outcome and that path is ready
+- no block is taken in a kill or redirect cycle, before the look-ahead has
+  read it, or before the predecode report that its hit waits for, and a
+  block is taken when the model gives its outcome and that path is ready.
+  The model keeps the look-ahead as the Micro-op cache notes describe it
+  (which block is read, when it is loaded, kept and dropped) and drives
+  the head and the entry after it on the FTQ ports in every cycle
 - the outcome of every lookup is the model's. The model writes one line a
   cycle from a queue of two blocks, with the check against the start's
-  copy, hidden lines, the victim rule, ageing, the removal of the older copy
-  at the last line and the hits of the same cycle. It writes no
+  copy, hidden lines, the victim rule with the ways the look-ahead holds,
+  ageing, the removal of the older copy at the last line and the hits of
+  the same cycle. A lookup sees only the lines that were in place when its
+  look-ahead read the set and are still in place. It writes no
   line in a cycle with a kill or an invalidating flush, and an eviction
   removes only the lines and queued blocks linked to its way
 - a hit block in u1 equals the decoded block at lookup time in every field,

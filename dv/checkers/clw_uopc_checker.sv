@@ -13,7 +13,9 @@ module clw_uopc_checker
     input logic [UOPC_WAYS-1:0] look_head,
     input logic [UOPC_WAYS-1:0] look_middle,
     input logic [UOPC_WAYS-1:0] look_tail,
+    input logic ahead_ready,
     input logic [UOPC_WAYS-1:0] read_ways,
+    input logic [UOPC_WAYS-1:0] hit_ways,
     input logic write_valid,
     input logic [$clog2(UOPC_WAYS)-1:0] victim,
     input logic push,
@@ -51,7 +53,7 @@ module clw_uopc_checker
   // SINGLE COPY
   // Each position of a copy is held by one line, so a second line at any
   // position is a second copy of the start.
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_fetch_valid |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_fetch_valid && ahead_ready |-> $onehot0(
       look_head
   ) && $onehot0(
       look_middle
@@ -65,7 +67,14 @@ module clw_uopc_checker
   else $error("uopc fill queue overflows");
 
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !read_ways[victim])
-  else $error("uopc line write lands on a way that a hit reads");
+  else $error("uopc line write lands on a way that the data macros read");
+
+  // LOOK-AHEAD
+  assert property (@(posedge clk) disable iff (!rst_n) (hit_ways & ~read_ways) == '0)
+  else $error("uopc hit takes a way that the data macros do not read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) perf_uopc_hit |-> ahead_ready)
+  else $error("uopc hit without the look-ahead matches of the block");
 
   assert property (@(posedge clk) disable iff (!rst_n) (queue_valid_q == 2'b10) == 1'b0)
   else $error("uopc fill queue holds a second block without a head");
@@ -109,7 +118,9 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .look_head         (look_head),
     .look_middle       (look_middle),
     .look_tail         (look_tail),
+    .ahead_ready       (ahead_ready),
     .read_ways         (read_ways),
+    .hit_ways          (hit_ways),
     .write_valid       (write_valid),
     .victim            (victim),
     .push              (push),

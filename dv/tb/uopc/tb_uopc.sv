@@ -28,6 +28,9 @@ module tb_uopc;
   logic ftq_fetch_valid;
   clw_ftq_fetch_t ftq_fetch_block;
   logic fetch_ftq_ready;
+  logic ftq_fetch_alloc;
+  logic ftq_fetch_next_valid;
+  clw_pc_t ftq_fetch_next_pc;
   logic uopc_icache_valid;
   clw_ftq_fetch_t uopc_icache_block;
   logic icache_uopc_ready;
@@ -67,6 +70,9 @@ module tb_uopc;
       .ftq_fetch_valid         (ftq_fetch_valid),
       .ftq_fetch_block         (ftq_fetch_block),
       .fetch_ftq_ready         (fetch_ftq_ready),
+      .ftq_fetch_alloc         (ftq_fetch_alloc),
+      .ftq_fetch_next_valid    (ftq_fetch_next_valid),
+      .ftq_fetch_next_pc       (ftq_fetch_next_pc),
       .uopc_icache_valid       (uopc_icache_valid),
       .uopc_icache_block       (uopc_icache_block),
       .icache_uopc_ready       (icache_uopc_ready),
@@ -238,6 +244,7 @@ module tb_uopc;
   typedef struct {
     bit valid;
     bit hidden;  // written while an older copy of the start was in place
+    int seen_from;  // first cycle whose look-ahead read sees the line as it is
     logic [63:0] key;
     clw_priv_e priv;
     int base;
@@ -324,9 +331,62 @@ module tb_uopc;
   bit copy_seen;  // a visible line of the start is in the set
   miss_reason_e miss_reason;
 
-  function automatic bit usable(int set, int way, clw_priv_e priv);
-    return lines[set][way].valid && !lines[set][way].hidden && lines[set][way].priv == priv;
+  // A lookup sees the lines that its look-ahead read found and that are
+  // still in place. Lines written or shown since then are not seen.
+  localparam int SEEN_ALWAYS = 32'h7fff_ffff;
+  int seen_by = SEEN_ALWAYS;
+
+  // LOOK-AHEAD MODEL
+  // The matches of one block are read a cycle ahead and kept until it is
+  // taken. The head block is read when the matches held are not its own,
+  // and the block after it once they are.
+  bit ahead_valid;
+  clw_ftq_idx_t ahead_idx;
+  logic [63:0] ahead_pc;
+  int ahead_cycle;
+  clw_priv_e ahead_priv;
+
+  function automatic bit ahead_holds(clw_ftq_fetch_t block);
+    return ahead_valid && ahead_idx == block.ftq_idx && ahead_pc == block.start_pc;
   endfunction
+
+  // The tag compare covers VA bits 47 to 12 and 5 to 1 within the set.
+  function automatic logic [40:0] key_bits(logic [63:0] key);
+    return {key[47:12], key[5:1]};
+  endfunction
+
+  function automatic bit usable(int set, int way, clw_priv_e priv);
+    return lines[set][way].valid && !lines[set][way].hidden && lines[set][way].priv == priv &&
+        lines[set][way].seen_from <= seen_by;
+  endfunction
+
+  // Lines that the held look-ahead matched for one key
+  function automatic bit [WAYS-1:0] ahead_key_ways(logic [63:0] key);
+    bit [WAYS-1:0] ways;
+    int set;
+    ways = '0;
+    if (!ahead_valid) return ways;
+    set = set_of(ahead_pc);
+    for (int way = 0; way < WAYS; way++) begin
+      line_t line;
+      line = lines[set][way];
+      if (!line.valid || line.hidden || line.priv != ahead_priv || line.seen_from > ahead_cycle)
+        continue;
+      if (key_bits(line.key) == key_bits(key)) ways[way] = 1'b1;
+      if (line.cont && key_bits(line.cont_key) == key_bits(key)) ways[way] = 1'b1;
+    end
+    return ways;
+  endfunction
+
+  // Ways the data macros read: every line that the held look-ahead matched
+  // for the key with and without the skip, before this cycle's eviction
+  function automatic bit [WAYS-1:0] ahead_ways();
+    return ahead_key_ways(ahead_pc) | ahead_key_ways(ahead_pc | 64'd2);
+  endfunction
+
+  // An eviction in the decision cycle that removes any line matched for the
+  // block's key makes the lookup miss.
+  bit ahead_lost;
 
   function automatic bit copy_hit(int set, logic [63:0] key, clw_priv_e priv, bit taken,
                                   int end_offset, clw_cti_kind_e kind);
@@ -402,7 +462,11 @@ module tb_uopc;
   endfunction
 
   function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
-    return copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind);
+    bit hit;
+    seen_by = ahead_cycle;
+    hit = copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind);
+    seen_by = SEEN_ALWAYS;
+    return hit;
   endfunction
 
   // +trace_set=N prints the model's view of set N at each of its lookups and
@@ -463,7 +527,7 @@ module tb_uopc;
 
   // One line of the queue head in this cycle. leaves is set when the head
   // leaves the queue at the edge, after its last line or a bypass.
-  task automatic write_head_line(bit [WAYS-1:0] hit_mask, output bit leaves);
+  task automatic write_head_line(bit [WAYS-1:0] read_mask, output bit leaves);
     fill_t fill;
     bit [WAYS-1:0] blocked;
     bit is_last;
@@ -504,9 +568,9 @@ module tb_uopc;
     if (shared) line_queue[1].first = LINE_UOPS - fill.count % LINE_UOPS;
 
     // Victim
-    // Every way is its own single-port macro, so a way number that a hit
-    // reads in any set is passed over.
-    blocked = hit_mask | fill.used;
+    // Every way is its own single-port macro, so a way number that the data
+    // macros read in any set is passed over.
+    blocked = read_mask | fill.used;
     victim  = -1;
     for (int way = 0; way < WAYS && victim < 0; way++)
       if (!blocked[way] && (!lines[fill.set][way].valid || lines[fill.set][way].hidden))
@@ -556,7 +620,12 @@ module tb_uopc;
             ) && lines[fill.set][way].key == fill.key)
           replaced_copies++;
       end
-      for (int way = 0; way < WAYS; way++) if (fill.used[way]) lines[fill.set][way].hidden = 1'b0;
+      for (int way = 0; way < WAYS; way++) begin
+        if (fill.used[way]) begin
+          lines[fill.set][way].hidden = 1'b0;
+          lines[fill.set][way].seen_from = cycle + 1;
+        end
+      end
       remove_copy(fill.set, fill.used | (WAYS'(1) << victim), fill.key, fill.priv);
     end
     if (shared) remove_copy(fill.set, WAYS'(1) << victim, line_queue[1].key, line_queue[1].priv);
@@ -567,6 +636,7 @@ module tb_uopc;
     if (shared) shared_writes++;
     if (is_last) tail_lost.delete(fill.key);
     lines[fill.set][victim].valid = 1'b1;
+    lines[fill.set][victim].seen_from = cycle + 1;
     lines[fill.set][victim].hidden = !is_last && fill.hidden;
     lines[fill.set][victim].key = fill.key;
     lines[fill.set][victim].priv = fill.priv;
@@ -966,6 +1036,7 @@ module tb_uopc;
     after_early = 1'b0;
     pd_state_ready = 1'b0;
     expect_delivery = 1'b0;
+    ahead_valid = 1'b0;
     prev_missed_report = 1'b0;
     redirect_next = 1'b0;
     next_report = 1'b0;
@@ -981,6 +1052,9 @@ module tb_uopc;
     rec_ifu_redirect = '0;
     ftq_fetch_valid = 1'b0;
     ftq_fetch_block = '0;
+    ftq_fetch_alloc = 1'b0;
+    ftq_fetch_next_valid = 1'b0;
+    ftq_fetch_next_pc = '0;
     icache_uopc_ready = 1'b0;
     pd_uopc_valid = 1'b0;
     pd_uopc_ftq_idx = '0;
@@ -1112,6 +1186,7 @@ module tb_uopc;
     miss_reason_e reason;
     bit decode_skip;
     bit report_miss;  // a hit that the predecode report turned into a miss
+    bit ahead_wait;  // the look-ahead does not hold the block's matches yet
   } outcome_t;
 
   function automatic outcome_t expected_outcome(clw_ftq_fetch_t block);
@@ -1124,7 +1199,7 @@ module tb_uopc;
     outcome.key = block.start_pc + (outcome.skip ? 64'd2 : 64'd0);
     if (!key_in_range(outcome.key)) outcome.lookup = 1'b0;
     set = set_of(outcome.key);
-    outcome.hit = outcome.lookup && model_hit(set, outcome.key, block);
+    outcome.hit = outcome.lookup && !ahead_lost && model_hit(set, outcome.key, block);
     outcome.reason = outcome.lookup ? miss_reason : MISS_NONE;
     outcome.waits = outcome.hit && after_miss && !pd_state_ready;
     outcome.after_miss = after_miss;
@@ -1132,6 +1207,8 @@ module tb_uopc;
         (pd_skip_seen || pd_carry_seen);
     if (outcome.report_miss) outcome.hit = 1'b0;
     outcome.decode_skip = outcome.skip || (after_miss && prev_straddles);
+    outcome.ahead_wait = outcome.lookup && !ahead_holds(block) &&
+        !(after_miss && pd_state_ready && (pd_skip_seen || pd_carry_seen));
     return outcome;
   endfunction
 
@@ -1320,6 +1397,10 @@ module tb_uopc;
     bit lookup_could_hit;
     clw_ftq_idx_t successor_hit_idx;
     clw_uopc_block_t next_staged;
+    bit [WAYS-1:0] read_mask;
+    bit [WAYS-1:0] lost_ways;
+    bit ahead_ready_now;
+    clw_ftq_fetch_t next_block;
 
     errors = 0;
     cycle  = 0;
@@ -1498,6 +1579,16 @@ module tb_uopc;
         ftq_fetch_block = ftq[0];
       end
       head = ftq[0];
+      next_block = ftq[1];
+      if (next_block.ftq_idx != (head.ftq_idx == FTQ_ENTRIES - 1 ? '0 : head.ftq_idx + 1'b1))
+        error("bench FTQ entries out of order");
+      ftq_fetch_block = head;
+      ftq_fetch_alloc = 1'b1;
+      ftq_fetch_next_valid = 1'b1;
+      ftq_fetch_next_pc = next_block.start_pc;
+      read_mask = ahead_ways();
+      ahead_lost = 1'b0;
+      ahead_ready_now = ahead_holds(head);
       if (first_after_reset && ftq_fetch_valid) lookups_after_reset++;
       // No miss is taken in an eviction or buffer write cycle, where the notes
       // leave open whether the block counts as passed before the eviction, or
@@ -1520,7 +1611,9 @@ module tb_uopc;
         if (hit_in_u1) evictions_mid_delivery++;
         if (hit_in_u1 && evict_set == set_of(staged_block.uops[0].pc)) evictions_of_delivery++;
         if (line_queue.size() != 0) evictions_with_queue++;
+        lost_ways = ahead_key_ways(outcome.key);
         apply_eviction(evict_set, evict_way);
+        ahead_lost = (lost_ways & ~ahead_key_ways(outcome.key)) != '0;
         outcome = expected_outcome(ftq[0]);
         if (lookup_could_hit && !outcome.hit && !outcome.waits) evicted_lookups++;
       end
@@ -1564,7 +1657,7 @@ module tb_uopc;
       // The lookup may wait only for a predecode report, a full staging buffer
       // on a hit and the I-cache on a miss
       outcome = expected_outcome(head);
-      if (uopc_icache_valid && (outcome.hit || outcome.waits))
+      if (uopc_icache_valid && (outcome.hit || outcome.waits || outcome.ahead_wait))
         error($sformatf(
               "block %0d key %h offered to the I-cache, the model has a hit",
               head.ftq_idx,
@@ -1580,6 +1673,7 @@ module tb_uopc;
               outcome.skip ? " moved 2 bytes in" : ""
               ));
       if (!taken && ftq_fetch_valid && !do_kill && !redirect_now && !outcome.waits &&
+          !outcome.ahead_wait &&
           (outcome.hit ? wr_uopc_ready : icache_uopc_ready))
         error($sformatf(
               "block %0d key %h not taken, the model has a %0s with its path ready",
@@ -1599,6 +1693,8 @@ module tb_uopc;
                 "block %0d taken before the predecode report of block %0d", head.ftq_idx, prev_idx
                 ));
         end
+        if (outcome.ahead_wait)
+          error($sformatf("block %0d taken before its look-ahead read", head.ftq_idx));
         if (!key_in_range(outcome.key)) wild_lookups++;
         trace(set_of(outcome.key), $sformatf(
               "lookup %h %0s end %0d kind %0d: design %0s%0s",
@@ -1718,7 +1814,7 @@ module tb_uopc;
       end
       head_done = 1'b0;
       if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle)
-        write_head_line(hit_mask, head_done);
+        write_head_line(read_mask, head_done);
       if (hit_set >= 0) begin
         for (int way = 0; way < WAYS; way++) if (hit_mask[way]) lines[hit_set][way].rrpv = 0;
       end
@@ -1767,6 +1863,19 @@ module tb_uopc;
         icache_line[evict_set][evict_way] = buffer_line[write_buffer];
         buffer_busy[write_buffer] = 1'b0;
         resolve_buffer(write_buffer, evict_way);
+      end
+
+      // LOOK-AHEAD AT THE EDGE
+      if (do_kill || redirect_now) begin
+        ahead_valid = 1'b0;
+      end else if (take_now || !ahead_ready_now) begin
+        clw_ftq_fetch_t look;
+        look = ahead_valid && ahead_idx == head.ftq_idx ? next_block : head;
+        ahead_valid = 1'b1;
+        ahead_idx = look.ftq_idx;
+        ahead_pc = look.start_pc;
+        ahead_cycle = cycle;
+        ahead_priv = csr_priv;
       end
 
       // KILL, FLUSH AND REDIRECT AT THE EDGE
