@@ -554,7 +554,9 @@ PC both equal the head's. The PC compare catches an entry that an
 override reallocated after it was read. A start PC is written at
 allocation, at least two cycles before the entry turns final, so the head
 is always read in time after a redirect, and the block after the head is
-allocated when the head is taken in a stream of blocks.
+allocated when the head is taken in a stream of blocks. The restart PC of a
+redirect is therefore not read directly, which keeps the recovery path off
+the tag row read.
 
 While they are held, the matches are corrected at every clock edge. A way
 leaves them when a line write of the same set chooses it as victim or
@@ -569,12 +571,11 @@ of a line only falls. A missed line only costs a miss.
 Lookup and hit rule
 ~~~~~~~~~~~~~~~~~~~
 
-A block is decided in the cycle it is presented and taken (u0). It must
-be looked up, and waits a cycle, when the look-ahead does not yet hold its
-matches. A way of the set matches when it is valid, not hidden, its
-``priv`` equals ``csr_priv``, it is not invalidated in the same cycle (an
-eviction report for its set, or for the next set when the line spills),
-and either
+A block is decided in the cycle it is presented and taken (u0). A block
+that must be looked up waits a cycle when the look-ahead does not yet hold
+its matches. A way of the set matches when it is valid, not hidden and its
+``priv`` equals ``csr_priv`` at the look-ahead read, it has not been removed
+since, and either
 
 - its key equals the block's key (an own line, holding block micro-ops
   ``base`` to ``base`` plus ``count`` minus 1), or
@@ -584,7 +585,14 @@ and either
 A matching line is complete when the matching lines that start below it hold
 as many micro-ops as its first index, which holds exactly when every
 micro-op before it is present, because the lines of one copy never overlap.
-The block hits on a complete line that holds its end:
+The block hits on a complete line that holds its end, unless an eviction
+report in its u0 cycle removes any matching line (one linked to the evicted
+way in the block's set, or a spilling one whose next window is linked to it
+in the next set). That block misses, even when the removed line lies past
+its end. The rule keeps the I-cache report out of the prefix sums and costs
+a hit only when an eviction meets a lookup of a block whose bytes it
+mostly removes anyway.
+
 
 - predicted taken: an own line whose ``end`` and ``kind`` equal the FTQ
   ``end_offset`` and ``taken_kind`` (``kind`` not ``CTI_NONE``), or a

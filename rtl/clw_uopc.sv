@@ -146,6 +146,9 @@ module clw_uopc
   clw_uopc_way_t victim;
   clw_uopc_ways_t clear_own;
   clw_uopc_ways_t clear_cont;
+  clw_uopc_tag_t write_tag;
+  clw_uopc_links_t write_links;
+  clw_uopc_ways_t reveal;
 
   assign block = ftq_fetch_block;
   assign look_pc = skip ? (block.start_pc | XLEN'(2)) : block.start_pc;
@@ -174,8 +177,11 @@ module clw_uopc
       .write_valid         (write_valid),
       .write_set           (write_set),
       .write_victim        (victim),
+      .write_tag           (write_tag),
+      .write_links         (write_links),
       .write_clear_own     (clear_own),
       .write_clear_cont    (clear_cont),
+      .write_reveal        (reveal),
       .take                (take),
       .skip                (skip),
       .ahead_ready         (ahead_ready),
@@ -345,10 +351,7 @@ module clw_uopc
   clw_uopc_ways_t write_row_valid;
   clw_uopc_link_row_t write_row_links;
   clw_uopc_rrpv_row_t write_row_rrpv;
-  clw_uopc_tag_t write_tag;
-  clw_uopc_links_t write_links;
   clw_uopc_line_t write_line;
-  clw_uopc_ways_t reveal;
   logic bypass;
   logic push;
   logic push_ok;

@@ -26,8 +26,11 @@ module clw_uopc_ahead
     input logic write_valid,
     input clw_uopc_set_t write_set,
     input clw_uopc_way_t write_victim,
+    input clw_uopc_tag_t write_tag,
+    input clw_uopc_links_t write_links,
     input clw_uopc_ways_t write_clear_own,
     input clw_uopc_ways_t write_clear_cont,
+    input clw_uopc_ways_t write_reveal,
 
     // DECISION
     input logic take,  // the head block leaves the FTQ this cycle
@@ -90,26 +93,112 @@ module clw_uopc_ahead
     );
   end
 
-  // LINES REMOVED THIS CYCLE
-  // A line written, cleared or evicted at this clock edge leaves the
-  // registered matches. A removed line can only turn a hit into a miss,
-  // because a line that stays complete keeps every line below it.
-  function automatic clw_uopc_ways_t written_own(input clw_uopc_set_t set);
-    if (!write_valid || (write_set != set)) return '0;
-    return write_clear_own | (clw_uopc_ways_t'(1) << write_victim);
-  endfunction
-
-  function automatic clw_uopc_ways_t written_cont(input clw_uopc_set_t set);
-    if (!write_valid || (write_set != set)) return '0;
-    return write_clear_own | write_clear_cont | (clw_uopc_ways_t'(1) << write_victim);
-  endfunction
-
+  // HELD LINES
   clw_uopc_ways_t evicted;
+  clw_uopc_ways_t look_evicted;
+  clw_uopc_key_t [1:0] held_key;
+
+  assign held_key[PLAIN] = clw_uopc_key_of(pc_q);
+  assign held_key[SKIP]  = clw_uopc_key_of(pc_q | XLEN'(2));
 
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
       evicted[way] = clw_uopc_links_evicted(links_q[way], set_q, icache);
+      look_evicted[way] = clw_uopc_line_evicted(look_row[way], look_links[way], look_set, icache);
     end
+  end
+
+  // LINE WRITE OF THIS CYCLE
+  // The matches are registered as the set will be after this clock edge. A
+  // line that is written, cleared or evicted at the edge leaves them, and a
+  // written line that matches, with the lines it shows, joins them. A
+  // removed line can only turn a hit into a miss, because the hit rule
+  // needs every line up to the end, and the lines of the one visible copy
+  // of a start never overlap.
+  function automatic logic written_to(input clw_uopc_set_t set);
+    return write_valid && (write_set == set);
+  endfunction
+
+  function automatic clw_uopc_ways_t next_own(input clw_uopc_set_t set, input clw_uopc_key_t key,
+                                              input clw_uopc_ways_t gone,
+                                              input clw_uopc_ways_t own);
+    clw_uopc_ways_t victim_way;
+    clw_uopc_ways_t result;
+    victim_way = clw_uopc_ways_t'(1) << write_victim;
+    result = own & ~gone;
+    if (written_to(set)) begin
+      result = result & ~write_clear_own & ~victim_way;
+      if (!write_tag.hidden && clw_uopc_same_start(write_tag, key, csr_priv)) begin
+        result = result | victim_way | (write_reveal & ~gone);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic clw_uopc_ways_t next_cont(input clw_uopc_set_t set, input clw_uopc_key_t key,
+                                               input clw_uopc_ways_t gone,
+                                               input clw_uopc_ways_t cont);
+    clw_uopc_ways_t victim_way;
+    clw_uopc_ways_t result;
+    victim_way = clw_uopc_ways_t'(1) << write_victim;
+    result = cont & ~gone;
+    if (written_to(set)) begin
+      result = result & ~write_clear_own & ~write_clear_cont & ~victim_way;
+      if (!write_tag.hidden && (write_tag.priv == csr_priv) && clw_uopc_continues_to(
+              write_tag, key
+          )) begin
+        result = result | victim_way;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic clw_uopc_end_row_t next_ends(input clw_uopc_set_t set,
+                                                  input clw_uopc_end_row_t ends);
+    clw_uopc_end_row_t result;
+    result = ends;
+    if (written_to(set)) result[write_victim] = clw_uopc_end_of(write_tag);
+    return result;
+  endfunction
+
+  function automatic clw_uopc_link_row_t next_links(input clw_uopc_set_t set,
+                                                    input clw_uopc_link_row_t links);
+    clw_uopc_link_row_t result;
+    result = links;
+    if (written_to(set)) begin
+      result[write_victim] = write_links;
+      result[write_victim].next_valid = write_links.next_valid && clw_uopc_spills(write_tag);
+    end
+    return result;
+  endfunction
+
+  clw_uopc_ways_t [1:0] load_own;
+  clw_uopc_ways_t [1:0] load_cont;
+  clw_uopc_end_row_t load_ends;
+  clw_uopc_link_row_t load_links;
+  clw_uopc_link_row_t look_links_now;
+  clw_uopc_ways_t [1:0] hold_own;
+  clw_uopc_ways_t [1:0] hold_cont;
+  clw_uopc_end_row_t hold_ends;
+  clw_uopc_link_row_t hold_links;
+  clw_uopc_link_row_t held_links_now;
+
+  always_comb begin
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      look_links_now[way] = clw_uopc_resolve_links(look_links[way], icache);
+      look_links_now[way].next_valid = look_links[way].next_valid && clw_uopc_spills(look_row[way]);
+      held_links_now[way] = clw_uopc_resolve_links(links_q[way], icache);
+    end
+    for (int variant = 0; variant < 2; variant++) begin
+      load_own[variant] = next_own(look_set, look_key[variant], look_evicted, look_own[variant]);
+      load_cont[variant] = next_cont(look_set, look_key[variant], look_evicted, look_cont[variant]);
+      hold_own[variant] = next_own(set_q, held_key[variant], evicted, own_q[variant]);
+      hold_cont[variant] = next_cont(set_q, held_key[variant], evicted, cont_q[variant]);
+    end
+    load_ends  = next_ends(look_set, clw_uopc_ends_of(look_row));
+    load_links = next_links(look_set, look_links_now);
+    hold_ends  = next_ends(set_q, ends_q);
+    hold_links = next_links(set_q, held_links_now);
   end
 
   // DECISION VIEW
@@ -126,10 +215,8 @@ module clw_uopc_ahead
 
   // UPDATE
   logic load;
-  logic hold;
 
   assign load = !ahead_drop && (take || !ahead_ready);
-  assign hold = !ahead_drop && !load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,32 +227,24 @@ module clw_uopc_ahead
       valid_q <= 1'b0;
     end else if (load) begin
       valid_q <= look_valid_block;
-      for (int variant = 0; variant < 2; variant++) begin
-        own_q[variant]  <= look_own[variant] & ~written_own(look_set);
-        cont_q[variant] <= look_cont[variant] & ~written_cont(look_set);
-      end
+      own_q   <= load_own;
+      cont_q  <= load_cont;
     end else begin
-      for (int variant = 0; variant < 2; variant++) begin
-        own_q[variant]  <= own_q[variant] & ~written_own(set_q) & ~evicted;
-        cont_q[variant] <= cont_q[variant] & ~written_cont(set_q) & ~evicted;
-      end
+      own_q  <= hold_own;
+      cont_q <= hold_cont;
     end
   end
 
   always_ff @(posedge clk) begin
     if (load) begin
-      idx_q  <= look_idx;
-      pc_q   <= look_pc;
-      set_q  <= look_set;
-      ends_q <= clw_uopc_ends_of(look_row);
-      for (int way = 0; way < UOPC_WAYS; way++) begin
-        links_q[way] <= clw_uopc_resolve_links(look_links[way], icache);
-        links_q[way].next_valid <= look_links[way].next_valid && clw_uopc_spills(look_row[way]);
-      end
-    end else if (hold && icache.write_valid) begin
-      for (int way = 0; way < UOPC_WAYS; way++) begin
-        links_q[way] <= clw_uopc_resolve_links(links_q[way], icache);
-      end
+      idx_q   <= look_idx;
+      pc_q    <= look_pc;
+      set_q   <= look_set;
+      ends_q  <= load_ends;
+      links_q <= load_links;
+    end else if (!ahead_drop) begin
+      ends_q  <= hold_ends;
+      links_q <= hold_links;
     end
   end
 

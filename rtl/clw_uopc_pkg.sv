@@ -128,18 +128,22 @@ package clw_uopc_pkg;
     return (tag.key == key) && (tag.priv == priv);
   endfunction
 
+  function automatic clw_uopc_end_t clw_uopc_end_of(input clw_uopc_tag_t tag);
+    return
+    '{
+        base: tag.base,
+        count: tag.count,
+        last: tag.last,
+        end_offset: tag.end_offset,
+        kind: tag.kind,
+        branch: tag.branch
+    }
+    ;
+  endfunction
+
   function automatic clw_uopc_end_row_t clw_uopc_ends_of(input clw_uopc_tag_row_t row);
     clw_uopc_end_row_t ends;
-    for (int way = 0; way < UOPC_WAYS; way++) begin
-      ends[way] = '{
-          base: row[way].base,
-          count: row[way].count,
-          last: row[way].last,
-          end_offset: row[way].end_offset,
-          kind: row[way].kind,
-          branch: row[way].branch
-      };
-    end
+    for (int way = 0; way < UOPC_WAYS; way++) ends[way] = clw_uopc_end_of(row[way]);
     return ends;
   endfunction
 

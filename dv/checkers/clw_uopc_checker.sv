@@ -17,6 +17,8 @@ module clw_uopc_checker
     input logic [UOPC_WAYS-1:0] read_ways,
     input logic [UOPC_WAYS-1:0] hit_ways,
     input logic write_valid,
+    input logic [UOPC_WAYS-1:0] write_row_valid,
+    input logic [UOPC_WAYS-1:0] reveal,
     input logic [$clog2(UOPC_WAYS)-1:0] victim,
     input logic push,
     input logic [1:0] queue_valid_q,
@@ -68,6 +70,11 @@ module clw_uopc_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !read_ways[victim])
   else $error("uopc line write lands on a way that the data macros read");
+
+  // The look-ahead adds the lines that a last line shows without their
+  // valid bits, so every one of them must be valid.
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> (reveal & ~write_row_valid) == '0)
+  else $error("uopc last line shows a line that is not valid");
 
   // LOOK-AHEAD
   assert property (@(posedge clk) disable iff (!rst_n) (hit_ways & ~read_ways) == '0)
@@ -122,6 +129,8 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .read_ways         (read_ways),
     .hit_ways          (hit_ways),
     .write_valid       (write_valid),
+    .write_row_valid   (write_row_valid),
+    .reveal            (reveal),
     .victim            (victim),
     .push              (push),
     .queue_valid_q     (queue_valid_q),

@@ -244,7 +244,6 @@ module tb_uopc;
   typedef struct {
     bit valid;
     bit hidden;  // written while an older copy of the start was in place
-    int seen_from;  // first cycle whose look-ahead read sees the line as it is
     logic [63:0] key;
     clw_priv_e priv;
     int base;
@@ -331,11 +330,6 @@ module tb_uopc;
   bit copy_seen;  // a visible line of the start is in the set
   miss_reason_e miss_reason;
 
-  // A lookup sees the lines that its look-ahead read found and that are
-  // still in place. Lines written or shown since then are not seen.
-  localparam int SEEN_ALWAYS = 32'h7fff_ffff;
-  int seen_by = SEEN_ALWAYS;
-
   // LOOK-AHEAD MODEL
   // The matches of one block are read a cycle ahead and kept until it is
   // taken. The head block is read when the matches held are not its own,
@@ -343,7 +337,6 @@ module tb_uopc;
   bit ahead_valid;
   clw_ftq_idx_t ahead_idx;
   logic [63:0] ahead_pc;
-  int ahead_cycle;
   clw_priv_e ahead_priv;
 
   function automatic bit ahead_holds(clw_ftq_fetch_t block);
@@ -356,8 +349,7 @@ module tb_uopc;
   endfunction
 
   function automatic bit usable(int set, int way, clw_priv_e priv);
-    return lines[set][way].valid && !lines[set][way].hidden && lines[set][way].priv == priv &&
-        lines[set][way].seen_from <= seen_by;
+    return lines[set][way].valid && !lines[set][way].hidden && lines[set][way].priv == priv;
   endfunction
 
   // Lines that the held look-ahead matched for one key
@@ -370,8 +362,7 @@ module tb_uopc;
     for (int way = 0; way < WAYS; way++) begin
       line_t line;
       line = lines[set][way];
-      if (!line.valid || line.hidden || line.priv != ahead_priv || line.seen_from > ahead_cycle)
-        continue;
+      if (!line.valid || line.hidden || line.priv != ahead_priv) continue;
       if (key_bits(line.key) == key_bits(key)) ways[way] = 1'b1;
       if (line.cont && key_bits(line.cont_key) == key_bits(key)) ways[way] = 1'b1;
     end
@@ -462,11 +453,7 @@ module tb_uopc;
   endfunction
 
   function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
-    bit hit;
-    seen_by = ahead_cycle;
-    hit = copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind);
-    seen_by = SEEN_ALWAYS;
-    return hit;
+    return copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind);
   endfunction
 
   // +trace_set=N prints the model's view of set N at each of its lookups and
@@ -620,12 +607,7 @@ module tb_uopc;
             ) && lines[fill.set][way].key == fill.key)
           replaced_copies++;
       end
-      for (int way = 0; way < WAYS; way++) begin
-        if (fill.used[way]) begin
-          lines[fill.set][way].hidden = 1'b0;
-          lines[fill.set][way].seen_from = cycle + 1;
-        end
-      end
+      for (int way = 0; way < WAYS; way++) if (fill.used[way]) lines[fill.set][way].hidden = 1'b0;
       remove_copy(fill.set, fill.used | (WAYS'(1) << victim), fill.key, fill.priv);
     end
     if (shared) remove_copy(fill.set, WAYS'(1) << victim, line_queue[1].key, line_queue[1].priv);
@@ -636,7 +618,6 @@ module tb_uopc;
     if (shared) shared_writes++;
     if (is_last) tail_lost.delete(fill.key);
     lines[fill.set][victim].valid = 1'b1;
-    lines[fill.set][victim].seen_from = cycle + 1;
     lines[fill.set][victim].hidden = !is_last && fill.hidden;
     lines[fill.set][victim].key = fill.key;
     lines[fill.set][victim].priv = fill.priv;
@@ -1399,6 +1380,8 @@ module tb_uopc;
     clw_uopc_block_t next_staged;
     bit [WAYS-1:0] read_mask;
     bit [WAYS-1:0] lost_ways;
+    int target_set;
+    int target_way;
     bit ahead_ready_now;
     clw_ftq_fetch_t next_block;
 
@@ -1524,7 +1507,39 @@ module tb_uopc;
             end
           end
         end
-        if (spilling.size() != 0) begin
+        // One eviction in four takes the way that the queued head block or
+        // the copy of the FTQ head block is linked to, so that queued blocks
+        // and lookups meet evictions of their own bytes.
+        target_way = -1;
+        target_set = 0;
+        if ($urandom_range(3) == 0) begin
+          if (line_queue.size() != 0 && $urandom_range(1) == 0) begin
+            if (!line_queue[0].main.pending) begin
+              target_set = line_queue[0].set;
+              target_way = line_queue[0].main.id;
+            end
+          end else if (ftq.size() != 0) begin
+            logic [40:0] head_key;
+            head_key   = key_bits(ftq[0].start_pc);
+            target_set = set_of(ftq[0].start_pc);
+            for (int way = 0; way < WAYS; way++) begin
+              line_t line;
+              line = lines[target_set][way];
+              if (usable(
+                      target_set, way, csr_priv
+                  ) && !line.main.pending && key_bits(
+                      line.key
+                  ) == head_key)
+                target_way = line.main.id;
+            end
+          end
+          if (target_way >= 0 && !icache_valid[target_set][target_way]) target_way = -1;
+        end
+        if (target_way >= 0) begin
+          evict_set = target_set;
+          evict_way = target_way;
+          evict_now = 1'b1;
+        end else if (spilling.size() != 0) begin
           int pick;
           pick = spilling[$urandom_range(spilling.size()-1)];
           evict_set = (pick / WAYS + 1) % SETS;
@@ -1874,7 +1889,6 @@ module tb_uopc;
         ahead_valid = 1'b1;
         ahead_idx = look.ftq_idx;
         ahead_pc = look.start_pc;
-        ahead_cycle = cycle;
         ahead_priv = csr_priv;
       end
 
