@@ -93,7 +93,7 @@ instrumented harness on an earlier design.
        micro-ops (row 21). Per lookup ``uop3k`` stays at 86.51%, which
        Known issues lists as a weakness.
      - passes, ``uop3k_uopc_hit_rate`` with 92.25% and
-       ``sort_uopc_hit_rate`` with 94.39% of retired micro-ops
+       ``sort_uopc_hit_rate`` with 94.00% of retired micro-ops
    * - 6
      - A branch retires in cycle t and its resolution arrives at t+2. The
        block commits, trains on the predicted outcome, is freed and reused,

@@ -47,8 +47,8 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - the figure of record counts retired micro-ops and meets 90% on every
        hit-rate run (``uop3k_uopc_hit_rate`` 92.25%, ``sort_uopc_hit_rate``
-       94.39%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
-       ``sort`` 93.13%. The first pass of ``uop3k`` and its nine over-full
+       94.00%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
+       ``sort`` 92.09%. The first pass of ``uop3k`` and its nine over-full
        sets keep it below 88.6% per lookup (Microarchitecture, Micro-op
        cache, Miss causes)
    * - micro-op cache tags in flops

@@ -551,22 +551,25 @@ The stage reads, in every cycle:
 
 The registered matches belong to the head when their FTQ index and start
 PC both equal the head's. The PC compare catches an entry that an
-override reallocated after it was read. A start PC is written at
+override reallocated after it was read. The candidate is chosen by index
+alone, so such a block is read only after the entry behind it, and waits
+two cycles. The stage holds nothing when its candidate is not allocated.
+A start PC is written at
 allocation, at least two cycles before the entry turns final, so the head
 is always read in time after a redirect, and the block after the head is
 allocated when the head is taken in a stream of blocks. The restart PC of a
 redirect is therefore not read directly, which keeps the recovery path off
 the tag row read.
 
-While they are held, the matches are corrected at every clock edge. A way
-leaves them when a line write of the same set chooses it as victim or
+The matches are registered as the set will be after the clock edge, and
+while they are held they are corrected in the same way at every edge. A
+way leaves them when a line write of the same set chooses it as victim or
 clears it (``clear_own``, and ``clear_cont`` for a shared line), and when
-an eviction removes it. ``rec_ifu_kill``, ``rec_ifu_redirect`` and every
-flush drop the stage. A line written or shown after the read is not seen
-until the stage reads its set again. A removed line can only turn a hit
-into a miss, because the hit rule needs every line up to the end, and the
-lines of the one visible copy of a start never overlap, so the prefix sum
-of a line only falls. A missed line only costs a miss.
+an eviction removes it. A written line that is not hidden joins them when
+it matches one of the two keys, together with the lines that it shows,
+and its fields and way links replace those of the victim. The registered
+matches therefore equal a read of the set in the next cycle.
+``rec_ifu_kill``, ``rec_ifu_redirect`` and every flush drop the stage.
 
 Lookup and hit rule
 ~~~~~~~~~~~~~~~~~~~
@@ -712,8 +715,8 @@ queued or after the previous block's last line. A last line that may be
 shared waits as Line sharing says. A line write changes tags,
 ``valid`` and ``rrpv`` at the clock edge of its cycle, so a lookup in that
 cycle sees the set as it was before the write, including the copies the
-write clears. A look-ahead read in that cycle sees the copies the write
-clears removed and the new line absent. In a cycle with ``rec_ifu_kill``, an eviction report or an
+write clears. A look-ahead read in that cycle registers the set as it is
+after the write. In a cycle with ``rec_ifu_kill``, an eviction report or an
 invalidating flush no line is written and the queue is emptied.
 
 Replacement
@@ -976,6 +979,11 @@ lookups at ``0x8000_2040``, ``0x8000_2044``, ``0x8000_2060`` and
 ``0x8000_21e0`` whose start
 holds a copy filled at a taken end, and whose longer fill is bypassed in
 the same set.
+
+The table is of the design before the look-ahead stage. With it, ``uop3k``
+is unchanged and ``sort`` gives 92.09% per lookup, with 738 misses of a
+bypassed copy and 119 of a replaced one, because a line write also passes
+over the ways that the look-ahead holds while the head block waits.
 
 Prefetch
 --------

@@ -1463,7 +1463,9 @@ follows the Microarchitecture notes (Micro-op cache): one visible copy per
 start, the transfers each line records, the check of a queued block against
 the start's copy, hidden lines shown and the older copy removed by the last
 line, lines written with ``rrpv`` 1, the victim order among the way numbers
-that no hit reads, bypassed writes with ageing on every second bypass of a
+that the data macros do not read (those the look-ahead holds), the
+look-ahead itself and the miss of a lookup whose matching line an eviction
+of its cycle removes, bypassed writes with ageing on every second bypass of a
 set, the shared last line of a lower-half block, and way links that an
 eviction of one I-cache way follows. The model decides a hit by marking
 every block index that a visible line of the start holds and requiring all
@@ -1474,7 +1476,9 @@ One FTQ block in fifty is predicted taken at an end that predecode
 rejects: before the block's first instruction (an empty range) or on an
 instruction that is no transfer. One random eviction in eight takes the
 next window of a two-line copy that spills, and turns the copy's start hot,
-so that its first line is looked up after the tail is gone. A straddling
+so that its first line is looked up after the tail is gone. One random
+eviction in four takes the way that the head of the line queue or the copy
+of the FTQ head block is linked to. A straddling
 micro-op that has not reached the fill lanes takes the bytes of the next
 line as they are after an eviction, because predecode completes it from the
 next block's fetch.
@@ -2201,6 +2205,28 @@ A first version let the sweep raise ``tage_bp_force`` after 16 cycles
 without a free bank cycle. ``tree_useful_reset`` then failed with one
 restart at 9 cycles, because a forced cycle fell just after the restart,
 and the sweep has since taken free cycles only.
+
+With the look-ahead stage (Microarchitecture, Micro-op cache, Look-ahead)
+we ran, on the harness alone and one at a time, the 20 hit-rate runs, every
+``uopc_`` run, ``loops``, ``ubtb16``, ``ubtb32``, ``rvc_loop``,
+``loop_exit_uopc_redirect`` and ``fuzz_119_early_redirect``. Every run
+passed but the known failing test ``uopc_ends``, which failed as before on
+the micro-op at ``0x8000_2084`` with 13 decoded micro-ops after warm-up.
+Every restart that hit reached rename in 7 cycles (1,525 in
+``uopc_redirect``, 40 in ``loop_exit_uopc_redirect``, 2,780 in ``sort``),
+and every decoder restart with an I-cache hit in at most 12.
+``search_uopc_hit_rate`` gave the same redirect figures on a harness of the
+design before the change (worst 12 over 32 decoder restarts, 7 over 10,504
+that hit). The
+throughput runs gave 7.98 (``loops``), 7.85 (``ubtb16``), 7.78
+(``ubtb32``) and 7.91 (``rvc_loop``) micro-ops a cycle, as before.
+``uop3k_uopc_hit_rate`` gave 92.25% of retired micro-ops and 86.51% per
+lookup, unchanged. ``sort_uopc_hit_rate`` fell from 94.39% to 94.00%
+(92.09% per lookup, with 738 misses of a bypassed copy and 119 of a
+replaced one against 622 and 54), because a line write now also passes
+over the ways that the look-ahead holds while the head block waits. The
+other hit-rate runs gave 98.91% to 99.99%. ``make test_top`` as a whole
+was not run on this design.
 
 Coverage
 ~~~~~~~~

@@ -1,4 +1,4 @@
-// Look-ahead stage of the micro-op cache: tag row read and way matches of the next lookup.
+// Look-ahead stage of the micro-op cache, reading the tag row of the next lookup.
 module clw_uopc_ahead
   import clw_pkg::*;
   import clw_uopc_pkg::*;

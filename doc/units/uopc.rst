@@ -450,6 +450,9 @@ Code comes from hashes, so no program is needed:
   ends across the window, and the micro-ops reach the fill lanes in FTQ
   order in random groups, sometimes two blocks in one cycle. One missed
   block in thirty ends in an exception micro-op.
+- One random eviction in four takes the I-cache way that the head of the
+  line queue or the copy of the FTQ head block is linked to, so that
+  queued blocks and lookups meet evictions of their own bytes.
 - Evictions, mispredict kills, flushes of every kind (a kill in the request
   cycle and the redirect in the next), early redirects after a predecode
   report, privilege changes and resets arrive at random. A third of the
@@ -473,10 +476,10 @@ In every cycle the testbench checks the following:
   cycle from a queue of two blocks, with the check against the start's
   copy, hidden lines, the victim rule with the ways the look-ahead holds,
   ageing, the removal of the older copy at the last line and the hits of
-  the same cycle. A lookup sees only the lines that were in place when its
-  look-ahead read the set and are still in place. It writes no
-  line in a cycle with a kill or an invalidating flush, and an eviction
-  removes only the lines and queued blocks linked to its way
+  the same cycle. A lookup misses when an eviction in its cycle removes any
+  line that matches its key. The model writes no line in a cycle with a
+  kill or an invalidating flush, and an eviction removes only the lines
+  and queued blocks linked to its way
 - a hit block in u1 equals the decoded block at lookup time in every field,
   ``wait_valid`` and ``wait_idx`` included, with zero entries past
   ``count``
