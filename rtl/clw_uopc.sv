@@ -108,6 +108,7 @@ module clw_uopc
   // holds its matches.
   clw_ftq_fetch_t block;
   clw_pc_t look_pc;
+  logic look_in_range;
   clw_uopc_set_t look_set;
   clw_uopc_key_t look_key;
   clw_uopc_set_t row_set;
@@ -154,9 +155,8 @@ module clw_uopc
   assign look_pc = skip ? (block.start_pc | XLEN'(2)) : block.start_pc;
   assign look_set = look_pc[11:6];
   assign look_key = clw_uopc_key_of(look_pc);
-  assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || !clw_uopc_in_range(
-      look_pc
-  );
+  assign look_in_range = clw_uopc_in_range(look_pc);
+  assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || !look_in_range;
   assign ahead_drop = rec_ifu_kill || rec_ifu_redirect.valid || flush.valid;
 
   clw_uopc_ahead u_ahead (
@@ -218,9 +218,7 @@ module clw_uopc
 
   assign hit = !no_lookup && look_hit && !ahead_lost;
   assign wait_ahead = !no_lookup && !ahead_ready;
-  assign wait_pd = need_pd && !pd_done_q && !pd_now && look_hit && !ahead_lost && clw_uopc_in_range(
-      look_pc
-  );
+  assign wait_pd = need_pd && !pd_done_q && !pd_now && look_hit && !ahead_lost && look_in_range;
 
   assign decide = ftq_fetch_valid && !wait_ahead && !wait_pd && !rec_ifu_kill &&
       !rec_ifu_redirect.valid;
