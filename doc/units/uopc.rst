@@ -61,9 +61,10 @@ page gives their ports, storage and checks.
      - staging buffer of two blocks, decoder remainder, queue writer
      - flops
 
-``clw_uopc_pkg`` holds the tag, link and queued block types and the helper
-functions that more than one of these modules uses (key, spill, eviction and
-link resolution).
+``clw_uopc_pkg`` holds the tag, link and queued block types, the fields of
+a line that the hit rule reads (``clw_uopc_end_t``, which the look-ahead
+registers), and the helper functions that more than one of these modules
+uses (key, same start, spill, eviction and link resolution).
 
 Shared types
 ------------
