@@ -67,10 +67,19 @@ when they fail, and they do not fail the target. Every other failure does.
        pointer, and the decision reads registered matches corrected for
        line writes and evictions. The data macros take their address and
        enable from those registers, and the victim of a line write avoids
-       the ways they read. The eviction of the decision cycle, the prefix
-       sums and the end compare stay on the path to ``fetch_ftq_ready``.
-       Neither ``make synth UNIT=clw_uopc`` nor ``make sta`` has been run on
-       this design, so the slack is not known
+       the ways they read. The prefix sums and the end compare stay on the
+       path to ``fetch_ftq_ready``, and an eviction of the decision cycle
+       meets it only at its last gate. Neither ``make synth UNIT=clw_uopc``
+       nor ``make sta`` has been run on this design, so the slack is not
+       known
+   * - ways held by the look-ahead
+     - weakness
+     - a line write passes over every way that the look-ahead holds, for
+       both keys, in every cycle, also while the head block waits or is
+       about to miss, where it passed over only the ways a hit read.
+       ``sort_uopc_hit_rate`` fell from 94.39% to 94.00% of retired
+       micro-ops (93.13% to 92.09% per lookup). The data macros also read
+       those ways in every such cycle
    * - ``clw_uopc`` synthesis time
      - weakness
      - ``make synth UNIT=clw_uopc`` finishes in 43 minutes, 29 of them in
