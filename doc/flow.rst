@@ -998,6 +998,14 @@ first ran past the 300 s time-out, because a failing seed runs to its end.
 Each of them failed its first seed when run by hand, and all ten were
 killed when the four were run again at a lower load.
 
+The look-ahead stage of the micro-op cache left the lines of every
+``clw_uopc`` row in place, so no row left the table and none was drawn.
+The rows of ``m073`` (``clw_uopc_lookup``), ``m075`` (``clw_uopc_pkg``) and
+``m057``, ``m061``, ``m065`` and ``m076`` (``clw_uopc_queue``), whose files
+changed, were run again against the new ``test_uopc``, and ``m027``,
+``m053`` and ``m054`` against the new ``test_ftq``, with
+``scripts/mutants run --timeout 900`` and one job. All nine were killed.
+
 The six rows of the queue writer (``m067`` to ``m072``) run against
 ``test_uopc_writer``. ``m068`` survived its first run. It changed the
 default of the head block's done flag in a priority pick, and no output
