@@ -554,12 +554,12 @@ PC both equal the head's. The PC compare catches an entry that an
 override reallocated after it was read. The candidate is chosen by index
 alone, so such a block is read only after the entry behind it, and waits
 two cycles. The stage holds nothing when its candidate is not allocated.
-A start PC is written at
-allocation, at least two cycles before the entry turns final, so the head
-is always read in time after a redirect, and the block after the head is
-allocated when the head is taken in a stream of blocks. The restart PC of a
-redirect is therefore not read directly, which keeps the recovery path off
-the tag row read.
+
+A start PC is written at allocation, at least two cycles before the entry
+turns final, so the head is always read in time after a redirect, and the
+block after the head is allocated when the head is taken in a stream of
+blocks. The restart PC of a redirect is therefore not read directly, which
+keeps the recovery path off the tag row read.
 
 The matches are registered as the set will be after the clock edge, and
 while they are held they are corrected in the same way at every edge. A
