@@ -1004,7 +1004,9 @@ The rows of ``m073`` (``clw_uopc_lookup``), ``m075`` (``clw_uopc_pkg``) and
 ``m057``, ``m061``, ``m065`` and ``m076`` (``clw_uopc_queue``), whose files
 changed, were run again against the new ``test_uopc``, and ``m027``,
 ``m053`` and ``m054`` against the new ``test_ftq``, with
-``scripts/mutants run --timeout 900`` and one job. All nine were killed.
+``scripts/mutants run --timeout 900`` and one job. All nine were killed,
+and so were the other four ``clw_uopc`` rows (``m059``, ``m064``, ``m066``
+and ``m074``), run the same way.
 
 The six rows of the queue writer (``m067`` to ``m072``) run against
 ``test_uopc_writer``. ``m068`` survived its first run. It changed the
