@@ -521,9 +521,11 @@ at 2,654 ps and ``uopc_icache_valid`` at 2,653 ps, -574.3 ps and -573.0 ps
 against the 520 ps of output delay (a ``report_checks`` to those ports on
 the netlist of that run). The worst path into the tag flops (a valid
 bit, through the same lookup and the hit's re-reference update) has
--2,284.3 ps. The lookup must therefore be pipelined ahead, with the tag row
-and the key compares of the block at fetch pointer plus 1 taken a cycle
-early (Known issues). Every other unit of this table meets 2.6 ns.
+-2,284.3 ps. Every other unit of this table meets 2.6 ns. The tag row
+read and the key compares have since been moved a cycle ahead
+(Microarchitecture, Micro-op cache, Look-ahead). The figures of this
+section are of the design before that change, and the unit has not been
+synthesized again.
 
 A run of the unit split into modules but with the tag store in one module
 was stopped after 46 minutes (05:01 to 05:47), after 21 minutes of ABC on
@@ -1006,6 +1008,16 @@ in their place. On a machine at a load of about 12, four of the ten rows
 first ran past the 300 s time-out, because a failing seed runs to its end.
 Each of them failed its first seed when run by hand, and all ten were
 killed when the four were run again at a lower load.
+
+The look-ahead stage of the micro-op cache left the lines of every
+``clw_uopc`` row in place, so no row left the table and none was drawn.
+The rows of ``m073`` (``clw_uopc_lookup``), ``m075`` (``clw_uopc_pkg``) and
+``m057``, ``m061``, ``m065`` and ``m076`` (``clw_uopc_queue``), whose files
+changed, were run again against the new ``test_uopc``, and ``m027``,
+``m053`` and ``m054`` against the new ``test_ftq``, with
+``scripts/mutants run --timeout 900`` and one job. All nine were killed,
+and so were the other four ``clw_uopc`` rows (``m059``, ``m064``, ``m066``
+and ``m074``), run the same way.
 
 The six rows of the queue writer (``m067`` to ``m072``) run against
 ``test_uopc_writer``. ``m068`` survived its first run. It changed the

@@ -68,8 +68,8 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - the figure of record counts retired micro-ops and meets 90% on every
        hit-rate run (``uop3k_uopc_hit_rate`` 92.25%, ``sort_uopc_hit_rate``
-       94.39%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
-       ``sort`` 93.13%. The first pass of ``uop3k`` and its nine over-full
+       94.00%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
+       ``sort`` 92.09%. The first pass of ``uop3k`` and its nine over-full
        sets keep it below 88.6% per lookup (Microarchitecture, Micro-op
        cache, Miss causes)
    * - micro-op cache tags in flops
@@ -80,16 +80,27 @@ when they fail, and they do not fail the target. Every other failure does.
        The four tag banks take 71% of the cells of ``clw_uopc``
    * - micro-op cache lookup timing
      - missed target
-     - ``make synth UNIT=clw_uopc`` gives -2,363.2 ps at 2.6 ns, and
-       -574.3 ps to ``fetch_ftq_ready``. The lookup logic from the start
-       PC through the tag row read, the key compares and the hit rule ends
-       at 2,652 ps, and the read ways then
-       drive the address of 42 data macros a way with no buffer before
-       placement (Build and test flow, Unit figures). The fix is to read the
-       tag row and compare the keys of the block at fetch pointer plus 1 a
-       cycle early and register the per-way matches, corrected for that
-       cycle's line write and eviction. That needs the FTQ to present that
-       block and is not built
+     - ``make synth UNIT=clw_uopc`` gave -2,363.2 ps at 2.6 ns, and
+       -574.3 ps to ``fetch_ftq_ready``, on the design that read the tag
+       row and compared the keys in the decision cycle (Build and test
+       flow, Unit figures). The tag row read and the key compares now run a
+       cycle ahead in ``clw_uopc_ahead``, on the block after the fetch
+       pointer, and the decision reads registered matches corrected for
+       line writes and evictions. The data macros take their address and
+       enable from those registers, and the victim of a line write avoids
+       the ways they read. The prefix sums and the end compare stay on the
+       path to ``fetch_ftq_ready``, and an eviction of the decision cycle
+       meets it only at its last gate. Neither ``make synth UNIT=clw_uopc``
+       nor ``make sta`` has been run on this design, so the slack is not
+       known
+   * - ways held by the look-ahead
+     - weakness
+     - a line write passes over every way that the look-ahead holds, for
+       both keys, in every cycle, also while the head block waits or is
+       about to miss, where it passed over only the ways a hit read.
+       ``sort_uopc_hit_rate`` fell from 94.39% to 94.00% of retired
+       micro-ops (93.13% to 92.09% per lookup). The data macros also read
+       those ways in every such cycle
    * - ``clw_uopc`` synthesis time
      - weakness
      - ``make synth UNIT=clw_uopc`` finishes in 43 minutes, 29 of them in

@@ -138,6 +138,12 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_ftq``
      - ``clw_uopc``
      - next predicted block at the fetch pointer
+   * - ``ftq_fetch_alloc``, ``ftq_fetch_next_valid``, ``ftq_fetch_next_pc``
+     - 1, 1, ``clw_pc_t``
+     - ``clw_ftq``
+     - ``clw_uopc``
+     - the entry at the fetch pointer is allocated, and the entry after it
+       is allocated with this start PC, for the look-ahead
    * - ``ftq_icache_prefetch_valid``, ``ftq_icache_prefetch_pc``,
        ``ftq_icache_prefetch_idx``, ``icache_ftq_prefetch_ready``
      - 1, ``clw_pc_t``, ``clw_ftq_idx_t``, 1
@@ -415,10 +421,12 @@ Micro-op cache
 --------------
 
 The micro-op cache (``clw_uopc``) sits between the FTQ fetch pointer and the
-I-cache. Every block leaving the FTQ is looked up in the cycle it is
-presented. A hit is taken from the FTQ by the cache alone and never reaches
-the I-cache. A miss is passed on to the I-cache in the same cycle, so the
-decoder path gains no cycle. The queue writer (``clw_uopc_writer``) merges
+I-cache. The tag row of a block is read and its keys compared one cycle
+ahead, in a look-ahead stage, and every block leaving the FTQ is decided in
+the cycle it is presented from those registered matches (u0). A hit is taken
+from the FTQ by the cache alone and never reaches the I-cache. A miss is
+passed on to the I-cache in the same cycle, so the decoder path gains no
+cycle. The queue writer (``clw_uopc_writer``) merges
 the cache path and the decoder path in FTQ order into ``clw_uopq``. Fills
 are taken from the decoder micro-ops that the writer hands to the queue.
 Ports and module split are given in the unit notes (Micro-op cache unit).
@@ -522,13 +530,55 @@ key, and ``ftq_idx``, ``eob``, ``pred_taken``, ``pred_target`` and the
 exception fields come from the FTQ record. A filled block never holds an
 exception micro-op.
 
+Look-ahead
+~~~~~~~~~~
+
+The look-ahead stage reads the tag row of one block, computes the way
+matches below for its key, and registers them with the fields the hit rule
+reads (``base``, ``count``, ``last``, ``end``, ``kind``, ``branch``), the
+way links, the set, and the FTQ index and start PC of the block. Whether a
+block begins with a skip is known only once the block before it is
+decided, so the stage compares both keys, the start PC and the start PC
+with bit 1 set, and the decision picks one. Both keys share a set.
+
+The stage reads, in every cycle:
+
+- the entry after the head (``ftq_fetch_next_pc``) when the registered
+  matches are those of the head, read by FTQ index. They are loaded only
+  when the head is taken, and kept otherwise
+- the head block itself (``ftq_fetch_block.start_pc``, allocated when
+  ``ftq_fetch_alloc`` is set) in any other cycle
+
+The registered matches belong to the head when their FTQ index and start
+PC both equal the head's. The PC compare catches an entry that an
+override reallocated after it was read. The candidate is chosen by index
+alone, so such a block is read only after the entry behind it, and waits
+two cycles. The stage holds nothing when its candidate is not allocated.
+
+A start PC is written at allocation, at least two cycles before the entry
+turns final, so the head is always read in time after a redirect, and the
+block after the head is allocated when the head is taken in a stream of
+blocks. The restart PC of a redirect is therefore not read directly, which
+keeps the recovery path off the tag row read.
+
+The matches are registered as the set will be after the clock edge, and
+while they are held they are corrected in the same way at every edge. A
+way leaves them when a line write of the same set chooses it as victim or
+clears it (``clear_own``, and ``clear_cont`` for a shared line), and when
+an eviction removes it. A written line that is not hidden joins them when
+it matches one of the two keys, together with the lines that it shows,
+and its fields and way links replace those of the victim. The registered
+matches therefore equal a read of the set in the next cycle.
+``rec_ifu_kill``, ``rec_ifu_redirect`` and every flush drop the stage.
+
 Lookup and hit rule
 ~~~~~~~~~~~~~~~~~~~
 
-A lookup happens in the cycle the block is presented and taken (u0). A way
-of the set matches when it is valid, not hidden, its ``priv`` equals
-``csr_priv``, it is not invalidated in the same cycle (an eviction report
-for its set, or for the next set when the line spills), and either
+A block is decided in the cycle it is presented and taken (u0). A block
+that must be looked up waits a cycle when the look-ahead does not yet hold
+its matches. A way of the set matches when it is valid, not hidden and its
+``priv`` equals ``csr_priv`` at the look-ahead read, it has not been removed
+since, and either
 
 - its key equals the block's key (an own line, holding block micro-ops
   ``base`` to ``base`` plus ``count`` minus 1), or
@@ -538,7 +588,14 @@ for its set, or for the next set when the line spills), and either
 A matching line is complete when the matching lines that start below it hold
 as many micro-ops as its first index, which holds exactly when every
 micro-op before it is present, because the lines of one copy never overlap.
-The block hits on a complete line that holds its end:
+The block hits on a complete line that holds its end, unless an eviction
+report in its u0 cycle removes any matching line (one linked to the evicted
+way in the block's set, or a spilling one whose next window is linked to it
+in the next set). That block misses, even when the removed line lies past
+its end. The rule keeps the I-cache report out of the prefix sums and costs
+a hit only when an eviction meets a lookup of a block whose bytes it
+mostly removes anyway.
+
 
 - predicted taken: an own line whose ``end`` and ``kind`` equal the FTQ
   ``end_offset`` and ``taken_kind`` (``kind`` not ``CTI_NONE``), or a
@@ -569,8 +626,11 @@ instruction. A hit on a block whose BTB target is wrong delivers the BTB
 target in ``pred_target``, and the back end corrects it as a mispredict,
 where predecode would have raised an early redirect.
 
-A hit reads the matching lines that hold a micro-op up to the end and sets
-their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and sit in the
+The data macros read every way that the held look-ahead matched, for
+either key, in the cycle of the decision, so their address and enable come
+from flops. A hit uses the matching lines that hold a micro-op up to the
+end and sets their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and
+sit in the
 writer's staging buffer at the end of u1, with these fields rebuilt: ``pc``
 from the key's window and the stored halfword position, ``ftq_idx`` from
 the FTQ record, ``eob`` on the micro-op at the predicted end, and
@@ -655,7 +715,8 @@ queued or after the previous block's last line. A last line that may be
 shared waits as Line sharing says. A line write changes tags,
 ``valid`` and ``rrpv`` at the clock edge of its cycle, so a lookup in that
 cycle sees the set as it was before the write, including the copies the
-write clears. In a cycle with ``rec_ifu_kill``, an eviction report or an
+write clears. A look-ahead read in that cycle registers the set as it is
+after the write. In a cycle with ``rec_ifu_kill``, an eviction report or an
 invalidating flush no line is written and the queue is emptied.
 
 Replacement
@@ -663,9 +724,10 @@ Replacement
 
 Each line has a 2-bit re-reference value (``rrpv``) and each set a bypass
 bit. The victim of a line write is chosen in its cycle among the ways of its
-set whose number is not read by a hit in that cycle, whatever set the hit
-reads. Each way is one single-port macro, so a way that a hit reads cannot
-be written in the same cycle. The victim is
+set whose number the data macros do not read in that cycle, whatever set
+they read. These are the ways that the held look-ahead matched. Each way is
+one single-port macro, so a way that is read cannot be written in the same
+cycle. The victim is
 
 1. the lowest-numbered way that is invalid, hidden and not written for the
    head block, or that an eviction removes in the same cycle, if any
@@ -707,10 +769,11 @@ Invalidation and inclusion
    * - fence.i, sfence.vma, satp write
      - ``valid`` cleared for every line, fill buffer and queue emptied
    * - any ``rec_ifu_kill``
-     - fill buffer and queue emptied, lookup pipeline cleared
+     - fill buffer and queue emptied, lookup pipeline and look-ahead
+       cleared
    * - early redirect applied
-     - lookup pipeline cleared, staged hit blocks younger than the
-       redirecting block dropped
+     - lookup pipeline and look-ahead cleared, staged hit blocks younger
+       than the redirecting block dropped
 
 A lookup in the cycle of an invalidation does not hit the lines it clears.
 
@@ -916,6 +979,11 @@ lookups at ``0x8000_2040``, ``0x8000_2044``, ``0x8000_2060`` and
 ``0x8000_21e0`` whose start
 holds a copy filled at a taken end, and whose longer fill is bypassed in
 the same set.
+
+The table is of the design before the look-ahead stage. With it, ``uop3k``
+is unchanged and ``sort`` gives 92.09% per lookup, with 738 misses of a
+bypassed copy and 119 of a replaced one, because a line write also passes
+over the ways that the look-ahead holds while the head block waits.
 
 Prefetch
 --------

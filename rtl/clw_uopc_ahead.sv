@@ -1,0 +1,251 @@
+// Look-ahead stage of the micro-op cache, reading the tag row of the next lookup.
+module clw_uopc_ahead
+  import clw_pkg::*;
+  import clw_uopc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input clw_priv_e csr_priv,
+    input clw_uopc_icache_t icache,
+    input logic ahead_drop,  // kill, redirect or invalidating flush
+
+    // FTQ
+    input logic ftq_fetch_alloc,
+    input clw_ftq_idx_t ftq_fetch_idx,
+    input clw_pc_t ftq_fetch_pc,
+    input logic ftq_fetch_next_valid,
+    input clw_pc_t ftq_fetch_next_pc,
+
+    // TAG ROW
+    output clw_uopc_set_t look_set,
+    input clw_uopc_tag_row_t look_row,
+    input clw_uopc_ways_t look_valid,
+    input clw_uopc_link_row_t look_links,
+
+    // LINE WRITE
+    input logic write_valid,
+    input clw_uopc_set_t write_set,
+    input clw_uopc_way_t write_victim,
+    input clw_uopc_tag_t write_tag,
+    input clw_uopc_links_t write_links,
+    input clw_uopc_ways_t write_clear_own,
+    input clw_uopc_ways_t write_clear_cont,
+    input clw_uopc_ways_t write_reveal,
+
+    // DECISION
+    input logic take,  // the head block leaves the FTQ this cycle
+    input logic skip,  // the head block begins with a skip
+    output logic ahead_ready,  // the registered matches belong to the head block
+    output clw_uopc_set_t ahead_set,
+    output clw_uopc_ways_t match_own,
+    output clw_uopc_ways_t match_cont,
+    output logic ahead_lost,  // an eviction this cycle removes a matching line
+    output clw_uopc_end_row_t ahead_ends,
+    output clw_uopc_ways_t read_ways  // ways the data macros read this cycle
+);
+
+  localparam int unsigned PLAIN = 0;
+  localparam int unsigned SKIP = 1;
+
+  // REGISTERED MATCHES
+  logic valid_q;
+  clw_ftq_idx_t idx_q;
+  clw_pc_t pc_q;
+  clw_uopc_set_t set_q;
+  clw_uopc_ways_t [1:0] own_q;  // by key, without and with the skip
+  clw_uopc_ways_t [1:0] cont_q;
+  clw_uopc_end_row_t ends_q;
+  clw_uopc_link_row_t links_q;  // next window kept only for a spilling line
+
+  // CANDIDATE
+  // The block after the head is read once the matches of the head are in
+  // place, and the head itself otherwise. The select compares registered
+  // indices only, and a start PC that changed under the same index is
+  // caught by the PC compare of ahead_ready, which loads the stage again.
+  logic look_next;
+  logic look_valid_block;
+  clw_ftq_idx_t look_idx;
+  clw_pc_t look_pc;
+  clw_uopc_key_t [1:0] look_key;
+  clw_uopc_ways_t [1:0] look_own;
+  clw_uopc_ways_t [1:0] look_cont;
+
+  assign look_next = valid_q && (idx_q == ftq_fetch_idx);
+  assign look_pc = look_next ? ftq_fetch_next_pc : ftq_fetch_pc;
+  assign look_valid_block = look_next ? ftq_fetch_next_valid : ftq_fetch_alloc;
+  assign look_idx = !look_next ? ftq_fetch_idx :
+      (ftq_fetch_idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 : ftq_fetch_idx + 1'b1;
+  assign look_set = look_pc[11:6];
+  assign look_key[PLAIN] = clw_uopc_key_of(look_pc);
+  assign look_key[SKIP] = clw_uopc_key_of(look_pc | XLEN'(2));
+
+  for (genvar variant = 0; variant < 2; variant++) begin : g_key
+    clw_uopc_match u_match (
+        .csr_priv  (csr_priv),
+        .icache    (icache),
+        .look_set  (look_set),
+        .look_key  (look_key[variant]),
+        .look_row  (look_row),
+        .look_valid(look_valid),
+        .look_links(look_links),
+        .match_own (look_own[variant]),
+        .match_cont(look_cont[variant])
+    );
+  end
+
+  // HELD LINES
+  clw_uopc_ways_t evicted;
+  clw_uopc_ways_t look_evicted;
+  clw_uopc_key_t [1:0] held_key;
+
+  assign held_key[PLAIN] = clw_uopc_key_of(pc_q);
+  assign held_key[SKIP]  = clw_uopc_key_of(pc_q | XLEN'(2));
+
+  always_comb begin
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      evicted[way] = clw_uopc_links_evicted(links_q[way], set_q, icache);
+      look_evicted[way] = clw_uopc_line_evicted(look_row[way], look_links[way], look_set, icache);
+    end
+  end
+
+  // LINE WRITE OF THIS CYCLE
+  // The matches are registered as the set will be after this clock edge. A
+  // line that is written, cleared or evicted at the edge leaves them, and a
+  // written line that matches, with the lines it shows, joins them. A
+  // removed line can only turn a hit into a miss, because the hit rule
+  // needs every line up to the end, and the lines of the one visible copy
+  // of a start never overlap.
+  function automatic logic written_to(input clw_uopc_set_t set);
+    return write_valid && (write_set == set);
+  endfunction
+
+  function automatic clw_uopc_ways_t next_own(input clw_uopc_set_t set, input clw_uopc_key_t key,
+                                              input clw_uopc_ways_t gone,
+                                              input clw_uopc_ways_t own);
+    clw_uopc_ways_t victim_way;
+    clw_uopc_ways_t result;
+    victim_way = clw_uopc_ways_t'(1) << write_victim;
+    result = own & ~gone;
+    if (written_to(set)) begin
+      result = result & ~write_clear_own & ~victim_way;
+      if (!write_tag.hidden && clw_uopc_same_start(write_tag, key, csr_priv)) begin
+        result = result | victim_way | (write_reveal & ~gone);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic clw_uopc_ways_t next_cont(input clw_uopc_set_t set, input clw_uopc_key_t key,
+                                               input clw_uopc_ways_t gone,
+                                               input clw_uopc_ways_t cont);
+    clw_uopc_ways_t victim_way;
+    clw_uopc_ways_t result;
+    victim_way = clw_uopc_ways_t'(1) << write_victim;
+    result = cont & ~gone;
+    if (written_to(set)) begin
+      result = result & ~write_clear_own & ~write_clear_cont & ~victim_way;
+      if (!write_tag.hidden && (write_tag.priv == csr_priv) && clw_uopc_continues_to(
+              write_tag, key
+          )) begin
+        result = result | victim_way;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic clw_uopc_end_row_t next_ends(input clw_uopc_set_t set,
+                                                  input clw_uopc_end_row_t ends);
+    clw_uopc_end_row_t result;
+    result = ends;
+    if (written_to(set)) result[write_victim] = clw_uopc_end_of(write_tag);
+    return result;
+  endfunction
+
+  function automatic clw_uopc_link_row_t next_links(input clw_uopc_set_t set,
+                                                    input clw_uopc_link_row_t links);
+    clw_uopc_link_row_t result;
+    result = links;
+    if (written_to(set)) begin
+      result[write_victim] = write_links;
+      result[write_victim].next_valid = write_links.next_valid && clw_uopc_spills(write_tag);
+    end
+    return result;
+  endfunction
+
+  clw_uopc_ways_t [1:0] load_own;
+  clw_uopc_ways_t [1:0] load_cont;
+  clw_uopc_end_row_t load_ends;
+  clw_uopc_link_row_t load_links;
+  clw_uopc_link_row_t look_links_now;
+  clw_uopc_ways_t [1:0] hold_own;
+  clw_uopc_ways_t [1:0] hold_cont;
+  clw_uopc_end_row_t hold_ends;
+  clw_uopc_link_row_t hold_links;
+  clw_uopc_link_row_t held_links_now;
+
+  always_comb begin
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      look_links_now[way] = clw_uopc_resolve_links(look_links[way], icache);
+      look_links_now[way].next_valid = look_links[way].next_valid && clw_uopc_spills(look_row[way]);
+      held_links_now[way] = clw_uopc_resolve_links(links_q[way], icache);
+    end
+    for (int variant = 0; variant < 2; variant++) begin
+      load_own[variant] = next_own(look_set, look_key[variant], look_evicted, look_own[variant]);
+      load_cont[variant] = next_cont(look_set, look_key[variant], look_evicted, look_cont[variant]);
+      hold_own[variant] = next_own(set_q, held_key[variant], evicted, own_q[variant]);
+      hold_cont[variant] = next_cont(set_q, held_key[variant], evicted, cont_q[variant]);
+    end
+    load_ends  = next_ends(look_set, clw_uopc_ends_of(look_row));
+    load_links = next_links(look_set, look_links_now);
+    hold_ends  = next_ends(set_q, ends_q);
+    hold_links = next_links(set_q, held_links_now);
+  end
+
+  // DECISION VIEW
+  // An eviction in the decision cycle turns the whole lookup into a miss
+  // when it removes any matching line, so the report of the I-cache only
+  // meets the hit at its last gate and not ahead of the prefix sums.
+  assign ahead_ready = valid_q && (idx_q == ftq_fetch_idx) && (pc_q == ftq_fetch_pc);
+  assign ahead_set   = set_q;
+  assign ahead_ends  = ends_q;
+  assign match_own   = skip ? own_q[SKIP] : own_q[PLAIN];
+  assign match_cont  = skip ? cont_q[SKIP] : cont_q[PLAIN];
+  assign ahead_lost  = |((match_own | match_cont) & evicted);
+  assign read_ways   = valid_q ? (own_q[PLAIN] | own_q[SKIP] | cont_q[PLAIN] | cont_q[SKIP]) : '0;
+
+  // UPDATE
+  logic load;
+
+  assign load = !ahead_drop && (take || !ahead_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      own_q   <= '0;
+      cont_q  <= '0;
+    end else if (ahead_drop) begin
+      valid_q <= 1'b0;
+    end else if (load) begin
+      valid_q <= look_valid_block;
+      own_q   <= load_own;
+      cont_q  <= load_cont;
+    end else begin
+      own_q  <= hold_own;
+      cont_q <= hold_cont;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      idx_q   <= look_idx;
+      pc_q    <= look_pc;
+      set_q   <= look_set;
+      ends_q  <= load_ends;
+      links_q <= load_links;
+    end else if (!ahead_drop) begin
+      ends_q  <= hold_ends;
+      links_q <= hold_links;
+    end
+  end
+
+endmodule
