@@ -52,7 +52,10 @@ when they fail, and they do not fail the target. Every other failure does.
        with a worst decoder restart of 11 cycles, and the 56 runs of the run
        list named ``rvc*``, ``fusion*``, ``fused*``, ``straddle*``,
        ``uopc_straddle*``, ``sv39_walk_fault_straddle`` and ``fuzz_*``
-       passed. The change was not timed and is not on this branch
+       passed. ``test_predecode`` failed with it (56 hint errors in seed
+       1), because its model takes every hint from the instruction alone,
+       so the hint rule of the predecode record and that model must change
+       together. The change was not timed and is not in the RTL
    * - stale lookups seen at the top level
      - weakness
      - the lookup hazard runs (Verification, Run list) see a hit on a line
