@@ -182,7 +182,7 @@ instrumented harness on an earlier design.
        VA tags may sit in macros.
      - The cell count of ``clw_uopc`` in the synthesis report. No run
        fails on it.
-     - not met. ``make sta`` maps ``clw_uopc`` to 547,271 cells, the largest
+     - not met. ``make sta`` maps ``clw_uopc`` to 547,025 cells, the largest
        unit, of which the four tag banks in flops take 71% (Known issues)
    * - 13
      - After a satp write changes the code at an address, a micro-op cache
@@ -325,13 +325,15 @@ named top-level runs on the harness alone.
      - No stage is added after the lookup. If the lookup misses 2.6 ns it
        is pipelined ahead, with the tag row of the next block read and
        compared a cycle early.
-     - ``make synth UNIT=clw_uopc`` for the lookup path (Build and test
-       flow, Synthesis), and the redirect and throughput runs ``loops``,
-       ``ubtb16``, ``ubtb32``, ``rvc_loop`` and ``uopc_redirect``.
+     - ``make sta`` for the lookup path (Build and test flow,
+       Whole-design timing), and the redirect and throughput runs
+       ``loops``, ``ubtb16``, ``ubtb32``, ``rvc_loop`` and
+       ``uopc_redirect``.
      - runs pass. ``make synth UNIT=clw_uopc`` gave -2,363.2 ps on the
        lookup path to a data macro address, so the tag row read and key
-       compares were moved a cycle ahead. The new design is not yet
-       synthesized (Known issues)
+       compares were moved a cycle ahead. With that, ``make sta`` finds no
+       lookup path among its 2,000 worst, which now lie on the line write
+       (Known issues)
    * - 23
      - A prefix rule accepts ends that predecode rejects: an empty range
        after a straddle, a stale slot that ends on an instruction that is

@@ -131,9 +131,11 @@ and hierarchical runs of ``make synth`` do not finish. It runs outside CI.
 - Every unit that ``clw_ifu`` instantiates is synthesized alone, as under
   ``make synth UNIT=``, into ``build/sta/<unit>-<hash>/``. The hash covers
   the unit's own source files (slang's dependency list for that top),
-  ``syn/config.mk`` and ``syn/unit.sdc``, of which mapping reads only the
-  clock period. A unit whose folder already holds a netlist is not mapped
-  again. With ``make -j2 sta`` two units are mapped at a time.
+  the synthesis part of ``syn/config.mk`` and ``syn/unit.sdc``, of which
+  mapping reads only the clock period. A unit whose folder already holds a
+  netlist is not mapped again, and a hash that cannot be made names the
+  folder ``<unit>-failed``, which stops the run. With ``make -j2 sta`` two
+  units are mapped at a time.
 - ``clw_ifu`` is synthesized flat with the eleven units as black boxes,
   which leaves the top-level wiring and its few flops. Yosys writes a
   parameter list on each black box instance, which OpenSTA does not read,
@@ -156,15 +158,14 @@ between units is timed from its real launch flop. The macro views have one
 corner only, so the BC corner times the macros with the same Liberty data as
 WC. Clocks are ideal and wires carry no load, as in ``make synth``.
 
-The first whole-design run of ``make sta`` finished on the design of this
-release, with ``make -j3 sta`` at a load of 2 to 12 on 8 cores. It fails,
-because the micro-op cache lookup misses the clock by 2,678.2 ps. The
-``clw_uopc`` netlist was mapped from sources that differ from the committed
-ones only in one comment line of ``clw_uopc_pkg.sv``, and was copied into
-the folder of the committed hash. Every other netlist was mapped from the
-committed sources. Area includes the macros, and the ``clw_ifu`` row is the
-top-level wiring. The slack column is the worst setup slack of the
-endpoints inside each unit, at either corner.
+We ran ``make -j3 sta`` on the design of this release at a load of 6 to 13
+on 8 cores, in two steps. The first mapped every unit, and the second, after
+the look-ahead of the micro-op cache was merged, mapped ``clw_uopc``,
+``clw_ftq`` and ``clw_ifu`` again and reused the other netlists, whose hashes
+had not changed. Every netlist was mapped from committed sources. Area
+includes the macros, and the ``clw_ifu`` row is the top-level wiring. The
+slack column is the worst setup slack of the endpoints inside each unit, at
+either corner. The mapping time is that of the Yosys step alone.
 
 .. list-table:: ``make sta`` on the whole design
    :header-rows: 1
@@ -177,83 +178,83 @@ endpoints inside each unit, at either corner.
      - mapping time
      - worst slack (ps)
    * - ``clw_bp``
-     - 260,777
-     - 85,471.2
+     - 261,050
+     - 85,477.7
      - 154
-     - 72 min
-     - -4.0
+     - 63 min
+     - 75.6
    * - ``clw_uopc``
-     - 547,271
-     - 91,355.1
+     - 547,025
+     - 91,658.7
      - 336
-     - 28 min
-     - -2,678.2
+     - 27 min
+     - -2,050.6
    * - ``clw_icache``
      - 303,141
      - 64,018.8
      - 16
-     - 27 min
-     - -1,040.8
+     - 22 min
+     - -39.6
    * - ``clw_predecode``
      - 44,525
      - 4,899.4
      - 0
-     - 48 min
-     - 765.8
+     - 41 min
+     - 773.8
    * - ``clw_uopq``
      - 118,615
      - 15,215.7
      - 0
-     - 13 min
-     - 54.5
+     - 9 min
+     - 64.2
    * - ``clw_uopc_writer``
      - 71,418
      - 8,324.1
      - 0
-     - 6 min
-     - 260.5
+     - 7 min
+     - 268.9
    * - ``clw_ftq``
-     - 121,714
-     - 17,543.3
+     - 130,626
+     - 18,284.8
      - 18
-     - 12 min
-     - -640.8
+     - 11 min
+     - -44.6
    * - ``clw_decode``
      - 124,655
      - 14,543.4
      - 0
-     - 13 min
+     - 15 min
      - 740.2
    * - ``clw_itlb``
      - 32,869
      - 4,984.7
      - 0
      - 6 min
-     - -866.4
+     - 134.8
    * - ``clw_ras``
      - 31,932
      - 5,270.8
      - 4
-     - 4 min
+     - 2 min
      - 672.8
    * - ``clw_recover``
      - 1,937
      - 199.1
      - 0
-     - 25 s
-     - 990.2
+     - 10 s
+     - 988.7
    * - ``clw_ifu`` (top level)
      - 5
      - 0.7
      - 0
-     - 7 s
-     - 2,113.2
+     - 4 s
+     - 2,149.0
    * - total
-     - 1,658,859
-     - 311,826.2
+     - 1,667,798
+     - 312,877.8
      - 528
      -
-     - -2,678.2
+     - -2,050.6
 
 .. list-table:: Worst slack of ``make sta``, in ps
    :header-rows: 1
@@ -264,44 +265,52 @@ endpoints inside each unit, at either corner.
      - hold
      - failing endpoints of the 2,000 worst
    * - WC
-     - -2,678.2
+     - -2,050.6
      - 47.7
      - 2,000 setup, 0 hold
    * - BC
-     - -175.0
+     - 116.4
      - -2.0
-     - 2,000 setup, 593 hold
+     - 0 setup, 593 hold
 
-Every one of the 2,000 worst setup endpoints at WC lies on a path through
-the lookup of ``clw_uopc``. The worst starts at a fill buffer state flop of
-``clw_icache``, runs through the I-cache's report to the micro-op cache, the
-tag row selection, key compares and hit rule of ``clw_uopc_lookup`` and ends
-at the address of a data way macro, over 58 logic levels. The other 1,050
-endpoints among them are the tag store flops that the lookup updates.
+Every one of the 2,000 worst setup endpoints at WC now lies on the line
+write of ``clw_uopc``, no longer on its lookup. All of them start at the
+same fill buffer state flop of ``clw_icache``. The path takes 1,394 ps
+inside the I-cache to form its eviction and line write report to the
+micro-op cache, then runs through the cover check of ``clw_uopc_queue``
+(its own ``clw_uopc_match`` and ``clw_uopc_lookup``, which decide whether
+the head block of the fill queue is already held) into the write valid of
+the queue. From there it drives the enables of the data macros, 336
+endpoints at -2,050.6 ps over 58 levels, of which 1,369 ps is the last
+gate, one ``AO21x1`` driving the enables of the 42 macros of a way with no
+buffer before placement. The other 1,664 endpoints are the tag row flops
+that the same write updates, at -1,134.6 ps to -1,119.0 ps over 67 levels.
+The worst endpoints inside ``clw_icache`` (-39.6 ps) and ``clw_ftq``
+(-44.6 ps) were not traced.
 
-We also traced the worst path into the worst endpoint of every unit with
-negative slack, in one OpenSTA session by hand on the same netlists. The
-paths into ``clw_icache`` (-1,040.8 ps, a tag row), ``clw_itlb`` (-866.4 ps,
-the L2 TLB request), ``clw_ftq`` (-640.8 ps, the prefetch pointer) and the
-ports (-885.5 ps, ``perf_uopc_hit``) all start at the same fill buffer state
-flop and run through the micro-op cache lookup. The one miss outside it is
-in ``clw_bp``, -4.0 ps over 56 levels, from the FTQ update index through the
-update-ready terms of the BTB and TAGE into the write enable of the
-corrector's local history. A run by hand at the start of this release, on
-the earlier design with ``clw_uopc`` as an empty black box, gave 74.4 ps on
-the same kind of path into the FTQ update index, before the BTB gained its
-slot corrections.
+The first whole-design run, on the design before the look-ahead and before
+the corrector held its local history write, gave -2,678.2 ps at WC and
+-175.0 ps at BC. Its 2,000 worst endpoints ran through the lookup, from the
+same fill buffer state flop through the tag row selection, key compares and
+hit rule into the address of a data macro, and the paths into
+``clw_icache`` (-1,040.8 ps), ``clw_itlb`` (-866.4 ps), ``clw_ftq``
+(-640.8 ps) and the ports (-885.5 ps) ran through it too. One path of
+``clw_bp`` missed by 4.0 ps over 56 levels, from the FTQ update index
+through the update-ready terms of the BTB and TAGE into the write enable of
+the corrector's local history. In a session by hand on those netlists the
+update handshake (``update_fire``) arrived at 2,035.8 ps on that path, and
+the last 548.8 ps went to its fanout through the row decode to the 4,096
+local history flops. The corrector now holds that write in a register for
+one cycle (Prediction, Local history), and ``clw_bp`` has 75.6 ps of slack
+in the run above, at a loop checkpoint write register on a path that starts
+in ``clw_loop``.
 
-A second session by hand on the same netlists showed that the handshake of
-the update in ``clw_bp`` (``update_fire``) arrived at 2,035.8 ps on that
-path, and the last 548.8 ps went to its fanout through the row decode to the
-4,096 local history flops. Those flops were the only endpoints of ``clw_bp``
-below 75.6 ps of slack. The worst other endpoint, a loop checkpoint write
-register, had 75.6 ps on a path that starts in ``clw_loop``, and a useful
-bit of ``clw_ittage`` behind the same handshake had 112.9 ps. The corrector
-has since been changed to hold its local history write in a register for one
-cycle (Prediction, Local history), so the handshake now ends there at one
-flop. ``make sta`` has not been run again on that change.
+The lookup moved off the critical path with the look-ahead stage
+(Microarchitecture, Micro-op cache), which gained 627.6 ps at WC and put BC
+setup in the clear. The next step, which is not built, is to register the
+I-cache's eviction and line write report before the fill queue's cover
+check reads it, or to decide the line write a cycle ahead so that the data
+macro enables and the tag row enables start at flops.
 
 The 593 hold failures at BC are the two macro write paths known from the
 unit runs: 560 at the write data of the FTQ payload macro, driven by
@@ -727,6 +736,50 @@ adds.
      - 2,498.2
      - not routed
      - 1 h 40 min
+   * - ``clw_btb``
+     - clock tree, stopped by hold repair at its buffer limit. Timed after
+       placement, fails
+     - 154.4
+     - 923.7
+     - 100.7
+     - 37.1
+     - 15,043
+     - 29,767.0
+     - not routed
+     - 46 min
+   * - ``clw_ittage``
+     - clock tree, detailed placement failed after hold repair. Timed
+       after placement, fails
+     - 626.1
+     - 1,383.7
+     - 81.2
+     - 16.7
+     - 17,898
+     - 7,963.6
+     - not routed
+     - 42 min
+   * - ``clw_itlb``
+     - detailed route, stopped by hand in its 2nd iteration. Timed after
+       global route, fails as not routed
+     - 492.9
+     - 1,354.9
+     - 54.8
+     - 34.1
+     - 33,353
+     - 5,180.3
+     - not routed
+     - 2 h 48 min
+   * - ``clw_npc``
+     - detailed route, stopped by hand in its 1st iteration. Timed after
+       global route, fails as not routed
+     - 238.1
+     - 1,251.2
+     - 55.3
+     - 24.1
+     - 24,861
+     - 3,682.5
+     - not routed
+     - 1 h 28 min
 
 The conditions of each run are below. The load is the range of the
 one-minute load average over the run, and the peak memory is that of the
@@ -766,6 +819,26 @@ largest flow step.
      - 1
      - 4.3 to 15.9
      - 5.0 GB (detailed route)
+   * - ``clw_btb``
+     - ``626b791``
+     - 2
+     - 2.0 to 12.9
+     - 0.9 GB (placement)
+   * - ``clw_ittage``
+     - ``626b791``
+     - 2
+     - 2.0 to 12.9
+     - 0.7 GB (placement)
+   * - ``clw_itlb``
+     - ``626b791``
+     - 2
+     - 2.0 to 12.9
+     - 11.0 GB (detailed route, from its log)
+   * - ``clw_npc``
+     - ``626b791``
+     - 2
+     - 6.1 to 12.9
+     - 7.8 GB (detailed route, from its log)
 
 The first run of ``clw_decoder`` stopped at pin placement, because its 886
 ports did not fit the 856 pin slots that the default spacing of two tracks
@@ -810,8 +883,36 @@ The run was stopped in the second iteration to free the machine, so it has
 no DRC figure, and the summary times the global route. It needs a run with
 more threads or an idle machine to finish.
 
-The other units have not been through layout yet. Runs go one at a time on
-this machine.
+We ran four more units two at a time, with two threads each, beside the
+other work of this release. The wall time of a stopped run is from its
+start to the stop, since the flow counts only the steps that ended. None of
+the four routes.
+
+- ``clw_btb`` failed hold at 2,124 endpoints after its clock tree, the worst
+  by 493.5 ps at the write enable of a bank macro. Hold repair inserted
+  3,818 buffers and stopped at its buffer limit with the update record
+  flops still at -428.7 ps, so the run ended there. The summary times the
+  placement, before the clock tree.
+- ``clw_ittage`` failed hold at 3,778 endpoints after its clock tree, the
+  worst by 284.8 ps. Hold repair inserted 3,784 buffers and met hold, but
+  detailed placement could not place them all, so the run ended there.
+- ``clw_itlb`` failed hold at 2,721 endpoints after its clock tree, the worst
+  by 255.9 ps, and repair inserted 1,299 buffers. No endpoint failed after
+  global route. Detailed route left 11,269 violations after its first
+  iteration and was stopped in its second to free the machine.
+- ``clw_npc`` failed hold at 358 endpoints after its clock tree, the worst by
+  203.8 ps, and repair inserted 1,848 buffers. No endpoint failed after
+  global route. Detailed route was at 7,007 violations at 80% of its first
+  iteration when it was stopped.
+
+In all four the failing hold paths start at the unit's ports, whose 40 ps of
+minimum input delay against the ideal clock does not cover the latency of
+the unit's own clock tree (Known issues, minimum input delay in layout). In
+``clw_btb`` and ``clw_ittage`` this alone ends the run. Changing the unit
+constraints is outside what the layout work allows, so these two stay as
+they are. This was the first attempt at each of the four.
+
+The other units have not been through layout yet.
 
 .. list-table::
    :header-rows: 1
@@ -820,29 +921,26 @@ this machine.
    * - unit
      - cells
      - reason
-   * - ``clw_ram_1p``, ``clw_ram_1r1w``, ``clw_btb``, ``clw_ittage``,
-       ``clw_npc``, ``clw_tage``, ``clw_ghist``, ``clw_ras``, ``clw_itlb``,
-       ``clw_sc``
+   * - ``clw_ram_1p``, ``clw_ram_1r1w``, ``clw_tage``, ``clw_ghist``,
+       ``clw_ras``, ``clw_sc``
      - 10,449 to 39,576
      - small enough to route here, not run yet
    * - ``clw_predecode``
      - 44,538
-     - small enough to route here. Not run, because its RTL is being
-       changed
+     - small enough to route here, not run yet
    * - ``clw_ftq``
-     - 116,237
-     - not run, because its RTL is being changed and its size takes it past
-       what routes here. So the -2.8 ps of hold slack at the checkpoint
-       macro before clock tree synthesis (Unit figures) is still unchecked
-       after hold repair. A run to the clock tree (``PNR_STOP=cts``) on the
-       new RTL would check it
+     - 130,626 in ``make sta``
+     - past what routes here. Not run, so the -2.8 ps of hold slack at the
+       checkpoint macro before clock tree synthesis (Unit figures) is still
+       unchecked after hold repair. A run to the clock tree
+       (``PNR_STOP=cts``) would check it
    * - ``clw_decode_buffer``, ``clw_icache_prefetch``, ``clw_decode``
      - 77,693 to 114,214
      - past the 60,000 cells that take about 18 GB, so they can go as far
        as global route here (``PNR_STOP=grt``). Not run yet
    * - ``clw_uopc``
-     - no figure
-     - not synthesized alone yet (Unit figures)
+     - 547,025 in ``make sta``
+     - will not route in 23 GB
    * - ``clw_uopc_writer``
      - 69,215
      - past the 60,000 cells that take about 18 GB. Not run yet
@@ -853,8 +951,8 @@ this machine.
      - 197,699 and 294,005
      - will not route in 23 GB
    * - ``clw_ifu``
-     - about 430,000 gates before mapping
-     - will not route in 23 GB, and no whole-design synthesis has finished
+     - 1,667,798 in ``make sta``
+     - will not route in 23 GB
 
 File lists
 ----------

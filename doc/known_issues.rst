@@ -103,21 +103,21 @@ when they fail, and they do not fail the target. Every other failure does.
        of the 512 lines with the transfer records, and the way links add 9
        more, so the lookup needs no RAM cycle before the filter decision.
        The four tag banks take 71% of the cells of ``clw_uopc``
-   * - micro-op cache lookup timing
+   * - micro-op cache line write timing
      - missed target
-     - ``make synth UNIT=clw_uopc`` gave -2,363.2 ps at 2.6 ns, and
-       -574.3 ps to ``fetch_ftq_ready``, on the design that read the tag
-       row and compared the keys in the decision cycle (Build and test
-       flow, Unit figures). The tag row read and the key compares now run a
-       cycle ahead in ``clw_uopc_ahead``, on the block after the fetch
-       pointer, and the decision reads registered matches corrected for
-       line writes and evictions. The data macros take their address and
-       enable from those registers, and the victim of a line write avoids
-       the ways they read. The prefix sums and the end compare stay on the
-       path to ``fetch_ftq_ready``, and an eviction of the decision cycle
-       meets it only at its last gate. Neither ``make synth UNIT=clw_uopc``
-       nor ``make sta`` has been run on this design, so the slack is not
-       known
+     - the tag row read and the key compares of a lookup now run a cycle
+       ahead in ``clw_uopc_ahead``, and ``make sta`` no longer finds the
+       lookup among its 2,000 worst endpoints. They all lie on the line
+       write instead, from a fill buffer state flop of ``clw_icache``
+       through its eviction and line write report (1,394 ps), the cover
+       check of ``clw_uopc_queue`` and the queue's write valid, to the
+       enables of the data macros (-2,050.6 ps, of which 1,369 ps is one
+       unbuffered gate driving the 42 macros of a way) and the tag row
+       flops (-1,134.6 ps). The fix, not built, is to register the I-cache
+       report before the cover check or to decide the line write a cycle
+       ahead (Build and test flow, Whole-design timing).
+       ``make synth UNIT=clw_uopc`` gave -2,363.2 ps on the design before
+       the look-ahead and has not been run since
    * - ways held by the look-ahead
      - weakness
      - a line write passes over every way that the look-ahead holds, for
@@ -202,23 +202,19 @@ when they fail, and they do not fail the target. Every other failure does.
        holds at a reduced size only
    * - timing at 2.6 ns
      - missed target
-     - ``make sta`` times the whole design at -2,678.2 ps of setup slack at
-       WC and -175.0 ps at BC. The 2,000 worst endpoints, and the worst path
-       into each of ``clw_icache``, ``clw_itlb``, ``clw_ftq`` and the ports,
-       run through the micro-op cache lookup (see micro-op cache lookup timing). One path of
-       ``clw_bp`` missed, from the FTQ update index through the update-ready
-       terms of the BTB and TAGE into the corrector's local history write
-       enable (Build and test flow, Whole-design timing). The corrector now
-       holds that write in a register for one cycle and bypasses it to both
-       reads (Prediction, Local history), so the handshake ends at one flop.
-       ``make sta`` has not been run on this change, and the other endpoints
-       of the update handshake in ``clw_bp`` still lie behind the same ready
-       terms. The run fails hold at BC by -2.0 ps at
-       the FTQ payload macro and by -1.9 ps at the loop checkpoint register
+     - ``make sta`` times the whole design at -2,050.6 ps of setup slack at
+       WC and +116.4 ps at BC, against -2,678.2 ps and -175.0 ps before
+       this release's two fixes: the look-ahead of the micro-op cache
+       lookup and the held local history write of the corrector, which
+       took ``clw_bp`` from -4.0 ps to +75.6 ps. These were the second
+       attempt at the clock. Every one of the 2,000 worst endpoints is on
+       the micro-op cache line write (see micro-op cache line write
+       timing). The worst endpoints inside ``clw_icache`` (-39.6 ps) and
+       ``clw_ftq`` (-44.6 ps) were not traced (Build and test flow,
+       Whole-design timing). The run fails hold at BC by -2.0 ps at the
+       FTQ payload macro and by -1.9 ps at the loop checkpoint register
        file, both direct flop-to-macro paths left to the hold repair of
-       ``make pnr``, which has not been run on ``clw_ftq``. This is the
-       first whole-design figure, and no fix of the lookup was tried
-       against it
+       ``make pnr``, which has not been run on ``clw_ftq``
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
@@ -240,12 +236,16 @@ when they fail, and they do not fail the target. Every other failure does.
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder`` and
        ``clw_recover`` only, and all three pass. ``clw_loop`` has been
-       taken to the clock tree and hold repair only. ``clw_icache_fill``
-       was stopped in detailed route, with no negative slack after global
-       route, and no other unit has been run. ``clw_ftq`` waits for its changed RTL, so its hold miss at
-       the checkpoint macro is not yet checked after repair. ``clw_uopq``,
-       ``clw_bp``, ``clw_icache`` and the whole of ``clw_ifu`` will not
-       route on a machine with 23 GB (Build and test flow, Layout figures)
+       taken to the clock tree and hold repair only. ``clw_icache_fill``,
+       ``clw_itlb`` and ``clw_npc`` were stopped in detailed route, with no
+       negative slack after global route. ``clw_btb`` and ``clw_ittage``
+       end in the clock tree step, on the hold buffers of the minimum input
+       delay (see below). ``clw_tage``, ``clw_ghist``, ``clw_ras``,
+       ``clw_sc`` and ``clw_predecode`` have not been run, nor has
+       ``clw_ftq``, so its hold miss at the checkpoint macro is not yet
+       checked after repair. ``clw_uopq``, ``clw_uopc``, ``clw_bp``,
+       ``clw_icache`` and the whole of ``clw_ifu`` will not route on a
+       machine with 23 GB (Build and test flow, Layout figures)
    * - minimum input delay in layout
      - weakness
      - ``syn/unit.sdc`` gives unit inputs 40 ps of minimum delay against the
@@ -255,7 +255,11 @@ when they fail, and they do not fail the target. Every other failure does.
        -277.3 ps in ``clw_loop``), and hold repair pads it with buffers that
        the same path inside ``clw_ifu`` would not need (1,138 buffers and
        1.4% of the area in ``clw_loop``, 2,523 buffers and 7.9% in
-       ``clw_icache_fill``, 55 buffers and 1.3% in ``clw_recover``)
+       ``clw_icache_fill``, 55 buffers and 1.3% in ``clw_recover``). In
+       ``clw_btb`` (worst -493.5 ps) hold repair stops at its buffer limit
+       after 3,818 buffers, and in ``clw_ittage`` the 3,784 buffers it adds
+       cannot all be placed, so neither unit gets past its clock tree. The
+       unit constraints were left as they are
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed

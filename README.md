@@ -59,16 +59,19 @@ make targets measured on this design. What the release does not reach:
 - The decoders give 6 micro-ops a cycle from the first to the last
   micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
 - Timing at 2.6 ns is missed. `make sta` times the whole design at
-  -2,678.2 ps of setup slack at the slow corner, on paths through the
-  micro-op cache lookup, which is not yet pipelined ahead of the fetch
-  pointer, and by 4.0 ps on one predictor update path, which the RTL has
-  since changed and which has not been timed again. Hold fails by 2.0 ps
-  at one macro, left to layout.
+  -2,050.6 ps of setup slack at the slow corner and +116.4 ps at the fast
+  corner. The micro-op cache lookup now reads its tag row a cycle ahead
+  and is off the critical path, and every failing path is the cache's line
+  write, from the I-cache's eviction report through the fill queue's cover
+  check to the data macro and tag row enables. Hold fails by 2.0 ps at one
+  macro, left to layout.
 - Layout (`make pnr UNIT=`) has routed `clw_rvc_expand`, `clw_decoder`
   and `clw_recover`, which pass. `clw_loop` reached its clock tree and
-  misses hold by 0.8 ps at the fast corner, `clw_icache_fill` was stopped
-  in detailed routing after 1 h 40 min on one thread, and the other units
-  have not been laid out.
+  misses hold by 0.8 ps at the fast corner. `clw_icache_fill`, `clw_itlb`
+  and `clw_npc` were stopped in detailed routing with no negative slack
+  after global route, `clw_btb` and `clw_ittage` end in their clock tree
+  step on hold buffers for the unit inputs, and the other units have not
+  been laid out.
 - Coverage meets its threshold but runs outside CI, because with it
   `.ci/run` would pass the half hour that CI aims at.
 
@@ -162,7 +165,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.51% per lookup) | `uop3k_uopc_hit_rate` |
 | micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 94.00% (92.09% per lookup) | `sort_uopc_hit_rate` |
-| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -2,678.2 ps, missed | `make sta` |
+| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -2,050.6 ps, missed | `make sta` |
 | worst hold slack, whole design, fast corner, before layout | 0 ps | -2.0 ps, missed | `make sta` |
 
 The hit rate of record is the share of retired micro-ops that came from the
@@ -188,12 +191,15 @@ through the decoders, listed in [Known issues](doc/known_issues.rst).
 `make sta` gives the whole-design figure. It maps each unit alone once,
 maps `clw_ifu` with the units as black boxes, and times all the netlists
 together under the top-level constraints at the ASAP7 slow and fast corners
-(see [flow](doc/flow.rst)). Its run on this release fails with -2,678.2 ps of
+(see [flow](doc/flow.rst)). Its run on this release fails with -2,050.6 ps of
 setup slack at the slow corner: every one of its 2,000 worst endpoints lies
-on a path through the micro-op cache lookup, from the tag row selection and
-key compares to the data way addresses. The design holds 1,658,859 cells and
-528 macros in 311,826 µm² before layout. `make synth UNIT=clw_name`
+on the line write of the micro-op cache, from the I-cache's eviction report
+through the fill queue's cover check to the data macro and tag row enables.
+The first run, before the lookup read its tag row a cycle ahead, gave
+-2,678.2 ps. The design holds 1,667,798 cells and 528 macros in
+312,878 µm² before layout. `make synth UNIT=clw_name`
 synthesizes one unit with 520 ps of delay on every port. Every unit alone
-meets 2.6 ns except `clw_uopc`, whose lookup misses by 2,363.2 ps. Both
-misses are listed in [Known issues](doc/known_issues.rst).
+met 2.6 ns except `clw_uopc`, whose lookup missed by 2,363.2 ps on the
+design before the look-ahead; `clw_uopc` has not been synthesized alone
+since. Both misses are listed in [Known issues](doc/known_issues.rst).
 
