@@ -13,8 +13,8 @@ run.
 The last column gives the outcome, in one ``make test``, of every top-level
 run and unit testbench that its row names, and a row passes when all of them
 pass. That run was the ``make test`` of ``.ci/run`` on a clean clone of this
-release, which passed 230 steps and failed none, with ``uopc_ends`` failing
-as a known issue. ``make coverage`` ran the same top-level runs on its
+release, which passed 238 steps and failed none, with ``uopc_ends`` and
+``fuzz_3245_wrong_path`` failing as known issues. ``make coverage`` ran the same top-level runs on its
 instrumented harness on an earlier design.
 
 .. list-table::

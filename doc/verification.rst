@@ -2012,6 +2012,28 @@ model of about 6,300 flops, and abc ``bmc3`` needed 55 s for depth 5.
 Results
 -------
 
+Look-ahead lookup and held corrector write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``.ci/run`` on a clean clone of ``94f7b58``, with the micro-op cache
+look-ahead, the held local history write of the corrector and the lookup
+hazard runs merged. ``make test`` passed 238 steps and failed none, with
+``uopc_ends`` and ``fuzz_3245_wrong_path`` failing as known issues. In
+``make test_top`` 185 of the 187 runs and ``top_target_mpki`` passed (8.450
+against 8.236, +2.6%). The throughput runs gave 7.977 (``loops``), 7.850
+(``ubtb16``), 7.778 (``ubtb32``) and 7.905 (``rvc_loop``) micro-ops a cycle,
+``uop3k_uopc_hit_rate`` 92.25% and ``sort_uopc_hit_rate`` 94.00% of retired
+micro-ops. Every restart that hit reached rename in at most 7 cycles, and
+every decoder restart with an I-cache hit in at most 12, except the one of
+``fuzz_3245_wrong_path`` at 13. Lint, elab and the formal checks passed.
+
+That ``.ci/run`` failed, because ``mutants-ci`` gave no result for ``m011``
+and ``m012`` within 300 s. Both build the predictor bench, and the run
+shared the machine with ``make sta`` and two layout runs at a load of 10 to
+13. Run again alone with ``scripts/mutants run m011 m012`` on the same
+tree, both were killed within 81 s. The other 58 rows were killed and the
+two waived rows survived as before.
+
 Hit rate of record and corrected redirect checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
