@@ -2032,7 +2032,11 @@ and ``m012`` within 300 s. Both build the predictor bench, and the run
 shared the machine with ``make sta`` and two layout runs at a load of 10 to
 13. Run again alone with ``scripts/mutants run m011 m012`` on the same
 tree, both were killed within 81 s. The other 58 rows were killed and the
-two waived rows survived as before.
+two waived rows survived as before. A second ``.ci/run`` on a clean clone
+of ``3b6602d``, which differs only in documents, ran on a machine with
+nothing else running and passed in 25 min 49 s: all 60 rows killed, the two
+waived rows surviving, and ``make test`` 238 passed, 0 failed, with the
+same two known failing tests.
 
 Hit rate of record and corrected redirect checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
