@@ -361,6 +361,31 @@ module clw_predecode
     end
   end
 
+  // FUSION HEAD BEFORE A CARRY
+  // Decode holds a fusion head until its successor is buffered, and a carried
+  // successor only arrives with the next block. The head loses its role when
+  // the carried first halfword cannot be its tail, so that decode takes it
+  // without waiting. The upper halfword of the tail is not needed for this.
+  /* verilator lint_off UNUSEDSIGNAL */
+  clw_pd_hint_t carry_tail_hint;  // opcode, funct3 and rd of the carried halfword
+  /* verilator lint_on UNUSEDSIGNAL */
+  clw_pd_hint_t [POSITIONS-1:0] position_hint;
+
+  assign carry_tail_hint = clw_decode_hint({16'd0, halfword[POSITIONS-1]});
+
+  always_comb begin
+    for (int unsigned pos = 0; pos < POSITIONS; pos++) begin
+      position_hint[pos] = clw_decode_hint(word[pos]);
+      if (carry_hold && (end_pos[pos] == 5'(POSITIONS - 2)) &&
+          (position_hint[pos].fuse_head != FUSE_NONE) &&
+          ((carry_tail_hint.fuse_tail != position_hint[pos].fuse_head) ||
+           (carry_tail_hint.rd != position_hint[pos].rd))) begin
+        position_hint[pos].fuse_head = FUSE_NONE;
+        position_hint[pos].rd = '0;
+      end
+    end
+  end
+
   // RECORDS
   clw_pd_inst_t [POSITIONS-1:0] position_inst;
   clw_pd_inst_t carry_inst;
@@ -374,7 +399,7 @@ module clw_predecode
       position_inst[pos].offset = end_pos[pos];
       position_inst[pos].eob = deliver_last[pos] && !carry_hold;
       position_inst[pos].raw = word[pos];
-      position_inst[pos].hint = clw_decode_hint(word[pos]);
+      position_inst[pos].hint = position_hint[pos];
       if (jal_first[pos]) begin
         position_inst[pos].pred_taken  = 1'b1;
         position_inst[pos].pred_target = direct_target[pos];

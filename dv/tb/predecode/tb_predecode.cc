@@ -114,6 +114,7 @@ struct Record {
   bool exc_valid = false;
   uint8_t exc_cause = 0;
   bool exc_second = false;
+  uint64_t hint = 0;  // checked apart, and only without a fault
 
   bool operator==(const Record& other) const {
     return pc == other.pc && ftq_idx == other.ftq_idx && offset == other.offset && eob == other.eob &&
@@ -170,7 +171,10 @@ class Reference {
     bool carry = false;  // the next block completes the last instruction
     bool skip = false;   // the next block starts at its second halfword
     int reason = kNoRedirect;
+    int carry_head = kNoHead;  // role of the record delivered before a carried instruction
   };
+
+  enum CarryHead { kNoHead, kHeadCleared, kHeadKept };
 
   enum Reason { kNoRedirect, kCarriedJump, kJump, kEmpty, kNoNext, kNoTransfer, kTarget, kKind, kReasons };
 
@@ -190,6 +194,7 @@ class Reference {
       record.offset = 16;
       record.eob = true;
       record.raw = (static_cast<uint32_t>(block.data[0]) << 16) | carry_half_;
+      record.hint = decode_hint(record.raw);
       if (block.exc_valid) {
         record.exc_valid = true;
         record.exc_cause = block.exc_cause;
@@ -245,6 +250,7 @@ class Reference {
       inst.record.ftq_idx = block.ftq_idx;
       inst.record.offset = static_cast<uint8_t>(inst.last);
       inst.record.raw = raw;
+      inst.record.hint = decode_hint(raw);
       if (wide && position == 15 && block.next_valid && block.next_exc_valid) {
         inst.record.exc_valid = true;
         inst.record.exc_cause = block.next_exc_cause;
@@ -344,6 +350,9 @@ class Reference {
       }
     }
 
+    if (straddle_ == Straddle::kCarry && delivered > 0) {
+      result.carry_head = carry_head(insts[delivered - 1].record, block.data[15]);
+    }
     for (size_t index = 0; index < delivered; ++index) {
       result.records.push_back(insts[index].record);
     }
@@ -357,6 +366,28 @@ class Reference {
 
  private:
   enum class Straddle { kNone, kSkip, kCarry };
+
+  // A fusion head delivered just before a carried instruction loses its role
+  // when the carried first halfword (opcode, funct3 and rd) cannot be its
+  // tail. Decoded with a zero upper halfword, addi and jalr keep their class
+  // and rd.
+  static int carry_head(Record& record, uint16_t carried_half) {
+    const ClwDecoded head = clw_decode_inst(record.raw);
+    const uint32_t head_rd = (head.inst >> 7) & 31;
+    if (!head.legal || !(head.lui || head.auipc) || head_rd == 0) {
+      return kNoHead;
+    }
+    const ClwDecoded tail = clw_decode_inst(carried_half);
+    const uint32_t tail_rd = (tail.inst >> 7) & 31;
+    const bool tail_kind = tail.legal && (head.lui ? tail.addi : tail.jalr);
+    if (tail_kind && tail_rd == head_rd) {
+      return kHeadKept;
+    }
+    constexpr uint64_t kHeadField = 3ull << 12;
+    constexpr uint64_t kRdField = 31ull << 5;
+    record.hint &= ~(kHeadField | kRdField);
+    return kHeadCleared;
+  }
 
   static bool is_jal(const ClwDecoded& decoded) {
     return decoded.uop.cti_kind == CLW_CTI_JUMP || decoded.uop.cti_kind == CLW_CTI_CALL;
@@ -405,6 +436,7 @@ class Testbench {
   uint64_t exceptions() const { return exceptions_; }
   uint64_t resets() const { return resets_; }
   uint64_t reasons(int reason) const { return reasons_[reason]; }
+  uint64_t carry_heads(int role) const { return carry_heads_[role]; }
 
   void error(const std::string& message) {
     ++errors_;
@@ -430,6 +462,7 @@ class Testbench {
       }
       deliver(block, expected);
       ++blocks_;
+      ++carry_heads_[expected.carry_head];
 
       if (expected.exception) {
         ++exceptions_;
@@ -505,12 +538,48 @@ class Testbench {
         code_[index++] = static_cast<uint16_t>(half);
       } else if (pick < 90) {
         put32(index, clw_enc_b(random_below(2), random_below(32), random_below(32), reach));
-      } else if (pick < 95) {
+      } else if (pick < 94) {
         put32(index, clw_enc_i(0x67, random_below(2) ? 1 : 0, 0, random_below(2) ? 1 : 5, 0));
+      } else if (pick < 97) {
+        put_fusion_pair(index, chance(20), chance(50));
       } else {
         put32(index, random_word() | 3);
       }
     }
+
+    // Every eighth window ends in a pair whose tail straddles. A c.nop just
+    // before the head makes the head an instruction start.
+    for (uint32_t window = 0; window < kCodeHalfwords / 16; window += 8) {
+      const bool compressed = chance(30);
+      uint32_t position = window * 16 + (compressed ? 14 : 13);
+      code_[position - 1] = 0x0001;
+      put_fusion_pair(position, compressed, chance(50));
+    }
+  }
+
+  // A lui, auipc or c.lui and an addi or jalr after it. A pair that can
+  // fuse has the tail of its head's kind with the same rd.
+  void put_fusion_pair(uint32_t& index, bool compressed, bool can_fuse) {
+    const uint32_t rd = compressed ? 3 + random_below(29) : 1 + random_below(31);
+    const bool lui = compressed || chance(50);
+    if (compressed) {
+      const uint32_t value = 1 + random_below(31);
+      code_[index % kCodeHalfwords] = static_cast<uint16_t>(0x6001 | rd << 7 | (value & 31) << 2);
+      ++index;
+    } else {
+      put32(index, clw_enc_u(lui ? 0x37 : 0x17, rd, static_cast<int32_t>(random_word() & 0xfffff000u)));
+    }
+    bool tail_lui = lui;
+    uint32_t tail_rd = rd;
+    if (!can_fuse) {
+      if (chance(50)) {
+        tail_lui = !lui;
+      } else {
+        tail_rd = (rd + 1 + random_below(31)) % 32;
+      }
+    }
+    const int32_t imm = static_cast<int32_t>(random_below(4096)) - 2048;
+    put32(index, clw_enc_i(tail_lui ? 0x13 : 0x67, tail_rd, 0, chance(80) ? rd : random_below(32), imm));
   }
 
   uint16_t halfword_at(uint64_t address) const {
@@ -690,9 +759,10 @@ class Testbench {
               record_string(expected.records[static_cast<size_t>(slot)]));
       }
       const uint64_t hint = get_bits(top_->pd_dec_inst, slot * kRecordBits + kRecHintLsb, kHintBits);
-      if (!actual.exc_valid && hint != decode_hint(actual.raw)) {
+      const uint64_t expected_hint = expected.records[static_cast<size_t>(slot)].hint;
+      if (!actual.exc_valid && hint != expected_hint) {
         error("slot " + std::to_string(slot) + ": selection hint " + std::to_string(hint) + " for raw " +
-              std::to_string(actual.raw) + ", expected " + std::to_string(decode_hint(actual.raw)));
+              std::to_string(actual.raw) + ", expected " + std::to_string(expected_hint));
       }
     }
     records_ += static_cast<uint64_t>(count);
@@ -885,6 +955,7 @@ class Testbench {
   uint64_t resets_ = 0;
   uint64_t directed_ = 0;
   uint64_t reasons_[Reference::kReasons] = {};
+  uint64_t carry_heads_[3] = {};
   int errors_ = 0;
   bool trace_ = false;
 };
@@ -929,6 +1000,11 @@ int main(int argc, char** argv) {
   }
   if (tb.carries() == 0 || tb.exceptions() == 0 || tb.resets() == 0) {
     tb.error("no carried straddle, exception or reset in traffic");
+  }
+  std::printf("  fusion head before a carry, role cleared %" PRIu64 ", kept %" PRIu64 "\n",
+              tb.carry_heads(Reference::kHeadCleared), tb.carry_heads(Reference::kHeadKept));
+  if (tb.carry_heads(Reference::kHeadCleared) == 0 || tb.carry_heads(Reference::kHeadKept) == 0) {
+    tb.error("no fusion head before a carried instruction with its role cleared and kept");
   }
   std::printf("  resets in traffic %" PRIu64 "\n", tb.resets());
   std::printf("  illegal instruction before a jump %" PRIu64 "\n", tb.directed());
