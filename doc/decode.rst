@@ -26,10 +26,11 @@ therefore a function of its instructions alone, and the model decodes one
 group at a time.
 
 In each cycle decode takes the longest run of at most six instructions from
-the buffer head whose micro-ops fit into 8 lanes. A ``lui`` or ``auipc`` with
-rd not x0 that is not the last instruction of its group ends the run when its
-successor is not among the six instructions at the buffer head. The
-micro-ops of a cycle are packed from lane 0 in program order.
+the buffer head whose micro-ops fit into 8 lanes. An instruction whose record
+marks it as a fusion head (``fuse_head``, see Implementation) and that is
+not the last instruction of its group ends the run when its successor is not
+among the six instructions at the buffer head. The micro-ops of a cycle are
+packed from lane 0 in program order.
 
 Common fields
 -------------
@@ -925,7 +926,11 @@ parallel with the start scan. Decode ignores it when ``exc_valid`` is set.
      - set for an AMO that the decoders crack (legal funct5 and funct3)
    * - ``fuse_head``
      - ``FUSE_LUI_ADDI`` for ``lui`` and ``FUSE_AUIPC_JALR`` for ``auipc``,
-       legal with rd not x0, RVC forms included
+       legal with rd not x0, RVC forms included, except ``FUSE_NONE`` for
+       the instruction delivered just before a carried instruction whose
+       first halfword cannot be its tail. The halfword can be the tail when
+       its opcode and funct3 are those of ``addi`` for a ``lui`` head or of
+       ``jalr`` for an ``auipc`` head, and its rd equals the head's rd
    * - ``fuse_tail``
      - ``FUSE_LUI_ADDI`` for ``addi`` and ``FUSE_AUIPC_JALR`` for ``jalr``,
        legal, RVC forms included (``c.addi``, ``c.li``, ``c.addi16sp``,
@@ -934,6 +939,16 @@ parallel with the start scan. Decode ignores it when ``exc_valid`` is set.
      - rd of the expanded encoding when either role is set, else 0
    * - ``rs1``
      - rs1 of the expanded encoding when ``fuse_tail`` is set, else 0
+
+A carried instruction reaches the buffer a block later than the records
+before it, so a head that waited for it would hold decode until the next
+block is written. On a restart at that head this cost a cycle of the
+redirect budget (``make fuzz`` seed 3245). The carried first halfword
+already gives the tail's kind and rd, so predecode drops the head's role
+when the two cannot fuse, and decode takes the head at once. A carried
+instruction that can be the tail still makes the head wait. The role is
+never dropped from a pair that fuses, because decode pairs by the same
+kind and rd and the tail's rs1 can only forbid a pair.
 
 Decode works in two stages:
 
@@ -969,6 +984,12 @@ Notes on timing:
   halfwords, not a 16-stage ripple. The 16 target adders and the compares
   against the predicted target run in parallel with it, and only the
   selections of the first jump and of the last instruction wait for it.
+- The head's role before a carried instruction is masked by the carry
+  decision (``carry_hold``). That signal already clears ``eob`` of the same
+  record through the delivered mask, so the one gate level it adds on the
+  way to the hint leaves that path shorter than the one to ``eob``. The
+  comparison with the carried halfword runs in parallel with the start
+  scan.
 - ``pd_rec_early`` is registered to keep the recovery arbitration off the
   predecode path. Predecode holds every block from the cycle after the
   redirecting block is written, so the register costs no wrong-path
@@ -1030,13 +1051,23 @@ redirects, sends wrong-path blocks that must be dropped, and ends in an
 exception or a kill. Every early redirect case, a carried straddle and an
 exception must each be reached. The block's ``taken_kind`` is drawn at
 random, so a slot whose stack action differs from its transfer's is common
-(1,042 redirects with seed 1). With seed 1 the testbench checks 2,629
+(745 redirects with seed 1). With seed 1 the testbench checks 2,458
 redirects of empty blocks, each of which must carry ``empty``. The
 testbench stands in for decode on ``dec_pd_drained``, which it holds low for
-0 to 2 cycles before each early redirect. It also checks the hint of every
-record without a fault against one computed from the model decoder's
-classification, and ``test_decode`` writes hints computed the same way
-(``dv/tb/decode/decode_hint.h``).
+0 to 2 cycles before each early redirect.
+
+It also checks the hint of every record without a fault against one
+computed from the model decoder's classification
+(``dv/tb/decode/decode_hint.h``), with the head's role dropped before a
+carried instruction by the rule of the hint table. The reference decodes the
+carried first halfword with a zero upper halfword for that rule. About 3% of
+the random instructions are ``lui``, ``auipc`` or ``c.lui`` heads followed
+by an ``addi`` or ``jalr``, half of them able to fuse, and every eighth window
+ends in such a pair whose tail straddles. With seed 1 the testbench sees
+450 heads before a carried instruction whose role is dropped and 1,010
+whose role is kept, and it fails when either count is zero.
+``test_decode`` writes hints from the instruction alone, so it never drops
+a role.
 
 A directed case runs first: an illegal word (``0x1234500b``) at
 ``0x80000000``, then ``c.nop``, then a ``c.j`` that the block did not

@@ -21,41 +21,6 @@ when they fail, and they do not fail the target. Every other failure does.
        branch at halfword 1 after a redirect, inside the window's copy.
        Entry at a later start is not built, so that lookup misses. Where
        the other 12 come from was not traced
-   * - ``fuzz_3245_wrong_path``
-     - failing test
-     - the mispredict sent in cycle 17,365 to 0xffff_8000_8000_253a (the
-       Sv48 kernel alias of 0x8000_253a) reaches rename after 13 cycles
-       through the decoders with an I-cache hit, against the limit of 12
-       (error at cycle 17,378, seed 3245, ``wrong_path`` set of ``make
-       fuzz``). The restart is a ``lui t0`` at offset 26 of the upper
-       window of its line, and the ``jalr t0`` after it sits at offset 30
-       and runs into the next line. The other four sets pass. A trace of
-       the run (c0 is cycle 17,365) shows that the block is not predicted
-       taken, so predecode delivers the ``lui`` in c7 and carries the
-       ``jalr`` into the block at 0xffff_8000_8000_2540. Decode holds the ``lui`` as a
-       possible ``lui`` + ``addi`` head until the ``jalr`` is in its buffer.
-       The f0 of the next block comes in c7 rather than c6, because its
-       micro-op cache lookup would hit and waits for predecode to report
-       the straddle of the block before (``wait_pd`` in ``clw_uopc``). The
-       ``jalr`` reaches the buffer in c10, and the ``lui`` reaches rename
-       in c13. Restarts of the same line at 0xffff_8000_8000_2532 (first instruction
-       not held) and at 0xffff_8000_8000_253a with the block predicted taken (extra
-       access for the next halfword) take 11 and 12 cycles in the same
-       run. The proposed fix, not built, is in ``clw_predecode``: when the
-       last instruction of a block is carried, clear the fusion-head hint
-       of the instruction delivered before it if the carried first
-       halfword (opcode, funct3 and rd) cannot be its tail. Decode would
-       then take the ``lui`` in c8, as in the restart at
-       0xffff_8000_8000_2532, for 11 cycles. A carried instruction that can
-       fuse would still wait for the next block. With the change applied to
-       a scratch copy of the RTL outside the repository, this run passed
-       with a worst decoder restart of 11 cycles, and the 56 runs of the run
-       list named ``rvc*``, ``fusion*``, ``fused*``, ``straddle*``,
-       ``uopc_straddle*``, ``sv39_walk_fault_straddle`` and ``fuzz_*``
-       passed. ``test_predecode`` failed with it (56 hint errors in seed
-       1), because its model takes every hint from the instruction alone,
-       so the hint rule of the predecode record and that model must change
-       together. The change was not timed and is not in the RTL
    * - stale lookups seen at the top level
      - weakness
      - the lookup hazard runs (Verification, Run list) see a hit on a line

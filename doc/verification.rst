@@ -1159,8 +1159,12 @@ to 3500 in 27 min 49 s, and a batch from 3501 that we stopped after seed
 3556 to free the machine). Every program built and reached ``tohost`` in
 Spike, and 555 seeds passed. Seed 3245 failed under ``wrong_path`` only,
 with a restart that reached rename after 13 cycles through the decoders.
-It is on the run list as ``fuzz_3245_wrong_path`` and listed as a known
-issue with its case.
+It is on the run list as ``fuzz_3245_wrong_path``. The restart was a
+``lui`` whose ``jalr`` was carried into the next block, and decode held the
+``lui`` for it as a possible fusion head. Since predecode drops the head's
+role when the carried halfword cannot be its tail (Predecode and decode,
+Implementation), the run passes with a worst decoder restart of 11 cycles
+(Results, Fusion head before a carried instruction).
 
 Every program built and reached ``tohost`` in Spike. A seed fails when any
 set fails, and the runs of each set were:
@@ -2012,6 +2016,45 @@ model of about 6,300 flops, and abc ``bmc3`` needed 55 s for depth 5.
 Results
 -------
 
+Fusion head before a carried instruction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the head's role dropped before a carried instruction that cannot be
+its tail (Predecode and decode, Implementation), built on ``94122c3``, we
+ran the predecode bench and the top-level runs that straddles and fusion
+reach. The top-level runs went one at a time with ``build/clw_harness`` of
+``make harness``, each with its line of the run list as ``make test_top``
+starts it. ``make test_top`` as a whole and ``make test`` were not run, and
+the change was not synthesized.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_predecode``, seeds 1 to 5
+     - all pass. Heads before a carried instruction with the role dropped
+       450, 209, 554, 872 and 135, kept 1,010, 1,111, 292, 411 and 479
+   * - ``fuzz_3245_wrong_path``
+     - passes, worst decoder restart with an I-cache hit 11 cycles. The RTL
+       before the change, built apart the same way, fails it at cycle
+       17,378 with 13 cycles, as listed before
+   * - the 56 runs named ``rvc*``, ``fusion*``, ``fused*``,
+       ``straddle*``, ``uopc_straddle*``, ``sv39_walk_fault_straddle`` and
+       ``fuzz_*``
+     - all pass, worst decoder restart with an I-cache hit 12 cycles in 24
+       runs and 11 in the other 32
+   * - ``make lint``, ``make elab``
+     - clean, passes
+   * - ``scripts/mutants run m021 m024 m032``, the rows on
+       ``clw_predecode``, whose lines did not change
+     - all killed by ``test_predecode``
+
+``test_predecode`` also failed on four copies of the RTL: the one before the
+change, one that drops the role whatever the carried halfword, one that
+compares the kind alone and one that compares rd alone.
+
 Look-ahead lookup and held corrector write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2025,7 +2068,9 @@ against 8.236, +2.6%). The throughput runs gave 7.977 (``loops``), 7.850
 ``uop3k_uopc_hit_rate`` 92.25% and ``sort_uopc_hit_rate`` 94.00% of retired
 micro-ops. Every restart that hit reached rename in at most 7 cycles, and
 every decoder restart with an I-cache hit in at most 12, except the one of
-``fuzz_3245_wrong_path`` at 13. Lint, elab and the formal checks passed.
+``fuzz_3245_wrong_path`` at 13, which passes since the fusion-head rule
+(Fusion head before a carried instruction). Lint, elab and the formal checks
+passed.
 
 That ``.ci/run`` failed, because ``mutants-ci`` gave no result for ``m011``
 and ``m012`` within 300 s. Both build the predictor bench, and the run
