@@ -2036,6 +2036,8 @@ the change was not synthesized.
    * - ``make test_predecode``, seeds 1 to 5
      - all pass. Heads before a carried instruction with the role dropped
        450, 209, 554, 872 and 135, kept 1,010, 1,111, 292, 411 and 479
+   * - ``make test_decode``, seed 1
+     - passes, with decode and its bench unchanged
    * - ``fuzz_3245_wrong_path``
      - passes, worst decoder restart with an I-cache hit 11 cycles. The RTL
        before the change, built apart the same way, fails it at cycle
