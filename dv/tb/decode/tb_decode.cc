@@ -25,6 +25,10 @@ constexpr int kLanes = 8;
 constexpr int kRecordBits = 194;
 constexpr uint64_t kTimeoutCycles = 2000;
 
+// A full buffer of 32 records leaves at four or more a cycle behind the
+// three-cycle pipeline, so a head that does not wait leaves well inside this.
+constexpr uint64_t kCarryWaitLimit = 20;
+
 // Field positions of clw_pd_inst_t, from bit 0
 constexpr int kExcSecondLsb = 0;
 constexpr int kExcCauseLsb = 1;
@@ -204,6 +208,43 @@ std::vector<Pattern> build_patterns() {
   return table;
 }
 
+// CARRIED INSTRUCTIONS
+// Role of the head delivered just before a carried instruction
+enum CarryCase { kCarryNone, kCarryDropped, kCarryKeptFused, kCarryKeptOther };
+
+// The head's role is kept when the carried first halfword has the opcode and
+// funct3 of the head's tail kind and the head's rd.
+bool carried_can_be_tail(uint32_t head_bits, uint32_t carried_halfword) {
+  const ClwDecoded head = clw_decode_inst(head_bits);
+  const uint32_t head_rd = (head.inst >> 7) & 31;
+  const uint32_t opcode = carried_halfword & 0x7f;
+  const uint32_t funct3 = (carried_halfword >> 12) & 7;
+  const uint32_t rd = (carried_halfword >> 7) & 31;
+  const uint32_t tail_opcode = head.lui ? 0x13 : 0x67;
+  return opcode == tail_opcode && funct3 == 0 && rd == head_rd;
+}
+
+// Hint of a head whose role predecode dropped. lui and auipc have no tail
+// role, so rd goes with it.
+uint64_t decode_hint_without_head(uint32_t bits) {
+  const uint64_t hint = decode_hint(bits) & ~(uint64_t{3} << 12);
+  const bool tail = ((hint >> 10) & 3) != CLW_FUSE_NONE;
+  return tail ? hint : hint & ~(uint64_t{31} << 5);
+}
+
+// One record of the feed with the hint the bench writes for it
+struct FeedRecord {
+  ClwDecodeInst inst;
+  uint64_t hint = 0;
+  bool held = false;           // carried record, written a block later
+  bool timed = false;          // its head's timing is checked
+  CarryCase carry = kCarryNone;
+  uint64_t release_after = 0;  // checked micro-ops before the write may go
+  uint64_t gap = 0;            // further cycles before the write
+  uint64_t waited = 0;
+  bool met = false;
+};
+
 // TESTBENCH
 class Testbench {
  public:
@@ -248,10 +289,15 @@ class Testbench {
     return (random_word() & ~pattern.mask) | pattern.match;
   }
 
+  uint64_t random_window() { return (static_cast<uint64_t>(random_word()) << 5) & 0x0000ffffffffffe0ull; }
+
   // A group as one fetch block: consecutive instructions from a random window start
-  std::vector<ClwDecodeInst> make_group(const std::vector<uint32_t>& words, int start_position = -1) {
+  std::vector<ClwDecodeInst> make_group(const std::vector<uint32_t>& words, int start_position = -1,
+                                        uint64_t window = 0) {
     std::vector<ClwDecodeInst> group;
-    const uint64_t window = (static_cast<uint64_t>(random_word()) << 5) & 0x0000ffffffffffe0ull;
+    if (window == 0) {
+      window = random_window();
+    }
     int position = start_position >= 0 ? start_position : static_cast<int>(random_below(4));
     for (uint32_t word : words) {
       ClwDecodeInst inst;
@@ -268,7 +314,72 @@ class Testbench {
     return group;
   }
 
-  std::vector<ClwDecodeInst> random_group() {
+  // A window that ends in a lui, auipc or c.lui head and a 32-bit instruction
+  // at halfword 15, which is carried into the next block
+  std::vector<ClwDecodeInst> random_carried_group(uint64_t window) {
+    const uint32_t head_pick = random_below(3);
+    uint32_t rd = 1 + random_below(31);
+    uint32_t head;
+    if (head_pick == 0) {
+      rd = rd == 2 ? 3 : rd;
+      const uint32_t value = 1 + random_below(63);
+      head = 0x6001 | (((value >> 5) & 1) << 12) | (rd << 7) | ((value & 31) << 2);
+    } else if (head_pick == 1) {
+      head = clw_enc_u(0x37, rd, static_cast<int32_t>(random_word() & 0xfffff000));
+    } else {
+      head = clw_enc_u(0x17, rd, static_cast<int32_t>(random_word() & 0xfffff000));
+    }
+    const int head_start = clw_inst_length(head) == 2 ? 14 : 13;
+
+    // Random instructions up to the head
+    std::vector<uint32_t> words;
+    int position = static_cast<int>(random_below(4));
+    const int start_position = position;
+    while (position < head_start) {
+      uint32_t word = random_instruction();
+      if (position + clw_inst_length(word) / 2 > head_start) {
+        word = random_word() & 0xffff;
+        word = (word & 3) == 3 ? word & ~1u : word;
+      }
+      words.push_back(word);
+      position += clw_inst_length(word) / 2;
+    }
+    words.push_back(head);
+
+    // Tail candidates, near misses of the tail rule and other 32-bit instructions
+    const uint32_t tail_opcode = head_pick == 2 ? 0x67 : 0x13;
+    const uint32_t other_opcode = head_pick == 2 ? 0x13 : 0x67;
+    const uint32_t other_rd = (rd + 1 + random_below(30)) % 32;
+    const uint32_t other_rs1 = (rd + 1 + random_below(31)) % 32;
+    const int32_t imm = static_cast<int32_t>(random_word() % 4096) - 2048;
+    const uint32_t pick = random_below(100);
+    uint32_t carried;
+    if (pick < 40) {
+      carried = clw_enc_i(tail_opcode, rd, 0, rd, imm);
+    } else if (pick < 52) {
+      carried = clw_enc_i(tail_opcode, rd, 0, other_rs1, imm);
+    } else if (pick < 64) {
+      carried = clw_enc_i(tail_opcode, other_rd, 0, rd, imm);
+    } else if (pick < 74) {
+      carried = clw_enc_i(other_opcode, rd, 0, rd, imm);
+    } else if (pick < 84) {
+      carried = clw_enc_i(tail_opcode, rd, 1 + random_below(7), rd, imm);
+    } else {
+      do {
+        carried = random_instruction();
+      } while (clw_inst_length(carried) != 4);
+    }
+    words.push_back(carried);
+
+    std::vector<ClwDecodeInst> group = make_group(words, start_position, window);
+    group.back().offset = 16;
+    if (group.back().pc != window + 30) {
+      error("bench: carried instruction not at halfword 15");
+    }
+    return group;
+  }
+
+  std::vector<ClwDecodeInst> random_group(int start_position = -1, uint64_t window = 0) {
     std::vector<uint32_t> words;
     int halfwords = 0;
     const int limit = 1 + static_cast<int>(random_below(16));
@@ -294,7 +405,7 @@ class Testbench {
       words.push_back(word);
       halfwords += clw_inst_length(word) / 2;
     }
-    std::vector<ClwDecodeInst> group = make_group(words);
+    std::vector<ClwDecodeInst> group = make_group(words, start_position, window);
     for (ClwDecodeInst& inst : group) {
       if (random_below(8) == 0) {
         inst.pred_taken = true;
@@ -314,8 +425,60 @@ class Testbench {
   // Queues a group for the decoder and its model micro-ops for the checker
   void send(const std::vector<ClwDecodeInst>& group) {
     for (const ClwDecodeInst& inst : group) {
-      feed_.push_back(inst);
+      FeedRecord record;
+      record.inst = inst;
+      record.hint = decode_hint(inst.bits);
+      feed_.push_back(record);
     }
+    queue_expected(group, kCarryNone, 0);
+  }
+
+  // A group whose last instruction is carried into the next block, after a
+  // head of a fusion pair
+  void send_carried(const std::vector<ClwDecodeInst>& group) {
+    const ClwDecodeInst& head = group[group.size() - 2];
+    const ClwDecodeInst& carried = group.back();
+    const bool kept = carried_can_be_tail(head.bits, carried.bits & 0xffff);
+    std::vector<ClwUop> uops;
+    clw_decode_group(group.data(), group.size(), uops);
+    bool fused = false;
+    bool early_exception = false;
+    uint64_t before_head = 0;
+    uint64_t before_carried = 0;
+    for (const ClwUop& uop : uops) {
+      fused |= uop.pc == head.pc && uop.fusion != CLW_FUSE_NONE;
+      early_exception |= uop.exc_valid && uop.pc <= head.pc;
+      before_head += uop.pc < head.pc ? 1 : 0;
+      before_carried += uop.pc < carried.pc ? 1 : 0;
+    }
+    if (fused && !kept) {
+      error("bench: a pair that fuses was given a dropped head role");
+    }
+    const CarryCase carry = !kept ? kCarryDropped : (fused ? kCarryKeptFused : kCarryKeptOther);
+
+    for (const ClwDecodeInst& inst : group) {
+      FeedRecord record;
+      record.inst = inst;
+      record.hint = decode_hint(inst.bits);
+      feed_.push_back(record);
+    }
+    if (!kept) {
+      feed_[feed_.size() - 2].hint = decode_hint_without_head(head.bits);
+    }
+    FeedRecord& held = feed_.back();
+    held.held = true;
+    held.carry = carry;
+    held.timed = !stopped_ && !early_exception;
+    held.release_after = checked_ + expected_.size() + (kept ? before_head : before_carried);
+    held.gap = 2 + random_below(7);
+    queue_expected(group, held.timed ? carry : kCarryNone, head.pc);
+  }
+
+  uint64_t carry_count(CarryCase carry) const { return carry_count_[carry]; }
+  uint64_t carry_wait_max() const { return carry_wait_max_; }
+
+  // Model micro-ops of a group, with the head's micro-op marked for the carry checks
+  void queue_expected(const std::vector<ClwDecodeInst>& group, CarryCase carry, uint64_t head_pc) {
     if (stopped_) {
       return;
     }
@@ -330,6 +493,7 @@ class Testbench {
       }
       expected_.push_back(uop);
       expected_compressed_.push_back(compressed);
+      expected_carry_.push_back(carry != kCarryNone && uop.pc == head_pc ? carry : kCarryNone);
       if (uop.exc_valid) {
         stopped_ = true;
       }
@@ -376,6 +540,7 @@ class Testbench {
     feed_.clear();
     expected_.clear();
     expected_compressed_.clear();
+    expected_carry_.clear();
     stopped_ = false;
     top_->eval();
     if (top_->dec_uopq_valid != 0 || !top_->dec_pd_ready) {
@@ -386,15 +551,21 @@ class Testbench {
 
   uint64_t resets() const { return resets_; }
 
-  // Keeps the feed short, and kills once an exception micro-op has come out
+  // Keeps the feed short, and kills once an exception micro-op has come out,
+  // so no group is sent while decode is stopped
   void pace() {
-    while (feed_.size() > 48 || (stopped_ && expected_.empty())) {
+    uint64_t idle = 0;
+    while ((feed_.size() > 48 || stopped_) && idle < kTimeoutCycles) {
+      const size_t before = expected_.size() + feed_.size();
+      step();
       if (stopped_ && expected_.empty()) {
-        step();
         kill();
-      } else {
-        step();
       }
+      idle = (expected_.size() + feed_.size() == before) ? idle + 1 : 0;
+    }
+    if (idle >= kTimeoutCycles) {
+      error("random: decoder stopped with " + std::to_string(expected_.size()) + " micro-ops missing");
+      kill();
     }
   }
 
@@ -403,11 +574,22 @@ class Testbench {
     top_->rec_ifu_kill = kill_next_;
     top_->uopq_dec_ready = (ready_percent_ >= 100) || random_below(100) < ready_percent_;
 
+    // The queue stays ready while a carried record waits, so the wait is decode's own
+    bool release = true;
+    if (!feed_.empty() && feed_.front().held) {
+      top_->uopq_dec_ready = 1;
+      release = carry_release(feed_.front());
+    }
+
     int count = 0;
     if (top_->dec_pd_ready) {
       const int limit = full_writes_ ? kSlots : 1 + static_cast<int>(random_below(kSlots));
       while (count < limit && static_cast<size_t>(count) < feed_.size()) {
-        pack_record(count, feed_[static_cast<size_t>(count)]);
+        const FeedRecord& record = feed_[static_cast<size_t>(count)];
+        if (record.held && (count > 0 || !release)) {
+          break;
+        }
+        pack_record(count, record);
         ++count;
       }
     }
@@ -418,6 +600,7 @@ class Testbench {
       feed_.clear();
       expected_.clear();
       expected_compressed_.clear();
+      expected_carry_.clear();
       stopped_ = false;
     } else {
       for (int record = 0; record < count; ++record) {
@@ -455,7 +638,8 @@ class Testbench {
     top_->eval();
   }
 
-  void pack_record(int slot, const ClwDecodeInst& inst) {
+  void pack_record(int slot, const FeedRecord& record) {
+    const ClwDecodeInst& inst = record.inst;
     const int base = slot * kRecordBits;
     auto& words = top_->pd_dec_inst;
     put_bits(words, base + kPcLsb, 64, inst.pc);
@@ -468,7 +652,44 @@ class Testbench {
     put_bits(words, base + kExcValidLsb, 1, inst.fault);
     put_bits(words, base + kExcCauseLsb, 4, inst.fault_cause);
     put_bits(words, base + kExcSecondLsb, 1, inst.fault && inst.fault_tval != inst.pc);
-    put_bits(words, base + kHintLsb, kHintBits, decode_hint(inst.bits));
+    put_bits(words, base + kHintLsb, kHintBits, record.hint);
+  }
+
+  // Holds a carried record until the micro-ops before it have left and a gap
+  // has passed. A dropped head must leave, a kept head must stay.
+  bool carry_release(FeedRecord& record) {
+    if (!record.timed) {
+      return true;
+    }
+    ++record.waited;
+    if (!record.met && checked_ >= record.release_after) {
+      record.met = true;
+      if (record.carry == kCarryDropped && record.waited > carry_wait_max_) {
+        carry_wait_max_ = record.waited;
+      }
+    }
+    if (record.met) {
+      if (record.gap == 0) {
+        return true;
+      }
+      --record.gap;
+      return false;
+    }
+    if (record.waited > kCarryWaitLimit) {
+      error(std::string(record.carry == kCarryDropped ? "head without a role before the carried instruction"
+                                                      : "instructions before a head waiting for its carried tail") +
+            " at 0x" + hex(record.inst.pc) + " not delivered within " + std::to_string(kCarryWaitLimit) +
+            " cycles");
+      record.timed = false;
+      return true;
+    }
+    return false;
+  }
+
+  static std::string hex(uint64_t value) {
+    char text[24];
+    std::snprintf(text, sizeof(text), "%" PRIx64, value);
+    return text;
   }
 
   ClwUop lane_uop(int lane) const {
@@ -502,12 +723,20 @@ class Testbench {
       }
       const ClwUop expected = expected_.front();
       const bool compressed = expected_compressed_.front();
+      const CarryCase carry = expected_carry_.front();
       expected_.pop_front();
       expected_compressed_.pop_front();
+      expected_carry_.pop_front();
       ++checked_;
       ++class_count_[compressed][expected.uop_class & 15];
       if (actual != expected) {
         error("lane " + std::to_string(lane) + " differs: " + clw_uop_diff(expected, actual));
+      } else if (carry != kCarryNone) {
+        ++carry_count_[carry];
+      }
+      if (carry == kCarryKeptOther && !feed_.empty() && feed_.front().held &&
+          (feed_.front().inst.pc & ~uint64_t{31}) == (expected.pc & ~uint64_t{31})) {
+        error("head at 0x" + hex(expected.pc) + " left before its carried tail candidate was written");
       }
     }
   }
@@ -515,7 +744,7 @@ class Testbench {
   std::mt19937 random_;
   std::vector<Pattern> patterns_;
   std::unique_ptr<Vclw_decode> top_;
-  std::deque<ClwDecodeInst> feed_;
+  std::deque<FeedRecord> feed_;
   std::deque<ClwUop> expected_;
   bool stopped_ = false;
   bool kill_next_ = false;
@@ -531,6 +760,9 @@ class Testbench {
   uint64_t checked_ = 0;
   uint64_t resets_ = 0;
   std::deque<bool> expected_compressed_;
+  std::deque<CarryCase> expected_carry_;
+  uint64_t carry_count_[4] = {};
+  uint64_t carry_wait_max_ = 0;
   uint64_t class_count_[2][16] = {};
   int errors_ = 0;
 };
@@ -689,7 +921,13 @@ int main(int argc, char** argv) {
   tb.set_full_writes(false);
   tb.set_ready_percent(70);
   for (uint32_t group = 0; group < random_groups; ++group) {
-    tb.send(tb.random_group());
+    if (tb.random_below(8) == 0) {
+      const uint64_t window = tb.random_window();
+      tb.send_carried(tb.random_carried_group(window));
+      tb.send(tb.random_group(1, window + 32));
+    } else {
+      tb.send(tb.random_group());
+    }
     tb.pace();
     if (tb.random_below(4) == 0) {
       tb.step();
@@ -719,6 +957,15 @@ int main(int argc, char** argv) {
 
   if (tb.resets() == 0) {
     tb.error("no reset in traffic");
+  }
+
+  // Heads before a carried instruction, by role
+  std::printf("heads before a carried instruction: %" PRIu64 " without a role, longest wait %" PRIu64
+              " cycles, %" PRIu64 " kept and fused, %" PRIu64 " kept without fusing\n",
+              tb.carry_count(kCarryDropped), tb.carry_wait_max(), tb.carry_count(kCarryKeptFused),
+              tb.carry_count(kCarryKeptOther));
+  if (tb.carry_count(kCarryDropped) == 0 || tb.carry_count(kCarryKeptFused) == 0) {
+    tb.error("a head role before a carried instruction was not checked");
   }
   std::printf("decode testbench: %" PRIu64 " micro-ops checked, %" PRIu64 " resets in traffic, %d errors\n",
               tb.checked(), tb.resets(), tb.errors());
