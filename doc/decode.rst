@@ -1041,7 +1041,25 @@ fetch fault), and ``ClwUop`` has one member per field of ``clw_uop_t``.
   Instructions come from a table of every RV64GC, Zba, Zbb, Zbs and system
   encoding with the free fields random, from random halfwords and from random
   words. Every micro-op class must be checked at least once, and every class
-  that RVC can encode also from RVC.
+  that RVC can encode also from RVC. After an exception micro-op the
+  testbench sends nothing until it has killed decode, so every group is
+  checked (108,405 micro-ops with seed 1, against 27,081 when groups were
+  still sent to a stopped decode).
+- Every eighth random group ends in a ``lui``, ``auipc`` or ``c.lui`` head
+  and a 32-bit instruction at halfword 15, carried into the next block.
+  The carried instruction is the head's tail, a tail with another rs1, a
+  near miss of the rule (another rd, the other kind, another funct3) or a
+  random 32-bit instruction. The testbench gives the head the hint of the
+  hint table from its own copy of the rule and holds the carried record
+  back, with the queue ready, until the micro-ops before it have left. A
+  head whose role was dropped must leave within 20 cycles of its write,
+  before the carried record is written. Before a kept head every micro-op
+  must leave, the head must not, and the carried record follows 2 to 8
+  cycles later, together with the next block from halfword 1. The kept
+  head then fuses with it or, for another rs1, leaves beside it. With seed
+  1 the testbench checks 768 heads whose role was dropped (the longest
+  wait 8 cycles), 612 kept and fused and 155 kept without fusing. It fails
+  when either of the first two counts is zero.
 
 ``test_predecode`` drives ``clw_predecode`` with blocks cut from random code
 and compares the records and the early redirect with a C++ reference of the
@@ -1066,8 +1084,7 @@ by an ``addi`` or ``jalr``, half of them able to fuse, and every eighth window
 ends in such a pair whose tail straddles. With seed 1 the testbench sees
 450 heads before a carried instruction whose role is dropped and 1,010
 whose role is kept, and it fails when either count is zero.
-``test_decode`` writes hints from the instruction alone, so it never drops
-a role.
+``test_decode`` receives such heads (above).
 
 A directed case runs first: an illegal word (``0x1234500b``) at
 ``0x80000000``, then ``c.nop``, then a ``c.j`` that the block did not

@@ -244,3 +244,14 @@ when they fail, and they do not fail the target. Every other failure does.
      - deviation
      - fetch starts a block after its s2, which costs two cycles of redirect
        latency (Microarchitecture, Fetch start)
+   * - restart at a kept fusion head before a carried instruction
+     - weakness
+     - decode holds a ``lui``, ``c.lui`` or ``auipc`` head whose carried
+       next instruction can be its tail until the next block is written. A
+       restart at such a head reached rename through the decoders with an
+       I-cache hit in 12 cycles, the limit, against 11 for the heads of
+       refused ``lui``, ``c.lui`` and ``auipc``+``addi`` pairs, whose role
+       was dropped (``fusion_carry``, seeds 1 and 2, with a print of every
+       restart in a copy of the harness). Any further cycle on this path
+       fails the redirect budget, as it did in ``fuzz_3245_wrong_path``
+       before the rule

@@ -154,7 +154,8 @@ run looks like this::
        (``uopc_hit``, ``uopc_miss``, ``icache_miss``, ``early_redirect``,
        ``override``, ``mispredict``), the micro-op cache mode switches
        (``uopc_switch``), restarts that hit (``uopc_restart_hit``), restarts
-       held at rename (``restart_held``) and three miss causes of the
+       through the decoders with an I-cache hit (``decoder_restart_hit``),
+       restarts held at rename (``restart_held``) and three miss causes of the
        observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
        ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
        causes). The option may be given more than once
@@ -658,6 +659,18 @@ Program list
        another rs1, addiw after lui, and pairs at each word offset of a
        window
      - 205
+   * - ``fusion_carry``
+     - 49 lines, each ending its upper window in a pair whose second
+       instruction starts at halfword 15 and runs into the next line:
+       lui and addi, c.lui and addi, auipc and jalr, the same with another
+       rd, lui and addi with another rs1, lui and addiw, auipc and addi.
+       A line is entered straight, by a jump to halfword 8 of the window,
+       by a random branch to the head, by a random branch just before the
+       head whose taken path jumps back to it, or by a call that returns to
+       the head, with 32-bit or compressed filler. 32 passes, with fence.i
+       every eighth pass and a call to each line of 32 KiB of returns four
+       passes later
+     - 62,840
    * - ``smc``
      - stores to code that already ran, then fence.i: a routine, a loop
        body, the instruction right after the fence.i, a compressed
@@ -938,6 +951,20 @@ a few I-cache lines, so no line of the window is evicted, replaced or
 bypassed, and the window holds only conditional branches, so it takes no
 early redirect once the loop's jumps are in the BTB. A micro-op cache that
 keeps one copy for each end class misses once for every new end and fails.
+
+``fusion_carry`` and ``fusion_carry_wrong_path`` aim at fusion heads whose
+next instruction is carried into the next block (Predecode and decode,
+Implementation). Each pair sits at the end of the upper window of a line,
+so the I-cache delivers no next halfword for it. The random branches
+restart fetch at the head itself, the case of ``fuzz_3245_wrong_path``, and
+the jumps and returns start blocks in the middle of the window and at the
+head. fence.i and the sweep of the I-cache remove the micro-op cache lines,
+so restarts go through the decoders with and without an I-cache hit as well
+as through the micro-op cache. The back-end model holds every restart to
+its limit of 8 or 12 cycles. ``--min-count`` asks for 500 mispredicts, 100
+decoder restarts with an I-cache hit, 200 restarts that hit and 200 misses
+on removed lines, each under a third of what a run counts. The second run
+adds the options of the ``wrong_path`` set of ``make fuzz``.
 
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that

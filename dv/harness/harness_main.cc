@@ -66,9 +66,10 @@ struct Options {
 };
 
 // Events that --min-count can hold to a least count
-constexpr std::array<const char*, 12> kCountNames = {
+constexpr std::array<const char*, 13> kCountNames = {
     "uopc_hit",      "uopc_miss",     "uopc_switch",   "uopc_restart_hit", "uopc_miss_bypassed", "uopc_miss_replaced",
-    "uopc_miss_removed", "icache_miss", "early_redirect", "override",       "mispredict",         "restart_held"};
+    "uopc_miss_removed", "icache_miss", "early_redirect", "override",       "mispredict",         "restart_held",
+    "decoder_restart_hit"};
 
 void usage() {
   std::printf(
@@ -115,7 +116,8 @@ void usage() {
       "  --min-count EVENT:N      fail when EVENT counted fewer than N times, EVENT one of uopc_hit,\n"
       "                           uopc_miss, uopc_switch, uopc_restart_hit, uopc_miss_bypassed,\n"
       "                           uopc_miss_replaced, uopc_miss_removed, icache_miss, early_redirect,\n"
-      "                           override, mispredict, restart_held\n"
+      "                           override, mispredict, restart_held, decoder_restart_hit (a restart\n"
+      "                           through the decoders with an I-cache hit)\n"
       "  --no-uopc-redirect-limit do not hold restarts that hit in the micro-op cache to 8 cycles\n"
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
@@ -1060,7 +1062,8 @@ int main(int argc, char** argv) {
         {"early_redirect", early_redirects},
         {"override", overrides},
         {"mispredict", mispredict_pulses},
-        {"restart_held", figures.restarts_held}};
+        {"restart_held", figures.restarts_held},
+        {"decoder_restart_hit", figures.decoder_hit.count}};
     std::string line;
     for (const auto& [event, least] : options.min_counts) {
       const uint64_t count = counts.at(event);
