@@ -13,6 +13,19 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
+   * - ``fusion_carry_10_wrong_path``
+     - failing test
+     - a mispredict in cycle 96,879 restarts at the ``c.lui`` head of a
+       ``c.lui``+``addi`` pair at 0x8000_2efc whose ``addi`` is carried, and
+       the head reached rename after 13 cycles through the decoders with an
+       I-cache hit, against the limit of 12. The micro-op cache miss trace
+       shows the restart block looked up 5 cycles after the mispredict,
+       against 4 in a 12-cycle restart at the same kind of head at
+       0x8000_2a7c (cycle 96,632). Why that lookup came a cycle later was
+       not traced. In the ``fusion_carry`` runs a restart at a kept head
+       takes 12 cycles and one at a head whose role was dropped 11 (a print
+       of every restart in a copy of the harness), so the cycle that a kept
+       head waits for its tail uses the last cycle of the budget
    * - ``uopc_ends``
      - failing test
      - with one copy per start, 13 micro-ops of the window retire from the
@@ -244,14 +257,3 @@ when they fail, and they do not fail the target. Every other failure does.
      - deviation
      - fetch starts a block after its s2, which costs two cycles of redirect
        latency (Microarchitecture, Fetch start)
-   * - restart at a kept fusion head before a carried instruction
-     - weakness
-     - decode holds a ``lui``, ``c.lui`` or ``auipc`` head whose carried
-       next instruction can be its tail until the next block is written. A
-       restart at such a head reached rename through the decoders with an
-       I-cache hit in 12 cycles, the limit, against 11 for the heads of
-       refused ``lui``, ``c.lui`` and ``auipc``+``addi`` pairs, whose role
-       was dropped (``fusion_carry``, seeds 1 and 2, with a print of every
-       restart in a copy of the harness). Any further cycle on this path
-       fails the redirect budget, as it did in ``fuzz_3245_wrong_path``
-       before the rule

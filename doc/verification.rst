@@ -964,7 +964,9 @@ as through the micro-op cache. The back-end model holds every restart to
 its limit of 8 or 12 cycles. ``--min-count`` asks for 500 mispredicts, 100
 decoder restarts with an I-cache hit, 200 restarts that hit and 200 misses
 on removed lines, each under a third of what a run counts. The second run
-adds the options of the ``wrong_path`` set of ``make fuzz``.
+adds the options of the ``wrong_path`` set of ``make fuzz``, and
+``fusion_carry_10_wrong_path`` runs the same with seed 10, which fails
+(Known issues).
 
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
@@ -2083,6 +2085,55 @@ the change was not synthesized.
 ``test_predecode`` also failed on four copies of the RTL: the one before the
 change, one that drops the role whatever the carried halfword, one that
 compares the kind alone and one that compares rd alone.
+
+Fusion heads and carried instructions in decode and at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On ``b00f7a6`` we gave ``test_decode`` heads before a carried instruction
+(Predecode and decode, Verification) and added ``fusion_carry`` with its
+runs. The RTL did not change. The harness runs went one at a time with
+``build/clw_harness`` and the four ``--min-count`` options of the run list,
+the seeds 11 to 40 with a copy of the harness that also prints every
+restart, which was not committed. ``make test``, ``make test_top`` as a whole and ``make fuzz`` were
+not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_decode``, seeds 1 to 12
+     - all pass. Heads whose role was dropped 717 to 770 a seed, the
+       longest wait 8 cycles (9 with seed 2), kept and fused 579 to 662,
+       kept without fusing 155 to 211
+   * - two copies of the testbench, one writing the head's role where the
+       rule drops it and one dropping it always
+     - both fail, the first with dropped heads not delivered within 20
+       cycles, the second with fused micro-ops that differ
+   * - ``fusion_carry``, harness seeds 1 to 10, each with the options of
+       ``plain``, ``backpressure``, ``slow_l2``, ``interrupts`` and
+       ``wrong_path``
+     - 49 of 50 pass. Seed 10 with ``wrong_path`` fails with a 13-cycle
+       decoder restart (Known issues). Every other run has a worst decoder
+       restart with an I-cache hit of 12 cycles (303 to 736 of them a run)
+       and a worst restart that hit of 7
+   * - ``fusion_carry``, seeds 11 to 40 with ``wrong_path``
+     - all pass, worst decoder restart with an I-cache hit 12 cycles
+   * - decoder restarts with an I-cache hit at the heads, from the prints
+       of seeds 1, 2 and 10 to 40 with ``wrong_path``
+     - 12 cycles at every kept head (``lui``+``addi``, ``c.lui``+``addi``,
+       ``lui``+``addi`` of another rs1, ``auipc``+``jalr``), once 13, and
+       11 at every head whose role was dropped (``lui``+``addi`` of another
+       rd, ``lui``+``addiw``, ``c.lui``+``addi`` of another rd,
+       ``auipc``+``addi``), 2,265 restarts in all. ``auipc``+``jalr`` of
+       another rd, whose role is dropped too, took 12 in 118 of 136, so the
+       carried ``jalr`` costs a cycle there for a reason not traced
+
+The counts of the new ``decoder_restart_hit`` event cover every decoder
+restart with an I-cache hit, not only those at a head, so the run list
+holds the head restarts by the program's structure and the prints above
+are the only measure of them.
 
 Look-ahead lookup and held corrector write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
