@@ -25,7 +25,10 @@ when they fail, and they do not fail the target. Every other failure does.
        not traced. In the ``fusion_carry`` runs a restart at a kept head
        takes 12 cycles and one at a head whose role was dropped 11 (a print
        of every restart in a copy of the harness), so the cycle that a kept
-       head waits for its tail uses the last cycle of the budget
+       head waits for its tail uses the last cycle of the budget. The case
+       depends on the whole program: a version that checks the head
+       offsets after its last pass, 299 instructions more, passes with the
+       same seed
    * - ``uopc_ends``
      - failing test
      - with one copy per start, 13 micro-ops of the window retire from the

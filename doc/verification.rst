@@ -966,7 +966,8 @@ decoder restarts with an I-cache hit, 200 restarts that hit and 200 misses
 on removed lines, each under a third of what a run counts. The second run
 adds the options of the ``wrong_path`` set of ``make fuzz``, and
 ``fusion_carry_10_wrong_path`` runs the same with seed 10, which fails
-(Known issues).
+(Known issues). The program does not check where its heads lie, so the
+offsets (0x3a, 0x3c for ``c.lui``) were checked once in its symbol table.
 
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
