@@ -1055,7 +1055,7 @@ fetch fault), and ``ClwUop`` has one member per field of ``clw_uop_t``.
   head whose role was dropped must leave within 20 cycles of its write,
   before the carried record is written. Before a kept head every micro-op
   must leave, the head must not, and the carried record follows 2 to 8
-  cycles later, together with the next block from halfword 1. The kept
+  cycles later, followed by the next block from halfword 1. The kept
   head then fuses with it or, for another rs1, leaves beside it. With seed
   1 the testbench checks 768 heads whose role was dropped (the longest
   wait 8 cycles), 612 kept and fused and 155 kept without fusing. It fails
