@@ -2094,9 +2094,13 @@ On ``b00f7a6`` we gave ``test_decode`` heads before a carried instruction
 (Predecode and decode, Verification) and added ``fusion_carry`` with its
 runs. The RTL did not change. The harness runs went one at a time with
 ``build/clw_harness`` and the four ``--min-count`` options of the run list,
-the seeds 11 to 40 with a copy of the harness that also prints every
-restart, which was not committed. ``make test``, ``make test_top`` as a whole and ``make fuzz`` were
-not run.
+those of seeds 11 to 40 with an uncommitted copy of the harness that also
+prints every restart. The three rows of the run list also went through
+``make test_top`` with a run list of those rows alone, which gave ``PASS``
+for the first two, ``KNOWN`` for ``fusion_carry_10_wrong_path`` in the
+summary of ``make test``, and a failing ``top_target_mpki``, because no
+row of that list has default traffic. ``make test``, ``make test_top`` as
+a whole and ``make fuzz`` were not run.
 
 .. list-table::
    :header-rows: 1
@@ -2131,10 +2135,10 @@ not run.
        another rd, whose role is dropped too, took 12 in 118 of 136, so the
        carried ``jalr`` costs a cycle there for a reason not traced
 
-The counts of the new ``decoder_restart_hit`` event cover every decoder
-restart with an I-cache hit, not only those at a head, so the run list
-holds the head restarts by the program's structure and the prints above
-are the only measure of them.
+The ``decoder_restart_hit`` count covers every decoder restart with an
+I-cache hit, not only those at a head. The run list therefore relies on
+the program's structure for restarts at heads, and the prints above are
+our only measure of them.
 
 Look-ahead lookup and held corrector write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -25,7 +25,7 @@ constexpr int kLanes = 8;
 constexpr int kRecordBits = 194;
 constexpr uint64_t kTimeoutCycles = 2000;
 
-// A full buffer of 32 records leaves at four or more a cycle behind the
+// A full buffer of 32 records drains in about ten cycles behind the
 // three-cycle pipeline, so a head that does not wait leaves well inside this.
 constexpr uint64_t kCarryWaitLimit = 20;
 
