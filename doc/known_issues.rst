@@ -19,11 +19,11 @@ when they fail, and they do not fail the target. Every other failure does.
        ``c.lui``+``addi`` pair at 0x8000_2efc whose ``addi`` is carried, and
        the head reached rename after 13 cycles through the decoders with an
        I-cache hit, against the limit of 12. Between the mispredict and
-       the restart block, ``perf_uopc_hit`` and ``perf_uopc_miss`` pulsed
-       for five other blocks, against four in a 12-cycle restart at the
-       same kind of head at 0x8000_2a7c (cycle 96,632), and in both the
-       head reached rename the cycle after its block's pulse. Which blocks
-       those were, and why there was one more, was not traced. In the ``fusion_carry`` runs a restart at a kept head
+       the head's arrival at rename, ``perf_uopc_hit`` and
+       ``perf_uopc_miss`` pulsed six times, against five in a 12-cycle
+       restart at the same kind of head at 0x8000_2a7c (cycle 96,632).
+       Which blocks those pulses belong to, and why there was one more,
+       was not traced. In the ``fusion_carry`` runs a restart at a kept head
        takes 12 cycles and one at a head whose role was dropped 11 (a print
        of every restart in a copy of the harness), so the cycle that a kept
        head waits for its tail uses the last cycle of the budget. The case
