@@ -18,14 +18,17 @@ when they fail, and they do not fail the target. Every other failure does.
      - a mispredict in cycle 96,879 restarts at the ``c.lui`` head of a
        ``c.lui``+``addi`` pair at 0x8000_2efc whose ``addi`` is carried, and
        the head reached rename after 13 cycles through the decoders with an
-       I-cache hit, against the limit of 12. Between the mispredict and
+       I-cache hit, against the limit of 12. The harness saw no I-cache or
+       ITLB miss, AXI read or walk in the restart's window, so we take it
+       for a fault of the design against the redirect target, not of the
+       program or the back-end model. Between the mispredict and
        the head's arrival at rename, ``perf_uopc_hit`` and
        ``perf_uopc_miss`` pulsed six times, against five in a 12-cycle
        restart at the same kind of head at 0x8000_2a7c (cycle 96,632).
        Which blocks those pulses belong to, and why there was one more,
-       was not traced. In the ``fusion_carry`` runs a restart at a kept head
-       takes 12 cycles and one at a head whose role was dropped 11 (a print
-       of every restart in a copy of the harness), so the cycle that a kept
+       was not traced. In the ``fusion_carry`` runs such a restart takes 12
+       cycles at a kept head and 11 at a head whose role was dropped (a
+       print of every restart in a copy of the harness), so the cycle that a kept
        head waits for its tail uses the last cycle of the budget. The case
        depends on the whole program: a version that checks the head
        offsets after its last pass, 299 instructions more, passes with the
