@@ -2094,8 +2094,9 @@ On ``b00f7a6`` we gave ``test_decode`` heads before a carried instruction
 (Predecode and decode, Verification) and added ``fusion_carry`` with its
 runs. The RTL did not change. The harness runs went one at a time with
 ``build/clw_harness`` and the four ``--min-count`` options of the run list,
-those of seeds 11 to 40 with an uncommitted copy of the harness that also
-prints every restart. The three rows of the run list also went through
+those of seeds 11 to 40 with ``wrong_path`` and of seed 11 with the other
+sets with an uncommitted copy of the harness that also prints every
+restart. The three rows of the run list also went through
 ``make test_top`` with a run list of those rows alone, which gave ``PASS``
 for the first two, ``KNOWN`` for ``fusion_carry_10_wrong_path`` in the
 summary of ``make test``, and a failing ``top_target_mpki``, because no
@@ -2125,6 +2126,10 @@ a whole and ``make fuzz`` were not run.
        and a worst restart that hit of 7
    * - ``fusion_carry``, seeds 11 to 40 with ``wrong_path``
      - all pass, worst decoder restart with an I-cache hit 12 cycles
+   * - ``fusion_carry``, seeds 11 to 20 with ``plain``, ``backpressure``,
+       ``slow_l2`` and ``interrupts``
+     - all 40 pass, worst decoder restart with an I-cache hit 12 cycles,
+       worst restart that hit 7
    * - decoder restarts with an I-cache hit at the heads, from the prints
        of seeds 1, 2 and 10 to 40 with ``wrong_path``
      - 12 cycles at every kept head (``lui``+``addi``, ``c.lui``+``addi``,
