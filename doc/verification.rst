@@ -2109,10 +2109,10 @@ a whole and ``make fuzz`` were not run.
 
    * - run
      - result
-   * - ``make test_decode``, seeds 1 to 12
-     - all pass. Heads whose role was dropped 717 to 770 a seed, the
-       longest wait 8 cycles (9 with seed 2), kept and fused 579 to 662,
-       kept without fusing 155 to 211
+   * - ``make test_decode``, seeds 1 to 20
+     - all pass. Heads whose role was dropped 706 to 777 a seed, the
+       longest wait 8 cycles (9 with seeds 2, 17 and 18), kept and fused
+       540 to 681, kept without fusing 155 to 211
    * - two copies of the testbench, one writing the head's role where the
        rule drops it and one dropping it always
      - both fail, the first with dropped heads not delivered within 20
