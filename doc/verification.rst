@@ -154,7 +154,8 @@ run looks like this::
        (``uopc_hit``, ``uopc_miss``, ``icache_miss``, ``early_redirect``,
        ``override``, ``mispredict``), the micro-op cache mode switches
        (``uopc_switch``), restarts that hit (``uopc_restart_hit``), restarts
-       held at rename (``restart_held``) and three miss causes of the
+       through the decoders with an I-cache hit (``decoder_restart_hit``),
+       restarts held at rename (``restart_held``) and three miss causes of the
        observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
        ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
        causes). The option may be given more than once
@@ -658,6 +659,18 @@ Program list
        another rs1, addiw after lui, and pairs at each word offset of a
        window
      - 205
+   * - ``fusion_carry``
+     - 49 lines, each ending its upper window in a pair whose second
+       instruction starts at halfword 15 and runs into the next line:
+       lui and addi, c.lui and addi, auipc and jalr, the same with another
+       rd, lui and addi with another rs1, lui and addiw, auipc and addi.
+       A line is entered straight, by a jump to halfword 8 of the window,
+       by a random branch to the head, by a random branch just before the
+       head whose taken path jumps back to it, or by a call that returns to
+       the head, with 32-bit or compressed filler. 32 passes, with fence.i
+       every eighth pass and a call to each line of 32 KiB of returns four
+       passes later
+     - 62,840
    * - ``smc``
      - stores to code that already ran, then fence.i: a routine, a loop
        body, the instruction right after the fence.i, a compressed
@@ -938,6 +951,23 @@ a few I-cache lines, so no line of the window is evicted, replaced or
 bypassed, and the window holds only conditional branches, so it takes no
 early redirect once the loop's jumps are in the BTB. A micro-op cache that
 keeps one copy for each end class misses once for every new end and fails.
+
+``fusion_carry`` and ``fusion_carry_wrong_path`` aim at fusion heads whose
+next instruction is carried into the next block (Predecode and decode,
+Implementation). Each pair sits at the end of the upper window of a line,
+so the I-cache delivers no next halfword for it. The random branches
+restart fetch at the head itself, the case of ``fuzz_3245_wrong_path``, and
+the jumps and returns start blocks in the middle of the window and at the
+head. fence.i and the sweep of the I-cache remove the micro-op cache lines,
+so restarts go through the decoders with and without an I-cache hit as well
+as through the micro-op cache. The back-end model holds every restart to
+its limit of 8 or 12 cycles. ``--min-count`` asks for 500 mispredicts, 100
+decoder restarts with an I-cache hit, 200 restarts that hit and 200 misses
+on removed lines, each under a third of what a run counts. The second run
+adds the options of the ``wrong_path`` set of ``make fuzz``, and
+``fusion_carry_10_wrong_path`` runs the same with seed 10, which fails
+(Known issues). The program does not check where its heads lie, so the
+offsets (0x3a, 0x3c for ``c.lui``) were checked once in its symbol table.
 
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
@@ -2056,6 +2086,64 @@ the change was not synthesized.
 ``test_predecode`` also failed on four copies of the RTL: the one before the
 change, one that drops the role whatever the carried halfword, one that
 compares the kind alone and one that compares rd alone.
+
+Fusion heads and carried instructions in decode and at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On ``b00f7a6`` we gave ``test_decode`` heads before a carried instruction
+(Predecode and decode, Verification) and added ``fusion_carry`` with its
+runs. The RTL did not change. The harness runs went one at a time with
+``build/clw_harness`` and the four ``--min-count`` options of the run list,
+those of seeds 11 to 40 with ``wrong_path`` and of seed 11 with the other
+sets with an uncommitted copy of the harness that also prints every
+restart. The three rows of the run list also went through
+``make test_top`` with a run list of those rows alone, which gave ``PASS``
+for the first two, ``KNOWN`` for ``fusion_carry_10_wrong_path`` in the
+summary of ``make test``, and a failing ``top_target_mpki``, because no
+row of that list has default traffic. ``make test``, ``make test_top`` as
+a whole and ``make fuzz`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_decode``, seeds 1 to 20
+     - all pass. Heads whose role was dropped 706 to 777 a seed, the
+       longest wait 8 cycles (9 with seeds 2, 17 and 18), kept and fused
+       540 to 681, kept without fusing 155 to 211
+   * - two copies of the testbench, one writing the head's role where the
+       rule drops it and one dropping it always
+     - both fail, the first with dropped heads not delivered within 20
+       cycles, the second with fused micro-ops that differ
+   * - ``fusion_carry``, harness seeds 1 to 10, each with the options of
+       ``plain``, ``backpressure``, ``slow_l2``, ``interrupts`` and
+       ``wrong_path``
+     - 49 of 50 pass. Seed 10 with ``wrong_path`` fails with a 13-cycle
+       decoder restart (Known issues). Every other run has a worst decoder
+       restart with an I-cache hit of 12 cycles (303 to 736 of them a run)
+       and a worst restart that hit of 7
+   * - ``fusion_carry``, seeds 11 to 40 with ``wrong_path``
+     - all pass, worst decoder restart with an I-cache hit 12 cycles
+   * - ``fusion_carry``, seeds 11 to 20 with ``plain``, ``backpressure``,
+       ``slow_l2`` and ``interrupts``
+     - all 40 pass, worst decoder restart with an I-cache hit 12 cycles,
+       worst restart that hit 7
+   * - decoder restarts with an I-cache hit at the heads, from the prints
+       of seeds 1, 2 and 10 to 40 with ``wrong_path``
+     - 12 cycles at every kept head (``lui``+``addi``, ``c.lui``+``addi``,
+       ``lui``+``addi`` of another rs1, ``auipc``+``jalr``), once 13, and
+       11 at every head whose role was dropped (``lui``+``addi`` of another
+       rd, ``lui``+``addiw``, ``c.lui``+``addi`` of another rd,
+       ``auipc``+``addi``), 2,265 restarts in all. ``auipc``+``jalr`` of
+       another rd, whose role is dropped too, took 12 in 118 of 136, so the
+       carried ``jalr`` costs a cycle there for a reason not traced
+
+The ``decoder_restart_hit`` count covers every decoder restart with an
+I-cache hit, not only those at a head. The run list therefore relies on
+the program's structure for restarts at heads, and the prints above are
+our only measure of them.
 
 Look-ahead lookup and held corrector write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
