@@ -445,7 +445,9 @@ A start keeps one copy at most, and that copy serves every block that
 starts there and ends at a control transfer it holds or, when it runs to the
 window end, at the window end. A loop block filled at the loop exit
 therefore also serves the passes that take the back edge, from the same
-lines.
+lines. The copy of a block that starts at halfword 0 of its window also
+serves blocks that start at a later instruction inside it and have no copy
+of their own (see Entry at a later start).
 
 The key of a block is the address of its first decoded halfword:
 
@@ -504,6 +506,10 @@ every line of a block is read in one access.
    * - ``kind``
      - 3
      - ``cti_kind`` of that micro-op
+   * - ``starts``
+     - 16
+     - entry points of the line by halfword position (see Entry at a later
+       start)
    * - ``branch``
      - 2 x 12
      - the first two other control transfers in slots 0 to 7, own or
@@ -535,11 +541,15 @@ Look-ahead
 
 The look-ahead stage reads the tag row of one block, computes the way
 matches below for its key, and registers them with the fields the hit rule
-reads (``base``, ``count``, ``last``, ``end``, ``kind``, ``branch``), the
-way links, the set, and the FTQ index and start PC of the block. Whether a
-block begins with a skip is known only once the block before it is
-decided, so the stage compares both keys, the start PC and the start PC
-with bit 1 set, and the decision picks one. Both keys share a set.
+reads (``base``, ``count``, ``last``, ``end``, ``kind``, ``branch``,
+``starts``), the way links, the set, and the FTQ index and start PC of the
+block. Whether a block begins with a skip is known only once the block
+before it is decided, so the stage compares both keys, the start PC and the
+start PC with bit 1 set, and the decision picks one. It also compares the
+window key (the start PC with bits 4 to 1 clear) and registers, for each of
+the two keys, whether the block enters the window copy, with the entry
+line, the entry slot and the entry index (see Entry at a later start). All
+three keys share a set.
 
 The stage reads, in every cycle:
 
@@ -567,8 +577,10 @@ way leaves them when a line write of the same set chooses it as victim or
 clears it (``clear_own``, and ``clear_cont`` for a shared line), and when
 an eviction removes it. A written line that is not hidden joins them when
 it matches one of the two keys, together with the lines that it shows,
-and its fields and way links replace those of the victim. The registered
-matches therefore equal a read of the set in the next cycle.
+and its fields and way links replace those of the victim. The entry of
+each key is formed again from the corrected matches and fields at every
+edge. The registered matches therefore equal a read of the set in the next
+cycle.
 ``rec_ifu_kill``, ``rec_ifu_redirect`` and every flush drop the stage.
 
 Lookup and hit rule
@@ -621,13 +633,54 @@ copy that has lost its last line (bypassed, chosen as a victim, or removed
 with the eviction of a spilled next line) still serves every taken end in
 the lines before it.
 
+Entry at a later start
+~~~~~~~~~~~~~~~~~~~~~~
+
+The window copy of a block is the copy of its window's first halfword, the
+key with bits 4 to 1 clear, in the same set. A block whose key lies at
+halfword h of its window (key bits 4 to 1, skip included, h not 0) and that
+has no matching line of its own, neither an own line nor a shared one, is
+looked up in the window copy instead.
+
+The ``starts`` field gives the entry points of a line. Bit p is set when an
+own micro-op of the line sits at halfword p and begins its instruction
+(``inst_count`` not 0), and no own micro-op before it in the line is the
+second micro-op of a cracked instruction. The micro-op at p is then in slot
+s, the number of ``starts`` bits below p. A fused pair can be entered at its
+first instruction only, and the shared slots of a line are never entry
+points.
+
+The own line of the window copy whose ``starts`` bit h is set is the entry
+line. Its micro-op at h is the entry micro-op, with block index e, the
+line's ``base`` plus s. Without an entry line the block misses. With one,
+the hit rule above is applied to the lines of the window copy, with these
+changes:
+
+- a taken end hits only when the FTQ ``end_offset`` is h or more, so it is
+  never before the entry micro-op
+- the block delivers copy micro-ops e to the end, so its count is the end
+  index plus 1 minus e
+- its micro-ops are read from the entry line, from slot s on, and from the
+  lines of the copy after it
+
+Completeness is unchanged, so every line of the window copy up to the end
+must be present, including those before the entry line. So are the end
+rules of the copy: a block that is not predicted taken needs the copy's last
+line at the window end. A hit sets ``rrpv`` to 0 on every line of the window
+copy up to the end. A block that has a line of its own never enters the
+window copy, even when its own copy misses. A block inside a copy that
+starts at another halfword (a skip copy at halfword 1, or the copy of a
+restart) needs a copy of its own, and so does a block whose window copy
+holds it only in the shared slots of another block's line.
+
 The predicted target of a direct transfer is not compared with the
 instruction. A hit on a block whose BTB target is wrong delivers the BTB
 target in ``pred_target``, and the back end corrects it as a mispredict,
 where predecode would have raised an early redirect.
 
 The data macros read every way that the held look-ahead matched, for
-either key, in the cycle of the decision, so their address and enable come
+either key and for the window copy of a key that enters it, in the cycle of
+the decision, so their address and enable come
 from flops. A hit uses the matching lines that hold a micro-op up to the
 end and sets their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and
 sit in the
@@ -636,7 +689,7 @@ from the key's window and the stored halfword position, ``ftq_idx`` from
 the FTQ record, ``eob`` on the micro-op at the predicted end, and
 ``pred_taken`` and ``pred_target`` (the FTQ target) on that micro-op of a
 block predicted taken. Every other micro-op has both clear, and micro-ops of
-the copy past the end are not delivered.
+the copy past the end, or before the entry micro-op, are not delivered.
 
 Skip and carry
 ~~~~~~~~~~~~~~
@@ -689,7 +742,9 @@ rule, with the head's ``priv`` for ``csr_priv``:
 
 - when the start's copy serves that end, the block is already covered. The
   head leaves the queue without writing a line, like a bypass that does
-  not age the set
+  not age the set. Entry into the window copy is not checked here, so a
+  block that it would serve is written when its start has no copy, and its
+  own copy then takes its lookups
 - when a line of the start is in the set but does not serve the end (a
   shorter copy, or one that lost a line), the head replaces that copy. Its
   lines before the last are written with ``hidden`` set, and its last line

@@ -121,6 +121,10 @@ module clw_uopc
   clw_uopc_ways_t match_own;
   clw_uopc_ways_t match_cont;
   logic ahead_lost;
+  logic ahead_enter;
+  clw_uopc_ways_t ahead_entry_way;
+  logic [3:0] ahead_entry_index;
+  logic [2:0] ahead_entry_slot;
   clw_uopc_end_row_t ahead_ends;
   clw_uopc_ways_t read_ways;
   clw_uopc_ways_t match;
@@ -189,30 +193,39 @@ module clw_uopc
       .match_own           (match_own),
       .match_cont          (match_cont),
       .ahead_lost          (ahead_lost),
+      .ahead_enter         (ahead_enter),
+      .ahead_entry_way     (ahead_entry_way),
+      .ahead_entry_index   (ahead_entry_index),
+      .ahead_entry_slot    (ahead_entry_slot),
       .ahead_ends          (ahead_ends),
       .read_ways           (read_ways)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
   clw_uopc_lookup u_lookup (
-      .look_taken     (block.taken),
-      .look_end_offset(block.end_offset),
-      .look_taken_kind(block.taken_kind),
-      .match_own      (match_own),
-      .match_cont     (match_cont),
-      .look_row       (ahead_ends),
-      .look_any       (),
-      .look_head      (look_head),
-      .look_middle    (look_middle),
-      .look_tail      (look_tail),
-      .look_hit       (look_hit),
-      .look_straddle  (look_straddle),
-      .look_count     (look_count),
-      .match          (match),
-      .look_first     (look_first),
-      .look_second    (look_second),
-      .look_third     (look_third),
-      .look_shift     (look_shift)
+      .look_taken      (block.taken),
+      .look_end_offset (block.end_offset),
+      .look_taken_kind (block.taken_kind),
+      .look_start      (look_pc[4:1]),
+      .look_enter      (ahead_enter),
+      .look_entry_way  (ahead_entry_way),
+      .look_entry_index(ahead_entry_index),
+      .look_entry_slot (ahead_entry_slot),
+      .match_own       (match_own),
+      .match_cont      (match_cont),
+      .look_row        (ahead_ends),
+      .look_any        (),
+      .look_head       (look_head),
+      .look_middle     (look_middle),
+      .look_tail       (look_tail),
+      .look_hit        (look_hit),
+      .look_straddle   (look_straddle),
+      .look_count      (look_count),
+      .match           (match),
+      .look_first      (look_first),
+      .look_second     (look_second),
+      .look_third      (look_third),
+      .look_shift      (look_shift)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -40,6 +40,10 @@ module clw_uopc_ahead
     output clw_uopc_ways_t match_own,
     output clw_uopc_ways_t match_cont,
     output logic ahead_lost,  // an eviction this cycle removes a matching line
+    output logic ahead_enter,  // the block enters the window copy at a later start
+    output clw_uopc_ways_t ahead_entry_way,  // the line holding the entry micro-op
+    output logic [3:0] ahead_entry_index,  // block index of the entry micro-op in the copy
+    output logic [2:0] ahead_entry_slot,
     output clw_uopc_end_row_t ahead_ends,
     output clw_uopc_ways_t read_ways  // ways the data macros read this cycle
 );
@@ -54,6 +58,8 @@ module clw_uopc_ahead
   clw_uopc_set_t set_q;
   clw_uopc_ways_t [1:0] own_q;  // by key, without and with the skip
   clw_uopc_ways_t [1:0] cont_q;
+  clw_uopc_ways_t window_own_q;  // lines of the window copy
+  clw_uopc_ways_t window_cont_q;
   clw_uopc_end_row_t ends_q;
   clw_uopc_link_row_t links_q;  // next window kept only for a spilling line
 
@@ -69,6 +75,9 @@ module clw_uopc_ahead
   clw_uopc_key_t [1:0] look_key;
   clw_uopc_ways_t [1:0] look_own;
   clw_uopc_ways_t [1:0] look_cont;
+  clw_uopc_key_t look_window_key;
+  clw_uopc_ways_t look_window_own;
+  clw_uopc_ways_t look_window_cont;
 
   assign look_next = valid_q && (idx_q == ftq_fetch_idx);
   assign look_pc = look_next ? ftq_fetch_next_pc : ftq_fetch_pc;
@@ -78,6 +87,7 @@ module clw_uopc_ahead
   assign look_set = look_pc[11:6];
   assign look_key[PLAIN] = clw_uopc_key_of(look_pc);
   assign look_key[SKIP] = clw_uopc_key_of(look_pc | XLEN'(2));
+  assign look_window_key = clw_uopc_window_key(look_key[PLAIN]);
 
   for (genvar variant = 0; variant < 2; variant++) begin : g_key
     clw_uopc_match u_match (
@@ -93,13 +103,27 @@ module clw_uopc_ahead
     );
   end
 
+  clw_uopc_match u_window_match (
+      .csr_priv  (csr_priv),
+      .icache    (icache),
+      .look_set  (look_set),
+      .look_key  (look_window_key),
+      .look_row  (look_row),
+      .look_valid(look_valid),
+      .look_links(look_links),
+      .match_own (look_window_own),
+      .match_cont(look_window_cont)
+  );
+
   // HELD LINES
   clw_uopc_ways_t evicted;
   clw_uopc_ways_t look_evicted;
   clw_uopc_key_t [1:0] held_key;
+  clw_uopc_key_t held_window_key;
 
   assign held_key[PLAIN] = clw_uopc_key_of(pc_q);
   assign held_key[SKIP]  = clw_uopc_key_of(pc_q | XLEN'(2));
+  assign held_window_key = clw_uopc_window_key(held_key[PLAIN]);
 
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
@@ -177,8 +201,12 @@ module clw_uopc_ahead
   clw_uopc_end_row_t load_ends;
   clw_uopc_link_row_t load_links;
   clw_uopc_link_row_t look_links_now;
+  clw_uopc_ways_t load_window_own;
+  clw_uopc_ways_t load_window_cont;
   clw_uopc_ways_t [1:0] hold_own;
   clw_uopc_ways_t [1:0] hold_cont;
+  clw_uopc_ways_t hold_window_own;
+  clw_uopc_ways_t hold_window_cont;
   clw_uopc_end_row_t hold_ends;
   clw_uopc_link_row_t hold_links;
   clw_uopc_link_row_t held_links_now;
@@ -195,10 +223,111 @@ module clw_uopc_ahead
       hold_own[variant] = next_own(set_q, held_key[variant], evicted, own_q[variant]);
       hold_cont[variant] = next_cont(set_q, held_key[variant], evicted, cont_q[variant]);
     end
-    load_ends  = next_ends(look_set, clw_uopc_ends_of(look_row));
+    load_window_own = next_own(look_set, look_window_key, look_evicted, look_window_own);
+    load_window_cont = next_cont(look_set, look_window_key, look_evicted, look_window_cont);
+    hold_window_own = next_own(set_q, held_window_key, evicted, window_own_q);
+    hold_window_cont = next_cont(set_q, held_window_key, evicted, window_cont_q);
+    load_ends = next_ends(look_set, clw_uopc_ends_of(look_row));
     load_links = next_links(look_set, look_links_now);
-    hold_ends  = next_ends(set_q, ends_q);
+    hold_ends = next_ends(set_q, ends_q);
     hold_links = next_links(set_q, held_links_now);
+  end
+
+  // UPDATE
+  logic load;
+  logic [3:0] next_position;  // halfword of the key without the skip
+  clw_uopc_ways_t [1:0] next_own_ways;
+  clw_uopc_ways_t [1:0] next_cont_ways;
+  clw_uopc_ways_t next_window_own;
+  clw_uopc_ways_t next_window_cont;
+  clw_uopc_end_row_t next_ends_row;
+
+  assign load = !ahead_drop && (take || !ahead_ready);
+  assign next_position = load ? look_pc[4:1] : pc_q[4:1];
+  assign next_own_ways = load ? load_own : hold_own;
+  assign next_cont_ways = load ? load_cont : hold_cont;
+  assign next_window_own = load ? load_window_own : hold_window_own;
+  assign next_window_cont = load ? load_window_cont : hold_window_cont;
+  assign next_ends_row = load ? load_ends : hold_ends;
+
+  // ENTRY AT A LATER START
+  // A key without a line of its own takes the window copy when an own line
+  // of that copy has an entry point at the key's halfword. The choice and
+  // the lines it selects are registered, so the decision reads one set of
+  // matches per key as before.
+  logic [1:0] enter_d;
+  clw_uopc_ways_t [1:0] entry_way_d;
+  logic [1:0][3:0] entry_index_d;
+  logic [1:0][2:0] entry_slot_d;
+  clw_uopc_ways_t [1:0] use_own_d;
+  clw_uopc_ways_t [1:0] use_cont_d;
+
+  always_comb begin
+    for (int variant = 0; variant < 2; variant++) begin
+      logic [3:0] position;
+      logic [2:0] slot;
+      position = (variant == SKIP) ? (next_position | 4'd1) : next_position;
+      entry_index_d[variant] = '0;
+      entry_slot_d[variant] = '0;
+      for (int way = 0; way < UOPC_WAYS; way++) begin
+        entry_way_d[variant][way] = next_window_own[way] && next_ends_row[way].starts[position];
+        slot = clw_uopc_entry_slot(next_ends_row[way].starts, position);
+        if (entry_way_d[variant][way]) begin
+          entry_slot_d[variant]  = entry_slot_d[variant] | slot;
+          entry_index_d[variant] = entry_index_d[variant] | (next_ends_row[way].base + 4'(slot));
+        end
+      end
+      enter_d[variant] = (position != '0) &&
+          !(|(next_own_ways[variant] | next_cont_ways[variant])) && (|entry_way_d[variant]);
+      use_own_d[variant] = enter_d[variant] ? next_window_own : next_own_ways[variant];
+      use_cont_d[variant] = enter_d[variant] ? next_window_cont : next_cont_ways[variant];
+    end
+  end
+
+  logic [1:0] enter_q;
+  clw_uopc_ways_t [1:0] entry_way_q;
+  logic [1:0][3:0] entry_index_q;
+  logic [1:0][2:0] entry_slot_q;
+  clw_uopc_ways_t [1:0] use_own_q;  // own lines, or the window copy's when entered
+  clw_uopc_ways_t [1:0] use_cont_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q       <= 1'b0;
+      own_q         <= '0;
+      cont_q        <= '0;
+      window_own_q  <= '0;
+      window_cont_q <= '0;
+      enter_q       <= '0;
+      use_own_q     <= '0;
+      use_cont_q    <= '0;
+    end else if (ahead_drop) begin
+      valid_q <= 1'b0;
+    end else begin
+      if (load) valid_q <= look_valid_block;
+      own_q         <= next_own_ways;
+      cont_q        <= next_cont_ways;
+      window_own_q  <= next_window_own;
+      window_cont_q <= next_window_cont;
+      enter_q       <= enter_d;
+      use_own_q     <= use_own_d;
+      use_cont_q    <= use_cont_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      idx_q <= look_idx;
+      pc_q  <= look_pc;
+      set_q <= look_set;
+    end
+    if (!ahead_drop) begin
+      ends_q        <= next_ends_row;
+      links_q       <= load ? load_links : hold_links;
+      entry_way_q   <= entry_way_d;
+      entry_index_q <= entry_index_d;
+      entry_slot_q  <= entry_slot_d;
+    end
   end
 
   // DECISION VIEW
@@ -206,46 +335,16 @@ module clw_uopc_ahead
   // when it removes any matching line, so the report of the I-cache only
   // meets the hit at its last gate and not ahead of the prefix sums.
   assign ahead_ready = valid_q && (idx_q == ftq_fetch_idx) && (pc_q == ftq_fetch_pc);
-  assign ahead_set   = set_q;
-  assign ahead_ends  = ends_q;
-  assign match_own   = skip ? own_q[SKIP] : own_q[PLAIN];
-  assign match_cont  = skip ? cont_q[SKIP] : cont_q[PLAIN];
-  assign ahead_lost  = |((match_own | match_cont) & evicted);
-  assign read_ways   = valid_q ? (own_q[PLAIN] | own_q[SKIP] | cont_q[PLAIN] | cont_q[SKIP]) : '0;
-
-  // UPDATE
-  logic load;
-
-  assign load = !ahead_drop && (take || !ahead_ready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= 1'b0;
-      own_q   <= '0;
-      cont_q  <= '0;
-    end else if (ahead_drop) begin
-      valid_q <= 1'b0;
-    end else if (load) begin
-      valid_q <= look_valid_block;
-      own_q   <= load_own;
-      cont_q  <= load_cont;
-    end else begin
-      own_q  <= hold_own;
-      cont_q <= hold_cont;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      idx_q   <= look_idx;
-      pc_q    <= look_pc;
-      set_q   <= look_set;
-      ends_q  <= load_ends;
-      links_q <= load_links;
-    end else if (!ahead_drop) begin
-      ends_q  <= hold_ends;
-      links_q <= hold_links;
-    end
-  end
+  assign ahead_set = set_q;
+  assign ahead_ends = ends_q;
+  assign match_own = skip ? use_own_q[SKIP] : use_own_q[PLAIN];
+  assign match_cont = skip ? use_cont_q[SKIP] : use_cont_q[PLAIN];
+  assign ahead_enter = skip ? enter_q[SKIP] : enter_q[PLAIN];
+  assign ahead_entry_way = skip ? entry_way_q[SKIP] : entry_way_q[PLAIN];
+  assign ahead_entry_index = skip ? entry_index_q[SKIP] : entry_index_q[PLAIN];
+  assign ahead_entry_slot = skip ? entry_slot_q[SKIP] : entry_slot_q[PLAIN];
+  assign ahead_lost = |((match_own | match_cont) & evicted);
+  assign read_ways = valid_q ? (use_own_q[PLAIN] | use_own_q[SKIP] | use_cont_q[PLAIN] |
+                                use_cont_q[SKIP]) : '0;
 
 endmodule

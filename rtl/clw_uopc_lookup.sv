@@ -7,6 +7,13 @@ module clw_uopc_lookup
     input logic look_taken,
     input clw_offset_t look_end_offset,
     input clw_cti_kind_e look_taken_kind,
+    input logic [3:0] look_start,  // halfword of the block's key
+
+    // ENTRY AT A LATER START
+    input logic look_enter,  // the matching ways are those of the window copy
+    input clw_uopc_ways_t look_entry_way,
+    input logic [3:0] look_entry_index,
+    input logic [2:0] look_entry_slot,
 
     // MATCHING WAYS
     input clw_uopc_ways_t match_own,
@@ -25,7 +32,7 @@ module clw_uopc_lookup
     output clw_uopc_ways_t look_first,  // the line with the block's head
     output clw_uopc_ways_t look_second,  // own line of base 1 to 8
     output clw_uopc_ways_t look_third,  // own line of base 9 to 15
-    output logic [2:0] look_shift  // owner count of a shared line
+    output logic [2:0] look_shift  // slot of the block's first micro-op in look_first
 );
 
   logic [UOPC_WAYS-1:0][3:0] first_index;  // block index of the line's first micro-op
@@ -97,24 +104,35 @@ module clw_uopc_lookup
   end
 
   // A copy holds one transfer at an offset, so at most one way hits.
+  logic [4:0] end_count;  // micro-ops of the copy up to the end
+
   always_comb begin
-    look_count = '0;
+    end_count = '0;
     look_straddle = 1'b0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
       if (end_hit[way]) begin
-        look_count = look_count | (5'(end_index[way]) + 5'd1);
+        end_count = end_count | (5'(end_index[way]) + 5'd1);
         look_straddle = look_straddle ||
             (!look_taken && (look_row[way].end_offset == UOPC_NEXT_WINDOW_OFFSET));
       end
     end
   end
 
-  assign look_hit = |end_hit;
+  // An entered block never ends before its entry micro-op, and it starts there.
+  logic entry_end_ok;
+
+  assign entry_end_ok = !look_enter || !look_taken || (look_end_offset >= {1'b0, look_start});
+  assign look_hit = (|end_hit) && entry_end_ok;
+  assign look_count = end_count - (look_enter ? {1'b0, look_entry_index} : 5'd0);
 
   // LINES TO READ
   // A hit reads at most three lines: the one holding the head (a shared line
   // or the own line of base 0), then own lines of base 1 to 8 and 9 to 15,
-  // each only when it holds a micro-op below the end.
+  // each only when it holds a micro-op below the end. An entered block reads
+  // its entry line first and the lines after it.
+  logic entry_in_head;
+  logic entry_in_middle;
+
   always_comb begin
     look_shift = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
@@ -122,11 +140,21 @@ module clw_uopc_lookup
       look_middle[way] = match_own[way] && (look_row[way].base != '0) &&
           (look_row[way].base <= 4'd8);
       look_tail[way] = match_own[way] && (look_row[way].base > 4'd8);
-      match[way] = (match_own[way] || match_cont[way]) && (5'(first_index[way]) < look_count);
-      look_first[way] = look_head[way] && match[way];
-      look_second[way] = look_middle[way] && match[way];
-      look_third[way] = look_tail[way] && match[way];
+      match[way] = (match_own[way] || match_cont[way]) && (5'(first_index[way]) < end_count);
       if (match_cont[way]) look_shift = look_shift | look_row[way].count[2:0];
+    end
+    entry_in_head   = |(look_entry_way & look_head);
+    entry_in_middle = |(look_entry_way & look_middle);
+    if (!look_enter) begin
+      look_first  = look_head & match;
+      look_second = look_middle & match;
+      look_third  = look_tail & match;
+    end else begin
+      look_first = look_entry_way & match;
+      look_second = entry_in_head ? (look_middle & match) :
+          entry_in_middle ? (look_tail & match) : '0;
+      look_third = entry_in_head ? (look_tail & match) : '0;
+      look_shift = look_entry_slot;
     end
   end
 

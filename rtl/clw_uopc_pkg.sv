@@ -34,6 +34,9 @@ package clw_uopc_pkg;
 
   localparam int unsigned UOPC_LINE_BRANCHES = 2;
 
+  // Halfword positions where a block can enter the line's own micro-ops
+  typedef logic [15:0] clw_uopc_starts_t;
+
   typedef struct packed {
     clw_uopc_key_t key;
     clw_priv_e priv;
@@ -44,6 +47,7 @@ package clw_uopc_pkg;
     logic hidden;  // written while an older copy of the start is in place
     clw_offset_t end_offset;  // offset of the line's last own micro-op
     clw_cti_kind_e kind;  // kind of the line's last own micro-op
+    clw_uopc_starts_t starts;
     clw_uopc_branch_t [UOPC_LINE_BRANCHES-1:0] branch;
   } clw_uopc_tag_t;
 
@@ -56,6 +60,7 @@ package clw_uopc_pkg;
     logic last;
     clw_offset_t end_offset;
     clw_cti_kind_e kind;
+    clw_uopc_starts_t starts;
     clw_uopc_branch_t [UOPC_LINE_BRANCHES-1:0] branch;
   } clw_uopc_end_t;
 
@@ -128,6 +133,22 @@ package clw_uopc_pkg;
     return (tag.key == key) && (tag.priv == priv);
   endfunction
 
+  // Key of the window's first halfword, whose copy a later start can enter
+  function automatic clw_uopc_key_t clw_uopc_window_key(input clw_uopc_key_t key);
+    return {key[UOPC_KEY_WIDTH-1:4], 4'b0000};
+  endfunction
+
+  // Slot of the micro-op at an entry point, from the entry points below it
+  function automatic logic [2:0] clw_uopc_entry_slot(input clw_uopc_starts_t starts,
+                                                     input logic [3:0] position);
+    logic [3:0] below;
+    below = '0;
+    for (int bit_index = 0; bit_index < 15; bit_index++) begin
+      if (4'(bit_index) < position) below = below + {3'b000, starts[bit_index]};
+    end
+    return below[2:0];
+  endfunction
+
   function automatic clw_uopc_end_t clw_uopc_end_of(input clw_uopc_tag_t tag);
     return
     '{
@@ -136,6 +157,7 @@ package clw_uopc_pkg;
         last: tag.last,
         end_offset: tag.end_offset,
         kind: tag.kind,
+        starts: tag.starts,
         branch: tag.branch
     }
     ;

@@ -165,24 +165,29 @@ module clw_uopc_queue
 
   /* verilator lint_off PINCONNECTEMPTY */
   clw_uopc_lookup u_covered (
-      .look_taken     (head.taken),
-      .look_end_offset(head.end_offset),
-      .look_taken_kind(head.kind),
-      .match_own      (covered_own),
-      .match_cont     (covered_cont),
-      .look_row       (clw_uopc_ends_of(write_row)),
-      .look_any       (older),
-      .look_head      (),
-      .look_middle    (),
-      .look_tail      (),
-      .look_hit       (served),
-      .look_straddle  (),
-      .look_count     (),
-      .match          (),
-      .look_first     (),
-      .look_second    (),
-      .look_third     (),
-      .look_shift     ()
+      .look_taken      (head.taken),
+      .look_end_offset (head.end_offset),
+      .look_taken_kind (head.kind),
+      .look_start      (head.key[3:0]),
+      .look_enter      (1'b0),
+      .look_entry_way  ('0),
+      .look_entry_index('0),
+      .look_entry_slot ('0),
+      .match_own       (covered_own),
+      .match_cont      (covered_cont),
+      .look_row        (clw_uopc_ends_of(write_row)),
+      .look_any        (older),
+      .look_head       (),
+      .look_middle     (),
+      .look_tail       (),
+      .look_hit        (served),
+      .look_straddle   (),
+      .look_count      (),
+      .match           (),
+      .look_first      (),
+      .look_second     (),
+      .look_third      (),
+      .look_shift      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -205,6 +210,7 @@ module clw_uopc_queue
   // Transfers of the line other than its last own micro-op, first two
   always_comb begin
     int unsigned found;
+    logic entering;
     write_tag.key = head.key;
     write_tag.priv = head.priv;
     write_tag.base = queue_used_q[3:0];
@@ -225,6 +231,18 @@ module clw_uopc_queue
     end
     write_tag.end_offset = write_line[3'(write_count-4'd1)].offset;
     write_tag.kind = write_line[3'(write_count-4'd1)].cti_kind;
+
+    // Entry points end at the second micro-op of a crack, because the slot
+    // of an entry is counted from the entry points below it.
+    write_tag.starts = '0;
+    entering = 1'b1;
+    for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
+      if (4'(slot) < write_count) begin
+        if (write_line[slot].inst_count == 2'd0) entering = 1'b0;
+        if (entering) write_tag.starts[write_line[slot].position] = 1'b1;
+      end
+    end
+
     for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
       if ((write_line[slot].cti_kind != CTI_NONE) && (4'(slot) != write_count - 4'd1) &&
           ((4'(slot) < write_count) || merge) && (found < UOPC_LINE_BRANCHES)) begin

@@ -14,6 +14,9 @@ module clw_uopc_checker
     input logic [UOPC_WAYS-1:0] look_middle,
     input logic [UOPC_WAYS-1:0] look_tail,
     input logic ahead_ready,
+    input logic ahead_enter,
+    input logic [UOPC_WAYS-1:0] ahead_entry_way,
+    input logic [4:0] look_count,
     input logic [UOPC_WAYS-1:0] read_ways,
     input logic [UOPC_WAYS-1:0] hit_ways,
     input logic write_valid,
@@ -83,6 +86,12 @@ module clw_uopc_checker
   assert property (@(posedge clk) disable iff (!rst_n) perf_uopc_hit |-> ahead_ready)
   else $error("uopc hit without the look-ahead matches of the block");
 
+  // ENTRY AT A LATER START
+  assert property (@(posedge clk) disable iff (!rst_n) perf_uopc_hit && ahead_enter |-> $onehot(
+      ahead_entry_way
+  ) && ((ahead_entry_way & ~hit_ways) == '0) && (look_count != '0))
+  else $error("uopc entered hit without one entry line among the lines it reads");
+
   assert property (@(posedge clk) disable iff (!rst_n) (queue_valid_q == 2'b10) == 1'b0)
   else $error("uopc fill queue holds a second block without a head");
 
@@ -126,6 +135,9 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .look_middle       (look_middle),
     .look_tail         (look_tail),
     .ahead_ready       (ahead_ready),
+    .ahead_enter       (ahead_enter),
+    .ahead_entry_way   (ahead_entry_way),
+    .look_count        (look_count),
     .read_ways         (read_ways),
     .hit_ways          (hit_ways),
     .write_valid       (write_valid),

@@ -253,6 +253,7 @@ module tb_uopc;
     bit last;
     int end_offset;  // of the last own micro-op
     clw_cti_kind_e kind;
+    bit [15:0] starts;  // halfwords where a later start may enter
     record_t records[$];
     int rrpv;
     link_t main;
@@ -272,6 +273,8 @@ module tb_uopc;
     bit taken;
     int offsets[BLOCK_UOPS];
     clw_cti_kind_e kinds[BLOCK_UOPS];
+    int positions[BLOCK_UOPS];
+    bit begins[BLOCK_UOPS];  // first micro-op of its instruction
     bit hidden;  // an older copy of the start was in place at the first line
     int next_line;
     int first_cycle;  // first cycle the block may write a line
@@ -369,10 +372,35 @@ module tb_uopc;
     return ways;
   endfunction
 
+  // Lines that a key without lines of its own takes from its window copy,
+  // when an own line of that copy has an entry point at the key's halfword
+  function automatic bit [WAYS-1:0] ahead_block_ways(logic [63:0] key);
+    bit [WAYS-1:0] ways;
+    logic [63:0] window_key;
+    int set;
+    bit entry;
+    ways = ahead_key_ways(key);
+    if (ways != '0 || key[4:1] == 4'd0 || !ahead_valid) return ways;
+    window_key = {key[63:5], 5'b0};
+    set = set_of(ahead_pc);
+    entry = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      line_t line;
+      line = lines[set][way];
+      if (line.valid && !line.hidden && line.priv == ahead_priv && key_bits(
+              line.key
+          ) == key_bits(
+              window_key
+          ) && line.starts[key[4:1]])
+        entry = 1'b1;
+    end
+    return entry ? ahead_key_ways(window_key) : '0;
+  endfunction
+
   // Ways the data macros read: every line that the held look-ahead matched
   // for the key with and without the skip, before this cycle's eviction
   function automatic bit [WAYS-1:0] ahead_ways();
-    return ahead_key_ways(ahead_pc) | ahead_key_ways(ahead_pc | 64'd2);
+    return ahead_block_ways(ahead_pc) | ahead_block_ways(ahead_pc | 64'd2);
   endfunction
 
   // An eviction in the decision cycle that removes any line matched for the
@@ -452,8 +480,40 @@ module tb_uopc;
     return 1;
   endfunction
 
+  // A key without lines of its own enters the window copy at the own line
+  // with an entry point at the key's halfword, and delivers from there.
+  bit hit_entered;
+
   function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
-    return copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind);
+    logic [63:0] window_key;
+    int position;
+    int entry_index;
+    hit_entered = 1'b0;
+    if (copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind))
+      return 1;
+    position = int'(key[4:1]);
+    if (copy_seen || position == 0) return 0;
+    window_key  = {key[63:5], 5'b0};
+    entry_index = -1;
+    for (int way = 0; way < WAYS; way++) begin
+      if (!usable(
+              set, way, csr_priv
+          ) || lines[set][way].key != window_key || !lines[set][way].starts[position])
+        continue;
+      entry_index = lines[set][way].base;
+      for (int below = 0; below < position; below++)
+      if (lines[set][way].starts[below]) entry_index++;
+    end
+    if (entry_index < 0) return 0;
+    if (!copy_hit(set, window_key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind))
+      return 0;
+    if (block.taken && int'(block.end_offset) < position) begin
+      hit_ways.delete();
+      return 0;
+    end
+    hit_count   = hit_count - entry_index;
+    hit_entered = 1'b1;
+    return 1;
   endfunction
 
   // +trace_set=N prints the model's view of set N at each of its lookups and
@@ -631,6 +691,11 @@ module tb_uopc;
       own_count = is_last ? fill.count - base : LINE_UOPS;
       lines[fill.set][victim].end_offset = fill.offsets[base+own_count-1];
       lines[fill.set][victim].kind = fill.kinds[base+own_count-1];
+      lines[fill.set][victim].starts = '0;
+      for (int slot = 0; slot < own_count; slot++) begin
+        if (!fill.begins[base+slot]) break;
+        lines[fill.set][victim].starts[fill.positions[base+slot]] = 1'b1;
+      end
       lines[fill.set][victim].records.delete();
       for (int slot = 0; slot < LINE_UOPS; slot++) begin
         record_t record;
@@ -843,6 +908,7 @@ module tb_uopc;
   int replaced_copies;  // older copies removed by a last line
   int tail_bypasses;  // bypasses after the first line of a visible copy
   int longer_hits;  // hits on a copy that holds micro-ops past the end
+  int entered_hits;  // hits that enter the window copy at a later start
   int prefix_hits[2];  // hits on a copy without its last line, by how it was lost
   int same_start_queued[2];  // a block queued behind one of its start, shorter then longer
   int empty_lookups;  // taken ends before the first instruction
@@ -1110,7 +1176,9 @@ module tb_uopc;
     foreach (job.uops[index]) begin
       if (index < BLOCK_UOPS) begin
         fill.offsets[index] = int'(job.uops[index].offset);
-        fill.kinds[index]   = job.uops[index].cti_kind;
+        fill.kinds[index] = job.uops[index].cti_kind;
+        fill.positions[index] = int'(job.uops[index].pc[4:1]);
+        fill.begins[index] = job.uops[index].inst_count != 2'd0;
       end
     end
     fill.hidden = 1'b0;
@@ -1626,9 +1694,9 @@ module tb_uopc;
         if (hit_in_u1) evictions_mid_delivery++;
         if (hit_in_u1 && evict_set == set_of(staged_block.uops[0].pc)) evictions_of_delivery++;
         if (line_queue.size() != 0) evictions_with_queue++;
-        lost_ways = ahead_key_ways(outcome.key);
+        lost_ways = ahead_block_ways(outcome.key);
         apply_eviction(evict_set, evict_way);
-        ahead_lost = (lost_ways & ~ahead_key_ways(outcome.key)) != '0;
+        ahead_lost = (lost_ways & ~ahead_block_ways(outcome.key)) != '0;
         outcome = expected_outcome(ftq[0]);
         if (lookup_could_hit && !outcome.hit && !outcome.waits) evicted_lookups++;
       end
@@ -1758,6 +1826,7 @@ module tb_uopc;
             hit_set = set;
             foreach (hit_ways[index]) hit_mask[hit_ways[index]] = 1'b1;
             if (hit_shared) shared_hits++;
+            if (hit_entered) entered_hits++;
             if (hit_longer) longer_hits++;
             if (hit_no_last && tail_lost.exists(outcome.key)) prefix_hits[tail_lost[outcome.key]]++;
           end
@@ -1953,6 +2022,7 @@ module tb_uopc;
     count_event("shared line writes", shared_writes);
     count_event("hits through a shared line", shared_hits);
     count_event("hits on a longer copy", longer_hits);
+    count_event("hits entering the window copy at a later start", entered_hits);
     count_event("prefix hits after a bypassed tail", prefix_hits[TAIL_BYPASSED]);
     count_event("prefix hits after a spill eviction of the tail", prefix_hits[TAIL_SPILL_EVICTED]);
     count_event("blocks queued behind a shorter block of their start", same_start_queued[0]);
