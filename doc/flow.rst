@@ -536,6 +536,27 @@ read and the key compares have since been moved a cycle ahead
 section are of the design before that change, and the unit has not been
 synthesized again.
 
+Entry at a later start (Microarchitecture, Micro-op cache) lengthens the
+paths below. We counted the levels by reading the RTL. The unit has not
+been synthesized with it.
+
+- Into the registered matches of the look-ahead, after the correction for
+  the line write: the select of the entry point bit, an 8-input OR over the
+  window copy's lines, an 8-input OR over the key's own lines, an AND and a
+  2 to 1 mux, about 5 levels.
+- Into the registered entry index: a count of up to 15 entry points below
+  the halfword and a 4-bit add, both from the tag row and beside the key
+  compare, then an AND-OR over the ways, 4 levels after the correction.
+- In the decision cycle: one AND at the end of the hit, which reaches
+  ``fetch_ftq_ready``, ``uopc_icache_valid`` and the re-reference update,
+  a 5-bit subtract on the micro-op count into the hit stage, and a 2 to 1
+  select in front of the flops of the lines to read. The prefix sums and
+  the address and enable of the data macros keep their depth.
+- In the line write: the entry points of the written tag, a chain over the
+  8 slots and a 16-way decode of the position, on the tag data and not on
+  the write enable. The look-ahead correction counts the entry points of
+  that tag, about 20 levels from the queue flops to the entry index.
+
 A run of the unit split into modules but with the tag store in one module
 was stopped after 46 minutes (05:01 to 05:47), after 21 minutes of ABC on
 that module. Every other module of the unit had been mapped in the

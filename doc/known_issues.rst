@@ -13,14 +13,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
-   * - ``uopc_ends``
-     - failing test
-     - with one copy per start, 13 micro-ops of the window retire from the
-       decoders after its 8 warm-up passes, against 21 before. The first is
-       at 0x8000_2084 in pass 16 (cycle 822), a block that starts behind the
-       branch at halfword 1 after a redirect, inside the window's copy.
-       Entry at a later start is not built, so that lookup misses. Where
-       the other 12 come from was not traced
    * - ``fuzz_3245_wrong_path``
      - failing test
      - the mispredict sent in cycle 17,365 to 0xffff_8000_8000_253a (the
@@ -93,16 +85,17 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - the figure of record counts retired micro-ops and meets 90% on every
        hit-rate run (``uop3k_uopc_hit_rate`` 92.25%, ``sort_uopc_hit_rate``
-       94.00%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
-       ``sort`` 92.09%. The first pass of ``uop3k`` and its nine over-full
+       97.99%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
+       ``sort`` 95.91%. The first pass of ``uop3k`` and its nine over-full
        sets keep it below 88.6% per lookup (Microarchitecture, Micro-op
        cache, Miss causes)
    * - micro-op cache tags in flops
      - weakness
-     - every field the hit decision reads sits in flops, 86 bits for each
-       of the 512 lines with the transfer records, and the way links add 9
-       more, so the lookup needs no RAM cycle before the filter decision.
-       The four tag banks take 71% of the cells of ``clw_uopc``
+     - every field the hit decision reads sits in flops, 102 bits for each
+       of the 512 lines with the transfer records and the entry points, and
+       the way links add 9 more, so the lookup needs no RAM cycle before the
+       filter decision. The four tag banks took 71% of the cells of
+       ``clw_uopc`` at 86 bits a line, before the entry points
    * - micro-op cache line write timing
      - missed target
      - the tag row read and the key compares of a lookup now run a cycle
@@ -125,7 +118,8 @@ when they fail, and they do not fail the target. Every other failure does.
        about to miss, where it passed over only the ways a hit read.
        ``sort_uopc_hit_rate`` fell from 94.39% to 94.00% of retired
        micro-ops (93.13% to 92.09% per lookup). The data macros also read
-       those ways in every such cycle
+       those ways in every such cycle. For a key that enters its window copy
+       the held ways are those of the window copy
    * - ``clw_uopc`` synthesis time
      - weakness
      - ``make synth UNIT=clw_uopc`` finishes in 43 minutes, 29 of them in
@@ -144,11 +138,18 @@ when they fail, and they do not fail the target. Every other failure does.
        fill then replaces the longer copy, and the next lookup that needs
        the longer copy misses in turn. Found by reading, not measured
    * - entry at a later start
-     - not built
-     - a block that starts inside the copy of an earlier start in its
-       window misses unless it has a copy of its own. In ``sort`` such
-       starts give about 330 of the 1,450 misses, all in set 1
-       (Microarchitecture, Micro-op cache, Miss causes)
+     - weakness
+     - a block without a line of its own enters only the copy of its
+       window's first halfword, and only at an own micro-op before any
+       cracked one of its line (Microarchitecture, Micro-op cache, Entry at
+       a later start). A block with a copy of its own uses that copy, and a
+       block that missed is filled with its own copy even when the window
+       copy would serve it, because the fill check does not apply entry.
+       In ``sort_uopc_hit_rate`` the misses fell from 1,678 to 837, and how
+       many of the rest are later starts was not traced. The entry points
+       add 16 bits to each of the 512 lines, and the entry choice adds
+       logic levels to the look-ahead path (Build and test flow, Unit
+       figures). Neither was synthesized
    * - BTB slot corrections on aliased entries
      - weakness
      - an early redirect removes a wrong predicted-taken slot from the

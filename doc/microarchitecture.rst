@@ -1024,21 +1024,59 @@ stands at its floor on this kernel, and the rest is the fill buffer. The
 first pass and that floor leave at most 88.6% as the harness counts it.
 
 In ``sort`` set 1, which holds the partition loops at ``0x8000_2040`` to
-``0x8000_207f``, gives 780 of the 1,450 misses. The starts at window
-halfwords 2, 8 and 14 of the lower half and 6 and 12 of the upper half give
-about 330 of them, and each keeps a copy of its own. Serving those blocks
-from the copy that starts at halfword 0 (entry at a later start, with a
-start mask per copy) would take most of that pressure off the set. It is
-not built. The 272 misses with no copy for the end are mostly not-taken
-lookups at ``0x8000_2040``, ``0x8000_2044``, ``0x8000_2060`` and
-``0x8000_21e0`` whose start
-holds a copy filled at a taken end, and whose longer fill is bypassed in
-the same set.
+``0x8000_207f``, gave 780 of the 1,450 misses of the design without entry
+at a later start. The starts at window halfwords 2, 8 and 14 of the lower
+half and 6 and 12 of the upper half gave about 330 of them, because each
+kept a copy of its own. The 272 misses with no copy for the end were mostly
+not-taken lookups at ``0x8000_2040``, ``0x8000_2044``, ``0x8000_2060`` and
+``0x8000_21e0`` whose start held a copy filled at a taken end, and whose
+longer fill was bypassed in the same set.
 
 The table is of the design before the look-ahead stage. With it, ``uop3k``
 is unchanged and ``sort`` gives 92.09% per lookup, with 738 misses of a
 bypassed copy and 119 of a replaced one, because a line write also passes
 over the ways that the look-ahead holds while the head block waits.
+
+With entry at a later start (``uop3k_uopc_hit_rate`` and
+``sort_uopc_hit_rate`` of the harness alone), ``uop3k`` is unchanged and
+``sort`` rises as follows. Those later starts now take the window copy once
+their own copy is lost, and are not filled again, so set 1 keeps fewer
+copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - ``sort`` figure
+     - without entry
+     - with entry
+   * - retired micro-ops from the cache
+     - 94.00%
+     - 97.99%
+   * - hit rate per lookup
+     - 92.09% of 21,212
+     - 95.91% of 20,480
+   * - cold
+     - 63
+     - 57
+   * - no copy for this end
+     - 311
+     - 142
+   * - not filled
+     - 380
+     - 363
+   * - set full and bypassed
+     - 738
+     - 197
+   * - replaced
+     - 119
+     - 18
+   * - forced after an early redirect
+     - 16
+     - 17
+   * - waiting on predecode
+     - 51
+     - 43
 
 Prefetch
 --------

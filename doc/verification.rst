@@ -1592,8 +1592,10 @@ line, lines written with ``rrpv`` 1, the victim order among the way numbers
 that the data macros do not read (those the look-ahead holds), the
 look-ahead itself and the miss of a lookup whose matching line an eviction
 of its cycle removes, bypassed writes with ageing on every second bypass of a
-set, the shared last line of a lower-half block, and way links that an
-eviction of one I-cache way follows. The model decides a hit by marking
+set, the shared last line of a lower-half block, entry into the window
+copy at a later start, and way links that an eviction of one I-cache way
+follows. The model keeps the entry points of each line from the micro-ops
+it writes there. The model decides a hit by marking
 every block index that a visible line of the start holds and requiring all
 of them up to the end, not by the sums the design uses. Every lookup
 outcome, every hit block and every handshake is compared.
@@ -1643,6 +1645,9 @@ and the seed fails when one of them never did.
        one of another kind, or ends at the window end with a jump or call
    * - hits on a longer copy
      - a hit whose copy holds the micro-op after the end
+   * - hits entering the window copy at a later start
+     - a hit of a block without a line of its own, served from the copy of
+       its window's first halfword
    * - prefix hits after a bypassed tail, prefix hits after a spill
        eviction of the tail
      - a hit on a copy without its last line, whose last line was bypassed,
@@ -2379,6 +2384,22 @@ replaced one against 622 and 54), because a line write now also passes
 over the ways that the look-ahead holds while the head block waits. The
 other hit-rate runs gave 98.91% to 99.99%. ``make test_top`` as a whole
 was not run on this design.
+
+With entry at a later start (Microarchitecture, Micro-op cache, Entry at a
+later start) we ran ``make test_uopc`` (seeds 1 to 10, from 284 to 677 hits
+that enter a window copy in a seed) and, on the harness alone and one at a
+time, every run of the list whose name starts with ``uopc``, ``uop3k`` or
+``sort``, the 20 hit-rate runs and ``loop_exit_uopc_redirect``, 45 runs
+with the eight lookup hazard runs among them. Every one passed, and
+``uopc_ends`` passes now, with no micro-op of its window from the decoders
+after warm-up (99.74% of retired micro-ops from the cache, against 99.70%
+and 13 decoded micro-ops before). ``uop3k_uopc_hit_rate`` is unchanged
+(92.25%, 86.51% per lookup), and ``sort_uopc_hit_rate`` rose from 94.00%
+to 97.99% (92.09% to 95.91% per lookup). The other hit-rate runs gave
+99.07% to 99.99%. Every restart that hit reached rename in 7 cycles (1,525
+in ``uopc_redirect``, 2,960 in ``sort``), and every decoder restart with
+an I-cache hit in at most 12. ``make test_top`` as a whole was not run on
+this design.
 
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
