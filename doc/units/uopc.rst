@@ -30,18 +30,20 @@ page gives their ports, storage and checks.
      - flops
    * - ``clw_uopc_ahead``
      - look-ahead stage: candidate select, tag row read, matches for the
-       keys with and without the skip, their correction for line writes and
-       evictions, and the ways the data macros read
+       keys with and without the skip and for the window key, their
+       correction for line writes and evictions, the entry of each key into
+       the window copy, and the ways the data macros read
      - flops
    * - ``clw_uopc_match``
-     - own and shared matches of one key on one tag row. Instanced twice in
-       the look-ahead and once for the check of a queued block
+     - own and shared matches of one key on one tag row. Instanced three
+       times in the look-ahead and once for the check of a queued block
      - none
    * - ``clw_uopc_lookup``
      - prefix check and hit rule on the matching ways, and the lines a hit
-       reads. Instanced twice, for the decision on the look-ahead's
-       registered matches and for the check of a queued block against the
-       start's copy, which stays combinational
+       reads, from the entry line for a block that enters the window copy.
+       Instanced twice, for the decision on the look-ahead's registered
+       matches and for the check of a queued block against the start's
+       copy, which stays combinational and never enters
      - none
    * - ``clw_uopc_fill``
      - fill buffer that collects decoder micro-ops into blocks
@@ -51,11 +53,13 @@ page gives their ports, storage and checks.
      - flops
    * - ``clw_uopc_queue``
      - line queue of two blocks, line write with sharing, transfer records,
-       hidden lines and removal of the older copy, victim choice
+       entry points, hidden lines and removal of the older copy, victim
+       choice
      - flops
    * - ``clw_uopc_hit``
      - u1 registers of a hit, the three lines laid end to end and shifted
-       by the owner count of a shared line, rebuilt micro-op fields
+       by the owner count of a shared line or the slot of the entry
+       micro-op, rebuilt micro-op fields
      - flops
    * - ``clw_uopc_writer``
      - staging buffer of two blocks, decoder remainder, queue writer
@@ -64,7 +68,8 @@ page gives their ports, storage and checks.
 ``clw_uopc_pkg`` holds the tag, link and queued block types, the fields of
 a line that the hit rule reads (``clw_uopc_end_t``, which the look-ahead
 registers), and the helper functions that more than one of these modules
-uses (key, same start, spill, eviction and link resolution).
+uses (key, window key, entry slot, same start, spill, eviction and link
+resolution).
 
 Shared types
 ------------
@@ -388,6 +393,8 @@ Assertions
 - a line write never lands on a way that the data macros read in the same
   cycle, a hit uses only ways that they read, and a hit is taken only on
   the look-ahead's matches of its own block
+- a hit that enters the window copy has exactly one entry line, among the
+  lines it reads, and delivers at least one micro-op
 - the fill lanes are packed from lane 0, and a block that the fill buffer
   collects past 16 micro-ops is marked so that it is not filled
 - the staging buffer never has to keep more than two blocks, never holds a
@@ -477,8 +484,9 @@ In every cycle the testbench checks the following:
   cycle from a queue of two blocks, with the check against the start's
   copy, hidden lines, the victim rule with the ways the look-ahead holds,
   ageing, the removal of the older copy at the last line and the hits of
-  the same cycle. A lookup misses when an eviction in its cycle removes any
-  line that matches its key. The model writes no line in a cycle with a
+  the same cycle, and the entry of a block without lines of its own into
+  its window copy. A lookup misses when an eviction in its cycle removes any
+  line that matches its key, or of the window copy that it enters. The model writes no line in a cycle with a
   kill or an invalidating flush, and an eviction removes only the lines
   and queued blocks linked to its way
 - a hit block in u1 equals the decoded block at lookup time in every field,

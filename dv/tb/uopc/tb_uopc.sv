@@ -483,12 +483,14 @@ module tb_uopc;
   // A key without lines of its own enters the window copy at the own line
   // with an entry point at the key's halfword, and delivers from there.
   bit hit_entered;
+  bit entry_end_early;  // the window copy holds the end, but before the entry
 
   function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
     logic [63:0] window_key;
     int position;
     int entry_index;
     hit_entered = 1'b0;
+    entry_end_early = 1'b0;
     if (copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind))
       return 1;
     position = int'(key[4:1]);
@@ -508,6 +510,7 @@ module tb_uopc;
     if (!copy_hit(set, window_key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind))
       return 0;
     if (block.taken && int'(block.end_offset) < position) begin
+      entry_end_early = 1'b1;
       hit_ways.delete();
       return 0;
     end
@@ -909,6 +912,7 @@ module tb_uopc;
   int tail_bypasses;  // bypasses after the first line of a visible copy
   int longer_hits;  // hits on a copy that holds micro-ops past the end
   int entered_hits;  // hits that enter the window copy at a later start
+  int early_entry_ends;  // misses whose window copy holds the end before the entry
   int prefix_hits[2];  // hits on a copy without its last line, by how it was lost
   int same_start_queued[2];  // a block queued behind one of its start, shorter then longer
   int empty_lookups;  // taken ends before the first instruction
@@ -973,6 +977,7 @@ module tb_uopc;
     layout_t layout;
     int ctis[$];
     bit last_jump;
+    bit early_transfer;
     window = {walk_pc[63:5], 5'b0};
     layout = layout_of(window, int'(walk_pc[4:1]) + (walk_skip ? 1 : 0));
     for (int index = 0; index < layout.count; index++) begin
@@ -992,6 +997,11 @@ module tb_uopc;
     // instruction, or on an instruction that is no transfer
     forced_end = $urandom_range(49) == 0 ? $urandom_range(2, 1) : 0;
     if (forced_end == 1 && layout.start[0] == 0) forced_end = 0;
+    early_transfer = forced_end == 1 && $urandom_range(1) == 0;
+    if (forced_end == 0 && layout.start[0] != 0 && $urandom_range(9) == 0) begin
+      forced_end = 1;
+      early_transfer = 1'b1;
+    end
     if (forced_end == 2 && !last_jump) begin
       int plain[$];
       for (int index = 0; index < layout.count; index++)
@@ -1028,6 +1038,24 @@ module tb_uopc;
       block.end_offset = 5'd15;
       walk_pc = window + 64'd32;
       walk_skip = layout.start[layout.count-1] + layout.halfwords[layout.count-1] == 17;
+    end
+    // Some empty ranges end at a transfer that the window copy holds
+    // before the block's first instruction, which an entry must refuse
+    if (early_transfer) begin
+      layout_t whole;
+      int earlier[$];
+      whole = layout_of(window, 0);
+      for (int index = 0; index < whole.count; index++) begin
+        if (whole.kind[index] != CTI_NONE &&
+            whole.start[index] + whole.halfwords[index] - 1 < layout.start[0])
+          earlier.push_back(index);
+      end
+      if (earlier.size() != 0) begin
+        int index;
+        index = earlier[$urandom_range(earlier.size()-1)];
+        block.end_offset = clw_offset_t'(whole.start[index] + whole.halfwords[index] - 1);
+        block.taken_kind = whole.kind[index];
+      end
     end
     ftq.push_back(block);
   endtask
@@ -1243,6 +1271,7 @@ module tb_uopc;
     int set;
     bit after_miss;
     outcome.lookup = !after_early;
+    entry_end_early = 1'b0;
     outcome.skip = prev_valid && !prev_taken && prev_hit && prev_end16;
     after_miss = prev_valid && !prev_taken && !prev_hit;
     outcome.key = block.start_pc + (outcome.skip ? 64'd2 : 64'd0);
@@ -1805,6 +1834,7 @@ module tb_uopc;
         if (perf_uopc_hit && outcome.after_miss) reported_hits++;
         if (perf_uopc_miss && outcome.report_miss) report_misses++;
         if (perf_uopc_miss && outcome.lookup) refusals[outcome.reason]++;
+        if (perf_uopc_miss && outcome.lookup && entry_end_early) early_entry_ends++;
 
         if (perf_uopc_hit) begin
           int set;
@@ -2023,6 +2053,7 @@ module tb_uopc;
     count_event("hits through a shared line", shared_hits);
     count_event("hits on a longer copy", longer_hits);
     count_event("hits entering the window copy at a later start", entered_hits);
+    count_event("misses on a window copy ending before the entry", early_entry_ends);
     count_event("prefix hits after a bypassed tail", prefix_hits[TAIL_BYPASSED]);
     count_event("prefix hits after a spill eviction of the tail", prefix_hits[TAIL_SPILL_EVICTED]);
     count_event("blocks queued behind a shorter block of their start", same_start_queued[0]);
