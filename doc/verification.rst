@@ -1602,7 +1602,11 @@ outcome, every hit block and every handshake is compared.
 
 One FTQ block in fifty is predicted taken at an end that predecode
 rejects: before the block's first instruction (an empty range) or on an
-instruction that is no transfer. One random eviction in eight takes the
+instruction that is no transfer. One block in ten that starts past
+halfword 0 also gets an empty range, which ends at a transfer that the
+window from halfword 0 holds before the block's start, as do half the
+other empty ranges where the window has such a transfer. A window copy
+that holds the end must then refuse the entry. One random eviction in eight takes the
 next window of a two-line copy that spills, and turns the copy's start hot,
 so that its first line is looked up after the tail is gone. One random
 eviction in four takes the way that the head of the line queue or the copy
@@ -1648,6 +1652,9 @@ and the seed fails when one of them never did.
    * - hits entering the window copy at a later start
      - a hit of a block without a line of its own, served from the copy of
        its window's first halfword
+   * - misses on a window copy ending before the entry
+     - a miss of such a block whose window copy holds its taken end, before
+       the entry micro-op
    * - prefix hits after a bypassed tail, prefix hits after a spill
        eviction of the tail
      - a hit on a copy without its last line, whose last line was bypassed,
@@ -2386,11 +2393,14 @@ other hit-rate runs gave 98.91% to 99.99%. ``make test_top`` as a whole
 was not run on this design.
 
 With entry at a later start (Microarchitecture, Micro-op cache, Entry at a
-later start) we ran ``make test_uopc`` (seeds 1 to 10, from 284 to 677 hits
-that enter a window copy in a seed) and, on the harness alone and one at a
-time, every run of the list whose name starts with ``uopc``, ``uop3k`` or
-``sort``, the 20 hit-rate runs and ``loop_exit_uopc_redirect``, 45 runs
-with the eight lookup hazard runs among them. Every one passed, and
+later start) we ran ``make test_uopc`` (seeds 1 to 10, from 287 to 806 hits
+that enter a window copy and 13 to 78 misses on a window copy that ends
+before the entry in a seed). A copy of the RTL outside the repository
+without that end check failed seed 1 at cycle 8,411 with a hit that the
+model misses. On the harness alone and one at a time we ran every run of
+the list whose name starts with ``uopc``, ``uop3k`` or ``sort``, the 20
+hit-rate runs and ``loop_exit_uopc_redirect``, 45 runs with the eight
+lookup hazard runs among them. Every one passed, and
 ``uopc_ends`` passes now, with no micro-op of its window from the decoders
 after warm-up (99.74% of retired micro-ops from the cache, against 99.70%
 and 13 decoded micro-ops before). ``uop3k_uopc_hit_rate`` is unchanged
