@@ -142,15 +142,19 @@ when they fail, and they do not fail the target. Every other failure does.
      - a block without a line of its own enters only the copy of its
        window's first halfword, and only where no second micro-op of a
        cracked instruction comes before the entry in its line
-       (Microarchitecture, Micro-op cache, Entry at a later start). A block with a copy of its own uses that copy, and a
-       block that missed is filled with its own copy even when the window
-       copy would serve it, because the fill check does not apply entry.
+       (Microarchitecture, Micro-op cache, Entry at a later start). A
+       block with a copy of its own uses that copy, and a block that missed
+       is filled with its own copy even when the window copy would serve
+       it, because the fill check does not apply entry.
        In ``sort_uopc_hit_rate`` the misses fell from 1,678 to 837, and how
        many of the rest are later starts was not traced. The entry points
        add 16 bits to each of the 512 lines, and the entry choice adds
        logic levels to the look-ahead path (Build and test flow, Unit
        figures). Neither was synthesized. The change has not been through
-       a design review
+       a design review. The fix that the Design review gives for a prefix
+       rule that accepts ends predecode rejects relied on entry at a copy's
+       start alone and has not been taken up again. The unit bench's code
+       model fuses no instructions, so no test enters a copy at a fused pair
    * - BTB slot corrections on aliased entries
      - weakness
      - an early redirect removes a wrong predicted-taken slot from the

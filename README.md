@@ -164,7 +164,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run with rename always ready |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.51% per lookup) | `uop3k_uopc_hit_rate` |
-| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 94.00% (92.09% per lookup) | `sort_uopc_hit_rate` |
+| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 97.99% (95.91% per lookup) | `sort_uopc_hit_rate` |
 | worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -2,050.6 ps, missed | `make sta` |
 | worst hold slack, whole design, fast corner, before layout | 0 ps | -2.0 ps, missed | `make sta` |
 
