@@ -2408,8 +2408,11 @@ and 13 decoded micro-ops before). ``uop3k_uopc_hit_rate`` is unchanged
 to 97.99% (92.09% to 95.91% per lookup). The other hit-rate runs gave
 99.07% to 99.99%. Every restart that hit reached rename in 7 cycles (1,525
 in ``uopc_redirect``, 2,960 in ``sort``), and every decoder restart with
-an I-cache hit in at most 12. ``make test_top`` as a whole was not run on
-this design.
+an I-cache hit in at most 12. The six mutant rows on the changed files
+(``m057``, ``m061``, ``m065``, ``m073``, ``m075`` and ``m076``) were run
+again against ``test_uopc`` and all were killed, and ``make lint`` and
+``make elab`` passed. ``make test_top`` as a whole was not run on this
+design.
 
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
