@@ -2397,7 +2397,8 @@ later start) we ran ``make test_uopc`` (seeds 1 to 10, from 287 to 806 hits
 that enter a window copy and 13 to 78 misses on a window copy that ends
 before the entry in a seed). A copy of the RTL outside the repository
 without that end check failed seed 1 at cycle 8,411 with a hit that the
-model misses. On the harness alone and one at a time we ran every run of
+model misses, and one that reads an entered block from slot 0 of its entry
+line failed seed 1 at cycle 240 on the delivered micro-ops. On the harness alone and one at a time we ran every run of
 the list whose name starts with ``uopc``, ``uop3k`` or ``sort``, the 20
 hit-rate runs and ``loop_exit_uopc_redirect``, 45 runs with the eight
 lookup hazard runs among them. Every one passed, and
