@@ -633,6 +633,24 @@ copy that has lost its last line (bypassed, chosen as a victim, or removed
 with the eviction of a spilled next line) still serves every taken end in
 the lines before it.
 
+The predicted target of a direct transfer is not compared with the
+instruction. A hit on a block whose BTB target is wrong delivers the BTB
+target in ``pred_target``, and the back end corrects it as a mispredict,
+where predecode would have raised an early redirect.
+
+The data macros read every way that the held look-ahead matched, for
+either key and for the window copy of a key that enters it, in the cycle of
+the decision, so their address and enable come
+from flops. A hit uses the matching lines that hold a micro-op up to the
+end and sets their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and
+sit in the
+writer's staging buffer at the end of u1, with these fields rebuilt: ``pc``
+from the key's window and the stored halfword position, ``ftq_idx`` from
+the FTQ record, ``eob`` on the micro-op at the predicted end, and
+``pred_taken`` and ``pred_target`` (the FTQ target) on that micro-op of a
+block predicted taken. Every other micro-op has both clear, and micro-ops of
+the copy past the end, or before the entry micro-op, are not delivered.
+
 Entry at a later start
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -672,24 +690,6 @@ window copy, even when its own copy misses. A block inside a copy that
 starts at another halfword (a skip copy at halfword 1, or the copy of a
 restart) needs a copy of its own, and so does a block whose window copy
 holds it only in the shared slots of another block's line.
-
-The predicted target of a direct transfer is not compared with the
-instruction. A hit on a block whose BTB target is wrong delivers the BTB
-target in ``pred_target``, and the back end corrects it as a mispredict,
-where predecode would have raised an early redirect.
-
-The data macros read every way that the held look-ahead matched, for
-either key and for the window copy of a key that enters it, in the cycle of
-the decision, so their address and enable come
-from flops. A hit uses the matching lines that hold a micro-op up to the
-end and sets their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and
-sit in the
-writer's staging buffer at the end of u1, with these fields rebuilt: ``pc``
-from the key's window and the stored halfword position, ``ftq_idx`` from
-the FTQ record, ``eob`` on the micro-op at the predicted end, and
-``pred_taken`` and ``pred_target`` (the FTQ target) on that micro-op of a
-block predicted taken. Every other micro-op has both clear, and micro-ops of
-the copy past the end, or before the entry micro-op, are not delivered.
 
 Skip and carry
 ~~~~~~~~~~~~~~
