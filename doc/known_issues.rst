@@ -13,35 +13,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
-   * - ``fusion_carry_10_wrong_path``
-     - failing test
-     - a mispredict in cycle 96,879 (c0) restarts at the ``c.lui`` head of a
-       ``c.lui``+``addi`` pair at 0x8000_2efc whose ``addi`` is carried, and
-       the head reached rename after 13 cycles through the decoders with an
-       I-cache hit, against the limit of 12. The harness saw no I-cache or
-       ITLB miss, AXI read or walk in the restart's window. A cycle trace
-       shows that the cycle is lost in c6. The restart block (0x8000_2efc,
-       not taken) is in f0 in c5 as it should be. The next block
-       (0x8000_2f00) is presented in c6, and its lookup without a skip
-       would hit a copy keyed at 0x8000_2f00, which a wrong-path mispredict
-       to that address (cycle 96,825) had filled. Because the block before
-       it missed and was not predicted taken, the block waits in u0 for the
-       straddle report of predecode (Micro-op cache, Skip and carry). The
-       report comes in c7 with the restart block in predecode and gives a
-       carry, so the block misses (counted as waiting on predecode) and
-       enters f0 in c7 instead of c6. The carried ``addi`` reaches the
-       buffer in c9, the held head is selected in c10 and decoded in c11,
-       and it is valid at rename in c13. At the 12-cycle restart at
-       0x8000_2a7c (cycle 96,632) the lookup of the next block
-       (0x8000_2a80) misses and does not wait. The later arrival leaves room
-       for one more block taken before the head reaches rename, hence six
-       ``perf_uopc_hit`` or ``perf_uopc_miss`` pulses against five. By the
-       same reasoning, not run, a restart onto a 32-bit instruction at
-       halfword 15 of an upper window loses the same cycle when the next
-       window's key without a skip holds a copy. No fix is built. Deciding
-       such a block as a miss instead of waiting would cost hits that the
-       lookup gets now, and a straddle report from f1 would put the start
-       scan behind the data read
    * - ``uopc_ends``
      - failing test
      - with one copy per start, 13 micro-ops of the window retire from the

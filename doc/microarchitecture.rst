@@ -657,6 +657,12 @@ order (the previous block). The key is formed as follows.
   no straddle the hit stands. With a skip or a carry state the block misses
   and goes to the decoders, where predecode applies that state itself. A
   lookup that misses does not wait.
+- When that missed block starts in halfword 13, 14 or 15 of the upper half
+  of a line, the block after it does not wait. Without the report in the
+  cycle it is presented, it misses. The first instruction of such a block
+  can need the next window, as a straddling instruction or as a fusion head
+  whose tail is carried, and a wait would put the next window's f0 one cycle
+  later. On a restart that cycle is the last one of the 12-cycle budget.
 
 Predecode therefore never holds a skip or carry state when a hit block
 passes it by. A block that misses after a hit whose last instruction runs
@@ -887,7 +893,8 @@ every miss, line write, bypass and block end.
      - the first block after an early redirect, which is not looked up
    * - waiting on predecode
      - the lookup would hit, but the predecode report gives a skip or a
-       carry
+       carry, or the block after a late start (Skip and carry) missed
+       without the report
    * - other
      - a key out of range
 

@@ -965,8 +965,9 @@ its limit of 8 or 12 cycles. ``--min-count`` asks for 500 mispredicts, 100
 decoder restarts with an I-cache hit, 200 restarts that hit and 200 misses
 on removed lines, each under a third of what a run counts. The second run
 adds the options of the ``wrong_path`` set of ``make fuzz``, and
-``fusion_carry_10_wrong_path`` runs the same with seed 10, which fails
-(Known issues). The program does not check where its heads lie, so the
+``fusion_carry_10_wrong_path`` runs the same with seed 10, whose restart
+at 0x8000_2efc took 13 cycles before the late-start rule (Microarchitecture,
+Micro-op cache, Skip and carry). The program does not check where its heads lie, so the
 offsets (0x3a, 0x3c for ``c.lui``) were checked once in its symbol table.
 
 Eight runs drive the hazards of a lookup that reads the tag row and compares
@@ -1670,7 +1671,8 @@ and the seed fails when one of them never did.
      - an owner writes its last line shared, or a hit reads a block head in
        ``cont`` slots
    * - hits after a predecode report, hits that a predecode report turns
-       into misses, skips after a hit, blocks decoded after a straddle
+       into misses, misses after a late start without a report, skips
+       after a hit, blocks decoded after a straddle
      - the cases of Skip and carry
    * - copies refused for their end, their kind or a jump at the window end
      - the start's copy is in the set but holds no transfer at the end, or
@@ -2121,9 +2123,9 @@ a whole and ``make fuzz`` were not run.
        ``plain``, ``backpressure``, ``slow_l2``, ``interrupts`` and
        ``wrong_path``
      - 49 of 50 pass. Seed 10 with ``wrong_path`` fails with a 13-cycle
-       decoder restart (Known issues). Every other run has a worst decoder
-       restart with an I-cache hit of 12 cycles (303 to 736 of them a run)
-       and a worst restart that hit of 7
+       decoder restart (Blocks after a late start). Every other run has a
+       worst decoder restart with an I-cache hit of 12 cycles (303 to 736
+       of them a run) and a worst restart that hit of 7
    * - ``fusion_carry``, seeds 11 to 40 with ``wrong_path``
      - all pass, worst decoder restart with an I-cache hit 12 cycles
    * - ``fusion_carry``, seeds 11 to 20 with ``plain``, ``backpressure``,
@@ -2144,6 +2146,62 @@ The ``decoder_restart_hit`` count covers every decoder restart with an
 I-cache hit, not only those at a head. The run list therefore relies on
 the program's structure for restarts at heads, and the prints above are
 our only measure of them.
+
+Blocks after a late start
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fusion_carry_10_wrong_path`` restarted once in 13 cycles, at the
+``c.lui`` head at 0x8000_2efc (mispredict in cycle 96,879). We printed the
+front end cycle by cycle in an uncommitted copy of the harness. The restart
+block went to f0 in c5 as planned. The next block (0x8000_2f00) would have
+hit a copy keyed at 0x8000_2f00, which a wrong-path mispredict to that
+halfword had filled in cycle 96,825, so it waited in u0 for the predecode
+report of the restart block. The report came in c7 with a carry, the block
+missed and went to f0 in c7 rather than c6, and the head, which waits for
+its carried ``addi``, reached rename in c13. The restart at the same kind of
+head at 0x8000_2a7c in cycle 96,632 took 12 cycles because the lookup of
+its next block missed at once. The late-start rule (Microarchitecture,
+Micro-op cache, Skip and carry) removes that wait.
+
+With the rule in the unit bench's model, ``test_uopc`` also failed on
+seeds 6, 8, 9 and 10: the lookup took the report of an older block, which
+predecode sent while the block after the restart block was presented, for
+the report of the block before it, and its skip turned the lookup into a
+miss before the look-ahead read. The lookup now reads the report only when
+it belongs to the block before it, as Skip and carry says.
+
+All runs below used ``build/clw_harness`` one at a time with the options of
+the run list, and hit rates are compared with the same runs on the commit
+before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_uopc``, seeds 1 to 10
+     - all pass, 737 to 1,000 misses after a late start a seed. The same
+       bench on the RTL before the change fails seed 1 with blocks that
+       wait where the model has a miss
+   * - the 35 runs of the run list named ``rvc*``, ``fusion*``,
+       ``fused*``, ``straddle*``, ``uopc*`` and ``fuzz_3245_wrong_path``
+     - 34 pass. ``uopc_ends`` fails as before, first at 0x8000_2084 in
+       pass 16 (Known issues). The worst decoder restart with an I-cache
+       hit is 12 cycles in every run (``fusion_carry_10_wrong_path`` 12,
+       461 restarts) and the worst restart that hit 7
+   * - ``fusion_carry_10_wrong_path``, per lookup
+     - 52.67% against 52.84%, 482 misses waiting on predecode against 838
+   * - hit-rate runs, per lookup
+     - ``uop3k`` 86.51% (unchanged), ``sort`` 92.34% (92.09%), ``interp``
+       99.64% (unchanged), ``dispatch`` 99.49% (99.50%), ``search`` 99.13%
+       (unchanged), ``tree`` 98.32% (98.20%), ``calls`` 97.36%
+       (unchanged), ``indirect`` 98.92% (98.93%), ``rvc_loop`` 99.54%
+       (unchanged). All pass their 90% of retired micro-ops
+
+``make lint`` passed. ``make test``, ``make test_top`` as a whole,
+``make fuzz``, ``test_predecode`` and ``test_decode`` were not run, as
+predecode and decode did not change.
 
 Look-ahead lookup and held corrector write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -76,6 +76,7 @@ module clw_uopc
   logic prev_hit_q;
   logic prev_taken_q;
   logic prev_straddle_q;
+  logic prev_late_q;  // started in halfword 13 to 15 of an upper window
   clw_ftq_idx_t prev_idx_q;
   logic pd_done_q;
   logic pd_skip_q;
@@ -85,6 +86,7 @@ module clw_uopc
 
   logic need_pd;
   logic wait_pd;
+  logic late_miss;
   logic skip;
   logic no_lookup;
 
@@ -98,9 +100,15 @@ module clw_uopc
   // own straddle state.
   assign need_pd = prev_valid_q && !prev_hit_q && !prev_taken_q;
   assign pd_now = pd_uopc_valid && (pd_uopc_ftq_idx == prev_idx_q);
-  assign pd_skip = pd_done_q ? pd_skip_q : pd_uopc_skip;
-  assign pd_carry = pd_done_q ? pd_carry_q : pd_uopc_carry;
+  assign pd_skip = pd_done_q ? pd_skip_q : pd_now && pd_uopc_skip;
+  assign pd_carry = pd_done_q ? pd_carry_q : pd_now && pd_uopc_carry;
   assign skip = prev_valid_q && prev_hit_q && !prev_taken_q && prev_straddle_q;
+
+  // The first instruction of a block that starts in the last three halfwords
+  // of an upper window may need the next window, as a straddle or as the
+  // carried tail of its fusion pair. The block after it misses rather than
+  // wait, because the wait would delay that instruction by a cycle.
+  assign late_miss = need_pd && prev_late_q && !pd_done_q && !pd_now;
 
   // LOOKUP
   // The tag row and the way matches come from the look-ahead stage, read a
@@ -156,7 +164,8 @@ module clw_uopc
   assign look_set = look_pc[11:6];
   assign look_key = clw_uopc_key_of(look_pc);
   assign look_in_range = clw_uopc_in_range(look_pc);
-  assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || !look_in_range;
+  assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || late_miss ||
+      !look_in_range;
   assign ahead_drop = rec_ifu_kill || rec_ifu_redirect.valid || flush.valid;
 
   clw_uopc_ahead u_ahead (
@@ -218,7 +227,8 @@ module clw_uopc
 
   assign hit = !no_lookup && look_hit && !ahead_lost;
   assign wait_ahead = !no_lookup && !ahead_ready;
-  assign wait_pd = need_pd && !pd_done_q && !pd_now && look_hit && !ahead_lost && look_in_range;
+  assign wait_pd = need_pd && !prev_late_q && !pd_done_q && !pd_now && look_hit && !ahead_lost &&
+      look_in_range;
 
   assign decide = ftq_fetch_valid && !wait_ahead && !wait_pd && !rec_ifu_kill &&
       !rec_ifu_redirect.valid;
@@ -243,6 +253,7 @@ module clw_uopc
       prev_hit_q <= 1'b0;
       prev_taken_q <= 1'b0;
       prev_straddle_q <= 1'b0;
+      prev_late_q <= 1'b0;
       prev_idx_q <= '0;
       pd_done_q <= 1'b0;
       force_miss_q <= 1'b0;
@@ -260,6 +271,7 @@ module clw_uopc
       prev_hit_q <= hit;
       prev_taken_q <= block.taken;
       prev_straddle_q <= hit && look_straddle;
+      prev_late_q <= look_pc[5] && (look_pc[4:1] >= 4'd13);
       prev_idx_q <= block.ftq_idx;
       pd_done_q <= 1'b0;
       force_miss_q <= 1'b0;

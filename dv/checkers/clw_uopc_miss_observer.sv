@@ -230,7 +230,7 @@ bind clw_uopc clw_uopc_miss_observer u_uopc_miss_observer (
     .hit           (hit),
     .no_lookup     (no_lookup),
     .force_miss    (force_miss_q),
-    .wait_miss     (need_pd && (pd_skip || pd_carry)),
+    .wait_miss     ((need_pd && (pd_skip || pd_carry)) || late_miss),
     .csr_priv      (csr_priv),
     .look_set      (look_set),
     .look_key      (look_key),

@@ -777,6 +777,7 @@ module tb_uopc;
   bit prev_end16;
   bit prev_missed_report;  // previous block missed, not taken, and is waiting for its report
   bit prev_straddles;  // and predecode leaves a skip or carry after it
+  bit prev_late;  // the previous block starts in halfword 13 to 15 of an upper window
   clw_ftq_idx_t prev_idx;
   bit after_early;
   bit pd_skip_seen;
@@ -829,6 +830,7 @@ module tb_uopc;
   int wild_lookups;
   int reported_hits;
   int report_misses;
+  int late_misses;
   int refusals[4];  // misses on a whole copy, by the rule that refused it
   int resets;
   int lookups_after_reset;  // blocks presented in the first cycle after rst_n rises
@@ -1156,7 +1158,9 @@ module tb_uopc;
   // EXPECTED OUTCOME OF THE BLOCK AT THE FTQ HEAD
   // After a hit that ran into the window the key and the I-cache record start
   // 2 bytes in. After a missed not-taken block the lookup uses no skip, and a
-  // hit waits for predecode, whose straddle state turns it into a miss.
+  // hit waits for predecode, whose straddle state turns it into a miss. After
+  // a block that starts in the last three halfwords of an upper window the
+  // block misses instead of waiting.
   typedef struct {
     bit lookup;
     bit skip;
@@ -1168,6 +1172,7 @@ module tb_uopc;
     bit decode_skip;
     bit report_miss;  // a hit that the predecode report turned into a miss
     bit ahead_wait;  // the look-ahead does not hold the block's matches yet
+    bit late_miss;  // not looked up, as the report of a late-starting block is not in
   } outcome_t;
 
   function automatic outcome_t expected_outcome(clw_ftq_fetch_t block);
@@ -1178,7 +1183,8 @@ module tb_uopc;
     outcome.skip = prev_valid && !prev_taken && prev_hit && prev_end16;
     after_miss = prev_valid && !prev_taken && !prev_hit;
     outcome.key = block.start_pc + (outcome.skip ? 64'd2 : 64'd0);
-    if (!key_in_range(outcome.key)) outcome.lookup = 1'b0;
+    outcome.late_miss = after_miss && prev_late && !pd_state_ready;
+    if (!key_in_range(outcome.key) || outcome.late_miss) outcome.lookup = 1'b0;
     set = set_of(outcome.key);
     outcome.hit = outcome.lookup && !ahead_lost && model_hit(set, outcome.key, block);
     outcome.reason = outcome.lookup ? miss_reason : MISS_NONE;
@@ -1398,7 +1404,7 @@ module tb_uopc;
     {lookups, hits, misses, fills, evictions, spill_clears} = '0;
     {flushes_with_queue, evictions_mid_fill, evictions_with_queue, queue_drops} = '0;
     {evictions_mid_delivery, evictions_of_delivery, kills_mid_fill, early_redirects} = '0;
-    {carry_skips, cache_skips, evicted_lookups, report_misses} = '0;
+    {carry_skips, cache_skips, evicted_lookups, report_misses, late_misses} = '0;
     foreach (flushes_mid_fill[kind]) begin
       flushes_mid_fill[kind] = 0;
       flushes_mid_delivery[kind] = 0;
@@ -1736,6 +1742,7 @@ module tb_uopc;
         if (perf_uopc_miss && outcome.decode_skip && !outcome.skip) carry_skips++;
         if (perf_uopc_hit && outcome.after_miss) reported_hits++;
         if (perf_uopc_miss && outcome.report_miss) report_misses++;
+        if (perf_uopc_miss && outcome.late_miss) late_misses++;
         if (perf_uopc_miss && outcome.lookup) refusals[outcome.reason]++;
 
         if (perf_uopc_hit) begin
@@ -1792,6 +1799,7 @@ module tb_uopc;
         prev_idx = head.ftq_idx;
         prev_missed_report = perf_uopc_miss && !head.taken;
         prev_straddles = perf_uopc_miss && jobs.size() != 0 && (jobs[$].skip_next || jobs[$].carry_next);
+        prev_late = outcome.key[5] && (outcome.key[4:1] >= 4'd13);
         pd_state_ready = 1'b0;
         pd_skip_seen = 1'b0;
         pd_carry_seen = 1'b0;
@@ -1964,6 +1972,7 @@ module tb_uopc;
     count_event("lookups ending on a plain instruction", plain_end_lookups);
     count_event("hits after a predecode report", reported_hits);
     count_event("hits that a predecode report turns into misses", report_misses);
+    count_event("misses after a late start without a report", late_misses);
     count_event("skips after a hit", cache_skips);
     count_event("blocks decoded after a straddle", carry_skips);
     count_event("out-of-range keys", wild_lookups);
