@@ -52,6 +52,9 @@ class Function:
 
 
 class Generator:
+    data_registers = DATA
+    narrow_registers = NARROW
+
     def __init__(self, seed, size):
         self.random = random.Random(seed)
         self.seed = seed
@@ -85,7 +88,7 @@ class Generator:
         return f".option push; .option norvc; {op}; .option pop"
 
     def data(self):
-        return self.random.choice(DATA)
+        return self.random.choice(self.data_registers)
 
     def small(self):
         return self.random.randint(-32, 31)
@@ -106,7 +109,7 @@ class Generator:
         return f"mv {rd}, {rs1}"
 
     def compressed(self, frame):
-        rd, rs = self.random.choice(NARROW), self.random.choice(NARROW)
+        rd, rs = self.random.choice(self.narrow_registers), self.random.choice(self.narrow_registers)
         choices = [
             f"c.addi {self.data()}, {self.random.choice([-7, -1, 1, 3, 9, 31])}",
             f"c.li {self.data()}, {self.small()}",
@@ -574,13 +577,301 @@ class Generator:
             out.write("  .dword 0\n")
 
 
+# MICRO-OP CACHE PROFILE
+# The selectors steer the transfers of the packed lines, so random operations
+# never write them.
+SELECTORS = ["a5", "s1"]
+CACHE_DATA = [register for register in DATA if register not in SELECTORS]
+CACHE_NARROW = [register for register in NARROW if register not in SELECTORS]
+PASS_COUNT = "s7"
+REPEAT = "s8"
+PASSES_LEFT = "s9"
+PATTERNS = [[4, 4], [2, 4, 2], [2, 2, 2, 2], [4, 2, 2], [2, 2, 4]]
+
+
+class CacheGenerator(Generator):
+    data_registers = CACHE_DATA
+    narrow_registers = CACHE_NARROW
+
+    def __init__(self, seed, size):
+        self.random = random.Random(seed)
+        self.seed = seed
+        self.size = size
+        self.label_count = 0
+        self.functions = []
+        self.rvc = True
+        self.pages = []
+        self.entries = []
+        self.variants = []
+
+    # PACKED LINES
+    def operation(self):
+        if self.random.random() < 0.65:
+            return self.narrow(self.compressed(False)), 2
+        return self.wide(self.alu()), 4
+
+    def transfer(self):
+        pick = self.random.random()
+        first, second = self.random.sample(SELECTORS, 2)
+        if pick < 0.45:
+            return self.narrow(f"c.{self.random.choice(['beqz', 'bnez'])} {first}, {{}}"), 2
+        if pick < 0.8:
+            op = self.random.choice(["beq", "bne", "bltu", "bgeu"])
+            return self.wide(f"{op} {first}, {self.random.choice([second, 'zero'])}, {{}}"), 4
+        return self.narrow("c.j {}"), 2
+
+    def fill(self, room):
+        # Items of exactly room bytes, transfers left out
+        items = []
+        while room > 0:
+            text, size = self.operation()
+            if size > room:
+                text, size = self.narrow(self.compressed(False)), 2
+            items.append([text, size, None])
+            room -= size
+        return items
+
+    def packed(self, room, transfers):
+        items = []
+        used = 0
+        while True:
+            pick = self.random.random()
+            if transfers and pick < 0.3:
+                text, size = self.transfer()
+                transfers -= 1
+                target = True
+            elif pick < 0.38:
+                text, size, target = self.narrow(f"c.srli {SELECTORS[0]}, 1"), 2, None
+            else:
+                (text, size), target = self.operation(), None
+            if used + size > room:
+                break
+            items.append([text, size, target])
+            used += size
+        return items, used
+
+    def resolve(self, name, items, first, last):
+        # Forward targets only, no further than four items on
+        for index in range(first, last):
+            if items[index][2] is True:
+                target = self.random.randint(index + 1, min(last, index + 4))
+                items[index][0] = items[index][0].format(f"{name}_{target}")
+
+    def emit_items(self, page, name, items):
+        for index, (text, size, target) in enumerate(items):
+            page.append(f"{name}_{index}:")
+            page.append("  " + text)
+
+    def line(self, page, name, room):
+        # The end is a return or a jump to an earlier line that returns.
+        tails = [entry for entry in self.entries if entry[1] == "ret"]
+        tail = tails and self.random.random() < 0.25
+        end_size = 4 if tail else 2
+        items, _ = self.packed(room - end_size, self.random.randint(2, 5))
+        if tail:
+            items.append([self.wide(f"j {self.random.choice(tails)[0]}"), 4, None])
+        else:
+            items.append(["c.jr ra", 2, None])
+        self.resolve(name, items, 0, len(items) - 1)
+        entries = {0} | set(self.random.sample(range(len(items)), min(len(items), self.random.randint(0, 3))))
+        self.emit_items(page, name, items)
+        for index in sorted(entries):
+            self.entries.append((f"{name}_{index}", "tail" if tail else "ret"))
+
+    def patched(self, page, name, offset):
+        # The site is rewritten between passes with instructions of other
+        # lengths, and it crosses a window end (offset 28) or a line end (60).
+        site = self.random.choice([28, 60])
+        start = self.random.randrange(0, min(site, 24) + 1, 2)
+        prefix = self.fill(site - start)
+        count = self.random.choice([2, 4])
+        for pattern in self.random.sample(PATTERNS, count):
+            data = b""
+            for size in pattern:
+                rd = NUMBER[self.random.choice(CACHE_DATA)]
+                if size == 4:
+                    data += encode_addi(rd, rd, self.random.randint(-2048, 2047)).to_bytes(4, "little")
+                else:
+                    data += encode_c_li(rd, self.small()).to_bytes(2, "little")
+            self.variants.append((int.from_bytes(data[:4], "little"), int.from_bytes(data[4:], "little")))
+        suffix, _ = self.packed(128 - site - 8 - 2, self.random.randint(1, 3))
+        suffix.append(["c.jr ra", 2, None])
+        page.append(f"  place {page[0][:-1]}, {offset + start}")
+        self.emit_items(page, name, prefix)
+        page.append(f"{name}_site:")
+        page.append(f"  .word {self.variants[0][0]:#x}, {self.variants[0][1]:#x}")
+        tail = f"{name}_after"
+        self.resolve(tail, suffix, 0, len(suffix) - 1)
+        self.emit_items(page, tail, suffix)
+        return f"{name}_0", f"{name}_site", count
+
+    # DRIVER
+    def call_entry(self, function, label):
+        self.emit(function, self.random.choice([f"call {label}", f"jal {label}"]))
+
+    def table_entry(self, function, source):
+        count = self.random.choice([2, 4, 8])
+        table = self.label("entries")
+        function.tables.append((table, [self.random.choice(self.entries)[0] for _ in range(count)]))
+        self.emit(function, f"srli t0, {source}, {self.random.randint(0, 8)}")
+        self.emit(function, f"andi t0, t0, {count - 1}")
+        self.emit(function, f"lla t1, {table}")
+        self.emit(function, "sh2add t1, t0, t1")
+        self.emit(function, "lw t0, 0(t1)")
+        self.emit(function, f"lla t1, {table}")
+        self.emit(function, "add t0, t0, t1")
+        self.emit(function, "jalr t0")
+
+    def generate(self):
+        # Lines of a few sets, one per page and set, so more than 8 lines of
+        # an I-cache set take turns while they are hot.
+        sets = sorted(self.random.sample(range(0, 64, 2), self.random.randint(1, 3)))
+        for index in range(self.random.randint(3, 14)):
+            page = [f"cache_page_{index}:"]
+            for line in sets:
+                room = self.random.choice([64, 64, 96, 128])
+                page.append(f"  place cache_page_{index}, {line * 64}")
+                self.line(page, f"line_{index}_{line}", room)
+            self.pages.append(page)
+        patch_page = [f"cache_page_{len(self.pages)}:"]
+        routine, site, count = self.patched(patch_page, "patched", self.random.choice(sets) * 64)
+        self.pages.append(patch_page)
+
+        # pass body, entered at any privilege and left by ecall
+        body = Function("pass_body", 0)
+        self.rvc = None
+        self.set_rvc(body, True)
+        hot = [self.random.choice(self.entries)[0] for _ in range(self.random.randint(2, 5))]
+        sequence = [self.random.choice(self.entries)[0] for _ in range(self.random.randint(4, 14))]
+        repeats = self.random.randint(1, 6)
+        self.straight(body, self.random.randint(1, 4), frame=False)
+        self.emit(body, f"li {REPEAT}, {repeats}")
+        head = self.label("repeat")
+        self.place_label(body, head)
+        for label in hot:
+            self.call_entry(body, label)
+        if self.random.random() < 0.5:
+            self.call_entry(body, routine)
+        self.emit(body, f"addi {REPEAT}, {REPEAT}, -1")
+        self.emit(body, f"bnez {REPEAT}, {head}")
+        for label in sequence:
+            if self.random.random() < 0.2:
+                self.straight(body, self.random.randint(1, 3), frame=False)
+            self.call_entry(body, label)
+        self.table_entry(body, self.random.choice([PASS_COUNT, STATE]))
+        self.emit(body, "ecall")
+        cost = 10 + repeats * (len(hot) * 12 + 12) + len(sequence) * 14 + 30
+
+        # passes in M-mode, with the patch and the privilege of each pass
+        main = Function("main", -1)
+        self.rvc = None
+        self.set_rvc(main, True)
+        self.prologue(main)
+        self.emit(main, f"li {STATE}, {self.random.randint(1, (1 << 63) - 1)}")
+        self.emit(main, f"la {BUFFER}, fuzz_buffer")
+        for register in DATA:
+            self.emit(main, f"li {register}, {self.random.randint(-(1 << 40), 1 << 40)}")
+        self.emit(main, "la t0, pass_trap")
+        self.emit(main, "csrw mtvec, t0")
+        passes = max(16, min(200, self.size // (cost + 60)))
+        self.emit(main, f"li {PASS_COUNT}, 0")
+        self.emit(main, f"li {PASSES_LEFT}, {passes}")
+        self.place_label(main, "pass_loop")
+        self.emit(main, f"addi {PASS_COUNT}, {PASS_COUNT}, 1")
+        mask = self.random.choice([1, 3, 7])
+        if self.random.random() < 0.7:
+            source = PASS_COUNT
+        else:
+            source = STATE
+            self.advance_state(main)
+        self.emit(main, f"andi {SELECTORS[0]}, {source}, {mask}")
+        self.emit(main, f"srli {SELECTORS[1]}, {source}, {self.random.randint(1, 3)}")
+        self.emit(main, f"andi {SELECTORS[1]}, {SELECTORS[1]}, 1")
+        for _ in range(self.random.randint(0, 3)):
+            self.call_entry(main, routine)
+        every = self.random.choice([2, 4, 8])
+        skip = self.label("keep")
+        self.emit(main, f"andi t0, {PASS_COUNT}, {every - 1}")
+        self.emit(main, f"bnez t0, {skip}")
+        self.emit(main, f"srli t0, {PASS_COUNT}, {every.bit_length() - 1}")
+        self.emit(main, f"andi t0, t0, {count - 1}")
+        self.emit(main, "slli t0, t0, 3")
+        self.emit(main, "lla t1, patch_variants")
+        self.emit(main, "add t1, t1, t0")
+        self.emit(main, "lw t2, 0(t1)")
+        self.emit(main, "lw t5, 4(t1)")
+        self.emit(main, f"lla t1, {site}")
+        self.emit(main, "sw t2, 0(t1)")
+        self.emit(main, "sw t5, 4(t1)")
+        self.emit(main, "fence.i")
+        for _ in range(self.random.randint(1, 3)):
+            self.call_entry(main, routine)
+        self.place_label(main, skip)
+        self.emit(main, f"andi t0, {PASS_COUNT}, 3")
+        self.emit(main, "lla t1, pass_privileges")
+        self.emit(main, "add t1, t1, t0")
+        self.emit(main, "lbu t0, 0(t1)")
+        self.emit(main, "li t1, MSTATUS_MPP_MASK")
+        self.emit(main, "csrc mstatus, t1")
+        self.emit(main, f"slli t0, t0, MSTATUS_MPP_SHIFT")
+        self.emit(main, "csrs mstatus, t0")
+        self.emit(main, "lla t0, pass_body")
+        self.emit(main, "csrw mepc, t0")
+        self.emit(main, "mret")
+        self.place_label(main, "pass_done")
+        self.emit(main, f"addi {PASSES_LEFT}, {PASSES_LEFT}, -1")
+        self.emit(main, f"beqz {PASSES_LEFT}, 1f")
+        self.emit(main, "j pass_loop")
+        self.place_label(main, "1")
+        self.emit(main, "la t0, trap_unexpected")
+        self.emit(main, "csrw mtvec, t0")
+        self.epilogue(main)
+        self.emit(main, "li a0, 0")
+        self.emit(main, "ret")
+        privileges = [self.random.choice([3, 1, 0]) for _ in range(4)]
+        if all(privilege == 3 for privilege in privileges):
+            privileges[self.random.randrange(4)] = self.random.choice([1, 0])
+        self.privileges = privileges
+        return main, body
+
+    def write(self, out):
+        main, body = self.generate()
+        out.write(f"// Written by sw/fuzz.py --profile uopc --seed {self.seed} --size {self.size}\n")
+        out.write('#include "common.h"\n\n')
+        out.write("  .text\n  .option norelax\n\n  .globl main\n")
+        for function in [main, body]:
+            out.write(f"\n  .balign 4\n{function.name}:\n")
+            out.write("\n".join(function.lines) + "\n")
+            for table, entries in function.tables:
+                out.write(f"  .balign 4\n{table}:\n")
+                for entry in entries:
+                    out.write(f"  .word {entry} - {table}\n")
+
+        # Only ecalls end a pass, any other trap ends the run.
+        out.write("\n  .balign 4\npass_trap:\n  csrr t0, mcause\n")
+        for cause in ["CAUSE_ECALL_M", "CAUSE_ECALL_S", "CAUSE_ECALL_U"]:
+            out.write(f"  li t1, {cause}\n  beq t0, t1, 1f\n")
+        out.write("  j trap_unexpected\n1:\n  j pass_done\n")
+        out.write("\n  .option rvc\n")
+        for page in self.pages:
+            out.write("\n  .balign 4096\n")
+            out.write("\n".join(page) + "\n")
+        out.write("\n  .data\n  .balign 64\nfuzz_buffer:\n  .fill 36, 8, 0x5a5a0f0f3c3cc3c3\n")
+        out.write("\n  .balign 8\npatch_variants:\n")
+        for low, high in self.variants:
+            out.write(f"  .word {low:#x}, {high:#x}\n")
+        out.write("pass_privileges:\n  .byte " + ", ".join(str(p) for p in self.privileges) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--size", type=int, default=40000, help="rough dynamic instruction budget")
     parser.add_argument("--output", default="-")
+    parser.add_argument("--profile", choices=["mixed", "uopc"], default="mixed",
+                        help="uopc packs short blocks into few micro-op cache sets")
     args = parser.parse_args()
-    generator = Generator(args.seed, args.size)
+    generator = (CacheGenerator if args.profile == "uopc" else Generator)(args.seed, args.size)
     if args.output == "-":
         generator.write(sys.stdout)
     else:
