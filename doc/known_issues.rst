@@ -56,6 +56,18 @@ when they fail, and they do not fail the target. Every other failure does.
        1), because its model takes every hint from the instruction alone,
        so the hint rule of the predecode record and that model must change
        together. The change was not timed and is not in the RTL
+   * - ``uopc_three_transfers``
+     - failing test
+     - the window at 0x8000_2080 ends in turn at its window end and at a
+       ``c.beqz`` at halfword 7, the third transfer in micro-op slots 0 to
+       7 of its first line. After the 32 warm-up passes, 4,223 of the 8,228
+       micro-ops of the window retire from the decoders, the first at
+       0x8000_2080 in pass 34 (seed 1). The miss trace shows both ends
+       missing with no copy for the end and each fill replacing the copy of
+       the other (501 such misses in the run), as the weakness of lines
+       with more than two other transfers predicts.
+       ``uopc_two_transfers``, the same window with the branch as the
+       second transfer, takes all 8,228 from the micro-op cache
    * - stale lookups seen at the top level
      - weakness
      - the lookup hazard runs (Verification, Run list) see a hit on a line
@@ -142,7 +154,8 @@ when they fail, and they do not fail the target. Every other failure does.
      - a line records its last own micro-op and the first two other
        transfers of its slots, so a taken end at a third one misses. Its
        fill then replaces the longer copy, and the next lookup that needs
-       the longer copy misses in turn. Found by reading, not measured
+       the longer copy misses in turn. Run ``uopc_three_transfers``
+       measures it (see that row)
    * - entry at a later start
      - not built
      - a block that starts inside the copy of an earlier start in its
