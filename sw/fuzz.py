@@ -613,9 +613,9 @@ class CacheGenerator(Generator):
     def transfer(self):
         pick = self.random.random()
         first, second = self.random.sample(SELECTORS, 2)
-        if pick < 0.45:
+        if pick < 0.5:
             return self.narrow(f"c.{self.random.choice(['beqz', 'bnez'])} {first}, {{}}"), 2
-        if pick < 0.8:
+        if pick < 0.92:
             op = self.random.choice(["beq", "bne", "bltu", "bgeu"])
             return self.wide(f"{op} {first}, {self.random.choice([second, 'zero'])}, {{}}"), 4
         return self.narrow("c.j {}"), 2
@@ -636,11 +636,11 @@ class CacheGenerator(Generator):
         used = 0
         while True:
             pick = self.random.random()
-            if transfers and pick < 0.3:
+            if transfers and pick < 0.45:
                 text, size = self.transfer()
                 transfers -= 1
                 target = True
-            elif pick < 0.38:
+            elif 0.45 <= pick < 0.55:
                 text, size, target = self.narrow(f"c.srli {SELECTORS[0]}, 1"), 2, None
             else:
                 (text, size), target = self.operation(), None
@@ -651,10 +651,10 @@ class CacheGenerator(Generator):
         return items, used
 
     def resolve(self, name, items, first, last):
-        # Forward targets only, no further than four items on
+        # Forward targets only, no further than three items on
         for index in range(first, last):
             if items[index][2] is True:
-                target = self.random.randint(index + 1, min(last, index + 4))
+                target = self.random.randint(index + 1, min(last, index + 3))
                 items[index][0] = items[index][0].format(f"{name}_{target}")
 
     def emit_items(self, page, name, items):
@@ -667,7 +667,7 @@ class CacheGenerator(Generator):
         tails = [entry for entry in self.entries if entry[1] == "ret"]
         tail = tails and self.random.random() < 0.25
         end_size = 4 if tail else 2
-        items, _ = self.packed(room - end_size, self.random.randint(2, 5))
+        items, _ = self.packed(room - end_size, self.random.randint(3, 6) * room // 64)
         if tail:
             items.append([self.wide(f"j {self.random.choice(tails)[0]}"), 4, None])
         else:
@@ -706,13 +706,20 @@ class CacheGenerator(Generator):
         return f"{name}_0", f"{name}_site", count
 
     # DRIVER
+    def entry(self):
+        # Most calls enter a line at its start, so its transfers all run.
+        label = self.random.choice(self.entries)[0]
+        if self.random.random() < 0.6:
+            label = label.rsplit("_", 1)[0] + "_0"
+        return label
+
     def call_entry(self, function, label):
         self.emit(function, self.random.choice([f"call {label}", f"jal {label}"]))
 
     def table_entry(self, function, source):
         count = self.random.choice([2, 4, 8])
         table = self.label("entries")
-        function.tables.append((table, [self.random.choice(self.entries)[0] for _ in range(count)]))
+        function.tables.append((table, [self.entry() for _ in range(count)]))
         self.emit(function, f"srli t0, {source}, {self.random.randint(0, 8)}")
         self.emit(function, f"andi t0, t0, {count - 1}")
         self.emit(function, f"lla t1, {table}")
@@ -728,8 +735,12 @@ class CacheGenerator(Generator):
         sets = sorted(self.random.sample(range(0, 64, 2), self.random.randint(1, 3)))
         for index in range(self.random.randint(3, 14)):
             page = [f"cache_page_{index}:"]
-            for line in sets:
-                room = self.random.choice([64, 64, 96, 128])
+            for position, line in enumerate(sets):
+                # The assembler sizes forward branches long before it relaxes
+                # them, so a line followed by another keeps a line of slack
+                # to its .org.
+                limit = (sets[position + 1] - line - 1) * 64 if position + 1 < len(sets) else (64 - line) * 64
+                room = min(self.random.choice([64, 64, 96, 128]), limit)
                 page.append(f"  place cache_page_{index}, {line * 64}")
                 self.line(page, f"line_{index}_{line}", room)
             self.pages.append(page)
@@ -741,8 +752,8 @@ class CacheGenerator(Generator):
         body = Function("pass_body", 0)
         self.rvc = None
         self.set_rvc(body, True)
-        hot = [self.random.choice(self.entries)[0] for _ in range(self.random.randint(2, 5))]
-        sequence = [self.random.choice(self.entries)[0] for _ in range(self.random.randint(4, 14))]
+        hot = [self.entry() for _ in range(self.random.randint(2, 6))]
+        sequence = [self.entry() for _ in range(self.random.randint(6, 18))]
         repeats = self.random.randint(1, 6)
         self.straight(body, self.random.randint(1, 4), frame=False)
         self.emit(body, f"li {REPEAT}, {repeats}")
@@ -778,7 +789,7 @@ class CacheGenerator(Generator):
         self.emit(main, f"li {PASSES_LEFT}, {passes}")
         self.place_label(main, "pass_loop")
         self.emit(main, f"addi {PASS_COUNT}, {PASS_COUNT}, 1")
-        mask = self.random.choice([1, 3, 7])
+        mask = self.random.choice([3, 7])
         if self.random.random() < 0.7:
             source = PASS_COUNT
         else:
