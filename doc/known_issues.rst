@@ -62,7 +62,7 @@ when they fail, and they do not fail the target. Every other failure does.
        ``c.beqz`` at halfword 7, the third transfer in micro-op slots 0 to
        7 of its first line. After the 32 warm-up passes, 4,223 of the 8,228
        micro-ops of the window retire from the decoders, the first at
-       0x8000_2080 in pass 34 (seed 1). The miss trace shows both ends
+       0x8000_2080 in pass 34 (error at cycle 962, seed 1). The miss trace shows both ends
        missing with no copy for the end and each fill replacing the copy of
        the other (501 such misses in the run), as the weakness of lines
        with more than two other transfers predicts.

@@ -939,6 +939,20 @@ bypassed, and the window holds only conditional branches, so it takes no
 early redirect once the loop's jumps are in the BTB. A micro-op cache that
 keeps one copy for each end class misses once for every new end and fails.
 
+``uopc_two_transfers`` and ``uopc_three_transfers`` measure the branch
+records of a line (Microarchitecture, Micro-op cache, Line fields). Both
+come from ``sw/uopc_transfers.S``. The first 8 passes run the window at
+0x8000_2080 to its end, and the later passes end at the ``c.beqz`` at
+halfword 7 and at the window end in turn. That branch is micro-op 5 of the
+window's first line. Before it stand one branch that is never taken in
+``uopc_two_transfers`` and two in ``uopc_three_transfers``, so the copy of
+the longest block records it in the first and not in the second.
+``--uopc-window 0x80002080:32`` fails the run on the first micro-op of the
+window that retires from the decoders after 32 passes, which leaves the
+predictor time to learn the order. ``uopc_three_transfers`` fails as the
+known issue of lines with more than two other transfers predicts, and is
+listed as a failing test.
+
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
 show its case with ``--min-count``, at a count well under what the
@@ -1427,6 +1441,9 @@ Cover points
    * - ``uopc_one_copy_range``
      - blocks of one window that end at different taken branches, served
        from the copy of the window's longest block
+   * - ``uopc_transfer_records``
+     - taken ends at the second and at the third other transfer of a line,
+       looked up in turn with the line's longest block
    * - ``uopc_fill_beside_hits``
      - line writes, I-cache evictions and early redirects in the set of a
        loop whose blocks keep hitting
