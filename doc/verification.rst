@@ -1276,6 +1276,47 @@ and each is on the run list under a set in which it failed. Seeds 1895,
 campaign, passed all five sets on the main branch with these changes and
 joined the run list too.
 
+Micro-op cache profile
+^^^^^^^^^^^^^^^^^^^^^^
+
+``sw/fuzz.py --profile uopc`` writes programs aimed at the micro-op cache
+(Microarchitecture, Micro-op cache) instead of the mix above, and ``make
+fuzz FUZZ_PROFILE=uopc`` builds and runs them as ``fuzz_uopc_N`` under the
+same option sets. The profile has a generator class of its own, so every
+seed without it gives the same file as before. A program contains:
+
+- 3 to 14 pages of code, each with one packed line in the same 1 to 3
+  I-cache sets, so a set holds 4 to 15 lines of the program and more than 8
+  of them take turns in the I-cache while the micro-op cache holds their
+  blocks
+- packed lines of 64 to 128 bytes with short blocks of 16-bit and 32-bit
+  instructions and 3 to 6 forward branches and jumps per 64 bytes. The
+  branches test two selectors (``a5`` and ``s1``) that no other operation
+  writes, and ``c.srli a5, 1`` between them brings the next bit, so one
+  line ends at different transfers from pass to pass
+- calls into a line at its start and at 0 to 3 other instruction
+  boundaries, and lines that end in a jump into an earlier line
+- a routine whose 8 bytes at line offset 28 or 60 (across the window or
+  the line end) are rewritten in M-mode between passes, every 2, 4 or 8
+  passes, by two ``sw`` and a ``fence.i``. The 2 or 4 versions have
+  different instruction lengths (4+4, 2+4+2, 2+2+2+2, 4+2+2 or 2+2+4
+  bytes), and the routine is called before and after the rewrite
+- a pass body, entered by ``mret`` in M-, S- or U-mode after a fixed
+  pattern of 4 passes and left by ``ecall``, so the same code is looked up
+  under two or three privilege keys. Paging stays off, so every mode
+  fetches the same addresses
+- a repeated group of calls, a longer call sequence and a call through a
+  table indexed by the pass count or the xorshift state
+
+The selectors come from the pass count in about 70% of the seeds and from
+the xorshift state in the others. The trap handler takes only the
+``ecall`` of the three modes and ends the run on any other trap. As in the
+mixed programs, the program checks nothing itself and the harness compares
+it with the Spike trace. Counted with a script over the Spike traces of
+seeds 1 to 40 (outside any make target), 1,195 windows of the packed pages
+ran, 137 of them ended at three or more different taken transfers and
+1,065 ran in two or three privilege modes.
+
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
