@@ -433,6 +433,17 @@ class Generator:
         self.emit(function, "ld ra, 0(sp)")
         self.emit(function, "addi sp, sp, 64")
 
+    def open_main(self):
+        main = Function("main", -1)
+        self.rvc = None
+        self.set_rvc(main, True)
+        self.prologue(main)
+        self.emit(main, f"li {STATE}, {self.random.randint(1, (1 << 63) - 1)}")
+        self.emit(main, f"la {BUFFER}, fuzz_buffer")
+        for register in DATA:
+            self.emit(main, f"li {register}, {self.random.randint(-(1 << 40), 1 << 40)}")
+        return main
+
     def make_function(self, index, budget):
         name = f"function_{index}"
         pick = self.random.random()
@@ -526,14 +537,7 @@ class Generator:
             self.functions.insert(0, self.make_function(index, share))
         kernel = self.make_kernel(self.size // 3) if self.vm else None
 
-        main = Function("main", -1)
-        self.rvc = None
-        self.set_rvc(main, True)
-        self.prologue(main)
-        self.emit(main, f"li {STATE}, {self.random.randint(1, (1 << 63) - 1)}")
-        self.emit(main, f"la {BUFFER}, fuzz_buffer")
-        for register in DATA:
-            self.emit(main, f"li {register}, {self.random.randint(-(1 << 40), 1 << 40)}")
+        main = self.open_main()
         main.cost = self.body(main, 0, self.size, self.random.randint(8, 20))
         if self.vm:
             self.set_rvc(main, False)
@@ -774,14 +778,7 @@ class CacheGenerator(Generator):
         cost = 10 + repeats * (len(hot) * 12 + 12) + len(sequence) * 14 + 30
 
         # passes in M-mode, with the patch and the privilege of each pass
-        main = Function("main", -1)
-        self.rvc = None
-        self.set_rvc(main, True)
-        self.prologue(main)
-        self.emit(main, f"li {STATE}, {self.random.randint(1, (1 << 63) - 1)}")
-        self.emit(main, f"la {BUFFER}, fuzz_buffer")
-        for register in DATA:
-            self.emit(main, f"li {register}, {self.random.randint(-(1 << 40), 1 << 40)}")
+        main = self.open_main()
         self.emit(main, "la t0, pass_trap")
         self.emit(main, "csrw mtvec, t0")
         passes = max(16, min(200, self.size // (cost + 60)))
