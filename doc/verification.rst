@@ -1317,6 +1317,11 @@ seeds 1 to 40 (outside any make target), 1,195 windows of the packed pages
 ran, 137 of them ended at three or more different taken transfers and
 1,065 ran in two or three privilege modes.
 
+Seeds of the profile on the run list are named in ``SW_FUZZ_UOPC_SEEDS`` of
+``sw/sw.mk`` and built as ``sw/fuzz_uopc_N.elf``. Seed 7 runs there under
+the ``backpressure`` set (``fuzz_uopc_7_backpressure``), chosen for its
+many privilege changes and lookups with no copy for their end.
+
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
