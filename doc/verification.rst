@@ -1317,6 +1317,24 @@ seeds 1 to 40 (outside any make target), 1,195 windows of the packed pages
 ran, 137 of them ended at three or more different taken transfers and
 1,065 ran in two or three privilege modes.
 
+We ran seeds 1 to 200 of the profile under all five sets, 1,000 runs, in
+batches of 20 seeds with ``make fuzz FUZZ_PROFILE=uopc JOBS=1
+HARNESS_JOBS=1``, ``wrong_path`` added to ``FUZZ_SETS`` and a ``FUZZ_DIR``
+for each batch. The harness was built from the design of ``94122c3``, and
+the machine also ran two layout runs and the jobs of other clones. A batch
+took 9 to 12 minutes, and the 200 seeds took 108 minutes. The programs ran
+55,391 to 158,846 instructions (median 94,313). Every program built and
+reached ``tohost`` in Spike, and every run passed, so no seed of the
+profile fails and none is on the run list as a failing test. Over the
+1,000 runs, 31.8% of the lookups hit (30.7% to 32.5% by set) and 36.5% of
+the retired micro-ops came from the cache. The misses were mostly
+replacements (4.36 million), bypasses (4.06 million), blocks not filled
+(1.97 million) and lines removed by an eviction or a flush (1.87 million),
+with 247,731 lookups that found no copy for their end. The runs took
+152,840 privilege flushes and 25,375 fence.i flushes, 191,061 restarts
+that hit reached rename in at most 7 cycles, and 297,007 decoder restarts
+with an I-cache hit in at most 12.
+
 Seeds of the profile on the run list are named in ``SW_FUZZ_UOPC_SEEDS`` of
 ``sw/sw.mk`` and built as ``sw/fuzz_uopc_N.elf``. Seed 7 runs there under
 the ``backpressure`` set (``fuzz_uopc_7_backpressure``), chosen for its
