@@ -2461,6 +2461,19 @@ over the ways that the look-ahead holds while the head block waits. The
 other hit-rate runs gave 98.91% to 99.99%. ``make test_top`` as a whole
 was not run on this design.
 
+We ran ``uopc_two_transfers`` and ``uopc_three_transfers`` of the run list
+on the harness alone, on the design of ``94122c3``. The first passed with
+all 8,228 micro-ops of its window after the 32 warm-up passes from the
+micro-op cache, 97.08% of its lookups hitting (3,557 hits, 107 misses) and
+7 misses with no copy for the end. The second failed as listed in Known
+issues, with 4,223 of the 8,228 from the decoders, 83.91% of its lookups
+hitting (3,081 hits, 591 misses) and 501 misses with no copy for the end.
+A run of only those two rows, ``fuzz_uopc_7_backpressure`` and
+``loops_short`` through ``make test_top`` and ``scripts/test_summary``
+printed ``PASS`` for three runs and ``KNOWN`` for ``uopc_three_transfers``.
+Its ``top_target_mpki`` failed, because the suite of that run held only
+``loops_short`` (16.7% above the model). The whole list was not run.
+
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
 
