@@ -1321,7 +1321,7 @@ We ran seeds 1 to 200 of the profile under all five sets, 1,000 runs, in
 batches of 20 seeds with ``make fuzz FUZZ_PROFILE=uopc JOBS=1
 HARNESS_JOBS=1``, ``wrong_path`` added to ``FUZZ_SETS`` and a ``FUZZ_DIR``
 for each batch. The harness was built from the design of ``94122c3``, and
-the machine also ran two layout runs and the jobs of other clones. A batch
+the machine also ran two layout runs and other builds. A batch
 took 9 to 12 minutes, and the 200 seeds took 108 minutes. The programs ran
 55,391 to 158,846 instructions (median 94,313). Every program built and
 reached ``tohost`` in Spike, and every run passed, so no seed of the
