@@ -970,6 +970,20 @@ at 0x8000_2efc took 13 cycles before the late-start rule (Microarchitecture,
 Micro-op cache, Skip and carry). The program does not check where its heads lie, so the
 offsets (0x3a, 0x3c for ``c.lui``) were checked once in its symbol table.
 
+``uopc_two_transfers`` and ``uopc_three_transfers`` measure the branch
+records of a line (Microarchitecture, Micro-op cache, Line fields). Both
+come from ``sw/uopc_transfers.S``. The first 8 passes run the window at
+0x8000_2080 to its end, and the later passes end at the ``c.beqz`` at
+halfword 7 and at the window end in turn. That branch is micro-op 5 of the
+window's first line. Before it stand one branch that is never taken in
+``uopc_two_transfers`` and two in ``uopc_three_transfers``, so the copy of
+the longest block records it in the first and not in the second.
+``--uopc-window 0x80002080:32`` fails the run on the first micro-op of the
+window that retires from the decoders after 32 passes, which leaves the
+predictor time to learn the order. ``uopc_three_transfers`` fails as the
+known issue of lines with more than two other transfers predicts, and is
+listed as a failing test.
+
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
 show its case with ``--min-count``, at a count well under what the
@@ -1297,6 +1311,70 @@ and each is on the run list under a set in which it failed. Seeds 1895,
 campaign, passed all five sets on the main branch with these changes and
 joined the run list too.
 
+Micro-op cache profile
+^^^^^^^^^^^^^^^^^^^^^^
+
+``sw/fuzz.py --profile uopc`` writes programs aimed at the micro-op cache
+(Microarchitecture, Micro-op cache) instead of the mix above, and ``make
+fuzz FUZZ_PROFILE=uopc`` builds and runs them as ``fuzz_uopc_N`` under the
+same option sets. The profile has a generator class of its own, so every
+seed without it gives the same file as before. A program contains:
+
+- 3 to 14 pages of code, each with one packed line in the same 1 to 3
+  I-cache sets, so a set holds 4 to 15 lines of the program and more than 8
+  of them take turns in the I-cache while the micro-op cache holds their
+  blocks
+- packed lines of 64 to 128 bytes with short blocks of 16-bit and 32-bit
+  instructions and 3 to 6 forward branches and jumps per 64 bytes. The
+  branches test two selectors (``a5`` and ``s1``) that no other operation
+  writes, and ``c.srli a5, 1`` between them brings the next bit, so one
+  line ends at different transfers from pass to pass
+- calls into a line at its start and at 0 to 3 other instruction
+  boundaries, and lines that end in a jump into an earlier line
+- a routine whose 8 bytes at line offset 28 or 60 (across the window or
+  the line end) are rewritten in M-mode between passes, every 2, 4 or 8
+  passes, by two ``sw`` and a ``fence.i``. The 2 or 4 versions have
+  different instruction lengths (4+4, 2+4+2, 2+2+2+2, 4+2+2 or 2+2+4
+  bytes), and the routine is called before and after the rewrite
+- a pass body, entered by ``mret`` in M-, S- or U-mode after a fixed
+  pattern of 4 passes and left by ``ecall``, so the same code is looked up
+  under two or three privilege keys. Paging stays off, so every mode
+  fetches the same addresses
+- a repeated group of calls, a longer call sequence and a call through a
+  table indexed by the pass count or the xorshift state
+
+The selectors come from the pass count in about 70% of the seeds and from
+the xorshift state in the others. The trap handler takes only the
+``ecall`` of the three modes and ends the run on any other trap. As in the
+mixed programs, the program checks nothing itself and the harness compares
+it with the Spike trace. Counted with a script over the Spike traces of
+seeds 1 to 40 (outside any make target), 1,195 windows of the packed pages
+ran, 137 of them ended at three or more different taken transfers and
+1,065 ran in two or three privilege modes.
+
+We ran seeds 1 to 200 of the profile under all five sets, 1,000 runs, in
+batches of 20 seeds with ``make fuzz FUZZ_PROFILE=uopc JOBS=1
+HARNESS_JOBS=1``, ``wrong_path`` added to ``FUZZ_SETS`` and a ``FUZZ_DIR``
+for each batch. The harness was built from the design of ``94122c3``, and
+the machine also ran two layout runs and other builds. A batch
+took 9 to 12 minutes, and the 200 seeds took 108 minutes. The programs ran
+55,391 to 158,846 instructions (median 94,313). Every program built and
+reached ``tohost`` in Spike, and every run passed, so no seed of the
+profile fails and none is on the run list as a failing test. Over the
+1,000 runs, 31.8% of the lookups hit (30.7% to 32.5% by set) and 36.5% of
+the retired micro-ops came from the cache. The misses were mostly
+replacements (4.36 million), bypasses (4.06 million), blocks not filled
+(1.97 million) and lines removed by an eviction or a flush (1.87 million),
+with 247,731 lookups that found no copy for their end. The runs took
+152,840 privilege flushes and 25,375 fence.i flushes, 191,061 restarts
+that hit reached rename in at most 7 cycles, and 297,007 decoder restarts
+with an I-cache hit in at most 12.
+
+Seeds of the profile on the run list are named in ``SW_FUZZ_UOPC_SEEDS`` of
+``sw/sw.mk`` and built as ``sw/fuzz_uopc_N.elf``. Seed 7 runs there under
+the ``backpressure`` set (``fuzz_uopc_7_backpressure``), chosen for its
+many privilege changes and lookups with no copy for their end.
+
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1462,6 +1540,9 @@ Cover points
    * - ``uopc_one_copy_range``
      - blocks of one window that end at different taken branches, served
        from the copy of the window's longest block
+   * - ``uopc_transfer_records``
+     - taken ends at the second and at the third other transfer of a line,
+       looked up in turn with the line's longest block
    * - ``uopc_fill_beside_hits``
      - line writes, I-cache evictions and early redirects in the set of a
        loop whose blocks keep hitting
@@ -2607,6 +2688,19 @@ an I-cache hit in at most 12. The six mutant rows on the changed files
 again against ``test_uopc`` and all were killed, and ``make lint`` and
 ``make elab`` passed. ``make test_top`` as a whole was not run on this
 design.
+
+We ran ``uopc_two_transfers`` and ``uopc_three_transfers`` of the run list
+on the harness alone, on the design of ``94122c3``. The first passed with
+all 8,228 micro-ops of its window after the 32 warm-up passes from the
+micro-op cache, 97.08% of its lookups hitting (3,557 hits, 107 misses) and
+7 misses with no copy for the end. The second failed as listed in Known
+issues, with 4,223 of the 8,228 from the decoders, 83.91% of its lookups
+hitting (3,081 hits, 591 misses) and 501 misses with no copy for the end.
+A run of only those two rows, ``fuzz_uopc_7_backpressure`` and
+``loops_short`` through ``make test_top`` and ``scripts/test_summary``
+printed ``PASS`` for three runs and ``KNOWN`` for ``uopc_three_transfers``.
+Its ``top_target_mpki`` failed, because the suite of that run held only
+``loops_short`` (16.7% above the model). The whole list was not run.
 
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
