@@ -1162,6 +1162,22 @@ with a restart that reached rename after 13 cycles through the decoders.
 It is on the run list as ``fuzz_3245_wrong_path`` and listed as a known
 issue with its case.
 
+Seeds 3557 to 4826 ran under all five sets on the design with the micro-op
+cache look-ahead (``94122c3``, RTL last changed at ``94f7b58``), 1,270
+seeds and 6,350 runs. They went in 26 ``make fuzz`` of 30 to 50 seeds with
+``JOBS=1 HARNESS_JOBS=1``, one after another, beside two layout runs and
+other harness runs, at a load average of 5.6 to 10.7 on the 8 cores. A
+batch of 50 seeds took 204 to 641 seconds, program builds included, and
+the batches about two hours in all. The programs have 112 to 181,598 instructions
+(median 5,407), and 467 of them have the S-mode phase. Every program built
+and reached ``tohost`` in Spike, and every run passed. No restart took more
+than 12 cycles through the decoders with an I-cache hit or 7 cycles on a
+micro-op cache hit, and 2,041 runs had a decoder restart of exactly 12
+cycles. We then ran the 42 seeds of the run list (``SW_FUZZ_SEEDS``) once
+under all five sets, 210 runs in 4 min 17 s. All passed except
+``fuzz_3245`` under ``wrong_path``, which gave the known 13-cycle restart
+at cycle 17,378.
+
 Every program built and reached ``tohost`` in Spike. A seed fails when any
 set fails, and the runs of each set were:
 
