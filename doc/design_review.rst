@@ -316,8 +316,7 @@ named top-level runs on the harness alone.
        hit-rate run, each with the total check, and ``uopc_ends``, which
        fails on any micro-op of its window that retires from the decoders
        after warm-up.
-     - passes on every hit-rate run. ``uopc_ends`` fails, known, on a block
-       that starts inside a copy (Known issues)
+     - passes on every hit-rate run and in ``uopc_ends``
    * - 22
      - A lookup stage after the hit decision delays every miss by a cycle
        (decoder restarts at 12 of 12 go to 13).
@@ -333,7 +332,8 @@ named top-level runs on the harness alone.
        lookup path to a data macro address, so the tag row read and key
        compares were moved a cycle ahead. With that, ``make sta`` finds no
        lookup path among its 2,000 worst, which now lie on the line write
-       (Known issues)
+       (Known issues). Entry at a later start and the late-start rule came
+       after that run and have not been timed
    * - 23
      - A prefix rule accepts ends that predecode rejects: an empty range
        after a straddle, a stale slot that ends on an instruction that is
@@ -341,10 +341,13 @@ named top-level runs on the harness alone.
      - high
      - A taken end hits only on a recorded transfer of the copy with the
        FTQ offset and kind. A not-taken end needs the copy's last line at
-       the window end. Blocks enter a copy only at its start, so no block
-       enters inside a fused pair.
+       the window end. A block enters a copy at its start, or enters its
+       window copy at an entry point, which is the first instruction of a
+       fused pair, never its second (Microarchitecture, Micro-op cache,
+       Entry at a later start).
      - ``test_uopc``: lookups with an empty range and lookups ending on a
        plain instruction (389 to 487 a seed each), which the model has
-       miss. Entry at a later start is not built, so there is no fused-pair
-       entry to test.
-     - passes
+       miss, and entered blocks whose taken end lies before the entry,
+       which it refuses. The bench's code model fuses no instructions, so
+       no test enters a window copy at a fused pair.
+     - passes, with entry at a fused pair untested

@@ -158,8 +158,10 @@ between units is timed from its real launch flop. The macro views have one
 corner only, so the BC corner times the macros with the same Liberty data as
 WC. Clocks are ideal and wires carry no load, as in ``make synth``.
 
-We ran ``make -j3 sta`` on the design of this release at a load of 6 to 13
-on 8 cores, in two steps. The first mapped every unit, and the second, after
+We ran ``make -j3 sta`` at a load of 6 to 13 on 8 cores, in two steps, on
+the design before the fusion-head rule of ``clw_predecode`` and before entry
+at a later start and the late-start rule of ``clw_uopc``. Those three
+changes came later, and ``make sta`` has not been run on them. The first mapped every unit, and the second, after
 the look-ahead of the micro-op cache was merged, mapped ``clw_uopc``,
 ``clw_ftq`` and ``clw_ifu`` again and reused the other netlists, whose hashes
 had not changed. Every netlist was mapped from committed sources. Area

@@ -25,6 +25,24 @@ when they fail, and they do not fail the target. Every other failure does.
        with more than two other transfers predicts.
        ``uopc_two_transfers``, the same window with the branch as the
        second transfer, takes all 8,228 from the micro-op cache
+   * - decoder restarts at their limit
+     - weakness
+     - a restart through the decoders with an I-cache hit takes exactly 12
+       cycles, the limit, in many runs. In ``make fuzz`` seeds 3557 to 4826
+       2,041 of the 6,350 runs had such a restart. A restart at a fusion
+       head whose tail is carried into the next block takes 12 cycles, as
+       decode holds the head until the tail is in its buffer, and one that
+       restarts at an ``auipc`` + ``jalr`` pair of different ``rd`` took 12
+       cycles in 118 of 136 cases in ``fusion_carry``, which was not traced
+       (Verification, Results). Any further cycle on these paths fails the
+       limit
+   * - fusion decisions in assertions
+     - weakness
+     - no assertion checks that decode fuses exactly the pairs that a full
+       decode of both instructions would fuse. A wrong fusion hint shows
+       only as a micro-op stream that differs from the trace at the top
+       level, or in ``test_decode`` and ``test_predecode`` against their
+       models
    * - stale lookups seen at the top level
      - weakness
      - the lookup hazard runs (Verification, Run list) see a hit on a line
@@ -87,7 +105,9 @@ when they fail, and they do not fail the target. Every other failure does.
        report before the cover check or to decide the line write a cycle
        ahead (Build and test flow, Whole-design timing).
        ``make synth UNIT=clw_uopc`` gave -2,363.2 ps on the design before
-       the look-ahead and has not been run since
+       the look-ahead and has not been run since. Entry at a later start and
+       the late-start rule (Microarchitecture, Micro-op cache) came after
+       the ``make sta`` run and have not been timed
    * - ways held by the look-ahead
      - weakness
      - a line write passes over every way that the look-ahead holds, for
@@ -195,7 +215,9 @@ when they fail, and they do not fail the target. Every other failure does.
        the micro-op cache line write (see micro-op cache line write
        timing). The worst endpoints inside ``clw_icache`` (-39.6 ps) and
        ``clw_ftq`` (-44.6 ps) were not traced (Build and test flow,
-       Whole-design timing). The run fails hold at BC by -2.0 ps at the
+       Whole-design timing). The run predates the fusion-head rule of
+       ``clw_predecode``, entry at a later start and the late-start rule of
+       ``clw_uopc``, and ``make sta`` has not been run since. The run fails hold at BC by -2.0 ps at the
        FTQ payload macro and by -1.9 ps at the loop checkpoint register
        file, both direct flop-to-macro paths left to the hold repair of
        ``make pnr``, which has not been run on ``clw_ftq``
