@@ -803,6 +803,60 @@ adds.
      - 3,682.5
      - not routed
      - 1 h 28 min
+   * - ``clw_tage``
+     - clock tree, detailed placement failed on one clock buffer before
+       hold repair. Timed after placement, fails
+     - 186.5
+     - 1,091.5
+     - 90.9
+     - 18.9
+     - 82,686
+     - 25,939.0
+     - not routed
+     - 57 min
+   * - ``clw_ftq``
+     - clock tree, ``PNR_STOP=cts``. Hold repair could not repair every
+       endpoint
+     - -11.2
+     - 855.9
+     - -344.4
+     - -329.9
+     - 145,994
+     - 19,873.7
+     - not routed
+     - 1 h 44 min
+   * - ``clw_ras``
+     - detailed route, stopped by hand at 60% of its 1st iteration. Timed
+       after global route, fails as not routed
+     - 72.1
+     - 1,028.1
+     - 105.3
+     - 1.9
+     - 35,997
+     - 5,680.5
+     - not routed
+     - 1 h 31 min
+   * - ``clw_ghist``
+     - detailed route, stopped by hand in its 2nd iteration. Timed after
+       global route, fails as not routed
+     - 138.7
+     - 788.7
+     - 82.0
+     - 27.0
+     - 38,805
+     - 4,217.7
+     - not routed
+     - 1 h 35 min
+   * - ``clw_ram_1p``
+     - routed, passes
+     - 1,241.4
+     - 1,671.1
+     - 22.8
+     - 18.7
+     - 10,040
+     - 1,532.6
+     - 0
+     - 43 min
 
 The conditions of each run are below. The load is the range of the
 one-minute load average over the run, and the peak memory is that of the
@@ -862,6 +916,31 @@ largest flow step.
      - 2
      - 6.1 to 12.9
      - 7.8 GB (detailed route, from its log)
+   * - ``clw_tage``
+     - ``94122c3``
+     - 2
+     - 2.2 to 10.1
+     - 1.7 GB (placement)
+   * - ``clw_ftq``
+     - ``94122c3``
+     - 2
+     - 2.2 to 11.0
+     - 2.0 GB (clock tree)
+   * - ``clw_ras``
+     - ``94122c3``
+     - 1
+     - 6.7 to 11.0
+     - 8.6 GB
+   * - ``clw_ghist``
+     - ``94122c3``
+     - 2
+     - 6.8 to 14.5
+     - about 7.2 GB (detailed route, from the process list)
+   * - ``clw_ram_1p``
+     - ``94122c3``
+     - 2
+     - 5.9 to 14.5
+     - 4.1 GB (detailed route)
 
 The first run of ``clw_decoder`` stopped at pin placement, because its 886
 ports did not fit the 856 pin slots that the default spacing of two tracks
@@ -935,7 +1014,55 @@ the unit's own clock tree (Known issues, minimum input delay in layout). In
 constraints is outside what the layout work allows, so these two stay as
 they are. This was the first attempt at each of the four.
 
-The other units have not been through layout yet.
+A later round ran ``clw_tage``, ``clw_ftq`` (to its clock tree), ``clw_ras``
+and ``clw_ghist`` on the RTL of ``94122c3``, again beside other builds, with
+the load sampled about every ten minutes. ``clw_uopc_writer`` and
+``clw_predecode`` were started as well (see the table of units not laid
+out). The RTL of ``clw_tage``, ``clw_ftq``, ``clw_ras`` and ``clw_ghist`` has
+not changed since.
+
+- ``clw_tage`` stopped in its clock tree step before hold repair, because
+  detailed placement found no site for one leaf buffer of the clock tree
+  within its reach (``clkbuf_leaf_3_clk``, ``DPL-0036``). The unit has 42
+  macros. The flow's own synthesis left 85,574 cells, against 28,797 under
+  ``make synth``, and why the two differ so much was not looked into. The
+  summary times the placement.
+- ``clw_ftq`` failed hold at 9,415 endpoints after its clock tree, the worst
+  by 504.8 ps at the write data of a payload macro, driven from
+  ``bp_ftq_pred_s2``. Hold repair inserted 14,024 buffers (7.8% of the
+  area) and stopped with -363.1 ps left, saying it could not repair every
+  violation. The failing paths start at the unit's ports, whose 40 ps of
+  minimum input delay meets a clock latency of 573 ps at that macro. The
+  write data of both FTQ macros comes only from ports in this unit, so the
+  -2.0 ps path of ``make sta`` (a flop of ``clw_bp`` to the payload macro)
+  has no counterpart here. Every path from the unit's own flops to a macro
+  pin meets hold after repair. A script run in the flow's ``run`` step on
+  the clock tree result, with placement parasitics, gave +97.8 ps (WC) and
+  +4.5 ps (BC) from ``ftq_bp_alloc_idx`` to the write address of the
+  checkpoint macro, and +493.7 ps and +173.6 ps to the payload macro. The
+  script is not in the repository.
+- ``clw_ras`` failed hold at 6,646 endpoints after its clock tree, the worst
+  by 246.2 ps at a flop of the committed stack, and repair inserted 2,776
+  buffers. No endpoint failed after global route. Detailed route ran with
+  one thread and was at 3,633 violations at 60% of its first iteration
+  when it was stopped to free the machine.
+- ``clw_ghist`` failed hold at 896 endpoints after its clock tree, the worst
+  by 165.2 ps at a checkpoint flop fed from ``ghist_bp_ckpt_s0``, and repair
+  inserted 4,749 buffers. No endpoint failed after global route. Detailed
+  route ended its first iteration with 18,038 violations and was stopped
+  in its second.
+
+- ``clw_ram_1p``, the wrapper at its default size of 64 words of 32 bits
+  in flops, failed hold at 722 endpoints after its clock tree, the worst by
+  69.0 ps at a read data flop, and repair inserted 123 buffers. Detailed
+  route took 31 minutes and four iterations to reach no violation, and the
+  unit passes.
+
+This was the first attempt at each of these units. Neither ``clw_ras`` nor
+``clw_ghist`` has a DRC figure, and both need a detailed route with more
+threads or an idle machine.
+
+The other units have not been routed or taken to their clock tree.
 
 .. list-table::
    :header-rows: 1
@@ -944,19 +1071,20 @@ The other units have not been through layout yet.
    * - unit
      - cells
      - reason
-   * - ``clw_ram_1p``, ``clw_ram_1r1w``, ``clw_tage``, ``clw_ghist``,
-       ``clw_ras``, ``clw_sc``
-     - 10,449 to 39,576
-     - small enough to route here, not run yet
+   * - ``clw_ram_1r1w``, ``clw_sc``
+     - 10,810 and 39,576
+     - small enough to route here, not run for lack of time
    * - ``clw_predecode``
      - 44,538
-     - small enough to route here, not run yet
-   * - ``clw_ftq``
-     - 130,626 in ``make sta``
-     - past what routes here. Not run, so the -2.8 ps of hold slack at the
-       checkpoint macro before clock tree synthesis (Unit figures) is still
-       unchecked after hold repair. A run to the clock tree
-       (``PNR_STOP=cts``) would check it
+     - started to global route (``PNR_STOP=grt``) and stopped by hand in the
+       flow's synthesis after 19 minutes to free the machine. ``make sta``
+       took 41 minutes to map it alone
+   * - ``clw_uopc_writer``
+     - 69,215
+     - ``PNR_STOP=grt`` stopped at pin placement after 8 minutes, because
+       its 13,218 ports do not fit the 12,068 pin places of a die at 40%
+       utilization (585.03 µm of perimeter, 634.46 µm needed). The
+       floorplan settings were left as they are
    * - ``clw_decode_buffer``, ``clw_icache_prefetch``, ``clw_decode``
      - 77,693 to 114,214
      - past the 60,000 cells that take about 18 GB, so they can go as far
@@ -964,9 +1092,6 @@ The other units have not been through layout yet.
    * - ``clw_uopc``
      - 547,025 in ``make sta``
      - will not route in 23 GB
-   * - ``clw_uopc_writer``
-     - 69,215
-     - past the 60,000 cells that take about 18 GB. Not run yet
    * - ``clw_uopq``
      - 118,684
      - will not route in 23 GB

@@ -80,8 +80,8 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - the figure of record counts retired micro-ops and meets 90% on every
        hit-rate run (``uop3k_uopc_hit_rate`` 92.25%, ``sort_uopc_hit_rate``
-       97.99%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
-       ``sort`` 95.91%. The first pass of ``uop3k`` and its nine over-full
+       97.09%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
+       ``sort`` 95.30%. The first pass of ``uop3k`` and its nine over-full
        sets keep it below 88.6% per lookup (Microarchitecture, Micro-op
        cache, Miss causes)
    * - micro-op cache tags in flops
@@ -187,9 +187,10 @@ when they fail, and they do not fail the target. Every other failure does.
    * - coverage in CI
      - not built
      - ``make coverage`` meets the threshold on this design (99.7% of lines
-       and 98.5% of branches, Verification, Results, Coverage). It took
-       9 min 11 s with ``JOBS=6`` on a machine with little else running,
-       and ``.ci/run`` without it took 29 min 39 s at a load of about 10,
+       and 98.6% of branches, Verification, Results, Coverage). It took
+       20 min 5 s with ``JOBS=3`` at a load of 9 to 14, and 9 min 11 s with
+       ``JOBS=6`` on an earlier design on a machine with little else
+       running. ``.ci/run`` without it took 25 min 49 s on a quiet machine,
        so together they would pass the half hour that CI aims at. Coverage
        stays outside CI. The test plan's cover points are named in the run
        list, and no tool counts them
@@ -220,7 +221,11 @@ when they fail, and they do not fail the target. Every other failure does.
        ``clw_uopc``, and ``make sta`` has not been run since. The run fails hold at BC by -2.0 ps at the
        FTQ payload macro and by -1.9 ps at the loop checkpoint register
        file, both direct flop-to-macro paths left to the hold repair of
-       ``make pnr``, which has not been run on ``clw_ftq``
+       ``make pnr``. In ``clw_ftq`` alone that path starts at a port, and
+       every path from the unit's own flops to its macros meets hold after
+       repair at its clock tree (+4.5 ps at BC to the checkpoint macro's
+       write address). The whole-design path from ``clw_bp`` has no run
+       after repair
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
@@ -240,16 +245,21 @@ when they fail, and they do not fail the target. Every other failure does.
        not read. It is not checked after routing or in ``clw_bp``
    * - layout of the units
      - not measured
-     - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder`` and
-       ``clw_recover`` only, and all three pass. ``clw_loop`` has been
-       taken to the clock tree and hold repair only. ``clw_icache_fill``,
-       ``clw_itlb`` and ``clw_npc`` were stopped in detailed route, with no
-       negative slack after global route. ``clw_btb`` and ``clw_ittage``
-       end in the clock tree step, on the hold buffers of the minimum input
-       delay (see below). ``clw_tage``, ``clw_ghist``, ``clw_ras``,
-       ``clw_sc`` and ``clw_predecode`` have not been run, nor has
-       ``clw_ftq``, so its hold miss at the checkpoint macro is not yet
-       checked after repair. ``clw_uopq``, ``clw_uopc``, ``clw_bp``,
+     - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
+       ``clw_recover`` and ``clw_ram_1p`` only, and all four pass.
+       ``clw_loop`` and ``clw_ftq`` have been taken to the clock tree and
+       hold repair only.
+       ``clw_icache_fill``, ``clw_itlb``, ``clw_npc``, ``clw_ras`` and
+       ``clw_ghist`` were stopped in detailed route, with no negative slack
+       after global route, so none has a DRC figure. ``clw_btb``,
+       ``clw_ittage`` and ``clw_tage`` end in the clock tree step, the first
+       two on the hold buffers of the minimum input delay (see below) and
+       ``clw_tage`` on one clock buffer that detailed placement could not
+       place. ``clw_uopc_writer`` stops at pin placement, with more ports
+       than its die has pin places. ``clw_ram_1r1w`` and ``clw_sc`` have not
+       been run, ``clw_predecode`` was stopped in the flow's synthesis, and
+       ``clw_decode_buffer``, ``clw_icache_prefetch`` and ``clw_decode`` have
+       not been run to global route. ``clw_uopq``, ``clw_uopc``, ``clw_bp``,
        ``clw_icache`` and the whole of ``clw_ifu`` will not route on a
        machine with 23 GB (Build and test flow, Layout figures)
    * - minimum input delay in layout
@@ -264,8 +274,11 @@ when they fail, and they do not fail the target. Every other failure does.
        ``clw_icache_fill``, 55 buffers and 1.3% in ``clw_recover``). In
        ``clw_btb`` (worst -493.5 ps) hold repair stops at its buffer limit
        after 3,818 buffers, and in ``clw_ittage`` the 3,784 buffers it adds
-       cannot all be placed, so neither unit gets past its clock tree. The
-       unit constraints were left as they are
+       cannot all be placed, so neither unit gets past its clock tree. In
+       ``clw_ftq`` (worst -504.8 ps, at a payload macro whose write data
+       comes from ports alone) repair inserted 14,024 buffers, 7.8% of the
+       area, and left -363.1 ps. ``clw_ras`` and ``clw_ghist`` took 2,776
+       and 4,749 buffers. The unit constraints were left as they are
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed

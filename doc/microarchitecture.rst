@@ -1048,42 +1048,55 @@ With entry at a later start (``uop3k_uopc_hit_rate`` and
 ``sort_uopc_hit_rate`` of the harness alone), ``uop3k`` is unchanged and
 ``sort`` rises as follows. Those later starts now take the window copy once
 their own copy is lost, and are not filled again, so set 1 keeps fewer
-copies.
+copies. The last column adds the late-start rule (Skip and carry), as
+measured in a ``make test`` of the merged design. Misses that wait on
+predecode fell and bypassed fills rose. Why the bypasses rose was not
+traced.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 34 22 22 22
 
    * - ``sort`` figure
      - without entry
      - with entry
+     - with entry and the late-start rule
    * - retired micro-ops from the cache
      - 94.00%
      - 97.99%
+     - 97.09%
    * - hit rate per lookup
      - 92.09% of 21,212
      - 95.91% of 20,480
+     - 95.30% of 20,683
    * - cold
      - 63
      - 57
+     - 59
    * - no copy for this end
      - 311
      - 142
+     - 168
    * - not filled
      - 380
      - 363
+     - 394
    * - set full and bypassed
      - 738
      - 197
+     - 303
    * - replaced
      - 119
      - 18
+     - 28
    * - forced after an early redirect
      - 16
+     - 17
      - 17
    * - waiting on predecode
      - 51
      - 43
+     - 4
 
 Prefetch
 --------

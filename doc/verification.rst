@@ -2157,6 +2157,26 @@ model of about 6,300 flops, and abc ``bmc3`` needed 55 s for depth 5.
 Results
 -------
 
+Merged design
+~~~~~~~~~~~~~
+
+With the fusion-head rule, the ``fusion_carry`` runs, entry at a later
+start and the late-start rule merged (``03b2287``), we ran ``make lint`` and
+``make test JOBS=2 TEST_JOBS=2`` on a clean clone beside layout runs and
+other builds, at a load of 7 to 14, which took 19 min 18 s together. Lint
+passed, and ``make test`` passed 243 steps and failed none, with no known
+failing test left in that tree. In ``make test_top`` all 190 runs and ``top_target_mpki``
+passed (8.441 against 8.236, +2.5%). The throughput runs gave 7.977
+(``loops``), 7.850 (``ubtb16``), 7.778 (``ubtb32``) and 7.905
+(``rvc_loop``) micro-ops a cycle, ``uop3k_uopc_hit_rate`` 92.25% (86.51%
+per lookup) and ``sort_uopc_hit_rate`` 97.09% (95.30% per lookup) of
+retired micro-ops. Every restart that hit reached rename in at most 7
+cycles, and every decoder restart with an I-cache hit in at most 12 (34
+runs at 12). ``fuzz_3245_wrong_path``, ``uopc_ends`` and
+``fusion_carry_10_wrong_path`` pass. The runs ``uopc_two_transfers``,
+``uopc_three_transfers`` and ``fuzz_uopc_7_backpressure`` joined the list
+after this run. CI_RUN_RESULT
+
 Fusion head before a carried instruction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2790,14 +2810,16 @@ above passed on ``ff19f5d``, and 17 of them (``uopc_set_churn``) on
 Coverage
 ~~~~~~~~
 
-We ran ``make coverage JOBS=6`` on the design with one copy per start in
-the micro-op cache and the BTB slot corrections, on a machine with little
-else running. It took 9 min 11 s of wall time for the instrumented harness
-and the 174 runs of the top-level list that build the design. One run
-failed its own checks, the known failing test ``uopc_ends``, and its
-counters are included. An earlier run on the design before those changes,
-on a machine at a load of 23 to 35, took 47 min 25 s and gave 99.7% of
-lines and 98.6% of branches.
+We ran ``make coverage JOBS=3`` on the design with the fusion-head rule,
+entry at a later start and the late-start rule, after removing its build
+folder, beside layout runs and other builds at a load of 9 to 14. It took
+20 min 5 s of wall time for the instrumented harness and the 188 runs of
+the top-level list that build the design, and every run passed its own
+checks. The run list has since gained ``uopc_two_transfers``,
+``uopc_three_transfers`` and ``fuzz_uopc_7_backpressure``, which that run
+did not include. Earlier runs gave 99.7% of lines and 98.5% of branches
+in 9 min 11 s with ``JOBS=6`` on a machine with little else running, and
+99.7% and 98.6% in 47 min 25 s at a load of 23 to 35.
 
 .. list-table::
    :header-rows: 1
@@ -2808,13 +2830,13 @@ lines and 98.6% of branches.
      - points
      - result
    * - lines
-     - 3,775
-     - 3,788
+     - 3,935
+     - 3,948
      - 99.7%
    * - branches
-     - 2,048
-     - 2,079
-     - 98.5%
+     - 2,159
+     - 2,189
+     - 98.6%
 
 Both clear the 90% threshold. The exclusions take out 21 lines and 257
 branches, all of them in the macro sizing functions of ``clw_ram_1p`` and
@@ -2825,6 +2847,7 @@ branches, all of them in the macro sizing functions of ``clw_ram_1p`` and
   not count, and a straddle at a page end whose next page has no fault
 - ``clw_rvc_expand``: ``c.ebreak``, which no program runs
 - ``clw_tage_update``: the default arm of the update state machine
+- ``clw_uopc_links``: one line and one branch
 - single branches in ``clw_ftq``, ``clw_sc``, ``clw_tage_base``,
   ``clw_decoder``, ``clw_ras`` and ``clw_recover``, most of them in
   functions that end in ``return``

@@ -51,27 +51,33 @@ reference model.
 
 This is release 1.0 of the front end. Every unit of the plan is built,
 integrated and tested at the top level, and the figures below are what the
-make targets measured on this design. What the release does not reach:
+make targets measured. What the release does not reach:
 
 - The micro-op cache meets its 90% hit rate on every hit-rate run, counted
   on retired micro-ops. Counted per lookup, as earlier releases did,
-  `uop3k` stays at 86.51%.
+  `uop3k` stays at 86.51%. A line whose taken end is a third other transfer
+  misses, and its run `uopc_three_transfers` fails as a known issue.
 - The decoders give 6 micro-ops a cycle from the first to the last
   micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
+- A restart through the decoders meets its 12 cycles, but takes exactly 12
+  in many runs, so it has no margin.
 - Timing at 2.6 ns is missed. `make sta` times the whole design at
   -2,050.6 ps of setup slack at the slow corner and +116.4 ps at the fast
-  corner. The micro-op cache lookup now reads its tag row a cycle ahead
-  and is off the critical path, and every failing path is the cache's line
-  write, from the I-cache's eviction report through the fill queue's cover
-  check to the data macro and tag row enables. Hold fails by 2.0 ps at one
-  macro, left to layout.
-- Layout (`make pnr UNIT=`) has routed `clw_rvc_expand`, `clw_decoder`
-  and `clw_recover`, which pass. `clw_loop` reached its clock tree and
-  misses hold by 0.8 ps at the fast corner. `clw_icache_fill`, `clw_itlb`
-  and `clw_npc` were stopped in detailed routing with no negative slack
-  after global route, `clw_btb` and `clw_ittage` end in their clock tree
-  step on hold buffers for the unit inputs, and the other units have not
-  been laid out.
+  corner, with every failing path on the micro-op cache's line write, from
+  the I-cache's eviction report through the fill queue's cover check to the
+  data macro and tag row enables. That run predates this release's last
+  three RTL changes (the fusion-head rule of predecode, entry at a later
+  start and the late-start rule of the micro-op cache), which have not been
+  timed.
+- Layout (`make pnr UNIT=`) routes and passes `clw_rvc_expand`,
+  `clw_decoder`, `clw_recover` and `clw_ram_1p`, and no other unit has
+  finished detailed routing here. Five more reach global route with no negative slack. Hold
+  fails after each unit's clock tree on paths from its ports, whose 40 ps
+  of minimum input delay does not cover the unit's own clock tree. Repair
+  fixes that in most units, but not in `clw_btb`, `clw_ittage` and
+  `clw_ftq`, and `clw_tage` stops in its clock tree step on a clock buffer
+  that cannot be placed. The FTQ's macros meet hold after repair on every
+  path from the FTQ's own flops. The largest units will not route in 23 GB.
 - Coverage meets its threshold but runs outside CI, because with it
   `.ci/run` would pass the half hour that CI aims at.
 
@@ -160,11 +166,11 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 7.85, 7.78, 5.36 (40 reported only) | `ubtb16`, `ubtb32`, `ubtb40` |
 | micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
-| conditional MPKI over the program suite against the model | within 3% | 8.449 against 8.236 (+2.6%) | `top_target_mpki` |
+| conditional MPKI over the program suite against the model | within 3% | 8.441 against 8.236 (+2.5%) | `top_target_mpki` |
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run with rename always ready |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.51% per lookup) | `uop3k_uopc_hit_rate` |
-| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 97.99% (95.91% per lookup) | `sort_uopc_hit_rate` |
+| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 97.09% (95.30% per lookup) | `sort_uopc_hit_rate` |
 | worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -2,050.6 ps, missed | `make sta` |
 | worst hold slack, whole design, fast corner, before layout | 0 ps | -2.0 ps, missed | `make sta` |
 
@@ -176,25 +182,22 @@ gives 86.51%, because its first pass runs with a cold BTB and its busiest
 sets hold more lines than a set has ways (miss causes in
 [microarchitecture](doc/microarchitecture.rst)). The redirect figures end
 at the first cycle in which the first correct-path micro-op is valid at
-rename. `make coverage` reached 99.7% of RTL lines and 98.5% of branches over
+rename. `make coverage` reached 99.7% of RTL lines and 98.6% of branches over
 the top-level list on this design, against a threshold of 90% for both, with
 the RAM wrappers' sizing functions excluded because they run only at
-elaboration. `make fuzz` ran 2,000 random programs
-(seeds 841 to 2840) under all five option sets; every seed that failed was
-fixed and is on the run list (Verification, Random programs). Seeds 2841 to
-3000 ran on this release's design under all five sets and passed. Of seeds
-3001 to 3556, seed 3245 failed its wrong-path set with a 13-cycle restart
-through the decoders. With the fusion-head rule of predecode for a carried
-instruction its run `fuzz_3245_wrong_path` passes when run alone with the
-harness of `make harness`, with a worst decoder restart of 11 cycles.
+elaboration. `make fuzz` ran seeds 841 to 4826 under all five option sets,
+and every seed that failed was fixed and is on the run list (Verification,
+Random programs). Seeds 3557 to 4826 ran on the design before this
+release's last three RTL changes and passed, and so did seeds 1 to 200 of
+the micro-op cache profile (`make fuzz FUZZ_PROFILE=uopc`).
 
 ### Synthesis
 
 `make sta` gives the whole-design figure. It maps each unit alone once,
 maps `clw_ifu` with the units as black boxes, and times all the netlists
 together under the top-level constraints at the ASAP7 slow and fast corners
-(see [flow](doc/flow.rst)). Its run on this release fails with -2,050.6 ps of
-setup slack at the slow corner: every one of its 2,000 worst endpoints lies
+(see [flow](doc/flow.rst)). Its last run, on the design before the last
+three RTL changes, fails with -2,050.6 ps of setup slack at the slow corner: every one of its 2,000 worst endpoints lies
 on the line write of the micro-op cache, from the I-cache's eviction report
 through the fill queue's cover check to the data macro and tag row enables.
 The first run, before the lookup read its tag row a cycle ahead, gave
