@@ -25,6 +25,18 @@ when they fail, and they do not fail the target. Every other failure does.
        with more than two other transfers predicts.
        ``uopc_two_transfers``, the same window with the branch as the
        second transfer, takes all 8,228 from the micro-op cache
+   * - ``fuzz_uopc_260_interrupts``
+     - failing test
+     - an interrupt restart reaches rename after 20 cycles through the
+       decoders with an I-cache hit, against the limit of 12 (error at
+       cycle 37,718, seed 260, interrupt sent at 37,698). The restart is at
+       the ``clz`` at 0x8000_325e, a 32-bit instruction at halfword 15 of
+       the lower window of its line that straddles into the upper window.
+       The miss trace shows the lookup of that window (set 9) missing at
+       cycle 37,705 with cause forced after an early redirect, so the
+       restart block took an early redirect, and its one micro-op leaves
+       the writer at 37,710. The other four sets pass. Triaged as design,
+       with the unit that raised the early redirect not yet found
    * - decoder restarts at their limit
      - weakness
      - a restart through the decoders with an I-cache hit takes exactly 12
