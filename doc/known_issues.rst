@@ -32,11 +32,25 @@ when they fail, and they do not fail the target. Every other failure does.
        cycle 37,718, seed 260, interrupt sent at 37,698). The restart is at
        the ``clz`` at 0x8000_325e, a 32-bit instruction at halfword 15 of
        the lower window of its line that straddles into the upper window.
-       The miss trace shows the lookup of that window (set 9) missing at
-       cycle 37,705 with cause forced after an early redirect, so the
-       restart block took an early redirect, and its one micro-op leaves
+       The miss trace shows no lookup of the restart block and a miss of
+       the next block, at 0x8000_3260, at cycle 37,705 with cause forced
+       after an early redirect. The restart block's one micro-op leaves
        the writer at 37,710. The other four sets pass. Triaged as design,
-       with the unit that raised the early redirect not yet found
+       the same fault as ``fuzz_uopc_279_interrupts``. Where the early redirect
+       comes from was not traced
+   * - ``fuzz_uopc_279_interrupts``
+     - failing test
+     - a mispredict restart to the ``srai`` at 0x8000_b19e, a 32-bit
+       instruction at halfword 15 of the lower window of its line, reaches
+       rename after 20 cycles through the decoders with an I-cache hit
+       (error at cycle 10,690, seed 279, mispredict sent at 10,670). The
+       ``plain`` run fails the same way at cycle 1,252, and there the miss
+       trace shows, as in ``fuzz_uopc_260_interrupts``, no lookup of the
+       restart block and a miss of the next block, at 0x8000_b1a0, at
+       cycle 1,239 with cause forced after an early redirect. The restart
+       block's micro-op leaves the writer at 1,244. ``wrong_path`` fails
+       at the same restart, and ``backpressure`` and ``slow_l2`` pass.
+       Triaged as design
    * - decoder restarts at their limit
      - weakness
      - a restart through the decoders with an I-cache hit takes exactly 12

@@ -21,7 +21,7 @@ SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rv
 # Generated programs of the run list, see sw/fuzz.mk
 SW_FUZZ_SEEDS := 12 21 29 32 37 68 119 99 240 279 294 322 455 494 503 1047 1255 1311 1897 64 227 229 235 270 394 534 609 729 784 1006 1051 1197 1221 1431 1895 2022 2075 2081 2425 2461 2239 3245
 SW_PROGRAMS += $(SW_FUZZ_SEEDS:%=fuzz_%)
-SW_FUZZ_UOPC_SEEDS := 7 260
+SW_FUZZ_UOPC_SEEDS := 7 260 279
 SW_PROGRAMS += $(SW_FUZZ_UOPC_SEEDS:%=fuzz_uopc_%)
 
 SW_START := sw/start.S
