@@ -1391,6 +1391,25 @@ Seeds of the profile on the run list are named in ``SW_FUZZ_UOPC_SEEDS`` of
 the ``backpressure`` set (``fuzz_uopc_7_backpressure``), chosen for its
 many privilege changes and lookups with no copy for their end.
 
+After entry at a later start and the late-start rule (Microarchitecture,
+Micro-op cache, Entry at a later start and Skip and carry) and the
+fusion-head rule for a carried instruction (Predecode and decode), we ran seeds 4827 to 4926 of
+the mixed programs and seeds 201 to 300 of the profile under all five
+sets, 1,000 runs, on the harness built from ``01d1f05`` (RTL last changed
+at ``03b2287``). Batches of 20 seeds alternated between ``make fuzz`` and
+``make fuzz FUZZ_PROFILE=uopc``, each with ``JOBS=2 HARNESS_JOBS=2``, from
+16:28 to 16:56 UTC, beside two layout runs and other helpers at a load
+average of 4.4 to 13.7 on the 8 cores. A batch took 45 to 58 seconds for
+the mixed programs and 247 to 313 seconds for the profile. Every program
+built and every mixed seed passed. Seeds 260 (``interrupts``) and 279
+(``plain``, ``interrupts`` and ``wrong_path``) of the profile failed, both
+with a restart at a 32-bit instruction at halfword 15 of a lower window
+that reached rename after 20 cycles through the decoders with an I-cache
+hit, and they are on the run list as ``fuzz_uopc_260_interrupts`` and
+``fuzz_uopc_279_interrupts`` (Known issues). No other run had a decoder
+restart over 12 cycles or a micro-op cache restart over 7, and 324 runs
+had a decoder restart of exactly 12 cycles.
+
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
