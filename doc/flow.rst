@@ -857,6 +857,16 @@ adds.
      - 1,532.6
      - 0
      - 43 min
+   * - ``clw_ram_1r1w``
+     - routed, passes
+     - 1,265.8
+     - 1,709.1
+     - 31.5
+     - 21.7
+     - 10,347
+     - 1,545.8
+     - 0
+     - 41 min
 
 The conditions of each run are below. The load is the range of the
 one-minute load average over the run, and the peak memory is that of the
@@ -941,6 +951,11 @@ largest flow step.
      - 2
      - 5.9 to 14.5
      - 4.1 GB (detailed route)
+   * - ``clw_ram_1r1w``
+     - ``94122c3``
+     - 2
+     - 3.1 to 8.9
+     - 4.9 GB (detailed route)
 
 The first run of ``clw_decoder`` stopped at pin placement, because its 886
 ports did not fit the 856 pin slots that the default spacing of two tracks
@@ -1014,12 +1029,12 @@ the unit's own clock tree (Known issues, minimum input delay in layout). In
 constraints is outside what the layout work allows, so these two stay as
 they are. This was the first attempt at each of the four.
 
-A later round ran ``clw_tage``, ``clw_ftq`` (to its clock tree), ``clw_ras``
-and ``clw_ghist`` on the RTL of ``94122c3``, again beside other builds, with
-the load sampled about every ten minutes. ``clw_uopc_writer`` and
+A later round ran ``clw_tage``, ``clw_ftq`` (to its clock tree),
+``clw_ras``, ``clw_ghist``, ``clw_ram_1p`` and ``clw_ram_1r1w`` on the RTL
+of ``94122c3``, again beside other builds, with the load sampled about
+every ten minutes. ``clw_uopc_writer`` and
 ``clw_predecode`` were started as well (see the table of units not laid
-out). The RTL of ``clw_tage``, ``clw_ftq``, ``clw_ras`` and ``clw_ghist`` has
-not changed since.
+out). The RTL of these six units has not changed since.
 
 - ``clw_tage`` stopped in its clock tree step before hold repair, because
   detailed placement found no site for one leaf buffer of the clock tree
@@ -1057,6 +1072,11 @@ not changed since.
   69.0 ps at a read data flop, and repair inserted 123 buffers. Detailed
   route took 31 minutes and four iterations to reach no violation, and the
   unit passes.
+- ``clw_ram_1r1w`` at its default size, likewise in flops, failed hold at
+  939 endpoints after its clock tree, the worst by 76.0 ps, and repair
+  inserted 151 buffers. Detailed route reached no violation in its fifth
+  iteration and the unit passes. It ran at the lowest scheduling priority
+  from its first routing iteration on, beside ``.ci/run``.
 
 This was the first attempt at each of these units. Neither ``clw_ras`` nor
 ``clw_ghist`` has a DRC figure, and both need a detailed route with more
@@ -1071,8 +1091,8 @@ The other units have not been routed or taken to their clock tree.
    * - unit
      - cells
      - reason
-   * - ``clw_ram_1r1w``, ``clw_sc``
-     - 10,810 and 39,576
+   * - ``clw_sc``
+     - 39,576
      - small enough to route here, not run for lack of time
    * - ``clw_predecode``
      - 44,538

@@ -55,7 +55,9 @@ when they fail, and they do not fail the target. Every other failure does.
      - weakness
      - a restart through the decoders with an I-cache hit takes exactly 12
        cycles, the limit, in many runs. In ``make fuzz`` seeds 3557 to 4826
-       2,041 of the 6,350 runs had such a restart. A restart at a fusion
+       2,041 of the 6,350 runs had such a restart, and on the merged design
+       324 of the 1,000 runs of seeds 4827 to 4926 and profile seeds 201 to
+       300. A restart at a fusion
        head whose tail is carried into the next block takes 12 cycles, as
        decode holds the head until the tail is in its buffer, and one that
        restarts at an ``auipc`` + ``jalr`` pair of different ``rd`` took 12
@@ -272,22 +274,22 @@ when they fail, and they do not fail the target. Every other failure does.
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
-       ``clw_recover`` and ``clw_ram_1p`` only, and all four pass.
-       ``clw_loop`` and ``clw_ftq`` have been taken to the clock tree and
-       hold repair only.
-       ``clw_icache_fill``, ``clw_itlb``, ``clw_npc``, ``clw_ras`` and
-       ``clw_ghist`` were stopped in detailed route, with no negative slack
-       after global route, so none has a DRC figure. ``clw_btb``,
-       ``clw_ittage`` and ``clw_tage`` end in the clock tree step, the first
-       two on the hold buffers of the minimum input delay (see below) and
-       ``clw_tage`` on one clock buffer that detailed placement could not
-       place. ``clw_uopc_writer`` stops at pin placement, with more ports
-       than its die has pin places. ``clw_ram_1r1w`` and ``clw_sc`` have not
-       been run, ``clw_predecode`` was stopped in the flow's synthesis, and
-       ``clw_decode_buffer``, ``clw_icache_prefetch`` and ``clw_decode`` have
-       not been run to global route. ``clw_uopq``, ``clw_uopc``, ``clw_bp``,
-       ``clw_icache`` and the whole of ``clw_ifu`` will not route on a
-       machine with 23 GB (Build and test flow, Layout figures)
+       ``clw_recover``, ``clw_ram_1p`` and ``clw_ram_1r1w`` only, and all
+       five pass. ``clw_loop`` and ``clw_ftq`` have been taken to the clock
+       tree and hold repair only. ``clw_icache_fill``, ``clw_itlb``,
+       ``clw_npc``, ``clw_ras`` and ``clw_ghist`` were stopped in detailed
+       route, with no negative slack after global route, so none has a DRC
+       figure. ``clw_btb``, ``clw_ittage`` and ``clw_tage`` end in the clock
+       tree step, the first two on the hold buffers of the minimum input
+       delay (see below) and ``clw_tage`` on one clock buffer that detailed
+       placement could not place. ``clw_uopc_writer`` stops at pin
+       placement, with more ports than its die has pin places. ``clw_sc``
+       has not been run, ``clw_predecode`` was stopped in the flow's
+       synthesis, and ``clw_decode_buffer``, ``clw_icache_prefetch`` and
+       ``clw_decode`` have not been run to global route. ``clw_uopq``,
+       ``clw_uopc``, ``clw_bp``, ``clw_icache`` and the whole of ``clw_ifu``
+       will not route on a machine with 23 GB (Build and test flow, Layout
+       figures)
    * - minimum input delay in layout
      - weakness
      - ``syn/unit.sdc`` gives unit inputs 40 ps of minimum delay against the

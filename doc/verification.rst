@@ -2194,7 +2194,16 @@ cycles, and every decoder restart with an I-cache hit in at most 12 (34
 runs at 12). ``fuzz_3245_wrong_path``, ``uopc_ends`` and
 ``fusion_carry_10_wrong_path`` pass. The runs ``uopc_two_transfers``,
 ``uopc_three_transfers`` and ``fuzz_uopc_7_backpressure`` joined the list
-after this run. CI_RUN_RESULT
+after this run.
+
+With them on the list (``34d2639``), ``.ci/run`` on a clean clone with an
+empty ``HOME``, beside one layout run at the lowest scheduling priority,
+passed in 21 min 15 s. Lint, elab and the formal checks passed,
+``mutants-ci`` killed 60 rows and the two waived rows survived, and
+``make test`` passed 245 steps and failed none, with
+``uopc_three_transfers``, ``fuzz_uopc_260_interrupts`` and
+``fuzz_uopc_279_interrupts`` failing as known issues. Its suite MPKI was
+8.441 against 8.236 of the model.
 
 Fusion head before a carried instruction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

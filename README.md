@@ -59,8 +59,11 @@ make targets measured. What the release does not reach:
   misses, and its run `uopc_three_transfers` fails as a known issue.
 - The decoders give 6 micro-ops a cycle from the first to the last
   micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
-- A restart through the decoders meets its 12 cycles, but takes exactly 12
-  in many runs, so it has no margin.
+- A restart through the decoders takes 20 cycles against its 12 in two
+  random programs of the micro-op cache profile, each at a 32-bit
+  instruction in the last halfword of a lower window, where the block after
+  it takes an early redirect. Both are known failing tests. Elsewhere
+  restarts meet 12 cycles, often exactly, so they have no margin.
 - Timing at 2.6 ns is missed. `make sta` times the whole design at
   -2,050.6 ps of setup slack at the slow corner and +116.4 ps at the fast
   corner, with every failing path on the micro-op cache's line write, from
@@ -70,8 +73,8 @@ make targets measured. What the release does not reach:
   start and the late-start rule of the micro-op cache), which have not been
   timed.
 - Layout (`make pnr UNIT=`) routes and passes `clw_rvc_expand`,
-  `clw_decoder`, `clw_recover` and `clw_ram_1p`, and no other unit has
-  finished detailed routing here. Five more reach global route with no negative slack. Hold
+  `clw_decoder`, `clw_recover`, `clw_ram_1p` and `clw_ram_1r1w`, and no
+  other unit has finished detailed routing here. Five more reach global route with no negative slack. Hold
   fails after each unit's clock tree on paths from its ports, whose 40 ps
   of minimum input delay does not cover the unit's own clock tree. Repair
   fixes that in most units, but not in `clw_btb`, `clw_ittage` and
@@ -156,7 +159,7 @@ Documents: [interface](doc/interface.rst),
 
 ## Measured results
 
-Figures from one `make test_top` run on the committed design, each naming
+Figures from the `make test_top` of one `.ci/run` on this release, each naming
 the run of the top-level list that measured it (`build/tests/test_top.log`
 holds every run's figures under `make test`). Targets are those of the requirements.
 
@@ -167,7 +170,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
 | conditional MPKI over the program suite against the model | within 3% | 8.441 against 8.236 (+2.5%) | `top_target_mpki` |
-| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run with rename always ready |
+| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12, except 20 in two known failing runs, missed | every run with rename always ready; `fuzz_uopc_260_interrupts`, `fuzz_uopc_279_interrupts` |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.51% per lookup) | `uop3k_uopc_hit_rate` |
 | micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 97.09% (95.30% per lookup) | `sort_uopc_hit_rate` |
@@ -189,7 +192,9 @@ elaboration. `make fuzz` ran seeds 841 to 4826 under all five option sets,
 and every seed that failed was fixed and is on the run list (Verification,
 Random programs). Seeds 3557 to 4826 ran on the design before this
 release's last three RTL changes and passed, and so did seeds 1 to 200 of
-the micro-op cache profile (`make fuzz FUZZ_PROFILE=uopc`).
+the micro-op cache profile (`make fuzz FUZZ_PROFILE=uopc`). On this
+release's design seeds 4827 to 4926 passed, and of profile seeds 201 to
+300 seeds 260 and 279 fail with the 20-cycle restarts above.
 
 ### Synthesis
 
