@@ -1397,8 +1397,8 @@ fusion-head rule for a carried instruction (Predecode and decode), we ran seeds 
 the mixed programs and seeds 201 to 300 of the profile under all five
 sets, 1,000 runs, on the harness built from ``01d1f05`` (RTL last changed
 at ``03b2287``). Batches of 20 seeds alternated between ``make fuzz`` and
-``make fuzz FUZZ_PROFILE=uopc``, each with ``JOBS=2 HARNESS_JOBS=2``, from
-16:28 to 16:56 UTC, beside two layout runs and other helpers at a load
+``make fuzz FUZZ_PROFILE=uopc``, each with ``JOBS=2 HARNESS_JOBS=2``, for
+28 minutes, beside two layout runs and other builds at a load
 average of 4.4 to 13.7 on the 8 cores. A batch took 45 to 58 seconds for
 the mixed programs and 247 to 313 seconds for the profile. Every program
 built and every mixed seed passed. Seeds 260 (``interrupts``) and 279
