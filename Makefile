@@ -175,14 +175,21 @@ synth: tools
 # SDC, times the last stage reached at both corners and prints a summary.
 # A unit too large to route here can be ended earlier with PNR_STOP=grt or
 # PNR_STOP=cts. Such a run never passes, and its summary says where it ended.
+# Ports are timed against a virtual clock whose source latency is the unit's
+# expected clock insertion delay, from the table in syn/config.mk. A first
+# run of a unit gives PNR_LATENCY=0 and PNR_STOP=cts to measure it.
 PNR_STOP ?= finish
 PNR_THREADS ?= 2
+PNR_LATENCY ?= $(shell sed -n 's/^CLW_LATENCY_$(UNIT) *= *//p' syn/config.mk)
 PNR_DIR := $(BUILD)/pnr$(if $(UNIT),_$(UNIT))
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(PNR_DIR)) CLW_UNIT=$(UNIT) NUM_CORES=$(PNR_THREADS)
+  WORK_HOME=$(abspath $(PNR_DIR)) CLW_UNIT=$(UNIT) NUM_CORES=$(PNR_THREADS) \
+  CLW_PORT_LATENCY=$(PNR_LATENCY)
 
 pnr: tools
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+	@test -n "$(UNIT)" || { echo "error: make pnr takes one unit, UNIT=clw_name"; exit 1; }
+	@test -n "$(PNR_LATENCY)" || { echo "error: syn/config.mk gives no clock insertion delay for $(UNIT)"; exit 1; }
 	rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
 	@echo $(PNR_STOP) > $(PNR_DIR)/stop

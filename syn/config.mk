@@ -50,3 +50,9 @@ export SKIP_INCREMENTAL_REPAIR = 0
 # A unit alone has far more ports than a block of its area would, and the
 # smallest units run out of pin slots at the default spacing of two tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# PORT CLOCK
+# Expected clock insertion delay of each unit in ps, from the clock tree
+# report of its layout run (Build and test flow, Layout figures). make pnr
+# exports it to the unit constraints as CLW_PORT_LATENCY.
+export CLW_PORT_LATENCY
