@@ -41,6 +41,18 @@ foreach corner $::env(CORNERS) {
   puts $report "hold $corner [format %.1f [sta::time_sta_ui [sta::worst_slack_scene $scene min]]]"
 }
 
+# PORT CLOCK
+# The source latency that the unit constraints gave the port clock, and the
+# insertion delay that the clock tree reached, for the table in syn/config.mk.
+set port_latency none
+if {[info exists ::env(CLW_PORT_LATENCY)] && $::env(CLW_PORT_LATENCY) ne ""} {
+  set port_latency $::env(CLW_PORT_LATENCY)
+}
+puts $report "port_latency $port_latency"
+if {$stage ne "3_place"} {
+  report_clock_latency -clock core_clock > $::env(REPORTS_DIR)/pnr_clock_latency.txt
+}
+
 # CELLS AND AREA
 # Taps, fillers and decaps are physical only and count toward neither.
 set block [ord::get_db_block]
