@@ -1599,6 +1599,14 @@ Cover points
    * - ``uopc_fence_i_hot``
      - fence.i while the blocks fetched behind it have hit on the copy that
        the store made stale
+   * - ``restart_straddle_lower``
+     - a mispredict and an interrupt restart at a 32-bit instruction in
+       halfword 15 of a lower window, through the decoders with an I-cache
+       hit, with and without a taken slot at halfword 15 in the BTB entry
+       that the restart block reads
+   * - ``uopc_enter_fused_pair``
+     - blocks that enter a window copy at the first instruction of a fused
+       pair, and blocks at its second instruction while that copy is valid
 
 Predictor unit benches
 ----------------------

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
+#include <cstring>
 
 #include "clw_rvc.h"
 #include "tlb_model.h"
@@ -21,6 +22,12 @@ BackendModel::BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi,
       settings_(settings) {
   figures_.redirect_window.base = settings_.pass_window;
   figures_.uopc_window.base = settings_.uopc_window;
+  for (const auto& [head, tail] : settings_.fused_pairs) {
+    FusedEntryFigures pair;
+    pair.head = head;
+    pair.tail = tail;
+    figures_.fused.push_back(pair);
+  }
   model_.reset();
   priv_ = trace_.records.front().priv;
 }
@@ -82,6 +89,10 @@ void BackendModel::reset_mid_run() {
   overtaken_ = Watch{};
   delivered_valid_ = false;
   ftq_hold_start_ = 0;
+  block_start_next_ = true;
+  for (FusedEntryFigures& pair : figures_.fused) {
+    pair.head_decoded = pair.tail_decoded = pair.window_entered = false;
+  }
 
   // The front end restarts with cleared history and tables, so the model does too
   const StreamItem& item = trace_.stream[retire_item_];
@@ -95,6 +106,9 @@ void BackendModel::reset_mid_run() {
 // ONE CYCLE OF THE BACK END
 void BackendModel::plan(uint64_t cycle, BackendDrive& drive) {
   drive = BackendDrive{};
+  if (kill_) {
+    block_start_next_ = true;
+  }
   kill_ = false;
   // Rename stays open while an interrupt waits for a full FTQ, because 48
   // blocks can hold more micro-ops than the reorder buffer
@@ -442,6 +456,11 @@ void BackendModel::send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind
   chain_valid_ = false;
   kill_ = true;
   delivered_valid_ = false;
+  if (kind == kFlushFenceI || kind == kFlushSfenceVma || kind == kFlushSatp) {
+    for (FusedEntryFigures& pair : figures_.fused) {
+      pair.head_decoded = pair.tail_decoded = pair.window_entered = false;
+    }
+  }
   start_redirect(cycle, pc, retired_state(), kFlushNames[kind],
                  retired_since_reset_ ? static_cast<int64_t>(last_retired_commit_) : -1);
 }
@@ -466,6 +485,15 @@ void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& s
   watch_.start = cycle;
   watch_.pc = pc;
   watch_.what = what;
+  watch_.straddle = straddles_window(pc);
+}
+
+bool BackendModel::straddles_window(uint64_t pc) const {
+  uint64_t physical = 0;
+  if ((pc & 63) != 30 || !fetch_address(pc, physical) || !memory_.in_ram(physical, 2)) {
+    return false;
+  }
+  return (memory_.read16(physical) & 3) == 3;
 }
 
 // RENAME LANES
@@ -482,6 +510,15 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
       check_bytes(cycle, uop);
       delivered_valid_ = true;
       delivered_ftq_ = uop.ftq_idx;
+    }
+
+    // Lanes of a kill cycle are fetched before it, so the lane after them starts a block
+    if (!kill_) {
+      const bool block_start = block_start_next_;
+      block_start_next_ = uop.eob;
+      if (block_start) {
+        note_block_start(cycle, uop, !squashing_ && !diverged_);
+      }
     }
 
     // Lanes of a kill cycle and every lane behind a path end are the old path
@@ -515,6 +552,36 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
       watch_.active = false;
       figures_.restarts_held += shown[lane] < cycle;
       end_redirect(cycle, shown[lane], watch_, "");
+    }
+  }
+}
+
+// A block at the second instruction of a fused pair cannot enter the window
+// copy, because the pair is one micro-op there with no entry point at that
+// instruction. It may come from the cache only once a block that starts
+// there has come from the decoders and left a copy of its own. A wrong-path
+// block counts for that, so the check errs towards passing.
+void BackendModel::note_block_start(uint64_t cycle, const ClwUop& uop, bool live) {
+  for (FusedEntryFigures& pair : figures_.fused) {
+    if (uop.pc == pair.head) {
+      if (!uop.from_uopc) {
+        pair.head_decoded = true;
+      } else if (!pair.head_decoded && live) {
+        pair.window_entered = true;
+        ++pair.window_entries;
+      }
+    } else if (uop.pc == pair.tail) {
+      if (live) {
+        ++pair.tail_entries;
+        if (!pair.tail_decoded && uop.from_uopc) {
+          fail(cycle, "block at 0x%" PRIx64 ", the second instruction of the fused pair at 0x%" PRIx64
+                      ", came from the micro-op cache with no copy of its own since the last flush that clears it",
+               uop.pc, pair.head);
+        } else if (!pair.tail_decoded && pair.window_entered) {
+          ++pair.tail_checked;
+        }
+      }
+      pair.tail_decoded |= !uop.from_uopc;
     }
   }
 }
@@ -818,6 +885,11 @@ void BackendModel::end_redirect(uint64_t cycle, uint64_t shown, const Watch& wat
     figures_.decoder_miss.add(latency);
   } else {
     figures_.decoder_hit.add(latency);
+    if (watch.straddle && std::strcmp(watch.what, "mispredict") == 0) {
+      ++figures_.straddle_mispredicts;
+    } else if (watch.straddle && std::strcmp(watch.what, kFlushNames[kFlushInterrupt]) == 0) {
+      ++figures_.straddle_interrupts;
+    }
   }
   const uint32_t limit = redirect_limit(watch);
   if (limit != 0 && latency > limit) {

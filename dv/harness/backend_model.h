@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "axi_model.h"
@@ -50,6 +51,7 @@ struct BackendSettings {
   uint64_t pass_window = 0;          // window whose entries on the retired stream count passes, 0 for none
   uint64_t uopc_window = 0;          // window whose micro-ops must retire from the micro-op cache, 0 for none
   uint64_t uopc_window_warmup = 0;   // passes through it before the check
+  std::vector<std::pair<uint64_t, uint64_t>> fused_pairs;  // first and second instruction of --uopc-fused-entry
 };
 
 // Entries into one aligned 32-byte window on the retired stream
@@ -65,6 +67,20 @@ struct WindowPasses {
     inside = now;
     return now;
   }
+};
+
+// Entries into a window copy at both halves of a fused pair. The copy
+// state is known only since the last fence.i, sfence.vma or satp write,
+// which clear every line of the micro-op cache.
+struct FusedEntryFigures {
+  uint64_t head = 0;
+  uint64_t tail = 0;
+  bool head_decoded = false;   // a block at the head came from the decoders since the flush
+  bool tail_decoded = false;   // the same for the second instruction, which then has a copy of its own
+  bool window_entered = false;  // a block at the head came from the cache with no copy of its own
+  uint64_t window_entries = 0;
+  uint64_t tail_entries = 0;
+  uint64_t tail_checked = 0;  // second-instruction blocks with no copy of their own after a window entry
 };
 
 // What the back end drives in one cycle
@@ -150,6 +166,9 @@ struct BackendFigures {
   uint64_t insts_retired_uopc = 0;
   uint64_t insts_retired_decoded = 0;
   uint64_t delivered_uopc = 0;  // taken at rename with from_uopc, wrong path included
+  uint64_t straddle_mispredicts = 0;  // decoder restarts with an I-cache hit at a 32-bit
+  uint64_t straddle_interrupts = 0;   // instruction in halfword 15 of a lower window
+  std::vector<FusedEntryFigures> fused;
 };
 
 // Replays the commit trace as the core's back end: takes micro-ops from the
@@ -235,6 +254,7 @@ class BackendModel {
     bool miss = false;
     bool uopc_looked_up = false;  // the restart block's lookup has been seen
     bool uopc_hit = false;
+    bool straddle = false;  // a 32-bit instruction in halfword 15 of a lower window
   };
 
   const ClwState& state_after(uint32_t commit);
@@ -256,6 +276,8 @@ class BackendModel {
 
   Match match(uint64_t cycle, const ClwUop& uop, Held& held);
   void hold_wrong_path(uint64_t cycle, const ClwUop& uop);
+  void note_block_start(uint64_t cycle, const ClwUop& uop, bool live);
+  bool straddles_window(uint64_t pc) const;
   void compare_fields(uint64_t cycle, const ClwUop& expected, const ClwUop& actual, uint32_t commit);
   void check_bytes(uint64_t cycle, const ClwUop& uop);
   bool translation_on() const;
@@ -285,6 +307,8 @@ class BackendModel {
   bool amo_pending_ = false;
   ClwUop amo_second_;
   uint32_t amo_item_ = 0;
+
+  bool block_start_next_ = true;  // the next lane taken at rename starts a block
 
   bool chain_valid_ = false;
   uint32_t chain_ftq_ = 0;

@@ -45,6 +45,8 @@ struct Options {
   std::vector<std::pair<uint64_t, uint32_t>> prefetch_rresp_errors;
   std::vector<std::pair<uint64_t, uint32_t>> tlb_access_faults;
   uint32_t interrupts = 0;
+  uint32_t straddle_interrupts = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> fused_entries;  // first instruction of the pair and least count
   bool reset_random = false;
   uint64_t reset_at = 0;
   bool ready_after_reset = false;
@@ -66,10 +68,10 @@ struct Options {
 };
 
 // Events that --min-count can hold to a least count
-constexpr std::array<const char*, 13> kCountNames = {
+constexpr std::array<const char*, 15> kCountNames = {
     "uopc_hit",      "uopc_miss",     "uopc_switch",   "uopc_restart_hit", "uopc_miss_bypassed", "uopc_miss_replaced",
     "uopc_miss_removed", "icache_miss", "early_redirect", "override",       "mispredict",         "restart_held",
-    "decoder_restart_hit"};
+    "decoder_restart_hit", "straddle_mispredict", "straddle_interrupt"};
 
 void usage() {
   std::printf(
@@ -98,6 +100,8 @@ void usage() {
       "  --tlb-access-fault VA[:N]\n"
       "                           access fault on the first N walks of the page at VA (default 1)\n"
       "  --interrupts N           N interrupt flushes at random instructions\n"
+      "  --straddle-interrupts N  N interrupt flushes before a 32-bit instruction in halfword 15 of\n"
+      "                           a lower window, at random among those the trace reaches\n"
       "  --reset-at CYCLE|random  reset in mid-traffic, then resume at the next instruction\n"
       "                           (random: soon after a record from 10%% to 60%% of the trace retires)\n"
       "  --ready-after-reset      every ready input high from reset until each port's first transfer\n"
@@ -117,13 +121,18 @@ void usage() {
       "                           uopc_miss, uopc_switch, uopc_restart_hit, uopc_miss_bypassed,\n"
       "                           uopc_miss_replaced, uopc_miss_removed, icache_miss, early_redirect,\n"
       "                           override, mispredict, restart_held, decoder_restart_hit (a restart\n"
-      "                           through the decoders with an I-cache hit)\n"
+      "                           through the decoders with an I-cache hit), straddle_mispredict and\n"
+      "                           straddle_interrupt (the same by a mispredict or an interrupt, to a\n"
+      "                           32-bit instruction in halfword 15 of a lower window)\n"
       "  --no-uopc-redirect-limit do not hold restarts that hit in the micro-op cache to 8 cycles\n"
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
       "  --max-mpki-gap P         fail when conditional MPKI exceeds the model's by over P percent\n"
       "  --uopc-window PC:N       fail when a micro-op of the window at PC retires from the decoders\n"
       "                           after the first N passes through the window\n"
+      "  --uopc-fused-entry PC:N  fail when a block at the second instruction of the fused pair at PC\n"
+      "                           comes from the micro-op cache without a copy of its own, or when\n"
+      "                           fewer than N such blocks follow an entry at PC into the window copy\n"
       "  --early-redirect-once PC fail when the block at PC takes an early redirect after the first\n"
       "                           pass through its window, or never takes one\n"
       "  +uopc_miss_trace         print every micro-op cache miss with its cause, line write and\n"
@@ -223,6 +232,17 @@ bool parse_options(int argc, char** argv, Options& options) {
     } else if (option == "--interrupts") {
       if (!needs_value()) return false;
       options.interrupts = static_cast<uint32_t>(std::strtoul(value, nullptr, 0));
+    } else if (option == "--straddle-interrupts") {
+      if (!needs_value()) return false;
+      options.straddle_interrupts = static_cast<uint32_t>(std::strtoul(value, nullptr, 0));
+    } else if (option == "--uopc-fused-entry") {
+      if (!needs_value()) return false;
+      char* end = nullptr;
+      const uint64_t head = std::strtoull(value, &end, 0);
+      if (*end != ':' || head == 0 || (head & 1) != 0) return false;
+      const uint64_t least = std::strtoull(end + 1, &end, 0);
+      if (*end != 0 || least == 0) return false;
+      options.fused_entries.emplace_back(head, least);
     } else if (option == "--reset-at") {
       if (!needs_value()) return false;
       if (std::strcmp(value, "random") == 0) {
@@ -609,7 +629,30 @@ int main(int argc, char** argv) {
       ++count;
     }
   }
+  // Each directed interrupt restarts at a straddling instruction of a lower window
+  std::vector<uint32_t> straddle_sites;
+  for (uint32_t commit = 0; commit + 1 < trace.records.size(); ++commit) {
+    const ClwCommit& next = trace.records[commit + 1];
+    if ((next.pc & 63) == 30 && (next.inst & 3) == 3 && trace.records[commit].next_pc == next.pc &&
+        trace.can_interrupt(commit) && !trace.interrupt_after(commit)) {
+      straddle_sites.push_back(commit);
+    }
+  }
+  for (uint32_t count = 0; count < options.straddle_interrupts && !straddle_sites.empty(); ++count) {
+    const size_t pick = random.below(straddle_sites.size());
+    trace.mark_interrupt(straddle_sites[pick]);
+    straddle_sites[pick] = straddle_sites.back();
+    straddle_sites.pop_back();
+  }
   trace.build_stream();
+
+  for (const auto& [head, least] : options.fused_entries) {
+    if (!memory.in_ram(head, 2)) {
+      failures.report(0, "--uopc-fused-entry 0x%" PRIx64 " is outside the program", head);
+      return finish(options, failures);
+    }
+    options.backend.fused_pairs.emplace_back(head, head + ((memory.read16(head) & 3) == 3 ? 4 : 2));
+  }
 
   std::printf("program %s, %zu instructions, seed %" PRIu64 "\n", options.elf.c_str(), trace.records.size(),
               options.seed);
@@ -958,6 +1001,9 @@ int main(int argc, char** argv) {
               " with an I-cache hit; worst %" PRIu64 ", mean %.2f over %" PRIu64 " with a miss\n",
               figures.decoder_hit.worst, figures.decoder_hit.mean(), figures.decoder_hit.count,
               figures.decoder_miss.worst, figures.decoder_miss.mean(), figures.decoder_miss.count);
+  std::printf("restarts at straddles       %" PRIu64 " by mispredict, %" PRIu64
+              " by interrupt, through the decoders with an I-cache hit\n",
+              figures.straddle_mispredicts, figures.straddle_interrupts);
   std::printf("restarts the back end delayed %" PRIu64 " held at rename, %" PRIu64 " dropped at rename for a newer"
               " redirect, %" PRIu64 " overtaken before rename\n",
               figures.restarts_held, figures.restarts_dropped, figures.restarts_overtaken);
@@ -1063,7 +1109,9 @@ int main(int argc, char** argv) {
         {"override", overrides},
         {"mispredict", mispredict_pulses},
         {"restart_held", figures.restarts_held},
-        {"decoder_restart_hit", figures.decoder_hit.count}};
+        {"decoder_restart_hit", figures.decoder_hit.count},
+        {"straddle_mispredict", figures.straddle_mispredicts},
+        {"straddle_interrupt", figures.straddle_interrupts}};
     std::string line;
     for (const auto& [event, least] : options.min_counts) {
       const uint64_t count = counts.at(event);
@@ -1076,6 +1124,16 @@ int main(int argc, char** argv) {
       }
     }
     std::printf("events held to a least count %s\n", line.c_str());
+  }
+  for (size_t index = 0; index < figures.fused.size(); ++index) {
+    const FusedEntryFigures& pair = figures.fused[index];
+    std::printf("fused pair at 0x%" PRIx64 "     %" PRIu64 " entries into the window copy, %" PRIu64
+                " blocks at 0x%" PRIx64 ", %" PRIu64 " of them after such an entry with no copy of their own\n",
+                pair.head, pair.window_entries, pair.tail_entries, pair.tail, pair.tail_checked);
+    if (pair.tail_checked < options.fused_entries[index].second) {
+      failures.report(cycle, "%" PRIu64 " blocks at 0x%" PRIx64 " checked after an entry into the window copy, below the %"
+                      PRIu64 " the run needs", pair.tail_checked, pair.tail, options.fused_entries[index].second);
+    }
   }
   if (options.backend.double_mispredict && figures.double_mispredicts == 0) {
     failures.report(cycle, "no cycle carried two mispredicts");
