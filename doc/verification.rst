@@ -120,6 +120,11 @@ run looks like this::
        a restart
    * - ``--interrupts N``
      - interrupt flushes after N instructions chosen at random
+   * - ``--straddle-interrupts N``
+     - N more interrupt flushes, each after an instruction that the trace
+       follows with a 32-bit instruction in halfword 15 of a lower window,
+       chosen at random among them, so that each restart is at such an
+       instruction
    * - ``--reset-at CYCLE``
      - reset in mid-traffic at CYCLE, or with ``random`` up to 20 cycles
        after a random record from 10% to 60% of the trace retires. A run
@@ -141,6 +146,13 @@ run looks like this::
        retires without ``from_uopc`` after the first N passes through the
        window, or when none retires after them. A pass starts when a
        micro-op of the window retires after one outside it
+   * - ``--uopc-fused-entry PC:N``
+     - PC is the first instruction of a fused pair. Fails when a block that
+       starts at the pair's second instruction comes from the micro-op
+       cache while no block that starts there has come from the decoders
+       since the last fence.i, sfence.vma or satp write, and when fewer
+       than N such blocks came from the decoders after an entry at PC into
+       the window copy. The option may be given more than once
    * - ``--min-uopc-switches N``
      - fails when fewer than N micro-op cache lookups differ in outcome from
        the lookup before them, or when the events cannot be measured
@@ -155,7 +167,10 @@ run looks like this::
        ``override``, ``mispredict``), the micro-op cache mode switches
        (``uopc_switch``), restarts that hit (``uopc_restart_hit``), restarts
        through the decoders with an I-cache hit (``decoder_restart_hit``),
-       restarts held at rename (``restart_held``) and three miss causes of the
+       restarts held at rename (``restart_held``), decoder restarts with an
+       I-cache hit at a 32-bit instruction in halfword 15 of a lower window
+       by a mispredict (``straddle_mispredict``) and by an interrupt
+       (``straddle_interrupt``), and three miss causes of the
        observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
        ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
        causes). The option may be given more than once
@@ -983,6 +998,53 @@ window that retires from the decoders after 32 passes, which leaves the
 predictor time to learn the order. ``uopc_three_transfers`` fails as the
 known issue of lines with more than two other transfers predicts, and is
 listed as a failing test.
+
+``restart_straddle`` and its four siblings restart at 32-bit instructions
+in halfword 15 of lower windows, the case of ``fuzz_uopc_260_interrupts``
+and ``fuzz_uopc_279_interrupts``, under the five option sets of ``make
+fuzz`` (Random programs). ``sw/restart_straddle.S`` holds five such
+instructions, each in a line that is entered only at halfword 12, so no
+block starts at halfword 0 and the line has no window copy
+(Microarchitecture, Micro-op cache, Entry at a later start). A branch on a
+random bit at halfword 13 goes to the instruction when taken and falls
+through to it otherwise, so about one visit in four mispredicts into it,
+and ``--straddle-interrupts 200`` places interrupts in front of it. Every
+pass starts with ``sfence.vma``, which clears the micro-op cache and keeps
+the I-cache lines, so the first restart of a pass at each line goes through
+the decoders with an I-cache hit. The five instructions are:
+
+- a ``clz``, and a 32-bit ``bnez`` whose target lies in the upper window
+- a ``lui`` whose ``addi`` opens the upper window, so the block boundary
+  splits the pair
+- a ``srai`` and a ``clz`` whose start shares its BTB set and tag with a
+  block 64 KiB on (start bits 16 and 6 flipped) that starts at halfword 15
+  and is taken there, by a ``ret`` and by a ``c.j``. The program calls that
+  block before each visit, so a restart at the instruction reads a taken
+  slot at halfword 15 where no transfer is. The BTB entries of the two
+  random programs aliased in the same way
+
+Each run asks for 200 mispredict and 30 interrupt restarts of this kind
+with ``--min-count``, under a third of what a run counts, and the back-end
+model holds each to 12 cycles. All five runs fail on this release, at the
+two aliased instructions only (Results, Straddle restarts and fused-pair
+entries).
+
+``uopc_fused_entry`` and its two siblings enter a window copy at both
+instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a
+later start, and Predecode and decode, Fusion). ``sw/uopc_fused_entry.S``
+has three windows with a pair at halfword 2: ``lui`` + ``addi``, ``auipc``
++ ``jalr`` (a call) and ``c.lui`` + ``c.addi``. Every pass runs
+``sfence.vma``, runs each window from halfword 0, which fills its window
+copy, and then enters each window at the pair's first and at its second
+instruction, each time by an ``mret`` to it. The ``mret`` retires after the
+window copy is written, and no predicted path leads to a second
+instruction, so no wrong path can leave a copy of it that the harness does
+not see. The window copy has no entry point at the second instruction, so
+a block there must miss and is decoded alone. ``--uopc-fused-entry`` checks
+this for each pair and asks for 100 checked blocks of about 300 a run. The
+first instruction may enter the window copy, and does so from the second
+pass on. The second and third runs add the options of the ``backpressure``
+set with interrupts and of the ``wrong_path`` set.
 
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
