@@ -2905,6 +2905,65 @@ warm-up and ``fuzz_3245_wrong_path`` the same 13-cycle restart at cycle
 above passed on ``ff19f5d``, and 17 of them (``uopc_set_churn``) on
 ``aaa8cf5`` before we stopped them for the later version.
 
+Straddle restarts and fused-pair entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the eight new runs of the run list one at a time with
+``build/clw_harness`` on the RTL of ``278a4a1``, which this work did not
+change. ``make test_top`` and ``make test`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - result
+   * - ``restart_straddle``
+     - fails. First error at cycle 989: the mispredict sent at 969 to the
+       ``srai`` at 0x8000_31de reaches rename after 20 cycles through the
+       decoders with an I-cache hit, against 12. The first interrupt
+       restart to fail is at the ``clz`` at 0x8000_325e, sent at 1,724.
+       721 mispredict and 141 interrupt restarts of the case, 446 errors
+   * - ``restart_straddle_backpressure``
+     - fails at cycle 1,144 (mispredict at 1,123 to 0x8000_31de), 20
+       cycles. 728 and 143 restarts of the case, 467 errors
+   * - ``restart_straddle_slow_l2``
+     - fails at cycle 1,771 (mispredict at 1,751 to 0x8000_325e), 20
+       cycles. 750 and 144 restarts of the case, 466 errors
+   * - ``restart_straddle_interrupts``
+     - fails at cycle 1,064 (mispredict at 1,044 to 0x8000_31de), 20
+       cycles. 697 and 127 restarts of the case, 452 errors
+   * - ``restart_straddle_wrong_path``
+     - fails at cycle 1,147 (mispredict at 1,126 to 0x8000_31de), 20
+       cycles. 662 and 99 restarts of the case, 445 errors
+   * - ``uopc_fused_entry``, ``_stress``, ``_wrong_path``
+     - all pass. Of each pair's 300 blocks at the second instruction, 299
+       or 300 came from the decoders after an entry into the window copy
+       at the first instruction, and none came from the cache. Worst
+       decoder restart with an I-cache hit 11 cycles, worst restart that
+       hit 7
+
+Every error of the five failing runs is at one of the two aliased
+instructions. A copy of the program without the calls to the aliasing
+blocks, built outside the make targets, passes the ``plain`` options with a
+worst decoder restart of 11 cycles over 617 mispredict and 121 interrupt
+restarts of the case, so the ``clz``, the ``bnez`` and the split ``lui``
+meet the limit. With ``+uopc_miss_trace`` the failing restarts look like
+those of the two random programs: the block before the mispredict was
+looked up at 0x8000_31de with a taken end at halfword 15, no lookup of the
+restart block follows, the block at 0x8000_31e0 misses as forced after an
+early redirect, and the restart's one micro-op leaves the writer 12 cycles
+after the mispredict. A block predicted taken at halfword 15 gets no next
+halfword from the I-cache (Fetch, I-cache and ITLB, Next halfword), so
+predecode carries the instruction and redirects to the next window
+(Predecode and decode, Early redirect), which matches these traces. The
+RTL was not read.
+
+A harness option that names the first instruction of a plain window
+(``--uopc-fused-entry 0x80003100:1``) fails at the first entry at
+0x8000_3104, which the window copy serves, so the check does see a block
+served from a copy it may not use.
+
 Coverage
 ~~~~~~~~
 
