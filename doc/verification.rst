@@ -2943,8 +2943,8 @@ change. ``make test_top`` and ``make test`` were not run.
        decoder restart with an I-cache hit 11 cycles, worst restart that
        hit 7
 
-Every error of the five failing runs is at one of the two aliased
-instructions. A copy of the program without the calls to the aliasing
+The first 20 errors of each failing run, which the harness prints, are
+all at one of the two aliased instructions. A copy of the program without the calls to the aliasing
 blocks, built outside the make targets, passes the ``plain`` options with a
 worst decoder restart of 11 cycles over 617 mispredict and 121 interrupt
 restarts of the case, so the ``clz``, the ``bnez`` and the split ``lui``
