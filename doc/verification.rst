@@ -1025,9 +1025,9 @@ the decoders with an I-cache hit. The five instructions are:
 
 Each run asks for 200 mispredict and 30 interrupt restarts of this kind
 with ``--min-count``, under a third of what a run counts, and the back-end
-model holds each to 12 cycles. All five runs fail on this release, at the
-two aliased instructions only (Results, Straddle restarts and fused-pair
-entries).
+model holds each to 12 cycles. All five runs fail on this release, and
+every error they print is at one of the two aliased instructions (Results,
+Straddle restarts and fused-pair entries).
 
 ``uopc_fused_entry`` and its two siblings enter a window copy at both
 instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a
