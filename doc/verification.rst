@@ -153,6 +153,12 @@ run looks like this::
        since the last fence.i, sfence.vma or satp write, and when fewer
        than N such blocks came from the decoders after an entry at PC into
        the window copy. The option may be given more than once
+   * - ``--restart-beside-fills``
+     - holds a decoder restart to 12 cycles also while AXI reads of other
+       lines are in flight, as long as no read of the restart line or the
+       line after it was outstanding from 64 cycles before the redirect on,
+       and no demand miss, ITLB miss or L2 TLB request follows the
+       redirect. Such restarts are counted as ``restart_beside_fill``
    * - ``--min-uopc-switches N``
      - fails when fewer than N micro-op cache lookups differ in outcome from
        the lookup before them, or when the events cannot be measured
@@ -170,7 +176,8 @@ run looks like this::
        restarts held at rename (``restart_held``), decoder restarts with an
        I-cache hit at a 32-bit instruction in halfword 15 of a lower window
        by a mispredict (``straddle_mispredict``) and by an interrupt
-       (``straddle_interrupt``), and three miss causes of the
+       (``straddle_interrupt``), restarts held to 12 cycles beside reads of
+       other lines (``restart_beside_fill``), and three miss causes of the
        observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
        ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
        causes). The option may be given more than once
@@ -396,7 +403,9 @@ Invariants
        with no I-cache or ITLB miss, AXI read in flight or L2 TLB request in
        its window, must show that micro-op within 12 cycles. A restart that
        hit must show it within 8, unless the run names
-       ``--no-uopc-redirect-limit``. Restarts that the back end delays are
+       ``--no-uopc-redirect-limit``. With ``--restart-beside-fills`` only
+       reads of the restart line and the line after it take a restart out
+       of the 12-cycle check. Restarts that the back end delays are
        counted under their own heading, as given below
    * - progress
      - a retirement at least every ``--watchdog`` cycles
@@ -1027,7 +1036,38 @@ Each run asks for 200 mispredict and 30 interrupt restarts of this kind
 with ``--min-count``, under a third of what a run counts, and the back-end
 model holds each to 12 cycles. All five runs fail on this release, and
 every error they print is at one of the two aliased instructions (Results,
-Straddle restarts and fused-pair entries).
+Straddle restarts, fused pairs and restarts beside fills).
+
+``fusion_window_end`` and its two siblings run ``lui`` + ``addi`` pairs
+at every way of ending a window. In ``sw/fusion_window_end.S`` each pair
+ends a routine's first window: a ``lui`` at halfwords 14 and 15 and a
+``c.lui`` at halfword 15, each with a 32-bit ``addi`` at halfwords 0 and 1
+of the next window, which the window end splits (Predecode and decode,
+Fusion), a ``lui`` at 13 and 14 and a ``c.lui`` at 14, each with an
+``addi`` that straddles from halfword 15 and fuses with it, a ``lui`` that
+straddles from halfword 15, an ``auipc`` + ``jalr`` split like the first
+pair, and a split and a fused ``lui`` pair at the end of an upper window,
+which cross into the next line. The routines run 200 times, so from the
+second pass on the first block of each routine hits and the next block is
+looked up behind that hit, with a skip only after a straddle or a fused
+pair that ends in the next window. A block that skipped into the middle of
+a split ``addi`` would deliver a wrong micro-op, which the stream check
+finds. The runs ask for 1,500 hits of about 5,600.
+
+``restart_beside_fill`` and ``restart_beside_fill_slow`` restart through
+the decoders while an I-cache fill of another line completes. In
+``sw/restart_beside_fill.S`` four lines end their upper window with a
+branch on a random bit at halfword 13 and a 32-bit instruction at halfword
+15, which needs the next line. The branch goes to a far line when taken.
+The four far lines share an I-cache set with eight lines that every pass
+calls first, so a far line is evicted again by the next pass. When the
+branch is predicted taken and falls through, the wrong path has started a
+read of the far line, and the restart goes to the 32-bit instruction with
+its own lines in the I-cache. ``--restart-beside-fills`` holds such
+restarts to 12 cycles, and the random AXI latency (2 to 40 and 20 to 60
+cycles) moves the end of the read across the cycles of the restart. Every
+pass starts with ``sfence.vma``, so the restarts miss the micro-op cache.
+The runs ask for 180 such restarts of about 560 and 660.
 
 ``uopc_fused_entry`` and its two siblings enter a window copy at both
 instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a
@@ -1669,6 +1709,13 @@ Cover points
    * - ``uopc_enter_fused_pair``
      - blocks that enter a window copy at the first instruction of a fused
        pair, and blocks at its second instruction while that copy is valid
+   * - ``fuse_across_window_end``
+     - a cached block that ends in a ``lui`` or ``c.lui`` whose ``addi``
+       starts in the next window, and one whose fused pair ends in it, each
+       followed by a lookup of the next block
+   * - ``restart_beside_fill``
+     - a decoder restart at a 32-bit instruction in halfword 15 of an upper
+       window, with an I-cache hit, while a read of another line completes
 
 Predictor unit benches
 ----------------------
@@ -2905,10 +2952,10 @@ warm-up and ``fuzz_3245_wrong_path`` the same 13-cycle restart at cycle
 above passed on ``ff19f5d``, and 17 of them (``uopc_set_churn``) on
 ``aaa8cf5`` before we stopped them for the later version.
 
-Straddle restarts and fused-pair entries
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Straddle restarts, fused pairs and restarts beside fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran the eight new runs of the run list one at a time with
+We ran the eight straddle and fused-pair entry runs of the run list one at a time with
 ``build/clw_harness`` on the RTL of ``278a4a1``, which this work did not
 change. ``make test_top`` and ``make test`` were not run.
 
@@ -2958,6 +3005,38 @@ halfword from the I-cache (Fetch, I-cache and ITLB, Next halfword), so
 predecode carries the instruction and redirects to the next window
 (Predecode and decode, Early redirect), which matches these traces. The
 RTL was not read.
+
+``fusion_window_end`` and ``restart_beside_fill`` ran the same way, with
+their lines of the run list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - result
+   * - ``fusion_window_end``, ``_stress``, ``_wrong_path``
+     - all pass, with 5,568, 6,675 and 5,600 hits and 99.22%, 99.41% and
+       99.35% of retired micro-ops from the cache. Each retires the 37,650
+       micro-ops that the model forms, with its 2,201 fused pairs, so the
+       decoders fuse no pair that the window end splits. With
+       ``+uopc_miss_trace`` no block of the routines missed after cycle
+       936 of the first run
+   * - ``restart_beside_fill``
+     - fails. First error at cycle 2,291: the mispredict sent at 2,278 to
+       the ``xor`` at 0x8000_32be reaches rename after 13 cycles through
+       the decoders with an I-cache hit, against 12. 37 of the 559
+       restarts beside reads of other lines take 13 cycles
+   * - ``restart_beside_fill_slow``
+     - fails at cycle 14,088 (mispredict at 14,075 to the ``addi`` at
+       0x8000_323e), 13 cycles. 14 of 665 restarts beside reads take 13
+       cycles
+
+Without ``--restart-beside-fills`` the first run passes, with a worst of
+12 cycles over the 155 decoder restarts that had no read in flight, so
+every 13-cycle restart had a read of another line outstanding. What holds
+the restart back was not traced. Known issues lists a completed line write
+as taking an f0 cycle (one ITLB walk at a time), which would fit.
 
 A harness option that names the first instruction of a plain window
 (``--uopc-fused-entry 0x80003100:1``) fails at the first entry at

@@ -52,11 +52,15 @@ void AxiModel::accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t
     prefetched_[id - kFillIds] = PrefetchLine{entry.line, entry.bytes};
   }
   bursts_[id] = entry;
+  line_active_[entry.line] = cycle;
   ++reads_;
 }
 
 const AxiBeat& AxiModel::beat(uint64_t cycle) {
   beat_ = AxiBeat{};
+  for (const auto& [id, burst] : bursts_) {
+    line_active_[burst.line] = cycle;
+  }
 
   // One burst at a time unless interleaving, in which case any ready ID can send
   if (!have_current_ || settings_.interleave) {

@@ -67,6 +67,11 @@ class AxiModel {
   uint64_t fence_prefetch_taken() const { return fence_prefetch_taken_; }
 
   bool busy() const { return !bursts_.empty(); }
+  // Last cycle in which a read of the line was outstanding, 0 for never
+  uint64_t line_active(uint64_t line_address) const {
+    const auto found = line_active_.find(line_address & ~uint64_t{63});
+    return found == line_active_.end() ? 0 : found->second;
+  }
   uint64_t reads() const { return reads_; }
   uint64_t error_reads() const { return error_reads_; }
   uint64_t prefetch_reads() const { return prefetch_reads_; }
@@ -95,6 +100,7 @@ class AxiModel {
   Failures& failures_;
   AxiSettings settings_;
   std::map<uint32_t, Burst> bursts_;  // by ID
+  std::map<uint64_t, uint64_t> line_active_;
   std::map<uint64_t, uint32_t> error_lines_;
   std::map<uint64_t, uint32_t> prefetch_error_lines_;
   std::map<uint64_t, uint32_t> failed_lines_;

@@ -486,6 +486,9 @@ void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& s
   watch_.pc = pc;
   watch_.what = what;
   watch_.straddle = straddles_window(pc);
+  uint64_t physical = 0;
+  watch_.line_known = fetch_address(pc, physical);
+  watch_.line = physical & ~uint64_t{63};
 }
 
 bool BackendModel::straddles_window(uint64_t pc) const {
@@ -831,11 +834,21 @@ void BackendModel::check_bytes(uint64_t cycle, const ClwUop& uop) {
 // The restart block is the first one looked up in the micro-op cache after the
 // redirect. It reaches s0 two cycles after the request at the earliest, so
 // lookups before that belong to blocks that the redirect kills.
-void BackendModel::observe_events(uint64_t cycle, bool miss_event, bool uopc_lookup, bool uopc_hit) {
+void BackendModel::observe_events(uint64_t cycle, bool own_miss, bool reads, bool uopc_lookup, bool uopc_hit) {
   if (!watch_.active || cycle <= watch_.start) {
     return;
   }
-  watch_.miss |= miss_event;
+  if (!settings_.restart_beside_fills) {
+    watch_.miss |= own_miss || reads;
+  } else {
+    // A read of the restart line or the next one in the window, or shortly
+    // before it, may still be waiting for its line write, so it counts as a miss.
+    constexpr uint64_t kLineWriteMargin = 64;
+    const uint64_t since = watch_.start > kLineWriteMargin ? watch_.start - kLineWriteMargin : 1;
+    watch_.miss |= own_miss || !watch_.line_known || axi_.line_active(watch_.line) >= since ||
+                   axi_.line_active(watch_.line + 64) >= since;
+    watch_.reads |= reads;
+  }
   if (uopc_lookup && !watch_.uopc_looked_up && cycle >= watch_.start + kRestartCycles) {
     watch_.uopc_looked_up = true;
     watch_.uopc_hit = uopc_hit;
@@ -885,6 +898,7 @@ void BackendModel::end_redirect(uint64_t cycle, uint64_t shown, const Watch& wat
     figures_.decoder_miss.add(latency);
   } else {
     figures_.decoder_hit.add(latency);
+    figures_.restarts_beside_fills += watch.reads;
     if (watch.straddle && std::strcmp(watch.what, "mispredict") == 0) {
       ++figures_.straddle_mispredicts;
     } else if (watch.straddle && std::strcmp(watch.what, kFlushNames[kFlushInterrupt]) == 0) {

@@ -51,6 +51,7 @@ struct BackendSettings {
   uint64_t pass_window = 0;          // window whose entries on the retired stream count passes, 0 for none
   uint64_t uopc_window = 0;          // window whose micro-ops must retire from the micro-op cache, 0 for none
   uint64_t uopc_window_warmup = 0;   // passes through it before the check
+  bool restart_beside_fills = false;  // reads of other lines leave a decoder restart its limit
   std::vector<std::pair<uint64_t, uint64_t>> fused_pairs;  // first and second instruction of --uopc-fused-entry
 };
 
@@ -168,6 +169,7 @@ struct BackendFigures {
   uint64_t delivered_uopc = 0;  // taken at rename with from_uopc, wrong path included
   uint64_t straddle_mispredicts = 0;  // decoder restarts with an I-cache hit at a 32-bit
   uint64_t straddle_interrupts = 0;   // instruction in halfword 15 of a lower window
+  uint64_t restarts_beside_fills = 0;  // decoder restarts held to the limit with reads of other lines in flight
   std::vector<FusedEntryFigures> fused;
 };
 
@@ -189,7 +191,8 @@ class BackendModel {
   // shown gives the cycle since which each lane has been valid and unchanged
   void accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes,
               const std::array<uint64_t, kRenameLanes>& shown);
-  void observe_events(uint64_t cycle, bool miss_event, bool uopc_lookup, bool uopc_hit);
+  // own_miss: a demand or ITLB miss or an L2 TLB request; reads: any AXI read in flight
+  void observe_events(uint64_t cycle, bool own_miss, bool reads, bool uopc_lookup, bool uopc_hit);
   void rename_seen(uint64_t cycle, int valid_lanes, uint64_t lane0_pc, uint64_t lane0_shown);
   void restart_seen(uint64_t cycle, uint64_t start_pc, const std::array<uint64_t, 10>& ghist, uint16_t path,
                     bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras);
@@ -255,6 +258,9 @@ class BackendModel {
     bool uopc_looked_up = false;  // the restart block's lookup has been seen
     bool uopc_hit = false;
     bool straddle = false;  // a 32-bit instruction in halfword 15 of a lower window
+    bool line_known = false;
+    uint64_t line = 0;  // physical line of the restart pc
+    bool reads = false;  // AXI reads of other lines in flight
   };
 
   const ClwState& state_after(uint32_t commit);

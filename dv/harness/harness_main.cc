@@ -68,10 +68,10 @@ struct Options {
 };
 
 // Events that --min-count can hold to a least count
-constexpr std::array<const char*, 15> kCountNames = {
+constexpr std::array<const char*, 16> kCountNames = {
     "uopc_hit",      "uopc_miss",     "uopc_switch",   "uopc_restart_hit", "uopc_miss_bypassed", "uopc_miss_replaced",
     "uopc_miss_removed", "icache_miss", "early_redirect", "override",       "mispredict",         "restart_held",
-    "decoder_restart_hit", "straddle_mispredict", "straddle_interrupt"};
+    "decoder_restart_hit", "straddle_mispredict", "straddle_interrupt", "restart_beside_fill"};
 
 void usage() {
   std::printf(
@@ -123,7 +123,11 @@ void usage() {
       "                           override, mispredict, restart_held, decoder_restart_hit (a restart\n"
       "                           through the decoders with an I-cache hit), straddle_mispredict and\n"
       "                           straddle_interrupt (the same by a mispredict or an interrupt, to a\n"
-      "                           32-bit instruction in halfword 15 of a lower window)\n"
+      "                           32-bit instruction in halfword 15 of a lower window), and\n"
+      "                           restart_beside_fill (see --restart-beside-fills)\n"
+      "  --restart-beside-fills   hold a decoder restart to 12 cycles also while AXI reads of other\n"
+      "                           lines are in flight, when none is of the restart line or the next\n"
+      "                           and no demand or ITLB miss or L2 TLB request follows the redirect\n"
       "  --no-uopc-redirect-limit do not hold restarts that hit in the micro-op cache to 8 cycles\n"
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
@@ -280,6 +284,8 @@ bool parse_options(int argc, char** argv, Options& options) {
       const uint64_t least = std::strtoull(colon + 1, &end, 0);
       if (*end != 0 || least == 0) return false;
       options.min_counts.emplace_back(event, least);
+    } else if (option == "--restart-beside-fills") {
+      options.backend.restart_beside_fills = true;
     } else if (option == "--check-uopc-redirect") {
       options.backend.check_uopc_redirect = true;
     } else if (option == "--no-uopc-redirect-limit") {
@@ -863,10 +869,8 @@ int main(int argc, char** argv) {
       uopc_switches.lookup(uopc_hit, uopc_miss);
       // A fill in flight may hold the restart line, and a walk in flight
       // makes the restart wait for the ITLB, so both count as a miss
-      backend.observe_events(cycle,
-                             top->perf_icache_miss || top->perf_itlb_miss || ar_fire || axi.busy() || top->ptw_req_valid ||
-                                 tlb.busy(),
-                             uopc_hit || uopc_miss, uopc_hit);
+      backend.observe_events(cycle, top->perf_icache_miss || top->perf_itlb_miss || top->ptw_req_valid || tlb.busy(),
+                             ar_fire || axi.busy(), uopc_hit || uopc_miss, uopc_hit);
 
       // A lane left untaken holds its micro-op until taken or killed, so it
       // reached rename in the first cycle it was valid
@@ -1004,6 +1008,11 @@ int main(int argc, char** argv) {
   std::printf("restarts at straddles       %" PRIu64 " by mispredict, %" PRIu64
               " by interrupt, through the decoders with an I-cache hit\n",
               figures.straddle_mispredicts, figures.straddle_interrupts);
+  if (options.backend.restart_beside_fills) {
+    std::printf("restarts beside fills       %" PRIu64 " through the decoders with an I-cache hit and reads of other"
+                " lines in flight\n",
+                figures.restarts_beside_fills);
+  }
   std::printf("restarts the back end delayed %" PRIu64 " held at rename, %" PRIu64 " dropped at rename for a newer"
               " redirect, %" PRIu64 " overtaken before rename\n",
               figures.restarts_held, figures.restarts_dropped, figures.restarts_overtaken);
@@ -1111,7 +1120,8 @@ int main(int argc, char** argv) {
         {"restart_held", figures.restarts_held},
         {"decoder_restart_hit", figures.decoder_hit.count},
         {"straddle_mispredict", figures.straddle_mispredicts},
-        {"straddle_interrupt", figures.straddle_interrupts}};
+        {"straddle_interrupt", figures.straddle_interrupts},
+        {"restart_beside_fill", figures.restarts_beside_fills}};
     std::string line;
     for (const auto& [event, least] : options.min_counts) {
       const uint64_t count = counts.at(event);
