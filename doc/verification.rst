@@ -3034,9 +3034,15 @@ their lines of the run list:
 
 Without ``--restart-beside-fills`` the first run passes, with a worst of
 12 cycles over the 155 decoder restarts that had no read in flight, so
-every 13-cycle restart had a read of another line outstanding. What holds
-the restart back was not traced. Known issues lists a completed line write
-as taking an f0 cycle (one ITLB walk at a time), which would fit.
+every 13-cycle restart had a read of another line outstanding. A copy of
+the program with the four lines moved to lower windows, so that the
+32-bit instruction completes from its own line, built outside the make
+targets, passes with ``--restart-beside-fills`` and seed 1, with a worst of
+12 cycles over 569 restarts beside reads. The lost cycle therefore comes
+with the access of the next line, whose f0 is the last cycle of the budget
+(Microarchitecture, Micro-op cache, Skip and carry). What takes that f0
+cycle was not traced. Known issues lists a completed line write as taking
+an f0 cycle (one ITLB walk at a time), which would fit.
 
 A harness option that names the first instruction of a plain window
 (``--uopc-fused-entry 0x80003100:1``) fails at the first entry at
