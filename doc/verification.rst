@@ -808,6 +808,30 @@ Program list
        an Sv39 leaf maps the S-mode view of that page to another page
        holding other code with the same block starts
      - 18,463, 800 traps
+   * - ``restart_straddle``
+     - 400 passes, each after an ``sfence.vma``, of two rounds of visits to
+       five lines, each entered at halfword 12 with a branch on a random
+       bit to a 32-bit instruction at halfword 15 of the lower window. Two
+       of those instructions share their BTB entry with a block 64 KiB on
+       that is taken at halfword 15
+     - 58,384
+   * - ``restart_beside_fill``
+     - 500 passes, each after an ``sfence.vma``, that call eight lines of
+       one I-cache set and visit four lines ending in a branch on a random
+       bit to a far line of that set, followed by a 32-bit instruction at
+       halfword 15 of the upper window
+     - 38,034
+   * - ``uopc_fused_entry``
+     - 300 passes, each after an ``sfence.vma``, over three windows with
+       ``lui`` + ``addi``, ``auipc`` + ``jalr`` and ``c.lui`` + ``c.addi``
+       at halfword 2, each run from halfword 0 and entered by ``mret`` at
+       both instructions of its pair
+     - 30,333
+   * - ``fusion_window_end``
+     - 200 passes over eight routines whose first window ends in a
+       ``lui`` pair that the window end splits, or that fuses and ends in
+       the next window, two of them in an upper window
+     - 39,851
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
