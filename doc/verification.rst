@@ -828,9 +828,9 @@ Program list
        both instructions of its pair
      - 30,333
    * - ``fusion_window_end``
-     - 200 passes over eight routines whose first window ends in a
-       ``lui`` pair that the window end splits, or that fuses and ends in
-       the next window, two of them in an upper window
+     - 200 passes over eight routines, each with a window that ends in a
+       ``lui`` or ``auipc`` pair that the window end splits, or in a
+       ``lui`` pair that fuses and ends in the next window
      - 39,851
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
@@ -1064,7 +1064,7 @@ Straddle restarts, fused pairs and restarts beside fills).
 
 ``fusion_window_end`` and its two siblings run ``lui`` + ``addi`` pairs
 at every way of ending a window. In ``sw/fusion_window_end.S`` each pair
-ends a routine's first window: a ``lui`` at halfwords 14 and 15 and a
+ends a window of its own routine: a ``lui`` at halfwords 14 and 15 and a
 ``c.lui`` at halfword 15, each with a 32-bit ``addi`` at halfwords 0 and 1
 of the next window, which the window end splits (Predecode and decode,
 Fusion), a ``lui`` at 13 and 14 and a ``c.lui`` at 14, each with an
