@@ -3030,6 +3030,13 @@ predecode carries the instruction and redirects to the next window
 (Predecode and decode, Early redirect), which matches these traces. The
 RTL was not read.
 
+The two random programs hold the same alias. By the set and tag rule of
+Prediction (Branch target buffer), the restart at 0x8000_b19e of seed 279
+shares its BTB entry with the start 0x8000_31be, and the restart at
+0x8000_325e of seed 260 with 0x8000_b27e. Both are a ``ret`` at halfword 15
+that the program calls directly, as an entry into its line, 104 and 102
+times on the trace.
+
 ``fusion_window_end`` and ``restart_beside_fill`` ran the same way, with
 their lines of the run list:
 
