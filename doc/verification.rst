@@ -146,6 +146,10 @@ run looks like this::
        retires without ``from_uopc`` after the first N passes through the
        window, or when none retires after them. A pass starts when a
        micro-op of the window retires after one outside it
+   * - ``--uopc-window-cold PC:N``
+     - fails when a pass through the aligned window at PC begins with a
+       micro-op from the micro-op cache, or when fewer than N passes were
+       checked. A pass starts as for ``--uopc-window``
    * - ``--uopc-fused-entry PC:N``
      - PC is the first instruction of a fused pair. Fails when a block that
        starts at the pair's second instruction comes from the micro-op
@@ -815,6 +819,11 @@ Program list
        of those instructions share their BTB entry with a block 64 KiB on
        that is taken at halfword 15
      - 58,384
+   * - ``uopc_inclusion``
+     - 300 passes, each of which writes eight lines of one I-cache set that
+       the set does not hold and then runs a window of that set from its
+       start, every step entered by an ``mret``
+     - 97,097
    * - ``restart_beside_fill``
      - 500 passes, each after an ``sfence.vma``, that call eight lines of
        one I-cache set and visit four lines ending in a branch on a random
@@ -1092,6 +1101,33 @@ restarts to 12 cycles, and the random AXI latency (2 to 40 and 20 to 60
 cycles) moves the end of the read across the cycles of the restart. Every
 pass starts with ``sfence.vma``, so the restarts miss the micro-op cache.
 The runs ask for 180 such restarts of about 560 and 660.
+
+``uopc_inclusion`` and ``uopc_inclusion_slow`` check from the stream that
+an I-cache eviction removes the micro-op cache lines built from the
+evicted line (Microarchitecture, Micro-op cache, Invalidation and
+inclusion). In ``sw/uopc_inclusion.S`` a window fills a whole line of
+I-cache set 48. Before every pass through it the program calls eight
+lines of that set on other pages that the set does not hold, one after
+the other, with no other access to the set between them. Each of their
+line writes takes the pseudo-LRU victim and touches it (Fetch, I-cache
+and ITLB, Arrays), so the eight writes go to the eight ways and the
+window's line is evicted, together with every micro-op cache line built
+from it. Two groups of eight take turns, so a group is gone again when its
+turn comes. Each step (the eight calls, the window, the next group) is
+entered by an ``mret`` after a delay loop, so the window's own line write
+never falls among the eight, no block of the window is looked up before
+its line is evicted, and no predicted path reaches the window. Every pass
+therefore reads the window from a fill buffer, and its first micro-op
+must come from the decoders, which ``--uopc-window-cold`` checks on all
+300 passes (200 asked for). A line that an eviction failed to remove shows
+as a pass that begins from the cache. Only a fault whose line survives
+the eviction of its own I-cache line shows, because every event that
+changes code bytes or their mapping clears the whole micro-op cache.
+Interrupts and wrong-path resolutions are left out, because a restart or
+a random wrong-path target inside a group's line touches the set between
+the eight writes. An earlier version of the program, which let the path
+fetched past an ``mret`` reach the next group and let the window's line
+write fall among the eight, failed this check for those reasons.
 
 ``uopc_fused_entry`` and its two siblings enter a window copy at both
 instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a
@@ -1740,6 +1776,9 @@ Cover points
    * - ``restart_beside_fill``
      - a decoder restart at a 32-bit instruction in halfword 15 of an upper
        window, with an I-cache hit, while a read of another line completes
+   * - ``uopc_inclusion_cold_window``
+     - a window whose I-cache line eight fresh line writes of its set have
+       evicted, entered again and read from a fill buffer
 
 Predictor unit benches
 ----------------------
@@ -3074,6 +3113,11 @@ with the access of the next line, whose f0 is the last cycle of the budget
 (Microarchitecture, Micro-op cache, Skip and carry). What takes that f0
 cycle was not traced. Known issues lists a completed line write as taking
 an f0 cycle (one ITLB walk at a time), which would fit.
+
+``uopc_inclusion`` passes, and so does ``uopc_inclusion_slow``: all 300
+passes of each begin from the decoders. The program also passed with
+seeds 3 to 6 under the options of the ``backpressure`` and ``slow_l2``
+sets and two other AXI settings, run by hand.
 
 A harness option that names the first instruction of a plain window
 (``--uopc-fused-entry 0x80003100:1``) fails at the first entry at

@@ -22,6 +22,7 @@ BackendModel::BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi,
       settings_(settings) {
   figures_.redirect_window.base = settings_.pass_window;
   figures_.uopc_window.base = settings_.uopc_window;
+  figures_.cold_window.base = settings_.cold_window;
   for (const auto& [head, tail] : settings_.fused_pairs) {
     FusedEntryFigures pair;
     pair.head = head;
@@ -429,6 +430,15 @@ void BackendModel::retire_one(uint64_t cycle, const Held& held, BackendDrive::Re
       fail(cycle, "micro-op at 0x%" PRIx64 " retired from the decoders in pass %" PRIu64
                   " through its window, after %" PRIu64 " warm-up passes",
            held.uop.pc, figures_.uopc_window.passes, settings_.uopc_window_warmup);
+    }
+  }
+  const uint64_t cold_passes = figures_.cold_window.passes;
+  if (figures_.cold_window.retire(held.uop.pc) && figures_.cold_window.passes != cold_passes) {
+    ++figures_.cold_window_checked;
+    if (held.uop.from_uopc) {
+      fail(cycle, "micro-op at 0x%" PRIx64 " begins pass %" PRIu64 " through its window from the micro-op cache,"
+                  " which the window's evicted I-cache line must have left without a copy",
+           held.uop.pc, figures_.cold_window.passes);
     }
   }
   figures_.last_retire_cycle = cycle;

@@ -52,6 +52,7 @@ struct BackendSettings {
   uint64_t uopc_window = 0;          // window whose micro-ops must retire from the micro-op cache, 0 for none
   uint64_t uopc_window_warmup = 0;   // passes through it before the check
   bool restart_beside_fills = false;  // reads of other lines leave a decoder restart its limit
+  uint64_t cold_window = 0;  // window whose every pass must begin from the decoders, 0 for none
   std::vector<std::pair<uint64_t, uint64_t>> fused_pairs;  // first and second instruction of --uopc-fused-entry
 };
 
@@ -161,6 +162,8 @@ struct BackendFigures {
   uint64_t double_mispredicts = 0;
   WindowPasses redirect_window;  // passes of --early-redirect-once
   WindowPasses uopc_window;      // passes of --uopc-window
+  WindowPasses cold_window;      // passes of --uopc-window-cold
+  uint64_t cold_window_checked = 0;
   uint64_t uopc_window_uops = 0;     // retired there after the warm-up passes
   uint64_t uopc_window_decoded = 0;  // of those, delivered by the decoders
   uint64_t uops_retired_uopc = 0;    // retired micro-ops that carried from_uopc

@@ -46,6 +46,7 @@ struct Options {
   std::vector<std::pair<uint64_t, uint32_t>> tlb_access_faults;
   uint32_t interrupts = 0;
   uint32_t straddle_interrupts = 0;
+  uint64_t cold_window_least = 0;
   std::vector<std::pair<uint64_t, uint64_t>> fused_entries;  // first instruction of the pair and least count
   bool reset_random = false;
   uint64_t reset_at = 0;
@@ -134,6 +135,8 @@ void usage() {
       "  --max-mpki-gap P         fail when conditional MPKI exceeds the model's by over P percent\n"
       "  --uopc-window PC:N       fail when a micro-op of the window at PC retires from the decoders\n"
       "                           after the first N passes through the window\n"
+      "  --uopc-window-cold PC:N  fail when a pass through the window at PC begins with a micro-op from\n"
+      "                           the micro-op cache, or when fewer than N passes were checked\n"
       "  --uopc-fused-entry PC:N  fail when a block at the second instruction of the fused pair at PC\n"
       "                           comes from the micro-op cache without a copy of its own, or when\n"
       "                           fewer than N such blocks follow an entry at PC into the window copy\n"
@@ -305,6 +308,14 @@ bool parse_options(int argc, char** argv, Options& options) {
       if (*end != ':' || window == 0 || (window & 31) != 0) return false;
       options.backend.uopc_window = window;
       options.backend.uopc_window_warmup = std::strtoull(end + 1, nullptr, 0);
+    } else if (option == "--uopc-window-cold") {
+      if (!needs_value()) return false;
+      char* end = nullptr;
+      const uint64_t window = std::strtoull(value, &end, 0);
+      if (*end != ':' || window == 0 || (window & 31) != 0) return false;
+      options.backend.cold_window = window;
+      options.cold_window_least = std::strtoull(end + 1, &end, 0);
+      if (*end != 0 || options.cold_window_least == 0) return false;
     } else if (option == "--early-redirect-once") {
       if (!needs_value()) return false;
       options.early_redirect_block = std::strtoull(value, nullptr, 0);
@@ -1134,6 +1145,15 @@ int main(int argc, char** argv) {
       }
     }
     std::printf("events held to a least count %s\n", line.c_str());
+  }
+  if (options.backend.cold_window != 0) {
+    std::printf("window 0x%" PRIx64 " from cold    %" PRIu64 " passes checked to begin from the decoders\n",
+                options.backend.cold_window, figures.cold_window_checked);
+    if (figures.cold_window_checked < options.cold_window_least) {
+      failures.report(cycle, "%" PRIu64 " passes through the window at 0x%" PRIx64 " checked, below the %" PRIu64
+                      " the run needs", figures.cold_window_checked, options.backend.cold_window,
+                      options.cold_window_least);
+    }
   }
   for (size_t index = 0; index < figures.fused.size(); ++index) {
     const FusedEntryFigures& pair = figures.fused[index];
