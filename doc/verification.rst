@@ -1109,8 +1109,9 @@ inclusion). In ``sw/uopc_inclusion.S`` a window fills a whole line of
 I-cache set 48. Before every pass through it the program calls eight
 lines of that set on other pages that the set does not hold, one after
 the other, with no other access to the set between them. Each of their
-line writes takes the pseudo-LRU victim and touches it (Fetch, I-cache
-and ITLB, Arrays), so the eight writes go to the eight ways and the
+line writes takes the victim of the set's pseudo-LRU tree and touches it
+(Fetch, I-cache and ITLB, Arrays), so the eight writes go to the eight
+ways and the
 window's line is evicted, together with every micro-op cache line built
 from it. Two groups of eight take turns, so a group is gone again when its
 turn comes. Each step (the eight calls, the window, the next group) is
@@ -1125,9 +1126,9 @@ the eviction of its own I-cache line shows, because every event that
 changes code bytes or their mapping clears the whole micro-op cache.
 Interrupts and wrong-path resolutions are left out, because a restart or
 a random wrong-path target inside a group's line touches the set between
-the eight writes. An earlier version of the program, which let the path
-fetched past an ``mret`` reach the next group and let the window's line
-write fall among the eight, failed this check for those reasons.
+the eight writes. Earlier versions of the program failed this check. In
+the one traced with ``+uopc_miss_trace``, the window's own fill completed
+among the eight writes, which the ``mret`` before each step now prevents.
 
 ``uopc_fused_entry`` and its two siblings enter a window copy at both
 instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a
