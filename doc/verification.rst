@@ -120,6 +120,11 @@ run looks like this::
        a restart
    * - ``--interrupts N``
      - interrupt flushes after N instructions chosen at random
+   * - ``--straddle-interrupts N``
+     - N more interrupt flushes, each after an instruction that the trace
+       follows with a 32-bit instruction in halfword 15 of a lower window,
+       chosen at random among them, so that each restart is at such an
+       instruction
    * - ``--reset-at CYCLE``
      - reset in mid-traffic at CYCLE, or with ``random`` up to 20 cycles
        after a random record from 10% to 60% of the trace retires. A run
@@ -141,6 +146,23 @@ run looks like this::
        retires without ``from_uopc`` after the first N passes through the
        window, or when none retires after them. A pass starts when a
        micro-op of the window retires after one outside it
+   * - ``--uopc-window-cold PC:N``
+     - fails when a pass through the aligned window at PC begins with a
+       micro-op from the micro-op cache, or when fewer than N passes were
+       checked. A pass starts as for ``--uopc-window``
+   * - ``--uopc-fused-entry PC:N``
+     - PC is the first instruction of a fused pair. Fails when a block that
+       starts at the pair's second instruction comes from the micro-op
+       cache while no block that starts there has come from the decoders
+       since the last fence.i, sfence.vma or satp write, and when fewer
+       than N such blocks came from the decoders after an entry at PC into
+       the window copy. The option may be given more than once
+   * - ``--restart-beside-fills``
+     - holds a decoder restart to 12 cycles also while AXI reads of other
+       lines are in flight, as long as no read of the restart line or the
+       line after it was outstanding from 64 cycles before the redirect on,
+       and no demand miss, ITLB miss or L2 TLB request follows the
+       redirect. Such restarts are counted as ``restart_beside_fill``
    * - ``--min-uopc-switches N``
      - fails when fewer than N micro-op cache lookups differ in outcome from
        the lookup before them, or when the events cannot be measured
@@ -155,7 +177,11 @@ run looks like this::
        ``override``, ``mispredict``), the micro-op cache mode switches
        (``uopc_switch``), restarts that hit (``uopc_restart_hit``), restarts
        through the decoders with an I-cache hit (``decoder_restart_hit``),
-       restarts held at rename (``restart_held``) and three miss causes of the
+       restarts held at rename (``restart_held``), decoder restarts with an
+       I-cache hit at a 32-bit instruction in halfword 15 of a lower window
+       by a mispredict (``straddle_mispredict``) and by an interrupt
+       (``straddle_interrupt``), restarts held to 12 cycles beside reads of
+       other lines (``restart_beside_fill``), and three miss causes of the
        observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
        ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
        causes). The option may be given more than once
@@ -381,7 +407,9 @@ Invariants
        with no I-cache or ITLB miss, AXI read in flight or L2 TLB request in
        its window, must show that micro-op within 12 cycles. A restart that
        hit must show it within 8, unless the run names
-       ``--no-uopc-redirect-limit``. Restarts that the back end delays are
+       ``--no-uopc-redirect-limit``. With ``--restart-beside-fills`` only
+       reads of the restart line and the line after it take a restart out
+       of the 12-cycle check. Restarts that the back end delays are
        counted under their own heading, as given below
    * - progress
      - a retirement at least every ``--watchdog`` cycles
@@ -784,6 +812,35 @@ Program list
        an Sv39 leaf maps the S-mode view of that page to another page
        holding other code with the same block starts
      - 18,463, 800 traps
+   * - ``restart_straddle``
+     - 400 passes, each after an ``sfence.vma``, of two rounds of visits to
+       five lines, each entered at halfword 12 with a branch on a random
+       bit to a 32-bit instruction at halfword 15 of the lower window. Two
+       of those instructions share their BTB entry with a block 64 KiB on
+       that is taken at halfword 15
+     - 58,384
+   * - ``uopc_inclusion``
+     - 300 passes, each of which writes eight lines of one I-cache set that
+       the set does not hold and then runs a window of that set from its
+       start, every step entered by an ``mret``
+     - 97,097
+   * - ``restart_beside_fill``
+     - 500 passes, each after an ``sfence.vma``, that call eight lines of
+       one I-cache set and visit four lines ending in a branch on a random
+       bit to a far line of that set, followed by a 32-bit instruction at
+       halfword 15 of the upper window
+     - 38,034
+   * - ``uopc_fused_entry``
+     - 300 passes, each after an ``sfence.vma``, over three windows with
+       ``lui`` + ``addi``, ``auipc`` + ``jalr`` and ``c.lui`` + ``c.addi``
+       at halfword 2, each run from halfword 0 and entered by ``mret`` at
+       both instructions of its pair
+     - 30,333
+   * - ``fusion_window_end``
+     - 200 passes over eight routines, each with a window that ends in a
+       ``lui`` or ``auipc`` pair that the window end splits, or in a
+       ``lui`` pair that fuses and ends in the next window
+     - 39,851
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -983,6 +1040,112 @@ window that retires from the decoders after 32 passes, which leaves the
 predictor time to learn the order. ``uopc_three_transfers`` fails as the
 known issue of lines with more than two other transfers predicts, and is
 listed as a failing test.
+
+``restart_straddle`` and its four siblings restart at 32-bit instructions
+in halfword 15 of lower windows, the case of ``fuzz_uopc_260_interrupts``
+and ``fuzz_uopc_279_interrupts``, under the five option sets of ``make
+fuzz`` (Random programs). ``sw/restart_straddle.S`` holds five such
+instructions, each in a line that is entered only at halfword 12, so no
+block starts at halfword 0 and the line has no window copy
+(Microarchitecture, Micro-op cache, Entry at a later start). A branch on a
+random bit at halfword 13 goes to the instruction when taken and falls
+through to it otherwise, so about one visit in four mispredicts into it,
+and ``--straddle-interrupts 200`` places interrupts in front of it. Every
+pass starts with ``sfence.vma``, which clears the micro-op cache and keeps
+the I-cache lines, so the first restart of a pass at each line goes through
+the decoders with an I-cache hit. The five instructions are:
+
+- a ``clz``, and a 32-bit ``bnez`` whose target lies in the upper window
+- a ``lui`` whose ``addi`` opens the upper window, so the block boundary
+  splits the pair
+- a ``srai`` and a ``clz`` whose start shares its BTB set and tag with a
+  block 64 KiB on (start bits 16 and 6 flipped) that starts at halfword 15
+  and is taken there, by a ``ret`` and by a ``c.j``. The program calls that
+  block before each visit, so a restart at the instruction reads a taken
+  slot at halfword 15 where no transfer is. The BTB entries of the two
+  random programs aliased in the same way
+
+Each run asks for 200 mispredict and 30 interrupt restarts of this kind
+with ``--min-count``, under a third of what a run counts, and the back-end
+model holds each to 12 cycles. All five runs fail on this release, and
+every error they print is at one of the two aliased instructions (Results,
+Straddle restarts, fused pairs and restarts beside fills).
+
+``fusion_window_end`` and its two siblings run ``lui`` + ``addi`` pairs
+at every way of ending a window. In ``sw/fusion_window_end.S`` each pair
+ends a window of its own routine: a ``lui`` at halfwords 14 and 15 and a
+``c.lui`` at halfword 15, each with a 32-bit ``addi`` at halfwords 0 and 1
+of the next window, which the window end splits (Predecode and decode,
+Fusion), a ``lui`` at 13 and 14 and a ``c.lui`` at 14, each with an
+``addi`` that straddles from halfword 15 and fuses with it, a ``lui`` that
+straddles from halfword 15, an ``auipc`` + ``jalr`` split like the first
+pair, and a split and a fused ``lui`` pair at the end of an upper window,
+which cross into the next line. The routines run 200 times, so from the
+second pass on the first block of each routine hits and the next block is
+looked up behind that hit, with a skip only after a straddle or a fused
+pair that ends in the next window. A block that skipped into the middle of
+a split ``addi`` would deliver a wrong micro-op, which the stream check
+finds. The runs ask for 1,500 hits of about 5,600.
+
+``restart_beside_fill`` and ``restart_beside_fill_slow`` restart through
+the decoders while an I-cache fill of another line completes. In
+``sw/restart_beside_fill.S`` four lines end their upper window with a
+branch on a random bit at halfword 13 and a 32-bit instruction at halfword
+15, which needs the next line. The branch goes to a far line when taken.
+The four far lines share an I-cache set with eight lines that every pass
+calls first, so a far line is evicted again by the next pass. When the
+branch is predicted taken and falls through, the wrong path has started a
+read of the far line, and the restart goes to the 32-bit instruction with
+its own lines in the I-cache. ``--restart-beside-fills`` holds such
+restarts to 12 cycles, and the random AXI latency (2 to 40 and 20 to 60
+cycles) moves the end of the read across the cycles of the restart. Every
+pass starts with ``sfence.vma``, so the restarts miss the micro-op cache.
+The runs ask for 180 such restarts of about 560 and 660.
+
+``uopc_inclusion`` and ``uopc_inclusion_slow`` check from the stream that
+an I-cache eviction removes the micro-op cache lines built from the
+evicted line (Microarchitecture, Micro-op cache, Invalidation and
+inclusion). In ``sw/uopc_inclusion.S`` a window fills a whole line of
+I-cache set 48. Before every pass through it the program calls eight
+lines of that set on other pages that the set does not hold, one after
+the other, with no other access to the set between them. Each of their
+line writes takes the victim of the set's pseudo-LRU tree and touches it
+(Fetch, I-cache and ITLB, Arrays), so the eight writes go to the eight
+ways and the
+window's line is evicted, together with every micro-op cache line built
+from it. Two groups of eight take turns, so a group is gone again when its
+turn comes. Each step (the eight calls, the window, the next group) is
+entered by an ``mret`` after a delay loop, so the window's own line write
+never falls among the eight, no block of the window is looked up before
+its line is evicted, and no predicted path reaches the window. Every pass
+therefore reads the window from a fill buffer, and its first micro-op
+must come from the decoders, which ``--uopc-window-cold`` checks on all
+300 passes (200 asked for). A line that an eviction failed to remove shows
+as a pass that begins from the cache. Only a fault whose line survives
+the eviction of its own I-cache line shows, because every event that
+changes code bytes or their mapping clears the whole micro-op cache.
+Interrupts and wrong-path resolutions are left out, because a restart or
+a random wrong-path target inside a group's line touches the set between
+the eight writes. Earlier versions of the program failed this check. In
+the one traced with ``+uopc_miss_trace``, the window's own fill completed
+among the eight writes, which the ``mret`` before each step now prevents.
+
+``uopc_fused_entry`` and its two siblings enter a window copy at both
+instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a
+later start, and Predecode and decode, Fusion). ``sw/uopc_fused_entry.S``
+has three windows with a pair at halfword 2: ``lui`` + ``addi``, ``auipc``
++ ``jalr`` (a call) and ``c.lui`` + ``c.addi``. Every pass runs
+``sfence.vma``, runs each window from halfword 0, which fills its window
+copy, and then enters each window at the pair's first and at its second
+instruction, each time by an ``mret`` to it. The ``mret`` retires after the
+window copy is written, and no predicted path leads to a second
+instruction, so no wrong path can leave a copy of it that the harness does
+not see. The window copy has no entry point at the second instruction, so
+a block there must miss and is decoded alone. ``--uopc-fused-entry`` checks
+this for each pair and asks for 100 checked blocks of about 300 a run. The
+first instruction may enter the window copy, and does so from the second
+pass on. The second and third runs add the options of the ``backpressure``
+set with interrupts and of the ``wrong_path`` set.
 
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
@@ -1599,6 +1762,24 @@ Cover points
    * - ``uopc_fence_i_hot``
      - fence.i while the blocks fetched behind it have hit on the copy that
        the store made stale
+   * - ``restart_straddle_lower``
+     - a mispredict and an interrupt restart at a 32-bit instruction in
+       halfword 15 of a lower window, through the decoders with an I-cache
+       hit, with and without a taken slot at halfword 15 in the BTB entry
+       that the restart block reads
+   * - ``uopc_enter_fused_pair``
+     - blocks that enter a window copy at the first instruction of a fused
+       pair, and blocks at its second instruction while that copy is valid
+   * - ``fuse_across_window_end``
+     - a cached block that ends in a ``lui`` or ``c.lui`` whose ``addi``
+       starts in the next window, and one whose fused pair ends in it, each
+       followed by a lookup of the next block
+   * - ``restart_beside_fill``
+     - a decoder restart at a 32-bit instruction in halfword 15 of an upper
+       window, with an I-cache hit, while a read of another line completes
+   * - ``uopc_inclusion_cold_window``
+     - a window whose I-cache line eight fresh line writes of its set have
+       evicted, entered again and read from a fill buffer
 
 Predictor unit benches
 ----------------------
@@ -2834,6 +3015,115 @@ warm-up and ``fuzz_3245_wrong_path`` the same 13-cycle restart at cycle
 17,378, both as on the main branch. The 126 option-set runs of the programs
 above passed on ``ff19f5d``, and 17 of them (``uopc_set_churn``) on
 ``aaa8cf5`` before we stopped them for the later version.
+
+Straddle restarts, fused pairs and restarts beside fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the eight straddle and fused-pair entry runs of the run list one at a time with
+``build/clw_harness`` on the RTL of ``278a4a1``, which this work did not
+change. ``make test_top`` and ``make test`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - result
+   * - ``restart_straddle``
+     - fails. First error at cycle 989: the mispredict sent at 969 to the
+       ``srai`` at 0x8000_31de reaches rename after 20 cycles through the
+       decoders with an I-cache hit, against 12. The first interrupt
+       restart to fail is at the ``clz`` at 0x8000_325e, sent at 1,724.
+       721 mispredict and 141 interrupt restarts of the case, 446 errors
+   * - ``restart_straddle_backpressure``
+     - fails at cycle 1,144 (mispredict at 1,123 to 0x8000_31de), 20
+       cycles. 728 and 143 restarts of the case, 467 errors
+   * - ``restart_straddle_slow_l2``
+     - fails at cycle 1,771 (mispredict at 1,751 to 0x8000_325e), 20
+       cycles. 750 and 144 restarts of the case, 466 errors
+   * - ``restart_straddle_interrupts``
+     - fails at cycle 1,064 (mispredict at 1,044 to 0x8000_31de), 20
+       cycles. 697 and 127 restarts of the case, 452 errors
+   * - ``restart_straddle_wrong_path``
+     - fails at cycle 1,147 (mispredict at 1,126 to 0x8000_31de), 20
+       cycles. 662 and 99 restarts of the case, 445 errors
+   * - ``uopc_fused_entry``, ``_stress``, ``_wrong_path``
+     - all pass. Of each pair's 300 blocks at the second instruction, 299
+       or 300 came from the decoders after an entry into the window copy
+       at the first instruction, and none came from the cache. Worst
+       decoder restart with an I-cache hit 11 cycles, worst restart that
+       hit 7
+
+The first 20 errors of each failing run, which the harness prints, are
+all at one of the two aliased instructions. A copy of the program without the calls to the aliasing
+blocks, built outside the make targets, passes the ``plain`` options with a
+worst decoder restart of 11 cycles over 617 mispredict and 121 interrupt
+restarts of the case, so the ``clz``, the ``bnez`` and the split ``lui``
+meet the limit. With ``+uopc_miss_trace`` the failing restarts look like
+those of the two random programs: the block before the mispredict was
+looked up at 0x8000_31de with a taken end at halfword 15, no lookup of the
+restart block follows, the block at 0x8000_31e0 misses as forced after an
+early redirect, and the restart's one micro-op leaves the writer 12 cycles
+after the mispredict. A block predicted taken at halfword 15 gets no next
+halfword from the I-cache (Fetch, I-cache and ITLB, Next halfword), so
+predecode carries the instruction and redirects to the next window
+(Predecode and decode, Early redirect), which matches these traces. The
+RTL was not read.
+
+The two random programs hold the same alias. By the set and tag rule of
+Prediction (Branch target buffer), the restart at 0x8000_b19e of seed 279
+shares its BTB entry with the start 0x8000_31be, and the restart at
+0x8000_325e of seed 260 with 0x8000_b27e. Both are a ``ret`` at halfword 15
+that the program calls directly, as an entry into its line, 104 and 102
+times on the trace.
+
+``fusion_window_end`` and ``restart_beside_fill`` ran the same way, with
+their lines of the run list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - result
+   * - ``fusion_window_end``, ``_stress``, ``_wrong_path``
+     - all pass, with 5,568, 6,675 and 5,600 hits and 99.22%, 99.41% and
+       99.35% of retired micro-ops from the cache. Each retires the 37,650
+       micro-ops that the model forms, with its 2,201 fused pairs, so the
+       decoders fuse no pair that the window end splits. With
+       ``+uopc_miss_trace`` no block of the routines missed after cycle
+       936 of the first run
+   * - ``restart_beside_fill``
+     - fails. First error at cycle 2,291: the mispredict sent at 2,278 to
+       the ``xor`` at 0x8000_32be reaches rename after 13 cycles through
+       the decoders with an I-cache hit, against 12. 37 of the 559
+       restarts beside reads of other lines take 13 cycles
+   * - ``restart_beside_fill_slow``
+     - fails at cycle 14,088 (mispredict at 14,075 to the ``addi`` at
+       0x8000_323e), 13 cycles. 14 of 665 restarts beside reads take 13
+       cycles
+
+Without ``--restart-beside-fills`` the first run passes, with a worst of
+12 cycles over the 155 decoder restarts that had no read in flight, so
+every 13-cycle restart had a read of another line outstanding. A copy of
+the program with the four lines moved to lower windows, so that the
+32-bit instruction completes from its own line, built outside the make
+targets, passes with ``--restart-beside-fills`` and seed 1, with a worst of
+12 cycles over 569 restarts beside reads. The lost cycle therefore comes
+with the access of the next line, whose f0 is the last cycle of the budget
+(Microarchitecture, Micro-op cache, Skip and carry). What takes that f0
+cycle was not traced. Known issues lists a completed line write as taking
+an f0 cycle (one ITLB walk at a time), which would fit.
+
+``uopc_inclusion`` passes, and so does ``uopc_inclusion_slow``: all 300
+passes of each begin from the decoders. The program also passed with
+seeds 3 to 6 under the options of the ``backpressure`` and ``slow_l2``
+sets and two other AXI settings, run by hand.
+
+A harness option that names the first instruction of a plain window
+(``--uopc-fused-entry 0x80003100:1``) fails at the first entry at
+0x8000_3104, which the window copy serves, so the check does see a block
+served from a copy it may not use.
 
 Coverage
 ~~~~~~~~

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
+#include <cstring>
 
 #include "clw_rvc.h"
 #include "tlb_model.h"
@@ -21,6 +22,13 @@ BackendModel::BackendModel(TraceData& trace, MemoryModel& memory, AxiModel& axi,
       settings_(settings) {
   figures_.redirect_window.base = settings_.pass_window;
   figures_.uopc_window.base = settings_.uopc_window;
+  figures_.cold_window.base = settings_.cold_window;
+  for (const auto& [head, tail] : settings_.fused_pairs) {
+    FusedEntryFigures pair;
+    pair.head = head;
+    pair.tail = tail;
+    figures_.fused.push_back(pair);
+  }
   model_.reset();
   priv_ = trace_.records.front().priv;
 }
@@ -82,6 +90,10 @@ void BackendModel::reset_mid_run() {
   overtaken_ = Watch{};
   delivered_valid_ = false;
   ftq_hold_start_ = 0;
+  block_start_next_ = true;
+  for (FusedEntryFigures& pair : figures_.fused) {
+    pair.head_decoded = pair.tail_decoded = pair.window_entered = false;
+  }
 
   // The front end restarts with cleared history and tables, so the model does too
   const StreamItem& item = trace_.stream[retire_item_];
@@ -95,6 +107,9 @@ void BackendModel::reset_mid_run() {
 // ONE CYCLE OF THE BACK END
 void BackendModel::plan(uint64_t cycle, BackendDrive& drive) {
   drive = BackendDrive{};
+  if (kill_) {
+    block_start_next_ = true;
+  }
   kill_ = false;
   // Rename stays open while an interrupt waits for a full FTQ, because 48
   // blocks can hold more micro-ops than the reorder buffer
@@ -417,6 +432,15 @@ void BackendModel::retire_one(uint64_t cycle, const Held& held, BackendDrive::Re
            held.uop.pc, figures_.uopc_window.passes, settings_.uopc_window_warmup);
     }
   }
+  const uint64_t cold_passes = figures_.cold_window.passes;
+  if (figures_.cold_window.retire(held.uop.pc) && figures_.cold_window.passes != cold_passes) {
+    ++figures_.cold_window_checked;
+    if (held.uop.from_uopc) {
+      fail(cycle, "micro-op at 0x%" PRIx64 " begins pass %" PRIu64 " through its window from the micro-op cache,"
+                  " which the window's evicted I-cache line must have left without a copy",
+           held.uop.pc, figures_.cold_window.passes);
+    }
+  }
   figures_.last_retire_cycle = cycle;
   if (held.cond) {
     ++figures_.cond_retired;
@@ -442,6 +466,11 @@ void BackendModel::send_flush(uint64_t cycle, BackendDrive& drive, uint32_t kind
   chain_valid_ = false;
   kill_ = true;
   delivered_valid_ = false;
+  if (kind == kFlushFenceI || kind == kFlushSfenceVma || kind == kFlushSatp) {
+    for (FusedEntryFigures& pair : figures_.fused) {
+      pair.head_decoded = pair.tail_decoded = pair.window_entered = false;
+    }
+  }
   start_redirect(cycle, pc, retired_state(), kFlushNames[kind],
                  retired_since_reset_ ? static_cast<int64_t>(last_retired_commit_) : -1);
 }
@@ -466,6 +495,18 @@ void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& s
   watch_.start = cycle;
   watch_.pc = pc;
   watch_.what = what;
+  watch_.straddle = straddles_window(pc);
+  uint64_t physical = 0;
+  watch_.line_known = fetch_address(pc, physical);
+  watch_.line = physical & ~uint64_t{63};
+}
+
+bool BackendModel::straddles_window(uint64_t pc) const {
+  uint64_t physical = 0;
+  if ((pc & 63) != 30 || !fetch_address(pc, physical) || !memory_.in_ram(physical, 2)) {
+    return false;
+  }
+  return (memory_.read16(physical) & 3) == 3;
 }
 
 // RENAME LANES
@@ -482,6 +523,15 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
       check_bytes(cycle, uop);
       delivered_valid_ = true;
       delivered_ftq_ = uop.ftq_idx;
+    }
+
+    // Lanes of a kill cycle are fetched before it, so the lane after them starts a block
+    if (!kill_) {
+      const bool block_start = block_start_next_;
+      block_start_next_ = uop.eob;
+      if (block_start) {
+        note_block_start(cycle, uop, !squashing_ && !diverged_);
+      }
     }
 
     // Lanes of a kill cycle and every lane behind a path end are the old path
@@ -515,6 +565,36 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
       watch_.active = false;
       figures_.restarts_held += shown[lane] < cycle;
       end_redirect(cycle, shown[lane], watch_, "");
+    }
+  }
+}
+
+// A block at the second instruction of a fused pair cannot enter the window
+// copy, because the pair is one micro-op there with no entry point at that
+// instruction. It may come from the cache only once a block that starts
+// there has come from the decoders and left a copy of its own. A wrong-path
+// block counts for that, so the check errs towards passing.
+void BackendModel::note_block_start(uint64_t cycle, const ClwUop& uop, bool live) {
+  for (FusedEntryFigures& pair : figures_.fused) {
+    if (uop.pc == pair.head) {
+      if (!uop.from_uopc) {
+        pair.head_decoded = true;
+      } else if (!pair.head_decoded && live) {
+        pair.window_entered = true;
+        ++pair.window_entries;
+      }
+    } else if (uop.pc == pair.tail) {
+      if (live) {
+        ++pair.tail_entries;
+        if (!pair.tail_decoded && uop.from_uopc) {
+          fail(cycle, "block at 0x%" PRIx64 ", the second instruction of the fused pair at 0x%" PRIx64
+                      ", came from the micro-op cache with no copy of its own since the last flush that clears it",
+               uop.pc, pair.head);
+        } else if (!pair.tail_decoded && pair.window_entered) {
+          ++pair.tail_checked;
+        }
+      }
+      pair.tail_decoded |= !uop.from_uopc;
     }
   }
 }
@@ -764,11 +844,21 @@ void BackendModel::check_bytes(uint64_t cycle, const ClwUop& uop) {
 // The restart block is the first one looked up in the micro-op cache after the
 // redirect. It reaches s0 two cycles after the request at the earliest, so
 // lookups before that belong to blocks that the redirect kills.
-void BackendModel::observe_events(uint64_t cycle, bool miss_event, bool uopc_lookup, bool uopc_hit) {
+void BackendModel::observe_events(uint64_t cycle, bool own_miss, bool reads, bool uopc_lookup, bool uopc_hit) {
   if (!watch_.active || cycle <= watch_.start) {
     return;
   }
-  watch_.miss |= miss_event;
+  if (!settings_.restart_beside_fills) {
+    watch_.miss |= own_miss || reads;
+  } else {
+    // A read of the restart line or the next one in the window, or shortly
+    // before it, may still be waiting for its line write, so it counts as a miss.
+    constexpr uint64_t kLineWriteMargin = 64;
+    const uint64_t since = watch_.start > kLineWriteMargin ? watch_.start - kLineWriteMargin : 1;
+    watch_.miss |= own_miss || !watch_.line_known || axi_.line_active(watch_.line) >= since ||
+                   axi_.line_active(watch_.line + 64) >= since;
+    watch_.reads |= reads;
+  }
   if (uopc_lookup && !watch_.uopc_looked_up && cycle >= watch_.start + kRestartCycles) {
     watch_.uopc_looked_up = true;
     watch_.uopc_hit = uopc_hit;
@@ -818,6 +908,12 @@ void BackendModel::end_redirect(uint64_t cycle, uint64_t shown, const Watch& wat
     figures_.decoder_miss.add(latency);
   } else {
     figures_.decoder_hit.add(latency);
+    figures_.restarts_beside_fills += watch.reads;
+    if (watch.straddle && std::strcmp(watch.what, "mispredict") == 0) {
+      ++figures_.straddle_mispredicts;
+    } else if (watch.straddle && std::strcmp(watch.what, kFlushNames[kFlushInterrupt]) == 0) {
+      ++figures_.straddle_interrupts;
+    }
   }
   const uint32_t limit = redirect_limit(watch);
   if (limit != 0 && latency > limit) {

@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "axi_model.h"
@@ -50,6 +51,9 @@ struct BackendSettings {
   uint64_t pass_window = 0;          // window whose entries on the retired stream count passes, 0 for none
   uint64_t uopc_window = 0;          // window whose micro-ops must retire from the micro-op cache, 0 for none
   uint64_t uopc_window_warmup = 0;   // passes through it before the check
+  bool restart_beside_fills = false;  // reads of other lines leave a decoder restart its limit
+  uint64_t cold_window = 0;  // window whose every pass must begin from the decoders, 0 for none
+  std::vector<std::pair<uint64_t, uint64_t>> fused_pairs;  // first and second instruction of --uopc-fused-entry
 };
 
 // Entries into one aligned 32-byte window on the retired stream
@@ -65,6 +69,20 @@ struct WindowPasses {
     inside = now;
     return now;
   }
+};
+
+// Entries into a window copy at both halves of a fused pair. The copy
+// state is known only since the last fence.i, sfence.vma or satp write,
+// which clear every line of the micro-op cache.
+struct FusedEntryFigures {
+  uint64_t head = 0;
+  uint64_t tail = 0;
+  bool head_decoded = false;   // a block at the head came from the decoders since the flush
+  bool tail_decoded = false;   // the same for the second instruction, which then has a copy of its own
+  bool window_entered = false;  // a block at the head came from the cache with no copy of its own
+  uint64_t window_entries = 0;
+  uint64_t tail_entries = 0;
+  uint64_t tail_checked = 0;  // second-instruction blocks with no copy of their own after a window entry
 };
 
 // What the back end drives in one cycle
@@ -144,12 +162,18 @@ struct BackendFigures {
   uint64_t double_mispredicts = 0;
   WindowPasses redirect_window;  // passes of --early-redirect-once
   WindowPasses uopc_window;      // passes of --uopc-window
+  WindowPasses cold_window;      // passes of --uopc-window-cold
+  uint64_t cold_window_checked = 0;
   uint64_t uopc_window_uops = 0;     // retired there after the warm-up passes
   uint64_t uopc_window_decoded = 0;  // of those, delivered by the decoders
   uint64_t uops_retired_uopc = 0;    // retired micro-ops that carried from_uopc
   uint64_t insts_retired_uopc = 0;
   uint64_t insts_retired_decoded = 0;
   uint64_t delivered_uopc = 0;  // taken at rename with from_uopc, wrong path included
+  uint64_t straddle_mispredicts = 0;  // decoder restarts with an I-cache hit at a 32-bit
+  uint64_t straddle_interrupts = 0;   // instruction in halfword 15 of a lower window
+  uint64_t restarts_beside_fills = 0;  // decoder restarts held to the limit with reads of other lines in flight
+  std::vector<FusedEntryFigures> fused;
 };
 
 // Replays the commit trace as the core's back end: takes micro-ops from the
@@ -170,7 +194,8 @@ class BackendModel {
   // shown gives the cycle since which each lane has been valid and unchanged
   void accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes,
               const std::array<uint64_t, kRenameLanes>& shown);
-  void observe_events(uint64_t cycle, bool miss_event, bool uopc_lookup, bool uopc_hit);
+  // own_miss: a demand or ITLB miss or an L2 TLB request; reads: any AXI read in flight
+  void observe_events(uint64_t cycle, bool own_miss, bool reads, bool uopc_lookup, bool uopc_hit);
   void rename_seen(uint64_t cycle, int valid_lanes, uint64_t lane0_pc, uint64_t lane0_shown);
   void restart_seen(uint64_t cycle, uint64_t start_pc, const std::array<uint64_t, 10>& ghist, uint16_t path,
                     bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras);
@@ -235,6 +260,10 @@ class BackendModel {
     bool miss = false;
     bool uopc_looked_up = false;  // the restart block's lookup has been seen
     bool uopc_hit = false;
+    bool straddle = false;  // a 32-bit instruction in halfword 15 of a lower window
+    bool line_known = false;
+    uint64_t line = 0;  // physical line of the restart pc
+    bool reads = false;  // AXI reads of other lines in flight
   };
 
   const ClwState& state_after(uint32_t commit);
@@ -256,6 +285,8 @@ class BackendModel {
 
   Match match(uint64_t cycle, const ClwUop& uop, Held& held);
   void hold_wrong_path(uint64_t cycle, const ClwUop& uop);
+  void note_block_start(uint64_t cycle, const ClwUop& uop, bool live);
+  bool straddles_window(uint64_t pc) const;
   void compare_fields(uint64_t cycle, const ClwUop& expected, const ClwUop& actual, uint32_t commit);
   void check_bytes(uint64_t cycle, const ClwUop& uop);
   bool translation_on() const;
@@ -285,6 +316,8 @@ class BackendModel {
   bool amo_pending_ = false;
   ClwUop amo_second_;
   uint32_t amo_item_ = 0;
+
+  bool block_start_next_ = true;  // the next lane taken at rename starts a block
 
   bool chain_valid_ = false;
   uint32_t chain_ftq_ = 0;
