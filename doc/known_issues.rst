@@ -36,8 +36,11 @@ when they fail, and they do not fail the target. Every other failure does.
        the next block, at 0x8000_3260, at cycle 37,705 with cause forced
        after an early redirect. The restart block's one micro-op leaves
        the writer at 37,710. The other four sets pass. Triaged as design,
-       the same fault as ``fuzz_uopc_279_interrupts``. Where the early redirect
-       comes from was not traced
+       the same fault as ``fuzz_uopc_279_interrupts``. The restart line
+       shares its BTB entry with a ``ret`` at 0x8000_b27e that is taken at
+       halfword 15, so the restart block is predicted taken there and
+       predecode raises the early redirect (``restart_straddle`` shows the
+       same fault on purpose)
    * - ``fuzz_uopc_279_interrupts``
      - failing test
      - a mispredict restart to the ``srai`` at 0x8000_b19e, a 32-bit
@@ -50,7 +53,79 @@ when they fail, and they do not fail the target. Every other failure does.
        cycle 1,239 with cause forced after an early redirect. The restart
        block's micro-op leaves the writer at 1,244. ``wrong_path`` fails
        at the same restart, and ``backpressure`` and ``slow_l2`` pass.
-       Triaged as design
+       Triaged as design. The restart line shares its BTB entry with a
+       ``ret`` at 0x8000_31be that is taken at halfword 15, as in
+       ``fuzz_uopc_260_interrupts``
+   * - ``restart_straddle``
+     - failing test
+     - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
+       through the decoders with an I-cache hit, against the limit of 12
+       (error at cycle 989, seed 1, sent at 969, plain set). The
+       restart line shares its BTB entry with a block that is predicted
+       taken at halfword 15, so the restart block is predicted taken
+       there, the I-cache brings no next halfword, and predecode carries
+       the instruction and raises an early redirect to the next window,
+       whose block misses as forced. The same fault as
+       ``fuzz_uopc_260_interrupts``
+   * - ``restart_straddle_backpressure``
+     - failing test
+     - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
+       through the decoders with an I-cache hit, against the limit of 12
+       (error at cycle 1,144, seed 2, sent at 1,123, backpressure set). The
+       restart line shares its BTB entry with a block that is predicted
+       taken at halfword 15, so the restart block is predicted taken
+       there, the I-cache brings no next halfword, and predecode carries
+       the instruction and raises an early redirect to the next window,
+       whose block misses as forced. The same fault as
+       ``fuzz_uopc_260_interrupts``
+   * - ``restart_straddle_slow_l2``
+     - failing test
+     - a mispredict restart at 0x8000_325e reaches rename after 20 cycles
+       through the decoders with an I-cache hit, against the limit of 12
+       (error at cycle 1,771, seed 3, sent at 1,751, slow_l2 set). The
+       restart line shares its BTB entry with a block that is predicted
+       taken at halfword 15, so the restart block is predicted taken
+       there, the I-cache brings no next halfword, and predecode carries
+       the instruction and raises an early redirect to the next window,
+       whose block misses as forced. The same fault as
+       ``fuzz_uopc_260_interrupts``
+   * - ``restart_straddle_interrupts``
+     - failing test
+     - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
+       through the decoders with an I-cache hit, against the limit of 12
+       (error at cycle 1,064, seed 4, sent at 1,044, interrupts set). The
+       restart line shares its BTB entry with a block that is predicted
+       taken at halfword 15, so the restart block is predicted taken
+       there, the I-cache brings no next halfword, and predecode carries
+       the instruction and raises an early redirect to the next window,
+       whose block misses as forced. The same fault as
+       ``fuzz_uopc_260_interrupts``
+   * - ``restart_straddle_wrong_path``
+     - failing test
+     - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
+       through the decoders with an I-cache hit, against the limit of 12
+       (error at cycle 1,147, seed 5, sent at 1,126, wrong_path set). The
+       restart line shares its BTB entry with a block that is predicted
+       taken at halfword 15, so the restart block is predicted taken
+       there, the I-cache brings no next halfword, and predecode carries
+       the instruction and raises an early redirect to the next window,
+       whose block misses as forced. The same fault as
+       ``fuzz_uopc_260_interrupts``
+   * - ``restart_beside_fill``
+     - failing test
+     - a mispredict restart to 0x8000_32be, a 32-bit instruction at
+       halfword 15 of an upper window, reaches rename after 13 cycles
+       through the decoders with its own line an I-cache hit while reads
+       of other lines complete, against the limit of 12 (error at cycle
+       2,291, seed 1, sent at 2,278; 37 of 559 such restarts). A copy of
+       the program with the lines in lower windows passes, so the lost
+       cycle is at the fetch of the next line. What takes that cycle was
+       not traced
+   * - ``restart_beside_fill_slow``
+     - failing test
+     - the same as ``restart_beside_fill`` with AXI latency 20 to 60: a
+       restart to 0x8000_323e takes 13 cycles (error at cycle 14,088,
+       seed 2, sent at 14,075; 14 of 665 such restarts)
    * - decoder restarts at their limit
      - weakness
      - a restart through the decoders with an I-cache hit takes exactly 12
