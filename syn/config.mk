@@ -56,3 +56,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # report of its layout run (Build and test flow, Layout figures). make pnr
 # exports it to the unit constraints as CLW_PORT_LATENCY.
 export CLW_PORT_LATENCY
+# The figure is the midpoint of the smallest and largest network latency
+# that report_clock_latency gave after a clock tree built without hold
+# repair, because the macro and register trees of a unit are not balanced.
+CLW_LATENCY_clw_btb = 670
