@@ -384,11 +384,12 @@ module clw_icache
   assign new_go = ftq_fetch_valid && fetch_ftq_ready;
   assign f0_go = extra_go || replay_go || new_go;
 
-  // A not-taken block in the lower half also takes the next halfword, which
-  // comes with the same read, so predecode completes a straddling
-  // instruction without waiting for the next block.
+  // Every block in the lower half also takes the next halfword, which comes
+  // with the same read, so predecode completes a straddling instruction
+  // without waiting for the next block. A taken block needs it when an
+  // aliased slot ends at position 15, on the first half of a 32-bit one.
   assign new_need_next = (ftq_fetch_block.end_offset == NEXT_WINDOW_OFFSET) ||
-      (!ftq_fetch_block.taken && !ftq_fetch_block.start_pc[5]);
+      !ftq_fetch_block.start_pc[5];
   assign new_separate = new_need_next && ftq_fetch_block.start_pc[5];
 
   // The access fields select on the pending state alone, not on the go

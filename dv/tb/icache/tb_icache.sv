@@ -493,7 +493,7 @@ module tb_icache;
     end
 
     next_fault = 1'b0;
-    want_next = (want.end_offset == 5'd16) || (!want.taken && !want.start_pc[5]);
+    want_next = (want.end_offset == 5'd16) || !want.start_pc[5];
     if (got.next_valid != want_next) begin
       error($sformatf("pc %h end %0d taken %0b: next halfword valid %0b, want %0b", want.start_pc,
                       want.end_offset, want.taken, got.next_valid, want_next));
@@ -792,12 +792,12 @@ module tb_icache;
     return satp;
   endfunction
 
-  task automatic send_block(clw_pc_t pc, clw_offset_t end_offset);
+  task automatic send_block(clw_pc_t pc, clw_offset_t end_offset, bit taken_at_last = 1'b0);
     clw_ftq_fetch_t block;
     block.ftq_idx = next_ftq_idx;
     block.start_pc = pc;
     block.end_offset = end_offset;
-    block.taken = end_offset != 5'd15;
+    block.taken = (end_offset != 5'd15) || taken_at_last;
     block.taken_kind = block.taken ? CTI_JUMP : CTI_NONE;
     block.target = {pc[XLEN-1:5] + 59'd7, 5'b0};
     next_ftq_idx = (next_ftq_idx == FTQ_IDX_WIDTH'(FTQ_ENTRIES - 1)) ? '0 : next_ftq_idx + 1'b1;
@@ -816,7 +816,7 @@ module tb_icache;
   endtask
 
   // One block, waited for, with the walk count checked against the TLB model.
-  task automatic fetch_one(clw_pc_t pc, clw_offset_t end_offset = 5'd15);
+  task automatic fetch_one(clw_pc_t pc, clw_offset_t end_offset = 5'd15, bit taken_at_last = 1'b0);
     int unsigned walks_before;
     int unsigned walks_expected;
     walks_before   = walk_count;
@@ -824,7 +824,7 @@ module tb_icache;
     if (end_offset == 5'd16 && pc[11:5] == 7'h7f) begin
       walks_expected += 32'(needs_walk({pc[XLEN-1:12] + 1'b1, 12'b0}));
     end
-    send_block(pc, end_offset);
+    send_block(pc, end_offset, taken_at_last);
     wait_idle();
     if (tlb_model_enabled && walk_count - walks_before != walks_expected) begin
       error($sformatf(
@@ -931,6 +931,9 @@ module tb_icache;
     fetch_one(64'h0000_0000_0001_0ffe, 5'd16);  // end of a page
     fetch_one(64'h0000_0000_0001_105e, 5'd15);  // not taken, lower half
     fetch_one(64'h0000_0000_0001_107e, 5'd15);  // not taken, upper half
+    fetch_one(64'h0000_0000_0001_109e, 5'd15, 1'b1);  // taken at 15, lower half
+    fetch_one(64'h0000_0000_0001_1084, 5'd6);  // taken below 15, lower half
+    fetch_one(64'h0000_0000_0001_10be, 5'd15, 1'b1);  // taken at 15, upper half
 
     satp = satp_of(SATP_MODE_SV39, 16'd3);
     tlb_model_enabled = 1'b1;
