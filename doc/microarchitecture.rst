@@ -302,6 +302,22 @@ access of a taken block. A restart into the middle of a window whose BTB
 entry is missing keeps an unconditional micro-BTB block (Prediction, Block
 formation), so a right one costs no override.
 
+The restart block can also be predicted taken at 15 when its BTB entry
+aliases that of a 16-bit transfer at halfword 15 of another window. In
+``fuzz_uopc_260`` and ``fuzz_uopc_279`` a ``ret`` at 0x8000_b27e and at
+0x8000_31be gives the restarts at 0x8000_325e and 0x8000_b19e a taken
+slot at 15, in front of a 32-bit instruction. The I-cache used to bring the
+next halfword only with blocks that were not taken, so predecode carried the
+instruction and raised the early redirect for a missing halfword, to the
+next window (Decode, Early redirect). The micro-op cache then passed the
+next block to the decoders as the first one after an early redirect (Micro-op
+cache, Skip and carry), and the restart's micro-op completed only with that
+block, in 20 cycles. The I-cache now brings the halfword with every block in
+the lower half of a line. Predecode completes the instruction in c7, cuts
+the block after it and corrects the slot, and the early redirect follows the
+restart's micro-op instead of holding it. A restart of this kind in the
+upper half of a line still takes the early redirect (Known issues).
+
 The harness measures every redirect from the cycle of the request to the
 first cycle in which the first correct-path micro-op is valid at rename. The micro-op cache path is
 given under Micro-op cache, Timing.

@@ -101,8 +101,8 @@ Next halfword
 -------------
 
 A block carries ``next_valid`` and the first halfword of the next window
-when its ``end_offset`` is 16, or when it is predicted not taken and starts
-in the lower half of a line.
+when its ``end_offset`` is 16, or when it starts in the lower half of a
+line.
 
 - In the lower half of a line, the next window is the upper half of the
   same line. f0 reads both data halves of every way in one access, so the
@@ -113,13 +113,19 @@ in the lower half of a line.
   cycle, with its own ITLB lookup of ``{start_pc[63:5] + 1, 5'b0}``. It can
   miss in the ITLB or the cache and wait like any other access.
 
-The halfword costs a not-taken block in the lower half nothing, and it lets
-predecode finish a 32-bit instruction at position 15 with the block itself.
-A restart at such an instruction then reaches the decoders without waiting
-for the next block. ``next_valid`` is clear for every other block, so
-predecode carries a straddling instruction of a not-taken block in the
-upper half itself. We take no extra access for that case, because it would
-take the f0 cycle of the next block, which brings the same halfword.
+The halfword costs a block in the lower half nothing, and it lets predecode
+finish a 32-bit instruction at position 15 with the block itself. A restart
+at such an instruction then reaches the decoders without waiting for the
+next block. This holds for a taken block too. Its last kept instruction can
+straddle only when its slot at ``end_offset`` 15 is wrong (an aliased BTB
+entry), and with the halfword predecode cuts the block after the
+instruction rather than carry it (Decode, Early redirect).
+
+``next_valid`` is clear for every other block, so predecode carries a
+straddling instruction of a block in the upper half itself. We take no
+extra access for these blocks. For a not-taken block it would take the f0
+cycle of the next block, which brings the same halfword, and a taken block
+that ends at 15 needs the halfword only when its slot is wrong.
 
 Arrays
 ------
@@ -552,7 +558,8 @@ may hold and check the number of walks after every block.
    * - ``icache_next_halfword``
      - end offset 16 in the lower half, at the top of a line and at the end
        of a page, an ITLB miss on the second page, faults on the second
-       page, and not-taken blocks in both halves of a line
+       page, not-taken blocks in both halves of a line, and taken blocks
+       that end at 15 or below in both halves
    * - ``itlb_canonical_and_range``
      - non-canonical and out-of-range PCs in M-mode, Bare, Sv39 and Sv48
    * - ``itlb_page_sizes``

@@ -59,11 +59,10 @@ make targets measured. What the release does not reach:
   misses, and its run `uopc_three_transfers` fails as a known issue.
 - The decoders give 6 micro-ops a cycle from the first to the last
   micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
-- A restart through the decoders takes 20 cycles against its 12 in two
-  random programs of the micro-op cache profile, each at a 32-bit
-  instruction in the last halfword of a lower window, where the block after
-  it takes an early redirect. Both are known failing tests. Elsewhere
-  restarts meet 12 cycles, often exactly, so they have no margin.
+- Restarts through the decoders meet 12 cycles, often exactly, so they
+  have no margin. A restart at a 32-bit instruction in the last halfword of
+  an upper window whose BTB entry aliases a taken slot there still takes an
+  early redirect and would miss the limit. No run has shown one.
 - Timing at 2.6 ns is missed. `make sta` times the whole design at
   -2,050.6 ps of setup slack at the slow corner and +116.4 ps at the fast
   corner, with every failing path on the micro-op cache's line write, from
