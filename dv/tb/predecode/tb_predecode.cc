@@ -858,6 +858,52 @@ class Testbench {
 
   uint64_t directed() const { return directed_; }
 
+  // A block that starts at position 15 in front of a clz, with a taken
+  // c.jr slot at 15 from an aliased BTB entry, as a restart can meet it. With
+  // the next halfword the clz is delivered at once and the slot is removed.
+  // Without it the clz is carried into the next window's block.
+  void aliased_slot_at_last(bool next_valid) {
+    reference_.reset();
+    Block block;
+    block.ftq_idx = static_cast<uint8_t>(ftq_idx_);
+    ftq_idx_ = (ftq_idx_ + 1) % 48;
+    block.start_pc = kCodeBase + 0x40 + 30;
+    for (int position = 0; position < 16; ++position) {
+      block.data[position] = 0x0001;  // c.nop
+    }
+    block.data[15] = 0x1593;  // clz a1, a0
+    block.next_data = 0x6005;
+    block.taken = true;
+    block.end_offset = 15;
+    block.taken_kind = 6;  // CTI_RET
+    block.target = kCodeBase + 0x400;
+    block.next_valid = next_valid;
+
+    const Reference::Result expected = reference_.process(block);
+    const Reference::Reason reason = next_valid ? Reference::kNoTransfer : Reference::kNoNext;
+    if (expected.reason != reason || expected.records.size() != (next_valid ? 1u : 0u)) {
+      error("aliased slot at 15: the reference gives another outcome");
+    }
+    deliver(block, expected);
+    redirect();
+
+    if (expected.carry) {
+      Block next;
+      next.ftq_idx = static_cast<uint8_t>(ftq_idx_);
+      ftq_idx_ = (ftq_idx_ + 1) % 48;
+      next.start_pc = expected.early.target;
+      next.data[0] = block.next_data;
+      for (int position = 1; position < 16; ++position) {
+        next.data[position] = 0x0001;
+      }
+      deliver(next, reference_.process(next));
+    }
+    kill();
+    ++aliased_;
+  }
+
+  uint64_t aliased() const { return aliased_; }
+
  private:
 
   void idle(int cycles) {
@@ -954,6 +1000,7 @@ class Testbench {
   uint64_t exceptions_ = 0;
   uint64_t resets_ = 0;
   uint64_t directed_ = 0;
+  uint64_t aliased_ = 0;
   uint64_t reasons_[Reference::kReasons] = {};
   uint64_t carry_heads_[3] = {};
   int errors_ = 0;
@@ -985,6 +1032,8 @@ int main(int argc, char** argv) {
   for (uint32_t path = 0; path < paths; ++path) {
     tb.run_path(1 + static_cast<int>(tb.random_below(40)));
   }
+  tb.aliased_slot_at_last(true);
+  tb.aliased_slot_at_last(false);
 
   std::printf("predecode testbench: %" PRIu64 " blocks, %" PRIu64 " records, %" PRIu64 " early redirects, %" PRIu64
               " carried straddles, %" PRIu64 " exceptions, %d errors\n",
@@ -1008,6 +1057,7 @@ int main(int argc, char** argv) {
   }
   std::printf("  resets in traffic %" PRIu64 "\n", tb.resets());
   std::printf("  illegal instruction before a jump %" PRIu64 "\n", tb.directed());
+  std::printf("  aliased taken slot at 15 before a 32-bit instruction %" PRIu64 "\n", tb.aliased());
 #if VM_COVERAGE
   Verilated::threadContextp()->coveragep()->write("coverage.dat");
 #endif
