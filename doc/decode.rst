@@ -1099,6 +1099,13 @@ predict, followed by the next window. Decode reports its stop one cycle
 after the block is written. No early redirect may be raised, and no later
 block may be taken or delivered until the kill.
 
+Two directed cases run last, each on a block that starts at position 15 in
+front of a ``clz``, with a taken slot at 15 of kind ``CTI_RET``, as a
+restart meets an aliased BTB entry. With the next halfword the ``clz`` must
+be delivered at once, followed by the early redirect for a slot without a
+transfer. Without it the ``clz`` must be carried, the redirect go to the
+next window, and that window's block deliver the ``clz`` first.
+
 Results
 ~~~~~~~
 
