@@ -859,7 +859,7 @@ class Testbench {
   uint64_t directed() const { return directed_; }
 
   // A block that starts at position 15 in front of a clz, with a taken
-  // c.jr slot at 15 from an aliased BTB entry, as a restart can meet it. With
+  // ret slot at 15 from an aliased BTB entry, as a restart can meet it. With
   // the next halfword the clz is delivered at once and the slot is removed.
   // Without it the clz is carried into the next window's block.
   void aliased_slot_at_last(bool next_valid) {
