@@ -970,6 +970,20 @@ at 0x8000_2efc took 13 cycles before the late-start rule (Microarchitecture,
 Micro-op cache, Skip and carry). The program does not check where its heads lie, so the
 offsets (0x3a, 0x3c for ``c.lui``) were checked once in its symbol table.
 
+``restart_alias_lower`` and ``restart_alias_upper`` come from
+``sw/restart_alias.S``. A call to a lone ``ret`` at halfword 15 of a window
+gives the BTB entry of that start a taken slot at 15. A random branch then
+restarts fetch, about every other pass, at a 32-bit ``add`` at halfword 15
+of a window 0x10040 higher, whose start has the same BTB set and tag
+(Prediction, Branch target buffer). The restart block is therefore predicted
+taken at 15, in front of an instruction that runs into the next window. The
+two programs place both windows in the lower and in the upper half of their
+line. Each run asks for 25 decoder restarts with an I-cache hit and 45 early
+redirects, about a third of what it counts. The lower one checks that the
+restart completes its instruction from the I-cache's next halfword within 12
+cycles, and ``restart_alias_lower_wrong_path`` adds the options of the
+``wrong_path`` set. The upper one fails (Known issues).
+
 ``uopc_two_transfers`` and ``uopc_three_transfers`` measure the branch
 records of a line (Microarchitecture, Micro-op cache, Line fields). Both
 come from ``sw/uopc_transfers.S``. The first 8 passes run the window at

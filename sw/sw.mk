@@ -16,7 +16,7 @@ SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rv
 	sort search interp runs tree itlb_sweep isa correlate trips dispatch bias \
 	uopc_straddle uopc_loop_exit uopc_smc uopc_satp uopc_redirect uopc_evict uopc_ends prefetch_smc footprint \
 	uopc_set_churn uopc_evict_hot uopc_redirect_set uopc_smc_hot uopc_priv uopc_fall_churn \
-	uopc_two_transfers uopc_three_transfers
+	uopc_two_transfers uopc_three_transfers restart_alias_lower restart_alias_upper
 
 # Generated programs of the run list, see sw/fuzz.mk
 SW_FUZZ_SEEDS := 12 21 29 32 37 68 119 99 240 279 294 322 455 494 503 1047 1255 1311 1897 64 227 229 235 270 394 534 609 729 784 1006 1051 1197 1221 1431 1895 2022 2075 2081 2425 2461 2239 3245
@@ -81,6 +81,9 @@ sw/uopc_fall_churn.elf: sw/uopc_fall_churn.S
 sw/uopc_two_transfers.elf sw/uopc_three_transfers.elf: sw/uopc_transfers.S
 sw/uopc_two_transfers.elf: SW_DEFINES := -DOTHERS=2
 sw/uopc_three_transfers.elf: SW_DEFINES := -DOTHERS=3
+sw/restart_alias_lower.elf sw/restart_alias_upper.elf: sw/restart_alias.S
+sw/restart_alias_lower.elf: SW_DEFINES := -DHALF=0
+sw/restart_alias_upper.elf: SW_DEFINES := -DHALF=1
 
 .PHONY: programs
 programs: $(foreach p,$(SW_PROGRAMS),sw/$(p).elf sw/$(p).commits)
