@@ -765,11 +765,18 @@ that kind, and fetch restarts at the block target. A kind that differs
 only in direction or indirection (``CTI_JUMP`` for ``CTI_IND``, say) leaves
 the stack alone and is fixed by the BTB update at commit.
 
-When the next halfword is missing, the instruction is carried as for a
-not-taken block, and the carry survives the redirect, so the next block
-completes it. We do not restart at the instruction itself, because a block
-that starts there would look up the same BTB entry, get the same prediction
-and redirect again without end.
+The third case needs a taken slot at 15 whose halfword starts a 32-bit
+instruction, which only an aliased BTB entry gives. The I-cache delivers the
+next halfword with every block in the lower half of a line (Fetch, I-cache
+and ITLB, Next halfword), so there the block falls under the fourth case
+instead. It is cut after the instruction, fetch restarts at its sequential
+successor, and the slot is corrected. The third case is left to blocks in
+the upper half. Their instruction is carried as for a not-taken block, and
+the carry survives the redirect, so the next block completes it. We do not
+restart at the instruction itself, because a block that starts there would
+look up the same BTB entry, get the same prediction and redirect again
+without end. A restart at such an instruction waits for the early redirect
+and the next block, which puts it past the 12-cycle budget (Known issues).
 
 An instruction that becomes an exception micro-op ends the scan, so no
 redirect is raised at or after it. For a fetch fault predecode knows this
@@ -1091,6 +1098,13 @@ A directed case runs first: an illegal word (``0x1234500b``) at
 predict, followed by the next window. Decode reports its stop one cycle
 after the block is written. No early redirect may be raised, and no later
 block may be taken or delivered until the kill.
+
+Two directed cases run last, each on a block that starts at position 15 in
+front of a ``clz``, with a taken slot at 15 of kind ``CTI_RET``, as a
+restart meets an aliased BTB entry. With the next halfword the ``clz`` must
+be delivered at once, followed by the early redirect for a slot without a
+transfer. Without it the ``clz`` must be carried, the redirect go to the
+next window, and that window's block deliver the ``clz`` first.
 
 Results
 ~~~~~~~

@@ -25,37 +25,6 @@ when they fail, and they do not fail the target. Every other failure does.
        with more than two other transfers predicts.
        ``uopc_two_transfers``, the same window with the branch as the
        second transfer, takes all 8,228 from the micro-op cache
-   * - ``fuzz_uopc_260_interrupts``
-     - failing test
-     - an interrupt restart reaches rename after 20 cycles through the
-       decoders with an I-cache hit, against the limit of 12 (error at
-       cycle 37,718, seed 260, interrupt sent at 37,698). The restart is at
-       the ``clz`` at 0x8000_325e, a 32-bit instruction at halfword 15 of
-       the lower window of its line that straddles into the upper window.
-       The miss trace shows no lookup of the restart block and a miss of
-       the next block, at 0x8000_3260, at cycle 37,705 with cause forced
-       after an early redirect. The restart block's one micro-op leaves
-       the writer at 37,710. The other four sets pass. Triaged as design,
-       the same fault as ``fuzz_uopc_279_interrupts``. The restart line
-       shares its BTB entry with a ``ret`` at 0x8000_b27e that is taken at
-       halfword 15, so the restart block is predicted taken there and
-       predecode raises the early redirect (``restart_straddle`` shows the
-       same fault on purpose)
-   * - ``fuzz_uopc_279_interrupts``
-     - failing test
-     - a mispredict restart to the ``srai`` at 0x8000_b19e, a 32-bit
-       instruction at halfword 15 of the lower window of its line, reaches
-       rename after 20 cycles through the decoders with an I-cache hit
-       (error at cycle 10,690, seed 279, mispredict sent at 10,670). The
-       ``plain`` run fails the same way at cycle 1,252, and there the miss
-       trace shows, as in ``fuzz_uopc_260_interrupts``, no lookup of the
-       restart block and a miss of the next block, at 0x8000_b1a0, at
-       cycle 1,239 with cause forced after an early redirect. The restart
-       block's micro-op leaves the writer at 1,244. ``wrong_path`` fails
-       at the same restart, and ``backpressure`` and ``slow_l2`` pass.
-       Triaged as design. The restart line shares its BTB entry with a
-       ``ret`` at 0x8000_31be that is taken at halfword 15, as in
-       ``fuzz_uopc_260_interrupts``
    * - ``restart_straddle``
      - failing test
      - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
@@ -66,7 +35,7 @@ when they fail, and they do not fail the target. Every other failure does.
        there, the I-cache brings no next halfword, and predecode carries
        the instruction and raises an early redirect to the next window,
        whose block misses as forced. The same fault as
-       ``fuzz_uopc_260_interrupts``
+       ``restart_alias_lower``
    * - ``restart_straddle_backpressure``
      - failing test
      - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
@@ -77,7 +46,7 @@ when they fail, and they do not fail the target. Every other failure does.
        there, the I-cache brings no next halfword, and predecode carries
        the instruction and raises an early redirect to the next window,
        whose block misses as forced. The same fault as
-       ``fuzz_uopc_260_interrupts``
+       ``restart_alias_lower``
    * - ``restart_straddle_slow_l2``
      - failing test
      - a mispredict restart at 0x8000_325e reaches rename after 20 cycles
@@ -88,7 +57,7 @@ when they fail, and they do not fail the target. Every other failure does.
        there, the I-cache brings no next halfword, and predecode carries
        the instruction and raises an early redirect to the next window,
        whose block misses as forced. The same fault as
-       ``fuzz_uopc_260_interrupts``
+       ``restart_alias_lower``
    * - ``restart_straddle_interrupts``
      - failing test
      - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
@@ -99,7 +68,7 @@ when they fail, and they do not fail the target. Every other failure does.
        there, the I-cache brings no next halfword, and predecode carries
        the instruction and raises an early redirect to the next window,
        whose block misses as forced. The same fault as
-       ``fuzz_uopc_260_interrupts``
+       ``restart_alias_lower``
    * - ``restart_straddle_wrong_path``
      - failing test
      - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
@@ -110,7 +79,20 @@ when they fail, and they do not fail the target. Every other failure does.
        there, the I-cache brings no next halfword, and predecode carries
        the instruction and raises an early redirect to the next window,
        whose block misses as forced. The same fault as
-       ``fuzz_uopc_260_interrupts``
+       ``restart_alias_lower``
+   * - ``restart_alias_upper``
+     - failing test
+     - a restart at the 32-bit ``add`` at 0x8005_007e (halfword 15 of an
+       upper window), whose BTB set and tag equal those of the ``ret`` at
+       0x8004_003e, reaches rename after 20 cycles through the decoders
+       with an I-cache hit, against 12 (error at cycle 698, seed 1, sent at
+       678). The block is predicted taken at 15, and the I-cache brings no
+       next halfword for a taken block in the upper half of a line, so
+       predecode holds the instruction back and raises the early redirect
+       for a missing halfword. The lower half gets the next halfword from
+       the same read and passes (``restart_alias_lower``). The upper half
+       needs an extra access that must not halt fetch when it faults on
+       the next page under a 16-bit transfer at 15, which is not built
    * - ``restart_beside_fill``
      - failing test
      - a mispredict restart to 0x8000_32be, a 32-bit instruction at
