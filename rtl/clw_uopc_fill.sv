@@ -12,8 +12,8 @@ module clw_uopc_fill
     input clw_uop_t [RENAME_LANES-1:0] wr_uopc_fill_uop,
 
     // BLOCK END
-    output logic done_valid,  // a block ends this cycle
-    output logic done_shared,  // a second block ends in the same cycle
+    output logic done_valid,  // a block is offered to the line queue
+    output logic done_shared,  // held blocks are given up unoffered
     output logic done_bad,
     output logic done_taken,  // the block's last micro-op is a taken transfer
     output clw_ftq_idx_t done_idx,
@@ -28,6 +28,7 @@ module clw_uopc_fill
 );
 
   localparam int unsigned LANES = RENAME_LANES;
+  localparam int unsigned HELD_LANES = RENAME_LANES - 1;
 
   // COLLECTED BLOCK
   clw_ftq_idx_t col_idx_q;
@@ -35,9 +36,9 @@ module clw_uopc_fill
   clw_uopc_entry_t [UOPC_BLOCK_UOPS-1:0] col_uops_q;
 
   // LANES
-  // Lanes up to the first eob finish the block being collected, and lanes
-  // after the last eob start the next one. A block that starts and ends
-  // inside one cycle behind another eob is not filled.
+  // Lanes up to the first eob finish the block being collected, lanes up to
+  // the last eob are whole blocks that go to the held lanes, and lanes after
+  // the last eob start the next block.
   logic [LANES-1:0] lane_valid;
   logic [LANES-1:0] lane_eob;
   logic any_eob;
@@ -67,44 +68,45 @@ module clw_uopc_fill
     head_lanes = any_eob ? {1'b0, first_eob} + 4'd1 : lane_count;
   end
 
-  assign done_valid  = any_eob;
-  assign done_shared = first_eob != last_eob;
-
   // BLOCK FINISHED
   // Lanes are rotated once, so block index j always takes rotated lane j mod 8
   // and each collected entry has two sources.
-  logic [4:0] done_base;
+  logic [4:0] lane_base;
   clw_uopc_entry_t [LANES-1:0] lane_entry;
   clw_uopc_entry_t [LANES-1:0] head_rotated;
+  logic lane_bad;
+  clw_ftq_idx_t lane_idx;
+  clw_pc_t lane_pc;
+  logic [4:0] lane_done_count;
+  clw_uopc_entry_t [UOPC_BLOCK_UOPS-1:0] lane_uops;
 
-  assign done_base = col_active_q ? col_count_q : 5'd0;
+  assign lane_base = col_active_q ? col_count_q : 5'd0;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_entry[lane] = clw_uopc_entry_of(wr_uopc_fill_uop[lane]);
     end
     for (int slot = 0; slot < LANES; slot++) begin
-      head_rotated[slot] = lane_entry[3'(slot)-done_base[2:0]];
+      head_rotated[slot] = lane_entry[3'(slot)-lane_base[2:0]];
     end
   end
 
   always_comb begin
-    done_idx = col_active_q ? col_idx_q : wr_uopc_fill_uop[0].ftq_idx;
-    done_pc = col_active_q ? col_pc_q : wr_uopc_fill_uop[0].pc;
-    done_bad = col_active_q && col_bad_q;
-    done_count = done_base + {1'b0, head_lanes};
+    lane_idx = col_active_q ? col_idx_q : wr_uopc_fill_uop[0].ftq_idx;
+    lane_pc = col_active_q ? col_pc_q : wr_uopc_fill_uop[0].pc;
+    lane_bad = col_active_q && col_bad_q;
+    lane_done_count = lane_base + {1'b0, head_lanes};
     for (int lane = 0; lane < LANES; lane++) begin
-      if ((4'(lane) < head_lanes) && wr_uopc_fill_uop[lane].exc_valid) done_bad = 1'b1;
+      if ((4'(lane) < head_lanes) && wr_uopc_fill_uop[lane].exc_valid) lane_bad = 1'b1;
     end
     for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
-      if ((5'(index) >= done_base) && (5'(index) < done_count)) begin
-        done_uops[index] = head_rotated[index%LANES];
+      if ((5'(index) >= lane_base) && (5'(index) < lane_done_count)) begin
+        lane_uops[index] = head_rotated[index%LANES];
       end else begin
-        done_uops[index] = col_active_q ? col_uops_q[index] : '0;
+        lane_uops[index] = col_active_q ? col_uops_q[index] : '0;
       end
     end
-    if (done_count > 5'(UOPC_BLOCK_UOPS)) done_bad = 1'b1;
-    done_taken = wr_uopc_fill_uop[first_eob].pred_taken;
+    if (lane_done_count > 5'(UOPC_BLOCK_UOPS)) lane_bad = 1'b1;
   end
 
   // BLOCK STARTED
@@ -149,11 +151,122 @@ module clw_uopc_fill
       col_count_q <= 5'(lane_count - tail_first);
       col_uops_q <= tail_uops;
     end else if (!any_eob && (lane_count != '0)) begin
-      col_bad_q <= done_bad;
-      col_idx_q <= done_idx;
-      col_pc_q <= done_pc;
-      col_count_q <= done_count;
-      col_uops_q <= done_uops;
+      col_bad_q <= lane_bad;
+      col_idx_q <= lane_idx;
+      col_pc_q <= lane_pc;
+      col_count_q <= lane_done_count;
+      col_uops_q <= lane_uops;
+    end
+  end
+
+  // HELD BLOCKS
+  // Blocks that end behind the first eob of a writer cycle wait in the held
+  // lanes, the first of them at lane 0, and are offered one a cycle in cycles
+  // without an eob. The next cycle with an eob gives up any that are left,
+  // so blocks reach the line queue in FTQ order and one cycle's worth of
+  // lanes is enough.
+  typedef struct packed {
+    logic eob;
+    logic exc;
+    logic taken;
+    clw_ftq_idx_t idx;
+    clw_pc_t pc;
+    clw_uopc_entry_t entry;
+  } held_lane_t;
+
+  logic [HELD_LANES-1:0] held_valid_q;
+  held_lane_t [HELD_LANES-1:0] held_q;
+  logic held_offer;
+  logic [2:0] held_first_eob;
+  logic [2:0] held_count;
+  logic held_bad;
+  held_lane_t [LANES-1:0] lane_held;
+
+  always_comb begin
+    held_first_eob = '0;
+    for (int lane = HELD_LANES - 1; lane >= 0; lane--) begin
+      if (held_valid_q[lane] && held_q[lane].eob) held_first_eob = 3'(lane);
+    end
+    held_count = held_first_eob + 3'd1;
+    held_bad   = 1'b0;
+    for (int lane = 0; lane < HELD_LANES; lane++) begin
+      if ((3'(lane) < held_count) && held_q[lane].exc) held_bad = 1'b1;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_held[lane] = '{
+          eob: wr_uopc_fill_uop[lane].eob,
+          exc: wr_uopc_fill_uop[lane].exc_valid,
+          taken: wr_uopc_fill_uop[lane].pred_taken,
+          idx: wr_uopc_fill_uop[lane].ftq_idx,
+          pc: wr_uopc_fill_uop[lane].pc,
+          entry: lane_entry[lane]
+      };
+    end
+  end
+
+  assign held_offer = held_valid_q[0] && !any_eob && !rec_ifu_kill;
+
+  // Lanes after the first eob up to the last one are loaded from lane 0,
+  // and an offered block moves the rest down by its size.
+  logic [HELD_LANES-1:0] held_valid_d;
+  held_lane_t [HELD_LANES-1:0] held_d;
+
+  always_comb begin
+    logic [3:0] source;
+    source = '0;
+    held_valid_d = held_valid_q;
+    held_d = held_q;
+    if (any_eob) begin
+      for (int lane = 0; lane < HELD_LANES; lane++) begin
+        source = 4'(lane) + {1'b0, first_eob} + 4'd1;
+        held_valid_d[lane] = source <= {1'b0, last_eob};
+        held_d[lane] = lane_held[source[2:0]];
+      end
+    end else if (held_offer) begin
+      for (int lane = 0; lane < HELD_LANES; lane++) begin
+        source = 4'(lane) + {1'b0, held_count};
+        held_valid_d[lane] = (source < 4'(HELD_LANES)) && held_valid_q[source[2:0]];
+        held_d[lane] = held_q[source[2:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= '0;
+    end else if (rec_ifu_kill) begin
+      held_valid_q <= '0;
+    end else begin
+      held_valid_q <= held_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (any_eob || held_offer) held_q <= held_d;
+  end
+
+  // BLOCK OFFERED
+  assign done_valid  = any_eob || held_offer;
+  assign done_shared = any_eob && held_valid_q[0];
+
+  always_comb begin
+    if (any_eob) begin
+      done_bad = lane_bad;
+      done_taken = wr_uopc_fill_uop[first_eob].pred_taken;
+      done_idx = lane_idx;
+      done_pc = lane_pc;
+      done_count = lane_done_count;
+      done_uops = lane_uops;
+    end else begin
+      done_bad = held_bad;
+      done_taken = held_q[held_first_eob].taken;
+      done_idx = held_q[0].idx;
+      done_pc = held_q[0].pc;
+      done_count = {2'b00, held_count};
+      done_uops = '0;
+      for (int lane = 0; lane < HELD_LANES; lane++) begin
+        if (3'(lane) < held_count) done_uops[lane] = held_q[lane].entry;
+      end
     end
   end
 

@@ -66,38 +66,39 @@ module clw_uopc_lookup
   end
 
   // ENDS
-  // A taken end hits on a recorded transfer with the predicted offset and
-  // kind. A not-taken end needs the copy's last line at the window end.
+  // A taken end hits on a transfer of the line with the predicted offset
+  // and kind, in its own slots for an own line and in the shared slots for
+  // a line that holds the block's head. A not-taken end needs the copy's
+  // last line at the window end.
   clw_uopc_ways_t end_hit;
   logic [UOPC_WAYS-1:0][3:0] end_index;
 
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
+      logic [UOPC_LINE_UOPS-1:0] slot_hit;
+      logic [2:0] slot_index;
+      slot_index = '0;
+      for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
+        slot_hit[slot] = clw_uopc_transfer_ends(look_row[way].transfer[slot], look_end_offset,
+                                                look_taken_kind) &&
+            (match_own[way] ? (4'(slot) < look_row[way].count) : (4'(slot) >= look_row[way].count));
+        if (slot_hit[slot]) slot_index = slot_index | 3'(slot);
+      end
       end_hit[way]   = 1'b0;
       end_index[way] = look_row[way].base + look_row[way].count - 4'd1;
       if (!look_taken) begin
         end_hit[way] = match_own[way] && look_row[way].last &&
             (look_row[way].end_offset >= UOPC_LAST_OFFSET) && (look_row[way].kind != CTI_JUMP) &&
             (look_row[way].kind != CTI_CALL);
-      end else begin
-        end_hit[way] = match_own[way] && (look_row[way].end_offset == look_end_offset) &&
-            (look_row[way].kind == look_taken_kind) && (look_taken_kind != CTI_NONE);
-        for (int branch = 0; branch < UOPC_LINE_BRANCHES; branch++) begin
-          if (look_row[way].branch[branch].valid &&
-              (look_row[way].branch[branch].offset == look_end_offset) &&
-              (look_row[way].branch[branch].kind == look_taken_kind)) begin
-            if (match_own[way] && ({1'b0, look_row[way].branch[branch].slot} <
-                                   look_row[way].count)) begin
-              end_hit[way]   = 1'b1;
-              end_index[way] = look_row[way].base + {1'b0, look_row[way].branch[branch].slot};
-            end
-            if (match_cont[way] && ({1'b0, look_row[way].branch[branch].slot} >=
-                                    look_row[way].count)) begin
-              end_hit[way]   = 1'b1;
-              end_index[way] = {1'b0, look_row[way].branch[branch].slot} - look_row[way].count;
-            end
-          end
-        end
+      end else if (match_own[way] && (look_row[way].end_offset == look_end_offset) &&
+                   (look_row[way].kind == look_taken_kind) && (look_taken_kind != CTI_NONE)) begin
+        end_hit[way] = 1'b1;
+      end else if (match_own[way] && (|slot_hit)) begin
+        end_hit[way]   = 1'b1;
+        end_index[way] = look_row[way].base + {1'b0, slot_index};
+      end else if (match_cont[way] && (|slot_hit)) begin
+        end_hit[way]   = 1'b1;
+        end_index[way] = {1'b0, slot_index} - look_row[way].count;
       end
       end_hit[way] = end_hit[way] && prefix_ok[way];
     end

@@ -24,15 +24,13 @@ package clw_uopc_pkg;
   typedef logic [UOPC_WAYS-1:0] clw_uopc_ways_t;
   typedef logic [UOPC_WAYS-1:0][1:0] clw_uopc_rrpv_row_t;
 
-  // A control transfer in a line other than its last own micro-op
+  // Control transfer held in a slot, at offset 0 to 15 of its window
   typedef struct packed {
-    logic valid;
-    logic [2:0] slot;
-    clw_offset_t offset;
-    clw_cti_kind_e kind;
-  } clw_uopc_branch_t;
+    clw_cti_kind_e kind;  // CTI_NONE when the slot holds no transfer
+    logic [3:0] offset;
+  } clw_uopc_transfer_t;
 
-  localparam int unsigned UOPC_LINE_BRANCHES = 2;
+  typedef clw_uopc_transfer_t [UOPC_LINE_UOPS-1:0] clw_uopc_transfers_t;
 
   // Halfword positions where a block can enter the line's own micro-ops
   typedef logic [15:0] clw_uopc_starts_t;
@@ -48,7 +46,7 @@ package clw_uopc_pkg;
     clw_offset_t end_offset;  // offset of the line's last own micro-op
     clw_cti_kind_e kind;  // kind of the line's last own micro-op
     clw_uopc_starts_t starts;
-    clw_uopc_branch_t [UOPC_LINE_BRANCHES-1:0] branch;
+    clw_uopc_transfers_t transfer;
   } clw_uopc_tag_t;
 
   typedef clw_uopc_tag_t [UOPC_WAYS-1:0] clw_uopc_tag_row_t;
@@ -61,7 +59,7 @@ package clw_uopc_pkg;
     clw_offset_t end_offset;
     clw_cti_kind_e kind;
     clw_uopc_starts_t starts;
-    clw_uopc_branch_t [UOPC_LINE_BRANCHES-1:0] branch;
+    clw_uopc_transfers_t transfer;
   } clw_uopc_end_t;
 
   typedef clw_uopc_end_t [UOPC_WAYS-1:0] clw_uopc_end_row_t;
@@ -149,6 +147,27 @@ package clw_uopc_pkg;
     return below[2:0];
   endfunction
 
+  // Every transfer of a line's slots, own or shared. Empty slots are zero
+  // and hold none. Only the last instruction of a window ends at offset 16,
+  // and the line's own one is served by its end fields, so that offset is
+  // left out.
+  function automatic clw_uopc_transfers_t clw_uopc_transfers_of(input clw_uopc_line_t line);
+    clw_uopc_transfers_t transfers;
+    for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
+      transfers[slot].offset = line[slot].offset[3:0];
+      transfers[slot].kind = (line[slot].offset == UOPC_NEXT_WINDOW_OFFSET) ? CTI_NONE :
+          line[slot].cti_kind;
+    end
+    return transfers;
+  endfunction
+
+  // A transfer of the slot ends the block at this offset and kind.
+  function automatic logic clw_uopc_transfer_ends(
+      input clw_uopc_transfer_t transfer, input clw_offset_t end_offset, input clw_cti_kind_e kind);
+    return (transfer.kind != CTI_NONE) && (transfer.kind == kind) &&
+        (end_offset == {1'b0, transfer.offset});
+  endfunction
+
   function automatic clw_uopc_end_t clw_uopc_end_of(input clw_uopc_tag_t tag);
     return
     '{
@@ -158,7 +177,7 @@ package clw_uopc_pkg;
         end_offset: tag.end_offset,
         kind: tag.kind,
         starts: tag.starts,
-        branch: tag.branch
+        transfer: tag.transfer
     }
     ;
   endfunction

@@ -207,9 +207,7 @@ module clw_uopc_queue
   assign hide = !write_last && replace;
   assign reveal = (write_valid && write_last) ? head_ways_q : '0;
 
-  // Transfers of the line other than its last own micro-op, first two
   always_comb begin
-    int unsigned found;
     logic entering;
     write_tag.key = head.key;
     write_tag.priv = head.priv;
@@ -218,8 +216,6 @@ module clw_uopc_queue
     write_tag.cont = merge_write;
     write_tag.last = write_last;
     write_tag.hidden = hide;
-    write_tag.branch = '0;
-    found = 0;
     for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
       if (4'(slot) < write_count) begin
         write_line[slot] = head.uops[4'(queue_used_q+5'(slot))];
@@ -243,18 +239,7 @@ module clw_uopc_queue
       end
     end
 
-    for (int slot = 0; slot < UOPC_LINE_UOPS; slot++) begin
-      if ((write_line[slot].cti_kind != CTI_NONE) && (4'(slot) != write_count - 4'd1) &&
-          ((4'(slot) < write_count) || merge) && (found < UOPC_LINE_BRANCHES)) begin
-        write_tag.branch[found] = '{
-            valid: 1'b1,
-            slot: 3'(slot),
-            offset: write_line[slot].offset,
-            kind: write_line[slot].cti_kind
-        };
-        found = found + 1;
-      end
-    end
+    write_tag.transfer = clw_uopc_transfers_of(write_line);
   end
 
   // VICTIM

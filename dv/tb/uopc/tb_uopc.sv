@@ -232,8 +232,8 @@ module tb_uopc;
     int id;
   } link_t;
 
-  // A transfer that a line records: its last own micro-op, and the first
-  // two other transfers of its slots, which may belong to the shared head
+  // A transfer that a line records: every transfer of its slots other than
+  // the last own micro-op, own or in the shared head, except at offset 16
   typedef struct {
     bit cont;  // in the head of the next block
     int index;  // block index of the micro-op
@@ -329,6 +329,7 @@ module tb_uopc;
   int hit_count;
   bit hit_shared;
   bit hit_longer;  // the copy holds micro-ops past the end
+  bit hit_late_record;  // the end is the third or later record of its line
   bit hit_no_last;  // the copy has lost its last line
   bit copy_seen;  // a visible line of the start is in the set
   miss_reason_e miss_reason;
@@ -422,6 +423,7 @@ module tb_uopc;
     hit_shared  = 1'b0;
     miss_reason = MISS_NONE;
     foreach (held[index]) held[index] = 1'b0;
+    hit_late_record = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
       line_t line;
       if (!usable(set, way, priv)) continue;
@@ -439,8 +441,10 @@ module tb_uopc;
         end
         foreach (line.records[index]) begin
           if (taken && !line.records[index].cont && line.records[index].offset == end_offset) begin
-            if (line.records[index].kind == kind) end_index = line.records[index].index;
-            else kind_seen = 1'b1;
+            if (line.records[index].kind == kind) begin
+              end_index = line.records[index].index;
+              if (index >= 2) hit_late_record = 1'b1;
+            end else kind_seen = 1'b1;
           end
         end
       end
@@ -449,8 +453,10 @@ module tb_uopc;
         for (int index = 0; index < LINE_UOPS - line.count; index++) held[index] = 1'b1;
         foreach (line.records[index]) begin
           if (taken && line.records[index].cont && line.records[index].offset == end_offset) begin
-            if (line.records[index].kind == kind) end_index = line.records[index].index;
-            else kind_seen = 1'b1;
+            if (line.records[index].kind == kind) begin
+              end_index = line.records[index].index;
+              if (index >= 2) hit_late_record = 1'b1;
+            end else kind_seen = 1'b1;
           end
         end
       end
@@ -720,7 +726,7 @@ module tb_uopc;
         end else begin
           continue;
         end
-        if (record.kind != CTI_NONE && lines[fill.set][victim].records.size() < 2)
+        if (record.kind != CTI_NONE && record.offset != 16)
           lines[fill.set][victim].records.push_back(record);
       end
     end
@@ -749,6 +755,7 @@ module tb_uopc;
 
   clw_ftq_fetch_t ftq[$];
   job_t jobs[$];  // missed blocks from I-cache to fill lanes, in FTQ order
+  job_t held_jobs[$];  // blocks that ended behind another in one writer cycle
   int reported;  // jobs whose predecode report was sent
   int lanes_sent;  // micro-ops of jobs[0] already on the fill lanes
   clw_ftq_idx_t next_idx;
@@ -881,6 +888,9 @@ module tb_uopc;
   int flushes_mid_delivery[FLUSH_KINDS];  // by kind, a hit block in u1
   int flushes_with_queue;
   int queue_drops;
+  int held_fills;  // blocks queued after ending behind another in one cycle
+  int held_drops;  // held blocks given up at the next end
+  int late_record_hits;  // hits at the third or later record of a line
   int lost_writes;
   int evictions_mid_fill;
   int evictions_mid_delivery;
@@ -1102,6 +1112,7 @@ module tb_uopc;
   task automatic reset_bench();
     ftq.delete();
     jobs.delete();
+    held_jobs.delete();
     line_queue.delete();
     reported   = 0;
     lanes_sent = 0;
@@ -1500,6 +1511,7 @@ module tb_uopc;
     csr_priv = PRIV_M;
     {lookups, hits, misses, fills, evictions, spill_clears} = '0;
     {flushes_with_queue, evictions_mid_fill, evictions_with_queue, queue_drops} = '0;
+    {held_fills, held_drops, late_record_hits} = '0;
     {evictions_mid_delivery, evictions_of_delivery, kills_mid_fill, early_redirects} = '0;
     {carry_skips, cache_skips, evicted_lookups, report_misses, late_misses} = '0;
     foreach (flushes_mid_fill[kind]) begin
@@ -1865,6 +1877,7 @@ module tb_uopc;
             if (hit_shared) shared_hits++;
             if (hit_entered) entered_hits++;
             if (hit_longer) longer_hits++;
+            if (hit_late_record) late_record_hits++;
             if (hit_no_last && tail_lost.exists(outcome.key)) prefix_hits[tail_lost[outcome.key]]++;
           end
         end else if (perf_uopc_miss) begin
@@ -1946,15 +1959,38 @@ module tb_uopc;
       if (successor_hit_now) begin
         foreach (jobs[index])
         if (jobs[index].block.ftq_idx == successor_hit_idx) jobs[index].successor_hit = 1'b1;
+        foreach (held_jobs[index])
+        if (held_jobs[index].block.ftq_idx == successor_hit_idx)
+          held_jobs[index].successor_hit = 1'b1;
         foreach (line_queue[index])
         if (line_queue[index].ftq_idx == successor_hit_idx) line_queue[index].alone = 1'b1;
       end
 
-      // Only the first block to end in a writer cycle can be filled
-      foreach (handed_jobs[index]) begin
-        fill_block(jobs[0], head_done, index == 0);
-        void'(jobs.pop_front());
-        reported--;
+      // The first block to end in a writer cycle is offered at once and the
+      // others are held, one offered in each cycle without an end. The next
+      // end gives up the held blocks that are left, which ends the wait of
+      // the block queued last.
+      if (handed_jobs.size() != 0) begin
+        bit given_up;
+        given_up = held_jobs.size() != 0;
+        foreach (held_jobs[index]) begin
+          trace(set_of(held_jobs[index].uops[0].pc), $sformatf(
+                "eob of %h given up", held_jobs[index].uops[0].pc));
+          held_drops++;
+        end
+        held_jobs.delete();
+        foreach (handed_jobs[index]) begin
+          if (index == 0) fill_block(jobs[0], head_done, 1'b1);
+          else held_jobs.push_back(jobs[0]);
+          void'(jobs.pop_front());
+          reported--;
+        end
+        if (given_up && line_queue.size() != 0) line_queue[$].alone = 1'b1;
+      end else if (held_jobs.size() != 0 && !do_kill) begin
+        int queued;
+        queued = line_queue.size();
+        fill_block(held_jobs.pop_front(), head_done, 1'b1);
+        if (line_queue.size() != queued) held_fills++;
       end
       if (head_done) begin
         void'(line_queue.pop_front());
@@ -2007,6 +2043,7 @@ module tb_uopc;
           for (int set = 0; set < SETS; set++) clear_set(set);
         end
         jobs.delete();
+        held_jobs.delete();
         reported = 0;
         lanes_sent = 0;
         prev_valid = 1'b0;
@@ -2081,6 +2118,9 @@ module tb_uopc;
     count_event("copies refused for their kind", refusals[MISS_KIND]);
     count_event("copies refused for a jump at the window end", refusals[MISS_JUMP]);
     count_event("blocks dropped at a full line queue", queue_drops);
+    count_event("blocks queued after ending behind another", held_fills);
+    count_event("held blocks given up at the next end", held_drops);
+    count_event("hits at the third or later transfer record of a line", late_record_hits);
     count_event("evictions", evictions);
     count_event("spilling lines cleared by way", spill_clears);
     count_event("lines kept by an eviction of their set", kept_lines);
