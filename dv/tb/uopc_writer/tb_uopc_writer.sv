@@ -104,6 +104,7 @@ module tb_uopc_writer;
   int exceptions;
   int full_writes;
   int crossings;  // writes with an eob before their last lane
+  int fill_ends;  // fill writes that end two or more decoded blocks
   int stall;
 
   function automatic clw_ftq_idx_t next_idx(input clw_ftq_idx_t idx);
@@ -265,6 +266,14 @@ module tb_uopc_writer;
       void'(expected_decoded.pop_front());
     end
     if ((wr_uopc_fill_valid & ~wr_uopq_valid) != '0) error("fill lanes valid past the write lanes");
+    begin
+      int ends;
+      ends = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (wr_uopc_fill_valid[lane] && wr_uopc_fill_uop[lane].eob) ends++;
+      end
+      if (ends >= 2) fill_ends++;
+    end
     written += count;
     if (count == LANES) full_writes++;
     stall = 0;
@@ -489,10 +498,13 @@ module tb_uopc_writer;
              decoded_blocks, exceptions, early_redirects, dropped_hits);
     $display("uopc_writer: %0d kills, %0d resets, %0d full writes, %0d writes across a block end",
              kills, resets, full_writes, crossings);
+    $display("uopc_writer: %0d fill writes ending two or more decoded blocks", fill_ends);
     if (expected.size() != 0) error($sformatf("%0d micro-ops never written", expected.size()));
     if (hit_blocks == 0 || decoded_blocks == 0 || waiting_hits == 0 || dropped_hits == 0 ||
-        kills == 0 || resets == 0 || exceptions == 0 || full_writes == 0 || crossings == 0) begin
-      error("random traffic missed a hit, decoded block, wait, dropped hit, kill, reset, exception or full write");
+        kills == 0 || resets == 0 || exceptions == 0 || full_writes == 0 || crossings == 0 ||
+        fill_ends == 0) begin
+      error({"random traffic missed a hit, decoded block, wait, dropped hit, kill, reset, ",
+             "exception, full write or fill write of several block ends"});
     end
     if (errors == 0) $display("PASS test_uopc_writer_seed%0d", seed);
     else $display("FAIL test_uopc_writer_seed%0d: %0d errors", seed, errors);
