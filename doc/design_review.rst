@@ -353,3 +353,20 @@ named top-level runs on the harness alone.
        which it refuses. The bench's code model fuses no instructions, so
        no test enters a window copy at a fused pair.
      - passes, with entry at a fused pair untested
+
+Transfer records and block ends
+-------------------------------
+
+A later change records every control transfer of a line and offers every
+block that ends to the line queue (Microarchitecture, Micro-op cache, Line
+fields and Fill). One reviewer read the requirements, the Micro-op cache
+notes and the plan of this change, together with the plan of the pipelined
+line write, and worked cases through both. It showed no failing case in
+this change. It checked that at most one slot of one way matches a taken
+end, that the end index of a shared slot is right, that only a line's last
+own slot can hold offset 16, and the cost of 16,384 tag flops. It also
+checked that held blocks reach the queue in FTQ order, that checking their
+fill permission at the offer is never weaker than at their end, and that a
+waiting owner waits at most one cycle for a held successor. The runs that
+cover the change are ``uopc_three_transfers`` and ``test_uopc`` (Verification,
+Micro-op cache unit bench).

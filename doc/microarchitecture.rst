@@ -510,10 +510,12 @@ every line of a block is read in one access.
      - 16
      - entry points of the line by halfword position (see Entry at a later
        start)
-   * - ``branch``
-     - 2 x 12
-     - the first two other control transfers in slots 0 to 7, own or
-       shared, each with a valid bit, its slot, ``offset`` and ``cti_kind``
+   * - ``transfer``
+     - 8 x 7
+     - for each slot 0 to 7, own or shared, the ``cti_kind`` of its
+       micro-op and bits 3 to 0 of its ``offset``. The kind is
+       ``CTI_NONE`` for an empty slot, for a micro-op that is no control
+       transfer and for one at ``offset`` 16
    * - ``rrpv``
      - 2
      - re-reference value for replacement
@@ -529,6 +531,15 @@ every line of a block is read in one access.
 A line whose ``last`` is set, whose ``end`` is 16 and whose key bit 5 is set
 spills: its last instruction ends in the next I-cache line, in set index
 plus 1 (modulo 64).
+
+Every control transfer of a line is recorded, so a copy serves a taken end
+at each transfer it holds. Only the last instruction of a window ends at
+``offset`` 16, and it is the last micro-op of its block. When it is a
+line's last own micro-op, ``end`` and ``kind`` serve it. A shared line
+never holds it, because the next block does not end inside the shared
+line. ``transfer`` therefore needs 4 bits of offset. Over the 512 lines it
+holds 28,672 flops, 16,384 more than the two transfer records of 12 bits
+it replaced, and the look-ahead's registered fields grow by 256 flops.
 
 A stored micro-op keeps every field of ``clw_uop_t`` except those that the
 hit rebuilds: ``pc`` bits 4 to 1 are stored and the rest comes from the
@@ -611,9 +622,11 @@ mostly removes anyway.
 
 - predicted taken: an own line whose ``end`` and ``kind`` equal the FTQ
   ``end_offset`` and ``taken_kind`` (``kind`` not ``CTI_NONE``), or a
-  ``branch`` record with that offset and kind in the line's own slots
-  (own line) or its shared slots (shared line). The block ends at that
-  micro-op
+  ``transfer`` slot whose kind is ``taken_kind`` and whose offset is
+  ``end_offset``, among the line's own slots (own line, slots 0 to
+  ``count`` minus 1, block index ``base`` plus the slot) or its shared
+  slots (shared line, slots ``count`` to 7, block index the slot minus
+  ``count``). The block ends at that micro-op
 - predicted not taken: an own line with ``last`` set, ``end`` 15 or 16 and
   a ``kind`` that is neither ``CTI_JUMP`` nor ``CTI_CALL`` (predecode would
   raise an early redirect for that jump). The block ends at the copy's end
@@ -623,7 +636,10 @@ redirect where one is due and corrects the slot. This covers an empty range
 (a taken end before the block's first instruction, as after a straddle), a
 taken end on an instruction that is no transfer or on a transfer that the
 line does not record, and a taken end past the copy's lines that are left.
-A copy holds one transfer at an offset, so at most one way holds the end. A
+Transfers of one window have distinct offsets, because a cracked
+instruction is never a transfer and a fused pair is one micro-op. A copy
+therefore holds one transfer at an offset, and at most one slot of one way
+holds the end. A
 block that is not looked up at all (below) also counts as a miss.
 ``perf_uopc_hit`` or ``perf_uopc_miss`` pulses once for every block taken
 from the FTQ, in the cycle it is taken.
@@ -726,8 +742,23 @@ Fill
 ~~~~
 
 The fill buffer takes the micro-ops that the writer hands to the queue from
-the decoder path, in order, and collects one block at a time. A block is
-filled when its micro-op with ``eob`` arrives and all of these hold:
+the decoder path, in order, collects them into blocks and offers every
+block that ends to the line queue, one block a cycle:
+
+- the first block to end in a writer cycle is offered in that cycle
+- blocks that start and end behind it in the same cycle (up to seven, of at
+  most seven micro-ops each) wait in the held lanes, and the first of them
+  is offered in each later cycle whose lanes end no block
+- a writer cycle that ends a block while held blocks are left gives them
+  up, and they are not filled. The held lanes then take that cycle's own
+  blocks behind its first
+
+Blocks therefore reach the queue in FTQ order, and the held lanes never
+need more than one writer cycle's worth of micro-ops. The fill buffer
+cannot stall the writer, so a block that is still held at the next end is
+the one that gives way. A kill empties the held lanes together with the
+fill buffer and the queue. An offered block is filled when all of these
+hold in the cycle it is offered:
 
 - the I-cache lines its bytes were read from have not been evicted since
   (see Way links)
@@ -738,9 +769,12 @@ filled when its micro-op with ``eob`` arrives and all of these hold:
 The key of a filled block is the ``pc`` of its first micro-op, its end is
 the ``offset`` of its last micro-op, and ``priv`` is ``csr_priv``.
 Complete blocks wait in a queue of two blocks, and their lines are written
-in order, one a cycle. A block that finds the queue full is not filled. A
-block that starts and ends behind another block's ``eob`` in the same cycle
-of the writer is not filled either.
+in order, one a cycle. A block that finds the queue full when it is offered
+is not filled, and it is not offered again. A held block reads its way
+links, fill permission and eviction check in its offer cycle. Those can
+only have been withdrawn since its end, by an eviction or by the FTQ
+taking its entry or the entry before it again, so the later check is never
+weaker.
 
 A start has one visible copy at most. Before the first line of a queued
 block (the head) is written, its end is looked up in its set under the hit
@@ -768,9 +802,9 @@ at the first line compares every way of the set, because a copy can be
 written, lose a line or be removed between the lookup that missed and the
 fill, so a mask taken at lookup time would be stale.
 
-A block is queued at the clock edge of the cycle in which the writer hands
-its ``eob`` micro-op to the queue, if the queue then holds fewer than two
-blocks or its head writes its last line in that cycle. The head block
+A block is queued at the clock edge of the cycle in which it is offered, if
+the queue then holds fewer than two blocks or its head writes its last line
+in that cycle. The head block
 writes one line a cycle, line 0 first, starting in the cycle after it was
 queued or after the previous block's last line. A last line that may be
 shared waits as Line sharing says. A line write changes tags,
@@ -899,8 +933,8 @@ if the head is still busy with an earlier line:
   recorded per FTQ entry in the cycle the hit is taken, and the record of
   an entry is cleared when the entry is taken again. The line is written
   alone.
-- a block ends in the writer without being queued, after the owner was
-  queued or in the same writer cycle as the owner's ``eob``. The line is
+- a block is offered without being queued, or held blocks are given up,
+  after the owner was queued or in the cycle it is queued. The line is
   written alone.
 
 The last two events hold for the owner from then on, so its line is
@@ -1023,12 +1057,16 @@ In ``uop3k`` the first pass over the kernel costs 763 of the 1,176 misses,
 as before. From the second pass on, nine sets (0 to 8) each miss one
 bypassed window a pass (261 misses over 29 passes), which is what a set
 that needs nine lines for eight ways leaves with the kernel's order. In
-sets 2, 4, 6 and 8 a second window misses every pass as well (116 misses):
-its block ends at offset 3 in the same writer cycle as the block before
-it, which ends at 15, and the fill buffer queues only the first block to
-end in a cycle, so that block is never written. Replacement therefore
-stands at its floor on this kernel, and the rest is the fill buffer. The
-first pass and that floor leave at most 88.6% as the harness counts it.
+sets 2, 4, 6 and 8 a second window misses every pass as well (116 misses),
+and its fill is bypassed too. One of these 13 windows, the block at
+``0x8000_4220`` in set 8, ends at offset 3 in the same writer cycle as the
+block before it, which ends at 15. Until the fill buffer offered every
+block that ends, it was never queued after the first pass, and the harness
+counted its misses as bypassed from that first bypass. It is now queued
+every pass and bypassed, so these misses come from set capacity and not
+from the fill buffer. Replacement therefore stands at its floor on this kernel, and
+the first pass and that floor leave at most 86.9% as the harness counts
+it.
 
 In ``sort`` set 1, which holds the partition loops at ``0x8000_2040`` to
 ``0x8000_207f``, gave 780 of the 1,450 misses of the design without entry
@@ -1097,6 +1135,72 @@ traced.
      - 51
      - 43
      - 4
+
+With every transfer of a line recorded and every block end offered to the
+line queue (Line fields, Fill), the runs of the harness alone give the
+figures below. Before is the design with two transfer records a line and
+the first block end of a writer cycle offered. A build with the transfer
+records alone gave the same figures in all three runs, so the gain comes
+from the records. In ``sort`` the copies of starts whose blocks end at
+different transfers stop replacing each other, which also ends most of the
+bypasses in set 1. ``uopc_three_transfers`` passes, with none of its
+window's 8,228 micro-ops from the decoders after warm-up, against 4,223
+before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 16
+
+   * - figure
+     - ``uop3k`` before
+     - ``uop3k`` after
+     - ``sort`` before
+     - ``sort`` after
+   * - retired micro-ops from the cache
+     - 92.25%
+     - 92.25%
+     - 97.09%
+     - 99.47%
+   * - hit rate per lookup
+     - 86.51% of 8,715
+     - 86.51% of 8,715
+     - 95.30% of 20,683
+     - 97.43% of 20,240
+   * - cold
+     - 292
+     - 292
+     - 59
+     - 57
+   * - no copy for this end
+     - 0
+     - 0
+     - 168
+     - 55
+   * - not filled
+     - 433
+     - 433
+     - 394
+     - 386
+   * - set full and bypassed
+     - 379
+     - 379
+     - 303
+     - 2
+   * - replaced
+     - 0
+     - 0
+     - 28
+     - 0
+   * - forced after an early redirect
+     - 72
+     - 72
+     - 17
+     - 18
+   * - waiting on predecode
+     - 0
+     - 0
+     - 4
+     - 3
 
 Prefetch
 --------

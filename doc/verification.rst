@@ -970,19 +970,18 @@ at 0x8000_2efc took 13 cycles before the late-start rule (Microarchitecture,
 Micro-op cache, Skip and carry). The program does not check where its heads lie, so the
 offsets (0x3a, 0x3c for ``c.lui``) were checked once in its symbol table.
 
-``uopc_two_transfers`` and ``uopc_three_transfers`` measure the branch
+``uopc_two_transfers`` and ``uopc_three_transfers`` measure the transfer
 records of a line (Microarchitecture, Micro-op cache, Line fields). Both
 come from ``sw/uopc_transfers.S``. The first 8 passes run the window at
 0x8000_2080 to its end, and the later passes end at the ``c.beqz`` at
 halfword 7 and at the window end in turn. That branch is micro-op 5 of the
 window's first line. Before it stand one branch that is never taken in
-``uopc_two_transfers`` and two in ``uopc_three_transfers``, so the copy of
-the longest block records it in the first and not in the second.
+``uopc_two_transfers`` and two in ``uopc_three_transfers``. A line that
+kept only two other transfers recorded the branch in the first and not in
+the second, and the second failed for that reason.
 ``--uopc-window 0x80002080:32`` fails the run on the first micro-op of the
 window that retires from the decoders after 32 passes, which leaves the
-predictor time to learn the order. ``uopc_three_transfers`` fails as the
-known issue of lines with more than two other transfers predicts, and is
-listed as a failing test.
+predictor time to learn the order.
 
 Eight runs drive the hazards of a lookup that reads the tag row and compares
 the keys a cycle before the hit is decided. Each one names the events that
@@ -1787,6 +1786,13 @@ and the seed fails when one of them never did.
        as a miss
    * - blocks filled, blocks dropped at a full line queue
      - the model queues a block that ended in the fill lanes, or drops it
+   * - blocks queued after ending behind another, held blocks given up at
+       the next end
+     - a block that ended behind the first end of its writer cycle is
+       queued in a later cycle, or is still held when the next block ends
+   * - hits at the third or later transfer record of a line
+     - a taken end hits at a transfer of a line that holds two others
+       before it
    * - valid lines replaced, bypassed line writes
      - a line write finds a valid victim, or no victim
    * - shared line writes, hits through a shared line

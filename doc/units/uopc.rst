@@ -46,8 +46,10 @@ page gives their ports, storage and checks.
        copy, which stays combinational and never enters
      - none
    * - ``clw_uopc_fill``
-     - fill buffer that collects decoder micro-ops into blocks
-     - flops
+     - fill buffer that collects decoder micro-ops into blocks, and the
+       held lanes of the blocks that end behind another in one writer
+       cycle, offered one a cycle
+     - flops, 1,526 of them in the held lanes
    * - ``clw_uopc_links``
      - way links, fill permission and successor-hit bit of each FTQ entry
      - flops
@@ -68,8 +70,8 @@ page gives their ports, storage and checks.
 ``clw_uopc_pkg`` holds the tag, link and queued block types, the fields of
 a line that the hit rule reads (``clw_uopc_end_t``, which the look-ahead
 registers), and the helper functions that more than one of these modules
-uses (key, window key, entry slot, same start, spill, eviction and link
-resolution).
+uses (key, window key, entry slot, transfer records and their compare
+with a taken end, same start, spill, eviction and link resolution).
 
 Shared types
 ------------
@@ -397,6 +399,12 @@ Assertions
   lines it reads, and delivers at least one micro-op
 - the fill lanes are packed from lane 0, and a block that the fill buffer
   collects past 16 micro-ops is marked so that it is not filled
+- ``clw_uopc_fill_checker``, bound into ``clw_uopc_fill``, counts the
+  block ends of each writer cycle after its first and requires the held
+  lanes to hold exactly that many until they are offered or given up. The
+  held lanes are packed from lane 0 and end with an ``eob``, a held block
+  is offered only in a cycle whose lanes end no block, and it is offered
+  in every cycle in which the writer hands no micro-op
 - the staging buffer never has to keep more than two blocks, never holds a
   second block without a head, and a hit block arrives only after
   ``wr_uopc_ready`` in its u0 cycle, with 1 to 16 micro-ops. A staged
@@ -456,7 +464,7 @@ Code comes from hashes, so no program is needed:
 - A missed block is decoded in the cycle the I-cache takes it. Predecode
   reports 1 to 6 cycles later, with a carry or a skip when a not-taken block
   ends across the window, and the micro-ops reach the fill lanes in FTQ
-  order in random groups, sometimes two blocks in one cycle. One missed
+  order in random groups, often several blocks in one cycle. One missed
   block in thirty ends in an exception micro-op.
 - One random eviction in four takes the I-cache way that the head of the
   line queue or the copy of the FTQ head block is linked to, so that
@@ -485,7 +493,10 @@ In every cycle the testbench checks the following:
   copy, hidden lines, the victim rule with the ways the look-ahead holds,
   ageing, the removal of the older copy at the last line and the hits of
   the same cycle, and the entry of a block without lines of its own into
-  its window copy. A lookup misses when an eviction in its cycle removes any
+  its window copy. Its lines record every transfer of their slots. Its
+  fill offers the first block to end in a cycle at once, holds the others
+  and offers one in each cycle without an end, and gives up those left at
+  the next end. A lookup misses when an eviction in its cycle removes any
   line that matches its key, or of the window copy that it enters. The model writes no line in a cycle with a
   kill or an invalidating flush, and an eviction removes only the lines
   and queued blocks linked to its way
