@@ -2772,6 +2772,31 @@ printed ``PASS`` for three runs and ``KNOWN`` for ``uopc_three_transfers``.
 Its ``top_target_mpki`` failed, because the suite of that run held only
 ``loops_short`` (16.7% above the model). The whole list was not run.
 
+With every transfer of a line recorded and every block end offered to the
+line queue, we ran ``make test_uopc`` (seeds 1 to 10) and
+``make test_uopc_writer`` (seeds 1 to 4), which passed, and on the harness
+alone every run of the top-level list whose name begins with ``fuzz_``,
+``uopc_``, ``ubtb``, ``rvc``, ``loop``, ``sort``, ``uop3k`` or ``fusion``,
+and ``flush_fill_in_flight``, 100 runs in all. All passed but the two known
+failing tests named below. ``uopc_three_transfers`` passed
+with none of the 8,228 micro-ops of its window from the decoders after
+warm-up, 97.59% of its lookups hitting (3,560 hits, 88 misses).
+``uopc_two_transfers`` passed with 97.15% (3,551 hits, 104 misses). The
+hit rates are broken down in Microarchitecture, Micro-op cache, Miss
+causes. The throughput runs gave 7.977 (``loops``), 7.850 (``ubtb16``),
+7.778 (``ubtb32``) and 7.905 (``rvc_loop``) micro-ops a cycle, as before.
+Every restart that hit reached rename in at most 7 cycles and every decoder
+restart with an I-cache hit in at most 12, except in
+``fuzz_uopc_260_interrupts`` and ``fuzz_uopc_279_interrupts``, which still
+fail with restarts of 20 cycles (Known issues). The nine mutant rows on the
+changed files (``m057``, ``m059``, ``m061``, ``m064``, ``m065``, ``m066``,
+``m073``, ``m075`` and ``m076``) were run again against ``test_uopc`` and
+all were killed. Two planted faults on copies of the design were run
+against ``test_uopc``: transfers recorded in slots 0 to 3 only, which the
+bench's model catches on every seed run, and held blocks never offered,
+which ``clw_uopc_fill_checker`` stops at its first idle writer cycle.
+``make lint`` and ``make elab`` passed.
+
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
 
