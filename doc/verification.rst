@@ -2777,8 +2777,10 @@ line queue, we ran ``make test_uopc`` (seeds 1 to 10) and
 ``make test_uopc_writer`` (seeds 1 to 4), which passed, and on the harness
 alone every run of the top-level list whose name begins with ``fuzz_``,
 ``uopc_``, ``ubtb``, ``rvc``, ``loop``, ``sort``, ``uop3k`` or ``fusion``,
-and ``flush_fill_in_flight``, 100 runs in all. All passed but the two known
-failing tests named below. ``uopc_three_transfers`` passed
+and ``flush_fill_in_flight``, 100 runs in all, with
+``sort_useful_reset_stress`` on the build with its useful reset period. All
+passed but the two known failing tests named below, and so did
+``search_useful_reset`` and ``tree_useful_reset``. ``uopc_three_transfers`` passed
 with none of the 8,228 micro-ops of its window from the decoders after
 warm-up, 97.59% of its lookups hitting (3,560 hits, 88 misses).
 ``uopc_two_transfers`` passed with 97.15% (3,551 hits, 104 misses). The
