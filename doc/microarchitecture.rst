@@ -639,8 +639,8 @@ line does not record, and a taken end past the copy's lines that are left.
 Transfers of one window have distinct offsets, because a cracked
 instruction is never a transfer and a fused pair is one micro-op. A copy
 therefore holds one transfer at an offset, and at most one slot of one way
-holds the end. A
-block that is not looked up at all (below) also counts as a miss.
+holds the end. A block that is not looked up at all (below) also counts as
+a miss.
 ``perf_uopc_hit`` or ``perf_uopc_miss`` pulses once for every block taken
 from the FTQ, in the cycle it is taken.
 
@@ -804,9 +804,9 @@ fill, so a mask taken at lookup time would be stale.
 
 A block is queued at the clock edge of the cycle in which it is offered, if
 the queue then holds fewer than two blocks or its head writes its last line
-in that cycle. The head block
-writes one line a cycle, line 0 first, starting in the cycle after it was
-queued or after the previous block's last line. A last line that may be
+in that cycle. The head block writes one line a cycle, line 0 first,
+starting in the cycle after it was queued or after the previous block's
+last line. A last line that may be
 shared waits as Line sharing says. A line write changes tags,
 ``valid`` and ``rrpv`` at the clock edge of its cycle, so a lookup in that
 cycle sees the set as it was before the write, including the copies the
@@ -1064,9 +1064,9 @@ block before it, which ends at 15. Until the fill buffer offered every
 block that ends, it was never queued after the first pass, and the harness
 counted its misses as bypassed from that first bypass. It is now queued
 every pass and bypassed, so these misses come from set capacity and not
-from the fill buffer. Replacement therefore stands at its floor on this kernel, and
-the first pass and that floor leave at most 86.9% as the harness counts
-it.
+from the fill buffer. Replacement therefore stands at its floor on this
+kernel, and the first pass and that floor leave at most 86.9% as the
+harness counts it.
 
 In ``sort`` set 1, which holds the partition loops at ``0x8000_2040`` to
 ``0x8000_207f``, gave 780 of the 1,450 misses of the design without entry
