@@ -1041,19 +1041,18 @@ restart completes its instruction from the I-cache's next halfword within 12
 cycles, and ``restart_alias_lower_wrong_path`` adds the options of the
 ``wrong_path`` set. The upper one fails (Known issues).
 
-``uopc_two_transfers`` and ``uopc_three_transfers`` measure the branch
+``uopc_two_transfers`` and ``uopc_three_transfers`` measure the transfer
 records of a line (Microarchitecture, Micro-op cache, Line fields). Both
 come from ``sw/uopc_transfers.S``. The first 8 passes run the window at
 0x8000_2080 to its end, and the later passes end at the ``c.beqz`` at
 halfword 7 and at the window end in turn. That branch is micro-op 5 of the
 window's first line. Before it stand one branch that is never taken in
-``uopc_two_transfers`` and two in ``uopc_three_transfers``, so the copy of
-the longest block records it in the first and not in the second.
+``uopc_two_transfers`` and two in ``uopc_three_transfers``. A line that
+kept only two other transfers recorded the branch in the first and not in
+the second, and the second failed for that reason.
 ``--uopc-window 0x80002080:32`` fails the run on the first micro-op of the
 window that retires from the decoders after 32 passes, which leaves the
-predictor time to learn the order. ``uopc_three_transfers`` fails as the
-known issue of lines with more than two other transfers predicts, and is
-listed as a failing test.
+predictor time to learn the order.
 
 ``restart_straddle`` and its four siblings restart at 32-bit instructions
 in halfword 15 of lower windows, the case of ``fuzz_uopc_260_interrupts``
@@ -1982,6 +1981,13 @@ and the seed fails when one of them never did.
        as a miss
    * - blocks filled, blocks dropped at a full line queue
      - the model queues a block that ended in the fill lanes, or drops it
+   * - blocks queued after ending behind another, held blocks given up at
+       the next end
+     - a block that ended behind the first end of its writer cycle is
+       queued in a later cycle, or is still held when the next block ends
+   * - hits at the third or later transfer record of a line
+     - a taken end hits at a transfer of a line that holds two others
+       before it
    * - valid lines replaced, bypassed line writes
      - a line write finds a valid victim, or no victim
    * - shared line writes, hits through a shared line
@@ -2960,6 +2966,33 @@ A run of only those two rows, ``fuzz_uopc_7_backpressure`` and
 printed ``PASS`` for three runs and ``KNOWN`` for ``uopc_three_transfers``.
 Its ``top_target_mpki`` failed, because the suite of that run held only
 ``loops_short`` (16.7% above the model). The whole list was not run.
+
+With every transfer of a line recorded and every block end offered to the
+line queue, we ran ``make test_uopc`` (seeds 1 to 10) and
+``make test_uopc_writer`` (seeds 1 to 4), which passed, and on the harness
+alone every run of the top-level list whose name begins with ``fuzz_``,
+``uopc_``, ``ubtb``, ``rvc``, ``loop``, ``sort``, ``uop3k`` or ``fusion``,
+and ``flush_fill_in_flight``, 100 runs in all, with
+``sort_useful_reset_stress`` on the build with its useful reset period. All
+passed but the two known failing tests named below, and so did
+``search_useful_reset`` and ``tree_useful_reset``. ``uopc_three_transfers`` passed
+with none of the 8,228 micro-ops of its window from the decoders after
+warm-up, 97.59% of its lookups hitting (3,560 hits, 88 misses).
+``uopc_two_transfers`` passed with 97.15% (3,551 hits, 104 misses). The
+hit rates are broken down in Microarchitecture, Micro-op cache, Miss
+causes. The throughput runs gave 7.977 (``loops``), 7.850 (``ubtb16``),
+7.778 (``ubtb32``) and 7.905 (``rvc_loop``) micro-ops a cycle, as before.
+Every restart that hit reached rename in at most 7 cycles and every decoder
+restart with an I-cache hit in at most 12, except in
+``fuzz_uopc_260_interrupts`` and ``fuzz_uopc_279_interrupts``, which still
+fail with restarts of 20 cycles (Known issues). The nine mutant rows on the
+changed files (``m057``, ``m059``, ``m061``, ``m064``, ``m065``, ``m066``,
+``m073``, ``m075`` and ``m076``) were run again against ``test_uopc`` and
+all were killed. Two planted faults on copies of the design were run
+against ``test_uopc``: transfers recorded in slots 0 to 3 only, which the
+bench's model catches on every seed run, and held blocks never offered,
+which ``clw_uopc_fill_checker`` stops at its first idle writer cycle.
+``make lint`` and ``make elab`` passed.
 
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
