@@ -13,18 +13,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
-   * - ``uopc_three_transfers``
-     - failing test
-     - the window at 0x8000_2080 ends in turn at its window end and at a
-       ``c.beqz`` at halfword 7, the third transfer in micro-op slots 0 to
-       7 of its first line. After the 32 warm-up passes, 4,223 of the 8,228
-       micro-ops of the window retire from the decoders, the first at
-       0x8000_2080 in pass 34 (error at cycle 962, seed 1). The miss trace shows both ends
-       missing with no copy for the end and each fill replacing the copy of
-       the other (501 such misses in the run), as the weakness of lines
-       with more than two other transfers predicts.
-       ``uopc_two_transfers``, the same window with the branch as the
-       second transfer, takes all 8,228 from the micro-op cache
    * - ``restart_straddle``
      - failing test
      - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
@@ -174,7 +162,9 @@ when they fail, and they do not fail the target. Every other failure does.
      - every field the hit decision reads sits in flops, 102 bits for each
        of the 512 lines with the transfer records and the entry points, and
        the way links add 9 more, so the lookup needs no RAM cycle before the
-       filter decision. The four tag banks took 71% of the cells of
+       filter decision. The transfer record of every slot (56 bits in place
+       of the two 12-bit records) adds 16,384 flops over the 512 lines and
+       256 to the look-ahead, and has not been synthesized. The four tag banks took 71% of the cells of
        ``clw_uopc`` at 86 bits a line, before the entry points
    * - micro-op cache line write timing
      - missed target
@@ -207,19 +197,15 @@ when they fail, and they do not fail the target. Every other failure does.
      - ``make synth UNIT=clw_uopc`` finishes in 43 minutes, 29 of them in
        ABC, on a machine at a load of about 12, against a goal of about 30
        minutes. The four tag banks take 13 minutes of ABC together
-   * - blocks that end behind another block in one writer cycle
+   * - block ends given up by the fill buffer
      - weakness
-     - the fill buffer queues only the first block to end in a writer
-       cycle, so a short block that always ends in the same cycle as the
-       block before it is never filled. In ``uop3k`` this costs 116 misses
-       (one window a pass in each of four sets)
-   * - lines with more than two other transfers
-     - weakness
-     - a line records its last own micro-op and the first two other
-       transfers of its slots, so a taken end at a third one misses. Its
-       fill then replaces the longer copy, and the next lookup that needs
-       the longer copy misses in turn. Run ``uopc_three_transfers``
-       measures it (see that row)
+     - the fill buffer offers the first block to end in a writer cycle at
+       once and holds the others, one offered a cycle in cycles that end no
+       block. Held blocks still waiting when the next block ends are given
+       up, and a block offered into a full line queue is not offered again.
+       The 116 ``uop3k`` misses once blamed on unoffered blocks come from
+       full sets, and the one block of ``uop3k`` that ends behind another
+       (0x8000_4220, set 8) is now offered every pass and bypassed
    * - entry at a later start
      - weakness
      - a block without a line of its own enters only the copy of its
@@ -237,7 +223,11 @@ when they fail, and they do not fail the target. Every other failure does.
        a design review. The fix that the Design review gives for a prefix
        rule that accepts ends predecode rejects relied on entry at a copy's
        start alone and has not been taken up again. The unit bench's code
-       model fuses no instructions, so no test enters a copy at a fused pair
+       model fuses no instructions. The top-level runs ``uopc_fused_entry``,
+       ``uopc_fused_entry_stress`` and ``uopc_fused_entry_wrong_path`` enter
+       three window copies at both instructions of a fused pair and check
+       that no block entered at the second instruction comes from the
+       micro-op cache
    * - BTB slot corrections on aliased entries
      - weakness
      - an early redirect removes a wrong predicted-taken slot from the
