@@ -158,16 +158,18 @@ between units is timed from its real launch flop. The macro views have one
 corner only, so the BC corner times the macros with the same Liberty data as
 WC. Clocks are ideal and wires carry no load, as in ``make synth``.
 
-We ran ``make -j3 sta`` at a load of 6 to 13 on 8 cores, in two steps, on
-the design before the fusion-head rule of ``clw_predecode`` and before entry
-at a later start and the late-start rule of ``clw_uopc``. Those three
-changes came later, and ``make sta`` has not been run on them. The first mapped every unit, and the second, after
-the look-ahead of the micro-op cache was merged, mapped ``clw_uopc``,
-``clw_ftq`` and ``clw_ifu`` again and reused the other netlists, whose hashes
-had not changed. Every netlist was mapped from committed sources. Area
-includes the macros, and the ``clw_ifu`` row is the top-level wiring. The
-slack column is the worst setup slack of the endpoints inside each unit, at
-either corner. The mapping time is that of the Yosys step alone.
+The figures below are from ``make -j2 sta`` on the design with the
+fusion-head rule of ``clw_predecode``, entry at a later start and the
+late-start rule of ``clw_uopc``, which had not been timed before. Every unit
+was mapped afresh from committed sources on an 8-core machine shared with a
+layout run and four simulation builds (load 6 to 11), and the run took
+88 minutes. It predates the per-slot transfer records and the held block
+ends of the micro-op cache, the next halfword of lower-half blocks in
+``clw_icache`` and the staged line write, none of which has been timed by
+``make sta``. Area includes the macros, and the ``clw_ifu`` row is the
+top-level wiring. The slack column is the worst setup slack of the endpoints
+inside each unit, at either corner. The mapping time is that of the Yosys
+step alone.
 
 .. list-table:: ``make sta`` on the whole design
    :header-rows: 1
@@ -183,80 +185,80 @@ either corner. The mapping time is that of the Yosys step alone.
      - 261,050
      - 85,477.7
      - 154
-     - 63 min
+     - 41 min
      - 75.6
    * - ``clw_uopc``
-     - 547,025
-     - 91,658.7
+     - 615,719
+     - 100,119.9
      - 336
-     - 27 min
-     - -2,050.6
+     - 23 min
+     - -2,000.9
    * - ``clw_icache``
      - 303,141
      - 64,018.8
      - 16
-     - 22 min
-     - -39.6
+     - 12 min
+     - -80.8
    * - ``clw_predecode``
-     - 44,525
-     - 4,899.4
+     - 44,868
+     - 4,901.5
      - 0
-     - 41 min
-     - 773.8
+     - 40 min
+     - 770.9
    * - ``clw_uopq``
      - 118,615
      - 15,215.7
      - 0
-     - 9 min
-     - 64.2
+     - 7 min
+     - 61.2
    * - ``clw_uopc_writer``
      - 71,418
      - 8,324.1
      - 0
-     - 7 min
-     - 268.9
+     - 5 min
+     - 265.9
    * - ``clw_ftq``
      - 130,626
      - 18,284.8
      - 18
-     - 11 min
+     - 8 min
      - -44.6
    * - ``clw_decode``
      - 124,655
      - 14,543.4
      - 0
-     - 15 min
-     - 740.2
+     - 10 min
+     - 668.2
    * - ``clw_itlb``
      - 32,869
      - 4,984.7
      - 0
      - 6 min
-     - 134.8
+     - 93.6
    * - ``clw_ras``
      - 31,932
      - 5,270.8
      - 4
-     - 2 min
+     - 1 min
      - 672.8
    * - ``clw_recover``
      - 1,937
      - 199.1
      - 0
-     - 10 s
+     - 6 s
      - 988.7
    * - ``clw_ifu`` (top level)
      - 5
      - 0.7
      - 0
-     - 4 s
+     - 6 s
      - 2,149.0
    * - total
-     - 1,667,798
-     - 312,877.8
+     - 1,736,835
+     - 321,341.2
      - 528
      -
-     - -2,050.6
+     - -2,000.9
 
 .. list-table:: Worst slack of ``make sta``, in ps
    :header-rows: 1
@@ -267,28 +269,34 @@ either corner. The mapping time is that of the Yosys step alone.
      - hold
      - failing endpoints of the 2,000 worst
    * - WC
-     - -2,050.6
+     - -2,000.9
      - 47.7
      - 2,000 setup, 0 hold
    * - BC
-     - 116.4
+     - 108.2
      - -2.0
      - 0 setup, 593 hold
 
-Every one of the 2,000 worst setup endpoints at WC now lies on the line
-write of ``clw_uopc``, no longer on its lookup. All of them start at the
-same fill buffer state flop of ``clw_icache``. The path takes 1,394 ps
+Every one of the 2,000 worst setup endpoints at WC lies on the line write of
+``clw_uopc``, and all of them start at the same fill buffer state flop of
+``clw_icache`` (``u_fill/fb_state_q[5]``). The worst path takes 1,383 ps
 inside the I-cache to form its eviction and line write report to the
-micro-op cache, then runs through the cover check of ``clw_uopc_queue``
-(its own ``clw_uopc_match`` and ``clw_uopc_lookup``, which decide whether
-the head block of the fill queue is already held) into the write valid of
-the queue. From there it drives the enables of the data macros, 336
-endpoints at -2,050.6 ps over 58 levels, of which 1,369 ps is the last
-gate, one ``AO21x1`` driving the enables of the 42 macros of a way with no
-buffer before placement. The other 1,664 endpoints are the tag row flops
-that the same write updates, at -1,134.6 ps to -1,119.0 ps over 67 levels.
-The worst endpoints inside ``clw_icache`` (-39.6 ps) and ``clw_ftq``
-(-44.6 ps) were not traced.
+micro-op cache, then 1,800 ps through the cover check of ``clw_uopc_queue``
+(``u_covered_match`` and ``u_covered``) into the write valid of the queue,
+and ends at the enables of the data macros of a way, 336 endpoints at
+-2,000.9 ps over 60 levels. The last gate, one ``AO21x1`` driving the
+enables of the 42 macros of a way, takes 1,368 ps with no buffer before
+placement. The same path also reaches the entry flops of the look-ahead
+(``u_ahead/entry_index_q``, -1,836.5 ps), whose correction reads the line
+write. The cell count of ``clw_uopc`` rose from 547,025 to 615,719 with entry
+at a later start. The worst endpoints inside ``clw_icache`` (-80.8 ps) and
+``clw_ftq`` (-44.6 ps) are not in the 2,000 listed and were not traced in
+this run.
+
+The run before, on the design before those three changes, gave -2,050.6 ps
+at WC and +116.4 ps at BC with 1,667,798 cells, and worst slacks of -39.6 ps
+inside ``clw_icache``, +773.8 ps in ``clw_predecode`` and +134.8 ps in
+``clw_itlb``.
 
 The first whole-design run, on the design before the look-ahead and before
 the corrector held its local history write, gave -2,678.2 ps at WC and
