@@ -13,61 +13,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
-   * - ``restart_straddle``
-     - failing test
-     - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
-       through the decoders with an I-cache hit, against the limit of 12
-       (error at cycle 989, seed 1, sent at 969, plain set). The
-       restart line shares its BTB entry with a block that is predicted
-       taken at halfword 15, so the restart block is predicted taken
-       there, the I-cache brings no next halfword, and predecode carries
-       the instruction and raises an early redirect to the next window,
-       whose block misses as forced. The same fault as
-       ``restart_alias_lower``
-   * - ``restart_straddle_backpressure``
-     - failing test
-     - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
-       through the decoders with an I-cache hit, against the limit of 12
-       (error at cycle 1,144, seed 2, sent at 1,123, backpressure set). The
-       restart line shares its BTB entry with a block that is predicted
-       taken at halfword 15, so the restart block is predicted taken
-       there, the I-cache brings no next halfword, and predecode carries
-       the instruction and raises an early redirect to the next window,
-       whose block misses as forced. The same fault as
-       ``restart_alias_lower``
-   * - ``restart_straddle_slow_l2``
-     - failing test
-     - a mispredict restart at 0x8000_325e reaches rename after 20 cycles
-       through the decoders with an I-cache hit, against the limit of 12
-       (error at cycle 1,771, seed 3, sent at 1,751, slow_l2 set). The
-       restart line shares its BTB entry with a block that is predicted
-       taken at halfword 15, so the restart block is predicted taken
-       there, the I-cache brings no next halfword, and predecode carries
-       the instruction and raises an early redirect to the next window,
-       whose block misses as forced. The same fault as
-       ``restart_alias_lower``
-   * - ``restart_straddle_interrupts``
-     - failing test
-     - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
-       through the decoders with an I-cache hit, against the limit of 12
-       (error at cycle 1,064, seed 4, sent at 1,044, interrupts set). The
-       restart line shares its BTB entry with a block that is predicted
-       taken at halfword 15, so the restart block is predicted taken
-       there, the I-cache brings no next halfword, and predecode carries
-       the instruction and raises an early redirect to the next window,
-       whose block misses as forced. The same fault as
-       ``restart_alias_lower``
-   * - ``restart_straddle_wrong_path``
-     - failing test
-     - a mispredict restart at 0x8000_31de reaches rename after 20 cycles
-       through the decoders with an I-cache hit, against the limit of 12
-       (error at cycle 1,147, seed 5, sent at 1,126, wrong_path set). The
-       restart line shares its BTB entry with a block that is predicted
-       taken at halfword 15, so the restart block is predicted taken
-       there, the I-cache brings no next halfword, and predecode carries
-       the instruction and raises an early redirect to the next window,
-       whose block misses as forced. The same fault as
-       ``restart_alias_lower``
    * - ``restart_alias_upper``
      - failing test
      - a restart at the 32-bit ``add`` at 0x8005_007e (halfword 15 of an
