@@ -607,6 +607,45 @@ module clw_ftq
 
   assign update_idx = update_ptr.idx;
 
+  // UPDATE ROW
+  // The block end and slot outcomes of the update row decide the predictor's
+  // update ready in the same cycle, so they are read through a one-hot copy
+  // of the update pointer. The binary index fans out to every field of the
+  // row and cost that path its slack.
+  typedef struct packed {
+    logic [BTB_SLOTS-1:0] slot_exec;
+    logic [BTB_SLOTS-1:0] slot_taken;
+    logic [BTB_SLOTS-1:0] slot_false;
+    clw_offset_t end_offset;
+    logic end_taken;
+    clw_cti_kind_e end_kind;
+  } update_end_t;
+
+  logic [ENTRIES-1:0] update_row;  // one-hot, bit update_idx set
+  update_end_t [ENTRIES-1:0] entry_update_end;
+  update_end_t update_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) update_row <= ENTRIES'(1);
+    else if (update_fire) update_row <= {update_row[ENTRIES-2:0], update_row[ENTRIES-1]};
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_update_end[e].slot_exec  = slot_exec[e];
+      entry_update_end[e].slot_taken = slot_taken[e];
+      entry_update_end[e].slot_false = slot_false[e];
+      entry_update_end[e].end_offset = entry_end_offset[e];
+      entry_update_end[e].end_taken  = entry_end_taken[e];
+      entry_update_end[e].end_kind   = entry_end_kind[e];
+    end
+    for (int b = 0; b < $bits(update_end_t); b++) begin
+      logic [ENTRIES-1:0] column;
+      for (int e = 0; e < ENTRIES; e++) column[e] = update_row[e] && entry_update_end[e][b];
+      update_end[b] = |column;
+    end
+  end
+
   always_comb begin
     ftq_bp_update.ftq_idx = update_idx;
     ftq_bp_update.start_pc = entry_start_pc[update_idx];
@@ -614,12 +653,12 @@ module clw_ftq
     ftq_bp_update.slots = payload_read.slots;
     ftq_bp_update.btb_hit = payload_read.btb_hit;
     ftq_bp_update.btb_way = payload_read.btb_way;
-    ftq_bp_update.slot_exec = slot_exec[update_idx];
-    ftq_bp_update.slot_taken = slot_taken[update_idx];
-    ftq_bp_update.slot_false = slot_false[update_idx];
-    ftq_bp_update.end_offset = entry_end_offset[update_idx];
-    ftq_bp_update.end_taken = entry_end_taken[update_idx];
-    ftq_bp_update.end_kind = entry_end_kind[update_idx];
+    ftq_bp_update.slot_exec = update_end.slot_exec;
+    ftq_bp_update.slot_taken = update_end.slot_taken;
+    ftq_bp_update.slot_false = update_end.slot_false;
+    ftq_bp_update.end_offset = update_end.end_offset;
+    ftq_bp_update.end_taken = update_end.end_taken;
+    ftq_bp_update.end_kind = update_end.end_kind;
     ftq_bp_update.end_target = entry_end_target[update_idx];
   end
 

@@ -9,6 +9,7 @@ module clw_ftq_checker
     input logic ifu_init_done,
 
     input logic         [FTQ_IDX_WIDTH:0] update_ptr,
+    input logic         [FTQ_ENTRIES-1:0] update_row,
     input logic         [FTQ_IDX_WIDTH:0] commit_ptr,
     input logic         [FTQ_IDX_WIDTH:0] fetch_ptr,
     input logic         [FTQ_IDX_WIDTH:0] prefetch_ptr,
@@ -140,6 +141,11 @@ module clw_ftq_checker
   ))
   else $error("FTQ update pointer moved without an accepted update");
 
+  a_update_row :
+  assert property (@(posedge clk) disable iff (!active_q)
+    update_row == FTQ_ENTRIES'(1) << update_ptr[FTQ_IDX_WIDTH-1:0])
+  else $error("FTQ one-hot update row does not match the update pointer");
+
   a_update_pending :
   assert property (@(posedge clk) disable iff (!active_q)
     ftq_bp_update_valid == (update_ptr != commit_ptr))
@@ -232,6 +238,7 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .rst_n                    (rst_n),
     .ifu_init_done            (ifu_init_done),
     .update_ptr               (update_ptr),
+    .update_row               (update_row),
     .commit_ptr               (commit_ptr),
     .fetch_ptr                (fetch_ptr),
     .prefetch_ptr             (prefetch_ptr),
