@@ -288,7 +288,8 @@ gate, one ``AO21x1`` driving the enables of the 42 macros of a way with no
 buffer before placement. The other 1,664 endpoints are the tag row flops
 that the same write updates, at -1,134.6 ps to -1,119.0 ps over 67 levels.
 The worst endpoints inside ``clw_icache`` (-39.6 ps) and ``clw_ftq``
-(-44.6 ps) were not traced.
+(-44.6 ps) are traced on a later run below (Paths inside the FTQ and the
+I-cache).
 
 The first whole-design run, on the design before the look-ahead and before
 the corrector held its local history write, gave -2,678.2 ps at WC and
@@ -319,6 +320,108 @@ unit runs: 560 at the write data of the FTQ payload macro, driven by
 prediction flops of ``clw_bp`` with no logic in between (-2.0 ps), and 33 at
 the loop checkpoint register file (-1.9 ps). Both are left to the hold
 repair of ``make pnr``.
+
+Paths inside the FTQ and the I-cache
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A later ``make sta`` run, on the design just before the next halfword of
+lower-half blocks was merged into ``clw_icache``, gave -2,000.9 ps at WC,
+again with all of the 2,000 worst endpoints on the line write. Its worst
+endpoints inside ``clw_ftq`` and ``clw_icache`` were at -44.6 ps and
+-80.8 ps. We traced them in an OpenSTA session on that run's netlists, read
+with the libraries, constraints and data-pin settings of ``syn/sta.tcl`` at
+WC only. The session ranked the endpoints inside each unit and reported the
+worst path to each with its hierarchical pins. Levels are counted as in
+``syn/sta.tcl``, and a time in parentheses is the arrival time at that
+signal.
+
+.. list-table:: Worst paths inside ``clw_ftq`` and ``clw_icache``, WC
+   :header-rows: 1
+   :widths: 12 24 9 7 48
+
+   * - unit
+     - start and end
+     - slack (ps)
+     - levels
+     - RTL signals
+   * - ``clw_ftq``
+     - ``update_ptr.idx`` bit 0 to bit 4
+     - -44.6
+     - 51
+     - ``entry_end_offset[update_idx]`` as ``ftq_bp_update.end_offset``
+       (571 ps), ``btb_bp_insert`` and ``btb_bp_insert_slot`` of
+       ``clw_btb``, ``base_tage_update_ready``, ``tage_bp_update_ready``,
+       ``bp_ftq_update_ready`` (1,973 ps), ``update_fire``,
+       ``update_ptr_next``
+   * - ``clw_icache``
+     - fill buffer state flop of ``clw_icache_fill`` to a tag row flop of
+       way 1
+     - -80.8
+     - 51
+     - ``fill_icache_done``, ``write_found``, ``write_idx``,
+       ``write_set``, ``write_way``, ``icache_uopc_evict_way`` (1,383 ps),
+       ``ahead_lost`` of ``clw_uopc_ahead``, ``uopc_icache_valid`` into
+       ``ftq_fetch_valid``, ``new_go``, ``f0_go``, the ``req`` of the tag
+       RAM
+
+Only the two upper bits of the FTQ update index failed. The same path ends
+at the read address of the 11 payload macros at +16.2 ps, because
+``update_ptr_next`` drives those addresses and the index flop together. Its
+last gate, one ``AO21x1`` on 55.5 fF, takes 375.1 ps before placement. The
+slack through each bit of ``ftq_bp_update`` showed which fields the ready
+terms read late: the end offset (-44.6 ps), the taken bit (+21.0 ps) and
+the false-slot bits (-7.8 ps). Every other field, the payload read from the
+macros included, had +273.7 ps or more. The binary update index fans out to
+every field of the 48 rows, and it passed five buffers (273 ps) before the
+row multiplexer.
+
+All 11,152 failing endpoints inside ``clw_icache`` are tag row flops, and
+all of them lie on the path above, through the line write choice and the
+eviction report to the micro-op cache. With the paths through the
+eviction report (``icache_uopc_evict_*``) declared false in the same
+session, no endpoint inside ``clw_icache`` had less than 50 ps of slack.
+The failing I-cache endpoints are therefore left to the line write, which
+is being rebuilt as a pipeline, and ``clw_icache`` was not changed.
+
+In ``clw_ftq`` the end offset, taken bit and kind and the three slot
+outcome vectors of the update row are now read through a one-hot copy of
+the update pointer (``update_row``). It moves with ``update_fire`` and
+selects the row by an AND-OR, so the select of those fields no longer waits
+on the index buffers. The start PC and target stay on the binary index.
+The update record and its cycle at the port are unchanged, and the FTQ
+checker asserts that the copy matches the pointer. ``tb_ftq`` on seeds 1
+to 5 and 59 top-level runs of the run list (the throughput, call,
+indirect, sort and flush runs and every ``fuzz_`` run) printed the same
+output before and after the change.
+
+- ``make synth UNIT=clw_ftq`` gives 127,257 cells, 18,119.4 µm² and
+  +746.9 ps, with no failing endpoint (see Unit figures). The update index
+  has +1,012.4 ps inside the unit alone. The run took 9 min 3 s at a load
+  of 6 to 9 on 8 cores.
+- ``syn/sta.tcl`` was run by hand in OpenSTA, at both corners, on the
+  netlists of the traced run with the new ``clw_ftq`` netlist in place of
+  the old one. That netlist is the one ``make synth UNIT=clw_ftq`` mapped,
+  stored under its new hash in ``build/sta/``. The netlists of
+  ``clw_icache``, ``clw_uopc`` and ``clw_ifu`` are those of the traced run,
+  not of the current sources. The run took 220 s. WC setup stays at
+  -2,000.9 ps on the line write, and ``clw_ftq`` goes from -44.6 ps to
+  +188.5 ps. Its worst endpoint is now the prefetch pointer, on the line
+  write through ``ahead_lost`` and ``fetch_ftq_ready`` (+184.2 ps before).
+  The update index has +219.5 ps over 42 levels. The end offset leaves
+  ``clw_ftq`` at 425.5 ps, ``bp_ftq_update_ready`` arrives at 1,750.1 ps,
+  and the last gate still takes 371.1 ps on the macro addresses, which
+  are at +279.4 ps. ``clw_recover`` fell from +988.7 ps to +921.4 ps on a
+  path from the ``retire`` port through ``ftq_rec_flush_idx``, which leaves
+  ``clw_ftq`` at 1,590 ps. The change does not touch that logic, so the
+  difference comes from the new mapping. No other unit moved by more than
+  4.8 ps.
+
+The run also holds a path out of ``clw_ftq`` that ends in ``clw_uopc`` and
+is not on the line write, at -363.8 ps over 64 levels. It starts at the
+fetch index, reads ``entry_end_offset[fetch_idx]`` into
+``ftq_fetch_block`` (775 ps), and runs through the hit of
+``clw_uopc_lookup`` and ``fetch_ftq_ready`` to the entry index register of
+``clw_uopc_ahead``. It counts in the ``clw_uopc`` row and was not changed.
 
 Unit figures
 ~~~~~~~~~~~~
@@ -388,11 +491,11 @@ bits, which is held in flops.
      - ``bp_ghist_restart`` through the oldest-bit reads to
        ``ghist_bp_drop_s0``
    * - ``clw_ftq``
-     - 116,237
-     - 17,016
-     - 726.6
-     - ``bp_ftq_pred_s2`` index through the stale-record check to the
-       allocation pointer
+     - 127,257
+     - 18,119
+     - 746.9
+     - ``ifu_init_done`` through the last-retired pick of the eight lanes to
+       ``ftq_rec_flush_idx``
    * - ``clw_recover``
      - 1,961
      - 203

@@ -32,7 +32,10 @@ Queue entries
 
 Each of the 48 entries holds the fields below. Fields that only the update
 reads sit in a RAM that is read at the next update pointer in every cycle,
-so the row of the current update pointer is always on its output.
+so the row of the current update pointer is always on its output. The end
+fields and slot outcomes of that row are read through a one-hot copy of the
+update pointer, because the predictor's update ready depends on them in the
+same cycle (Build and test flow, Paths inside the FTQ and the I-cache).
 
 .. list-table::
    :header-rows: 1
