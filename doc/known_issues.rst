@@ -227,25 +227,37 @@ when they fail, and they do not fail the target. Every other failure does.
        holds at a reduced size only
    * - timing at 2.6 ns
      - missed target
-     - ``make sta`` times the whole design at -2,050.6 ps of setup slack at
-       WC and +116.4 ps at BC, against -2,678.2 ps and -175.0 ps before
-       this release's two fixes: the look-ahead of the micro-op cache
-       lookup and the held local history write of the corrector, which
-       took ``clw_bp`` from -4.0 ps to +75.6 ps. These were the second
-       attempt at the clock. Every one of the 2,000 worst endpoints is on
-       the micro-op cache line write (see micro-op cache line write
-       timing). The worst endpoints inside ``clw_icache`` (-39.6 ps) and
-       ``clw_ftq`` (-44.6 ps) were not traced (Build and test flow,
-       Whole-design timing). The run predates the fusion-head rule of
+     - ``make sta`` times the whole design at -2,000.9 ps of setup slack at
+       WC and +108.2 ps at BC, on the design with the fusion-head rule of
        ``clw_predecode``, entry at a later start and the late-start rule of
-       ``clw_uopc``, and ``make sta`` has not been run since. The run fails hold at BC by -2.0 ps at the
-       FTQ payload macro and by -1.9 ps at the loop checkpoint register
-       file, both direct flop-to-macro paths left to the hold repair of
-       ``make pnr``. In ``clw_ftq`` alone that path starts at a port, and
-       every path from the unit's own flops to its macros meets hold after
-       repair at its clock tree (+4.5 ps at BC to the checkpoint macro's
-       write address). The whole-design path from ``clw_bp`` has no run
-       after repair
+       ``clw_uopc``, which came after the run before (-2,050.6 ps and
+       +116.4 ps). Every one of the 2,000 worst endpoints is on the
+       micro-op cache line write (see micro-op cache line write timing).
+       The worst endpoints inside ``clw_icache`` (-80.8 ps) lie on the same
+       line write. The one inside ``clw_ftq`` (-44.6 ps, the update index)
+       was fixed with a one-hot update row and has +188.5 ps in a timing
+       session by hand with the new ``clw_ftq`` netlist beside the cached
+       others (Build and test flow, Paths inside the FTQ and the I-cache).
+       The per-slot transfer records, the held block ends, the next
+       halfword of lower-half blocks and the one-hot update row came after
+       the ``make sta`` run and have not been timed by it. The run fails
+       hold at BC by -2.0 ps at the FTQ payload macro and by -1.9 ps at
+       the loop checkpoint register file, both direct flop-to-macro paths
+       left to the hold repair of ``make pnr``. In ``clw_ftq`` alone that
+       path starts at a port, and every path from the unit's own flops to
+       its macros met hold after repair at its clock tree (+4.5 ps at BC
+       to the checkpoint macro's write address). The whole-design path from
+       ``clw_bp`` has no run after repair
+   * - FTQ fetch read into the micro-op cache lookup
+     - missed target
+     - a path that is not on the line write ends in ``clw_uopc`` at
+       -363.8 ps over 64 levels, from the FTQ fetch index through the end
+       offset of the fetch block (``ftq_fetch_block``, out of the FTQ at
+       775 ps), the hit rule of ``clw_uopc_lookup`` and ``fetch_ftq_ready``
+       to the entry index flops of ``clw_uopc_ahead``. The line write
+       figure hides it in the ``clw_uopc`` row of ``make sta``. A one-hot
+       fetch row, like the update row, would save about 250 ps and would
+       not close it alone. Not fixed
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
