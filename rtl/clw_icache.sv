@@ -281,50 +281,81 @@ module clw_icache
 
   // LINE WRITE
   // A completed fill takes the arrays ahead of f0 because f0 reads every way.
-  logic write_found;
-  logic [BUF_IDX_WIDTH-1:0] write_idx;
-  logic write_now;
-  logic [SET_WIDTH-1:0] write_set;
-  logic [WAYS-1:0] write_set_valid;
+  // The buffer, set and way are chosen one cycle before the write, so that
+  // the write and its report to the micro-op cache start at flops. No choice
+  // is made while a write is in flight, so a chosen way never goes stale.
+  logic choose_found;
+  logic [BUF_IDX_WIDTH-1:0] choose_idx;
+  logic choose_now;
+  logic [SET_WIDTH-1:0] choose_set;
+  logic [WAYS-1:0] choose_set_valid;
   logic invalid_found;
   logic [WAY_WIDTH-1:0] invalid_way;
-  logic [WAY_WIDTH-1:0] write_way;
+  logic [WAY_WIDTH-1:0] choose_way;
 
   always_comb begin
-    write_found = 1'b0;
-    write_idx   = '0;
+    choose_found = 1'b0;
+    choose_idx   = '0;
     for (int unsigned k = 0; k < BUFFERS; k++) begin
-      if (!write_found && fb_writable[k]) begin
-        write_found = 1'b1;
-        write_idx   = BUF_IDX_WIDTH'(k);
+      if (!choose_found && fb_writable[k]) begin
+        choose_found = 1'b1;
+        choose_idx   = BUF_IDX_WIDTH'(k);
       end
     end
   end
 
-  // fence.i in the same cycle drops the write and poisons the buffer.
-  assign write_now = write_found && !fence_i;
-  assign write_set = fb_line[write_idx][SET_WIDTH-1:0];
-  assign write_set_valid = line_valid_q[write_set];
+  assign choose_set = fb_line[choose_idx][SET_WIDTH-1:0];
+  assign choose_set_valid = line_valid_q[choose_set];
 
   always_comb begin
     invalid_found = 1'b0;
     invalid_way   = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (!invalid_found && !write_set_valid[w]) begin
+      if (!invalid_found && !choose_set_valid[w]) begin
         invalid_found = 1'b1;
         invalid_way   = WAY_WIDTH'(w);
       end
     end
   end
 
-  assign write_way = invalid_found ? invalid_way : plru_victim(plru_q[write_set]);
+  assign choose_way = invalid_found ? invalid_way : plru_victim(plru_q[choose_set]);
+
+  logic write_pending_q;
+  logic [BUF_IDX_WIDTH-1:0] write_idx;
+  logic [SET_WIDTH-1:0] write_set;
+  logic [WAY_WIDTH-1:0] write_way;
+  logic write_evicts_q;  // the way held a valid line when it was chosen
+  logic write_now;
+
+  assign choose_now = choose_found && !write_pending_q && !fence_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pending_q <= 1'b0;
+    end else begin
+      write_pending_q <= choose_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (choose_now) begin
+      write_idx <= choose_idx;
+      write_set <= choose_set;
+      write_way <= choose_way;
+      write_evicts_q <= choose_set_valid[choose_way];
+    end
+  end
+
+  // fence.i in the write cycle drops the write, and the buffer it poisons
+  // is freed without one.
+  assign write_now = write_pending_q && !fence_i;
 
   always_comb begin
     fill_written = '0;
     fill_written[write_idx] = write_now;
   end
 
-  assign icache_uopc_evict_valid = write_now && write_set_valid[write_way];
+  assign icache_uopc_evict_valid = write_now && write_evicts_q;
   assign icache_uopc_evict_set = write_set;
   assign icache_uopc_evict_way = write_way;
   assign icache_uopc_write_valid = write_now;
@@ -376,7 +407,7 @@ module clw_icache
   logic new_need_next;
   logic new_separate;
 
-  assign f0_blocked = write_now || !ifu_init_done || halt_q || dec_icache_stop || redirect_any;
+  assign f0_blocked = write_pending_q || !ifu_init_done || halt_q || dec_icache_stop || redirect_any;
   assign extra_go = extra_pending_q && !f0_blocked;
   assign replay_go = replay_found && !extra_pending_q && !f0_blocked;
   assign fetch_ftq_ready = !f0_blocked && !extra_pending_q && !replay_found
@@ -445,7 +476,7 @@ module clw_icache
         .clk  (clk),
         .req  (f0_go || write_here),
         .we   (write_here),
-        .addr (write_now ? write_set : f0_access.set),
+        .addr (write_pending_q ? write_set : f0_access.set),
         .wdata(fb_line[write_idx][LINE_ADDR_WIDTH-1:SET_WIDTH]),
         .rdata(tag_rdata[w])
     );
@@ -462,7 +493,7 @@ module clw_icache
           .clk  (clk),
           .req  (read_here || write_here),
           .we   (write_here),
-          .addr (write_now ? write_set : f0_access.set),
+          .addr (write_pending_q ? write_set : f0_access.set),
           .wdata(write_line[h*HALF_BITS+:HALF_BITS]),
           .rdata(data_rdata[w][h])
       );

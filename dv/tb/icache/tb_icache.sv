@@ -736,7 +736,8 @@ module tb_icache;
     if (rst_n && u_icache.f1_live && itlb_icache_miss_f1) cover_tlb_replay++;
     if (rst_n && u_icache.extra_go) cover_extra++;
     if (rst_n && u_icache.fence_i && |u_icache.fb_valid) cover_fence_fill++;
-    if (rst_n && u_icache.fence_i && u_icache.write_found) cover_fence_write++;
+    if (rst_n && u_icache.fence_i && (u_icache.choose_found || u_icache.write_pending_q))
+      cover_fence_write++;
     if (rst_n && rec_ifu_kill && |u_icache.fb_valid) cover_kill_fill++;
     if (rst_n && u_icache.rq_count_q == 4'd8) cover_rq_full++;
     if (rst_n && u_icache.extra_go && u_icache.replay_found) cover_extra_replay++;
@@ -752,7 +753,8 @@ module tb_icache;
         cover_pf_fence_flight++;
       if (u_icache.fence_i && u_icache.fb_done[4+k]) cover_pf_fence_done++;
     end
-    if (rst_n && u_icache.fence_i && u_icache.write_found && u_icache.write_idx >= 3'd4)
+    if (rst_n && u_icache.fence_i && ((u_icache.choose_found && u_icache.choose_idx >= 3'd4) ||
+                                      (u_icache.write_pending_q && u_icache.write_idx >= 3'd4)))
       cover_pf_fence_write++;
     if (rst_n && u_icache.u_prefetch.p1_valid_q && u_icache.fill_alloc_valid
         && u_icache.fill_alloc_line == u_icache.u_prefetch.p1_line)
