@@ -51,6 +51,8 @@ clw_uopc_tags.sv
 clw_uopc_fill.sv
 clw_uopc_links.sv
 clw_uopc_queue.sv
+clw_uopc_row.sv
+clw_uopc_write.sv
 clw_uopc_hit.sv
 clw_uopc.sv
 clw_uopc_writer.sv

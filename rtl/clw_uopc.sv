@@ -119,7 +119,7 @@ module clw_uopc
   logic look_in_range;
   clw_uopc_set_t look_set;
   clw_uopc_key_t look_key;
-  clw_uopc_set_t row_set;
+  clw_uopc_set_t row_set_ahead;
   clw_uopc_tag_row_t look_row;
   clw_uopc_ways_t look_valid;
   clw_uopc_link_row_t look_links;
@@ -153,15 +153,25 @@ module clw_uopc
   logic take_hit;
   clw_uopc_ways_t hit_ways;
 
-  // Line write, declared here for the look-ahead corrections
-  clw_uopc_set_t write_set;
+  // Line write stage, declared here for the look-ahead corrections
   logic write_valid;
+  logic write_live;
+  clw_uopc_set_t write_set;
   clw_uopc_way_t victim;
   clw_uopc_ways_t clear_own;
   clw_uopc_ways_t clear_cont;
   clw_uopc_tag_t write_tag;
+  clw_uopc_tag_t ahead_write_tag;
   clw_uopc_links_t write_links;
   clw_uopc_ways_t reveal;
+  logic wait_write;
+
+  // A line evicted in its write cycle is never valid, so the look-ahead
+  // takes it as a hidden line that joins no match.
+  always_comb begin
+    ahead_write_tag = write_tag;
+    ahead_write_tag.hidden = write_tag.hidden || !write_live;
+  end
 
   assign block = ftq_fetch_block;
   assign look_pc = skip ? (block.start_pc | XLEN'(2)) : block.start_pc;
@@ -183,14 +193,14 @@ module clw_uopc
       .ftq_fetch_pc        (block.start_pc),
       .ftq_fetch_next_valid(ftq_fetch_next_valid),
       .ftq_fetch_next_pc   (ftq_fetch_next_pc),
-      .look_set            (row_set),
+      .look_set            (row_set_ahead),
       .look_row            (look_row),
       .look_valid          (look_valid),
       .look_links          (look_links),
       .write_valid         (write_valid),
       .write_set           (write_set),
       .write_victim        (victim),
-      .write_tag           (write_tag),
+      .write_tag           (ahead_write_tag),
       .write_links         (write_links),
       .write_clear_own     (clear_own),
       .write_clear_cont    (clear_cont),
@@ -240,10 +250,16 @@ module clw_uopc
 
   assign hit = !no_lookup && look_hit && !ahead_lost;
   assign wait_ahead = !no_lookup && !ahead_ready;
+
+  // The macro of the way being written cannot be read, so a hit on any of
+  // its lines, in any set, waits a cycle. The look-ahead takes the write at
+  // this edge, and the block is decided again on the new contents.
+  assign wait_write = hit && write_valid &&
+      |((match_own | match_cont) & (clw_uopc_ways_t'(1) << victim));
   assign wait_pd = need_pd && !prev_late_q && !pd_done_q && !pd_now && look_hit && !ahead_lost &&
       look_in_range;
 
-  assign decide = ftq_fetch_valid && !wait_ahead && !wait_pd && !rec_ifu_kill &&
+  assign decide = ftq_fetch_valid && !wait_ahead && !wait_pd && !wait_write && !rec_ifu_kill &&
       !rec_ifu_redirect.valid;
   assign fetch_ftq_ready = decide && (hit ? wr_uopc_ready : icache_uopc_ready);
   assign take = fetch_ftq_ready;
@@ -368,13 +384,27 @@ module clw_uopc
       .head_next_hit           (head_next_hit)
   );
 
-  // BLOCK QUEUE AND LINE WRITE
+  // BLOCK QUEUE AND LINE DECISION
+  // The head is decided on the registered row of its set, and the line it
+  // decides is written in the next cycle from the write stage registers.
   logic queue_drop;
-  clw_uopc_tag_row_t write_row;
-  clw_uopc_ways_t write_row_valid;
-  clw_uopc_link_row_t write_row_links;
-  clw_uopc_rrpv_row_t write_row_rrpv;
-  clw_uopc_line_t write_line;
+  clw_uopc_set_t read_set;
+  logic row_loaded;
+  clw_uopc_set_t row_set;
+  clw_uopc_set_t decide_set;
+  clw_uopc_tag_row_t decide_row;
+  clw_uopc_ways_t decide_row_valid;
+  clw_uopc_link_row_t decide_row_links;
+  clw_uopc_rrpv_row_t decide_row_rrpv;
+  logic decide_valid;
+  clw_uopc_way_t decide_victim;
+  clw_uopc_tag_t decide_tag;
+  clw_uopc_links_t decide_links;
+  clw_uopc_line_t decide_line;
+  clw_uopc_ways_t decide_clear_own;
+  clw_uopc_ways_t decide_clear_cont;
+  clw_uopc_ways_t decide_reveal;
+  logic decide_bypass;
   logic bypass;
   logic push;
   logic push_ok;
@@ -382,13 +412,14 @@ module clw_uopc
   logic [UOPC_QUEUE_BLOCKS-1:0] queue_alone_q;
   logic write_done;
   logic [4:0] queue_used_q;
-  // The bound checker and miss observer read a few fields of these.
+  // The bound checker reads a few fields of these, and the shared write
+  // reaches the tags through the line tag.
   /* verilator lint_off UNUSEDSIGNAL */
   clw_uopc_fill_block_t head;
   clw_uopc_fill_block_t next;
   clw_uopc_fill_block_t push_block;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic merge_write;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign queue_drop = rec_ifu_kill || invalidate_all;
 
@@ -413,20 +444,23 @@ module clw_uopc
       .head_idx       (head_idx),
       .head_next_hit  (head_next_hit),
       .read_ways      (read_ways),
-      .write_set      (write_set),
-      .write_row      (write_row),
-      .write_row_valid(write_row_valid),
-      .write_row_links(write_row_links),
-      .write_row_rrpv (write_row_rrpv),
-      .write_valid    (write_valid),
-      .victim         (victim),
-      .write_tag      (write_tag),
-      .write_links    (write_links),
-      .write_line     (write_line),
-      .clear_own      (clear_own),
-      .clear_cont     (clear_cont),
-      .reveal         (reveal),
-      .bypass         (bypass),
+      .read_set       (read_set),
+      .row_loaded     (row_loaded),
+      .row_set        (row_set),
+      .write_set      (decide_set),
+      .write_row      (decide_row),
+      .write_row_valid(decide_row_valid),
+      .write_row_links(decide_row_links),
+      .write_row_rrpv (decide_row_rrpv),
+      .write_valid    (decide_valid),
+      .victim         (decide_victim),
+      .write_tag      (decide_tag),
+      .write_links    (decide_links),
+      .write_line     (decide_line),
+      .clear_own      (decide_clear_own),
+      .clear_cont     (decide_clear_cont),
+      .reveal         (decide_reveal),
+      .bypass         (decide_bypass),
       .push           (push),
       .push_ok        (push_ok),
       .queue_valid_q  (queue_valid_q),
@@ -439,6 +473,107 @@ module clw_uopc
       .merge_write    (merge_write)
   );
 
+  // ROW OF THE NEXT DECISION
+  clw_uopc_tag_row_t read_row;
+  clw_uopc_ways_t read_valid;
+  clw_uopc_link_row_t read_links;
+  clw_uopc_rrpv_row_t read_rrpv;
+  logic read_bypass_odd;
+  // Checker view of the registered row
+  /* verilator lint_off UNUSEDSIGNAL */
+  clw_uopc_tag_row_t held_tags;
+  clw_uopc_ways_t held_valid;
+  clw_uopc_link_row_t held_links;
+  clw_uopc_rrpv_row_t held_rrpv;
+  logic held_bypass_odd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  clw_uopc_row u_row (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .invalidate_all  (invalidate_all),
+      .icache          (icache),
+      .read_enable     (queue_valid_q[0]),
+      .read_set        (read_set),
+      .read_row        (read_row),
+      .read_valid      (read_valid),
+      .read_links      (read_links),
+      .read_rrpv       (read_rrpv),
+      .read_bypass_odd (read_bypass_odd),
+      .write_valid     (write_valid),
+      .write_bypass    (bypass),
+      .write_live      (write_live),
+      .write_set       (write_set),
+      .write_victim    (victim),
+      .write_tag       (write_tag),
+      .write_links     (write_links),
+      .write_clear_own (clear_own),
+      .write_clear_cont(clear_cont),
+      .write_reveal    (reveal),
+      .hit_take        (take_hit),
+      .hit_set         (ahead_set),
+      .hit_ways        (hit_ways),
+      .row_loaded      (row_loaded),
+      .row_set         (row_set),
+      .row_tags        (decide_row),
+      .row_valid       (decide_row_valid),
+      .row_links       (decide_row_links),
+      .row_rrpv        (decide_row_rrpv),
+      .held_tags       (held_tags),
+      .held_valid      (held_valid),
+      .held_links      (held_links),
+      .held_rrpv       (held_rrpv),
+      .held_bypass_odd (held_bypass_odd)
+  );
+
+  // LINE WRITE AND DATA MACROS
+  // The macros of every way are read whenever the look-ahead may hold a
+  // block in the next cycle, at the set it will hold, so their enables and
+  // addresses come from flops. The set follows the look-ahead's own load.
+  logic read_next;
+  clw_uopc_set_t read_next_set;
+  clw_uopc_line_t [UOPC_WAYS-1:0] ram_rdata;
+  // Checker view of the macro reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  clw_uopc_ways_t ram_read;
+  clw_uopc_set_t ram_read_set[UOPC_WAYS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign read_next = !ahead_drop && (ahead_ready || ftq_fetch_alloc || ftq_fetch_next_valid);
+  assign read_next_set = (take || !ahead_ready) ? row_set_ahead : ahead_set;
+
+  clw_uopc_write u_write (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .invalidate_all   (invalidate_all),
+      .icache           (icache),
+      .decide_valid     (decide_valid),
+      .decide_bypass    (decide_bypass),
+      .decide_set       (decide_set),
+      .decide_victim    (decide_victim),
+      .decide_tag       (decide_tag),
+      .decide_links     (decide_links),
+      .decide_clear_own (decide_clear_own),
+      .decide_clear_cont(decide_clear_cont),
+      .decide_reveal    (decide_reveal),
+      .decide_line      (decide_line),
+      .write_valid      (write_valid),
+      .write_bypass     (bypass),
+      .write_live       (write_live),
+      .write_set        (write_set),
+      .write_victim     (victim),
+      .write_tag        (write_tag),
+      .write_links      (write_links),
+      .write_clear_own  (clear_own),
+      .write_clear_cont (clear_cont),
+      .write_reveal     (reveal),
+      .read_next        (read_next),
+      .read_next_set    (read_next_set),
+      .ram_rdata        (ram_rdata),
+      .ram_read         (ram_read),
+      .ram_read_set     (ram_read_set)
+  );
+
   // TAGS
   clw_uopc_ways_t valid_q[UOPC_SETS];
   clw_uopc_ways_t valid_d[UOPC_SETS];
@@ -448,19 +583,22 @@ module clw_uopc
       .rst_n           (rst_n),
       .invalidate_all  (invalidate_all),
       .icache          (icache),
-      .look_set        (row_set),
+      .look_set        (row_set_ahead),
       .look_row        (look_row),
       .look_valid      (look_valid),
       .look_links      (look_links),
       .hit_take        (take_hit),
       .hit_set         (ahead_set),
       .hit_ways        (hit_ways),
+      .read_set        (read_set),
+      .read_row        (read_row),
+      .read_valid      (read_valid),
+      .read_links      (read_links),
+      .read_rrpv       (read_rrpv),
+      .read_bypass_odd (read_bypass_odd),
       .write_set       (write_set),
-      .write_row       (write_row),
-      .write_row_valid (write_row_valid),
-      .write_row_links (write_row_links),
-      .write_row_rrpv  (write_row_rrpv),
       .write_valid     (write_valid),
+      .write_live      (write_live),
       .write_victim    (victim),
       .write_tag       (write_tag),
       .write_links     (write_links),
@@ -471,37 +609,6 @@ module clw_uopc
       .valid_q         (valid_q),
       .valid_d         (valid_d)
   );
-
-  // DATA ARRAYS
-  // Every way that the look-ahead matched is read in the decision cycle,
-  // whether the block hits or not, so the macro address and enable come
-  // from flops. The victim of a line write is never one of these ways.
-  logic [UOPC_WAYS-1:0] ram_req;
-  logic [UOPC_WAYS-1:0] ram_we;
-  clw_uopc_set_t ram_addr[UOPC_WAYS];
-  clw_uopc_line_t [UOPC_WAYS-1:0] ram_rdata;
-
-  always_comb begin
-    for (int way = 0; way < UOPC_WAYS; way++) begin
-      ram_req[way]  = read_ways[way] || (write_valid && (victim == clw_uopc_way_t'(way)));
-      ram_we[way]   = !read_ways[way];
-      ram_addr[way] = read_ways[way] ? ahead_set : write_set;
-    end
-  end
-
-  for (genvar way = 0; way < UOPC_WAYS; way++) begin : g_way
-    clw_ram_1p #(
-        .DEPTH(UOPC_SETS),
-        .WIDTH($bits(clw_uopc_line_t))
-    ) u_data (
-        .clk  (clk),
-        .req  (ram_req[way]),
-        .we   (ram_we[way]),
-        .addr (ram_addr[way]),
-        .wdata(write_line),
-        .rdata(ram_rdata[way])
-    );
-  end
 
   // HIT BLOCK
   clw_uopc_hit u_hit (

@@ -26,9 +26,12 @@ module clw_uopc_queue
     // LINE WRITE
     output clw_ftq_idx_t head_idx,
     input logic head_next_hit,
-    input clw_uopc_ways_t read_ways,  // ways the data macros read this cycle
+    input clw_uopc_ways_t read_ways,  // ways the look-ahead holds this cycle
+    output clw_uopc_set_t read_set,  // set of the row for the next decision
+    input logic row_loaded,
+    input clw_uopc_set_t row_set,
     output clw_uopc_set_t write_set,
-    input clw_uopc_tag_row_t write_row,
+    input clw_uopc_tag_row_t write_row,  // row of write_set as the next edge leaves it
     input clw_uopc_ways_t write_row_valid,
     input clw_uopc_link_row_t write_row_links,
     input clw_uopc_rrpv_row_t write_row_rrpv,
@@ -192,9 +195,17 @@ module clw_uopc_queue
   /* verilator lint_on PINCONNECTEMPTY */
 
   // A dead or covered head leaves at once without writing, as a bypass
-  // that does not age the set.
+  // that does not age the set. Any other decision waits for the row of the
+  // head's set, read in the cycle before.
+  logic row_ready;
+
+  assign row_ready = row_loaded && (row_set == head.set);
   assign write_try = queue_valid_q[0] && !queue_drop &&
-      (head_dead || !(share_wait && !queue_valid_q[1]));
+      (head_dead || (row_ready && !(share_wait && !queue_valid_q[1])));
+
+  // The next block's row is read while the head decides its last line, as
+  // the head then leaves for certain.
+  assign read_set = (queue_valid_q[1] && write_last && row_ready) ? next.set : head.set;
   assign head_leave = write_try && (head_dead || (!queue_started && served));
   assign write_set = head.set;
   assign bypass = write_try && !head_leave && !(|invalid_candidate) && !(|older_candidate) &&
@@ -258,9 +269,9 @@ module clw_uopc_queue
   end
 
   // VICTIM
-  // Victims avoid the ways the data macros read this cycle in any set,
-  // because each way is one single-port macro, and the lines already written
-  // for the head block. Only an invalid way or one at the largest re-reference
+  // Victims avoid the ways the look-ahead holds this cycle in any set, as
+  // their lines are the likely next hits, and the lines already written for
+  // the head block. Only an invalid way or one at the largest re-reference
   // value is taken, otherwise the line is not filled, so a loop larger than
   // a set keeps the lines that hit. A line that an eviction removes in the
   // same cycle, and a hidden line of a block that left the queue unfinished,

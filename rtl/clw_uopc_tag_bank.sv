@@ -20,13 +20,18 @@ module clw_uopc_tag_bank
     input clw_uopc_index_t hit_set,
     input clw_uopc_ways_t hit_ways,
 
+    // ROW READ FOR THE LINE QUEUE
+    input clw_uopc_index_t read_set,
+    output clw_uopc_tag_row_t read_row,
+    output clw_uopc_ways_t read_valid,
+    output clw_uopc_link_row_t read_links,
+    output clw_uopc_rrpv_row_t read_rrpv,
+    output logic read_bypass_odd,
+
     // LINE WRITE
     input clw_uopc_index_t write_set,
-    output clw_uopc_tag_row_t write_row,
-    output clw_uopc_ways_t write_row_valid,
-    output clw_uopc_link_row_t write_row_links,
-    output clw_uopc_rrpv_row_t write_row_rrpv,
     input logic write_valid,
+    input logic write_live,
     input clw_uopc_way_t write_victim,
     input clw_uopc_tag_t write_tag,
     input clw_uopc_links_t write_links,
@@ -55,10 +60,11 @@ module clw_uopc_tag_bank
   assign look_row = tag_q[look_set];
   assign look_valid = valid_q[look_set];
   assign look_links = link_q[look_set];
-  assign write_row = tag_q[write_set];
-  assign write_row_valid = valid_q[write_set];
-  assign write_row_links = link_q[write_set];
-  assign write_row_rrpv = rrpv_q[write_set];
+  assign read_row = tag_q[read_set];
+  assign read_valid = valid_q[read_set];
+  assign read_links = link_q[read_set];
+  assign read_rrpv = rrpv_q[read_set];
+  assign read_bypass_odd = bypass_odd_q[read_set];
 
   // VALID UPDATE
   always_comb begin
@@ -75,8 +81,9 @@ module clw_uopc_tag_bank
       end
     end
     if (write_valid) begin
-      valid_d[write_set] = (valid_d[write_set] & ~write_clear_own) |
-          (clw_uopc_ways_t'(1) << write_victim);
+      valid_d[write_set] = valid_d[write_set] & ~write_clear_own &
+          ~(clw_uopc_ways_t'(1) << write_victim);
+      valid_d[write_set][write_victim] = write_live;
     end
   end
 
@@ -96,7 +103,7 @@ module clw_uopc_tag_bank
   clw_uopc_tag_row_t tag_d;
 
   always_comb begin
-    tag_d = write_row;
+    tag_d = tag_q[write_set];
     for (int way = 0; way < UOPC_WAYS; way++) begin
       if (write_clear_cont[way]) tag_d[way].cont = 1'b0;
       if (write_reveal[way]) tag_d[way].hidden = 1'b0;

@@ -1,6 +1,7 @@
 // Lookup, fill queue and single-copy checks bound into clw_uopc.
 module clw_uopc_checker
   import clw_pkg::*;
+  import clw_uopc_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -19,10 +20,32 @@ module clw_uopc_checker
     input logic [4:0] look_count,
     input logic [UOPC_WAYS-1:0] read_ways,
     input logic [UOPC_WAYS-1:0] hit_ways,
+    input logic [5:0] ahead_set,
+    input logic decide_valid,
+    input logic decide_bypass,
+    input logic [UOPC_WAYS-1:0] decide_row_valid,
+    input logic [UOPC_WAYS-1:0] decide_reveal,
+    input logic [5:0] head_set,
+    input logic row_loaded,
+    input logic [5:0] row_set,
+    input logic [5:0] read_set,
+    input clw_uopc_tag_row_t read_row,
+    input logic [UOPC_WAYS-1:0] read_valid,
+    input clw_uopc_link_row_t read_links,
+    input clw_uopc_rrpv_row_t read_rrpv,
+    input logic read_bypass_odd,
+    input clw_uopc_tag_row_t held_tags,
+    input logic [UOPC_WAYS-1:0] held_valid,
+    input clw_uopc_link_row_t held_links,
+    input clw_uopc_rrpv_row_t held_rrpv,
+    input logic held_bypass_odd,
     input logic write_valid,
-    input logic [UOPC_WAYS-1:0] write_row_valid,
-    input logic [UOPC_WAYS-1:0] reveal,
+    input logic write_live,
+    input logic [5:0] write_set,
     input logic [$clog2(UOPC_WAYS)-1:0] victim,
+    input logic [UOPC_WAYS-1:0] valid_q[UOPC_SETS],
+    input logic [UOPC_WAYS-1:0] ram_read,
+    input logic [5:0] ram_read_set[UOPC_WAYS],
     input logic push,
     input logic [1:0] queue_valid_q,
     input logic [1:0] queue_alone_q,
@@ -71,13 +94,51 @@ module clw_uopc_checker
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !(queue_valid_q[1] && !write_done))
   else $error("uopc fill queue overflows");
 
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !read_ways[victim])
-  else $error("uopc line write lands on a way that the data macros read");
-
   // The look-ahead adds the lines that a last line shows without their
   // valid bits, so every one of them must be valid.
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> (reveal & ~write_row_valid) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_valid |-> (decide_reveal & ~decide_row_valid) == '0)
   else $error("uopc last line shows a line that is not valid");
+
+  // LINE WRITE PIPELINE
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_valid || decide_bypass |-> row_loaded && (row_set == head_set))
+  else $error("uopc decided a line on the row of another set");
+
+  // A row read again in the next cycle must equal the registered row with
+  // the hit of the cycle before, which checks every correction at the edge.
+  assert property (@(posedge clk) disable iff (!rst_n) row_loaded && (read_set == row_set) |->
+    (held_tags == read_row) && (held_valid == read_valid) && (held_links == read_links) &&
+    (held_rrpv == read_rrpv) && (held_bypass_odd == read_bypass_odd))
+  else $error("uopc registered row differs from the set it was read from");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |=> valid_q[$past(
+      write_set
+  )][$past(
+      victim
+  )] == $past(
+      write_live
+  ))
+  else $error("uopc written line valid bit differs from its eviction and flush check");
+
+  assert property (@(posedge clk) disable iff (!rst_n) decide_valid |=> write_valid)
+  else $error("uopc decided line not written in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !decide_valid |=> !write_valid)
+  else $error("uopc wrote a line that was not decided in the cycle before");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !ram_read[victim])
+  else $error("uopc line write meets a read of its way");
+
+  assert property (@(posedge clk) disable iff (!rst_n) perf_uopc_hit && write_valid |-> !hit_ways[victim])
+  else $error("uopc hit reads the way written in its cycle");
+
+  for (genvar way = 0; way < UOPC_WAYS; way++) begin : g_read
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_ways[way] && !(write_valid && (victim == way)) |->
+        ram_read[way] && (ram_read_set[way] == ahead_set))
+    else $error("uopc data macro of a held way not read at the look-ahead set");
+  end
 
   // LOOK-AHEAD
   assert property (@(posedge clk) disable iff (!rst_n) (hit_ways & ~read_ways) == '0)
@@ -105,7 +166,7 @@ module clw_uopc_checker
   assert property (@(posedge clk) disable iff (!rst_n) queue_valid_q[0] |-> queue_used_q < head_count)
   else $error("uopc fill queue head has written past its last micro-op");
 
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> queue_valid_q[0] && !queue_drop)
+  assert property (@(posedge clk) disable iff (!rst_n) decide_valid |-> queue_valid_q[0] && !queue_drop)
   else $error("uopc wrote a line without a head block or while the queue is emptied");
 
   // FILL BUFFER
@@ -140,10 +201,32 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .look_count        (look_count),
     .read_ways         (read_ways),
     .hit_ways          (hit_ways),
+    .ahead_set         (ahead_set),
+    .decide_valid      (decide_valid),
+    .decide_bypass     (decide_bypass),
+    .decide_row_valid  (decide_row_valid),
+    .decide_reveal     (decide_reveal),
+    .head_set          (head.set),
+    .row_loaded        (row_loaded),
+    .row_set           (row_set),
+    .read_set          (read_set),
+    .read_row          (read_row),
+    .read_valid        (read_valid),
+    .read_links        (read_links),
+    .read_rrpv         (read_rrpv),
+    .read_bypass_odd   (read_bypass_odd),
+    .held_tags         (held_tags),
+    .held_valid        (held_valid),
+    .held_links        (held_links),
+    .held_rrpv         (held_rrpv),
+    .held_bypass_odd   (held_bypass_odd),
     .write_valid       (write_valid),
-    .write_row_valid   (write_row_valid),
-    .reveal            (reveal),
+    .write_live        (write_live),
+    .write_set         (write_set),
     .victim            (victim),
+    .valid_q           (valid_q),
+    .ram_read          (ram_read),
+    .ram_read_set      (ram_read_set),
     .push              (push),
     .queue_valid_q     (queue_valid_q),
     .queue_alone_q     (queue_alone_q),

@@ -2,7 +2,8 @@ UOPC_TB_DIR := $(BUILD)/tb/uopc
 UOPC_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
   $(RTL)/clw_uopc_pkg.sv $(RTL)/clw_uopc_match.sv $(RTL)/clw_uopc_lookup.sv $(RTL)/clw_uopc_ahead.sv \
   $(RTL)/clw_uopc_tag_bank.sv $(RTL)/clw_uopc_tags.sv \
-  $(RTL)/clw_uopc_fill.sv $(RTL)/clw_uopc_links.sv $(RTL)/clw_uopc_queue.sv $(RTL)/clw_uopc_hit.sv \
+  $(RTL)/clw_uopc_fill.sv $(RTL)/clw_uopc_links.sv $(RTL)/clw_uopc_queue.sv $(RTL)/clw_uopc_row.sv \
+  $(RTL)/clw_uopc_write.sv $(RTL)/clw_uopc_hit.sv \
   $(RTL)/clw_uopc.sv dv/checkers/clw_uopc_checker.sv dv/tb/icache/tb_icache_pkg.sv \
   dv/tb/uopc/tb_uopc.sv
 

@@ -297,6 +297,29 @@ module tb_uopc;
   bit bypass_bit[SETS];
   fill_t line_queue[$];
 
+  // LINE WRITE STAGE
+  // A line is decided on the set as the coming edge leaves it, and written
+  // at the edge after, from this record. Its decision waits for the row of
+  // the head's set, read in the cycle before from the queue entry that is
+  // head then, or from the next entry when the head decides its last line.
+  typedef struct {
+    bit valid;  // a line write, otherwise a bypass when bypass is set
+    bit bypass;
+    bit live;  // no eviction of its bytes in the write cycle
+    int set;
+    int victim;
+    line_t line;
+    bit [WAYS-1:0] reveal;
+    int removes;  // copies whose other lines the write clears
+    logic [63:0] remove_key[2];
+    clw_priv_e remove_priv[2];
+    bit [WAYS-1:0] remove_keep[2];
+  } pending_t;
+
+  pending_t pending;  // decided in the cycle before, written at this edge
+  bit row_loaded;
+  int row_set;
+
   task automatic clear_set(int set);
     for (int way = 0; way < WAYS; way++) begin
       lines[set][way].valid  = 1'b0;
@@ -593,6 +616,7 @@ module tb_uopc;
       leaves = 1'b1;
       return;
     end
+    if (!row_loaded || row_set != fill.set) return;
     line = fill.next_line;
     base = fill.first + LINE_UOPS * line;
     is_last = line == own_lines(fill) - 1;
@@ -652,11 +676,8 @@ module tb_uopc;
         tail_lost[fill.key] = TAIL_BYPASSED;
       end
       if (shared) line_queue[1].first = 0;
-      if (bypass_bit[fill.set]) begin
-        for (int way = 0; way < WAYS; way++)
-        if (lines[fill.set][way].rrpv < 3) lines[fill.set][way].rrpv++;
-      end
-      bypass_bit[fill.set] = !bypass_bit[fill.set];
+      pending.bypass = 1'b1;
+      pending.set = fill.set;
       leaves = 1'b1;
       return;
     end
@@ -670,36 +691,48 @@ module tb_uopc;
             ) && lines[fill.set][way].key == fill.key)
           replaced_copies++;
       end
-      for (int way = 0; way < WAYS; way++) if (fill.used[way]) lines[fill.set][way].hidden = 1'b0;
-      remove_copy(fill.set, fill.used | (WAYS'(1) << victim), fill.key, fill.priv);
+      pending.reveal = fill.used;
+      pending.remove_key[pending.removes] = fill.key;
+      pending.remove_priv[pending.removes] = fill.priv;
+      pending.remove_keep[pending.removes] = fill.used | (WAYS'(1) << victim);
+      pending.removes++;
     end
-    if (shared) remove_copy(fill.set, WAYS'(1) << victim, line_queue[1].key, line_queue[1].priv);
+    if (shared) begin
+      pending.remove_key[pending.removes]  = line_queue[1].key;
+      pending.remove_priv[pending.removes] = line_queue[1].priv;
+      pending.remove_keep[pending.removes] = WAYS'(1) << victim;
+      pending.removes++;
+    end
     trace(fill.set, $sformatf(
           "before line %0d of %h into way %0d%0s", line, fill.key, victim, shared ? " shared" : ""
           ));
     if (lines[fill.set][victim].valid) replacements++;
+    pending.valid = 1'b1;
+    pending.live = 1'b1;
+    pending.set = fill.set;
+    pending.victim = victim;
     if (shared) shared_writes++;
     if (is_last) tail_lost.delete(fill.key);
-    lines[fill.set][victim].valid = 1'b1;
-    lines[fill.set][victim].hidden = !is_last && fill.hidden;
-    lines[fill.set][victim].key = fill.key;
-    lines[fill.set][victim].priv = fill.priv;
-    lines[fill.set][victim].base = base;
-    lines[fill.set][victim].count = is_last ? fill.count - base : LINE_UOPS;
-    lines[fill.set][victim].cont = shared;
-    lines[fill.set][victim].cont_key = shared ? line_queue[1].key : '0;
-    lines[fill.set][victim].last = is_last;
+    pending.line.valid = 1'b1;
+    pending.line.hidden = !is_last && fill.hidden;
+    pending.line.key = fill.key;
+    pending.line.priv = fill.priv;
+    pending.line.base = base;
+    pending.line.count = is_last ? fill.count - base : LINE_UOPS;
+    pending.line.cont = shared;
+    pending.line.cont_key = shared ? line_queue[1].key : '0;
+    pending.line.last = is_last;
     begin
       int own_count;
       own_count = is_last ? fill.count - base : LINE_UOPS;
-      lines[fill.set][victim].end_offset = fill.offsets[base+own_count-1];
-      lines[fill.set][victim].kind = fill.kinds[base+own_count-1];
-      lines[fill.set][victim].starts = '0;
+      pending.line.end_offset = fill.offsets[base+own_count-1];
+      pending.line.kind = fill.kinds[base+own_count-1];
+      pending.line.starts = '0;
       for (int slot = 0; slot < own_count; slot++) begin
         if (!fill.begins[base+slot]) break;
-        lines[fill.set][victim].starts[fill.positions[base+slot]] = 1'b1;
+        pending.line.starts[fill.positions[base+slot]] = 1'b1;
       end
-      lines[fill.set][victim].records.delete();
+      pending.line.records.delete();
       for (int slot = 0; slot < LINE_UOPS; slot++) begin
         record_t record;
         if (slot == own_count - 1) continue;
@@ -720,18 +753,49 @@ module tb_uopc;
         end else begin
           continue;
         end
-        if (record.kind != CTI_NONE && lines[fill.set][victim].records.size() < 2)
-          lines[fill.set][victim].records.push_back(record);
+        if (record.kind != CTI_NONE && pending.line.records.size() < 2)
+          pending.line.records.push_back(record);
       end
     end
-    lines[fill.set][victim].rrpv = 1;
-    lines[fill.set][victim].main = fill.main;
-    lines[fill.set][victim].next_valid = fill.next_valid;
-    lines[fill.set][victim].next = fill.next;
+    pending.line.rrpv = 1;
+    pending.line.main = fill.main;
+    pending.line.next_valid = fill.next_valid;
+    pending.line.next = fill.next;
     if (fill.main.pending) pending_line_writes++;
     line_queue[0].used[victim] = 1'b1;
     line_queue[0].next_line++;
     leaves = is_last;
+  endtask
+
+  // The line decided in the cycle before lands at this edge. A line whose
+  // bytes an eviction of this cycle took is written invalid.
+  task automatic apply_pending();
+    if (pending.bypass) begin
+      if (bypass_bit[pending.set]) begin
+        for (int way = 0; way < WAYS; way++)
+        if (lines[pending.set][way].rrpv < 3) lines[pending.set][way].rrpv++;
+      end
+      bypass_bit[pending.set] = !bypass_bit[pending.set];
+    end
+    if (pending.valid) begin
+      for (int way = 0; way < WAYS; way++)
+      if (pending.reveal[way]) lines[pending.set][way].hidden = 1'b0;
+      for (int copy = 0; copy < pending.removes; copy++)
+      remove_copy(pending.set, pending.remove_keep[copy], pending.remove_key[copy],
+                  pending.remove_priv[copy]);
+      if (!pending.live) written_dead++;
+      lines[pending.set][pending.victim] = pending.line;
+      lines[pending.set][pending.victim].valid = pending.live;
+    end
+    clear_pending();
+  endtask
+
+  task automatic clear_pending();
+    pending.valid = 1'b0;
+    pending.bypass = 1'b0;
+    pending.live = 1'b0;
+    pending.reveal = '0;
+    pending.removes = 0;
   endtask
 
   // BENCH STATE
@@ -892,6 +956,12 @@ module tb_uopc;
   int carry_skips;
   int cache_skips;
   int replacements;
+  int written_dead;  // lines whose bytes an eviction took in their write cycle
+  int write_waits;  // hits that wait on a line write of one of their ways
+  int kill_writes;  // line writes in a kill cycle
+  int flush_writes;  // line writes in an invalidating flush
+  int decided_on_buffer_writes;  // lines decided as the buffer they name is written
+  int evicted_reports;  // next-line link reports in the cycle that evicts their way
   int bypasses;
   int shared_writes;
   int shared_hits;
@@ -1103,6 +1173,8 @@ module tb_uopc;
     ftq.delete();
     jobs.delete();
     line_queue.delete();
+    clear_pending();
+    row_loaded = 1'b0;
     reported   = 0;
     lanes_sent = 0;
     for (int set = 0; set < SETS; set++) begin
@@ -1269,6 +1341,7 @@ module tb_uopc;
     bit report_miss;  // a hit that the predecode report turned into a miss
     bit ahead_wait;  // the look-ahead does not hold the block's matches yet
     bit late_miss;  // not looked up, as the report of a late-starting block is not in
+    bit write_wait;  // a hit on a way whose macro the line write of this cycle takes
   } outcome_t;
 
   function automatic outcome_t expected_outcome(clw_ftq_fetch_t block);
@@ -1290,6 +1363,8 @@ module tb_uopc;
     outcome.report_miss = outcome.hit && after_miss && pd_state_ready &&
         (pd_skip_seen || pd_carry_seen);
     if (outcome.report_miss) outcome.hit = 1'b0;
+    outcome.write_wait = outcome.hit && pending.valid &&
+        ahead_block_ways(outcome.key) [pending.victim];
     outcome.decode_skip = outcome.skip || (after_miss && prev_straddles);
     outcome.ahead_wait = outcome.lookup && !ahead_holds(block) &&
         !(after_miss && pd_state_ready && (pd_skip_seen || pd_carry_seen));
@@ -1346,6 +1421,14 @@ module tb_uopc;
         kept_spills++;
       end
     end
+    if (pending.valid && ((pending.set == set && evicts(
+            pending.line.main, way
+        )) || (previous == pending.set && spills(
+            pending.line
+        ) && pending.line.next_valid && evicts(
+            pending.line.next, way
+        ))))
+      pending.live = 1'b0;
     foreach (line_queue[index]) begin
       next = (line_queue[index].set + 1) % SETS;
       if ((line_queue[index].set == set && evicts(
@@ -1378,6 +1461,11 @@ module tb_uopc;
     foreach (line_queue[index]) begin
       line_queue[index].main = resolve(line_queue[index].main, buffer, way);
       line_queue[index].next = resolve(line_queue[index].next, buffer, way);
+    end
+    if (pending.valid) begin
+      if (pending.line.main.pending && pending.line.main.id == buffer) decided_on_buffer_writes++;
+      pending.line.main = resolve(pending.line.main, buffer, way);
+      pending.line.next = resolve(pending.line.next, buffer, way);
     end
     for (int entry = 0; entry < FTQ_ENTRIES; entry++) begin
       ftq_main[entry] = resolve(ftq_main[entry], buffer, way);
@@ -1507,6 +1595,8 @@ module tb_uopc;
       flushes_mid_delivery[kind] = 0;
     end
     {replacements, wild_lookups, resets, lookups_after_reset, lost_writes, reported_hits} = '0;
+    {written_dead, write_waits, kill_writes, flush_writes} = '0;
+    {decided_on_buffer_writes, evicted_reports} = '0;
     {bypasses, shared_writes, shared_hits} = '0;
     {kept_lines, kept_spills, dead_heads, pending_line_writes, buffer_writes} = '0;
     {successor_links, extra_links, covered_drops, replaced_copies, tail_bypasses} = '0;
@@ -1592,6 +1682,18 @@ module tb_uopc;
         icache_uopc_link_set = 6'(next_report_set);
         icache_uopc_link_pending = next_report_link.pending;
         icache_uopc_link_id = 3'(next_report_link.id);
+        // One report in four meets the eviction of the way it names, as an
+        // f1 hit on the line that the I-cache replaces in that cycle, and
+        // the block loses its fill permission.
+        if ($urandom_range(
+                3
+            ) == 0 && !next_report_link.pending &&
+                icache_valid[next_report_set][next_report_link.id]) begin
+          evict_set = next_report_set;
+          evict_way = next_report_link.id;
+          evict_now = 1'b1;
+          evicted_reports++;
+        end
       end else if (!report_next_now && $urandom_range(999) < evict_per_mille) begin
         int occupied[$];
         int spilling[$];
@@ -1791,7 +1893,7 @@ module tb_uopc;
               outcome.skip ? " moved 2 bytes in" : ""
               ));
       if (!taken && ftq_fetch_valid && !do_kill && !redirect_now && !outcome.waits &&
-          !outcome.ahead_wait &&
+          !outcome.ahead_wait && !outcome.write_wait &&
           (outcome.hit ? wr_uopc_ready : icache_uopc_ready))
         error($sformatf(
               "block %0d key %h not taken, the model has a %0s with its path ready",
@@ -1799,6 +1901,10 @@ module tb_uopc;
               outcome.key,
               outcome.hit ? "hit" : "miss"
               ));
+
+      if (!taken && ftq_fetch_valid && !do_kill && !redirect_now && !outcome.waits &&
+          !outcome.ahead_wait && outcome.write_wait)
+        write_waits++;
 
       take_now = 1'b0;
       take_link_now = 1'b0;
@@ -1813,6 +1919,9 @@ module tb_uopc;
         end
         if (outcome.ahead_wait)
           error($sformatf("block %0d taken before its look-ahead read", head.ftq_idx));
+        if (outcome.write_wait)
+          error($sformatf(
+                "block %0d hit taken while way %0d is written", head.ftq_idx, pending.victim));
         if (!key_in_range(outcome.key)) wild_lookups++;
         trace(set_of(outcome.key), $sformatf(
               "lookup %h %0s end %0d kind %0d: design %0s%0s",
@@ -1926,17 +2035,40 @@ module tb_uopc;
       end
 
       // LINE WRITE AND QUEUE AT THE EDGE
-      // A kill, an eviction or an invalidating flush writes no line and empties
-      // the queue. The hit of this cycle resets its rrpv after any ageing.
+      // A kill or an invalidating flush decides no line and empties the queue,
+      // but the line decided in the cycle before is still written. The head
+      // is decided on the set as this edge leaves it, so the write of this
+      // cycle lands first. The hit of this cycle resets its rrpv after any
+      // ageing.
       if (do_kill) begin
         if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) lost_writes++;
         if (invalidating && line_queue.size() != 0) flushes_with_queue++;
         if (invalidating && (mid_fill || line_queue.size() != 0)) flushes_mid_fill[flush_kind]++;
         line_queue.delete();
       end
-      head_done = 1'b0;
-      if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle)
-        write_head_line(read_mask, head_done);
+      if (pending.valid && do_kill) kill_writes++;
+      if (pending.valid && invalidating) flush_writes++;
+      apply_pending();
+      begin
+        bit next_row_loaded;
+        int next_row_set;
+        next_row_loaded = line_queue.size() != 0;
+        next_row_set = row_set;
+        if (next_row_loaded) begin
+          fill_t fill;
+          fill = line_queue[0];
+          next_row_set = fill.set;
+          if (line_queue.size() > 1 && fill.next_line == own_lines(
+                  fill
+              ) - 1 && row_loaded && row_set == fill.set)
+            next_row_set = line_queue[1].set;
+        end
+        head_done = 1'b0;
+        if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle)
+          write_head_line(read_mask, head_done);
+        row_loaded = next_row_loaded;
+        row_set = next_row_set;
+      end
       if (hit_set >= 0) begin
         for (int way = 0; way < WAYS; way++) if (hit_mask[way]) lines[hit_set][way].rrpv = 0;
       end
@@ -1978,6 +2110,8 @@ module tb_uopc;
       if (icache_uopc_link_valid && icache_uopc_link_next) begin
         ftq_next_valid[next_report_idx] = 1'b1;
         ftq_next[next_report_idx] = next_report_link;
+        if (evict_now && evict_set == next_report_set && evicts(next_report_link, evict_way))
+          ftq_ok[next_report_idx] = 1'b0;
       end
       if (write_now) begin
         buffer_writes++;
@@ -2056,6 +2190,12 @@ module tb_uopc;
     count_event("misses", misses);
     count_event("blocks filled", fills);
     count_event("valid lines replaced", replacements);
+    count_event("lines written invalid after an eviction in their write cycle", written_dead);
+    count_event("hits that wait on a line write of their way", write_waits);
+    count_event("line writes in a kill cycle", kill_writes);
+    count_event("line writes in an invalidating flush", flush_writes);
+    count_event("lines decided as the buffer of their bytes is written", decided_on_buffer_writes);
+    count_event("link reports that meet the eviction of their way", evicted_reports);
     count_event("bypassed line writes", bypasses);
     count_event("shared line writes", shared_writes);
     count_event("hits through a shared line", shared_hits);
