@@ -327,13 +327,25 @@ module clw_icache
   logic write_evicts_q;  // the way held a valid line when it was chosen
   logic write_now;
 
-  assign choose_now = choose_found && !write_pending_q && !fence_i;
+  // No write is chosen from a kill or redirect until the restart block, its
+  // extra access and the block after it have passed f0, because a write
+  // takes f0 for a cycle and a restart through the decoders has no cycle to
+  // spare.
+  localparam int unsigned RESTART_HOLD = 5;
+
+  logic [2:0] restart_hold_q;
+
+  assign choose_now = choose_found && !write_pending_q && !fence_i && !redirect_any &&
+      (restart_hold_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pending_q <= 1'b0;
+      restart_hold_q  <= '0;
     end else begin
       write_pending_q <= choose_now;
+      if (redirect_any) restart_hold_q <= 3'(RESTART_HOLD);
+      else if (restart_hold_q != '0) restart_hold_q <= restart_hold_q - 3'd1;
     end
   end
 

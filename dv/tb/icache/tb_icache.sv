@@ -723,6 +723,19 @@ module tb_icache;
   int unsigned cover_pf_fence_flight = 0;  // fence.i with a prefetch read due
   int unsigned cover_pf_fence_done = 0;  // fence.i with a finished prefetch buffer
   int unsigned cover_pf_fence_write = 0;  // fence.i drops a prefetch line write
+  int unsigned cover_restart_hold = 0;  // a complete buffer waits out a restart
+  int unsigned since_redirect = 100;  // cycles since the last kill or redirect
+
+  // A line write takes f0, so none may fall on the f0 cycles of a restart.
+  always @(posedge clk) begin
+    if (rst_n && u_icache.write_pending_q && since_redirect < 6)
+      error($sformatf("line write %0d cycles after a kill or redirect", since_redirect));
+    if (rst_n && u_icache.choose_found && !u_icache.write_pending_q &&
+        u_icache.restart_hold_q != '0)
+      cover_restart_hold++;
+    if (!rst_n || u_icache.redirect_any) since_redirect = 0;
+    else if (since_redirect < 100) since_redirect++;
+  end
 
   always @(posedge clk) begin
     if (rst_n && u_icache.f1_live && !itlb_icache_miss_f1 && !itlb_icache_exc_valid_f1 && !u_icache.f1_hit) begin
@@ -1736,11 +1749,12 @@ module tb_icache;
              cover_pf_alloc, cover_pf_serve, cover_pf_join, cover_pf_error_replay, cover_pf_reuse);
     $display("icache: cover pf_race %0d pf_fence_flight %0d pf_fence_done %0d pf_fence_write %0d",
              cover_pf_race, cover_pf_fence_flight, cover_pf_fence_done, cover_pf_fence_write);
+    $display("icache: cover restart_hold %0d", cover_restart_hold);
     if (only == "" && (cover_fb_serve == 0 || cover_fb_join == 0 || cover_no_fb == 0
         || cover_tlb_replay == 0 || cover_extra == 0 || cover_fence_fill == 0
         || cover_kill_fill == 0 || cover_rq_full == 0 || cover_pf_serve == 0 || cover_pf_join == 0
         || cover_pf_error_replay == 0 || cover_pf_reuse == 0 || cover_pf_race == 0
-        || cover_pf_fence_flight == 0 || cover_pf_fence_done == 0)) begin
+        || cover_pf_fence_flight == 0 || cover_pf_fence_done == 0 || cover_restart_hold == 0)) begin
       error("a cover point was never reached");
     end
     if (errors == 0) $display("PASS test_icache");
