@@ -353,3 +353,74 @@ named top-level runs on the harness alone.
        which it refuses. The bench's code model fuses no instructions, so
        no test enters a window copy at a fused pair.
      - passes, with entry at a fused pair untested
+
+Micro-op cache line write pipeline
+----------------------------------
+
+The line write was rebuilt as stages that each start at flops (Fetch, I-cache
+and ITLB, and Microarchitecture, Micro-op cache, Line write). One reviewer
+who had not read the RTL read the requirements, the Micro-op cache notes and
+the plan of the pipeline. Rows 24 to 26 are the faults of the pipeline that
+it showed. It also showed that a fused pair whose tail ends past the first
+halfword of the next window breaks the one-halfword skip after a hit. That
+fault lies outside the line write and is not a row here. The last column
+gives the outcome of ``make test_uopc``, ``make test_icache`` and the named
+top-level runs on the harness alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 26 8 26 24 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - today
+   * - 24
+     - A block read from fill buffer 2 is decided in the cycle in which the
+       I-cache writes buffer 2 into a way. The write stage keeps the link
+       pending on buffer 2, and once buffer 2 is reused the stored line
+       follows the way of another line, so the eviction of its own bytes
+       leaves it valid.
+     - high
+     - The decision hands its links to the write stage already moved by the
+       buffer write of its own cycle, as the queue moves its own. The write
+       stage moves them again by the buffer write of the write cycle before
+       it stores them, and checks the eviction of that cycle on the links
+       before that move, as a pending link is never evicted.
+     - ``test_uopc``: lines decided as the buffer of their bytes is
+       written, with every outcome compared with the bench's model. The
+       checker compares a row read in two cycles in a row, links included.
+       ``uopc_evict``, ``uopc_evict_hot`` and ``uopc_evict_hot_slow``.
+     - TODAY24
+   * - 25
+     - A fill completes just before a restart through the decoders. The
+       I-cache write, chosen a cycle later than before, takes f0 in the
+       cycle in which the block after a late start needs it, and the
+       restart takes 13 cycles against 12.
+     - medium
+     - No line write is chosen in the cycle of a kill or redirect or in the
+       five cycles after it, so no write takes f0 in c5 to c7 of the
+       redirect timing. A block that waits on the buffer takes its data
+       from the buffer, so the hold delays no fetch.
+     - ``test_icache`` fails on a line write in the six cycles after a
+       kill or redirect, and counts buffers held by the rule. The redirect
+       runs ``fusion_carry`` and ``uopc_redirect``, and the fuzz entries
+       of the run list.
+     - TODAY25
+   * - 26
+     - The I-cache chooses a way in one cycle, an f0 of the same cycle hits
+       the old line in that way, and its f1 link report comes in the write
+       cycle that evicts the way. If the report granted the fill
+       permission, the block would be filled from the old bytes and linked
+       to the new line.
+     - medium
+     - None needed. A link report that names a way evicted in its own
+       cycle clears the fill permission of its FTQ entry, for the own line
+       and for the next window. The notes now state it (Microarchitecture,
+       Micro-op cache, Way links).
+     - ``test_uopc``: next-window link reports in the cycle that evicts
+       their way, after which the model allows no fill.
+       ``uopc_evict_hot`` and ``uopc_evict_hot_slow``.
+     - TODAY26

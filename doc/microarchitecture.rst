@@ -464,8 +464,8 @@ Line fields
 ~~~~~~~~~~~
 
 The fields of a line that the hit decision or an invalidation reads are held
-in flops. The micro-ops are held in ``clw_ram_1p`` macros, one per way, so
-every line of a block is read in one access.
+in flops. The micro-ops are held in single-port macros, one set of them per
+way, so every line of a block is read in one access.
 
 .. list-table::
    :header-rows: 1
@@ -638,11 +638,15 @@ instruction. A hit on a block whose BTB target is wrong delivers the BTB
 target in ``pred_target``, and the back end corrects it as a mispredict,
 where predecode would have raised an early redirect.
 
-The data macros read every way that the held look-ahead matched, for
-either key and for the window copy of a key that enters it, in the cycle of
-the decision, so their address and enable come
-from flops. A hit uses the matching lines that hold a micro-op up to the
-end and sets their ``rrpv`` to 0. The micro-ops of a hit are read in u0 and
+The data macros of every way are read in the cycle of the decision, at the
+set that the look-ahead holds, in every cycle in which the look-ahead may
+hold a block. Their address and enable are loaded into flops in the cycle
+before, from the look-ahead's next set. A way whose macro the line write of
+the cycle takes is not read (see Fill). A hit uses the matching lines that
+hold a micro-op up to the end and sets their ``rrpv`` to 0. A hit that
+needs a line in the way being written, in any set, waits one cycle. The
+look-ahead takes the write at that edge, so the block is then decided on
+the new contents. The micro-ops of a hit are read in u0 and
 sit in the
 writer's staging buffer at the end of u1, with these fields rebuilt: ``pc``
 from the key's window and the stored halfword position, ``ftq_idx`` from
@@ -770,25 +774,82 @@ fill, so a mask taken at lookup time would be stale.
 
 A block is queued at the clock edge of the cycle in which the writer hands
 its ``eob`` micro-op to the queue, if the queue then holds fewer than two
-blocks or its head writes its last line in that cycle. The head block
-writes one line a cycle, line 0 first, starting in the cycle after it was
-queued or after the previous block's last line. A last line that may be
-shared waits as Line sharing says. A line write changes tags,
-``valid`` and ``rrpv`` at the clock edge of its cycle, so a lookup in that
-cycle sees the set as it was before the write, including the copies the
-write clears. A look-ahead read in that cycle registers the set as it is
-after the write. In a cycle with ``rec_ifu_kill``, an eviction report or an
-invalidating flush no line is written and the queue is emptied.
+blocks or its head decides its last line in that cycle. A last line that
+may be shared waits as Line sharing says.
+
+Line write
+~~~~~~~~~~
+
+A line goes through three stages, each of which starts at flops.
+
+- Row read. In every cycle in which the queue holds a block, the tag row of
+  one set is read and registered with its set number: the tags, ``valid``,
+  way links and ``rrpv`` of the 8 ways and the set's bypass bit. The set is
+  that of the second queued block when the head decides its last line in
+  that cycle, and the head's set otherwise.
+- Decision. The head is decided only in a cycle in which the registered row
+  is of its set. A block queued into an empty queue is therefore decided
+  from its second cycle in the queue, and a block behind the head's last
+  line from its first. The decision applies every rule of this section and of
+  Replacement, Line sharing and Way links to the head: the check against
+  the start's copy, hidden lines, the victim, the lines to clear and show,
+  and a bypass. The queue moves on at the edge of the decision, one line a
+  cycle as before.
+- Write. The tags, ``valid``, links, ``rrpv`` and the bypass bit of the set
+  change at the edge of the cycle after the decision, and the data macro of
+  the victim way is written in that cycle, all from the registers of this
+  stage.
+
+The registered row is corrected at its edge, and again in the decision
+cycle, so that the decision sees the set exactly as the edge that ends the
+decision cycle leaves it, apart from its own line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - change of the set
+     - where it is applied
+   * - line write or bypass
+     - at the row's edge, for the write of the row read cycle, and in the
+       decision cycle, for the write in flight
+   * - eviction
+     - at the row's edge, and in the decision cycle by the same checks of
+       the match and the victim that apply an eviction to a lookup
+   * - I-cache buffer write
+     - at the row's edge (pending links move to the way)
+   * - invalidating flush
+     - at the row's edge. A flush in the decision cycle empties the queue
+   * - hit
+     - in the decision cycle, for the hit of the row read cycle. A hit of
+       the decision cycle reads ways that the look-ahead holds, which the
+       victim rule passes over, so its ``rrpv`` cannot change the decision
+
+A lookup in the write cycle sees the set as it was before the write. It can
+still hit a line that the write clears, because that line holds the same
+start and privilege, and its own links keep its bytes in the I-cache. It
+never reads the victim's old line, because its macro is being written (see
+Lookup and hit rule).
+
+The written line is valid after the write only if no eviction in the write
+cycle names its links and no invalidating flush comes in that cycle. The
+macro is written in either case, so the victim's old line is removed as
+well. An eviction of its links in the decision cycle or earlier stops the
+head before it decides a line (see Way links).
+
+In a cycle with ``rec_ifu_kill`` or an invalidating flush no line is
+decided and the queue is emptied. A line decided in the cycle before is
+still written, because its macro enables are already in flops. It holds a
+correct decode of bytes that are still in the I-cache.
 
 Replacement
 ~~~~~~~~~~~
 
 Each line has a 2-bit re-reference value (``rrpv``) and each set a bypass
-bit. The victim of a line write is chosen in its cycle among the ways of its
-set whose number the data macros do not read in that cycle, whatever set
-they read. These are the ways that the held look-ahead matched. Each way is
-one single-port macro, so a way that is read cannot be written in the same
-cycle. The victim is
+bit. The victim of a line is chosen in its decision cycle among the ways of
+its set whose number the held look-ahead does not match in that cycle, for
+either key or the window copy, whatever set it holds. Those lines are the
+likely next hits. The victim is
 
 1. the lowest-numbered way that is invalid, hidden and not written for the
    head block, or that an eviction removes in the same cycle, if any
@@ -801,14 +862,16 @@ A written line gets ``rrpv`` 1, and a hit sets its ways to 0. A line
 written earlier for the head block is never chosen.
 
 When no way qualifies, the line and the rest of its block are not written
-(a bypass). The head leaves the queue at the clock edge of the bypass, which
-counts as writing its last line for the queue rule in Fill. A bypass
+(a bypass). The head leaves the queue at the clock edge of the decision,
+which counts as deciding its last line for the queue rule in Fill, and the
+set ages at the edge of the write stage. A bypass
 removes no older copy. Visible lines written before a bypass keep serving
 the ends they hold.
 
 Each bypass toggles the bypass bit of its set. A bypass that finds the bit
-set also raises the ``rrpv`` of every way of the set by one, up to 3. A hit
-in the same cycle sets its ways to 0 after that raise. The bypass bit is
+set also raises the ``rrpv`` of every way of the set by one, up to 3, at
+the edge of its write stage. A hit in that cycle sets its ways to 0 after
+the raise. The bypass bit is
 cleared only by reset. A loop larger than a set therefore keeps the blocks
 that hit and bypasses the others, and lines that stop hitting age out
 after a few bypasses.
@@ -826,17 +889,25 @@ Invalidation and inclusion
      - ``valid`` cleared for every line of set s linked to way w and for
        every spilling line of set s minus 1 whose next window is linked to
        way w. Blocks linked to (s, w) are not filled, whether they wait in
-       the line queue or are still on their way to the fill buffer
+       the line queue or are still on their way to the fill buffer. A line
+       in its write stage that is linked to (s, w) is written invalid
    * - fence.i, sfence.vma, satp write
-     - ``valid`` cleared for every line, fill buffer and queue emptied
+     - ``valid`` cleared for every line, fill buffer and queue emptied, a
+       line in its write stage written invalid
    * - any ``rec_ifu_kill``
      - fill buffer and queue emptied, lookup pipeline and look-ahead
-       cleared
+       cleared. A line in its write stage is written
    * - early redirect applied
      - lookup pipeline and look-ahead cleared, staged hit blocks younger
        than the redirecting block dropped
 
 A lookup in the cycle of an invalidation does not hit the lines it clears.
+The I-cache chooses its victim a cycle before it writes the new line, and
+reports the eviction from registers in the write cycle, in which the old
+bytes are still in place (Fetch, I-cache and ITLB). The report is applied in
+its own cycle to the lookup, the look-ahead, the row and decision of the
+line write, and the line in its write stage, so no micro-op is delivered or
+written from a line whose bytes the I-cache has given up.
 
 Way links
 ~~~~~~~~~
@@ -852,8 +923,10 @@ with ``pending`` set. A block that reads the next window in an extra
 access (a taken block that ends at offset 16 in the upper half of a line)
 gets a second report for that window. When the I-cache writes a buffer
 into a way (``icache_uopc_write_*``), every pending link to that buffer
-moves to the way in the same cycle, in the lines, the line queue and the
-records of the FTQ entries. A buffer is never reused before its line is
+moves to the way in the same cycle, in the lines, the line queue, the
+registered row and write stage of the line write, and the records of the
+FTQ entries. A line decided in that cycle hands the moved link to its write
+stage. A buffer is never reused before its line is
 written, so a pending link always names the right line.
 
 The link records are kept by FTQ entry and travel with the block into the
@@ -861,7 +934,10 @@ line queue and the line. A block may be filled only under these rules:
 
 - The report of its own line arrived after it was taken, and no eviction
   of a linked way came since. Taking a block clears the permission of its
-  entry and of the entry after it.
+  entry and of the entry after it. A report, of the own line or of the next
+  window, that names a way the I-cache evicts in the same cycle clears the
+  permission. f1 can hit the old line of a way in the cycle in which the
+  I-cache replaces it, because the victim is chosen a cycle before.
 - A block whose last instruction spills into the next line needs a link
   for that line. It takes its own extra access, or, when it is not taken,
   the link of the next FTQ entry, which read that line to complete the

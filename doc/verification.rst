@@ -1740,9 +1740,10 @@ follows the Microarchitecture notes (Micro-op cache): one visible copy per
 start, the transfers each line records, the check of a queued block against
 the start's copy, hidden lines shown and the older copy removed by the last
 line, lines written with ``rrpv`` 1, the victim order among the way numbers
-that the data macros do not read (those the look-ahead holds), the
-look-ahead itself and the miss of a lookup whose matching line an eviction
-of its cycle removes, bypassed writes with ageing on every second bypass of a
+that the look-ahead does not hold, the line decided one cycle after the row
+of the head's set is read and written at the edge after its decision, the
+look-ahead itself, the miss of a lookup whose matching line an eviction of
+its cycle removes and the wait of a hit whose way is written in its cycle, bypassed writes with ageing on every second bypass of a
 set, the shared last line of a lower-half block, entry into the window
 copy at a later start, and way links that an eviction of one I-cache way
 follows. The model keeps the entry points of each line from the micro-ops
@@ -1789,6 +1790,20 @@ and the seed fails when one of them never did.
      - the model queues a block that ended in the fill lanes, or drops it
    * - valid lines replaced, bypassed line writes
      - a line write finds a valid victim, or no victim
+   * - lines written invalid after an eviction in their write cycle
+     - an eviction in the write stage of a line names its links
+   * - hits that wait on a line write of their way
+     - the block at the FTQ head would hit, but a line is written into one
+       of its ways in that cycle
+   * - line writes in a kill cycle, line writes in an invalidating flush
+     - a line decided in the cycle before meets a kill, or a fence.i,
+       sfence.vma or satp write
+   * - lines decided as the buffer of their bytes is written
+     - the I-cache writes the buffer that a decided line's link names in
+       the cycle of the decision
+   * - link reports that meet the eviction of their way
+     - a next-window link report arrives in the cycle that evicts the way
+       it names, which clears the fill permission of its FTQ entry
    * - shared line writes, hits through a shared line
      - an owner writes its last line shared, or a hit reads a block head in
        ``cont`` slots
@@ -1884,7 +1899,8 @@ The bench cannot see the following:
   ``uopc_wr_fetch_idx`` are checked only by the top-level runs and the
   writer's bound checker.
 - No miss is taken in an eviction cycle, because the notes do not say
-  whether such a block was passed before the eviction.
+  whether such a block was passed before the eviction. Only next-window
+  link reports meet an eviction of their way.
 - Evictions name random sets, not the sets of lines the I-cache holds, and
   ``csr_priv`` changes only with a ``FLUSH_PRIV`` flush.
 - The unit has one clock and one reset, and only a lookup is judged in the

@@ -148,11 +148,32 @@ Arrays
 The cache is virtually indexed and physically tagged. The index bits 11 to 6
 lie inside the 4 KiB page offset, so a line has one possible set and there
 are no aliases. A line write goes to the lowest invalid way of the set, or
-else to the pseudo-LRU victim. When the victim was valid,
-``icache_uopc_evict_valid`` is asserted in the write cycle with
-``icache_uopc_evict_set`` and ``icache_uopc_evict_way``. The micro-op cache
-is not built yet, so the top level leaves these signals unconnected under a
-lint waiver.
+else to the pseudo-LRU victim.
+
+A line write takes two cycles, so that the write and its report to the
+micro-op cache start at flops:
+
+- In the choice cycle the first complete, clean buffer (a prefetch buffer
+  only once a demand miss has taken it) is chosen with its set, its victim
+  way and whether that way holds a valid line, and these are registered.
+  No choice is made while a write is registered or fence.i is asserted,
+  nor in the cycle of ``rec_ifu_kill`` or ``rec_ifu_redirect.valid`` and
+  the five cycles after it. A write then never takes the f0 cycle of a
+  restart block, of its extra access or of the block after it (c5 to c7 of
+  Microarchitecture, Redirect timing). A block that waits on a complete
+  buffer takes its data from the buffer, so the hold delays no fetch.
+- In the write cycle the tag and data arrays, the valid bit, the
+  pseudo-LRU state, the buffer release and the prefetch tag copy are written
+  from those registers. ``icache_uopc_evict_valid`` is asserted in this
+  cycle with ``icache_uopc_evict_set`` and ``icache_uopc_evict_way`` when
+  the victim was valid, together with ``icache_uopc_write_valid`` and the
+  buffer number. f0 takes no access in this cycle.
+
+The old line stays valid, and can be hit, until the edge of the write cycle,
+so the report comes in the cycle in which the bytes are replaced. Writes
+come at most every second cycle, which a line of four AXI beats never
+reaches, and a way chosen for a set cannot go stale through another write
+in between.
 
 Fill buffers and AXI
 --------------------
@@ -203,7 +224,8 @@ A flush never cancels a fill. The fill completes and writes the cache, so a
 block fetched again after the flush hits. fence.i (``FLUSH_FENCE_I``) acts
 in its own cycle:
 
-- every valid bit is cleared, and a line write of the same cycle is dropped
+- every valid bit is cleared, a line write in its write cycle is dropped and
+  no write is chosen
 - every allocated buffer is poisoned, whether its beats are still arriving
   or it is complete and not yet written. A poisoned buffer is never matched
   by f1 and never written, and is freed after its last beat

@@ -1,10 +1,10 @@
 Micro-op cache unit
 ===================
 
-The micro-op cache is ``clw_uopc`` with nine modules inside it, and
+The micro-op cache is ``clw_uopc`` with eleven modules inside it, and
 ``clw_uopc_writer`` beside it, which holds the staging buffer and writes the
 queue in FTQ order. ``clw_uopc`` itself keeps the skip tracking of the
-previous block, takes the lookup decision and drives the data macros. The
+previous block and takes the lookup decision. The
 parts are split by function so that synthesis maps each one alone. The rules
 they follow are given in the Microarchitecture notes (Micro-op cache). This
 page gives their ports, storage and checks.
@@ -17,16 +17,16 @@ page gives their ports, storage and checks.
      - contents
      - storage
    * - ``clw_uopc``
-     - skip tracking, lookup decision, data macros, wiring
-     - 8 ``clw_ram_1p`` of 64 x 1,152
+     - skip tracking, lookup decision, wiring
+     - none
    * - ``clw_uopc_tags``
      - four ``clw_uopc_tag_bank`` of 16 sets each, and the bank select of
-       the two row reads (lookup and line write)
+       the two row reads (look-ahead and line queue)
      - none
    * - ``clw_uopc_tag_bank``
-     - tags, valid bits, way links and re-reference values of the lines of
-       16 sets, the two row reads, the row update and the clearing of lines
-       on an eviction. Synthesis maps each bank alone
+     - tags, valid bits, way links, re-reference values and bypass bits of
+       the lines of 16 sets, the two row reads, the row update and the
+       clearing of lines on an eviction. Synthesis maps each bank alone
      - flops
    * - ``clw_uopc_ahead``
      - look-ahead stage: candidate select, tag row read, matches for the
@@ -52,10 +52,20 @@ page gives their ports, storage and checks.
      - way links, fill permission and successor-hit bit of each FTQ entry
      - flops
    * - ``clw_uopc_queue``
-     - line queue of two blocks, line write with sharing, transfer records,
-       entry points, hidden lines and removal of the older copy, victim
-       choice
+     - line queue of two blocks, the set of the next row read, and the line
+       decision: sharing, transfer records, entry points, hidden lines,
+       removal of the older copy, victim choice
      - flops
+   * - ``clw_uopc_row``
+     - registered tag row of the set of the next line decision, its
+       corrections for the changes of the set at its edge and in the
+       decision cycle
+     - flops
+   * - ``clw_uopc_write``
+     - write stage registers of the decided line, the eviction and flush
+       check of the written line, and the data macros with their enable,
+       write enable and address flops
+     - 8 ways of 10 ``clw_ram_1p`` (9 of 64 x 112 and one of 64 x 144)
    * - ``clw_uopc_hit``
      - u1 registers of a hit, the three lines laid end to end and shifted
        by the owner count of a shared line or the slot of the entry
@@ -337,10 +347,16 @@ written count into the remainder the same way.
 Data macros
 -----------
 
-Each way has one ``clw_ram_1p`` of 64 rows, one row per set, holding 8
-stored micro-ops of 144 bits. The wrapper maps it to five 64 x 256 macros. A
-hit reads only the ways it uses. A line write goes to a way that no hit reads
-in its cycle, so reads and fills never wait for each other. The macros need
+Each way holds 64 rows, one row per set, of 8 stored micro-ops of 144 bits.
+A way is built from 10 ``clw_ram_1p`` of 64 rows, nine of 112 bits and one
+of 144 bits, which the wrapper maps to four and six 64 x 28 macros, 42 in
+all as before. Each of the 80 RAMs has its own enable, write enable and
+address flops, loaded in the cycle before from the write decision and the
+look-ahead's next set, so a flop drives at most six macros and the
+replicas are kept apart in synthesis. The write data register of the line
+drives the same bit of every way. A way is written in the write stage of a
+line and read otherwise, whenever the look-ahead may hold a block in that
+cycle. A hit that needs the way being written waits a cycle. The macros need
 no init sweep, because ``valid`` sits in flops and is cleared by reset.
 
 .. list-table::
@@ -389,10 +405,16 @@ Assertions
 - the fill queue never overflows, never holds a second block without a
   head, and marks no empty entry as released. A queued block has 1 to 16
   micro-ops, the head never writes past its last micro-op, and a line is
-  written only for a head block and never in a cycle that empties the queue
-- a line write never lands on a way that the data macros read in the same
-  cycle, a hit uses only ways that they read, and a hit is taken only on
-  the look-ahead's matches of its own block
+  decided only for a head block and never in a cycle that empties the queue
+- a line is decided only on the registered row of the head's set, and
+  written in exactly the next cycle. A row read again in the next cycle
+  equals the registered row with the hit of its cycle, which checks every
+  correction, and the written line is valid after its edge exactly when no
+  eviction or flush of the write cycle took it
+- the macro of the way being written is not read, a hit never uses that
+  way, every way that the look-ahead holds is otherwise read at the
+  look-ahead's set, and a hit is taken only on the look-ahead's matches of
+  its own block
 - a hit that enters the window copy has exactly one entry line, among the
   lines it reads, and delivers at least one micro-op
 - the fill lanes are packed from lane 0, and a block that the fill buffer
@@ -480,15 +502,19 @@ In every cycle the testbench checks the following:
   The model keeps the look-ahead as the Micro-op cache notes describe it
   (which block is read, when it is loaded, kept and dropped) and drives
   the head and the entry after it on the FTQ ports in every cycle
-- the outcome of every lookup is the model's. The model writes one line a
-  cycle from a queue of two blocks, with the check against the start's
-  copy, hidden lines, the victim rule with the ways the look-ahead holds,
-  ageing, the removal of the older copy at the last line and the hits of
-  the same cycle, and the entry of a block without lines of its own into
-  its window copy. A lookup misses when an eviction in its cycle removes any
-  line that matches its key, or of the window copy that it enters. The model writes no line in a cycle with a
-  kill or an invalidating flush, and an eviction removes only the lines
-  and queued blocks linked to its way
+- the outcome of every lookup is the model's. The model decides one line
+  a cycle from a queue of two blocks, in a cycle in which the set read in
+  the cycle before is the head's, and writes it at the edge after. It
+  applies the check against the start's copy, hidden lines, the victim
+  rule with the ways the look-ahead holds, ageing, the removal of the older
+  copy at the last line and the hits of the same cycle, and the entry of a
+  block without lines of its own into its window copy. A lookup misses when
+  an eviction in its cycle removes any line that matches its key, or of the
+  window copy that it enters, and a hit waits when one of its ways is
+  written in its cycle. The model decides no line in a cycle with a kill
+  or an invalidating flush, still writes the line decided before, writes a
+  line invalid when an eviction of its cycle takes its bytes, and an
+  eviction removes only the lines and queued blocks linked to its way
 - a hit block in u1 equals the decoded block at lookup time in every field,
   ``wait_valid`` and ``wait_idx`` included, with zero entries past
   ``count``
