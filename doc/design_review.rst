@@ -390,10 +390,11 @@ top-level runs on the harness alone.
        it stores them, and checks the eviction of that cycle on the links
        before that move, as a pending link is never evicted.
      - ``test_uopc``: lines decided as the buffer of their bytes is
-       written, with every outcome compared with the bench's model. The
-       checker compares a row read in two cycles in a row, links included.
-       ``uopc_evict``, ``uopc_evict_hot`` and ``uopc_evict_hot_slow``.
-     - TODAY24
+       written (13 to 23 a seed), with every outcome compared with the
+       bench's model. The checker compares a row read in two cycles in a
+       row, links included. ``uopc_evict``, ``uopc_evict_hot`` and
+       ``uopc_evict_hot_slow``.
+     - passes
    * - 25
      - A fill completes just before a restart through the decoders. The
        I-cache write, chosen a cycle later than before, takes f0 in the
@@ -405,10 +406,13 @@ top-level runs on the harness alone.
        redirect timing. A block that waits on the buffer takes its data
        from the buffer, so the hold delays no fetch.
      - ``test_icache`` fails on a line write in the six cycles after a
-       kill or redirect, and counts buffers held by the rule. The redirect
-       runs ``fusion_carry`` and ``uopc_redirect``, and the fuzz entries
-       of the run list.
-     - TODAY25
+       kill or redirect, and counts the cycles in which the rule holds a
+       complete buffer (27,077 in its run). The redirect runs
+       ``fusion_carry`` and ``uopc_redirect``, and the fuzz entries
+       ``fuzz_12_backpressure``, ``fuzz_119_early_redirect``,
+       ``fuzz_227_interrupts``, ``fuzz_609_wrong_path``,
+       ``fuzz_1431_slow_l2`` and ``fuzz_uopc_7_backpressure``.
+     - passes
    * - 26
      - The I-cache chooses a way in one cycle, an f0 of the same cycle hits
        the old line in that way, and its f1 link report comes in the write
@@ -421,6 +425,6 @@ top-level runs on the harness alone.
        and for the next window. The notes now state it (Microarchitecture,
        Micro-op cache, Way links).
      - ``test_uopc``: next-window link reports in the cycle that evicts
-       their way, after which the model allows no fill.
+       their way (76 to 132 a seed), after which the model allows no fill.
        ``uopc_evict_hot`` and ``uopc_evict_hot_slow``.
-     - TODAY26
+     - passes
