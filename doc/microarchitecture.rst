@@ -788,9 +788,10 @@ A line goes through three stages, each of which starts at flops.
   that of the second queued block when the head decides its last line in
   that cycle, and the head's set otherwise.
 - Decision. The head is decided only in a cycle in which the registered row
-  is of its set. A block queued into an empty queue is therefore decided
-  from its second cycle in the queue, and a block behind the head's last
-  line from its first. The decision applies every rule of this section and of
+  is of its set and no eviction report names its set or the set after it.
+  A block queued into an empty queue is therefore decided from its second
+  cycle in the queue, and a block behind the head's last line from its
+  first. The decision applies every rule of this section and of
   Replacement, Line sharing and Way links to the head: the check against
   the start's copy, hidden lines, the victim, the lines to clear and show,
   and a bypass. The queue moves on at the edge of the decision, one line a
@@ -814,8 +815,8 @@ decision cycle leaves it, apart from its own line:
      - at the row's edge, for the write of the row read cycle, and in the
        decision cycle, for the write in flight
    * - eviction
-     - at the row's edge, and in the decision cycle by the same checks of
-       the match and the victim that apply an eviction to a lookup
+     - at the row's edge. The decision waits out an eviction of its own
+       cycle, so the report stays off its path
    * - I-cache buffer write
      - at the row's edge (pending links move to the way)
    * - invalidating flush
@@ -835,7 +836,9 @@ The written line is valid after the write only if no eviction in the write
 cycle names its links and no invalidating flush comes in that cycle. The
 macro is written in either case, so the victim's old line is removed as
 well. An eviction of its links in the decision cycle or earlier stops the
-head before it decides a line (see Way links).
+head before it decides a line (see Way links). The decision takes the line
+in flight as valid, because an eviction that could remove it names the set
+of the decision or the set after it, and the decision then waits.
 
 In a cycle with ``rec_ifu_kill`` or an invalidating flush no line is
 decided and the queue is emptied. A line decided in the cycle before is
@@ -851,8 +854,8 @@ its set whose number the held look-ahead does not match in that cycle, for
 either key or the window copy, whatever set it holds. Those lines are the
 likely next hits. The victim is
 
-1. the lowest-numbered way that is invalid, hidden and not written for the
-   head block, or that an eviction removes in the same cycle, if any
+1. the lowest-numbered way that is invalid or hidden and not written for the
+   head block, if any
 2. for a head that replaces an older copy, a line of that copy, the one
    with base 9 to 15 first, then 1 to 8, then 0, so the older copy keeps its
    leading lines as long as it can

@@ -1804,6 +1804,9 @@ and the seed fails when one of them never did.
    * - link reports that meet the eviction of their way
      - a next-window link report arrives in the cycle that evicts the way
        it names, which clears the fill permission of its FTQ entry
+   * - line decisions held by an eviction of their set
+     - the row of the head's set is in place, but an eviction of the cycle
+       names that set or the set after it
    * - shared line writes, hits through a shared line
      - an owner writes its last line shared, or a hit reads a block head in
        ``cont`` slots

@@ -163,6 +163,7 @@ module clw_uopc
   clw_uopc_tag_t write_tag;
   clw_uopc_tag_t ahead_write_tag;
   clw_uopc_links_t write_links;
+  clw_uopc_links_t write_held_links;
   clw_uopc_ways_t reveal;
   logic wait_write;
 
@@ -507,6 +508,7 @@ module clw_uopc
       .write_victim    (victim),
       .write_tag       (write_tag),
       .write_links     (write_links),
+      .write_held_links(write_held_links),
       .write_clear_own (clear_own),
       .write_clear_cont(clear_cont),
       .write_reveal    (reveal),
@@ -564,6 +566,7 @@ module clw_uopc
       .write_victim     (victim),
       .write_tag        (write_tag),
       .write_links      (write_links),
+      .write_held_links (write_held_links),
       .write_clear_own  (clear_own),
       .write_clear_cont (clear_cont),
       .write_reveal     (reveal),

@@ -154,9 +154,11 @@ module clw_uopc_queue
   clw_uopc_ways_t covered_own;
   clw_uopc_ways_t covered_cont;
 
+  // The decision waits out an eviction of its set, so the check needs no
+  // eviction term of its own.
   clw_uopc_match u_covered_match (
       .csr_priv  (head.priv),
-      .icache    (icache),
+      .icache    ('0),
       .look_set  (write_set),
       .look_key  (head.key),
       .look_row  (write_row),
@@ -198,8 +200,13 @@ module clw_uopc_queue
   // that does not age the set. Any other decision waits for the row of the
   // head's set, read in the cycle before.
   logic row_ready;
+  logic row_evicted;  // an eviction of this cycle may remove a line of the set
 
-  assign row_ready = row_loaded && (row_set == head.set);
+  // An eviction of this cycle is not applied to the row. The decision waits
+  // for the next row instead, which keeps the report off its long path.
+  assign row_evicted = icache.evict_valid && ((icache.evict_set == head.set) ||
+                                              (icache.evict_set == clw_uopc_set_t'(head.set + 1'b1)));
+  assign row_ready = row_loaded && (row_set == head.set) && !row_evicted;
   assign write_try = queue_valid_q[0] && !queue_drop &&
       (head_dead || (row_ready && !(share_wait && !queue_valid_q[1])));
 
@@ -284,9 +291,7 @@ module clw_uopc_queue
     candidate  = ~read_ways & ~head_ways_q;
     older_rank = '0;
     for (int way = 0; way < UOPC_WAYS; way++) begin
-      invalid_candidate[way] = candidate[way] &&
-          (!write_row_valid[way] || write_row[way].hidden ||
-           clw_uopc_line_evicted(write_row[way], write_row_links[way], write_set, icache));
+      invalid_candidate[way] = candidate[way] && (!write_row_valid[way] || write_row[way].hidden);
       older_line[way] = candidate[way] && replace && write_row_valid[way] &&
           clw_uopc_same_start(write_row[way], head.key, head.priv);
       if (older_line[way] && (write_row[way].base > 4'd8)) older_rank = 2'd2;

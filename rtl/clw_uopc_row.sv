@@ -24,7 +24,8 @@ module clw_uopc_row
     input clw_uopc_set_t write_set,
     input clw_uopc_way_t write_victim,
     input clw_uopc_tag_t write_tag,
-    input clw_uopc_links_t write_links,
+    input clw_uopc_links_t write_links,  // moved by the buffer write of this cycle
+    input clw_uopc_links_t write_held_links,  // as held in this cycle
     input clw_uopc_ways_t write_clear_own,
     input clw_uopc_ways_t write_clear_cont,
     input clw_uopc_ways_t write_reveal,
@@ -61,7 +62,8 @@ module clw_uopc_row
   // LINE WRITE AT THE EDGE
   // The same update as the tag bank makes for a line write or a bypass of
   // the set, so a row corrected by it equals the row read after the edge.
-  function automatic row_t written(input row_t row, input clw_uopc_set_t set);
+  function automatic row_t written(input row_t row, input clw_uopc_set_t set,
+                                   input clw_uopc_links_t links, input logic live);
     row_t result;
     clw_uopc_ways_t victim_way;
     result = row;
@@ -72,9 +74,8 @@ module clw_uopc_row
         if (write_reveal[way]) result.tags[way].hidden = 1'b0;
       end
       result.tags[write_victim] = write_tag;
-      result.valid = (result.valid & ~write_clear_own & ~victim_way) |
-          (write_live ? victim_way : '0);
-      result.links[write_victim] = write_links;
+      result.valid = (result.valid & ~write_clear_own & ~victim_way) | (live ? victim_way : '0);
+      result.links[write_victim] = links;
       result.rrpv[write_victim] = 2'd1;
     end
     if (write_bypass && (write_set == set)) begin
@@ -107,7 +108,7 @@ module clw_uopc_row
         read_now.valid[way] = 1'b0;
       end
     end
-    read_next = written(read_now, read_set);
+    read_next = written(read_now, read_set, write_links, write_live);
     if (invalidate_all) read_next.valid = '0;
   end
 
@@ -139,7 +140,9 @@ module clw_uopc_row
 
   // ROW OF THE DECISION CYCLE
   // The hit of the cycle before sets its ways to 0 after any ageing of that
-  // edge, and the line write in flight lands at the coming edge.
+  // edge, and the line write in flight lands at the coming edge. The line
+  // is taken as valid, because the decision waits out any eviction of its
+  // set or of the set after it, and a flush empties the queue.
   row_t hit_row;
   // The bypass bit after the write in flight is not read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -153,7 +156,7 @@ module clw_uopc_row
         if (hit_ways_q[way]) hit_row.rrpv[way] = 2'd0;
       end
     end
-    decide_row = written(hit_row, set_q);
+    decide_row = written(hit_row, set_q, write_held_links, 1'b1);
   end
 
   assign row_loaded = loaded_q;

@@ -27,7 +27,8 @@ module clw_uopc_write
     output clw_uopc_set_t write_set,
     output clw_uopc_way_t write_victim,
     output clw_uopc_tag_t write_tag,
-    output clw_uopc_links_t write_links,
+    output clw_uopc_links_t write_links,  // moved by the buffer write of this cycle
+    output clw_uopc_links_t write_held_links,
     output clw_uopc_ways_t write_clear_own,
     output clw_uopc_ways_t write_clear_cont,
     output clw_uopc_ways_t write_reveal,
@@ -89,6 +90,7 @@ module clw_uopc_write
   assign write_victim = victim_q;
   assign write_tag = tag_q;
   assign write_links = clw_uopc_resolve_links(links_q, icache);
+  assign write_held_links = links_q;
   assign write_clear_own = clear_own_q;
   assign write_clear_cont = clear_cont_q;
   assign write_reveal = reveal_q;

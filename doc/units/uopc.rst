@@ -508,7 +508,8 @@ In every cycle the testbench checks the following:
   applies the check against the start's copy, hidden lines, the victim
   rule with the ways the look-ahead holds, ageing, the removal of the older
   copy at the last line and the hits of the same cycle, and the entry of a
-  block without lines of its own into its window copy. A lookup misses when
+  block without lines of its own into its window copy. It decides nothing
+  in a cycle whose eviction names the head's set or the set after it. A lookup misses when
   an eviction in its cycle removes any line that matches its key, or of the
   window copy that it enters, and a hit waits when one of its ways is
   written in its cycle. The model decides no line in a cycle with a kill

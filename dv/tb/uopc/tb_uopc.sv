@@ -319,6 +319,15 @@ module tb_uopc;
   pending_t pending;  // decided in the cycle before, written at this edge
   bit row_loaded;
   int row_set;
+  bit evict_cycle;  // an eviction in this cycle, of set evict_cycle_set
+  int evict_cycle_set;
+
+  // The head is decided only on the row of its set, and never in a cycle
+  // whose eviction names its set or the set after it.
+  function automatic bit row_ready(int set);
+    return row_loaded && row_set == set &&
+        !(evict_cycle && (evict_cycle_set == set || evict_cycle_set == (set + 1) % SETS));
+  endfunction
 
   task automatic clear_set(int set);
     for (int way = 0; way < WAYS; way++) begin
@@ -616,7 +625,7 @@ module tb_uopc;
       leaves = 1'b1;
       return;
     end
-    if (!row_loaded || row_set != fill.set) return;
+    if (!row_ready(fill.set)) return;
     line = fill.next_line;
     base = fill.first + LINE_UOPS * line;
     is_last = line == own_lines(fill) - 1;
@@ -962,6 +971,7 @@ module tb_uopc;
   int flush_writes;  // line writes in an invalidating flush
   int decided_on_buffer_writes;  // lines decided as the buffer they name is written
   int evicted_reports;  // next-line link reports in the cycle that evicts their way
+  int evicted_decisions;  // decisions held by an eviction of the head's set
   int bypasses;
   int shared_writes;
   int shared_hits;
@@ -1596,7 +1606,7 @@ module tb_uopc;
     end
     {replacements, wild_lookups, resets, lookups_after_reset, lost_writes, reported_hits} = '0;
     {written_dead, write_waits, kill_writes, flush_writes} = '0;
-    {decided_on_buffer_writes, evicted_reports} = '0;
+    {decided_on_buffer_writes, evicted_reports, evicted_decisions} = '0;
     {bypasses, shared_writes, shared_hits} = '0;
     {kept_lines, kept_spills, dead_heads, pending_line_writes, buffer_writes} = '0;
     {successor_links, extra_links, covered_drops, replaced_copies, tail_bypasses} = '0;
@@ -2046,6 +2056,12 @@ module tb_uopc;
         if (invalidating && (mid_fill || line_queue.size() != 0)) flushes_mid_fill[flush_kind]++;
         line_queue.delete();
       end
+      evict_cycle = evict_now;
+      evict_cycle_set = evict_set;
+      if (line_queue.size() != 0 && row_loaded && row_set == line_queue[0].set && !row_ready(
+              line_queue[0].set
+          ))
+        evicted_decisions++;
       if (pending.valid && do_kill) kill_writes++;
       if (pending.valid && invalidating) flush_writes++;
       apply_pending();
@@ -2058,9 +2074,7 @@ module tb_uopc;
           fill_t fill;
           fill = line_queue[0];
           next_row_set = fill.set;
-          if (line_queue.size() > 1 && fill.next_line == own_lines(
-                  fill
-              ) - 1 && row_loaded && row_set == fill.set)
+          if (line_queue.size() > 1 && fill.next_line == own_lines(fill) - 1 && row_ready(fill.set))
             next_row_set = line_queue[1].set;
         end
         head_done = 1'b0;
@@ -2196,6 +2210,7 @@ module tb_uopc;
     count_event("line writes in an invalidating flush", flush_writes);
     count_event("lines decided as the buffer of their bytes is written", decided_on_buffer_writes);
     count_event("link reports that meet the eviction of their way", evicted_reports);
+    count_event("line decisions held by an eviction of their set", evicted_decisions);
     count_event("bypassed line writes", bypasses);
     count_event("shared line writes", shared_writes);
     count_event("hits through a shared line", shared_hits);
