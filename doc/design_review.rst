@@ -390,7 +390,7 @@ top-level runs on the harness alone.
        it stores them, and checks the eviction of that cycle on the links
        before that move, as a pending link is never evicted.
      - ``test_uopc``: lines decided as the buffer of their bytes is
-       written (13 to 23 a seed), with every outcome compared with the
+       written (9 to 20 a seed), with every outcome compared with the
        bench's model. The checker compares a row read in two cycles in a
        row, links included. ``uopc_evict``, ``uopc_evict_hot`` and
        ``uopc_evict_hot_slow``.
@@ -425,6 +425,6 @@ top-level runs on the harness alone.
        and for the next window. The notes now state it (Microarchitecture,
        Micro-op cache, Way links).
      - ``test_uopc``: next-window link reports in the cycle that evicts
-       their way (76 to 132 a seed), after which the model allows no fill.
+       their way (74 to 156 a seed), after which the model allows no fill.
        ``uopc_evict_hot`` and ``uopc_evict_hot_slow``.
      - passes

@@ -309,10 +309,10 @@ in ``clw_loop``.
 
 The lookup moved off the critical path with the look-ahead stage
 (Microarchitecture, Micro-op cache), which gained 627.6 ps at WC and put BC
-setup in the clear. The next step, which is not built, is to register the
-I-cache's eviction and line write report before the fill queue's cover
-check reads it, or to decide the line write a cycle ahead so that the data
-macro enables and the tag row enables start at flops.
+setup in the clear. The line write has since been rebuilt as stages that
+start at flops (Microarchitecture, Micro-op cache, Line write, and Fetch,
+I-cache and ITLB), and ``make sta`` has not been run on it. The figures
+below are from ``make synth UNIT=clw_uopc``.
 
 The 593 hold failures at BC are the two macro write paths known from the
 unit runs: 560 at the write data of the FTQ payload macro, driven by
@@ -538,9 +538,75 @@ read and the key compares have since been moved a cycle ahead
 section are of the design before that change, and the unit has not been
 synthesized again.
 
+``make synth UNIT=clw_uopc`` on the design with the staged line write,
+entry at a later start and the late-start rule gave the figures below. It
+took 32 minutes of wall time on a machine at a load of about 8 to 10 on 8
+cores, for 713,504 cells and 110,018.1 µm² with the 336 macros of the data
+ways. WNS is -474.0 ps and TNS -14,158.3 ps, and 62 of the 5,000 worst
+endpoints fail, every one a register of the look-ahead's entry at a later
+start. Paths were read with ``report_checks`` on the netlist of that run.
+
+.. list-table:: ``clw_uopc`` paths in ``make synth UNIT=clw_uopc``
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - path
+     - slack (ps)
+     - worst path
+   * - look-ahead, from the lookup
+     - -474.0
+     - ``prev_hit_q`` through the hit rule and ``take`` into the load select
+       of the look-ahead, then the entry point count and the entry index
+       add to ``entry_index_q``
+   * - look-ahead, from its own flops
+     - -251.4
+     - the held matches through ``ahead_ready`` and the load select into
+       the same entry index
+   * - look-ahead, not the entry
+     - -76.1 and -298.8
+     - from the look-ahead's own flops and from the lookup, to
+       ``use_own_q``, which takes the window copy's lines when the key
+       enters it
+   * - lookup
+     - 255.1
+     - to ``fetch_ftq_ready``, against 520 ps of output delay
+   * - line decision
+     - 89.6
+     - the write stage's set through the correction of the registered row
+       for the line in flight, the check against the start's copy, the
+       victim and the head's leaving, to the queue's link registers
+   * - line decision to the write stage
+     - 191.0
+     - the same decision to the address flops of the data macros
+   * - row read
+     - 1,063.0
+     - the queue's read set through the tag row select and its
+       corrections to the registered row
+   * - tag flops
+     - 454.0
+     - the hit's re-reference update, the worst into the tag store. The
+       line write reaches it from flops
+   * - data macro pins
+     - 2,266.0
+     - every enable, write enable and address pin is driven by its own
+       flop
+
+The failing paths are those of entry at a later start, which the
+look-ahead computes after its load select (below). They would start at
+flops and end in a 2 to 1 select if the entry were computed both for the
+read candidate and for the held block and chosen by the load at the end.
+That change was not made.
+
+A first run of the staged design, before the decision waited out an
+eviction of its set, gave -466.4 ps with all 5,000 worst endpoints failing
+(29 minutes). There the I-cache report, at the port with 520 ps of input
+delay, went through the eviction check of the line in flight and the check
+against the start's copy into the address flops of the data macros
+(-341.0 ps from ``icache_uopc_write_buffer`` and -291.0 ps from
+``icache_uopc_evict_set``).
+
 Entry at a later start (Microarchitecture, Micro-op cache) lengthens the
-paths below. We counted the levels by reading the RTL. The unit has not
-been synthesized with it.
+paths below. We counted the levels by reading the RTL before that run.
 
 - Into the registered matches of the look-ahead, after the correction for
   the line write: the select of the entry point bit, an 8-input OR over the

@@ -1177,6 +1177,17 @@ traced.
      - 43
      - 4
 
+With the staged line write (Line write), ``uop3k`` is unchanged at 92.25%
+of retired micro-ops and 86.48% per lookup (cold 292, not filled 436, set
+full and bypassed 379, forced after an early redirect 72). ``sort`` gives
+96.24% of retired micro-ops and 94.24% of 20,864 lookups (cold 62, no copy
+for this end 155, not filled 450, set full and bypassed 453, replaced 35,
+forced 16, waiting on predecode 30), against 97.09% and 95.30% in the last
+column above. A block queued into an empty queue is now decided a cycle
+later, its line shows a cycle after the decision, and the I-cache holds its
+line writes for six cycles after a redirect, which shifts fetch. Which of
+these raised the bypassed fills and the waits on predecode was not traced.
+
 Prefetch
 --------
 
