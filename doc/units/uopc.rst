@@ -509,10 +509,10 @@ In every cycle the testbench checks the following:
   rule with the ways the look-ahead holds, ageing, the removal of the older
   copy at the last line and the hits of the same cycle, and the entry of a
   block without lines of its own into its window copy. It decides nothing
-  in a cycle whose eviction names the head's set or the set after it. A lookup misses when
-  an eviction in its cycle removes any line that matches its key, or of the
-  window copy that it enters, and a hit waits when one of its ways is
-  written in its cycle. The model decides no line in a cycle with a kill
+  in a cycle whose eviction names the head's set or the set after it. A
+  lookup misses when an eviction in its cycle removes any line that matches
+  its key, or of the window copy that it enters, and a hit waits when one
+  of its ways is written in its cycle. The model decides no line in a cycle with a kill
   or an invalidating flush, still writes the line decided before, writes a
   line invalid when an eviction of its cycle takes its bytes, and an
   eviction removes only the lines and queued blocks linked to its way
