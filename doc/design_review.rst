@@ -404,7 +404,9 @@ top-level runs on the harness alone.
      - No line write is chosen in the cycle of a kill or redirect or in the
        five cycles after it, so no write takes f0 in c5 to c7 of the
        redirect timing. A block that waits on the buffer takes its data
-       from the buffer, so the hold delays no fetch.
+       from the buffer, so the hold delays no fetch. It lowers the hit rate
+       of ``sort`` by about 1.2 points (Microarchitecture, Micro-op cache,
+       Miss causes).
      - ``test_icache`` fails on a line write in the six cycles after a
        kill or redirect, and counts the cycles in which the rule holds a
        complete buffer (27,077 in its run). The redirect runs

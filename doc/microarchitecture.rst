@@ -1183,10 +1183,11 @@ full and bypassed 379, forced after an early redirect 72). ``sort`` gives
 96.24% of retired micro-ops and 94.24% of 20,864 lookups (cold 62, no copy
 for this end 155, not filled 450, set full and bypassed 453, replaced 35,
 forced 16, waiting on predecode 30), against 97.09% and 95.30% in the last
-column above. A block queued into an empty queue is now decided a cycle
-later, its line shows a cycle after the decision, and the I-cache holds its
-line writes for six cycles after a redirect, which shifts fetch. Which of
-these raised the bypassed fills and the waits on predecode was not traced.
+column above. A copy of the RTL without the I-cache's hold of line writes
+after a redirect (Fetch, I-cache and ITLB) gave 97.43% and 95.56% of 20,724
+lookups (set full and bypassed 263, waiting on predecode 7), so the staged
+write itself costs ``sort`` nothing and the hold costs it about 1.2 points.
+How the hold raises the bypassed fills was not traced.
 
 Prefetch
 --------
