@@ -370,3 +370,94 @@ fill permission at the offer is never weaker than at their end, and that a
 waiting owner waits at most one cycle for a held successor. The runs that
 cover the change are ``uopc_three_transfers`` and ``test_uopc`` (Verification,
 Micro-op cache unit bench).
+
+Micro-op cache line write pipeline
+----------------------------------
+
+The line write was rebuilt as stages that each start at flops (Fetch, I-cache
+and ITLB, and Microarchitecture, Micro-op cache, Line write). One reviewer
+who had not read the RTL read the requirements, the Micro-op cache notes and
+the plan of the pipeline. Rows 24 to 26 are the faults of the pipeline that
+it showed. Row 27 is a fault
+it showed outside the line write, in the skip after a hit. The last column
+gives the outcome of ``make test_uopc``, ``make test_icache`` and the named
+top-level runs on the harness alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 26 8 26 24 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - today
+   * - 24
+     - A block read from fill buffer 2 is decided in the cycle in which the
+       I-cache writes buffer 2 into a way. The write stage keeps the link
+       pending on buffer 2, and once buffer 2 is reused the stored line
+       follows the way of another line, so the eviction of its own bytes
+       leaves it valid.
+     - high
+     - The decision hands its links to the write stage already moved by the
+       buffer write of its own cycle, as the queue moves its own. The write
+       stage moves them again by the buffer write of the write cycle before
+       it stores them, and checks the eviction of that cycle on the links
+       before that move, as a pending link is never evicted.
+     - ``test_uopc``: lines decided as the buffer of their bytes is
+       written (9 to 20 a seed), with every outcome compared with the
+       bench's model. The checker compares a row read in two cycles in a
+       row, links included. ``uopc_evict``, ``uopc_evict_hot`` and
+       ``uopc_evict_hot_slow``.
+     - passes
+   * - 25
+     - A fill completes just before a restart through the decoders. The
+       I-cache write, chosen a cycle later than before, takes f0 in the
+       cycle in which the block after a late start needs it, and the
+       restart takes 13 cycles against 12.
+     - medium
+     - No line write is chosen in the cycle of a kill or redirect or in the
+       five cycles after it, so no write takes f0 in c5 to c7 of the
+       redirect timing. A block that waits on the buffer takes its data
+       from the buffer, so the hold delays no fetch. It lowers the hit rate
+       of ``sort`` by about 1.2 points (Microarchitecture, Micro-op cache,
+       Miss causes).
+     - ``test_icache`` fails on a line write in the six cycles after a
+       kill or redirect, and counts the cycles in which the rule holds a
+       complete buffer (27,077 in its run). The redirect runs
+       ``fusion_carry`` and ``uopc_redirect``, and the fuzz entries
+       ``fuzz_12_backpressure``, ``fuzz_119_early_redirect``,
+       ``fuzz_227_interrupts``, ``fuzz_609_wrong_path``,
+       ``fuzz_1431_slow_l2`` and ``fuzz_uopc_7_backpressure``.
+     - passes
+   * - 26
+     - The I-cache chooses a way in one cycle, an f0 of the same cycle hits
+       the old line in that way, and its f1 link report comes in the write
+       cycle that evicts the way. If the report granted the fill
+       permission, the block would be filled from the old bytes and linked
+       to the new line.
+     - medium
+     - None needed. A link report that names a way evicted in its own
+       cycle clears the fill permission of its FTQ entry, for the own line
+       and for the next window. The notes now state it (Microarchitecture,
+       Micro-op cache, Way links).
+     - ``test_uopc``: next-window link reports in the cycle that evicts
+       their way (74 to 156 a seed), after which the model allows no fill.
+       ``uopc_evict_hot`` and ``uopc_evict_hot_slow``.
+     - passes
+   * - 27
+     - A ``lui`` at halfwords 14 and 15 of a lower window and a 32-bit
+       ``addi`` of the same rd at halfwords 0 and 1 of the upper window are
+       fused into the last micro-op of the first block, whose line then
+       ends at 16. When that block hits, the next block skips one halfword
+       and starts in the middle of the ``addi``.
+     - high
+     - None needed. A pair split by a block boundary never fuses, so the
+       last micro-op of a window reaches at most the first halfword of the
+       next window, through an instruction that straddles from halfword 15 (Predecode and decode, Fusion).
+     - ``fusion_window_end``, ``fusion_window_end_stress`` and
+       ``fusion_window_end_wrong_path``, which place such pairs at every
+       way of ending a window and retire the model's stream with its
+       fused pairs.
+     - passes
