@@ -96,6 +96,7 @@ module clw_icache
   localparam int unsigned RQ_IDX_WIDTH = $clog2(RQ_ENTRIES);
   localparam int unsigned PLRU_BITS = WAYS - 1;
   localparam clw_offset_t NEXT_WINDOW_OFFSET = clw_offset_t'(BLOCK_HALFWORDS);  // first halfword of the next window
+  localparam clw_offset_t LAST_WINDOW_OFFSET = clw_offset_t'(BLOCK_HALFWORDS - 1);
 
   typedef enum logic [2:0] {
     PART_DONE,
@@ -387,9 +388,11 @@ module clw_icache
   // Every block in the lower half also takes the next halfword, which comes
   // with the same read, so predecode completes a straddling instruction
   // without waiting for the next block. A taken block needs it when an
-  // aliased slot ends at position 15, on the first half of a 32-bit one.
+  // aliased slot ends at position 15, on the first half of a 32-bit one, so
+  // in the upper half such a block takes the extra access as well.
   assign new_need_next = (ftq_fetch_block.end_offset == NEXT_WINDOW_OFFSET) ||
-      !ftq_fetch_block.start_pc[5];
+      !ftq_fetch_block.start_pc[5] ||
+      (ftq_fetch_block.taken && ftq_fetch_block.end_offset == LAST_WINDOW_OFFSET);
   assign new_separate = new_need_next && ftq_fetch_block.start_pc[5];
 
   // The access fields select on the pending state alone, not on the go
@@ -627,7 +630,13 @@ module clw_icache
 
   assign view_ready = rq_valid_q[head] && view_main.state == PART_DONE
       && view_next.state == PART_DONE;
-  assign view_fault = view_main.exc_valid || (rq_need_next_q[head] && view_next.exc_valid);
+  // Only a block that ends at 16 must use the next window. A taken block
+  // that ends at 15 may hold a 16-bit transfer there and go on to its
+  // target, so a fault on its next window does not halt fetch. Predecode
+  // turns the fault into an exception for a 32-bit instruction at 15, and
+  // decode then stops fetch.
+  assign view_fault = view_main.exc_valid ||
+      (rq_block_q[head].end_offset == NEXT_WINDOW_OFFSET && view_next.exc_valid);
 
   assign icache_pd_valid = view_ready;
   assign icache_pd_block.block = rq_block_q[head];

@@ -29,6 +29,8 @@ module tb_icache;
   logic icache_pd_valid;
   clw_fetch_block_t icache_pd_block;
   logic pd_icache_ready;
+  logic pd_ready_draw;
+  logic dec_stop;
 
   logic axi_arvalid;
   logic axi_arready;
@@ -107,7 +109,7 @@ module tb_icache;
       .rst_n                   (rst_n),
       .ifu_init_done           (ifu_init_done),
       .flush                   (flush),
-      .dec_icache_stop         (1'b0),
+      .dec_icache_stop         (dec_stop),
       .rec_ifu_kill            (rec_ifu_kill),
       .rec_ifu_redirect        (rec_ifu_redirect),
       .ftq_fetch_valid         (ftq_fetch_valid),
@@ -430,6 +432,22 @@ module tb_icache;
   int unsigned head_age = 0;  // cycles the oldest accepted block has waited
   int unsigned head_age_max = 0;
 
+  int unsigned cover_next_fault_narrow = 0;  // next window faults under a 16-bit end at 15
+  int unsigned cover_next_fault_wide = 0;  // next window faults under a 32-bit end at 15
+  logic stop_due;
+  int unsigned stop_delay = 0;
+  time accept_time = 0;
+  int unsigned last_latency = 0;  // cycles from f0 to delivery of the last block
+
+  // The last instruction of a block that ends at 15 starts at 15 and is 32
+  // bits long. Blocks are scanned from their start, as if nothing was carried.
+  function automatic logic wide_at_last(clw_fetch_block_t got);
+    int unsigned pos;
+    pos = 32'(got.block.start_pc[4:1]);
+    while (pos < 15) pos += (got.data[16*pos+:2] == 2'b11) ? 2 : 1;
+    return pos == 15 && got.data[16*15+:2] == 2'b11;
+  endfunction
+
   function automatic void check_delivery(clw_fetch_block_t got);
     clw_ftq_fetch_t want;
     xlate_t main;
@@ -437,6 +455,7 @@ module tb_icache;
     logic main_fault;
     logic next_fault;
     logic want_next;
+    logic next_halts;
     clw_pc_t next_va;
 
     if (halted) error("block delivered after a fault");
@@ -493,7 +512,8 @@ module tb_icache;
     end
 
     next_fault = 1'b0;
-    want_next = (want.end_offset == 5'd16) || !want.start_pc[5];
+    want_next = (want.end_offset == 5'd16) || !want.start_pc[5] ||
+        (want.taken && want.end_offset == 5'd15);
     if (got.next_valid != want_next) begin
       error($sformatf("pc %h end %0d taken %0b: next halfword valid %0b, want %0b", want.start_pc,
                       want.end_offset, want.taken, got.next_valid, want_next));
@@ -533,11 +553,48 @@ module tb_icache;
       end
     end
 
-    if (main_fault || next_fault) begin
-      halted = 1'b1;
-      faults_delivered++;
+    // A block that ends at 15 needs its next window only for a 32-bit
+    // instruction at 15, which decode turns into an exception and then stops
+    // fetch. Until then the I-cache must go on.
+    next_halts = next_fault && want.end_offset == 5'd16;
+    if (main_fault || next_halts) halted = 1'b1;
+    if (main_fault || next_fault) faults_delivered++;
+    if (!main_fault && next_fault && !next_halts) begin
+      if (wide_at_last(got)) begin
+        cover_next_fault_wide++;
+        stop_due = 1'b1;
+        stop_delay = $urandom_range(3);
+      end else begin
+        cover_next_fault_narrow++;
+      end
     end
   endfunction
+
+  // DECODE STOP MODEL
+  // Decode raises its stop a few cycles after it takes an exception, and
+  // drops it at the next kill. Predecode then takes no block.
+  int unsigned stop_count = 0;
+
+  assign pd_icache_ready = pd_ready_draw && !dec_stop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_stop <= 1'b0;
+      stop_due = 1'b0;
+    end else if (rec_ifu_kill || rec_ifu_redirect.valid) begin
+      dec_stop <= 1'b0;
+      stop_due = 1'b0;
+    end else if (stop_due && stop_delay > 0) begin
+      stop_delay--;
+    end else if (stop_due && !dec_stop) begin
+      dec_stop <= 1'b1;
+      stop_count++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dec_stop && icache_itlb_valid_f0) error("f0 access while decode stops fetch");
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -546,7 +603,7 @@ module tb_icache;
       ftq_icache_prefetch_valid <= 1'b0;
       ftq_icache_prefetch_pc <= '0;
       ftq_icache_prefetch_idx <= '0;
-      pd_icache_ready <= 1'b0;
+      pd_ready_draw <= 1'b0;
       ftq_q.delete();
       expect_q.delete();
       prefetch_pos = 0;
@@ -564,10 +621,21 @@ module tb_icache;
       if (ftq_fetch_valid && fetch_ftq_ready) begin
         if (drop) error("FTQ block taken in a kill or redirect cycle");
         expect_q.push_back(ftq_q.pop_front());
+        accept_time = $time;
         if (prefetch_pos > 0) prefetch_pos--;
       end
 
-      if (icache_pd_valid && pd_icache_ready && !drop) check_delivery(icache_pd_block);
+      if (icache_pd_valid && pd_icache_ready && !drop) begin
+        last_latency = int'(($time - accept_time) / 10);
+        check_delivery(icache_pd_block);
+      end
+
+      // The stop is taken here, after the check, because a block handed over
+      // in the cycle before the stop is still delivered.
+      if (dec_stop && !drop) begin
+        halted   = 1'b1;
+        stop_due = 1'b0;
+      end
 
       // New memory contents are visible from the fence.i onward. The bump comes
       // after the check because a block delivered in the fence.i cycle is old.
@@ -592,7 +660,7 @@ module tb_icache;
       ftq_icache_prefetch_valid <= prefetch_on && prefetch_pos < ftq_q.size();
       ftq_icache_prefetch_pc <= (prefetch_pos < ftq_q.size()) ? ftq_q[prefetch_pos].start_pc : '0;
       ftq_icache_prefetch_idx <= (prefetch_pos < ftq_q.size()) ? ftq_q[prefetch_pos].ftq_idx : '0;
-      pd_icache_ready <= $urandom_range(99) < pd_ready_percent;
+      pd_ready_draw <= $urandom_range(99) < pd_ready_percent;
     end
   end
 
@@ -807,7 +875,8 @@ module tb_icache;
   task automatic wait_idle();
     int unsigned guard;
     guard = 0;
-    while ((ftq_q.size() > 0 || expect_q.size() > 0 || cmd_q.size() > 0 || halted) && guard < 6000) begin
+    while ((ftq_q.size() > 0 || expect_q.size() > 0 || cmd_q.size() > 0 || halted || stop_due)
+        && guard < 6000) begin
       @(posedge clk);
       guard++;
     end
@@ -821,7 +890,7 @@ module tb_icache;
     int unsigned walks_expected;
     walks_before   = walk_count;
     walks_expected = 32'(needs_walk(pc));
-    if (end_offset == 5'd16 && pc[11:5] == 7'h7f) begin
+    if ((end_offset == 5'd16 || taken_at_last) && pc[11:5] == 7'h7f) begin
       walks_expected += 32'(needs_walk({pc[XLEN-1:12] + 1'b1, 12'b0}));
     end
     send_block(pc, end_offset, taken_at_last);
@@ -957,6 +1026,108 @@ module tb_icache;
     mappings.delete();
     if (next_fields_checked < 8) error("too few next halfwords checked");
     end_case("icache_next_halfword");
+  endtask
+
+  // A physical page whose last halfword starts a 32-bit instruction, or
+  // does not.
+  function automatic logic [PPN_WIDTH-1:0] page_ending(logic wide);
+    for (int unsigned k = 0; k < 256; k++) begin
+      logic [PPN_WIDTH-1:0] ppn;
+      ppn = PPN_WIDTH'(32'h0000_6000 + k);
+      if ((mem_halfword({ppn[PA_WIDTH-13:0], 12'hffe}, mem_generation)[1:0] == 2'b11) == wide)
+        return ppn;
+    end
+    error("no page ends as wanted");
+    return '0;
+  endfunction
+
+  // A taken block that ends at 15 in the upper half of a line, followed by
+  // a block on its target page. Returns the number of blocks delivered.
+  task automatic taken_at_15_then_target(clw_pc_t pc, clw_pc_t target, output int unsigned count);
+    int unsigned delivered_before;
+    delivered_before = delivered;
+    send_block(pc, 5'd15, 1'b1);
+    send_block(target, 5'd15);
+    wait_idle();
+    count = delivered - delivered_before;
+  endtask
+
+  task automatic case_taken_at_15();
+    clw_satp_t satp;
+    int unsigned ars;
+    int unsigned walks;
+    int unsigned cmds;
+    int unsigned stops;
+    int unsigned count;
+    int unsigned narrow;
+    int unsigned wide;
+    start_case("icache_taken_at_15");
+    pd_ready_percent = 100;
+    clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
+
+    // Next line a hit: one read each for the two lines, none for the blocks.
+    fetch_one(64'h0000_0000_0002_0000);
+    fetch_one(64'h0000_0000_0002_0040);
+    ars = ar_count;
+    fetch_one(64'h0000_0000_0002_003e, 5'd15, 1'b1);
+    if (last_latency > 2) begin
+      error($sformatf("next line a hit: delivered %0d cycles after f0", last_latency));
+    end
+    fetch_one(64'h0000_0000_0002_0028, 5'd15, 1'b1);
+    if (ar_count != ars) error("a next line that hits was read");
+
+    // Next line a miss, read once and then kept.
+    fetch_one(64'h0000_0000_0002_0100);
+    ars = ar_count;
+    fetch_one(64'h0000_0000_0002_013e, 5'd15, 1'b1);
+    if (ar_count != ars + 1) error("a next line that misses was not read");
+    fetch_one(64'h0000_0000_0002_0140);
+    if (ar_count != ars + 1) error("the next line read by the extra access was not kept");
+
+    // Next page without execute permission, under a 16-bit and a 32-bit
+    // instruction at 15. Only the 32-bit one stops fetch, through decode.
+    satp = satp_of(SATP_MODE_SV39, 16'd3);
+    tlb_model_enabled = 1'b1;
+    clean_start(PRIV_U, satp);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_5000_0000, 0, page_ending(1'b0), 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_5000_1000, 0, 44'h0_0000_7001, 0, 1, 0, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_5000_2000, 0, page_ending(1'b1), 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_5000_3000, 0, 44'h0_0000_7003, 0, 1, 0, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_5000_8000, 0, 44'h0_0000_7008, 0, 1, 1, 1);
+    fetch_one(64'h0000_0000_5000_8000);
+
+    narrow = cover_next_fault_narrow;
+    cmds = cmds_done;
+    stops = stop_count;
+    walks = walk_count;
+    taken_at_15_then_target(64'h0000_0000_5000_0ffe, 64'h0000_0000_5000_8020, count);
+    if (cover_next_fault_narrow != narrow + 1) error("16-bit at 15: no fault on the next page");
+    if (count != 2) error($sformatf("16-bit at 15: %0d blocks delivered, want 2", count));
+    if (cmds_done != cmds || stop_count != stops) error("16-bit at 15: fetch halted");
+    if (walk_count != walks + 2) begin
+      error($sformatf("16-bit at 15: %0d walks, want 2", walk_count - walks));
+    end
+
+    wide = cover_next_fault_wide;
+    cmds = cmds_done;
+    stops = stop_count;
+    taken_at_15_then_target(64'h0000_0000_5000_2ffe, 64'h0000_0000_5000_8040, count);
+    if (cover_next_fault_wide != wide + 1) error("32-bit at 15: no fault on the next page");
+    if (stop_count != stops + 1 || cmds_done != cmds + 1) begin
+      error("32-bit at 15: fetch not stopped by decode");
+    end
+
+    // Again after the flush, with the first page in the ITLB.
+    wide = cover_next_fault_wide;
+    taken_at_15_then_target(64'h0000_0000_5000_2ffe, 64'h0000_0000_5000_8060, count);
+    if (cover_next_fault_wide != wide + 1) begin
+      error("32-bit at 15, second pass: no fault on the next page");
+    end
+
+    tlb_model_enabled = 1'b0;
+    mappings.delete();
+    pd_ready_percent = 85;
+    end_case("icache_taken_at_15");
   endtask
 
   task automatic case_ranges();
@@ -1572,7 +1743,7 @@ module tb_icache;
     stop  = $urandom_range(15, start);
     if ($urandom_range(5) == 0) stop = 16;
     pc[5:0] = {pc[5] ^ 1'($urandom_range(1)), 4'(start), 1'b0};
-    send_block(pc, 5'(stop));
+    send_block(pc, 5'(stop), stop == 15 && $urandom_range(3) == 0);
   endtask
 
   task automatic random_event();
@@ -1698,6 +1869,7 @@ module tb_icache;
     if (only == "" || only == "flush") case_flush_fill();
     if (only == "" || only == "fence") case_fence_fill();
     if (only == "" || only == "straddle") case_straddle();
+    if (only == "" || only == "taken_at_15") case_taken_at_15();
     if (only == "" || only == "ranges") case_ranges();
     if (only == "" || only == "sizes") case_page_sizes();
     if (only == "" || only == "asid") case_asid();
@@ -1731,6 +1903,8 @@ module tb_icache;
     $display("icache: cover extra_replay %0d, longest wait of the oldest block %0d cycles",
              cover_extra_replay, head_age_max);
     $display("icache: longest gap between delivered blocks %0d cycles", delivery_gap_max);
+    $display("icache: cover next window fault under a 16-bit end at 15 %0d, under a 32-bit one %0d",
+             cover_next_fault_narrow, cover_next_fault_wide);
     $display("icache: %0d demand AR, %0d prefetch AR, %0d failed prefetch reads, %0d prefetch hits",
              demand_ar_count, prefetch_ar_count, prefetch_error_fills, prefetch_hits);
     $display("icache: cover pf_alloc %0d pf_serve %0d pf_join %0d pf_error_replay %0d pf_reuse %0d",
@@ -1741,7 +1915,8 @@ module tb_icache;
         || cover_tlb_replay == 0 || cover_extra == 0 || cover_fence_fill == 0
         || cover_kill_fill == 0 || cover_rq_full == 0 || cover_pf_serve == 0 || cover_pf_join == 0
         || cover_pf_error_replay == 0 || cover_pf_reuse == 0 || cover_pf_race == 0
-        || cover_pf_fence_flight == 0 || cover_pf_fence_done == 0)) begin
+        || cover_pf_fence_flight == 0 || cover_pf_fence_done == 0
+        || cover_next_fault_narrow == 0 || cover_next_fault_wide == 0)) begin
       error("a cover point was never reached");
     end
     if (errors == 0) $display("PASS test_icache");
