@@ -1039,7 +1039,8 @@ line. Each run asks for 25 decoder restarts with an I-cache hit and 45 early
 redirects, about a third of what it counts. The lower one checks that the
 restart completes its instruction from the I-cache's next halfword within 12
 cycles, and ``restart_alias_lower_wrong_path`` adds the options of the
-``wrong_path`` set. The upper one fails (Known issues).
+``wrong_path`` set. The upper one checks the same with the halfword from
+the I-cache's extra access to the next line.
 
 ``uopc_two_transfers`` and ``uopc_three_transfers`` measure the branch
 records of a line (Microarchitecture, Micro-op cache, Line fields). Both

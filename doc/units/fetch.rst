@@ -91,41 +91,87 @@ next window lies in the next line.
 A block is complete when both parts are done. ``rec_ifu_kill`` and
 ``rec_ifu_redirect.valid`` clear f1, the pending extra access and every
 entry at the clock edge, whatever the redirect source. After a block with a
-fault on the window or on the next halfword is taken by predecode, every
-younger entry is cleared and f0 takes nothing until the next kill or
-redirect. Decode stops the same way after an illegal instruction, which the
-I-cache cannot see. While ``dec_icache_stop`` is set, every entry is cleared
+fault on the window, or with ``end_offset`` 16 and a fault on the next
+halfword, is taken by predecode, every younger entry is cleared and f0 takes
+nothing until the next kill or redirect (see Faults on the next window).
+Decode stops the same way after an illegal instruction, which the I-cache
+cannot see. While ``dec_icache_stop`` is set, every entry is cleared
 and f0 takes nothing.
 
 Next halfword
 -------------
 
 A block carries ``next_valid`` and the first halfword of the next window
-when its ``end_offset`` is 16, or when it starts in the lower half of a
-line.
+when its ``end_offset`` is 16, when it starts in the lower half of a line,
+or when it is predicted taken with ``end_offset`` 15.
 
 - In the lower half of a line, the next window is the upper half of the
   same line. f0 reads both data halves of every way in one access, so the
   halfword comes with the window, from the same tag compare or fill buffer.
 - In the upper half of a line, the next window is in the next line, and at
   offset ``0xfe0`` of a page it is also in the next page. A block whose
-  ``end_offset`` is 16 then takes an extra access in the following f0
-  cycle, with its own ITLB lookup of ``{start_pc[63:5] + 1, 5'b0}``. It can
-  miss in the ITLB or the cache and wait like any other access.
+  ``end_offset`` is 16, or a taken block whose ``end_offset`` is 15, then
+  takes an extra access in the following f0 cycle, with its own ITLB lookup
+  of ``{start_pc[63:5] + 1, 5'b0}``. It can miss in the ITLB or the cache
+  and wait like any other access.
 
-The halfword costs a block in the lower half nothing, and it lets predecode
-finish a 32-bit instruction at position 15 with the block itself. A restart
-at such an instruction then reaches the decoders without waiting for the
-next block. This holds for a taken block too. Its last kept instruction can
-straddle only when its slot at ``end_offset`` 15 is wrong (an aliased BTB
-entry), and with the halfword predecode cuts the block after the
-instruction rather than carry it (Decode, Early redirect).
+The halfword lets predecode finish a 32-bit instruction at position 15 with
+the block itself. A restart at such an instruction then reaches the decoders
+without waiting for the next block. A taken block that ends at 15 can hold
+such an instruction only when its slot is wrong (an aliased BTB entry), and
+with the halfword predecode cuts the block after the instruction rather than
+carry it (Decode, Early redirect). In the lower half the halfword costs
+nothing. In the upper half the extra access takes one f0 cycle, and the
+block is delivered one cycle after its window, or after the next line's
+fill when that line misses.
 
-``next_valid`` is clear for every other block, so predecode carries a
-straddling instruction of a block in the upper half itself. We take no
-extra access for these blocks. For a not-taken block it would take the f0
-cycle of the next block, which brings the same halfword, and a taken block
-that ends at 15 needs the halfword only when its slot is wrong.
+``next_valid`` is clear for a not-taken block in the upper half, so
+predecode carries a straddling instruction of such a block itself. We take
+no extra access for it, because the next block is the sequential one and
+brings the same halfword in the following f0 cycle.
+
+Faults on the next window
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fault on the next window belongs to a block's instruction only when that
+instruction is 32 bits long and starts at position 15 (Interface,
+Exceptions). The I-cache does not find instruction boundaries, so the halt
+after a fault depends on the block's end.
+
+- A block with ``end_offset`` 16 is predicted to end in the next window.
+  A fault on its next halfword halts fetch like a fault on its window. When
+  no 32-bit instruction starts at 15, the slot is wrong and predecode
+  raises an early redirect, which ends the halt.
+- A taken block with ``end_offset`` 15 halts fetch only for a fault on its
+  own window. A fault on the next halfword is passed to predecode in
+  ``next_exc_valid``, and fetch goes on at the block target.
+
+For the second kind of block, predecode decides by the instruction that
+holds position 15. These are the outcomes with the next window faulting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - block
+     - outcome
+   * - 16-bit instruction at 15, or the end of a 32-bit one at 14
+     - the fault is not used. Fetch goes on at the target unless predecode
+       redirects for a wrong slot, target or kind (Decode, Early redirect),
+       and a redirect to the faulting page takes the fault with its own
+       fetch
+   * - 32-bit instruction at 15
+     - exception micro-op at the instruction, with the cause of the next
+       window and ``exc_tval = pc + 2``. Decode then raises
+       ``dec_icache_stop``, which clears the return queue and stops f0
+   * - an unpredicted ``jal`` before position 15
+     - early redirect for the ``jal``, the fault is not used
+
+Between the delivery of such a block and ``dec_icache_stop``, f0 can take
+younger blocks of the same path, and predecode drops them. Note that a
+fault on the next page fills no ITLB entry, so a block of this kind at the
+end of a page before a page without execute permission walks the next page
+at every fetch from the I-cache.
 
 Arrays
 ------
@@ -560,6 +606,15 @@ may hold and check the number of walks after every block.
        of a page, an ITLB miss on the second page, faults on the second
        page, not-taken blocks in both halves of a line, and taken blocks
        that end at 15 or below in both halves
+   * - ``icache_taken_at_15``
+     - taken blocks that end at 15 in the upper half of a line, with the
+       next line a hit (no read, delivered at most 2 cycles after f0) and a
+       miss (one read, then kept), and at the end of a page whose next page
+       has no execute permission, under a 16-bit and a 32-bit instruction
+       at 15. The 16-bit one must not halt fetch and its target block must
+       follow. For the 32-bit one the testbench stands in for decode and
+       raises ``dec_icache_stop`` 1 to 4 cycles after the delivery, and f0
+       must take nothing while it is set
    * - ``itlb_canonical_and_range``
      - non-canonical and out-of-range PCs in M-mode, Bare, Sv39 and Sv48
    * - ``itlb_page_sizes``
@@ -605,7 +660,9 @@ may hold and check the number of walks after every block.
      - 15,000 random blocks each with random backpressure, mispredicts,
        early redirects, fence.i, sfence.vma, satp writes and flushes, with
        the FTQ model also offering its blocks for prefetch and holding
-       fetch back at random
+       fetch back at random. A quarter of the blocks that end at 15 are
+       taken, and the decode stand-in above stops fetch after a fault on
+       the next window under a 32-bit instruction at 15
    * - ``icache_random_reset``
      - the same traffic with resets in mid-traffic and fetch in the first
        cycle after reset

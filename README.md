@@ -61,9 +61,8 @@ make targets measured. What the release does not reach:
   micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
 - Restarts through the decoders meet 12 cycles, often exactly, so they
   have no margin. A restart at a 32-bit instruction in the last halfword of
-  an upper window whose BTB entry aliases a taken slot there still takes an
-  early redirect and 20 cycles, and its run `restart_alias_upper` fails as a
-  known issue.
+  an upper window whose BTB entry aliases a taken slot there takes 12
+  (`restart_alias_upper`).
 - Timing at 2.6 ns is missed. `make sta` times the whole design at
   -2,050.6 ps of setup slack at the slow corner and +116.4 ps at the fast
   corner, with every failing path on the micro-op cache's line write, from
