@@ -111,6 +111,7 @@ module clw_icache
     logic [BUF_IDX_WIDTH-1:0] fb;
     logic                     exc_valid;
     clw_exc_cause_e           exc_cause;
+    logic                     absent;     // next window not read, its halfword left out
   } part_t;
 
   typedef struct packed {
@@ -119,6 +120,7 @@ module clw_icache
     logic [SET_WIDTH-1:0]    set;
     logic                    half;
     logic                    read_next;  // half 1 read too, for the next window
+    logic                    optional;   // next window used on an ITLB and cache hit only
   } access_t;
 
   // FLUSH DECODE
@@ -425,6 +427,7 @@ module clw_icache
     f0_access.set = f0_vaddr[11:6];
     f0_access.half = f0_vaddr[5];
     f0_access.read_next = !f0_is_next && f0_need_next && !f0_vaddr[5];
+    f0_access.optional = f0_is_next && (rq_block_q[f0_entry].end_offset != NEXT_WINDOW_OFFSET);
   end
 
   assign icache_itlb_valid_f0 = f0_go;
@@ -531,13 +534,20 @@ module clw_icache
     f1_part.fb = f1_fb_idx;
     f1_part.exc_valid = 1'b0;
     f1_part.exc_cause = EXC_INST_ACCESS_FAULT;
+    f1_part.absent = 1'b0;
     f1_data = f1_hit_data;
     f1_next_data = f1_hit_next;
     f1_touch = 1'b0;
     f1_from_buffer = 1'b0;
     fill_alloc_valid = 1'b0;
 
-    if (itlb_icache_miss_f1) begin
+    // A taken block that ends at 15 needs its next window only under a wrong
+    // slot. Its extra access neither waits for a walk nor fills the line, so
+    // a right transfer is never held back, and without the halfword predecode
+    // carries the instruction as before.
+    if (f1_q.optional && (itlb_icache_miss_f1 || (!itlb_icache_exc_valid_f1 && !f1_hit))) begin
+      f1_part.absent = 1'b1;
+    end else if (itlb_icache_miss_f1) begin
       f1_part.state = PART_TLB;
     end else if (itlb_icache_exc_valid_f1) begin
       f1_part.exc_valid = 1'b1;
@@ -568,7 +578,7 @@ module clw_icache
   // WAY LINKS
   // Bytes served from a buffer are linked to it until its line is written.
   assign icache_uopc_link_valid = f1_live && !itlb_icache_miss_f1 && !itlb_icache_exc_valid_f1 &&
-      (f1_hit || f1_fb_found || fb_free_found);
+      !f1_part.absent && (f1_hit || f1_fb_found || fb_free_found);
   assign icache_uopc_link_idx = rq_block_q[f1_q.entry].ftq_idx;
   assign icache_uopc_link_next = f1_q.is_next;
   assign icache_uopc_link_set = f1_q.set;
@@ -623,6 +633,7 @@ module clw_icache
     end
     if (!rq_separate_q[head]) begin
       view_next.state = PART_DONE;
+      view_next.absent = 1'b0;
       view_next.exc_valid = view_main.exc_valid;
       view_next.exc_cause = view_main.exc_cause;
     end
@@ -643,7 +654,7 @@ module clw_icache
   assign icache_pd_block.data = view_data;
   assign icache_pd_block.exc_valid = view_main.exc_valid;
   assign icache_pd_block.exc_cause = view_main.exc_cause;
-  assign icache_pd_block.next_valid = rq_need_next_q[head];
+  assign icache_pd_block.next_valid = rq_need_next_q[head] && !view_next.absent;
   assign icache_pd_block.next_data = view_next_data;
   assign icache_pd_block.next_exc_valid = rq_need_next_q[head] && view_next.exc_valid;
   assign icache_pd_block.next_exc_cause = view_next.exc_cause;
@@ -702,6 +713,7 @@ module clw_icache
     part.fb = fb;
     part.exc_cause = EXC_INST_ACCESS_FAULT;
     part.exc_valid = fb_error[fb];
+    part.absent = 1'b0;
     part.state = PART_DONE;
     if (32'(fb) >= FILL_BUFFERS && fb_error[fb]) begin
       part.state = PART_NOFB;
@@ -739,6 +751,7 @@ module clw_icache
         rq_main_q[e].state <= PART_BUSY;
         rq_next_q[e].state <= new_separate ? PART_BUSY : PART_DONE;
         rq_next_q[e].exc_valid <= 1'b0;
+        rq_next_q[e].absent <= 1'b0;
       end else begin
         if (f1_here && !f1_q.is_next) rq_main_q[e] <= f1_part;
         if (f1_here && f1_q.is_next) rq_next_q[e] <= f1_part;
@@ -863,7 +876,7 @@ module clw_icache
   assign unused_fields = ^{flush.pc, flush.vaddr, flush.vaddr_valid, flush.asid, flush.asid_valid,
                            rec_ifu_redirect.src, rec_ifu_redirect.ftq_idx,
                            rec_ifu_redirect.keep_none, rec_ifu_redirect.pc, view_main.fb,
-                           view_next.fb};
+                           view_next.fb, view_main.absent};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -438,6 +438,8 @@ module tb_icache;
   int unsigned stop_delay = 0;
   time accept_time = 0;
   int unsigned last_latency = 0;  // cycles from f0 to delivery of the last block
+  logic last_next_valid = 1'b0;
+  int unsigned cover_next_absent = 0;  // next halfword left out by an extra access
 
   // The last instruction of a block that ends at 15 starts at 15 and is 32
   // bits long. Blocks are scanned from their start, as if nothing was carried.
@@ -455,6 +457,7 @@ module tb_icache;
     logic main_fault;
     logic next_fault;
     logic want_next;
+    logic optional_next;
     logic next_halts;
     clw_pc_t next_va;
 
@@ -512,8 +515,18 @@ module tb_icache;
     end
 
     next_fault = 1'b0;
-    want_next = (want.end_offset == 5'd16) || !want.start_pc[5] ||
-        (want.taken && want.end_offset == 5'd15);
+    // The extra access of a taken block that ends at 15 leaves the halfword
+    // out rather than wait for a walk or a fill.
+    optional_next = want.taken && want.end_offset == 5'd15 && want.start_pc[5];
+    want_next = (want.end_offset == 5'd16) || !want.start_pc[5] || optional_next;
+    last_next_valid = got.next_valid;
+    if (optional_next && !got.next_valid) begin
+      cover_next_absent++;
+      want_next = 1'b0;
+      if (got.next_exc_valid) begin
+        error($sformatf("pc %h: fault on a next halfword left out", want.start_pc));
+      end
+    end
     if (got.next_valid != want_next) begin
       error($sformatf("pc %h end %0d taken %0b: next halfword valid %0b, want %0b", want.start_pc,
                       want.end_offset, want.taken, got.next_valid, want_next));
@@ -890,7 +903,7 @@ module tb_icache;
     int unsigned walks_expected;
     walks_before   = walk_count;
     walks_expected = 32'(needs_walk(pc));
-    if ((end_offset == 5'd16 || taken_at_last) && pc[11:5] == 7'h7f) begin
+    if (end_offset == 5'd16 && pc[11:5] == 7'h7f) begin
       walks_expected += 32'(needs_walk({pc[XLEN-1:12] + 1'b1, 12'b0}));
     end
     send_block(pc, end_offset, taken_at_last);
@@ -1061,28 +1074,33 @@ module tb_icache;
     int unsigned count;
     int unsigned narrow;
     int unsigned wide;
+    int unsigned absent;
     start_case("icache_taken_at_15");
     pd_ready_percent = 100;
     clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
 
-    // Next line a hit: one read each for the two lines, none for the blocks.
+    // Next line a hit: the halfword comes one cycle after the window.
     fetch_one(64'h0000_0000_0002_0000);
     fetch_one(64'h0000_0000_0002_0040);
     ars = ar_count;
     fetch_one(64'h0000_0000_0002_003e, 5'd15, 1'b1);
+    if (!last_next_valid) error("next line a hit: no next halfword");
     if (last_latency > 2) begin
       error($sformatf("next line a hit: delivered %0d cycles after f0", last_latency));
     end
     fetch_one(64'h0000_0000_0002_0028, 5'd15, 1'b1);
+    if (!last_next_valid) error("next line a hit: no next halfword");
     if (ar_count != ars) error("a next line that hits was read");
 
-    // Next line a miss, read once and then kept.
+    // Next line a miss: no read and no wait, the halfword is left out.
     fetch_one(64'h0000_0000_0002_0100);
     ars = ar_count;
     fetch_one(64'h0000_0000_0002_013e, 5'd15, 1'b1);
-    if (ar_count != ars + 1) error("a next line that misses was not read");
-    fetch_one(64'h0000_0000_0002_0140);
-    if (ar_count != ars + 1) error("the next line read by the extra access was not kept");
+    if (last_next_valid) error("next line a miss: next halfword delivered");
+    if (last_latency > 2) begin
+      error($sformatf("next line a miss: delivered %0d cycles after f0", last_latency));
+    end
+    if (ar_count != ars) error("a next line that misses was read for a taken block");
 
     // Next page without execute permission, under a 16-bit and a 32-bit
     // instruction at 15. Only the 32-bit one stops fetch, through decode.
@@ -1095,33 +1113,38 @@ module tb_icache;
     add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_5000_3000, 0, 44'h0_0000_7003, 0, 1, 0, 1);
     add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_5000_8000, 0, 44'h0_0000_7008, 0, 1, 1, 1);
     fetch_one(64'h0000_0000_5000_8000);
+    fetch_one(64'h0000_0000_5000_0fe0);
+    fetch_one(64'h0000_0000_5000_2fe0);
+
+    // With the next page missing in the ITLB the extra access starts a walk
+    // but does not wait for it.
+    absent = cover_next_absent;
+    cmds = cmds_done;
+    taken_at_15_then_target(64'h0000_0000_5000_2ffe, 64'h0000_0000_5000_8020, count);
+    if (cover_next_absent != absent + 1) error("next page an ITLB miss: next halfword delivered");
+    if (count != 2 || cmds_done != cmds) error("next page an ITLB miss: fetch halted");
+
+    // The walks of the two pages without execute permission fill the ITLB.
+    fetch_one(64'h0000_0000_5000_1000);
+    fetch_one(64'h0000_0000_5000_3000);
 
     narrow = cover_next_fault_narrow;
     cmds = cmds_done;
     stops = stop_count;
     walks = walk_count;
-    taken_at_15_then_target(64'h0000_0000_5000_0ffe, 64'h0000_0000_5000_8020, count);
+    taken_at_15_then_target(64'h0000_0000_5000_0ffe, 64'h0000_0000_5000_8040, count);
     if (cover_next_fault_narrow != narrow + 1) error("16-bit at 15: no fault on the next page");
     if (count != 2) error($sformatf("16-bit at 15: %0d blocks delivered, want 2", count));
     if (cmds_done != cmds || stop_count != stops) error("16-bit at 15: fetch halted");
-    if (walk_count != walks + 2) begin
-      error($sformatf("16-bit at 15: %0d walks, want 2", walk_count - walks));
-    end
+    if (walk_count != walks) error("16-bit at 15: a page in the ITLB was walked");
 
     wide = cover_next_fault_wide;
     cmds = cmds_done;
     stops = stop_count;
-    taken_at_15_then_target(64'h0000_0000_5000_2ffe, 64'h0000_0000_5000_8040, count);
+    taken_at_15_then_target(64'h0000_0000_5000_2ffe, 64'h0000_0000_5000_8060, count);
     if (cover_next_fault_wide != wide + 1) error("32-bit at 15: no fault on the next page");
     if (stop_count != stops + 1 || cmds_done != cmds + 1) begin
       error("32-bit at 15: fetch not stopped by decode");
-    end
-
-    // Again after the flush, with the first page in the ITLB.
-    wide = cover_next_fault_wide;
-    taken_at_15_then_target(64'h0000_0000_5000_2ffe, 64'h0000_0000_5000_8060, count);
-    if (cover_next_fault_wide != wide + 1) begin
-      error("32-bit at 15, second pass: no fault on the next page");
     end
 
     tlb_model_enabled = 1'b0;
@@ -1905,6 +1928,7 @@ module tb_icache;
     $display("icache: longest gap between delivered blocks %0d cycles", delivery_gap_max);
     $display("icache: cover next window fault under a 16-bit end at 15 %0d, under a 32-bit one %0d",
              cover_next_fault_narrow, cover_next_fault_wide);
+    $display("icache: cover next halfword left out by the extra access %0d", cover_next_absent);
     $display("icache: %0d demand AR, %0d prefetch AR, %0d failed prefetch reads, %0d prefetch hits",
              demand_ar_count, prefetch_ar_count, prefetch_error_fills, prefetch_hits);
     $display("icache: cover pf_alloc %0d pf_serve %0d pf_join %0d pf_error_replay %0d pf_reuse %0d",
@@ -1916,7 +1940,8 @@ module tb_icache;
         || cover_kill_fill == 0 || cover_rq_full == 0 || cover_pf_serve == 0 || cover_pf_join == 0
         || cover_pf_error_replay == 0 || cover_pf_reuse == 0 || cover_pf_race == 0
         || cover_pf_fence_flight == 0 || cover_pf_fence_done == 0
-        || cover_next_fault_narrow == 0 || cover_next_fault_wide == 0)) begin
+        || cover_next_fault_narrow == 0 || cover_next_fault_wide == 0 || cover_next_absent == 0))
+        begin
       error("a cover point was never reached");
     end
     if (errors == 0) $display("PASS test_icache");
