@@ -181,7 +181,9 @@ run looks like this::
        I-cache hit at a 32-bit instruction in halfword 15 of a lower window
        by a mispredict (``straddle_mispredict``) and by an interrupt
        (``straddle_interrupt``), restarts held to 12 cycles beside reads of
-       other lines (``restart_beside_fill``), and three miss causes of the
+       other lines (``restart_beside_fill``), access faults from injected
+       AXI read errors that the back end retries (``access_fault_restart``),
+       and three miss causes of the
        observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
        ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
        causes). The option may be given more than once
@@ -1040,7 +1042,13 @@ redirects, about a third of what it counts. The lower one checks that the
 restart completes its instruction from the I-cache's next halfword within 12
 cycles, and ``restart_alias_lower_wrong_path`` adds the options of the
 ``wrong_path`` set. The upper one checks the same with the halfword from
-the I-cache's extra access to the next line.
+the I-cache's extra access to the next line, and
+``restart_alias_upper_wrong_path`` adds the same options.
+``restart_alias_upper_next_error`` makes the first 8 demand reads of the
+line after the restart window fail. While that line misses, the restart
+block comes without the next halfword, predecode carries the ``add``, and
+the add takes the access fault of its second half from the next block,
+which the back end retries. The run asks for 3 such retries.
 
 ``uopc_two_transfers`` and ``uopc_three_transfers`` measure the branch
 records of a line (Microarchitecture, Micro-op cache, Line fields). Both

@@ -69,10 +69,11 @@ struct Options {
 };
 
 // Events that --min-count can hold to a least count
-constexpr std::array<const char*, 16> kCountNames = {
+constexpr std::array<const char*, 17> kCountNames = {
     "uopc_hit",      "uopc_miss",     "uopc_switch",   "uopc_restart_hit", "uopc_miss_bypassed", "uopc_miss_replaced",
     "uopc_miss_removed", "icache_miss", "early_redirect", "override",       "mispredict",         "restart_held",
-    "decoder_restart_hit", "straddle_mispredict", "straddle_interrupt", "restart_beside_fill"};
+    "decoder_restart_hit", "straddle_mispredict", "straddle_interrupt", "restart_beside_fill",
+    "access_fault_restart"};
 
 void usage() {
   std::printf(
@@ -124,8 +125,10 @@ void usage() {
       "                           override, mispredict, restart_held, decoder_restart_hit (a restart\n"
       "                           through the decoders with an I-cache hit), straddle_mispredict and\n"
       "                           straddle_interrupt (the same by a mispredict or an interrupt, to a\n"
-      "                           32-bit instruction in halfword 15 of a lower window), and\n"
-      "                           restart_beside_fill (see --restart-beside-fills)\n"
+      "                           32-bit instruction in halfword 15 of a lower window),\n"
+      "                           restart_beside_fill (see --restart-beside-fills), and\n"
+      "                           access_fault_restart (an access fault from an injected AXI\n"
+      "                           read error that the back end retries)\n"
       "  --restart-beside-fills   hold a decoder restart to 12 cycles also while AXI reads of other\n"
       "                           lines are in flight, when none is of the restart line or the next\n"
       "                           and no demand or ITLB miss or L2 TLB request follows the redirect\n"
@@ -1132,7 +1135,8 @@ int main(int argc, char** argv) {
         {"decoder_restart_hit", figures.decoder_hit.count},
         {"straddle_mispredict", figures.straddle_mispredicts},
         {"straddle_interrupt", figures.straddle_interrupts},
-        {"restart_beside_fill", figures.restarts_beside_fills}};
+        {"restart_beside_fill", figures.restarts_beside_fills},
+        {"access_fault_restart", figures.rresp_restarts}};
     std::string line;
     for (const auto& [event, least] : options.min_counts) {
       const uint64_t count = counts.at(event);
