@@ -768,16 +768,18 @@ the stack alone and is fixed by the BTB update at commit.
 The third case needs a taken slot at 15 whose halfword starts a 32-bit
 instruction, which only an aliased BTB entry gives. The I-cache delivers the
 next halfword with every taken block that ends at 15, from the same read in
-the lower half of a line and from an extra access in the upper half (Fetch,
-I-cache and ITLB, Next halfword), so the block falls under the fourth case
-instead. It is cut after the instruction, fetch restarts at its sequential
-successor, and the slot is corrected. When the next window faults, the
-instruction takes the exception instead (Fetch faults). The third case is
-kept for a block that arrives without the halfword. Its instruction is
-carried as for a not-taken block, and the carry survives the redirect, so
-the next block completes it. We do not restart at the instruction itself,
-because a block that starts there would look up the same BTB entry, get the
-same prediction and redirect again without end.
+the lower half of a line and from an extra access in the upper half when
+the next line hits (Fetch, I-cache and ITLB, Next halfword), so the block
+falls under the fourth case instead. It is cut after the instruction, fetch
+restarts at its sequential successor, and the slot is corrected. When the
+next window faults, the instruction takes the exception instead (Fetch
+faults). The third case is left to an upper-half block whose next line
+misses. Its instruction is carried as for a not-taken block, and the carry
+survives the redirect, so the next block completes it. We do not restart at
+the instruction itself, because a block that starts there would look up the
+same BTB entry, get the same prediction and redirect again without end. A
+restart at such an instruction waits for the early redirect and the next
+block, which puts it past the 12-cycle budget.
 
 An instruction that becomes an exception micro-op ends the scan, so no
 redirect is raised at or after it. For a fetch fault predecode knows this

@@ -298,7 +298,7 @@ A restart onto a 32-bit instruction at position 15 needs the first halfword
 of the next window as well. In the lower half of a line the I-cache delivers
 it with the window, so the restart keeps the timing above. In the upper half
 the halfword comes one f0 cycle later, from the next block or from the extra
-access of a taken block, so predecode works in c8 and the first micro-op
+access of a taken block when the next line hits, so predecode works in c8 and the first micro-op
 shows at rename in c12. A restart into the middle of a window whose BTB
 entry is missing keeps an unconditional micro-BTB block (Prediction, Block
 formation), so a right one costs no override.
@@ -315,8 +315,8 @@ next block to the decoders as the first one after an early redirect (Micro-op
 cache, Skip and carry), and the restart's micro-op completed only with that
 block, in 20 cycles. The I-cache now brings the halfword with every block in
 the lower half of a line, and with a taken block that ends at 15 in the
-upper half from an extra access to the next line (Fetch, I-cache and ITLB,
-Next halfword). Predecode completes the instruction in c7, or in c8 in the
+upper half from an extra access to the next line when that line hits
+(Fetch, I-cache and ITLB, Next halfword). Predecode completes the instruction in c7, or in c8 in the
 upper half, cuts the block after it and corrects the slot, and the early
 redirect follows the restart's micro-op instead of holding it. In
 ``restart_alias_upper`` such restarts at 0x8005_007e, behind the ``ret`` at
@@ -870,8 +870,9 @@ The I-cache reports a link for every block it reads in f1
 (``icache_uopc_link_*``), with the FTQ entry, the set and either the hit
 way or, when the bytes come from a fill or prefetch buffer, the buffer
 with ``pending`` set. A block that reads the next window in an extra
-access (a block that ends at offset 16, or a taken block that ends at 15,
-in the upper half of a line) gets a second report for that window. When the I-cache writes a buffer
+access (a block that ends at offset 16, or a taken block that ends at 15
+and hits on the next line, in the upper half of a line) gets a second
+report for that window. When the I-cache writes a buffer
 into a way (``icache_uopc_write_*``), every pending link to that buffer
 moves to the way in the same cycle, in the lines, the line queue and the
 records of the FTQ entries. A buffer is never reused before its line is

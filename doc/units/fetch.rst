@@ -110,10 +110,15 @@ or when it is predicted taken with ``end_offset`` 15.
   halfword comes with the window, from the same tag compare or fill buffer.
 - In the upper half of a line, the next window is in the next line, and at
   offset ``0xfe0`` of a page it is also in the next page. A block whose
-  ``end_offset`` is 16, or a taken block whose ``end_offset`` is 15, then
-  takes an extra access in the following f0 cycle, with its own ITLB lookup
-  of ``{start_pc[63:5] + 1, 5'b0}``. It can miss in the ITLB or the cache
-  and wait like any other access.
+  ``end_offset`` is 16 then takes an extra access in the following f0
+  cycle, with its own ITLB lookup of ``{start_pc[63:5] + 1, 5'b0}``. It can
+  miss in the ITLB or the cache and wait like any other access.
+- A taken block in the upper half whose ``end_offset`` is 15 takes the same
+  extra access, but uses it only on an ITLB hit and a cache hit, or on a
+  fault that the ITLB reports at once. On an ITLB miss (whose walk still
+  starts) or a cache miss it waits for nothing, allocates no fill buffer,
+  sends no link report and leaves the halfword out (``next_valid``
+  clear).
 
 The halfword lets predecode finish a 32-bit instruction at position 15 with
 the block itself. A restart at such an instruction then reaches the decoders
@@ -122,8 +127,11 @@ such an instruction only when its slot is wrong (an aliased BTB entry), and
 with the halfword predecode cuts the block after the instruction rather than
 carry it (Decode, Early redirect). In the lower half the halfword costs
 nothing. In the upper half the extra access takes one f0 cycle, and the
-block is delivered one cycle after its window, or after the next line's
-fill when that line misses.
+block is delivered one cycle after its window. We do not let such a block
+wait for a walk or a fill, because a right transfer at 15 does not need the
+halfword. Without it a wrong slot falls back to the carry and the early
+redirect for a missing halfword, so a restart of this kind meets its budget
+only when the next line hits as well.
 
 ``next_valid`` is clear for a not-taken block in the upper half, so
 predecode carries a straddling instruction of such a block itself. We take
@@ -143,8 +151,10 @@ after a fault depends on the block's end.
   no 32-bit instruction starts at 15, the slot is wrong and predecode
   raises an early redirect, which ends the halt.
 - A taken block with ``end_offset`` 15 halts fetch only for a fault on its
-  own window. A fault on the next halfword is passed to predecode in
-  ``next_exc_valid``, and fetch goes on at the block target.
+  own window. A fault on the next halfword, which its extra access takes
+  only from the ITLB at once (an entry without execute permission, say),
+  is passed to predecode in ``next_exc_valid``, and fetch goes on at the
+  block target.
 
 For the second kind of block, predecode decides by the instruction that
 holds position 15. These are the outcomes with the next window faulting.
@@ -168,10 +178,12 @@ holds position 15. These are the outcomes with the next window faulting.
      - early redirect for the ``jal``, the fault is not used
 
 Between the delivery of such a block and ``dec_icache_stop``, f0 can take
-younger blocks of the same path, and predecode drops them. Note that a
-fault on the next page fills no ITLB entry, so a block of this kind at the
-end of a page before a page without execute permission walks the next page
-at every fetch from the I-cache.
+younger blocks of the same path, and predecode drops them. When the
+halfword is left out, predecode carries a 32-bit instruction at 15, and the
+fault of the next window reaches it with the next block (Decode, Fetch
+faults). Note that a walk that faults fills no ITLB entry, so a block of
+this kind at the end of a page before an unmapped page starts a walk at
+every fetch from the I-cache, and other ITLB misses wait behind it.
 
 Arrays
 ------
@@ -608,13 +620,14 @@ may hold and check the number of walks after every block.
        that end at 15 or below in both halves
    * - ``icache_taken_at_15``
      - taken blocks that end at 15 in the upper half of a line, with the
-       next line a hit (no read, delivered at most 2 cycles after f0) and a
-       miss (one read, then kept), and at the end of a page whose next page
-       has no execute permission, under a 16-bit and a 32-bit instruction
-       at 15. The 16-bit one must not halt fetch and its target block must
-       follow. For the 32-bit one the testbench stands in for decode and
-       raises ``dec_icache_stop`` 1 to 4 cycles after the delivery, and f0
-       must take nothing while it is set
+       next line a hit (halfword delivered at most 2 cycles after f0) and a
+       miss (no read, halfword left out, at most 2 cycles), and at the end
+       of a page. With the next page missing in the ITLB the halfword is
+       left out and fetch goes on. With the next page in the ITLB without
+       execute permission, a 16-bit instruction at 15 must not halt fetch
+       and its target block must follow. For a 32-bit one the testbench
+       stands in for decode and raises ``dec_icache_stop`` 1 to 4 cycles
+       after the delivery, and f0 must take nothing while it is set
    * - ``itlb_canonical_and_range``
      - non-canonical and out-of-range PCs in M-mode, Bare, Sv39 and Sv48
    * - ``itlb_page_sizes``

@@ -62,7 +62,7 @@ make targets measured. What the release does not reach:
 - Restarts through the decoders meet 12 cycles, often exactly, so they
   have no margin. A restart at a 32-bit instruction in the last halfword of
   an upper window whose BTB entry aliases a taken slot there takes 12
-  (`restart_alias_upper`).
+  when the next line hits (`restart_alias_upper`).
 - Timing at 2.6 ns is missed. `make sta` times the whole design at
   -2,050.6 ps of setup slack at the slow corner and +116.4 ps at the fast
   corner, with every failing path on the micro-op cache's line write, from
