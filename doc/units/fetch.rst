@@ -691,7 +691,9 @@ replays, extra accesses, fence.i and kills with fills in flight, a full
 return queue, and for prefetch buffers serves, joins, a failed read under a
 waiting access, reuse of a released buffer, a probe and a demand miss on one
 line in one cycle, and fence.i with a prefetch read due or complete) and fail
-if any stays at zero. In the random phases some lines fail on prefetch reads
+if any stays at zero. A run of every case also fails when no next halfword
+was left out and when no next-window fault met a 16-bit or a 32-bit
+instruction at 15. In the random phases some lines fail on prefetch reads
 only, so a fault on them can only come from a reported prefetch error, and
 the AXI model fails any AR whose ID still has beats due.
 
