@@ -779,7 +779,7 @@ survives the redirect, so the next block completes it. We do not restart at
 the instruction itself, because a block that starts there would look up the
 same BTB entry, get the same prediction and redirect again without end. A
 restart at such an instruction waits for the early redirect and the next
-block, which puts it past the 12-cycle budget.
+block, which puts it past the 12-cycle budget (Known issues).
 
 An instruction that becomes an exception micro-op ends the scan, so no
 redirect is raised at or after it. For a fetch fault predecode knows this

@@ -298,10 +298,10 @@ A restart onto a 32-bit instruction at position 15 needs the first halfword
 of the next window as well. In the lower half of a line the I-cache delivers
 it with the window, so the restart keeps the timing above. In the upper half
 the halfword comes one f0 cycle later, from the next block or from the extra
-access of a taken block when the next line hits, so predecode works in c8 and the first micro-op
-shows at rename in c12. A restart into the middle of a window whose BTB
-entry is missing keeps an unconditional micro-BTB block (Prediction, Block
-formation), so a right one costs no override.
+access of a taken block when the next line hits, so predecode works in c8
+and the first micro-op shows at rename in c12. A restart into the middle of
+a window whose BTB entry is missing keeps an unconditional micro-BTB block
+(Prediction, Block formation), so a right one costs no override.
 
 The restart block can also be predicted taken at 15 when its BTB entry
 aliases that of a 16-bit transfer at halfword 15 of another window. In
@@ -316,12 +316,14 @@ cache, Skip and carry), and the restart's micro-op completed only with that
 block, in 20 cycles. The I-cache now brings the halfword with every block in
 the lower half of a line, and with a taken block that ends at 15 in the
 upper half from an extra access to the next line when that line hits
-(Fetch, I-cache and ITLB, Next halfword). Predecode completes the instruction in c7, or in c8 in the
-upper half, cuts the block after it and corrects the slot, and the early
-redirect follows the restart's micro-op instead of holding it. In
+(Fetch, I-cache and ITLB, Next halfword). Predecode completes the
+instruction in c7, or in c8 in the upper half, cuts the block after it and
+corrects the slot, and the early redirect follows the restart's micro-op
+instead of holding it. In
 ``restart_alias_upper`` such restarts at 0x8005_007e, behind the ``ret`` at
 0x8004_003e, take at most 12 cycles with an I-cache hit (seed 1, 76
-restarts, mean 11.92).
+restarts, mean 11.92). When the next line misses, the restart still takes
+the early redirect (Known issues).
 
 The harness measures every redirect from the cycle of the request to the
 first cycle in which the first correct-path micro-op is valid at rename. The micro-op cache path is
