@@ -96,6 +96,7 @@ module clw_icache
   localparam int unsigned RQ_IDX_WIDTH = $clog2(RQ_ENTRIES);
   localparam int unsigned PLRU_BITS = WAYS - 1;
   localparam clw_offset_t NEXT_WINDOW_OFFSET = clw_offset_t'(BLOCK_HALFWORDS);  // first halfword of the next window
+  localparam clw_offset_t LAST_WINDOW_OFFSET = clw_offset_t'(BLOCK_HALFWORDS - 1);
 
   typedef enum logic [2:0] {
     PART_DONE,
@@ -110,6 +111,7 @@ module clw_icache
     logic [BUF_IDX_WIDTH-1:0] fb;
     logic                     exc_valid;
     clw_exc_cause_e           exc_cause;
+    logic                     absent;     // next window not read, its halfword left out
   } part_t;
 
   typedef struct packed {
@@ -118,6 +120,7 @@ module clw_icache
     logic [SET_WIDTH-1:0]    set;
     logic                    half;
     logic                    read_next;  // half 1 read too, for the next window
+    logic                    optional;   // next window used on an ITLB and cache hit only
   } access_t;
 
   // FLUSH DECODE
@@ -430,9 +433,11 @@ module clw_icache
   // Every block in the lower half also takes the next halfword, which comes
   // with the same read, so predecode completes a straddling instruction
   // without waiting for the next block. A taken block needs it when an
-  // aliased slot ends at position 15, on the first half of a 32-bit one.
+  // aliased slot ends at position 15, on the first half of a 32-bit one, so
+  // in the upper half such a block takes the extra access as well.
   assign new_need_next = (ftq_fetch_block.end_offset == NEXT_WINDOW_OFFSET) ||
-      !ftq_fetch_block.start_pc[5];
+      !ftq_fetch_block.start_pc[5] ||
+      (ftq_fetch_block.taken && ftq_fetch_block.end_offset == LAST_WINDOW_OFFSET);
   assign new_separate = new_need_next && ftq_fetch_block.start_pc[5];
 
   // The access fields select on the pending state alone, not on the go
@@ -465,6 +470,7 @@ module clw_icache
     f0_access.set = f0_vaddr[11:6];
     f0_access.half = f0_vaddr[5];
     f0_access.read_next = !f0_is_next && f0_need_next && !f0_vaddr[5];
+    f0_access.optional = f0_is_next && (rq_block_q[f0_entry].end_offset != NEXT_WINDOW_OFFSET);
   end
 
   assign icache_itlb_valid_f0 = f0_go;
@@ -571,13 +577,20 @@ module clw_icache
     f1_part.fb = f1_fb_idx;
     f1_part.exc_valid = 1'b0;
     f1_part.exc_cause = EXC_INST_ACCESS_FAULT;
+    f1_part.absent = 1'b0;
     f1_data = f1_hit_data;
     f1_next_data = f1_hit_next;
     f1_touch = 1'b0;
     f1_from_buffer = 1'b0;
     fill_alloc_valid = 1'b0;
 
-    if (itlb_icache_miss_f1) begin
+    // A taken block that ends at 15 needs its next window only under a wrong
+    // slot. Its extra access neither waits for a walk nor fills the line, so
+    // a right transfer is never held back, and without the halfword predecode
+    // carries the instruction as before.
+    if (f1_q.optional && (itlb_icache_miss_f1 || (!itlb_icache_exc_valid_f1 && !f1_hit))) begin
+      f1_part.absent = 1'b1;
+    end else if (itlb_icache_miss_f1) begin
       f1_part.state = PART_TLB;
     end else if (itlb_icache_exc_valid_f1) begin
       f1_part.exc_valid = 1'b1;
@@ -608,7 +621,7 @@ module clw_icache
   // WAY LINKS
   // Bytes served from a buffer are linked to it until its line is written.
   assign icache_uopc_link_valid = f1_live && !itlb_icache_miss_f1 && !itlb_icache_exc_valid_f1 &&
-      (f1_hit || f1_fb_found || fb_free_found);
+      !f1_part.absent && (f1_hit || f1_fb_found || fb_free_found);
   assign icache_uopc_link_idx = rq_block_q[f1_q.entry].ftq_idx;
   assign icache_uopc_link_next = f1_q.is_next;
   assign icache_uopc_link_set = f1_q.set;
@@ -663,6 +676,7 @@ module clw_icache
     end
     if (!rq_separate_q[head]) begin
       view_next.state = PART_DONE;
+      view_next.absent = 1'b0;
       view_next.exc_valid = view_main.exc_valid;
       view_next.exc_cause = view_main.exc_cause;
     end
@@ -670,14 +684,20 @@ module clw_icache
 
   assign view_ready = rq_valid_q[head] && view_main.state == PART_DONE
       && view_next.state == PART_DONE;
-  assign view_fault = view_main.exc_valid || (rq_need_next_q[head] && view_next.exc_valid);
+  // Only a block that ends at 16 must use the next window. A taken block
+  // that ends at 15 may hold a 16-bit transfer there and go on to its
+  // target, so a fault on its next window does not halt fetch. Predecode
+  // turns the fault into an exception for a 32-bit instruction at 15, and
+  // decode then stops fetch.
+  assign view_fault = view_main.exc_valid ||
+      (rq_block_q[head].end_offset == NEXT_WINDOW_OFFSET && view_next.exc_valid);
 
   assign icache_pd_valid = view_ready;
   assign icache_pd_block.block = rq_block_q[head];
   assign icache_pd_block.data = view_data;
   assign icache_pd_block.exc_valid = view_main.exc_valid;
   assign icache_pd_block.exc_cause = view_main.exc_cause;
-  assign icache_pd_block.next_valid = rq_need_next_q[head];
+  assign icache_pd_block.next_valid = rq_need_next_q[head] && !view_next.absent;
   assign icache_pd_block.next_data = view_next_data;
   assign icache_pd_block.next_exc_valid = rq_need_next_q[head] && view_next.exc_valid;
   assign icache_pd_block.next_exc_cause = view_next.exc_cause;
@@ -736,6 +756,7 @@ module clw_icache
     part.fb = fb;
     part.exc_cause = EXC_INST_ACCESS_FAULT;
     part.exc_valid = fb_error[fb];
+    part.absent = 1'b0;
     part.state = PART_DONE;
     if (32'(fb) >= FILL_BUFFERS && fb_error[fb]) begin
       part.state = PART_NOFB;
@@ -773,6 +794,7 @@ module clw_icache
         rq_main_q[e].state <= PART_BUSY;
         rq_next_q[e].state <= new_separate ? PART_BUSY : PART_DONE;
         rq_next_q[e].exc_valid <= 1'b0;
+        rq_next_q[e].absent <= 1'b0;
       end else begin
         if (f1_here && !f1_q.is_next) rq_main_q[e] <= f1_part;
         if (f1_here && f1_q.is_next) rq_next_q[e] <= f1_part;
@@ -897,7 +919,7 @@ module clw_icache
   assign unused_fields = ^{flush.pc, flush.vaddr, flush.vaddr_valid, flush.asid, flush.asid_valid,
                            rec_ifu_redirect.src, rec_ifu_redirect.ftq_idx,
                            rec_ifu_redirect.keep_none, rec_ifu_redirect.pc, view_main.fb,
-                           view_next.fb};
+                           view_next.fb, view_main.absent};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
