@@ -13,19 +13,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
-   * - ``restart_alias_upper``
-     - failing test
-     - a restart at the 32-bit ``add`` at 0x8005_007e (halfword 15 of an
-       upper window), whose BTB set and tag equal those of the ``ret`` at
-       0x8004_003e, reaches rename after 20 cycles through the decoders
-       with an I-cache hit, against 12 (error at cycle 698, seed 1, sent at
-       678). The block is predicted taken at 15, and the I-cache brings no
-       next halfword for a taken block in the upper half of a line, so
-       predecode holds the instruction back and raises the early redirect
-       for a missing halfword. The lower half gets the next halfword from
-       the same read and passes (``restart_alias_lower``). The upper half
-       needs an extra access that must not halt fetch when it faults on
-       the next page under a 16-bit transfer at 15, which is not built
    * - ``restart_beside_fill``
      - failing test
      - a mispredict restart to 0x8000_32be, a 32-bit instruction at
@@ -41,6 +28,32 @@ when they fail, and they do not fail the target. Every other failure does.
      - the same as ``restart_beside_fill`` with AXI latency 20 to 60: a
        restart to 0x8000_323e takes 13 cycles (error at cycle 14,088,
        seed 2, sent at 14,075; 14 of 665 such restarts)
+   * - aliased upper-window restart with the next line missing
+     - weakness
+     - a restart at a 32-bit instruction at halfword 15 of an upper window
+       behind an aliased slot that is predicted taken there still takes
+       the carry and the early redirect, about 20 cycles, when the next
+       line misses in the ITLB or the I-cache, because the extra access of
+       such a block uses the next line on a hit only (Fetch, Next
+       halfword). No run measures this case
+   * - walks for the extra access at 15
+     - weakness
+     - the extra access of a taken block that ends at 15 in the upper half
+       of a line starts an ITLB walk when it misses, although it waits for
+       nothing. At the end of a page before an unmapped page every fetch of
+       such a block starts a walk that other ITLB misses wait behind
+   * - next-window fault under a taken slot at 15
+     - weakness
+     - a fault on the next window of a taken block that ends at 15 is
+       tested only in ``test_icache``. No top-level program puts such a
+       block at the end of a page before a page without execute permission
+   * - fill of a block with a next-line link it does not need
+     - weakness
+     - found by reading and not measured: a taken block that ends at 15 in
+       the upper half of a line and does not spill now carries a link to
+       the next line. If that line is evicted before the fill, the fill is
+       dropped, because the eviction check of the fill buffer does not ask
+       whether the block spills. This costs a fill, never a wrong micro-op
    * - decoder restarts at their limit
      - weakness
      - a restart through the decoders with an I-cache hit takes exactly 12
