@@ -126,35 +126,43 @@ when they fail, and they do not fail the target. Every other failure does.
        ``clw_uopc`` at 86 bits a line, before the entry points
    * - micro-op cache line write timing
      - missed target
-     - the tag row read and the key compares of a lookup now run a cycle
-       ahead in ``clw_uopc_ahead``, and ``make sta`` no longer finds the
-       lookup among its 2,000 worst endpoints. They all lie on the line
-       write instead, from a fill buffer state flop of ``clw_icache``
-       through its eviction and line write report (1,394 ps), the cover
-       check of ``clw_uopc_queue`` and the queue's write valid, to the
-       enables of the data macros (-2,050.6 ps, of which 1,369 ps is one
-       unbuffered gate driving the 42 macros of a way) and the tag row
-       flops (-1,134.6 ps). The fix, not built, is to register the I-cache
-       report before the cover check or to decide the line write a cycle
-       ahead (Build and test flow, Whole-design timing).
-       ``make synth UNIT=clw_uopc`` gave -2,363.2 ps on the design before
-       the look-ahead and has not been run since. Entry at a later start and
-       the late-start rule (Microarchitecture, Micro-op cache) came after
-       the ``make sta`` run and have not been timed
+     - the line write now runs in stages that each start at flops: the
+       I-cache chooses its line write a cycle before it writes and reports
+       it, and the micro-op cache reads the head's tag row, decides the
+       line and writes it in three cycles, with the macro enables in
+       replicated flops (Microarchitecture, Micro-op cache, Line write).
+       ``make synth UNIT=clw_uopc`` gives positive slack on every line
+       write path (+89.6 ps on the decision, +191.0 ps to the macro
+       address flops, +2,266.0 ps at the macro pins), but the unit still
+       misses 2.6 ns by -474.0 ps (TNS -14,158.3 ps), every failing
+       endpoint in the entry of the look-ahead: from the hit of the
+       previous block through the hit rule, the block take and the load
+       select of ``clw_uopc_ahead`` to its entry index flops. ``make sta``
+       has not been run on the staged write (Build and test flow, Unit
+       figures)
    * - ways held by the look-ahead
      - weakness
      - a line write passes over every way that the look-ahead holds, for
        both keys, in every cycle, also while the head block waits or is
-       about to miss, where it passed over only the ways a hit read.
-       ``sort_uopc_hit_rate`` fell from 94.39% to 94.00% of retired
-       micro-ops (93.13% to 92.09% per lookup). The data macros also read
-       those ways in every such cycle. For a key that enters its window copy
-       the held ways are those of the window copy
+       about to miss, where it passed over only the ways a hit read. The
+       data macros of every way are read whenever the look-ahead may hold
+       a block, and a hit whose lines include the way being written waits
+       a cycle. For a key that enters its window copy the held ways are
+       those of the window copy
    * - ``clw_uopc`` synthesis time
      - weakness
-     - ``make synth UNIT=clw_uopc`` finishes in 43 minutes, 29 of them in
-       ABC, on a machine at a load of about 12, against a goal of about 30
-       minutes. The four tag banks take 13 minutes of ABC together
+     - ``make synth UNIT=clw_uopc`` took 29 and 32 minutes for the staged
+       line write on a machine at a load of about 8 to 10, against a goal
+       of about 30 minutes
+   * - I-cache write hold after a redirect
+     - weakness
+     - no I-cache line write is chosen in the cycle of a kill or redirect
+       or in the five cycles after it, so no write takes f0 from a
+       restart. On the design before the per-slot transfer records it
+       lowered ``sort_uopc_hit_rate`` from 97.43% to 96.24% of retired
+       micro-ops, through more bypassed fills, which was not traced. A run
+       of redirects less than six cycles apart holds every line write
+       until fetch waits for a free fill buffer
    * - block ends given up by the fill buffer
      - weakness
      - the fill buffer offers the first block to end in a writer cycle at
@@ -177,8 +185,9 @@ when they fail, and they do not fail the target. Every other failure does.
        many of the rest are later starts was not traced. The entry points
        add 16 bits to each of the 512 lines, and the entry choice adds
        logic levels to the look-ahead path (Build and test flow, Unit
-       figures). Neither was synthesized. The change has not been through
-       a design review. The fix that the Design review gives for a prefix
+       figures). Neither was synthesized alone before the staged line
+       write. A design review worked cases through it and showed no fault
+       (Design review, Micro-op cache line write pipeline). The fix that the Design review gives for a prefix
        rule that accepts ends predecode rejects relied on entry at a copy's
        start alone and has not been taken up again. The unit bench's code
        model fuses no instructions. The top-level runs ``uopc_fused_entry``,
