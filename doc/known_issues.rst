@@ -185,10 +185,11 @@ when they fail, and they do not fail the target. Every other failure does.
        many of the rest are later starts was not traced. The entry points
        add 16 bits to each of the 512 lines, and the entry choice adds
        logic levels to the look-ahead path (Build and test flow, Unit
-       figures). Neither was synthesized alone before the staged line
-       write. A design review worked cases through it and showed no fault
-       (Design review, Micro-op cache line write pipeline). The fix that the Design review gives for a prefix
-       rule that accepts ends predecode rejects relied on entry at a copy's
+       figures), and the entry choice holds the worst path of
+       ``make synth UNIT=clw_uopc`` (see micro-op cache line write
+       timing). A design review worked cases through entry at a later
+       start and showed no fault (Design review, Micro-op cache line write
+       pipeline). The fix that the Design review gives for a prefix rule that accepts ends predecode rejects relied on entry at a copy's
        start alone and has not been taken up again. The unit bench's code
        model fuses no instructions. The top-level runs ``uopc_fused_entry``,
        ``uopc_fused_entry_stress`` and ``uopc_fused_entry_wrong_path`` enter
