@@ -13,21 +13,6 @@ when they fail, and they do not fail the target. Every other failure does.
    * - item
      - kind
      - reason
-   * - ``restart_beside_fill``
-     - failing test
-     - a mispredict restart to 0x8000_32be, a 32-bit instruction at
-       halfword 15 of an upper window, reaches rename after 13 cycles
-       through the decoders with its own line an I-cache hit while reads
-       of other lines complete, against the limit of 12 (error at cycle
-       2,291, seed 1, sent at 2,278; 37 of 559 such restarts). A copy of
-       the program with the lines in lower windows passes, so the lost
-       cycle is at the fetch of the next line. What takes that cycle was
-       not traced
-   * - ``restart_beside_fill_slow``
-     - failing test
-     - the same as ``restart_beside_fill`` with AXI latency 20 to 60: a
-       restart to 0x8000_323e takes 13 cycles (error at cycle 14,088,
-       seed 2, sent at 14,075; 14 of 665 such restarts)
    * - aliased upper-window restart with the next line missing
      - weakness
      - a restart at a 32-bit instruction at halfword 15 of an upper window
