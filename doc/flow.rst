@@ -933,16 +933,17 @@ adds.
      - not routed
      - 1 h 40 min
    * - ``clw_btb``
-     - clock tree, stopped by hold repair at its buffer limit. Timed after
-       placement, fails
-     - 154.4
-     - 923.7
-     - 100.7
-     - 37.1
-     - 15,043
-     - 29,767.0
+     - detailed route, killed for memory in its first iteration, with a
+       port clock latency of 670 ps. Timed after global route, fails as
+       not routed
+     - 10.8
+     - 844.7
+     - 92.5
+     - -5.3
+     - 19,033
+     - 30,142.9
      - not routed
-     - 46 min
+     - 41 min to global route
    * - ``clw_ittage``
      - clock tree, detailed placement failed after hold repair. Timed
        after placement, fails
@@ -1080,10 +1081,10 @@ largest flow step.
      - 4.3 to 15.9
      - 5.0 GB (detailed route)
    * - ``clw_btb``
-     - ``626b791``
+     - ``145a86a``
      - 2
-     - 2.0 to 12.9
-     - 0.9 GB (placement)
+     - 6 to 11
+     - 14.4 GB (detailed route)
    * - ``clw_ittage``
      - ``626b791``
      - 2
@@ -1201,6 +1202,60 @@ the unit's own clock tree (Known issues, minimum input delay in layout). In
 ``clw_btb`` and ``clw_ittage`` this alone ends the run. Changing the unit
 constraints is outside what the layout work allows, so these two stay as
 they are. This was the first attempt at each of the four.
+
+Port clock in layout
+~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` now times the ports of a unit against a virtual clock
+(``port_clock``) whose source latency is the unit's expected clock insertion
+delay, the same for maximum and minimum delay and for inputs and outputs,
+because the neighbours that drive and capture those ports inside
+``clw_ifu`` sit on the same clock tree. The 520 ps budgets and the 40 ps and
+-20 ps minimum delays stay as they were, ``syn/unit.sdc`` holds the rule,
+and ``make synth`` and ``make sta`` keep the ideal clock (the virtual clock
+exists only when ``make pnr`` sets ``CLW_PORT_LATENCY``). A source latency
+is kept when the flow propagates its clocks after the clock tree, where an
+ideal network latency would be dropped. The latency of each unit is a line
+of the table at the end of ``syn/config.mk``, and ``make pnr`` stops with
+an error for a unit that has none. The timing step writes
+``pnr_clock_latency.txt`` (OpenSTA's ``report_clock_latency``) beside its
+report for the next value.
+
+To measure a unit, we take it to its clock tree with ``PNR_LATENCY=0`` and
+the flow's ``SKIP_CTS_REPAIR_TIMING=1``, so that hold repair cannot stop the
+step, and read ``report_clock_latency`` on the result. The macro and
+register trees of a unit are built apart and are not balanced, so we take
+the midpoint of the smallest and largest network latency.
+
+.. list-table:: Port clock latency by unit
+   :header-rows: 1
+   :widths: 16 14 14 14 42
+
+   * - unit
+     - smallest (ps)
+     - largest (ps)
+     - latency used (ps)
+     - clock tree report
+   * - ``clw_btb``
+     - 311.2, a flop
+     - 1,037.9, a bank macro
+     - 670
+     - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
+       tree without hold repair, RTL ``145a86a``
+
+With 670 ps, ``clw_btb`` failed hold at 1,189 endpoints after its clock
+tree, the worst by 298.6 ps at the write data of a bank macro, where it had
+failed at 2,124 by 493.5 ps before. Hold repair inserted 1,406 buffers,
+stopped short of its limit, and left the update-ready output at -206.2 ps.
+After global route it repaired the rest with 283 buffers (+0.1 ps by its
+own count). Timed with global route parasitics the unit has +10.8 ps of
+setup at WC and -5.3 ps of hold at BC. Its clock tree now spans 237.6 ps to
+806.1 ps. Detailed route was killed by the kernel for memory at 12.6 GB in
+its first iteration, beside a gate-level simulation and a timing session.
+It was started again from the global route and stopped by hand at 60% of
+its first iteration with 2,966 violations at 14.4 GB, to free the machine
+for the release runs. No other unit has been laid out with the port clock
+yet.
 
 A later round ran ``clw_tage``, ``clw_ftq`` (to its clock tree),
 ``clw_ras``, ``clw_ghist``, ``clw_ram_1p`` and ``clw_ram_1r1w`` on the RTL
