@@ -291,10 +291,14 @@ when they fail, and they do not fail the target. Every other failure does.
        tree and hold repair only. ``clw_icache_fill``, ``clw_itlb``,
        ``clw_npc``, ``clw_ras`` and ``clw_ghist`` were stopped in detailed
        route, with no negative slack after global route, so none has a DRC
-       figure. ``clw_btb``, ``clw_ittage`` and ``clw_tage`` end in the clock
-       tree step, the first two on the hold buffers of the minimum input
-       delay (see below) and ``clw_tage`` on one clock buffer that detailed
-       placement could not place. ``clw_uopc_writer`` stops at pin
+       figure. ``clw_btb`` now passes its clock tree and global route with
+       the port clock (see below) and was stopped in detailed route, for
+       memory, with +10.8 ps of setup at WC and -5.3 ps of hold at BC after
+       global route. ``clw_ittage`` and ``clw_tage`` end in the clock tree
+       step, ``clw_ittage`` on the hold buffers of the minimum input delay
+       under the ideal clock and ``clw_tage`` on one clock buffer that
+       detailed placement could not place. Only ``clw_btb`` has been run
+       with the port clock. ``clw_uopc_writer`` stops at pin
        placement, with more ports than its die has pin places. ``clw_sc``
        has not been run, ``clw_predecode`` was stopped in the flow's
        synthesis, and ``clw_decode_buffer``, ``clw_icache_prefetch`` and
@@ -304,21 +308,21 @@ when they fail, and they do not fail the target. Every other failure does.
        figures)
    * - minimum input delay in layout
      - weakness
-     - ``syn/unit.sdc`` gives unit inputs 40 ps of minimum delay against the
-       ideal clock, while the capturing flops see the latency of the unit's
-       own clock tree after clock tree synthesis. Every input path of a unit
-       in ``make pnr`` then fails hold by about that latency (worst
-       -277.3 ps in ``clw_loop``), and hold repair pads it with buffers that
-       the same path inside ``clw_ifu`` would not need (1,138 buffers and
-       1.4% of the area in ``clw_loop``, 2,523 buffers and 7.9% in
-       ``clw_icache_fill``, 55 buffers and 1.3% in ``clw_recover``). In
-       ``clw_btb`` (worst -493.5 ps) hold repair stops at its buffer limit
-       after 3,818 buffers, and in ``clw_ittage`` the 3,784 buffers it adds
-       cannot all be placed, so neither unit gets past its clock tree. In
-       ``clw_ftq`` (worst -504.8 ps, at a payload macro whose write data
-       comes from ports alone) repair inserted 14,024 buffers, 7.8% of the
-       area, and left -363.1 ps. ``clw_ras`` and ``clw_ghist`` took 2,776
-       and 4,749 buffers. The unit constraints were left as they are
+     - the unit constraints gave unit inputs 40 ps of minimum delay against
+       the ideal clock, while the capturing flops see the latency of the
+       unit's own clock tree, so every input path failed hold by about that
+       latency and repair padded it with buffers that the same path inside
+       ``clw_ifu`` would not need (``clw_btb`` stopped at its buffer limit,
+       ``clw_ittage`` could not place its buffers, ``clw_ftq`` took 14,024
+       and kept -363.1 ps). ``make pnr`` now times ports against a virtual
+       clock with the unit's expected insertion delay (Build and test flow,
+       Port clock in layout). Only ``clw_btb`` has a latency so far (670 ps,
+       the midpoint of a tree that spans 311.2 ps to 1,037.9 ps, because
+       the macro and register trees are not balanced), and the other units
+       need a run to their clock tree each before they can be laid out
+       again. With one value for a tree of that spread, hold repair still
+       adds buffers at the ends of the tree (1,406 in ``clw_btb`` after its
+       clock tree, against 3,818)
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed
