@@ -1594,17 +1594,17 @@ ran seeds 4927 to 5046 of the mixed programs and seeds 301 to 420 of the
 profile under all five sets, 1,200 runs (240 of each set), on the harness
 built from ``9a33933``. Batches of 20 seeds alternated between ``make fuzz``
 and ``make fuzz FUZZ_PROFILE=uopc``, each with ``JOBS=1 HARNESS_JOBS=2``
-under ``nice`` and a ``FUZZ_DIR`` of its own, for 45 minutes beside a
-timing run, a layout run and other harness builds, at sampled load averages of 5.9
-to 11.9 on the 8 cores. A batch took 54 to 88 seconds for the mixed
-programs and 352 to 475 seconds for the profile. The mixed programs ran 161
-to 110,478 instructions (median 4,821) and the profile's 58,393 to 164,264
+under ``nice`` and a ``FUZZ_DIR`` of its own, for 45 minutes beside a timing
+run, a layout run and other harness builds, at sampled load averages of 5.9
+to 11.9 on the 8 cores. A batch took 54 to 88 seconds for the mixed programs
+and 352 to 475 seconds for the profile. The mixed programs ran 161 to
+110,478 instructions (median 4,821) and the profile's 58,393 to 164,264
 (median 93,839). Every program built and reached ``tohost`` in Spike, and
 every run passed, so no new seed joined the run list. No run had a decoder
-restart with an I-cache hit over 12 cycles or a restart that hit over 7,
-and 163 mixed and 180 profile runs had a decoder restart of exactly 12
-cycles. Over the profile's runs 37.4% of the retired micro-ops came from
-the cache and 33.7% of the lookups hit.
+restart with an I-cache hit over 12 cycles or a restart that hit over 7, and
+163 mixed and 180 profile runs had a decoder restart of exactly 12 cycles.
+Over the profile's runs 37.4% of the retired micro-ops came from the cache
+and 33.7% of the lookups hit.
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
