@@ -233,56 +233,75 @@ module clw_uopc_ahead
     hold_links = next_links(set_q, held_links_now);
   end
 
-  // UPDATE
-  logic load;
-  logic [3:0] next_position;  // halfword of the key without the skip
-  clw_uopc_ways_t [1:0] next_own_ways;
-  clw_uopc_ways_t [1:0] next_cont_ways;
-  clw_uopc_ways_t next_window_own;
-  clw_uopc_ways_t next_window_cont;
-  clw_uopc_end_row_t next_ends_row;
-
-  assign load = !ahead_drop && (take || !ahead_ready);
-  assign next_position = load ? look_pc[4:1] : pc_q[4:1];
-  assign next_own_ways = load ? load_own : hold_own;
-  assign next_cont_ways = load ? load_cont : hold_cont;
-  assign next_window_own = load ? load_window_own : hold_window_own;
-  assign next_window_cont = load ? load_window_cont : hold_window_cont;
-  assign next_ends_row = load ? load_ends : hold_ends;
-
   // ENTRY AT A LATER START
   // A key without a line of its own takes the window copy when an own line
   // of that copy has an entry point at the key's halfword. The choice and
   // the lines it selects are registered, so the decision reads one set of
   // matches per key as before.
-  logic [1:0] enter_d;
-  clw_uopc_ways_t [1:0] entry_way_d;
-  logic [1:0][3:0] entry_index_d;
-  logic [1:0][2:0] entry_slot_d;
-  clw_uopc_ways_t [1:0] use_own_d;
-  clw_uopc_ways_t [1:0] use_cont_d;
+  typedef struct packed {
+    logic [1:0] enter;
+    clw_uopc_ways_t [1:0] entry_way;
+    logic [1:0][3:0] entry_index;
+    logic [1:0][2:0] entry_slot;
+    clw_uopc_ways_t [1:0] use_own;
+    clw_uopc_ways_t [1:0] use_cont;
+  } entry_choice_t;
 
-  always_comb begin
+  function automatic entry_choice_t entry_of(
+      input logic [3:0] start_position, input clw_uopc_ways_t [1:0] own,
+      input clw_uopc_ways_t [1:0] cont, input clw_uopc_ways_t window_own,
+      input clw_uopc_ways_t window_cont, input clw_uopc_end_row_t ends);
+    entry_choice_t result;
+    logic [3:0] position;
+    logic [2:0] slot;
+    result = '0;
     for (int variant = 0; variant < 2; variant++) begin
-      logic [3:0] position;
-      logic [2:0] slot;
-      position = (variant == SKIP) ? (next_position | 4'd1) : next_position;
-      entry_index_d[variant] = '0;
-      entry_slot_d[variant] = '0;
+      position = (variant == SKIP) ? (start_position | 4'd1) : start_position;
       for (int way = 0; way < UOPC_WAYS; way++) begin
-        entry_way_d[variant][way] = next_window_own[way] && next_ends_row[way].starts[position];
-        slot = clw_uopc_entry_slot(next_ends_row[way].starts, position);
-        if (entry_way_d[variant][way]) begin
-          entry_slot_d[variant]  = entry_slot_d[variant] | slot;
-          entry_index_d[variant] = entry_index_d[variant] | (next_ends_row[way].base + 4'(slot));
+        result.entry_way[variant][way] = window_own[way] && ends[way].starts[position];
+        slot = clw_uopc_entry_slot(ends[way].starts, position);
+        if (result.entry_way[variant][way]) begin
+          result.entry_slot[variant]  = result.entry_slot[variant] | slot;
+          result.entry_index[variant] = result.entry_index[variant] | (ends[way].base + 4'(slot));
         end
       end
-      enter_d[variant] = (position != '0) &&
-          !(|(next_own_ways[variant] | next_cont_ways[variant])) && (|entry_way_d[variant]);
-      use_own_d[variant] = enter_d[variant] ? next_window_own : next_own_ways[variant];
-      use_cont_d[variant] = enter_d[variant] ? next_window_cont : next_cont_ways[variant];
+      result.enter[variant] = (position != '0) && !(|(own[variant] | cont[variant])) &&
+          (|result.entry_way[variant]);
+      result.use_own[variant] = result.enter[variant] ? window_own : own[variant];
+      result.use_cont[variant] = result.enter[variant] ? window_cont : cont[variant];
     end
-  end
+    return result;
+  endfunction
+
+  // The entry is formed for the read row and for the held row apart, and
+  // the load select comes last, because load waits on take at the end of
+  // the lookup's hit rule and must not feed the slot count and index add.
+  entry_choice_t load_entry;
+  entry_choice_t hold_entry;
+
+  assign load_entry = entry_of(
+      look_pc[4:1], load_own, load_cont, load_window_own, load_window_cont, load_ends
+  );
+  assign hold_entry = entry_of(
+      pc_q[4:1], hold_own, hold_cont, hold_window_own, hold_window_cont, hold_ends
+  );
+
+  // UPDATE
+  logic load;
+  clw_uopc_ways_t [1:0] next_own_ways;
+  clw_uopc_ways_t [1:0] next_cont_ways;
+  clw_uopc_ways_t next_window_own;
+  clw_uopc_ways_t next_window_cont;
+  clw_uopc_end_row_t next_ends_row;
+  entry_choice_t next_entry;
+
+  assign load = !ahead_drop && (take || !ahead_ready);
+  assign next_own_ways = load ? load_own : hold_own;
+  assign next_cont_ways = load ? load_cont : hold_cont;
+  assign next_window_own = load ? load_window_own : hold_window_own;
+  assign next_window_cont = load ? load_window_cont : hold_window_cont;
+  assign next_ends_row = load ? load_ends : hold_ends;
+  assign next_entry = load ? load_entry : hold_entry;
 
   logic [1:0] enter_q;
   clw_uopc_ways_t [1:0] entry_way_q;
@@ -309,9 +328,9 @@ module clw_uopc_ahead
       cont_q        <= next_cont_ways;
       window_own_q  <= next_window_own;
       window_cont_q <= next_window_cont;
-      enter_q       <= enter_d;
-      use_own_q     <= use_own_d;
-      use_cont_q    <= use_cont_d;
+      enter_q       <= next_entry.enter;
+      use_own_q     <= next_entry.use_own;
+      use_cont_q    <= next_entry.use_cont;
     end
   end
 
@@ -324,9 +343,9 @@ module clw_uopc_ahead
     if (!ahead_drop) begin
       ends_q        <= next_ends_row;
       links_q       <= load ? load_links : hold_links;
-      entry_way_q   <= entry_way_d;
-      entry_index_q <= entry_index_d;
-      entry_slot_q  <= entry_slot_d;
+      entry_way_q   <= next_entry.entry_way;
+      entry_index_q <= next_entry.entry_index;
+      entry_slot_q  <= next_entry.entry_slot;
     end
   end
 
