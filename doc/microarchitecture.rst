@@ -608,6 +608,12 @@ and its fields and way links replace those of the victim. The entry of
 each key is formed again from the corrected matches and fields at every
 edge. The registered matches therefore equal a read of the set in the next
 cycle.
+
+The entry is formed twice, once from the row read in the cycle and once
+from the held matches, and the load select picks one of the two in front
+of the flops. That select depends on the take of the head block, which
+comes at the end of the hit rule, so the hit rule and the FTQ fetch read
+behind it never reach the entry's slot count and index add.
 ``rec_ifu_kill``, ``rec_ifu_redirect`` and every flush drop the stage.
 
 Lookup and hit rule
