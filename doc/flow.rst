@@ -425,7 +425,10 @@ is not on the line write, at -363.8 ps over 64 levels. It starts at the
 fetch index, reads ``entry_end_offset[fetch_idx]`` into
 ``ftq_fetch_block`` (775 ps), and runs through the hit of
 ``clw_uopc_lookup`` and ``fetch_ftq_ready`` to the entry index register of
-``clw_uopc_ahead``. It counts in the ``clw_uopc`` row and was not changed.
+``clw_uopc_ahead``. It counts in the ``clw_uopc`` row. The entry has since
+been moved ahead of the load select, which leaves that path a 2 to 1
+select after ``fetch_ftq_ready``, and the whole design has not been timed
+again.
 
 Unit figures
 ~~~~~~~~~~~~
@@ -702,7 +705,37 @@ The failing paths are those of entry at a later start, which the
 look-ahead computes after its load select (below). They would start at
 flops and end in a 2 to 1 select if the entry were computed both for the
 read candidate and for the held block and chosen by the load at the end.
-That change was not made.
+The run below has that change.
+
+With the entry formed for both candidates ahead of the load select
+(Microarchitecture, Micro-op cache, Look-ahead), ``make synth
+UNIT=clw_uopc`` took 34 minutes of wall time at a load of about 9 to 11 on
+8 cores, for 899,815 cells and 131,935.8 µm² with the same 336 macros.
+WNS is -89.5 ps and TNS -249.9 ps, and 6 of the 5,000 worst endpoints
+fail, all of them bits of the look-ahead's entry index. No path from
+``take`` or ``ahead_ready`` is among the 5,000 worst.
+
+.. list-table:: ``clw_uopc`` paths with the entry ahead of the load select
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - path
+     - slack (ps)
+     - worst path
+   * - look-ahead, read candidate
+     - -89.5
+     - ``ftq_fetch_block`` at the port (520 ps of input delay) through the
+       candidate select, the tag row read of a bank and the entry point
+       count and index add to ``entry_index_q``, 50 cells
+   * - line write
+     - 151.5
+     - ``write_set`` of the write stage to the queue's link registers
+   * - line write to the data macros
+     - 168.0
+     - the same set to the address flops of the data macros
+   * - lookup
+     - above 168.0
+     - no lookup path is among the 5,000 worst
 
 A first run of the staged design, before the decision waited out an
 eviction of its set, gave -466.4 ps with all 5,000 worst endpoints failing
