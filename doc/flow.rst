@@ -729,12 +729,12 @@ fail, all of them bits of the look-ahead's entry index. No path from
        count and index add to ``entry_index_q``, 50 cells
    * - line write
      - 151.5
-     - ``write_set`` of the write stage to the queue's link registers
+     - ``write_set`` of the write stage to the fill queue's entry registers
    * - line write to the data macros
      - 168.0
      - the same set to the address flops of the data macros
    * - lookup
-     - above 168.0
+     - above 214.8
      - no lookup path is among the 5,000 worst
 
 A first run of the staged design, before the decision waited out an
