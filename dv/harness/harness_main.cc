@@ -63,6 +63,7 @@ struct Options {
   uint64_t early_redirect_block = 0;  // block whose early redirects may come in its first pass only
   bool check_restart_held = false;
   std::vector<std::pair<std::string, uint64_t>> min_counts;  // event name and least count
+  std::string port_log;
 };
 
 // Events that --min-count can hold to a least count
@@ -70,6 +71,84 @@ constexpr std::array<const char*, 13> kCountNames = {
     "uopc_hit",      "uopc_miss",     "uopc_switch",   "uopc_restart_hit", "uopc_miss_bypassed", "uopc_miss_replaced",
     "uopc_miss_removed", "icache_miss", "early_redirect", "override",       "mispredict",         "restart_held",
     "decoder_restart_hit"};
+
+// PORT LOG
+// One line a cycle, inputs then outputs in port order, each in hex. The
+// netlist replay bench reads the same order.
+template <typename T>
+void log_port(FILE* file, T value) {
+  std::fprintf(file, "%llx ", static_cast<unsigned long long>(value));
+}
+
+template <std::size_t Words>
+void log_port(FILE* file, const VlWide<Words>& value) {
+  for (std::size_t word = Words; word-- > 0;) std::fprintf(file, "%08x", value[word]);
+  std::fputc(' ', file);
+}
+
+void log_ports(FILE* file, const Vclw_tb_top& top) {
+  log_port(file, top.rst_n);
+  log_port(file, top.boot_pc);
+  log_port(file, top.csr_priv);
+  log_port(file, top.csr_satp_mode);
+  log_port(file, top.csr_satp_asid);
+  log_port(file, top.csr_satp_ppn);
+  log_port(file, top.rename_ready);
+  log_port(file, top.resolve_valid);
+  log_port(file, top.resolve_ftq_idx);
+  log_port(file, top.resolve_offset);
+  log_port(file, top.resolve_kind);
+  log_port(file, top.resolve_taken);
+  log_port(file, top.resolve_target);
+  log_port(file, top.resolve_mispredict);
+  log_port(file, top.retire_valid);
+  log_port(file, top.retire_ftq_idx);
+  log_port(file, top.retire_offset);
+  log_port(file, top.retire_eob);
+  log_port(file, top.flush_valid);
+  log_port(file, top.flush_kind);
+  log_port(file, top.flush_pc);
+  log_port(file, top.flush_vaddr_valid);
+  log_port(file, top.flush_vaddr);
+  log_port(file, top.flush_asid_valid);
+  log_port(file, top.flush_asid);
+  log_port(file, top.axi_arready);
+  log_port(file, top.axi_rvalid);
+  log_port(file, top.axi_rid);
+  log_port(file, top.axi_rdata);
+  log_port(file, top.axi_rresp);
+  log_port(file, top.axi_rlast);
+  log_port(file, top.ptw_req_ready);
+  log_port(file, top.ptw_resp_valid);
+  log_port(file, top.ptw_resp_ppn);
+  log_port(file, top.ptw_resp_level);
+  log_port(file, top.ptw_resp_perm);
+  log_port(file, top.ptw_resp_page_fault);
+  log_port(file, top.ptw_resp_access_fault);
+
+  log_port(file, top.rename_valid);
+  log_port(file, top.rename_uop);
+  log_port(file, top.axi_arvalid);
+  log_port(file, top.axi_arid);
+  log_port(file, top.axi_araddr);
+  log_port(file, top.axi_arlen);
+  log_port(file, top.axi_arsize);
+  log_port(file, top.axi_arburst);
+  log_port(file, top.axi_rready);
+  log_port(file, top.ptw_req_valid);
+  log_port(file, top.ptw_req_vpn);
+  log_port(file, top.ptw_req_asid);
+  log_port(file, top.ptw_req_mode);
+  log_port(file, top.perf_uopc_hit);
+  log_port(file, top.perf_uopc_miss);
+  log_port(file, top.perf_icache_miss);
+  log_port(file, top.perf_itlb_miss);
+  log_port(file, top.perf_mispredict);
+  log_port(file, top.perf_override);
+  log_port(file, top.perf_early_redirect);
+  log_port(file, top.perf_prefetch_hit);
+  std::fputc('\n', file);
+}
 
 void usage() {
   std::printf(
@@ -106,6 +185,7 @@ void usage() {
       "  --fence-i-prefetch-flight\n"
       "                           fail unless a fence.i finds a modified line whose prefetch read is due\n"
       "  --watchdog N             fail after N cycles without a retirement (default 20000)\n"
+      "  --port-log FILE          write every port of the front end, one line a cycle\n"
       "  --max-cycles N           fail after N cycles (default 20000000)\n"
       "  --min-uops-per-cycle X   fail when micro-ops per cycle fall below X\n"
       "  --min-uopc-hit-rate P    fail when the micro-op cache hit rate falls below P percent\n"
@@ -284,6 +364,9 @@ bool parse_options(int argc, char** argv, Options& options) {
       options.early_redirect_block = std::strtoull(value, nullptr, 0);
       if (options.early_redirect_block == 0) return false;
       options.backend.pass_window = options.early_redirect_block & ~uint64_t{31};
+    } else if (option == "--port-log") {
+      if (!needs_value()) return false;
+      options.port_log = value;
     } else if (option == "--max-mpki-gap") {
       if (!needs_value()) return false;
       options.max_mpki_gap = std::strtod(value, nullptr);
@@ -684,6 +767,15 @@ int main(int argc, char** argv) {
   uint64_t release_at = 0;
   ready_window.fill(options.ready_after_reset);
 
+  std::unique_ptr<FILE, int (*)(FILE*)> port_log(nullptr, std::fclose);
+  if (!options.port_log.empty()) {
+    port_log.reset(std::fopen(options.port_log.c_str(), "w"));
+    if (!port_log) {
+      std::printf("error: cannot write %s\n", options.port_log.c_str());
+      return 1;
+    }
+  }
+
   // Reset is released once first, so that asserting it is an edge the
   // asynchronous reset of every flop sees
   top->rst_n = 1;
@@ -770,6 +862,7 @@ int main(int argc, char** argv) {
     top->clk = 0;
     top->eval();
     context->timeInc(1);
+    if (port_log) log_ports(port_log.get(), *top);
 
     // OUTPUTS AND TRANSFERS AT THE EDGE
     const uint32_t rename_valid = top->rename_valid;
