@@ -32,7 +32,8 @@ UNIT_TESTS := $(sort $(patsubst dv/tb/%/run.mk,test_%,$(wildcard dv/tb/*/run.mk)
 TEST_STEPS := programs $(UNIT_TESTS) test_model test_top
 KNOWN_ISSUES := doc/known_issues.rst
 
-.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci synth pnr sta clean tools
+.PHONY: all lint lint-verilator lint-slang elab test test-logs formal mutants mutants-ci synth pnr sta \
+  netlist_test netlist_reset clean tools
 
 all: lint elab test
 
@@ -237,6 +238,103 @@ sta: tools
 	  -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(STA_DIR))/run \
 	  OPENROAD_EXE=$$(command -v sta) NUM_CORES=2 RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta run
 	$(PYTHON) scripts/sta_report $(STA_DIR)/timing.txt $(dir $(STA_NETLISTS)) | tee $(STA_DIR)/summary.txt
+
+# NETLIST SIMULATION
+# Icarus runs clw_ifu on the netlists of make sta with the platform's cell
+# models and the macro models. The whole design does not fit in memory at
+# once, so each group of NETLIST_GROUPS is one run with those units as
+# netlists and every other unit as RTL. Icarus does not read the RTL
+# sources, so Yosys writes each unit out as Verilog after proc. A netlist
+# missing for the current sources stops the target, and make sta writes it.
+IVERILOG ?= iverilog
+VVP ?= vvp
+NETLIST_DIR := $(BUILD)/netlist
+NETLIST_GROUPS ?= clw_uopc clw_icache,clw_itlb,clw_recover,clw_uopq clw_bp,clw_ras,clw_predecode \
+  clw_ftq,clw_decode,clw_uopc_writer
+NETLIST_RUN ?= loops_short
+NETLIST_BENCH := dv/netlist/tb_netlist.sv
+NETLIST_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
+NETLIST_MACROS := $(sort $(wildcard $(RTL)/fakeram7_*.sv $(RTL)/fakeregfile_*.sv))
+ifneq ($(filter netlist_%,$(MAKECMDGOALS)),)
+NETLIST_NAMES := $(foreach unit,$(TOP) $(STA_UNITS),$(unit)-$(call STA_HASH,$(unit)))
+endif
+NETLIST_RTL = $(patsubst %,$(NETLIST_DIR)/rtl/%.v,$(filter-out $(TOP)-%,$(NETLIST_NAMES)))
+NETLIST_RECORD := $(NETLIST_DIR)/test/$(NETLIST_RUN).ports
+# The don't-care branches that proc leaves as X constants are folded or set
+# to zero, as synthesis would, so that they do not show up as unknown outputs.
+NETLIST_RTL_SCRIPT = read_slang -F $(RTL_F) --top $(STA_UNIT); hierarchy -top $(STA_UNIT); \
+  proc; flatten; memory_collect; bwmuxmap; opt_expr -mux_undef; setundef -zero; opt_clean; \
+  write_verilog -noattr $@.tmp
+
+$(NETLIST_DIR)/rtl/%.v:
+	@case "$*" in *-failed) echo "error: the source hash of $(STA_UNIT) could not be made"; exit 1;; esac
+	@mkdir -p $(@D)
+	$(YOSYS) -q -l $(@:.v=.log) -p '$(NETLIST_RTL_SCRIPT)'
+	mv $@.tmp $@
+
+# $(call netlist_runs,NAME,PLUSARGS) runs the bench once for each group,
+# with outputs in $(NETLIST_DIR)/NAME, and prints each run's result. A
+# group's simulation is built once and kept for the other target, because
+# the build takes longer than the run.
+define netlist_runs
+@for name in $(NETLIST_NAMES); do \
+  case "$$name" in *-failed) echo "error: the source hash of $${name%%-*} could not be made"; exit 1;; esac; \
+done
+@for group in $(NETLIST_GROUPS); do \
+  for name in $(NETLIST_NAMES); do \
+    unit=$${name%-*}; \
+    if [ $$unit = $(TOP) ] || [[ ",$$group," == *",$$unit,"* ]]; then \
+      test -f $(STA_DIR)/$$name/netlist.v || \
+        { echo "error: no netlist of $$unit for these sources in $(STA_DIR), make sta writes it"; exit 1; }; \
+    fi; \
+  done; \
+done
+@mkdir -p $(NETLIST_DIR)/$(1)
+@status=0; \
+for group in $(NETLIST_GROUPS); do \
+  sources="$(NETLIST_CELLS) $(NETLIST_MACROS)"; \
+  for name in $(NETLIST_NAMES); do \
+    unit=$${name%-*}; \
+    if [ $$unit = $(TOP) ] || [[ ",$$group," == *",$$unit,"* ]]; then sources="$$sources $(STA_DIR)/$$name/netlist.v"; \
+    else sources="$$sources $(NETLIST_DIR)/rtl/$$name.v"; fi; \
+  done; \
+  sim=$(NETLIST_DIR)/$${group//,/+}.vvp; \
+  run=$(NETLIST_DIR)/$(1)/$${group//,/+}; \
+  echo "$(1): netlists of $$group, other units as RTL"; \
+  start=$$(date +%s); \
+  if [ ! -f $$sim ] || [ -n "$$(find -L $$sources $(NETLIST_BENCH) -newer $$sim)" ]; then \
+    rm -f $$sim; \
+    nice -n 10 $(IVERILOG) -g2012 -o $$sim.tmp -s tb_netlist $$sources $(NETLIST_BENCH) > $$sim.log 2>&1 || \
+      { grep -v 'sorry: ifnone' $$sim.log | tail -20; echo "FAIL $(1) $$group: build"; status=1; continue; }; \
+    mv $$sim.tmp $$sim; \
+  fi; \
+  built=$$(date +%s); \
+  nice -n 10 $(VVP) -n $$sim $(2) > $$run.log 2>&1 || status=1; \
+  grep -E '^(PASS|FAIL|cycle |first )' $$run.log | head -12; \
+  grep -q '^PASS' $$run.log || { echo "FAIL $(1) $$group: see $$run.log"; status=1; }; \
+  echo "build $$((built - start)) s, run $$(($$(date +%s) - built)) s"; \
+done; \
+exit $$status
+endef
+
+# The run is recorded on the RTL under the harness, which checks it against
+# the reference model, and then replayed on each group.
+$(NETLIST_RECORD): $(HARNESS_BIN) $(HARNESS_LIST)
+	@mkdir -p $(@D)
+	@line=$$(awk -v name=$(NETLIST_RUN) '$$1 == name' $(HARNESS_LIST)); \
+	test -n "$$line" || { echo "error: $(NETLIST_RUN) is not in $(HARNESS_LIST)"; exit 1; }; \
+	set -- $$line; name=$$1 program=$$2 seed=$$3; shift 3; \
+	$(MAKE) --no-print-directory sw/$$program.elf sw/$$program.commits > /dev/null; \
+	$(HARNESS_BIN) --name $$name --elf sw/$$program.elf --commits sw/$$program.commits --seed $$seed "$$@" \
+	  --port-log $@.tmp > $(@D)/$(NETLIST_RUN).rtl.log 2>&1 || { tail -5 $(@D)/$(NETLIST_RUN).rtl.log; exit 1; }
+	@grep '^PASS' $(@D)/$(NETLIST_RUN).rtl.log
+	@mv $@.tmp $@
+
+netlist_test: tools $(NETLIST_RTL) $(NETLIST_RECORD)
+	$(call netlist_runs,test,+log=$(NETLIST_RECORD))
+
+netlist_reset: tools $(NETLIST_RTL)
+	$(call netlist_runs,reset,)
 
 clean:
 	rm -rf $(BUILD)

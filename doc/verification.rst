@@ -131,6 +131,10 @@ run looks like this::
      - fails after N cycles without a retirement, 20,000 by default
    * - ``--max-cycles N``
      - fails after N cycles, 20,000,000 by default
+   * - ``--port-log FILE``
+     - writes every top-level port, inputs then outputs, in hex once a cycle
+       with the clock low, for the netlist replay (Build and test flow,
+       Netlist simulation)
    * - ``--min-uops-per-cycle X``
      - fails when the run delivers fewer micro-ops per cycle
    * - ``--min-uopc-hit-rate P``
