@@ -310,7 +310,7 @@ for group in $(NETLIST_GROUPS); do \
   fi; \
   built=$$(date +%s); \
   nice -n 10 $(VVP) -n $$sim $(2) > $$run.log 2>&1 || status=1; \
-  grep -E '^(PASS|FAIL|cycle |first )' $$run.log | head -12; \
+  grep -E '^(PASS|FAIL|cycle |first )' $$run.log | head -12 || true; \
   grep -q '^PASS' $$run.log || { echo "FAIL $(1) $$group: see $$run.log"; status=1; }; \
   echo "build $$((built - start)) s, run $$(($$(date +%s) - built)) s"; \
 done; \

@@ -34,6 +34,10 @@ RISC-V compiler and Spike are installed by ``.ci/run``.
    * - ``make synth``, ``make pnr``
      - synthesis and layout with the OpenROAD flow, outside CI (Synthesis
        and timing, Layout)
+   * - ``make netlist_test``, ``make netlist_reset``
+     - a recorded top-level run replayed on the netlists of ``make sta``,
+       and a reset of those netlists from an unknown state, both in Icarus
+       Verilog and outside CI (Netlist simulation)
 
 CI runs ``.ci/run``, which installs the packages, then runs lint, elab, the
 formal proofs, the mutants of the listed units and the tests, and fails if
@@ -1121,6 +1125,161 @@ The other units have not been routed or taken to their clock tree.
    * - ``clw_ifu``
      - 1,667,798 in ``make sta``
      - will not route in 23 GB
+
+Netlist simulation
+------------------
+
+``make netlist_test`` and ``make netlist_reset`` simulate the netlists that
+``make sta`` writes, with the ASAP7 cell models of the platform
+(``platforms/asap7/verilog/stdcell`` under ``FLOW_HOME``) and the macro
+models in ``rtl/``. Both run in Icarus Verilog outside CI, because they take
+tens of minutes and several GB.
+
+A netlist is taken from ``build/sta/<unit>-<hash>/`` under the hash that
+``make sta`` gives the current sources, so a netlist of older RTL is never
+used. A netlist that is missing stops the target with the unit's name, and
+``make sta`` writes it.
+
+The whole design does not fit in one simulation here. The Icarus compiler
+needs about 10 KB for each cell: 1.2 GB and 19 s for ``clw_uopq``
+(118,615 cells) and 6.3 GB and 123 s for ``clw_uopc`` (615,719 cells)
+alone. By that figure the 1,736,835 cells of the design would need about
+18 GB of the machine's 23 GB, which other jobs share. Verilator is slower still on gate-level code. Its
+conversion of ``clw_uopq`` alone took 237 s and 2.6 GB before any C++ was
+compiled, so a Verilator build of the whole netlist, as the harness would
+need, is out of reach.
+
+Each target therefore runs the design once for each group in
+``NETLIST_GROUPS``. A run takes the ``clw_ifu`` netlist, the netlists of the
+units in its group and every other unit as RTL. Icarus does not read the
+RTL sources (``inside``, unpacked array parameters and some declarations
+stop it), so Yosys writes each unit out as Verilog after ``proc``,
+``flatten`` and ``memory_collect``, into ``build/netlist/rtl/``. That copy
+is not mapped or optimized, except that the don't-care branches which
+``proc`` leaves as X constants are folded into the other branch or set to
+zero, as synthesis would do. Its muxes still turn an unknown select into an
+unknown output where the inputs differ, as gates do. The largest unit runs
+alone and the others in groups of three or four, and a group's simulation
+is built once and kept for the other target.
+
+.. list-table:: Default groups
+   :header-rows: 1
+   :widths: 42 14 44
+
+   * - units as netlists
+     - cells
+     - top-level control outputs they drive
+   * - ``clw_uopc``
+     - 615,719
+     - ``perf_uopc_hit``, ``perf_uopc_miss``
+   * - ``clw_icache``, ``clw_itlb``, ``clw_recover``, ``clw_uopq``
+     - 456,562
+     - ``rename_valid``, ``axi_arvalid``, ``axi_rready``,
+       ``ptw_req_valid``, ``perf_icache_miss``, ``perf_prefetch_hit``,
+       ``perf_itlb_miss``, ``perf_mispredict``, ``perf_early_redirect``
+   * - ``clw_bp``, ``clw_ras``, ``clw_predecode``
+     - 337,850
+     - ``perf_override``
+   * - ``clw_ftq``, ``clw_decode``, ``clw_uopc_writer``
+     - 326,699
+     - none
+
+Both targets use one bench, ``dv/netlist/tb_netlist.sv``, which drives the
+flattened ports of ``clw_ifu`` and packs the struct ports in the field order
+of ``clw_pkg``.
+
+- ``make netlist_test`` first runs ``NETLIST_RUN`` of the top-level run list
+  (``loops_short`` by default) on the RTL under the harness, with
+  ``--port-log``. That run must pass its own checks against the commit trace
+  and the reference model. The bench then applies the recorded inputs to the
+  netlists cycle by cycle, with the clock low as the harness does, and
+  compares every output just before the rising edge. Control outputs and
+  performance pulses are compared in every cycle, and the rename micro-ops,
+  the AR fields and the L2 TLB request only where the record has their valid
+  high. While every output matches, the netlists give the harness exactly
+  what the RTL gave it, so the run passes on them as it did on the RTL.
+  The bench stops at the tenth difference.
+- ``make netlist_reset`` starts from an unknown state in every flop and macro
+  row, holds the inputs idle and known (bare translation, machine mode,
+  every ready high, no response, resolution, retirement or flush) and
+  asserts ``rst_n`` for four cycles. It checks that ``rename_valid``,
+  ``axi_arvalid``, ``axi_rready``, ``ptw_req_valid`` and the eight
+  performance pulses are 0 or 1 in every cycle of reset, in the first cycle
+  after reset ends and in the 4,352 cycles after it, which cover the
+  longest init sweep of the specification (4,096 cycles) and the first
+  fetch. It also checks the values that Interface, Reset and init sweep
+  gives for reset and the sweep, up to the first ``axi_arvalid``:
+  ``rename_valid``, ``axi_arvalid`` and ``ptw_req_valid`` low, and
+  ``axi_rready`` low in reset and high from the second cycle after
+  release. It fails if no AXI read follows the sweep.
+
+Netlist figures
+~~~~~~~~~~~~~~~
+
+We ran both targets on the netlists of the latest whole-design run of
+``make sta``, whose sources match the current RTL, with ``NETLIST_GROUPS``
+set to the group that drives the most outputs. The
+machine was shared with a layout run, a timing run and other builds, at a
+load of about 11 on 8 cores, and both targets ran at ``nice -n 10``. Peak
+memory is that of the largest process, the Icarus compiler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 12 12 12 18
+
+   * - target
+     - units as netlists
+     - build
+     - run
+     - peak memory
+     - result
+   * - ``make netlist_reset``
+     - ``clw_icache``, ``clw_itlb``, ``clw_recover``, ``clw_uopq``
+     - 1,155 s
+     - 815 s
+     - 5.8 GB
+     - pass
+   * - ``make netlist_test``
+     - the same
+     - kept
+     - stopped after 2,620 s
+     - 2.0 GB
+     - no difference in the first 2,090 of 3,259 cycles
+
+In the reset run every control output was known in every cycle, the first
+AXI read left 519 cycles after release and the sweep values held until
+then. ``axi_rready`` is a register, so it is still low in the cycle between
+release and the first clock edge, and the bench checks it high only from the
+second cycle. The replay ran ``loops_short`` (seed 1), whose 3,259 cycles
+include reset and the init sweep. It went at about 40 cycles a minute once
+the program ran, and it was stopped at the end of the session, after about
+2,090 cycles, with no output different from the record. Those cycles hold
+1,297 cycles of rename traffic (10,292 micro-ops offered), 16 AR requests,
+1,277 micro-op cache hits and 56 misses, 8 I-cache misses, 7 mispredicts,
+8 overrides, 6 early redirects and 5 prefetch hits. The whole replay, and so
+the pass of the run on the netlists, has not been reached yet.
+
+The other three groups have not been run. The ``clw_uopc`` group needs
+6.3 GB in the compiler for its netlist alone and more for the RTL copies of
+the rest, which was more than the machine had free while the other jobs
+ran, and there was no time left for the two smaller groups. So
+``perf_uopc_hit``, ``perf_uopc_miss`` and ``perf_override`` have not been
+checked from netlists yet, and neither have the netlists of ``clw_bp``,
+``clw_ras``, ``clw_predecode``, ``clw_ftq``, ``clw_decode`` and
+``clw_uopc_writer`` in the replay.
+
+Most of a build goes to the Icarus compiler on the RTL copies. Stack
+samples of the compiler showed it removing unused events (``nodangle``)
+and looking up the target of each procedural assignment among the signals
+of its scope (``find_signal``), and a flattened unit puts tens of thousands
+of signals in one scope. The netlists alone build in minutes. Writing the RTL copies with their hierarchy would cut the build time, but
+needs module names that do not clash between the units, and has not been
+done.
+
+An earlier run with every unit but ``clw_uopq`` as RTL, before the
+don't-care branches were folded, showed ``perf_override`` unknown during
+reset. That came from an X constant that ``proc`` left in the RTL copy of
+``clw_bp``, not from a netlist.
 
 File lists
 ----------
