@@ -214,8 +214,9 @@ when they fail, and they do not fail the target. Every other failure does.
        where the model would take each one
    * - coverage in CI
      - not built
-     - ``make coverage`` meets the threshold on this design (99.7% of lines
-       and 98.6% of branches, Verification, Results, Coverage). It took
+     - ``make coverage`` met the threshold on the design of release 1.0
+       (99.7% of lines and 98.6% of branches, Verification, Results,
+       Coverage), and has not been run on the changes after it. It took
        20 min 5 s with ``JOBS=3`` at a load of 9 to 14, and 9 min 11 s with
        ``JOBS=6`` on an earlier design on a machine with little else
        running. ``.ci/run`` without it took 25 min 49 s on a quiet machine,
@@ -323,6 +324,39 @@ when they fail, and they do not fail the target. Every other failure does.
        again. With one value for a tree of that spread, hold repair still
        adds buffers at the ends of the tree (1,406 in ``clw_btb`` after its
        clock tree, against 3,818)
+   * - netlist checks
+     - not measured
+     - the synthesized netlist has not passed a top-level test.
+       ``make netlist_reset`` and ``make netlist_test`` run the ``clw_ifu``
+       netlist of ``make sta`` with the netlists of one group of units and
+       the RTL of the others in Icarus, because the whole netlist needs
+       about 18 GB to compile (Build and test flow, Netlist checks). Only
+       the group of ``clw_icache``, ``clw_itlb``, ``clw_recover`` and
+       ``clw_uopq`` has run. It left reset with every control output known
+       in every reset cycle and the 4,352 cycles after, and its replay of
+       ``loops_short`` matched the RTL run for the first 2,090 of 3,259
+       cycles when it was stopped for time. The groups that hold
+       ``clw_uopc``, ``clw_bp``, ``clw_ras``, ``clw_predecode``, ``clw_ftq``,
+       ``clw_decode`` and ``clw_uopc_writer`` have not run, so
+       ``perf_uopc_hit``, ``perf_uopc_miss`` and ``perf_override`` have not
+       been seen from a netlist. A group takes about 19 minutes to build,
+       most of it in the RTL of the other units, and the ``clw_uopc`` group
+       needs about 9 GB. The netlists were those of the ``make sta`` run
+       before the staged line write
+   * - ``axi_rready`` in the first cycle after reset
+     - deviation
+     - ``axi_rready`` comes from a flop that reset holds low, so it is low in
+       the first cycle after reset is released and high from the second,
+       where the interface notes give it high from the first. No R beat
+       can be due in that cycle, because no AR has been sent. The netlist
+       reset check expects it from the second cycle. The notes or the flop
+       have not been changed
+   * - staged line write in random programs
+     - weakness
+     - the staged line write, the I-cache write hold and the hit-only
+       extra access at 15 came after the last ``make fuzz`` campaign
+       (seeds 4927 to 5046 and profile seeds 301 to 420), and run only
+       under the run list, which includes its fuzz entries
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed

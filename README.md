@@ -47,39 +47,38 @@ reference model.
                                                        +------------------+
 ```
 
-## Release 1.0
+## Release 1.0 and the work after it
 
-This is release 1.0 of the front end. Every unit of the plan is built,
-integrated and tested at the top level, and the figures below are what the
-make targets measured. What the release does not reach:
+Release 1.0 has every unit of the plan built, integrated and tested at the
+top level. Since then the line write of the micro-op cache runs in stages
+that each start at flops, a micro-op cache line serves a taken end at every
+control transfer it holds, every block that ends is offered to the fill
+queue, a restart at a 32-bit instruction in the last halfword of a window
+completes from the I-cache's next halfword, and unit layout times the ports
+against the unit's own clock insertion delay. The figures below are what
+the make targets measured. Release 1.1 is not reached:
 
-- The micro-op cache meets its 90% hit rate on every hit-rate run, counted
-  on retired micro-ops. Counted per lookup, as earlier releases did,
-  `uop3k` stays at 86.51%. A line whose taken end is a third other transfer
-  misses, and its run `uopc_three_transfers` fails as a known issue.
-- The decoders give 6 micro-ops a cycle from the first to the last
-  micro-op, but 5.91 and 5.96 over whole decoder testbench runs.
-- Restarts through the decoders meet 12 cycles, often exactly, so they
-  have no margin. A restart at a 32-bit instruction in the last halfword of
-  an upper window whose BTB entry aliases a taken slot there takes 12
-  when the next line hits (`restart_alias_upper`).
-- Timing at 2.6 ns is missed. `make sta` times the whole design at
-  -2,050.6 ps of setup slack at the slow corner and +116.4 ps at the fast
-  corner, with every failing path on the micro-op cache's line write, from
-  the I-cache's eviction report through the fill queue's cover check to the
-  data macro and tag row enables. That run predates this release's last
-  three RTL changes (the fusion-head rule of predecode, entry at a later
-  start and the late-start rule of the micro-op cache), which have not been
-  timed.
-- Layout (`make pnr UNIT=`) routes and passes `clw_rvc_expand`,
-  `clw_decoder`, `clw_recover`, `clw_ram_1p` and `clw_ram_1r1w`, and no
-  other unit has finished detailed routing here. Five more reach global route with no negative slack. Hold
-  fails after each unit's clock tree on paths from its ports, whose 40 ps
-  of minimum input delay does not cover the unit's own clock tree. Repair
-  fixes that in most units, but not in `clw_btb`, `clw_ittage` and
-  `clw_ftq`, and `clw_tage` stops in its clock tree step on a clock buffer
-  that cannot be placed. The FTQ's macros meet hold after repair on every
-  path from the FTQ's own flops. The largest units will not route in 23 GB.
+- Timing at 2.6 ns is missed. `make synth UNIT=clw_uopc` gives positive
+  slack on every path of the staged line write, and the unit misses by
+  89.5 ps on six entry index flops of the look-ahead, whose path starts at
+  the FTQ fetch block. `make sta` has not been run on the staged write. Its
+  last run, on the design before it, gave -2,000.9 ps at the slow corner,
+  every failing path on the old line write.
+- The block is laid out unit by unit (`make pnr UNIT=`). `clw_rvc_expand`,
+  `clw_decoder`, `clw_recover`, `clw_ram_1p` and `clw_ram_1r1w` route and
+  pass. `clw_btb` passes its clock tree and global route with the port
+  clock, and its detailed route did not finish here. Every other unit
+  still needs a run to its clock tree to give its port clock latency. The
+  largest units (`clw_uopc`, `clw_uopq`, `clw_bp`, `clw_icache`) and the
+  whole of `clw_ifu` will not route in 23 GB.
+- The netlist checks run on groups of unit netlists beside the RTL of the
+  other units, because the whole netlist does not fit Icarus here. One
+  group has left reset with every control output known. No group has
+  finished a top-level test.
+- Counted per lookup, `uop3k` stays at 86.48%. The decoders give 6
+  micro-ops a cycle from the first to the last micro-op, but 5.91 and 5.96
+  over whole decoder testbench runs. Restarts through the decoders meet 12
+  cycles, often exactly, so they have no margin.
 - Coverage meets its threshold but runs outside CI, because with it
   `.ci/run` would pass the half hour that CI aims at.
 
@@ -169,46 +168,46 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
 | conditional MPKI over the program suite against the model | within 3% | 8.441 against 8.236 (+2.5%) | `top_target_mpki` |
-| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12, except 20 in two known failing runs, missed | every run with rename always ready; `fuzz_uopc_260_interrupts`, `fuzz_uopc_279_interrupts` |
+| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run with rename always ready |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
-| micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.51% per lookup) | `uop3k_uopc_hit_rate` |
-| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 97.09% (95.30% per lookup) | `sort_uopc_hit_rate` |
-| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -2,050.6 ps, missed | `make sta` |
-| worst hold slack, whole design, fast corner, before layout | 0 ps | -2.0 ps, missed | `make sta` |
+| micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.48% per lookup) | `uop3k_uopc_hit_rate` |
+| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 98.92% (96.79% per lookup) | `sort_uopc_hit_rate` |
+| worst setup slack at 2.6 ns, whole design, slow corner, before the staged line write | 0 ps | -2,000.9 ps, missed | `make sta` |
+| worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | -89.5 ps, missed | `make synth UNIT=clw_uopc` |
+| worst hold slack, whole design, fast corner, before layout, before the staged line write | 0 ps | -2.0 ps, missed | `make sta` |
 
 The hit rate of record is the share of retired micro-ops that came from the
 micro-op cache (Verification, Figures). The renamer is fed by micro-ops, so
 blocks looked up and then dropped before decode no longer count against the
 cache, as they did when the rate was counted per lookup. Per lookup `uop3k`
-gives 86.51%, because its first pass runs with a cold BTB and its busiest
+gives 86.48%, because its first pass runs with a cold BTB and its busiest
 sets hold more lines than a set has ways (miss causes in
 [microarchitecture](doc/microarchitecture.rst)). The redirect figures end
 at the first cycle in which the first correct-path micro-op is valid at
 rename. `make coverage` reached 99.7% of RTL lines and 98.6% of branches over
 the top-level list on this design, against a threshold of 90% for both, with
 the RAM wrappers' sizing functions excluded because they run only at
-elaboration. `make fuzz` ran seeds 841 to 4826 under all five option sets,
-and every seed that failed was fixed and is on the run list (Verification,
-Random programs). Seeds 3557 to 4826 ran on the design before this
-release's last three RTL changes and passed, and so did seeds 1 to 200 of
-the micro-op cache profile (`make fuzz FUZZ_PROFILE=uopc`). On this
-release's design seeds 4827 to 4926 passed, and of profile seeds 201 to
-300 seeds 260 and 279 fail with the 20-cycle restarts above.
+elaboration. `make fuzz` ran seeds 841 to 5046 under all five option sets, and every
+seed that failed was fixed and is on the run list (Verification, Random
+programs). Seeds 4927 to 5046 and seeds 301 to 420 of the micro-op cache
+profile (`make fuzz FUZZ_PROFILE=uopc`) ran on the design with the transfer
+records, the held block ends and the next halfword of lower-half blocks,
+before the staged line write, and all passed. The coverage figure predates
+the work after release 1.0.
 
 ### Synthesis
 
 `make sta` gives the whole-design figure. It maps each unit alone once,
 maps `clw_ifu` with the units as black boxes, and times all the netlists
 together under the top-level constraints at the ASAP7 slow and fast corners
-(see [flow](doc/flow.rst)). Its last run, on the design before the last
-three RTL changes, fails with -2,050.6 ps of setup slack at the slow corner: every one of its 2,000 worst endpoints lies
-on the line write of the micro-op cache, from the I-cache's eviction report
-through the fill queue's cover check to the data macro and tag row enables.
-The first run, before the lookup read its tag row a cycle ahead, gave
--2,678.2 ps. The design holds 1,667,798 cells and 528 macros in
-312,878 µm² before layout. `make synth UNIT=clw_name`
-synthesizes one unit with 520 ps of delay on every port. Every unit alone
-met 2.6 ns except `clw_uopc`, whose lookup missed by 2,363.2 ps on the
-design before the look-ahead; `clw_uopc` has not been synthesized alone
-since. Both misses are listed in [Known issues](doc/known_issues.rst).
-
+(see [flow](doc/flow.rst)). Its last run, on the design before the staged
+line write, fails with -2,000.9 ps of setup slack at the slow corner:
+every one of its 2,000 worst endpoints lies on the old line write of the
+micro-op cache, from the I-cache's eviction report through the fill
+queue's cover check to the data macro enables. The design then held
+1,736,835 cells and 528 macros in 321,341 µm² before layout.
+`make synth UNIT=clw_name` synthesizes one unit with 520 ps of delay on
+every port. Every unit alone meets 2.6 ns except `clw_uopc`, which misses
+by 89.5 ps on the staged line write with the look-ahead's entry formed
+ahead of its select (899,815 cells). Both misses are listed in
+[Known issues](doc/known_issues.rst).
