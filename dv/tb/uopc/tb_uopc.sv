@@ -6,6 +6,7 @@ module tb_uopc;
   localparam int CYCLES = 100000;
   localparam int PHASE_CYCLES = 600;
   localparam int WATCHDOG_CYCLES = 300;
+  localparam int ERROR_LIMIT = 1000;
   localparam int SETS = 64;
   localparam int WAYS = 8;
   localparam int LINE_UOPS = 8;
@@ -768,8 +769,7 @@ module tb_uopc;
         end else begin
           continue;
         end
-        if (record.kind != CTI_NONE && record.offset != 16)
-          pending.line.records.push_back(record);
+        if (record.kind != CTI_NONE && record.offset != 16) pending.line.records.push_back(record);
       end
     end
     pending.line.rrpv = 1;
@@ -2222,6 +2222,11 @@ module tb_uopc;
           prev_missed_report = 1'b0;
         end
       end
+
+      // ERROR LIMIT
+      // A run past this many errors tells nothing more, and a planted fault
+      // would otherwise spend the mutant time limit on printing them.
+      if (errors >= ERROR_LIMIT && !$test$plusargs("all_errors")) break;
 
       // WATCHDOG
       if (head_wait > WATCHDOG_CYCLES) begin
