@@ -380,6 +380,5 @@ when they fail, and they do not fail the target. Every other failure does.
      - not built
      - the first item of the later work, a pair of blocks predicted,
        queued and fetched a cycle, is not built. A loop whose taken blocks
-       hold fewer than 8 micro-ops therefore feeds rename with one block a
-       cycle, and the loop kernels of the run list reach 7.2 micro-ops a
-       cycle only because their blocks hold about 8
+       hold fewer than 8 micro-ops therefore feeds rename no more than one
+       block of micro-ops a cycle
