@@ -12,12 +12,11 @@ run.
 
 The last column gives the outcome, in one ``make test``, of every top-level
 run and unit testbench that its row names, and a row passes when all of them
-pass. That run was the ``make test`` of ``.ci/run`` on a clean clone of this
-release, which passed 245 steps and failed none, with
-``uopc_three_transfers``, ``fuzz_uopc_260_interrupts`` and
-``fuzz_uopc_279_interrupts`` failing as known issues. None of those three
-is named in a row. ``make coverage`` ran the top-level runs of the list
-before those three joined it on its instrumented harness.
+pass. That run was the ``make test`` of ``.ci/run`` on a clean clone of
+this tree with the staged line write, which passed 269 steps and failed
+none, with no failing test left in the known issues. ``make coverage`` ran
+the top-level runs of the list on the design of release 1.0, on its
+instrumented harness.
 
 .. list-table::
    :header-rows: 1

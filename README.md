@@ -157,7 +157,7 @@ Documents: [interface](doc/interface.rst),
 
 ## Measured results
 
-Figures from the `make test_top` of one `.ci/run` on this release, each naming
+Figures from the `make test_top` of one `.ci/run` on this tree, each naming
 the run of the top-level list that measured it (`build/tests/test_top.log`
 holds every run's figures under `make test`). Targets are those of the requirements.
 
@@ -167,7 +167,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 7.85, 7.78, 5.36 (40 reported only) | `ubtb16`, `ubtb32`, `ubtb40` |
 | micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
-| conditional MPKI over the program suite against the model | within 3% | 8.441 against 8.236 (+2.5%) | `top_target_mpki` |
+| conditional MPKI over the program suite against the model | within 3% | 8.453 against 8.236 (+2.6%) | `top_target_mpki` |
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run with rename always ready |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.48% per lookup) | `uop3k_uopc_hit_rate` |
