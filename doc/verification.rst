@@ -2458,6 +2458,18 @@ passed in 21 min 15 s. Lint, elab and the formal checks passed,
 ``fuzz_uopc_279_interrupts`` failing as known issues. Its suite MPKI was
 8.441 against 8.236 of the model.
 
+On the tree with the staged line write, the per-slot transfer records,
+the held block ends, the next halfword of lower-half blocks and the one-hot
+update row of the FTQ (``5e214f1``), ``.ci/run`` on a clean clone with an
+empty ``HOME`` passed lint, elab, the formal checks and ``make test`` (269
+steps passed, none failed, no failing test left in the known issues, suite
+MPKI 8.453 against 8.236), but failed ``mutants-ci``: the ``tb_uopc`` build
+of ``m064`` took 5 min 14 s beside the proofs and four other mutant builds,
+past the limit of 300 s. ``.ci/run`` now runs the mutants after lint, elab
+and the proofs. With that change (``d061c77``) it passed in 27 min 5 s, with
+60 rows killed, the two waived rows surviving, and ``make test`` 269 passed,
+0 failed.
+
 Fusion head before a carried instruction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
