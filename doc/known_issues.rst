@@ -118,13 +118,16 @@ when they fail, and they do not fail the target. Every other failure does.
        replicated flops (Microarchitecture, Micro-op cache, Line write).
        ``make synth UNIT=clw_uopc`` gives positive slack on every line
        write path (+89.6 ps on the decision, +191.0 ps to the macro
-       address flops, +2,266.0 ps at the macro pins), but the unit still
-       misses 2.6 ns by -474.0 ps (TNS -14,158.3 ps), every failing
-       endpoint in the entry of the look-ahead: from the hit of the
-       previous block through the hit rule, the block take and the load
-       select of ``clw_uopc_ahead`` to its entry index flops. ``make sta``
-       has not been run on the staged write (Build and test flow, Unit
-       figures)
+       address flops, +2,266.0 ps at the macro pins). The first attempt
+       missed 2.6 ns by 474.0 ps in the entry of the look-ahead, from the
+       hit of the previous block through the block take and the load
+       select to the entry index flops. The second formed the entry before
+       that select, and the unit now misses by 89.5 ps (TNS -249.9 ps, six
+       endpoints), all entry index flops of ``clw_uopc_ahead`` on a path
+       from the ``ftq_fetch_block`` port through the tag row read of the
+       read candidate. This is the best figure after two attempts.
+       ``make sta`` has not been run on the staged write (Build and test
+       flow, Unit figures)
    * - ways held by the look-ahead
      - weakness
      - a line write passes over every way that the look-ahead holds, for
@@ -136,8 +139,8 @@ when they fail, and they do not fail the target. Every other failure does.
        those of the window copy
    * - ``clw_uopc`` synthesis time
      - weakness
-     - ``make synth UNIT=clw_uopc`` took 29 and 32 minutes for the staged
-       line write on a machine at a load of about 8 to 10, against a goal
+     - ``make synth UNIT=clw_uopc`` took 29, 32 and 34 minutes for the
+       staged line write on a machine at a load of about 8 to 10, against a goal
        of about 30 minutes
    * - I-cache write hold after a redirect
      - weakness
