@@ -265,9 +265,9 @@ module clw_uopc_queue
   // their lines are the likely next hits, and the lines already written for
   // the head block. Only an invalid way or one at the largest re-reference
   // value is taken, otherwise the line is not filled, so a loop larger than
-  // a set keeps the lines that hit. A line that an eviction removes in the
-  // same cycle, and a hidden line of a block that left the queue unfinished,
-  // count as invalid. Next come the lines of the copy that the head block
+  // a set keeps the lines that hit. A line that an eviction removed before
+  // the decision, which the row correction clears, and a hidden line of a
+  // block that left the queue unfinished, count as invalid. Next come the lines of the copy that the head block
   // replaces, last line first, so the older copy keeps its leading lines for
   // as long as it can.
   always_comb begin
