@@ -460,3 +460,255 @@ top-level runs on the harness alone.
        way of ending a window and retire the model's stream with its
        fused pairs.
      - passes
+
+Two taken branches a cycle
+--------------------------
+
+Two taken branches a cycle is the first item of the later work and is not
+built. Its plan predicts a pair of blocks a cycle, block A at the PC
+register and block B at A's predicted next PC, and carries the pair through
+the FTQ and the micro-op cache. The plan was reviewed twice before any RTL.
+A first reviewer read the requirements and the plan, and rows 28 to 30 are
+the failing cases it showed, whose fixes the plan carries. A second reviewer
+read the plan and those rows against the design as it is now specified: the
+Microarchitecture, Prediction and Interface notes, Known issues, this
+review, the FTQ, micro-op cache and predictor unit notes, the unit figures
+of Build and test flow, and the port lists of four units. Rows 31 to 41 are
+the cases it showed. No RTL was built and no test, simulation or synthesis
+was run for either review. The timing figures of row 32 are worked out
+from the unit figures and were not measured. The runs named below do not
+exist yet, so every row is not built.
+
+The second reviewer also worked these cases and found them sound once the
+rows below are fixed:
+
+- a call in A and a return in B
+- B at A's fall-through in the same 64-byte line
+- a mispredict in B
+- overrides of A and of B in one cycle
+- the one-free-entry split
+- update pairs on one BTB or TAGE entry
+- A hitting and B missing in the micro-op cache, and the reverse
+- B's lookup meeting a line write or an eviction of its set
+- entry at a later start for both blocks
+- fused pairs at a block boundary
+- the three-block staging buffer
+- FTQ pointer wrap with two allocations
+- a flush in the cycle of a pair allocation
+- an early redirect on A while B is in flight
+- an I-cache fetch of B after A missed
+
+A count of writer lanes gives 8.0 micro-ops a cycle for blocks of 4, 5 and 6
+micro-ops with three staged blocks, 7.5 for 5 with two, and 6.0 for blocks
+of 3, which two blocks a cycle cannot exceed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 26 8 26 24 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - today
+   * - 28
+     - A loop of 5-micro-op blocks through a staging buffer of two blocks
+       writes 8, 7, 8, 7 lanes (7.5 at most). Refills after fence.i put
+       lone lines in the lowest invalid way, so the two blocks of a pair
+       share a way in different sets and go one a cycle (5.0). In a
+       single-block loop A and B read the same line, so B always waits
+       (5.0).
+     - high
+     - The staging buffer holds at least three blocks. A pair that uses the
+       same lines is served from one read. A fill chooses a way away from
+       the ways of the blocks next to it in the FTQ. The tag rows of both
+       blocks are read in one cycle.
+     - Throughput runs of 16-block loops of 3, 4, 5 and 6 micro-ops a
+       block, a single-block loop, and the 5-micro-op loop after a
+       fence.i, with a floor of 7.2 on the last.
+     - not built
+   * - 29
+     - A single-block loop of 10 iterations has iteration 9 in A and the
+       exit in B. B reads the loop state beside A, sees 8 iterations and
+       predicts taken, so every exit that falls in B is a full mispredict
+       that the model does not make.
+     - high
+     - The loop overlay is chained like the return stack. B reads the
+       state as A leaves it, one overlay write takes both steps, and B's
+       checkpoint is taken after A.
+     - Single-block loops whose trip counts put the exit in A and in B,
+       with the MPKI compared with the model's and a redirect at B checked
+       against the model's history, return stack and loop state.
+     - not built
+   * - 30
+     - With one free FTQ entry only A is allocated, but history has
+       advanced by both blocks, so B's transfer is recorded again when B is
+       predicted as A in the next cycle.
+     - medium
+     - History, return stack and loop overlay advance only by the blocks
+       allocated. The state after A that s0 formed for B is taken.
+     - A taken-block loop under rename backpressure that keeps the FTQ near
+       full, with the history invariant checked at every redirect.
+     - not built
+   * - 31
+     - In a loop of 16 taken blocks of 5 micro-ops, 1.6 blocks retire a
+       cycle, but the commit pointer moves by one block a cycle (FTQ,
+       return stack and recovery, Commit and update). Entries are freed
+       only behind commit and update. With two allocations a cycle the
+       48 entries fill within 48 cycles, and s0 then allocates one block
+       a cycle, which gives 5.0 micro-ops a cycle against 7.2. The plan
+       moves only the update pointer by two.
+     - high
+     - Up to two blocks commit a cycle. The second block commits in the
+       same cycle when the last retired micro-op lies past it, is its
+       ``eob`` or passes its cut end. The commit ports carry two blocks in
+       order. The committed history takes two transfers, and the committed
+       stack applies A's op and then B's. Stack positions that name either
+       committing entry are turned back.
+     - The 5-micro-op throughput run, with commits per cycle printed. An
+       FTQ bench case of two commits in one cycle, also in a flush cycle.
+       The return-stack proof with two commits a cycle.
+     - not built
+   * - 32
+     - B's SRAM addresses sit behind two micro-BTB searches. By the unit
+       figures, the first search ends at about 827 ps, the second at about
+       1,600 ps, and the BTB needs up to 1,521 ps from a start PC to a macro
+       address. B's address therefore arrives at about 3,100 ps, some 500 ps
+       past the clock before placement. The TAGE, corrector and indirect
+       indices of B come from the same start.
+     - high
+     - B's start, histories and kind are registered at the end of s0, and
+       B's copy of every table is read one cycle later, so that B runs one
+       stage behind A on A's own paths. A's override drops B before B's s2,
+       and B's s2 takes A's return-stack and overlay steps from registers.
+       B's override then costs three bubbles, which the budget must state.
+     - ``make synth UNIT=clw_npc`` and ``UNIT=clw_bp`` with B's address
+       paths reported. The 5-micro-op loop with its override count.
+     - not built
+   * - 33
+     - The look-ahead holds the matches of one block (Microarchitecture,
+       Micro-op cache, Look-ahead). In a loop that hits throughout, A is
+       decided in u0 from the held matches, and B's matches are registered
+       only at the end of that cycle. B is decided a cycle later, so blocks
+       leave at one a cycle (5.0 micro-ops). B's key also depends on A's
+       decision through the skip, which puts A's hit rule in front of B's
+       key, B's hit rule and the look-ahead load. That path misses 2.6 ns
+       today (Known issues).
+     - high
+     - The look-ahead holds two blocks and reads two tag rows a cycle,
+       those of the two entries after the held pair, and it shifts by the
+       number of blocks taken. Both match sets are corrected at every edge.
+       B's key comes from A's registered fields (A not taken and the copy's
+       last line ending at 16), so B's hit rule runs beside A's. Each tag
+       bank gets a third row read, whose cells must be counted. The known
+       look-ahead and fetch-read paths are closed first.
+     - ``test_uopc`` pair cases that take 0, 1 and 2 blocks a cycle,
+       against the bench's model. ``make synth UNIT=clw_uopc``. The loop
+       runs of row 28.
+     - not built
+   * - 34
+     - A at 0x8000_1000 (set 0, way 2) and B at 0x8000_2840 (set 33, way 5)
+       must read each way at its own set. The data macro addresses are
+       loaded in the look-ahead cycle with one set for every way. A set per
+       way depends on the way matches of the rows read in that same cycle,
+       which puts the key compares in front of 80 address flop groups on
+       the path of row 33.
+     - medium
+     - The matches are registered one more cycle ahead, so the set of each
+       way is chosen from flops. A pair whose matches come late, as after a
+       restart, reads at A's set, and B goes a cycle later unless it lies in
+       A's set.
+     - ``make synth UNIT=clw_uopc``. A loop of 16 taken blocks in 16 sets,
+       with blocks per cycle.
+     - not built
+   * - 35
+     - A in entry 6 calls 0x8000_2000, and B in entry 7 mispredicts a
+       conditional branch at 0x8000_2002. The return stack and the loop
+       predictor keep their checkpoints in one-write RAMs of 48 rows,
+       written at s2, and only row 6 is written in the pair's s2. The
+       restart at B reads the row of entry 7's previous use, so the stack
+       lacks A's push and differs from the model's. B's overlay checkpoint
+       is lost the same way.
+     - medium
+     - The return-stack and loop checkpoint RAMs are banked by entry parity
+       like the FTQ's own, or get two write ports. B's rows hold the state
+       after A.
+     - A mispredict in B after a call in A, with the invariant checked at
+       the redirect. ``clw_ras`` and ``clw_loop`` bench cases with two s2
+       blocks a cycle.
+     - not built
+   * - 36
+     - A one-block loop at 0x8000_3000 starts while every micro-BTB entry
+       is useful. Its training record is forwarded without an entry, A and
+       B both hit through the forward, and one cycle after s2 both records
+       find no entry. When the two records are applied side by side with two
+       victims, the tag is written twice and the one-hot read merges two
+       entries.
+     - medium
+     - B's record is trained on the table as A's record leaves it, so a
+       record with A's tag rewrites or counts up A's entry. Both records are
+       forwarded to both searches.
+     - A ``clw_npc`` bench case of a one-block loop over a full micro-BTB,
+       with two records of one tag in a cycle, under the one-hot checker.
+       ``ubtb40``.
+     - not built
+   * - 37
+     - Set 12 holds 8 valid lines, with ways 0 to 3 at ``rrpv`` 3. A miss
+       of set 12 is decided while the look-ahead holds A (set 3, ways 0 and
+       1) and B (set 40, ways 2 and 3). The victim rule passes over held
+       ways in any set, so no way qualifies and the line is bypassed, where
+       with A alone way 2 would be taken.
+     - medium
+     - Only the held ways of the line's own set are passed over. A hit on
+       the way being written in another set waits a cycle, as it does now.
+       The decision stays exact, because a hit in another set does not
+       touch the decided set.
+     - ``uop3k_uopc_hit_rate`` and ``sort_uopc_hit_rate`` on the paired
+       design, with bypasses counted beside today's. A ``test_uopc`` victim
+       case with two held blocks.
+     - not built
+   * - 38
+     - ``perf_uopc_hit`` pulses at most once a cycle (Interface,
+       Performance events), so a cycle that takes two hit blocks counts
+       one.
+     - low
+     - ``perf_uopc_hit`` and ``perf_uopc_miss`` become 2-bit counts.
+     - The 5-micro-op loop run, with hits and misses checked against the
+       blocks taken.
+     - not built
+   * - 39
+     - Advancing the folds by both blocks at the end of s0 needs
+       ``h[L-3]`` and ``h[L-4]`` of every table as well as ``h[L-1]`` and
+       ``h[L-2]``. That is 20 more reads of the 1,024-bit buffer, and the
+       committed copy needs 20 more for two commits a cycle. The plan
+       counts only A's two history bits.
+     - low
+     - The reads and their cells go into the budget, and the s0 reads also
+       serve B's override.
+     - The cell count of ``clw_ghist`` in ``make synth UNIT=clw_bp``. The
+       history invariant in the run of row 30.
+     - not built
+   * - 40
+     - The owner at 0x8000_1000 holds 8 micro-ops in way 0 and 3 in way 1.
+       Way 1 also holds 5 of the head of the block at 0x8000_1020, which
+       has 6 more in way 2, all in set 0. The two blocks share way 1 but not
+       all their lines, so by the plan's rule B waits a cycle, although one
+       read of set 0 serves both.
+     - low
+     - One access serves a pair when no way is needed at two sets. A pair
+       within one set is always read at once.
+     - A ``test_uopc`` same-set pair with a shared line. ``rvc_loop``.
+     - not built
+   * - 41
+     - The fill way rule of row 28 needs the ways of the blocks next to the
+       filled one, but the decision holds neither. After fence.i a loop of
+       15 taken blocks in 15 sets is refilled with ways 0, 1, 0 and so on
+       to 0, so blocks 15 and 1 share way 0 and that pair splits once a
+       pass.
+     - low
+     - The ways of each block are recorded by FTQ entry at its hit or line
+       decision, beside the way links. A fill avoids those of the entry
+       before and, where recorded, the entry after.
+     - The fence.i loop run of row 28, with a 15-block loop reported.
+     - not built
