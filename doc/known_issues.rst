@@ -384,4 +384,6 @@ when they fail, and they do not fail the target. Every other failure does.
      - the first item of the later work, a pair of blocks predicted,
        queued and fetched a cycle, is not built. A loop whose taken blocks
        hold fewer than 8 micro-ops therefore feeds rename no more than one
-       block of micro-ops a cycle
+       block of micro-ops a cycle. Its specification is written, with the
+       fixes of the Design review (Microarchitecture, Two blocks a cycle),
+       and none of its RTL is

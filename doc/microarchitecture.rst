@@ -1351,3 +1351,1055 @@ The rules, the buffer states and the outcome of every case in which demand
 fetch and prefetch meet on one line or buffer are given in Fetch, I-cache and
 ITLB (Prefetch). The pointer is described in FTQ, return stack and recovery
 (Pointers).
+
+Two blocks a cycle
+------------------
+
+This section specifies two taken branches a cycle, the first item of the
+later work. It is not built, and nothing in it has been run. The rest of
+this page describes the design as built.
+
+With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds
+rename 5 micro-ops a cycle. The predictor therefore searches a pair of
+blocks a cycle: block A at the PC register, and block B at A's predicted next
+PC, whether A ends taken or falls through. Both get consecutive FTQ entries
+in the cycle of the search. B's tables are read one cycle after A's, so B
+runs one stage behind A. The FTQ commits and updates up to two blocks a
+cycle, and the micro-op cache takes up to two blocks a cycle from the fetch
+pointer and hands them to a staging buffer of three blocks. The I-cache and
+decoder path keeps one block a cycle. Everything downstream of the FTQ still
+sees blocks in FTQ order.
+
+The fixes of the Design review (Two taken branches a cycle, rows 28 to 41)
+are all part of this specification. Where it departs from the plan, the
+reason is given in Departures from the plan below.
+
+Shared types
+~~~~~~~~~~~~
+
+Every port that carries two blocks is an array indexed by age, with the
+older block at index 0. ``clw_pkg`` gains the following. The FTQ index
+type, the redirect record (``clw_redirect_t``), the restart record
+(``clw_bp_restart_t``), the micro-op format (``clw_uop_t`` and
+``clw_uop_rec_t``) and the hit block record (``clw_uopc_block_t``) do not
+change.
+
+.. code-block:: systemverilog
+
+   // TWO BLOCKS A CYCLE
+   localparam int unsigned BLOCKS_PER_CYCLE = 2;  // index 0 is the older block
+
+   typedef logic [1:0] clw_block_count_t;  // 0 to 2 blocks
+
+   // 48 is even, so two consecutive entries, 47 and 0 included, never
+   // share a parity bank.
+   function automatic clw_ftq_idx_t clw_ftq_idx_next(input clw_ftq_idx_t idx);
+     return (idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 : idx + 1'b1;
+   endfunction
+
+   typedef struct packed {
+     logic valid;
+     clw_ftq_idx_t ftq_idx;  // entry allocated for the block
+     clw_pc_t start_pc;
+     clw_hist_ckpt_t ckpt;  // history before the block
+   } clw_ftq_alloc_t;
+
+   typedef struct packed {
+     clw_block_count_t count;  // entries taken at the allocation pointer
+     clw_ftq_alloc_t [BLOCKS_PER_CYCLE-1:0] rec;  // B of the last search, A of this one
+   } clw_ftq_alloc_pair_t;
+
+   // What an s2 block assumed in s0, for the younger block beside it
+   typedef struct packed {
+     logic valid;
+     logic taken;
+     clw_offset_t end_offset;
+     clw_cti_kind_e kind;
+     clw_pc_t ret_addr;  // window + 2 * (end_offset + 1)
+   } clw_assumed_end_t;
+
+``clw_ftq_alloc_t`` gains ``ftq_idx``, because B's record is written one
+cycle after its entry is allocated. ``clw_ftq_alloc_pair_t`` replaces it on
+the allocation port. The other two-block ports use arrays of the existing
+records: ``clw_ftq_pred_t``, ``clw_ras_op_t``, ``clw_bp_update_t``,
+``clw_bp_commit_t``, ``clw_ftq_fetch_t``, ``clw_uopc_block_t`` and
+``clw_loop_pred_t``.
+
+Pair prediction
+~~~~~~~~~~~~~~~
+
+In the search cycle the micro-BTB is searched twice in series, at the PC
+register for A and at A's next PC for B. B's next PC goes to the PC
+register. Worked out from the unit figures (Build and test flow, Unit
+figures), and not measured, the first search ends at about 827 ps and the
+second at about 1,600 ps, while the BTB needs up to 1,521 ps from a start PC
+to a macro address. B's table addresses therefore cannot be formed in the
+search cycle. B's start, its history after A's assumed transfer and its
+micro-BTB result (hit, end, kind, target and ``b[16:1]``) are registered at
+the end of the search, and B's s0 is the next cycle, in which B's copy of
+every table is read from those registers. B then takes the same paths
+through s0, s1 and s2 that A takes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - cycle
+     - A of search n
+     - B of search n
+   * - t
+     - s0, with the search, the read of table copy A and the allocation of
+       both entries
+     - searched at A's next PC and registered
+   * - t+1
+     - s1
+     - s0, with the read of table copy B and the write of B's start PC and
+       checkpoint into its entry
+   * - t+2
+     - s2, override of A
+     - s1
+   * - t+3
+     - done
+     - s2, override of B
+
+In every cycle the blocks side by side in s0, s1 and s2 are B of one search
+and A of the next, so B is always the older of the two. We call them the
+older and the younger block of a stage. The pipeline registers of ``clw_bp``
+and of every table unit hold both, and each stage works on them as the
+present stage works on one block, with the chains below where the younger
+needs the older's result.
+
+An override at s2 redirects the PC register to the overriding block's final
+next PC and drops every younger block:
+
+- an override of the younger block (A) drops B of its own search, which is
+  in s1, and the search of the override cycle. It costs two bubbles, as
+  today
+- an override of the older block (B) also drops the younger block beside it
+  in s2, so the searches of three cycles are lost. It costs three bubbles
+- when both override in one cycle, the older one wins
+
+The FTQ moves the allocation pointer to the entry after the winning block,
+and the younger block's s2 record is not written.
+
+The PC register takes, in priority order, ``boot_pc`` before
+``ifu_init_done``, ``rec_bp_restart.pc``, the s2 target of the winning
+override, B's next PC when the search allocates two entries, A's next PC
+(B's start) when it allocates one, and otherwise holds. A search allocates
+under the present rules, and it allocates B as well when the FTQ has two
+free entries.
+
+Table copies
+~~~~~~~~~~~~
+
+Every predictor SRAM table is held twice. Copy A is read by the younger
+block of s0 and copy B by the older, so each copy sees one prediction read a
+cycle, as a table does today, and the bank rules within a copy stay as they
+are. Counts follow the RAM wrapper rules (Build and test flow, RAM
+wrappers).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 15 15
+
+   * - table
+     - RAMs of one copy
+     - macros
+     - added
+   * - BTB
+     - 8 of 512 x 130
+     - 80
+     - 80
+   * - TAGE base table
+     - 2 of 256 x 32
+     - 2
+     - 2
+   * - TAGE tagged tables
+     - 20 of 512 x 34
+     - 40
+     - 40
+   * - corrector
+     - 2 of 256 x 96, 7 of 256 x 24
+     - 13
+     - 13
+   * - indirect tables
+     - 8 of 256 x 59
+     - 16
+     - 16
+
+The copies add 151 macros. Each copy has its own s0 index and hash logic,
+whose cells are to be measured with ``make synth UNIT=clw_bp``.
+
+Flop tables keep one array and get a second read port. The micro-BTB gets
+it for the second search and the return stack for the younger block's top
+(see Return stack). The loop table, the corrector's local history, the row
+that each base table lane and the tagged update engine hold, and the
+engine's marks of halved rows get it for the older block of a stage.
+
+Every write goes to copy A first, and to copy B in the first cycle after it
+in which the older block leaves that bank of copy B free. A forced
+update holds the search for one cycle, which leaves copy A free in that
+cycle and copy B free in the next, because B's read lags A's by exactly one
+cycle. Each bank of copy B keeps one lag register. A write waits there while
+the older block reads that bank, and the next write of the bank in copy A
+waits until the lag register is empty. A lag write that has waited 16 cycles
+raises the force like any other waiting write. The copies therefore take the
+same writes in the same order. A prediction read of copy B can miss a write
+that copy A already holds for as long as the lag lasts, which changes a
+prediction only, as an update that lands a cycle later would.
+
+Update reads (the BTB set read, the row reads of the base lanes and the
+tagged engine, the corrector job, the useful reset sweep) read copy A only,
+and only a prediction read of copy A can stand in for a lane's row read. The
+init sweep writes both copies in the same cycles.
+
+Global and path history
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The speculative state in ``clw_ghist`` holds the history before A. In the
+search cycle we form B's checkpoint, which is that state after A's assumed
+transfer, and the next state, which is B's checkpoint after B's assumed
+transfer. B's checkpoint needs ``h[L-1]`` and ``h[L-2]`` of every table, the
+reads that s0 already makes. The next state needs ``h[L-3]`` and ``h[L-4]``
+as well when A is assumed taken, because A's two bits have moved the window.
+These are 20 more reads of the 1,024-bit buffer, each a multiplexer of 512
+inputs, and up to four buffer bits are written a cycle. Each block carries
+the bits that leave its own window to s2, A the ``h[L-1]`` and ``h[L-2]``
+reads and B the reads that follow A's transfer, so an override rebuilds the
+folds from the overriding block's checkpoint and final outcome without reads
+of its own.
+
+The committed copy takes two commits a cycle, in order, and needs the same
+20 reads again. The 40 new multiplexers are about 21,700 cells, scaled from
+the 40 that take about 70% of ``clw_ghist`` (Build and test flow, Unit
+figures) and not measured. A restart still shifts in at most one transfer,
+and a restart with ``use_committed`` takes the committed copy after both
+commits of its cycle.
+
+Return stack
+~~~~~~~~~~~~
+
+The map and ``tos`` are registered and include every op up to the previous
+cycle, as today, so the older block of s2 reads its top from them
+(``ras_bp_top[0]``). The younger block needs the top after the older's op,
+which the older decides only at the end of s2. We take it from what the
+older block assumed in s0 instead (``bp_ras_assumed_s2``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - older block assumed
+     - ``ras_bp_top[1]``
+   * - a push (call, or return and call)
+     - the older block's assumed return address
+   * - a pop only
+     - the view at ``tos - 1``, a second read of the map
+   * - no transfer, or one that neither pushes nor pops
+     - the view at ``tos``, as ``ras_bp_top[0]``
+
+The older block overrides when its final end, direction or target differs
+from its assumption, and with this rule also when both are taken at the same
+end and the push or pop of the final kind differs from that of the assumed
+kind. A younger block that is not dropped therefore read the top after the
+older's real op. The present override does not compare kinds, and without
+this rule a micro-BTB entry with a stale kind would give the younger block a
+wrong top.
+
+At the clock edge the older block's op is applied and then the younger's,
+unless the older block overrides.
+The checkpoint rows are written at s2 into the bank of each block's index
+parity: the older block's row holds the registered map and ``tos``, and the
+younger's holds them after the older's assumed op. Two commits a cycle apply
+the first block's op to the committed stack and then the second's, and a
+restore turns back the positions that name either committing entry.
+
+Loop overlay
+~~~~~~~~~~~~
+
+The older block of s2 advances the overlay as today. The younger block reads
+the overlay after the older's assumed step, which applies the older's
+tracked hits (registered in s1) with its assumed end and direction: the slot
+at an assumed taken end is taken, and every tracked slot before it, or every
+slot of a block assumed not taken, is not taken. Exact bits are cleared for
+the older block as s2 clears them. Because the older block overrides
+whenever its final end or direction differs from the assumption, this step
+equals its final step whenever the younger block is kept.
+
+One overlay write at the clock edge takes both steps: the older block's
+final step, and the younger's on top of the assumed step when the older does
+not override. A single-block loop that runs in both blocks therefore counts
+two iterations a cycle, and an exit that falls in the younger block is
+predicted from the older's iteration plus one, as the model predicts it.
+Checkpoint rows are written into the bank of each index parity, the older
+block's before its step and the younger's after the older's assumed step.
+
+The overlay search, increment and reorder for the assumed step sit in front
+of the younger block's search, so ``clw_loop``'s s2 path grows by one
+overlay step.
+
+Micro-BTB training
+~~~~~~~~~~~~~~~~~~
+
+Both s2 blocks train the micro-BTB in the cycle after s2, from registers,
+the older first. The younger block's record is looked up on the table as the
+older's record leaves it, so a record with the older's tag finds the entry
+that the older rewrote or allocated and rewrites it or counts it up, and its
+victim is chosen after the older's allocation. Two records of one tag
+therefore never take two entries, and the match stays one-hot. Both records
+are forwarded to both searches of the training cycle, and when both carry a
+search's tag the younger record's outcome is taken.
+
+One free entry
+~~~~~~~~~~~~~~
+
+When the FTQ has one free entry, the search allocates A alone. The PC
+register takes A's next PC, so B becomes the next search's A. The history
+takes B's checkpoint, which is the state after A, and B's registers are
+dropped. The return stack and the overlay advance at s2, which B never
+reaches, so every piece of speculative state advances by A alone and B's
+transfer is recorded once, when it is searched again.
+
+FTQ
+~~~
+
+A search takes up to two entries at the allocation pointer
+(``bp_ftq_alloc_s0.count``), A's first. Two allocation records are written
+a cycle, B of the previous search (``rec[0]``) and A of this search
+(``rec[1]``), each into the entry its ``ftq_idx`` names. B's start PC is
+therefore written one cycle after its entry is allocated, which is still two
+cycles before its s2, so the look-ahead rule that a start PC is in place
+before its entry turns final still holds. A B record whose entry was dropped
+in the meantime is ignored. ``ftq_bp_room`` gives the entries a search may
+take, 2, 1 or 0, and is 0 wherever ``ftq_bp_full`` is set today.
+
+Two s2 records are written a cycle, to consecutive entries. Each passes the
+present test (an entry between the fetch and allocation pointers that is not
+yet final). When the older record overrides, the younger is not written, and
+the allocation pointer moves to the entry after the winning block.
+
+Storage in RAMs is banked by entry parity, with entry ``i`` in bank ``i[0]``
+at row ``i[5:1]``. Consecutive entries fall in different banks, also across
+the wrap from 47 to 0, so the two records of a cycle never meet on one RAM.
+A bank of 24 rows maps to ``fakeregfile_32x46`` macros. The checkpoint RAMs
+of the return stack and the loop predictor are written at s2 by FTQ index
+and are banked the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 24 14 14
+
+   * - RAM
+     - width
+     - today
+     - banked
+     - added
+   * - FTQ history checkpoint
+     - 406
+     - 7 of 64 x 64
+     - 2 x 9
+     - 11
+   * - FTQ update payload
+     - 651
+     - 11 of 64 x 64
+     - 2 x 15
+     - 19
+   * - return stack checkpoint
+     - 229
+     - 4 of 64 x 64
+     - 2 x 5
+     - 6
+   * - loop checkpoint
+     - 176
+     - 3 of 64 x 64
+     - 2 x 4
+     - 5
+
+Banking adds 41 macros. Each bank of 24 rows still holds more than 4,096
+bits, so every bank stays a macro. Flop fields (start PC, end, slots, final,
+outcomes) get a second write port.
+
+The fetch port presents the blocks at the fetch pointer and after it
+(``ftq_fetch_valid[1]`` only with ``ftq_fetch_valid[0]``), and
+``fetch_ftq_take`` moves the fetch pointer by 0, 1 or 2. For the look-ahead,
+``fetch_ftq_look_offset`` names an entry 0 to 4 past the fetch pointer, and
+the FTQ returns the start PCs of that entry and the one after it, each valid
+when the entry lies before the allocation pointer. The prefetch pointer
+moves by one a probe as today. It never lies behind the fetch pointer, so it
+moves with the fetch pointer when a take passes it.
+
+Commit
+~~~~~~
+
+The block at the commit pointer commits under the present rule. The block
+after it commits in the same cycle when it qualifies as well: the tracked
+last retired micro-op lies in a younger block than it, is its ``eob``, or
+sits at or past its end offset when it is cut. The decision still uses
+registered state. ``ftq_bp_commit`` and the return-stack commit ports carry
+both blocks, the older at index 0. In a loop of 5-micro-op blocks 1.6 blocks
+retire a cycle, so with one commit a cycle the 48 entries would fill and
+hold the predictor to one block a cycle.
+
+Update pairs
+~~~~~~~~~~~~
+
+Each bank of the update payload RAM reads its next row in every cycle, so
+the rows of the update pointer and of the entry after it are on the outputs.
+The end fields and outcomes are read through the one-hot update row and the
+same row rotated by one. The FTQ offers the block at the update pointer,
+and the one after it when that has committed too. ``bp_ftq_update_take``
+takes 0, 1 or 2 of them, never the second without the first, and the update
+pointer moves by that number. A unit's take may depend on the offered
+blocks, as ``bp_ftq_update_ready`` does today.
+
+Writes that would not change an entry are still skipped. Units that change
+state at acceptance apply the first block and then the second, so when both
+blocks of a pair write one entry, the second write is computed from the
+first's result, as two updates in consecutive cycles would do it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - unit
+     - second block of an update pair
+   * - BTB
+     - taken when its rewrite as predicted changes nothing. A second block
+       that needs a write waits, because the update engine reads and writes
+       one block at a time
+   * - base table lanes
+     - both apply to the lane row in order. The second block's check of
+       the counter in its metadata counts the change the first makes in the
+       same cycle
+   * - tagged update engine
+     - taken when both blocks are quiet for their outcomes and their
+       ``writes`` equal the change count. Otherwise the second waits for the
+       engine
+   * - corrector
+     - local history and thresholds take both blocks in order, the second
+       from the first's result. A second block that needs a job waits while
+       a job runs or the first starts one
+   * - loop predictor
+     - always taken. The slots of the first block and then of the second
+       are applied in one cycle, the second on the table as the first leaves
+       it
+   * - indirect predictor
+     - taken when it needs no table write
+
+In a trained loop every update is quiet, so two blocks are taken every
+cycle.
+
+Micro-op cache
+~~~~~~~~~~~~~~
+
+The look-ahead holds the matches of up to four blocks in two levels. The
+held pair, the head and the entry after it, is decided in u0. The next pair
+holds the two entries after it, registered one cycle earlier, so that the
+data macro address of every way can be chosen from flops (see Data read).
+Each held block keeps what the present stage keeps for one: the matches of
+its three keys, the fields the hit rule reads, the way links, the set, the
+FTQ index and start PC, and its entries into the window copy. Both levels
+are corrected at every edge for line writes, evictions and shown lines, as
+Look-ahead describes.
+
+Two tag rows are read a cycle, those of the two entries after the last block
+held, from ``ftq_fetch_look_pc``. Each tag bank therefore gets a third row
+read, beside the look-ahead's present one and the line queue's. The tag
+banks hold about 71% of the cells of ``clw_uopc`` today (Build and test
+flow, Unit figures), and the cells of the third read must be measured. At
+every edge the held blocks move forward by the number taken, and the free
+places fill from the rows read, in order. A row read that finds no free
+place is read again. A held block whose start PC differs from the FTQ's when
+it is presented was reallocated by an override. It is dropped together with
+every block behind it, and the stage reads again from it.
+
+After ``rec_ifu_kill``, ``rec_ifu_redirect`` or an invalidating flush the
+stage is empty, and its first rows are those of the head and the entry
+after it. They load the held pair directly, one cycle deep as today, so the
+restart block keeps its present timing.
+
+Both blocks of the held pair are decided in u0 with their hit rules side by
+side. The younger block's key does not wait for the older's decision. It
+skips when the older block is predicted not taken and the last line of the
+older block's copy, under the older's key, has ``end`` 16, both known from
+registers. The younger block is taken only in a cycle in which the older is
+taken:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - older block
+     - younger block
+     - taken in u0
+   * - hit
+     - hit
+     - both, when the writer has room for two and one access reads both
+   * - hit
+     - miss
+     - both when the I-cache is ready, the younger going to the I-cache in
+       the same cycle
+   * - miss, predicted taken
+     - hit
+     - both, the younger waits in the staging buffer behind the older's
+       decoder micro-ops
+   * - miss, predicted not taken
+     - any
+     - the older only, the younger then waits for predecode's report as
+       Skip and carry says
+   * - miss
+     - miss
+     - the older only, since the I-cache takes one block a cycle
+   * - any
+     - waits for the look-ahead or for the way being written
+     - the older only
+
+The skip tracking, the fill permission of each taken entry and of the entry
+after it, and the successor-hit records of Line sharing are updated for
+every block taken, in order. Two hit blocks are registered in u1 and handed
+to the writer together (``uopc_wr_valid[1:0]``).
+
+Data read
+~~~~~~~~~
+
+Each of the 80 data RAMs keeps its own address and enable flops (Micro-op
+cache unit, Data macros). In the cycle before u0, the address of each way is
+set for the pair that the held level will hold: the older block's set when
+any of its matches (own or shared, for any of its keys or the window copy)
+uses that way, else the younger block's set when its matches use it, else
+the older's set. The choice is formed from the registered matches of both
+levels for each take count, 0, 1 or 2, and the take count of the cycle
+selects one at the edge, as the load select of Look-ahead does today.
+
+One access reads both blocks when no way is used by both at different sets.
+A pair within one set is always read at once, whether its blocks share a
+line (a ``cont`` line of the older block that holds the younger's head) or
+use the same lines (a single-block loop), and each block picks and shifts
+its own lines in u1. Otherwise the younger block waits a cycle and becomes
+the older block of the next pair. A pair loaded directly from the row read,
+as after a restart, is read at the older block's set, and its younger block
+is taken only when it lies in that set. The way being written is not read,
+and a block that needs it waits a cycle, as Lookup and hit rule says.
+
+Fill way and replacement
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``clw_uopc_links`` records, for each FTQ entry, the ways its block uses: the
+ways a hit reads, in the cycle it is taken, and the way of each line decided
+for the block's fill. The record is cleared when the entry is taken again.
+When a line of a queued block is decided, steps 1 and 3 of Replacement take,
+among the ways that qualify, the lowest-numbered way outside the ways
+recorded for the entry before the block and, where a record is there, for
+the entry after it. With no such way they take the lowest, as today. The
+entry after a filled block is usually not decided yet, which is why the
+entry before is the one that counts. Refills after fence.i then spread a
+loop's lines over the ways, so consecutive blocks do not meet on one way at
+two sets.
+
+The victim rule passes over the ways that the blocks held by the look-ahead
+match in the line's own set only, for every key and window copy of both
+levels. A hit on the way being written in another set waits a cycle, as
+today. A decision therefore stays exact, because a hit in another set does
+not touch the decided set.
+
+Staging buffer and writer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging buffer holds three blocks, counting those that arrive from u1 in
+the cycle. ``wr_uopc_room`` gives the hit blocks that u0 may take, the
+smaller of 2 and 3 less the blocks left unwritten at the end of the cycle,
+counting the arrivals. A run still joins at most three sources, oldest
+first, so each write lane keeps at most three inputs and the writer its
+present structure. The decoder path keeps one block a cycle.
+
+Performance events
+~~~~~~~~~~~~~~~~~~
+
+``perf_uopc_hit`` becomes a 2-bit count of the hit blocks taken in the
+cycle. ``perf_uopc_miss`` stays a pulse, because only one block a cycle goes
+to the I-cache, so at most one can miss. Every block taken is counted by
+exactly one of them. ``perf_override`` pulses once for the override that is
+applied. Interface, Performance events changes with the RTL.
+
+The harness prints blocks predicted per cycle and commits per cycle beside
+micro-ops per cycle, and checks in each run that hits plus misses equal the
+blocks taken. The reference model does not change. It predicts every branch
+at retire with no delay, so the MPKI gap still measures what the pipeline
+costs.
+
+Recovery
+~~~~~~~~
+
+A resolution, early redirect or flush names an entry, and B is the younger
+of two consecutive entries, so the recovery rules and ``clw_recover`` do not
+change. A restart kills both blocks of every stage and B's registers of the
+search, and the first search after it has A at the restart PC. A redirect
+at B restores B's checkpoint, which holds the state after A, and applies
+B's end. The return-stack and loop checkpoint reads go to the bank of the
+index parity. An early redirect on A drops a staged B as a younger block,
+and predecode drops a B in f0, f1 or predecode. An empty block is dropped
+with every block after it, so an empty A takes B with it.
+
+Cycle budget
+~~~~~~~~~~~~
+
+The budgets below are worked out, not measured. A search gives two blocks
+in a cycle, and an override of ``b`` bubbles loses ``b`` searches, so with
+``m`` overrides per block the predictor gives ``1 / (0.5 + b * m)`` blocks a
+cycle. The figures take every override as the older block's, at three
+bubbles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 22 46
+
+   * - figure
+     - budget
+     - path or rule
+   * - override of the younger block (A)
+     - 2 bubbles
+     - as today
+   * - override of the older block (B)
+     - 3 bubbles
+     - B's s0 comes one cycle after its search
+   * - redirect, micro-op cache hit
+     - 8 cycles, unchanged
+     - the restart block is A, and the look-ahead loads it one deep
+   * - redirect, decoders with an I-cache hit
+     - 12 cycles, unchanged
+     - the I-cache path keeps one block a cycle
+   * - 7.2 on blocks of 5 micro-ops
+     - 1.44 blocks a cycle
+     - at most 6.4% of blocks overridden, so the micro-BTB must be right
+       on at least 93.6% of them
+   * - 7.2 on blocks of 4 micro-ops
+     - 1.8 blocks a cycle
+     - at most 1.8% of blocks overridden
+   * - 7.2 on blocks of 6 micro-ops
+     - 1.2 blocks a cycle
+     - at most 11.1% of blocks overridden
+   * - blocks of 3 micro-ops
+     - 6.0 at most, reported
+     - two blocks a cycle
+   * - writer lanes
+     - 8.0 for blocks of 4 to 6
+     - three staged blocks. Two would give 7.5 for blocks of 5 (Design
+       review, Two taken branches a cycle)
+   * - commit and update
+     - 2 blocks a cycle
+     - 8 retirements a cycle retire at most two blocks of 4 or more
+       micro-ops
+   * - FTQ entries
+     - 33 cycles
+     - at 1.44 blocks a cycle the 48 entries hold the predictor back once
+       blocks stay longer than this from allocation to update
+   * - history reads
+     - 40 more
+     - 20 for the second transfer of a search, 20 for the second commit
+
+Ports
+~~~~~
+
+Only ports that change width or count are listed. Arrays of two are indexed
+by age, the older block at index 0. ``clw_recover`` keeps its ports, and so
+does ``clw_ifu`` apart from ``perf_uopc_hit``.
+
+.. list-table:: ``clw_npc``
+   :header-rows: 1
+   :widths: 36 6 22 36
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``bp_npc_advance_s0``
+     - in
+     - ``clw_block_count_t``
+     - entries the search takes. At 1 the PC register takes A's next PC,
+       at 2 B's
+   * - ``npc_bp_pc_s0``
+     - out
+     - ``clw_pc_t [2]``
+     - start of A (the PC register) and of B (A's next PC)
+   * - ``npc_bp_hit_s0``, ``npc_bp_end_s0``, ``npc_bp_kind_s0``,
+       ``npc_bp_target_s0``, ``npc_bp_branch_s0``
+     - out
+     - 2 of each
+     - micro-BTB result of A and of B
+   * - ``bp_npc_train_s2``, ``bp_npc_train_pc_s2``,
+       ``bp_npc_train_taken_s2``, ``bp_npc_train_end_s2``,
+       ``bp_npc_train_kind_s2``, ``bp_npc_train_target_s2``
+     - in
+     - 2 of each
+     - training records of the older and the younger s2 block, applied in
+       that order
+
+.. list-table:: ``clw_bp``
+   :header-rows: 1
+   :widths: 36 6 22 36
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``bp_ftq_alloc_s0``
+     - out
+     - ``clw_ftq_alloc_pair_t``
+     - entries taken by the search and the two records written
+   * - ``ftq_bp_room``
+     - in
+     - ``clw_block_count_t``
+     - entries a search may take, replaces ``ftq_bp_full``
+   * - ``bp_ftq_pred_s2``
+     - out
+     - ``clw_ftq_pred_t [2]``
+     - both s2 blocks. ``drop_younger`` of the older block also drops the
+       younger
+   * - ``bp_ras_op_s2``
+     - out
+     - ``clw_ras_op_t [2]``
+     - ops of both s2 blocks, applied in order
+   * - ``bp_ras_assumed_s2``
+     - out
+     - ``clw_assumed_end_t``
+     - the older s2 block as its s0 assumed it
+   * - ``ras_bp_top``
+     - in
+     - ``clw_pc_t [2]``
+     - top seen by each s2 block
+   * - ``ftq_bp_update_valid``, ``ftq_bp_update``
+     - in
+     - ``logic [2]``, ``clw_bp_update_t [2]``
+     - update pair, in commit order
+   * - ``bp_ftq_update_take``
+     - out
+     - ``clw_block_count_t``
+     - blocks of the pair accepted, replaces ``bp_ftq_update_ready``
+   * - ``ftq_bp_commit``
+     - in
+     - ``clw_bp_commit_t [2]``
+     - committed blocks, in order
+
+``ftq_bp_alloc_idx`` keeps its type and names A's entry. B's entry is
+``clw_ftq_idx_next`` of it.
+
+.. list-table:: ``clw_ras``
+   :header-rows: 1
+   :widths: 36 6 22 36
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``bp_ras_ckpt_valid_s2``, ``bp_ras_ckpt_idx_s2``
+     - in
+     - ``logic [2]``, ``clw_ftq_idx_t [2]``
+     - checkpoint rows of both s2 blocks, one in each parity bank
+   * - ``bp_ras_op_s2``
+     - in
+     - ``clw_ras_op_t [2]``
+     - ops of both s2 blocks
+   * - ``bp_ras_assumed_s2``
+     - in
+     - ``clw_assumed_end_t``
+     - the older block's assumed op, for ``ras_bp_top[1]``
+   * - ``ras_bp_top``
+     - out
+     - ``clw_pc_t [2]``
+     - top for the older block, and for the younger after the older's
+       assumed op
+   * - ``ftq_ras_commit_valid``, ``ftq_ras_commit_idx``,
+       ``ftq_ras_commit_push``, ``ftq_ras_commit_pop``,
+       ``ftq_ras_commit_ret_addr``
+     - in
+     - 2 of each
+     - committed blocks' ops, in order
+
+.. list-table:: ``clw_loop``
+   :header-rows: 1
+   :widths: 36 6 22 36
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``bp_loop_valid_s0``, ``bp_loop_pc_s0``
+     - in
+     - ``logic [2]``, ``clw_pc_t [2]``
+     - both s0 blocks, the older from B's registers
+   * - ``bp_loop_valid_s1``, ``btb_bp_hit_s1``, ``btb_bp_slots_s1``
+     - in
+     - 2 of each
+     - both s1 blocks and their BTB slots
+   * - ``loop_bp_pred_s2``
+     - out
+     - ``clw_loop_pred_t [2][BTB_SLOTS]``
+     - both s2 blocks, the younger after the older's assumed step
+   * - ``bp_loop_assumed_s2``
+     - in
+     - ``clw_assumed_end_t``
+     - the older s2 block as its s0 assumed it
+   * - ``bp_loop_live_s2``, ``bp_loop_ftq_idx_s2``, ``bp_loop_taken_s2``
+     - in
+     - 2 of each
+     - final prediction of both s2 blocks
+   * - ``bp_loop_update``
+     - in
+     - ``clw_block_count_t``
+     - blocks of the update pair accepted
+   * - ``ftq_bp_update``
+     - in
+     - ``clw_bp_update_t [2]``
+     - the update pair
+
+.. list-table:: ``clw_ftq``
+   :header-rows: 1
+   :widths: 36 6 22 36
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``bp_ftq_alloc_s0``
+     - in
+     - ``clw_ftq_alloc_pair_t``
+     - entries taken and records written
+   * - ``ftq_bp_room``
+     - out
+     - ``clw_block_count_t``
+     - replaces ``ftq_bp_full``
+   * - ``bp_ftq_pred_s2``
+     - in
+     - ``clw_ftq_pred_t [2]``
+     - both s2 records
+   * - ``ftq_bp_update_valid``, ``ftq_bp_update``
+     - out
+     - ``logic [2]``, ``clw_bp_update_t [2]``
+     - blocks at the update pointer and after it
+   * - ``bp_ftq_update_take``
+     - in
+     - ``clw_block_count_t``
+     - update pointer step
+   * - ``ftq_bp_commit``
+     - out
+     - ``clw_bp_commit_t [2]``
+     - committed blocks
+   * - ``ftq_fetch_valid``, ``ftq_fetch_block``
+     - out
+     - ``logic [2]``, ``clw_ftq_fetch_t [2]``
+     - final blocks at the fetch pointer and after it
+   * - ``fetch_ftq_take``
+     - in
+     - ``clw_block_count_t``
+     - fetch pointer step, replaces ``fetch_ftq_ready``
+   * - ``fetch_ftq_look_offset``
+     - in
+     - ``logic [2:0]``
+     - first entry the look-ahead reads, 0 to 4 past the fetch pointer
+   * - ``ftq_fetch_look_valid``, ``ftq_fetch_look_pc``
+     - out
+     - ``logic [2]``, ``clw_pc_t [2]``
+     - start PCs of that entry and the next, replace ``ftq_fetch_alloc``,
+       ``ftq_fetch_next_valid`` and ``ftq_fetch_next_pc``
+   * - ``ftq_ras_commit_valid`` and the other commit ports of the return
+       stack
+     - out
+     - 2 of each
+     - as at ``clw_ras``
+
+.. list-table:: ``clw_uopc``, ``clw_uopc_writer`` and ``clw_icache``
+   :header-rows: 1
+   :widths: 36 6 22 36
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``ftq_fetch_valid``, ``ftq_fetch_block``
+     - in
+     - ``logic [2]``, ``clw_ftq_fetch_t [2]``
+     - the held pair's blocks
+   * - ``fetch_ftq_take``
+     - out
+     - ``clw_block_count_t``
+     - blocks taken in u0
+   * - ``fetch_ftq_look_offset``, ``ftq_fetch_look_valid``,
+       ``ftq_fetch_look_pc``
+     - out, in
+     - as at ``clw_ftq``
+     - the look-ahead's two rows
+   * - ``uopc_wr_valid``, ``uopc_wr_block``
+     - out, in
+     - ``logic [2]``, ``clw_uopc_block_t [2]``
+     - hit blocks of u1, at ``clw_uopc`` and ``clw_uopc_writer``
+   * - ``wr_uopc_room``
+     - in, out
+     - ``clw_block_count_t``
+     - hit blocks u0 may take, replaces ``wr_uopc_ready``
+   * - ``perf_uopc_hit``
+     - out
+     - ``clw_block_count_t``
+     - hit blocks taken, also at ``clw_ifu``
+   * - ``ftq_icache_served``, ``ftq_icache_served_idx``
+     - in
+     - ``logic [2]``, ``clw_ftq_idx_t [2]``
+     - at ``clw_icache``, blocks fetch takes from either source, for the
+       owners of the prefetch buffers
+
+Departures from the plan
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 40
+
+   * - the plan
+     - this specification
+     - reason
+   * - B's index hashes and SRAM addresses are formed in s0, behind the
+       second search
+     - B's tables are read one cycle later, from registers
+     - B's BTB address would arrive about 500 ps after the clock edge
+       (Pair prediction, and Design review, row 32)
+   * - the override costs stay two bubbles
+     - an override of B costs three
+     - B's s2 comes one cycle after A's
+   * - every write goes to both copies in the same cycle
+     - copy B takes each write at the earliest one cycle after copy A
+     - B's read lags A's by one cycle, so one held search frees copy A and
+       then copy B. A write to both in one cycle would need two held
+       searches
+   * - B reads the return stack top and the loop overlay as A leaves them
+     - the younger block of s2, which is B of one search beside A of the
+       next, reads them as the older block's assumed op leaves them, and
+       the older block also overrides on a push or pop that differs from
+       its assumption
+     - with B one stage behind A, the two blocks in s2 are B of one search
+       and A of the next. Taking the older block's final op would put its
+       direction in front of the younger block's target compare
+   * - entry storage in macros is banked by entry parity
+     - the checkpoint RAMs of the return stack and the loop predictor are
+       banked as well
+     - both are written at s2 by FTQ index, two rows a cycle (Design review, row 35)
+   * - the update pointer moves by two, the commit pointer is not changed
+     - the commit pointer moves by two as well
+     - with one commit a cycle the FTQ fills and holds the predictor to one
+       block a cycle (Design review, row 31)
+   * - the micro-op cache looks up two blocks a cycle, with both tag rows
+       read from flops
+     - the look-ahead holds two levels of two blocks and reads two tag rows
+       a cycle, and each way's set is chosen from flops
+     - the lookup in u0 that the plan assumed has become the look-ahead,
+       whose path already misses 2.6 ns, and a set per way cannot be chosen
+       from the rows read in the same cycle (Design review, rows 33 and 34)
+   * - both blocks are read in one access when their ways differ
+     - one access serves both when no way is needed at two sets
+     - a pair in one set that shares a line would wait otherwise (Design review, row 40)
+   * - a fill chooses its way away from the blocks before and after it
+     - the ways are recorded by FTQ entry, and the entry after counts only
+       where it is recorded
+     - the block after a filled one is usually not decided yet (Design review, row
+       41)
+   * - the performance events are one-cycle pulses
+     - ``perf_uopc_hit`` is a 2-bit count and ``perf_uopc_miss`` stays a
+       pulse
+     - two hit blocks can be taken in a cycle. The Design review (row 38)
+       made both counts, but at most one block a cycle can miss
+
+Build order
+~~~~~~~~~~~
+
+The units change in the order below. Each step lands with its unit benches
+and proofs passing and with every top-level run of the list passing, while
+the units not yet changed drive or accept one block a cycle on their new
+ports. Until step 7 the FTQ allocates one block a cycle, so no parameter
+or second version of a unit is kept. New mutant rows are drawn on the
+changed lines of each step once its tests pass.
+
+0. Timing. The pair is built after the whole design meets 2.6 ns, as the
+   plan requires. In particular the look-ahead entry path of ``clw_uopc``
+   and the FTQ fetch read into the lookup are closed first, because the
+   take count and the second hit rule add to both (Known issues), and
+   ``make sta`` is run on the staged line write.
+1. ``clw_pkg``. The shared types above, not yet used.
+2. ``clw_ftq``, ``clw_ras`` and the committed history of ``clw_ghist``.
+   Parity banks, the allocation pair, ``ftq_bp_room``, two s2 records, two
+   commits, update pairs, the fetch pair and the look port. ``clw_bp`` takes
+   one entry, writes ``rec[1]`` only and takes one update, and ``clw_uopc``
+   takes one block with the look offset 0 or 1 of its present candidate.
+
+   - ``test_ftq``: two commits in one cycle, also in a flush cycle. Two
+     records a cycle across the wrap from 47 to 0. One entry granted with
+     one free. An older s2 record that overrides and drops the younger.
+     Update pairs taken 0, 1 and 2. Fetch takes of 2 and look offsets 0
+     to 4.
+   - ``test_ras``: two s2 ops a cycle, a call in the older block and a
+     return in the younger, two commits in a restore cycle, and restores at
+     the younger block's row.
+   - ``test_bp``: two commits a cycle from the bench's FTQ, with the
+     committed history checked at every flush restart.
+   - Proofs: ``clw_ftq_order`` with two allocations, two commits and takes
+     of two a cycle, and ``clw_ras_repair`` with two ops and two commits a
+     cycle, both at 4 entries, since the banks need an even count.
+
+3. ``clw_loop``. Banks, two blocks in every stage, the assumed step and
+   update pairs.
+
+   - ``test_loop``: two s2 blocks a cycle from the reference, single-block
+     loops whose exits fall in the older and in the younger block, a
+     restart at the younger block's checkpoint, an older block whose final
+     direction differs from its assumption, and update pairs in one set.
+
+4. ``clw_uopc`` and ``clw_uopc_writer``. The look-ahead of two levels, the
+   third tag row read, the set of each way, take counts, two u1 blocks, the
+   way records and fill rule, the victim rule, the hit count and a staging
+   buffer of three. With one block a cycle from the predictor, pairs come
+   from the FTQ's backlog after a miss or under rename backpressure.
+
+   - ``test_uopc``: every row of the take table against the bench's model,
+     a pair that needs one way at two sets, a same-set pair that shares a
+     line, a single-block loop served from one read, late pairs after a
+     restart in one set and in two, a held block reallocated by an
+     override, corrections of both levels, a victim decision with held
+     blocks in other sets, and refills after fence.i away from the
+     neighbours' ways.
+   - ``test_uopc_writer``: two arrivals a cycle, three staged blocks, and
+     blocks of 3 to 6 micro-ops. The writer order properties run in
+     Verilator under ``make formal`` with two arrivals.
+   - ``make synth UNIT=clw_uopc``, with the cells of the tag banks.
+
+5. Table copies in ``clw_btb``, ``clw_tage_base``, ``clw_tage_table``,
+   ``clw_tage_update``, ``clw_sc`` and ``clw_ittage``. Copy B gets its own
+   s0 port, idle until step 7, the lag registers and update pairs.
+
+   - The BTB and base table bench of ``test_bp``, ``test_tage``,
+     ``test_sc`` and ``test_ittage``: copy B read on random cycles and
+     compared with copy A once the lag has passed, forced writes while both
+     copies are read, and update pairs on one entry against the reference
+     applied in order.
+
+6. ``clw_npc``. The second search and two training records.
+
+   - The ``clw_npc`` bench of ``test_bp``: pair searches against the
+     micro-BTB model, a one-block loop over a full micro-BTB with two
+     records of one tag in a cycle under the one-hot checker, and two
+     records of different tags with no free entry.
+
+7. ``clw_bp``. The pair search, B's registers, two blocks in every stage,
+   overrides, two transfers of history, and the return-stack and overlay
+   chains. The FTQ allocates two blocks a cycle from here.
+
+   - ``test_bp``: the folds of both blocks at every allocation, overrides
+     of the older block, of the younger and of both in one cycle, the push
+     or pop override of a stale micro-BTB kind, and the one-free-entry
+     split with the history checked at the next restart.
+   - ``make synth UNIT=clw_npc`` and ``UNIT=clw_bp`` meet 2.6 ns, with the
+     second search and B's address paths reported, and with the cells and
+     macros of the copies.
+
+8. Top level. Loops of 16 taken blocks of 3, 4, 5 and 6 micro-ops, a
+   single-block loop, the 5-micro-op loop after fence.i with a 15-block
+   variant, and 16 taken blocks in 16 sets. The runs of Design review rows
+   28 to 41, every earlier target, ``make fuzz`` on a new seed range under
+   all five option sets, and ``make sta``. The README, the Interface notes
+   and the known issues follow.
