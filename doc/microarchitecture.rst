@@ -1636,7 +1636,9 @@ block's before its step and the younger's after the older's assumed step.
 
 The overlay search, increment and reorder for the assumed step sit in front
 of the younger block's search, so ``clw_loop``'s s2 path grows by one
-overlay step.
+overlay step. The override path of ``clw_bp``, which these steps and the
+kind compare of Return stack join, keeps at least 722 ps of slack today
+(Build and test flow, Unit figures).
 
 Micro-BTB training
 ~~~~~~~~~~~~~~~~~~
@@ -1804,9 +1806,10 @@ Look-ahead describes.
 
 Two tag rows are read a cycle, those of the two entries after the last block
 held, from ``ftq_fetch_look_pc``. Each tag bank therefore gets a third row
-read, beside the look-ahead's present one and the line queue's. The tag
-banks hold about 71% of the cells of ``clw_uopc`` today (Build and test
-flow, Unit figures), and the cells of the third read must be measured. At
+read, beside the look-ahead's present one and the line queue's. In the
+last run that reported the modules of ``clw_uopc`` the four tag banks held
+about 390,000 of its 546,392 cells (Build and test flow, Unit figures), so
+the cells of the third read must be measured. At
 every edge the held blocks move forward by the number taken, and the free
 places fill from the rows read, in order. A row read that finds no free
 place is read again. A held block whose start PC differs from the FTQ's when
@@ -1857,7 +1860,8 @@ taken:
 The skip tracking, the fill permission of each taken entry and of the entry
 after it, and the successor-hit records of Line sharing are updated for
 every block taken, in order. Two hit blocks are registered in u1 and handed
-to the writer together (``uopc_wr_valid[1:0]``).
+to the writer together (``uopc_wr_valid[1:0]``), so ``clw_uopc_hit`` is
+instanced twice (42,274 cells each in that same run).
 
 Data read
 ~~~~~~~~~
@@ -1876,10 +1880,13 @@ A pair within one set is always read at once, whether its blocks share a
 line (a ``cont`` line of the older block that holds the younger's head) or
 use the same lines (a single-block loop), and each block picks and shifts
 its own lines in u1. Otherwise the younger block waits a cycle and becomes
-the older block of the next pair. A pair loaded directly from the row read,
-as after a restart, is read at the older block's set, and its younger block
-is taken only when it lies in that set. The way being written is not read,
-and a block that needs it waits a cycle, as Lookup and hit rule says.
+the older block of the next pair. A block loaded straight from the row
+read, as after a restart or when the next level is short, has no registered
+matches in the cycle before its u0. When it is the older block, every way
+reads at its set, and when it is the younger, the ways are set for the older
+alone. Either way the younger block is then taken only when it lies in the
+older's set. The way being written is not read, and a block that needs it
+waits a cycle, as Lookup and hit rule says.
 
 Fill way and replacement
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1936,7 +1943,9 @@ change. A restart kills both blocks of every stage and B's registers of the
 search, and the first search after it has A at the restart PC. A redirect
 at B restores B's checkpoint, which holds the state after A, and applies
 B's end. The return-stack and loop checkpoint reads go to the bank of the
-index parity. An early redirect on A drops a staged B as a younger block,
+index parity. The observation points keep their meaning, because the first
+block after a restart is A at the PC register. An early redirect on A drops
+a staged B as a younger block,
 and predecode drops a B in f0, f1 or predecode. An empty block is dropped
 with every block after it, so an empty A takes B with it.
 
@@ -2325,8 +2334,9 @@ changed lines of each step once its tests pass.
 2. ``clw_ftq``, ``clw_ras`` and the committed history of ``clw_ghist``.
    Parity banks, the allocation pair, ``ftq_bp_room``, two s2 records, two
    commits, update pairs, the fetch pair and the look port. ``clw_bp`` takes
-   one entry, writes ``rec[1]`` only and takes one update, and ``clw_uopc``
-   takes one block with the look offset 0 or 1 of its present candidate.
+   one entry and one update and drives the younger index of each two-block
+   port only, and ``clw_uopc`` takes one block with the look offset 0 or 1
+   of its present candidate. The harness prints commits per cycle.
 
    - ``test_ftq``: two commits in one cycle, also in a flush cycle. Two
      records a cycle across the wrap from 47 to 0. One entry granted with
@@ -2353,8 +2363,9 @@ changed lines of each step once its tests pass.
 4. ``clw_uopc`` and ``clw_uopc_writer``. The look-ahead of two levels, the
    third tag row read, the set of each way, take counts, two u1 blocks, the
    way records and fill rule, the victim rule, the hit count and a staging
-   buffer of three. With one block a cycle from the predictor, pairs come
-   from the FTQ's backlog after a miss or under rename backpressure.
+   buffer of three, and the two served blocks at ``clw_icache``. With one
+   block a cycle from the predictor, pairs come from the FTQ's backlog after
+   a miss or under rename backpressure.
 
    - ``test_uopc``: every row of the take table against the bench's model,
      a pair that needs one way at two sets, a same-set pair that shares a
@@ -2366,7 +2377,11 @@ changed lines of each step once its tests pass.
    - ``test_uopc_writer``: two arrivals a cycle, three staged blocks, and
      blocks of 3 to 6 micro-ops. The writer order properties run in
      Verilator under ``make formal`` with two arrivals.
+   - ``test_icache``: a prefetch buffer whose owner is served as the
+     younger block of a pair.
    - ``make synth UNIT=clw_uopc``, with the cells of the tag banks.
+   - The harness reads ``perf_uopc_hit`` as a count and checks hits plus
+     misses against the blocks taken.
 
 5. Table copies in ``clw_btb``, ``clw_tage_base``, ``clw_tage_table``,
    ``clw_tage_update``, ``clw_sc`` and ``clw_ittage``. Copy B gets its own
@@ -2387,7 +2402,8 @@ changed lines of each step once its tests pass.
 
 7. ``clw_bp``. The pair search, B's registers, two blocks in every stage,
    overrides, two transfers of history, and the return-stack and overlay
-   chains. The FTQ allocates two blocks a cycle from here.
+   chains. The FTQ allocates two blocks a cycle from here, and the harness
+   prints blocks predicted per cycle.
 
    - ``test_bp``: the folds of both blocks at every allocation, overrides
      of the older block, of the younger and of both in one cycle, the push
