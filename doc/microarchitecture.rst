@@ -1789,7 +1789,10 @@ first's result, as two updates in consecutive cycles would do it.
      - taken when it needs no table write
 
 In a trained loop every update is quiet, so two blocks are taken every
-cycle.
+cycle. The worst path of ``clw_bp`` today runs from the update record to
+``bp_ftq_update_ready`` with 159.8 ps of slack (Build and test flow, Unit
+figures). The second block's terms are formed beside the first's, so the
+take adds one AND level to that path.
 
 Micro-op cache
 ~~~~~~~~~~~~~~
