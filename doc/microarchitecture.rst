@@ -1366,9 +1366,9 @@ PC, whether A ends taken or falls through. Both get consecutive FTQ entries
 in the cycle of the search. B's tables are read one cycle after A's, so B
 runs one stage behind A. The FTQ commits and updates up to two blocks a
 cycle, and the micro-op cache takes up to two blocks a cycle from the fetch
-pointer and hands them to a staging buffer of three blocks. The I-cache and
-decoder path keeps one block a cycle. Everything downstream of the FTQ still
-sees blocks in FTQ order.
+pointer and hands those that hit to a staging buffer of three blocks. The
+I-cache and decoder path keeps one block a cycle. Everything downstream of
+the FTQ still sees blocks in FTQ order.
 
 The fixes of the Design review (Two taken branches a cycle, rows 28 to 41)
 are all part of this specification. Where it departs from the plan, the
