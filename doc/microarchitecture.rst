@@ -1896,7 +1896,8 @@ Fill way and replacement
 
 ``clw_uopc_links`` records, for each FTQ entry, the ways its block uses: the
 ways a hit reads, in the cycle it is taken, and the way of each line decided
-for the block's fill. The record is cleared when the entry is taken again.
+for the block's fill, 8 bits beside the links of each of the 48 entries.
+The record is cleared when the entry is taken again.
 When a line of a queued block is decided, steps 1 and 3 of Replacement take,
 among the ways that qualify, the lowest-numbered way outside the ways
 recorded for the entry before the block and, where a record is there, for
@@ -1910,7 +1911,9 @@ The victim rule passes over the ways that the blocks held by the look-ahead
 match in the line's own set only, for every key and window copy of both
 levels. A hit on the way being written in another set waits a cycle, as
 today. A decision therefore stays exact, because a hit in another set does
-not touch the decided set.
+not touch the decided set. Two hits a cycle set ``rrpv`` to 0 on their ways,
+possibly in two sets, so the re-reference update of the tag banks and the
+hit correction of the line write's registered row take both.
 
 Staging buffer and writer
 ~~~~~~~~~~~~~~~~~~~~~~~~~
