@@ -1609,7 +1609,7 @@ wrong top.
 At the clock edge the older block's op is applied and then the younger's,
 unless the older block overrides.
 The checkpoint rows are written at s2 into the bank of each block's index
-parity: the older block's row holds the registered map and ``tos``, and the
+parity. The older block's row holds the registered map and ``tos``, and the
 younger's holds them after the older's assumed op. Two commits a cycle apply
 the first block's op to the committed stack and then the second's, and a
 restore turns back the positions that name either committing entry.
@@ -1619,16 +1619,16 @@ Loop overlay
 
 The older block of s2 advances the overlay as today. The younger block reads
 the overlay after the older's assumed step, which applies the older's
-tracked hits (registered in s1) with its assumed end and direction: the slot
-at an assumed taken end is taken, and every tracked slot before it, or every
-slot of a block assumed not taken, is not taken. Exact bits are cleared for
+tracked hits (registered in s1) with its assumed end and direction. The
+slot at an assumed taken end is taken, and every tracked slot before it, or
+every slot of a block assumed not taken, is not taken. Exact bits are cleared for
 the older block as s2 clears them. Because the older block overrides
 whenever its final end or direction differs from the assumption, this step
 equals its final step whenever the younger block is kept.
 
-One overlay write at the clock edge takes both steps: the older block's
-final step, and the younger's on top of the assumed step when the older does
-not override. A single-block loop that runs in both blocks therefore counts
+One overlay write at the clock edge takes both steps, the older block's
+final step and, when the older does not override, the younger's on top of
+the assumed step. A single-block loop that runs in both blocks therefore counts
 two iterations a cycle, and an exit that falls in the younger block is
 predicted from the older's iteration plus one, as the model predicts it.
 Checkpoint rows are written into the bank of each index parity, the older
@@ -1734,9 +1734,9 @@ Commit
 ~~~~~~
 
 The block at the commit pointer commits under the present rule. The block
-after it commits in the same cycle when it qualifies as well: the tracked
-last retired micro-op lies in a younger block than it, is its ``eob``, or
-sits at or past its end offset when it is cut. The decision still uses
+after it commits in the same cycle when the tracked last retired micro-op
+lies in a younger block than it, is its ``eob``, or sits at or past its end
+offset when it is cut. The decision still uses
 registered state. ``ftq_bp_commit`` and the return-stack commit ports carry
 both blocks, the older at index 0. In a loop of 5-micro-op blocks 1.6 blocks
 retire a cycle, so with one commit a cycle the 48 entries would fill and
@@ -1871,10 +1871,10 @@ Data read
 
 Each of the 80 data RAMs keeps its own address and enable flops (Micro-op
 cache unit, Data macros). In the cycle before u0, the address of each way is
-set for the pair that the held level will hold: the older block's set when
-any of its matches (own or shared, for any of its keys or the window copy)
-uses that way, else the younger block's set when its matches use it, else
-the older's set. The choice is formed from the registered matches of both
+set for the pair that the held level will hold. A way reads at the older
+block's set when any of the older block's matches (own or shared, for any of
+its keys or the window copy) uses it, else at the younger block's set when
+the younger's matches use it, and else at the older's set. The choice is formed from the registered matches of both
 levels for each take count, 0, 1 or 2, and the take count of the cycle
 selects one at the edge, as the load select of Look-ahead does today.
 
