@@ -60,3 +60,4 @@ export CLW_PORT_LATENCY
 # that report_clock_latency gave after a clock tree built without hold
 # repair, because the macro and register trees of a unit are not balanced.
 CLW_LATENCY_clw_btb = 670
+CLW_LATENCY_clw_ittage = 285
