@@ -479,6 +479,15 @@ was run for either review. The timing figures of row 32 are worked out
 from the unit figures and were not measured. The runs named below do not
 exist yet, so every row is not built.
 
+The specification written with those fixes (Microarchitecture, Two blocks a
+cycle, with its departures from the plan and its build order) was then read
+a second time against rows 28 to 41, together with the rest of the
+Microarchitecture notes, the Prediction and Interface notes, the FTQ,
+predictor and micro-op cache unit notes, ``clw_pkg`` and the commit and
+look-ahead logic of ``clw_ftq``. The specification closes each of rows 28
+to 41. Rows 42 to 47 are the cases that this reading showed. Nothing was
+built, simulated or synthesized for it.
+
 The second reviewer also worked these cases and found them sound once the
 rows below are fixed:
 
@@ -501,6 +510,22 @@ rows below are fixed:
 A count of writer lanes gives 8.0 micro-ops a cycle for blocks of 4, 5 and 6
 micro-ops with three staged blocks, 7.5 for 5 with two, and 6.0 for blocks
 of 3, which two blocks a cycle cannot exceed.
+
+The second reading worked these cases through the specification and found
+them sound once rows 42 to 47 are fixed:
+
+- a restart in the cycle after a pair allocation, with B's record written
+  to an entry that the request edge dropped
+- an override of the older block while a write waits in a lag register of
+  copy B
+- a flush in a cycle of two commits
+- the one-free-entry split followed by an override of A and by a restart
+- two micro-BTB training records of one tag forwarded to a pair search
+- a return or a return and call in the younger block behind a call, a
+  return and a stale micro-BTB kind in the older
+- a single-block loop whose line is evicted while two levels of the
+  look-ahead hold it
+- the refill of a loop of 15 taken blocks in 15 sets after fence.i
 
 .. list-table::
    :header-rows: 1
@@ -711,4 +736,117 @@ of 3, which two blocks a cycle cannot exceed.
        decision, beside the way links. A fill avoids those of the entry
        before and, where recorded, the entry after.
      - The fence.i loop run of row 28, with a 15-block loop reported.
+     - not built
+   * - 42
+     - A pair in two sets is decided in u0. The older block at 0x8000_1000
+       (set 0) hits in way 0, and the younger at 0x8000_2A40 (set 41) has
+       no line yet. In the cycle before u0 the only line of the younger's
+       fill is written into set 41, way 5, and the look-ahead adds way 5 to
+       the younger's matches at that edge. The set of each way was chosen
+       in that cycle from the registered matches, which did not hold way 5,
+       so way 5 reads at the older's set. In u0 no way is used by both
+       blocks at two sets, so both are taken, and the younger delivers the
+       micro-ops of set 0, way 5. A line that a last-line write shows, and
+       a line of the older's set written into a way that the younger's
+       matches hold, fail the same way.
+     - high
+     - A block is taken only when every way its held matches name reads at
+       the block's own set. The compare is between the address flops of
+       each way and the held set, both registers, so it adds one term to
+       the take and nothing in front of the address flops. A block that
+       fails it waits a cycle, in which the corrected matches set the way.
+       The checker asserts that every way a hit uses was read at its
+       block's set.
+     - A ``test_uopc`` case with a line write and a shown line in the cycle
+       before u0 of a pair in two sets, for the older and for the younger
+       block. The 5-micro-op loop after fence.i and ``make fuzz`` on the
+       paired design.
+     - not built
+   * - 43
+     - A restart at 0x8000_3000 allocates A in entry 20 and B in entry 21
+       in c2. B's start PC is written in c3, but entry 21 already lies
+       before the allocation pointer in c3, so the look port marks it valid
+       and the look-ahead reads its tag row with the start PC of the
+       entry's last use. When entry 21 is presented, its start PC differs
+       from the held one, and it is dropped and read again with every block
+       behind it. Whenever the look-ahead has caught up with allocation, as
+       in loops of 3 and 4 micro-ops a block and after every restart, each
+       B entry is read this way.
+     - medium
+     - B's start PC is written into its entry in the search cycle, from A's
+       next PC, which the first search gives at about 827 ps. Only B's
+       checkpoint row waits for the next cycle. An entry before the
+       allocation pointer then holds its start PC, as the look port
+       assumes today.
+     - A ``test_ftq`` case that reads the look port in the cycle after a
+       pair allocation. Loops of 16 taken blocks of 3 and 4 micro-ops with
+       the look-ahead's drops counted, and the second block after a restart
+       in the redirect runs.
+     - not built
+   * - 44
+     - The useful reset sweep writes row 100 of tagged table 4 into copy A
+       in a cycle that s0 leaves free, and marks the row as halved. In that
+       cycle the older block of s0 reads row 100 from copy B, which takes
+       the write one cycle later. Its s1 finds the row marked and does not
+       halve it, so a provider with ``u`` 1 and counter 3 and an alternate
+       with counter 1 are handed on. For a taken outcome the block is quiet
+       and its ``writes`` equals the change count, so its update is
+       skipped. After a halving at once ``u`` is 0, and update step 4 moves
+       the alternate's counter. The lag therefore changes more than a
+       prediction where a change count vouches for the read.
+     - low
+     - A read of copy B whose row a lag register holds takes the row from
+       that register in s1, beside the update engine's row. Copy B with its
+       lag registers then reads exactly as copy A, and the marks stay
+       shared.
+     - A ``test_tage`` case in which the older block reads the row that the
+       sweep writes in the same cycle, with its update compared with the
+       reference applied in order. The useful reset runs of
+       ``make test_top`` on the paired design.
+     - not built
+   * - 45
+     - A of the search of cycle t-2 overrides in t. Besides B of its own
+       search in s1 and the search of cycle t, the younger blocks are A of
+       the search of t-1 in s1 and its B in s0. The list of drops under
+       Pair prediction leaves out the search of t-1, and this override
+       loses five blocks, two and a half searches, where the specification
+       gives two bubbles.
+     - low
+     - The list names both blocks of the search before the override cycle,
+       and the override of A costs two and a half searches. The budget
+       figures, which count every override at three, stand.
+     - ``test_bp`` overrides of the younger block with every dropped block
+       checked in s1 and s0. The 5-micro-op loop with overrides of each
+       kind counted.
+     - not built
+   * - 46
+     - The eob of block 12 retires in cycle t, and in t+1 blocks 11 and 12
+       commit, 12 as the second. The flag that the tracked block has not
+       committed clears today only when the block at the commit pointer
+       holds the tracked micro-op, so it stays set for entry 12. In t+2 the
+       commit pointer is at 13, the tracked entry differs from it, and
+       block 13 commits before any micro-op of it has retired. A flush in
+       t+1 keeps block 12 as uncommitted although it commits at that edge,
+       and the first block after the restart commits at once.
+     - medium
+     - The flag clears when either committing block holds the tracked
+       micro-op, and a flush keeps a block only when neither commit of its
+       cycle takes it. The Commit section states both.
+     - A ``test_ftq`` case of two commits whose second block holds the last
+       retired micro-op, with no retirement in the cycles after it and with
+       a flush in the commit cycle. A checker assertion that a block
+       commits only after a micro-op of it or of a younger block has
+       retired.
+     - not built
+   * - 47
+     - The older block of s2 overrides and drops the younger, whose start
+       was the older's assumed next PC. Micro-BTB training lets both s2
+       blocks train, so the younger's record, from a wrong-path start,
+       allocates an entry over a useful one or, when not taken, invalidates
+       the entry it hit. Today every block that reaches s2 is live.
+     - low
+     - The younger block trains only when the older does not override,
+       like its FTQ record, return-stack op and overlay step.
+     - A ``clw_npc`` case in the bench of ``test_bp`` with an older
+       override, in which the younger's record is not applied.
      - not built
