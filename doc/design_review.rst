@@ -477,16 +477,13 @@ of Build and test flow, and the port lists of four units. Rows 31 to 41 are
 the cases it showed. No RTL was built and no test, simulation or synthesis
 was run for either review. The timing figures of row 32 are worked out
 from the unit figures and were not measured. The runs named below do not
-exist yet, so every row is not built.
-
-The specification written with those fixes (Microarchitecture, Two blocks a
-cycle, with its departures from the plan and its build order) was then read
-a second time against rows 28 to 41, together with the rest of the
-Microarchitecture notes, the Prediction and Interface notes, the FTQ,
-predictor and micro-op cache unit notes, ``clw_pkg`` and the commit and
-look-ahead logic of ``clw_ftq``. The specification closes each of rows 28
-to 41. Rows 42 to 47 are the cases that this reading showed. Nothing was
-built, simulated or synthesized for it.
+exist yet, so every row is not built. The specification written with those
+fixes (Microarchitecture, Two blocks a cycle, with its departures from the
+plan and its build order) was then read a second time against rows 28 to
+41, together with the rest of the Microarchitecture notes, the Prediction
+and Interface notes, the FTQ, predictor and micro-op cache unit notes,
+``clw_pkg`` and the commit and look-ahead logic of ``clw_ftq``. Nothing was
+built, simulated or synthesized for that reading.
 
 The second reviewer also worked these cases and found them sound once the
 rows below are fixed:
@@ -511,8 +508,9 @@ A count of writer lanes gives 8.0 micro-ops a cycle for blocks of 4, 5 and 6
 micro-ops with three staged blocks, 7.5 for 5 with two, and 6.0 for blocks
 of 3, which two blocks a cycle cannot exceed.
 
-The second reading worked these cases through the specification and found
-them sound once rows 42 to 47 are fixed:
+The specification closes each of rows 28 to 41. Rows 42 to 47 are the
+cases that the second reading of it showed. That reading also worked these
+cases and found them sound once rows 42 to 47 are fixed:
 
 - a restart in the cycle after a pair allocation, with B's record written
   to an entry that the request edge dropped
