@@ -1370,7 +1370,7 @@ pointer and hands those that hit to a staging buffer of three blocks. The
 I-cache and decoder path keeps one block a cycle. Everything downstream of
 the FTQ still sees blocks in FTQ order.
 
-The fixes of the Design review (Two taken branches a cycle, rows 28 to 41)
+The fixes of the Design review (Two taken branches a cycle, rows 28 to 47)
 are all part of this specification. Where it departs from the plan, the
 reason is given in Departures from the plan below.
 
@@ -1399,14 +1399,14 @@ change.
 
    typedef struct packed {
      logic valid;
-     clw_ftq_idx_t ftq_idx;  // entry allocated for the block
-     clw_pc_t start_pc;
+     clw_ftq_idx_t ftq_idx;  // entry whose checkpoint row is written
      clw_hist_ckpt_t ckpt;  // history before the block
-   } clw_ftq_alloc_t;
+   } clw_ftq_ckpt_rec_t;
 
    typedef struct packed {
-     clw_block_count_t count;  // entries taken at the allocation pointer
-     clw_ftq_alloc_t [BLOCKS_PER_CYCLE-1:0] rec;  // B of the last search, A of this one
+     clw_block_count_t count;  // entries taken at the allocation pointer, A's first
+     clw_pc_t [BLOCKS_PER_CYCLE-1:0] start_pc;  // A and B of this search
+     clw_ftq_ckpt_rec_t [BLOCKS_PER_CYCLE-1:0] ckpt;  // B of the last search, A of this one
    } clw_ftq_alloc_pair_t;
 
    // What an s2 block assumed in s0, for the younger block beside it
@@ -1418,9 +1418,11 @@ change.
      clw_pc_t ret_addr;  // window + 2 * (end_offset + 1)
    } clw_assumed_end_t;
 
-``clw_ftq_alloc_t`` gains ``ftq_idx``, because B's record is written one
-cycle after its entry is allocated. ``clw_ftq_alloc_pair_t`` replaces it on
-the allocation port. The other two-block ports use arrays of the existing
+``clw_ftq_alloc_pair_t`` replaces ``clw_ftq_alloc_t`` on the allocation
+port, and ``clw_ftq_alloc_t`` leaves the package. Both start PCs of a search
+are written in the search cycle, while B's checkpoint row is written one
+cycle later from B's registers, so each checkpoint row carries its own entry
+index (see FTQ). The other two-block ports use arrays of the existing
 records: ``clw_ftq_pred_t``, ``clw_ras_op_t``, ``clw_bp_update_t``,
 ``clw_bp_commit_t``, ``clw_ftq_fetch_t``, ``clw_uopc_block_t`` and
 ``clw_loop_pred_t``.
@@ -1448,13 +1450,13 @@ through s0, s1 and s2 that A takes.
      - A of search n
      - B of search n
    * - t
-     - s0, with the search, the read of table copy A and the allocation of
-       both entries
+     - s0, with the search, the read of table copy A, the allocation of
+       both entries and the write of both start PCs
      - searched at A's next PC and registered
    * - t+1
      - s1
-     - s0, with the read of table copy B and the write of B's start PC and
-       checkpoint into its entry
+     - s0, with the read of table copy B and the write of B's checkpoint
+       row
    * - t+2
      - s2, override of A
      - s1
@@ -1472,11 +1474,13 @@ needs the older's result.
 An override at s2 redirects the PC register to the overriding block's final
 next PC and drops every younger block:
 
-- an override of the younger block (A) drops B of its own search, which is
-  in s1, and the search of the override cycle. It costs two bubbles, as
-  today
-- an override of the older block (B) also drops the younger block beside it
-  in s2, so the searches of three cycles are lost. It costs three bubbles
+- an override of A of search n, in cycle t+2, drops B of its own search in
+  s1, both blocks of search n+1 (A in s1, B in s0) and search n+2, which is
+  the search of the override cycle. It loses five blocks, two and a half
+  searches
+- an override of B of search n, in cycle t+3, also drops A of search n+1
+  beside it in s2, so searches n+1 to n+3 are lost, six blocks or three
+  searches
 - when both override in one cycle, the older one wins
 
 The FTQ moves the allocation pointer to the entry after the winning block,
@@ -1536,6 +1540,15 @@ it for the second search and the return stack for the younger block's top
 that each base table lane and the tagged update engine hold, and the
 engine's marks of halved rows get it for the older block of a stage.
 
+The corrector's local history also gets a second write port and a second
+held-write register, because an update pair writes two histories in one
+cycle (see Update pairs). Both held histories go into the table in the next
+cycle. When both blocks of a pair name one entry, only the second's history
+is held, because it is formed from the first's. Both prediction reads and
+both update reads take a held history of their entry in place of the
+table's, so every read still sees the table as if the writes had been made
+at once.
+
 Every write goes to copy A first, and to copy B in the first cycle after it
 in which the older block leaves that bank of copy B free. A forced
 update holds the search for one cycle, which leaves copy A free in that
@@ -1544,9 +1557,22 @@ cycle. Each bank of copy B keeps one lag register. A write waits there while
 the older block reads that bank, and the next write of the bank in copy A
 waits until the lag register is empty. A lag write that has waited 16 cycles
 raises the force like any other waiting write. The copies therefore take the
-same writes in the same order. A prediction read of copy B can miss a write
-that copy A already holds for as long as the lag lasts, which changes a
-prediction only, as an update that lands a cycle later would.
+same writes in the same order.
+
+A prediction read of copy B can miss a write that copy A already holds for
+as long as the lag lasts. In most tables that changes a prediction only, as
+an update that lands a cycle later would. The tagged tables are the
+exception, because their useful reset marks are kept once for both copies
+and a change count can vouch for what a block read. A sweep write that copy
+A takes in the cycle in which the older block reads the same row from copy B
+marks the row at that edge. The older block's s1 would then find the row
+marked, skip the halving and hand on counters that were never halved, and a
+quiet update whose ``writes`` equals the change count would skip a write
+that the model makes. In the tagged tables a read of copy B whose row the
+bank's lag register holds therefore takes the row from that register in s1,
+beside the update engine's row, which still comes first. Copy B with its
+lag registers then reads exactly as copy A, at a row compare and a 34-bit
+multiplexer input per bank, and the marks stay shared.
 
 Update reads (the BTB set read, the row reads of the base lanes and the
 tagged engine, the corrector job, the useful reset sweep) read copy A only,
@@ -1644,7 +1670,11 @@ Micro-BTB training
 ~~~~~~~~~~~~~~~~~~
 
 Both s2 blocks train the micro-BTB in the cycle after s2, from registers,
-the older first. The younger block's record is looked up on the table as the
+the older first. The younger block trains only when the older does not
+override, like its FTQ record, return-stack op and overlay step. A younger
+block that the older drops started at a wrong next PC, and its record would
+allocate an entry over a useful one or, when not taken, invalidate the entry
+it hit. The younger block's record is looked up on the table as the
 older's record leaves it, so a record with the older's tag finds the entry
 that the older rewrote or allocated and rewrites it or counts it up, and its
 victim is chosen after the older's allocation. Two records of one tag
@@ -1666,13 +1696,20 @@ FTQ
 ~~~
 
 A search takes up to two entries at the allocation pointer
-(``bp_ftq_alloc_s0.count``), A's first. Two allocation records are written
-a cycle, B of the previous search (``rec[0]``) and A of this search
-(``rec[1]``), each into the entry its ``ftq_idx`` names. B's start PC is
-therefore written one cycle after its entry is allocated, which is still two
-cycles before its s2, so the look-ahead rule that a start PC is in place
-before its entry turns final still holds. A B record whose entry was dropped
-in the meantime is ignored. ``ftq_bp_room`` gives the entries a search may
+(``bp_ftq_alloc_s0.count``), A's first, and writes the start PC of every
+entry it takes in the same cycle, A's from the PC register
+(``start_pc[0]``) and B's from A's next PC (``start_pc[1]``). A's next PC
+comes from the first search at about 827 ps (Pair prediction) and the start
+PCs sit in flops, so the write fits the search cycle. Every entry before the
+allocation pointer therefore holds its start PC, as the look port assumes.
+
+Two checkpoint rows are written a cycle, B of the previous search
+(``ckpt[0]``) and A of this search (``ckpt[1]``), each into the entry its
+``ftq_idx`` names. B's row is written one cycle after its entry is
+allocated, and nothing reads it earlier, because a recovery reads the
+checkpoint of a fetched entry only and fetch takes no entry before its s2.
+A B row whose entry was dropped in the meantime lies past the allocation
+pointer and is ignored. ``ftq_bp_room`` gives the entries a search may
 take, 2, 1 or 0, and is 0 wherever ``ftq_bp_full`` is set today.
 
 Two s2 records are written a cycle, to consecutive entries. Each passes the
@@ -1736,11 +1773,23 @@ Commit
 The block at the commit pointer commits under the present rule. The block
 after it commits in the same cycle when the tracked last retired micro-op
 lies in a younger block than it, is its ``eob``, or sits at or past its end
-offset when it is cut. The decision still uses
-registered state. ``ftq_bp_commit`` and the return-stack commit ports carry
-both blocks, the older at index 0. In a loop of 5-micro-op blocks 1.6 blocks
-retire a cycle, so with one commit a cycle the 48 entries would fill and
-hold the predictor to one block a cycle.
+offset when it is cut. The decision still uses registered state.
+``ftq_bp_commit`` and the return-stack commit ports carry both blocks, the
+older at index 0. In a loop of 5-micro-op blocks 1.6 blocks retire a cycle,
+so with one commit a cycle the 48 entries would fill and hold the predictor
+to one block a cycle.
+
+The flag that the tracked block has not committed clears when either
+committing block holds the tracked micro-op, unless a retirement of the same
+cycle names a new one. Today it clears only with the block at the commit
+pointer. Kept that way, a tracked block that commits second would leave the
+flag set, and in the next cycle the block after it would commit before any
+micro-op of it had retired. A flush likewise keeps the tracked block
+(``ftq_rec_flush_keep``) only when neither commit of its cycle takes it.
+When the second commit takes it and nothing retires in the flush cycle, the
+flush keeps no uncommitted block and restarts from the committed state after
+both commits. ``clw_ftq_checker`` asserts that a block commits only after a
+micro-op of it or of a younger block has retired.
 
 Update pairs
 ~~~~~~~~~~~~
@@ -1779,8 +1828,9 @@ first's result, as two updates in consecutive cycles would do it.
        engine
    * - corrector
      - local history and thresholds take both blocks in order, the second
-       from the first's result. A second block that needs a job waits while
-       a job runs or the first starts one
+       from the first's result, and both histories are written through the
+       two held-write registers (Table copies). A second block that needs a
+       job waits while a job runs or the first starts one
    * - loop predictor
      - always taken. The slots of the first block and then of the second
        are applied in one cycle, the second on the table as the first leaves
@@ -1857,7 +1907,8 @@ taken:
      - miss
      - the older only, since the I-cache takes one block a cycle
    * - any
-     - waits for the look-ahead or for the way being written
+     - waits for the look-ahead, for the way being written or for a way
+       read at another set (Data read)
      - the older only
 
 The skip tracking, the fill permission of each taken entry and of the entry
@@ -1890,6 +1941,25 @@ reads at its set, and when it is the younger, the ways are set for the older
 alone. Either way the younger block is then taken only when it lies in the
 older's set. The way being written is not read, and a block that needs it
 waits a cycle, as Lookup and hit rule says.
+
+The set of each way is chosen before the edge that corrects the held
+matches, so a way that joins a block's matches at that edge can be read at
+the other block's set. In a pair in two sets, the older block at
+0x8000_1000 (set 0) hits in way 0, and in the cycle before u0 the only line
+of the younger block's fill (0x8000_2A40, set 41) is written into way 5.
+Way 5 joins the younger's matches at the edge but reads at the older's set,
+so the younger would deliver the micro-ops of set 0, way 5. A shown line,
+and a line of the older's set written into a way that the younger's matches
+hold, do the same. Each way therefore keeps a copy of the set its address
+flops were loaded with, and a block is taken in u0 only when every way its
+held matches name reads at its own set. Both sides of the compare are
+flops, so it adds one term to the take and nothing in front of the address
+flops. A block that fails waits a cycle, in which the corrected matches set
+its ways. The compare also holds back the younger blocks that the rules
+above hold back, a way needed at two sets and a late pair in two sets.
+``clw_uopc_checker`` asserts that every way a hit uses was read at its
+block's set, in place of the present assertion that every way the
+look-ahead holds is read at the look-ahead's set.
 
 Fill way and replacement
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1959,10 +2029,11 @@ Cycle budget
 ~~~~~~~~~~~~
 
 The budgets below are worked out, not measured. A search gives two blocks
-in a cycle, and an override of ``b`` bubbles loses ``b`` searches, so with
-``m`` overrides per block the predictor gives ``1 / (0.5 + b * m)`` blocks a
-cycle. The figures take every override as the older block's, at three
-bubbles.
+in a cycle, and an override that loses ``b`` searches costs ``b`` cycles, so
+with ``m`` overrides per block the predictor gives ``1 / (0.5 + b * m)``
+blocks a cycle. An override of A loses two and a half searches and one of B
+loses three (Pair prediction). The figures take every override as B's, at
+three.
 
 .. list-table::
    :header-rows: 1
@@ -1971,12 +2042,19 @@ bubbles.
    * - figure
      - budget
      - path or rule
-   * - override of the younger block (A)
-     - 2 bubbles
-     - as today
-   * - override of the older block (B)
-     - 3 bubbles
+   * - override of A
+     - 2.5 searches, five blocks
+     - B of its own search and the two searches after it are dropped
+   * - override of B
+     - 3 searches, six blocks
      - B's s0 comes one cycle after its search
+   * - B's start PC into its FTQ entry
+     - search cycle
+     - from A's next PC at about 827 ps into flops, so the look port never
+       gives a start PC before it is written
+   * - way set compare in u0
+     - one term of the take
+     - the copy of each way's set and the held set are both flops
    * - redirect, micro-op cache hit
      - 8 cycles, unchanged
      - the restart block is A, and the look-ahead loads it one deep
@@ -2047,7 +2125,8 @@ does ``clw_ifu`` apart from ``perf_uopc_hit``.
      - in
      - 2 of each
      - training records of the older and the younger s2 block, applied in
-       that order
+       that order. The younger's is valid only when the older does not
+       override
 
 .. list-table:: ``clw_bp``
    :header-rows: 1
@@ -2060,7 +2139,8 @@ does ``clw_ifu`` apart from ``perf_uopc_hit``.
    * - ``bp_ftq_alloc_s0``
      - out
      - ``clw_ftq_alloc_pair_t``
-     - entries taken by the search and the two records written
+     - entries taken by the search, their start PCs and the two checkpoint
+       rows written
    * - ``ftq_bp_room``
      - in
      - ``clw_block_count_t``
@@ -2178,7 +2258,7 @@ does ``clw_ifu`` apart from ``perf_uopc_hit``.
    * - ``bp_ftq_alloc_s0``
      - in
      - ``clw_ftq_alloc_pair_t``
-     - entries taken and records written
+     - entries taken, their start PCs and checkpoint rows
    * - ``ftq_bp_room``
      - out
      - ``clw_block_count_t``
@@ -2277,13 +2357,18 @@ Departures from the plan
      - B's BTB address would arrive about 500 ps after the clock edge
        (Pair prediction, and Design review, row 32)
    * - the override costs stay two bubbles
-     - an override of B costs three
-     - B's s2 comes one cycle after A's
+     - an override of A loses two and a half searches, and an override of
+       B three
+     - B's s2 comes one cycle after A's, so the blocks behind an override
+       in s1 and s0 belong to two searches (Design review, row 45)
    * - every write goes to both copies in the same cycle
-     - copy B takes each write at the earliest one cycle after copy A
+     - copy B takes each write at the earliest one cycle after copy A, and
+       a copy-B read of a tagged table takes a row that waits in the lag
+       register from there
      - B's read lags A's by one cycle, so one held search frees copy A and
        then copy B. A write to both in one cycle would need two held
-       searches
+       searches. The useful reset marks are shared by the copies (Design
+       review, row 44)
    * - B reads the return stack top and the loop overlay as A leaves them
      - the younger block of s2, which is B of one search beside A of the
        next, reads them as the older block's assumed op leaves them, and
@@ -2337,18 +2422,27 @@ changed lines of each step once its tests pass.
    take count and the second hit rule add to both (Known issues), and
    ``make sta`` is run on the staged line write.
 1. ``clw_pkg``. The shared types above, not yet used.
+   ``clw_ftq_alloc_t`` leaves in step 2.
 2. ``clw_ftq``, ``clw_ras`` and the committed history of ``clw_ghist``.
-   Parity banks, the allocation pair, ``ftq_bp_room``, two s2 records, two
-   commits, update pairs, the fetch pair and the look port. ``clw_bp`` takes
-   one entry and one update and drives the younger index of each two-block
-   port only, and ``clw_uopc`` takes one block with the look offset 0 or 1
-   of its present candidate. The harness prints commits per cycle.
+   Parity banks, the allocation pair with both start PCs written in the
+   search cycle, ``ftq_bp_room``, two s2 records, two commits with the
+   tracked-block flag and the flush keep of either commit, update pairs, the
+   fetch pair and the look port. ``clw_bp`` takes one entry and one update,
+   drives A's start PC and the younger checkpoint row of the allocation
+   pair and the younger index of every other two-block port, and
+   ``clw_uopc`` takes one block with the look offset 0 or 1 of its present
+   candidate. The harness prints commits per cycle.
 
    - ``test_ftq``: two commits in one cycle, also in a flush cycle. Two
-     records a cycle across the wrap from 47 to 0. One entry granted with
-     one free. An older s2 record that overrides and drops the younger.
-     Update pairs taken 0, 1 and 2. Fetch takes of 2 and look offsets 0
-     to 4.
+     commits whose second block holds the last retired micro-op, with no
+     retirement in the cycles after it and with a flush in the commit
+     cycle, under the checker's assertion that a block commits only after
+     a micro-op of it or of a younger block has retired. Two records a
+     cycle across the wrap from 47 to 0. The look port read in the cycle
+     after a pair allocation, which must give B's start PC. One entry
+     granted with one free. An older s2 record that overrides and drops
+     the younger. Update pairs taken 0, 1 and 2. Fetch takes of 2 and look
+     offsets 0 to 4.
    - ``test_ras``: two s2 ops a cycle, a call in the older block and a
      return in the younger, two commits in a restore cycle, and restores at
      the younger block's row.
@@ -2367,11 +2461,12 @@ changed lines of each step once its tests pass.
      direction differs from its assumption, and update pairs in one set.
 
 4. ``clw_uopc`` and ``clw_uopc_writer``. The look-ahead of two levels, the
-   third tag row read, the set of each way, take counts, two u1 blocks, the
-   way records and fill rule, the victim rule, the hit count and a staging
-   buffer of three, and the two served blocks at ``clw_icache``. With one
-   block a cycle from the predictor, pairs come from the FTQ's backlog after
-   a miss or under rename backpressure.
+   third tag row read, the set of each way and its compare in the take,
+   take counts, two u1 blocks, the way records and fill rule, the victim
+   rule, the hit count and a staging buffer of three, and the two served
+   blocks at ``clw_icache``. With one block a cycle from the predictor,
+   pairs come from the FTQ's backlog after a miss or under rename
+   backpressure.
 
    - ``test_uopc``: every row of the take table against the bench's model,
      a pair that needs one way at two sets, a same-set pair that shares a
@@ -2379,7 +2474,10 @@ changed lines of each step once its tests pass.
      restart in one set and in two, a held block reallocated by an
      override, corrections of both levels, a victim decision with held
      blocks in other sets, and refills after fence.i away from the
-     neighbours' ways.
+     neighbours' ways. A line write and a shown line in the cycle before
+     u0 of a pair in two sets, each for the older and for the younger
+     block, under the checker's assertion that every way a hit uses was
+     read at its block's set.
    - ``test_uopc_writer``: two arrivals a cycle, three staged blocks, and
      blocks of 3 to 6 micro-ops. The writer order properties run in
      Verilator under ``make formal`` with two arrivals.
@@ -2391,37 +2489,49 @@ changed lines of each step once its tests pass.
 
 5. Table copies in ``clw_btb``, ``clw_tage_base``, ``clw_tage_table``,
    ``clw_tage_update``, ``clw_sc`` and ``clw_ittage``. Copy B gets its own
-   s0 port, idle until step 7, the lag registers and update pairs.
+   s0 port, idle until step 7, and its lag registers, which the tagged
+   tables also forward in s1. Every unit takes update pairs, and the
+   corrector's local history gets its second write port.
 
    - The BTB and base table bench of ``test_bp``, ``test_tage``,
      ``test_sc`` and ``test_ittage``: copy B read on random cycles and
      compared with copy A once the lag has passed, forced writes while both
      copies are read, and update pairs on one entry against the reference
      applied in order.
+   - ``test_tage``: a copy-B read of the row that the useful reset sweep
+     writes into copy A in the same cycle, with the block's update compared
+     with the reference applied in order.
+   - ``test_sc``: update pairs on one local history entry and on two, each
+     followed at once by prediction reads of both entries.
 
 6. ``clw_npc``. The second search and two training records.
 
    - The ``clw_npc`` bench of ``test_bp``: pair searches against the
      micro-BTB model, a one-block loop over a full micro-BTB with two
-     records of one tag in a cycle under the one-hot checker, and two
-     records of different tags with no free entry.
+     records of one tag in a cycle under the one-hot checker, two records
+     of different tags with no free entry, and an older override whose
+     younger record is not applied.
 
-7. ``clw_bp``. The pair search, B's registers, two blocks in every stage,
-   overrides, two transfers of history, and the return-stack and overlay
-   chains. The FTQ allocates two blocks a cycle from here, and the harness
-   prints blocks predicted per cycle.
+7. ``clw_bp``. The pair search, B's start PC in the search cycle, B's
+   registers, two blocks in every stage, overrides, two transfers of
+   history, and the return-stack and overlay chains. The FTQ allocates two
+   blocks a cycle from here, and the harness prints blocks predicted per
+   cycle.
 
    - ``test_bp``: the folds of both blocks at every allocation, overrides
-     of the older block, of the younger and of both in one cycle, the push
-     or pop override of a stale micro-BTB kind, and the one-free-entry
-     split with the history checked at the next restart.
+     of the older block, of the younger and of both in one cycle, with
+     every dropped block checked in s1 and s0, the push or pop override of
+     a stale micro-BTB kind, and the one-free-entry split with the history
+     checked at the next restart.
    - ``make synth UNIT=clw_npc`` and ``UNIT=clw_bp`` meet 2.6 ns, with the
      second search and B's address paths reported, and with the cells and
      macros of the copies.
 
 8. Top level. Loops of 16 taken blocks of 3, 4, 5 and 6 micro-ops, a
    single-block loop, the 5-micro-op loop after fence.i with a 15-block
-   variant, and 16 taken blocks in 16 sets. The runs of Design review rows
-   28 to 41, every earlier target, ``make fuzz`` on a new seed range under
-   all five option sets, and ``make sta``. The README, the Interface notes
-   and the known issues follow.
+   variant, and 16 taken blocks in 16 sets, with the look-ahead's drops
+   counted on the loops of 3 and 4 micro-ops and the overrides of each kind
+   on the loop of 5. The runs of Design review rows 28 to 47, the useful
+   reset runs of ``make test_top``, every earlier target, ``make fuzz`` on
+   a new seed range under all five option sets, and ``make sta``. The
+   README, the Interface notes and the known issues follow.
