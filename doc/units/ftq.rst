@@ -36,6 +36,10 @@ so the row of the current update pointer is always on its output. The end
 fields and slot outcomes of that row are read through a one-hot copy of the
 update pointer, because the predictor's update ready depends on them in the
 same cycle (Build and test flow, Paths inside the FTQ and the I-cache).
+Both RAMs map to ``fakeregfile_64x64`` macros, 7 for the checkpoint and 11
+for the update fields. The return stack and the loop predictor keep their
+own checkpoints by FTQ index (Return stack below, and Predictor, Loop
+predictor, Overlay).
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +52,7 @@ same cycle (Build and test flow, Paths inside the FTQ and the I-cache).
      - flops
      - allocation at s0
    * - history checkpoint
-     - RAM, 366 bits
+     - RAM, 406 bits
      - allocation at s0, read by recovery
    * - end offset, taken, kind, target
      - flops
@@ -57,7 +61,7 @@ same cycle (Build and test flow, Paths inside the FTQ and the I-cache).
      - flops
      - s2, used to match resolutions to slots
    * - slots, metadata, BTB hit and way
-     - RAM, 215 bits
+     - RAM, 651 bits
      - s2, read by the update
    * - final
      - flops
@@ -477,10 +481,6 @@ concurrent form and runs at full size in both testbenches.
 Known limitations
 -----------------
 
-- The loop predictor overlay checkpoint is not built, because the loop
-  predictor is not built yet.
-- The formal proof of the pointer order does not include the prefetch
-  pointer. Its order is asserted in ``clw_ftq_checker`` in simulation.
 - The return stack proof holds at a reduced size (2 FTQ entries, 2 stack
   entries) only.
 - The FTQ trusts the back-end port rules. A resolution that arrives after
