@@ -525,6 +525,9 @@ cases and found them sound once rows 42 to 47 are fixed:
   look-ahead hold it
 - the refill of a loop of 15 taken blocks in 15 sets after fence.i
 
+The specification was then changed to carry the fixes of rows 42 to 47,
+each as its row gives it. Nothing was built or run for that change either.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 26 8 26 24 12
