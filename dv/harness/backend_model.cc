@@ -89,6 +89,7 @@ void BackendModel::reset_mid_run() {
   watch_ = Watch{};
   overtaken_ = Watch{};
   delivered_valid_ = false;
+  retired_block_known_ = false;
   ftq_hold_start_ = 0;
   block_start_next_ = true;
   for (FusedEntryFigures& pair : figures_.fused) {
@@ -411,6 +412,13 @@ void BackendModel::retire_one(uint64_t cycle, const Held& held, BackendDrive::Re
       memory_.write(store.address, store.value, store.bytes);
     }
   }
+
+  // Consecutive blocks never share an FTQ index, so a new index starts a block
+  if (!retired_block_known_ || held.uop.ftq_idx != retired_ftq_) {
+    ++figures_.blocks_retired;
+  }
+  retired_block_known_ = true;
+  retired_ftq_ = held.uop.ftq_idx;
 
   // Hit rate of record, by source at retirement
   ++figures_.uops_retired;

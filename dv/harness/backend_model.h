@@ -134,6 +134,7 @@ struct BackendFigures {
   uint64_t discarded = 0;
   uint64_t uops_retired = 0;
   uint64_t insts_retired = 0;
+  uint64_t blocks_retired = 0;  // FTQ blocks with a retired micro-op
   uint64_t cond_retired = 0;
   uint64_t cond_mispredicted = 0;
   uint64_t mispredicts_sent = 0;
@@ -331,6 +332,10 @@ class BackendModel {
   uint32_t states_base_ = 0;
   bool retired_since_reset_ = false;
   uint32_t last_retired_commit_ = 0;
+
+  // FTQ block of the last retired micro-op, for the block count
+  bool retired_block_known_ = false;
+  uint32_t retired_ftq_ = 0;
 
   // Newest block delivered on a live path, for the full-FTQ hold
   bool delivered_valid_ = false;

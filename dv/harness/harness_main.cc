@@ -70,11 +70,11 @@ struct Options {
 };
 
 // Events that --min-count can hold to a least count
-constexpr std::array<const char*, 17> kCountNames = {
+constexpr std::array<const char*, 20> kCountNames = {
     "uopc_hit",      "uopc_miss",     "uopc_switch",   "uopc_restart_hit", "uopc_miss_bypassed", "uopc_miss_replaced",
     "uopc_miss_removed", "icache_miss", "early_redirect", "override",       "mispredict",         "restart_held",
     "decoder_restart_hit", "straddle_mispredict", "straddle_interrupt", "restart_beside_fill",
-    "access_fault_restart"};
+    "access_fault_restart", "restart_checked", "loop_slot_checked", "ftq_full"};
 
 // PORT LOG
 // One line a cycle, inputs then outputs in port order, each in hex. The
@@ -208,7 +208,10 @@ void usage() {
       "                           32-bit instruction in halfword 15 of a lower window),\n"
       "                           restart_beside_fill (see --restart-beside-fills), and\n"
       "                           access_fault_restart (an access fault from an injected AXI\n"
-      "                           read error that the back end retries)\n"
+      "                           read error that the back end retries), restart_checked (a restart\n"
+      "                           block whose state was compared with the model), loop_slot_checked\n"
+      "                           (an exact loop overlay slot compared after a restart) and ftq_full\n"
+      "                           (a cycle with no free FTQ entry)\n"
       "  --restart-beside-fills   hold a decoder restart to 12 cycles also while AXI reads of other\n"
       "                           lines are in flight, when none is of the restart line or the next\n"
       "                           and no demand or ITLB miss or L2 TLB request follows the redirect\n"
@@ -470,6 +473,7 @@ UsefulResetFigures useful_resets;
 uint64_t prefetch_waits = 0;
 uint64_t prefetch_wait_cycles = 0;
 uint64_t prefetch_held_cycles = 0;  // waits while a completed line is held for its block
+uint64_t ftq_full_cycles = 0;
 
 // MICRO-OP CACHE MISSES BY CAUSE FROM THE OBSERVER
 // Names in the order of the observer's cause numbers
@@ -689,6 +693,8 @@ void clw_prefetch_buffer_wait(unsigned char first, unsigned char held) {
   ++prefetch_wait_cycles;
   prefetch_held_cycles += held != 0;
 }
+
+void clw_ftq_full_cycle() { ++ftq_full_cycles; }
 
 void clw_early_redirect(unsigned long long start_pc, unsigned char empty) {
   early_redirect_reports.push_back(EarlyRedirectReport{start_pc, empty != 0});
@@ -1097,6 +1103,9 @@ int main(int argc, char** argv) {
   std::printf("micro-ops retired           %" PRIu64 ", delivered %" PRIu64 ", discarded %" PRIu64 "\n",
               figures.uops_retired, figures.delivered, figures.discarded);
   std::printf("micro-ops per cycle         %.3f\n", per_cycle(figures.uops_retired));
+  std::printf("blocks per cycle            %.3f (%" PRIu64 " blocks retired, %.2f micro-ops a block)\n",
+              per_cycle(figures.blocks_retired), figures.blocks_retired,
+              figures.blocks_retired ? static_cast<double>(figures.uops_retired) / figures.blocks_retired : 0.0);
   std::printf("conditional MPKI            %.3f (%" PRIu64 " of %" PRIu64 " mispredicted), model %.3f\n",
               per_kilo(figures.cond_mispredicted), figures.cond_mispredicted, figures.cond_retired,
               model_stats.cond_mpki());
@@ -1172,6 +1181,9 @@ int main(int argc, char** argv) {
               ", access-fault restarts %" PRIu64 "\n",
               figures.restarts_checked, figures.bytes_checked, resets, figures.rresp_restarts);
   std::printf("loop overlay slots checked  %" PRIu64 " after restarts\n", figures.loop_slots_checked);
+  std::printf("FTQ full                    %" PRIu64 " cycles (%.1f%% of the cycles from first rename to last"
+              " retirement)\n",
+              ftq_full_cycles, active ? 100.0 * static_cast<double>(ftq_full_cycles) / active : 0.0);
   if (options.backend.resolve_at_retire || options.backend.flush_at_mispredict_retire != 0) {
     std::printf("resolved at retirement      %" PRIu64 ", with an interrupt flush %" PRIu64 "\n",
                 figures.resolved_at_retire, figures.mispredict_retire_flushes);
@@ -1229,7 +1241,10 @@ int main(int argc, char** argv) {
         {"straddle_mispredict", figures.straddle_mispredicts},
         {"straddle_interrupt", figures.straddle_interrupts},
         {"restart_beside_fill", figures.restarts_beside_fills},
-        {"access_fault_restart", figures.rresp_restarts}};
+        {"access_fault_restart", figures.rresp_restarts},
+        {"restart_checked", figures.restarts_checked},
+        {"loop_slot_checked", figures.loop_slots_checked},
+        {"ftq_full", ftq_full_cycles}};
     std::string line;
     for (const auto& [event, least] : options.min_counts) {
       const uint64_t count = counts.at(event);
