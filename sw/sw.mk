@@ -17,7 +17,8 @@ SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rv
 	uopc_straddle uopc_loop_exit uopc_smc uopc_satp uopc_redirect uopc_evict uopc_ends prefetch_smc footprint \
 	uopc_set_churn uopc_evict_hot uopc_redirect_set uopc_smc_hot uopc_priv uopc_fall_churn \
 	uopc_two_transfers uopc_three_transfers restart_straddle uopc_fused_entry fusion_window_end restart_beside_fill uopc_inclusion \
-	restart_alias_lower restart_alias_upper
+	restart_alias_lower restart_alias_upper \
+	taken3 taken4 taken5 taken6 taken_single taken5_fence_i trip9 trip10 trip_nested
 
 # Generated programs of the run list, see sw/fuzz.mk
 SW_FUZZ_SEEDS := 12 21 29 32 37 68 119 99 240 279 294 322 455 494 503 1047 1255 1311 1897 64 227 229 235 270 394 534 609 729 784 1006 1051 1197 1221 1431 1895 2022 2075 2081 2425 2461 2239 3245
@@ -35,6 +36,17 @@ sw/loops_short.elf: SW_DEFINES := -DBLOCKS=8 -DSTRIDE=3 -DITERATIONS=300
 sw/ubtb16.elf: SW_DEFINES := -DBLOCKS=16 -DSTRIDE=5 -DITERATIONS=1500
 sw/ubtb32.elf: SW_DEFINES := -DBLOCKS=32 -DSTRIDE=7 -DITERATIONS=750
 sw/ubtb40.elf: SW_DEFINES := -DBLOCKS=40 -DSTRIDE=7 -DITERATIONS=600
+sw/taken3.elf sw/taken4.elf sw/taken5.elf sw/taken6.elf sw/taken_single.elf sw/taken5_fence_i.elf: sw/taken.S
+sw/taken3.elf: SW_DEFINES := -DBLOCKS=16 -DSTRIDE=5 -DSIZE=3 -DITERATIONS=16700
+sw/taken4.elf: SW_DEFINES := -DBLOCKS=16 -DSTRIDE=5 -DSIZE=4 -DITERATIONS=12500
+sw/taken5.elf: SW_DEFINES := -DBLOCKS=16 -DSTRIDE=5 -DSIZE=5 -DITERATIONS=10000
+sw/taken6.elf: SW_DEFINES := -DBLOCKS=16 -DSTRIDE=5 -DSIZE=6 -DITERATIONS=8400
+sw/taken_single.elf: SW_DEFINES := -DBLOCKS=1 -DSTRIDE=1 -DSIZE=5 -DITERATIONS=160000
+sw/taken5_fence_i.elf: SW_DEFINES := -DBLOCKS=16 -DSTRIDE=5 -DSIZE=5 -DITERATIONS=10000 -DWARMUP=100
+sw/trip9.elf sw/trip10.elf sw/trip_nested.elf: sw/trip.S
+sw/trip9.elf: SW_DEFINES := -DTRIPS=9
+sw/trip10.elf: SW_DEFINES := -DTRIPS=10
+sw/trip_nested.elf: SW_DEFINES := -DTRIPS=9 -DOUTER=10 -DPASSES=1000
 sw/rvc_loop.elf: sw/rvc_loop.S
 sw/calls.elf: sw/calls.S
 sw/indirect.elf: sw/indirect.S
