@@ -43,6 +43,8 @@ Structure
    * - ``dv/checkers/clw_state_checker.sv``
      - reports the observation points to the harness through DPI, bound into
        ``clw_bp``, ``clw_ras`` and ``clw_loop``
+   * - ``dv/checkers/clw_ftq_observer.sv``
+     - reports every cycle with ``ftq_bp_full`` set, bound into ``clw_ftq``
 
 Every checker under ``dv/checkers/`` is compiled in, so the unit checkers
 also run at the top level. The build uses the project's Verilator flags
@@ -187,7 +189,10 @@ run looks like this::
        (``straddle_interrupt``), restarts held to 12 cycles beside reads of
        other lines (``restart_beside_fill``), access faults from injected
        AXI read errors that the back end retries (``access_fault_restart``),
-       and three miss causes of the
+       restart blocks whose state was compared with the model
+       (``restart_checked``), exact loop overlay slots compared after them
+       (``loop_slot_checked``), cycles with the FTQ full (``ftq_full``, see
+       Figures), and three miss causes of the
        observer (``uopc_miss_bypassed``, ``uopc_miss_replaced``,
        ``uopc_miss_removed``, see Microarchitecture, Micro-op cache, Miss
        causes). The option may be given more than once
@@ -503,6 +508,19 @@ Figures
    * - micro-ops per cycle
      - micro-ops retired over the cycles from the first rename transfer to
        the last retirement
+   * - blocks per cycle
+     - blocks predicted a cycle, counted as the FTQ blocks that retire at
+       least one micro-op, over the same cycles. The harness starts a block
+       at every retired micro-op whose ``ftq_idx`` differs from that of the
+       micro-op retired before it, because consecutive blocks never share
+       an index. Blocks on a wrong path and blocks dropped before any
+       micro-op retired are not counted, so in a loop without mispredicts
+       the figure equals the FTQ allocations a cycle. The micro-ops a block
+       are printed beside it
+   * - FTQ full
+     - cycles in which ``clw_ftq.ftq_bp_full`` is set after the init sweep,
+       as reported by ``clw_ftq_observer``. The FTQ also raises it in the
+       cycle of a restart, so every redirect adds at most one cycle
    * - conditional MPKI
      - retired conditional branches whose delivered ``pred_taken`` was
        wrong, per 1,000 retired instructions, beside the model's over the
@@ -890,6 +908,27 @@ Program list
      - 3,000 passes over three branches taken with probabilities 230/256,
        192/256 and 166/256 on fresh random bytes
      - 80,252
+   * - ``taken3``, ``taken4``, ``taken5``, ``taken6``
+     - 16 windows, each holding one block of 3, 4, 5 or 6 instructions that
+       ends in a taken jump or branch to the window 5 places on, repeated
+       16,700, 12,500, 10,000 and 8,400 times
+     - 801,633, 800,033, 800,033 and 806,433
+   * - ``taken_single``
+     - one block of 5 instructions that branches to itself, 160,000 times
+     - 800,033
+   * - ``taken5_fence_i``
+     - the ``taken5`` loop 100 times, a fence.i, and the loop 10,000 times
+     - 808,039
+   * - ``trip9``, ``trip10``
+     - 3,000 passes, each taking a branch on fresh random data in about one
+       pass of 8 and calling a loop of one block of 5 instructions with 9
+       or 10 iterations
+     - 195,415 and 210,415
+   * - ``trip_nested``
+     - 1,000 of the same passes, each calling the loop of 9 iterations
+       inside a loop of 10, whose back-edge follows the inner exit in the
+       same window
+     - 497,170
 
 The branch-heavy kernels from ``sort`` to ``tree`` are ordinary C over data
 from a fixed-seed xorshift generator (``sw/random.h``), so the suite MPKI
@@ -991,6 +1030,11 @@ to hit. The runs fall into three groups:
   cache hits, and a hit-rate run with a floor of 90% for every loop kernel
   of up to 3,000 micro-ops (``PROGRAM_uopc_hit_rate``). These duplicate
   runs with default traffic, so they are left out of the MPKI suite
+- runs for two taken blocks a cycle: the ``taken`` loops with rename
+  always ready, ``taken5`` with the floor of 7.2 micro-ops a cycle, the
+  ``trip`` loops with their MPKI held to 3% above the model's, and loops
+  under rename backpressure that must keep the FTQ full (see Two taken
+  blocks a cycle)
 - useful reset runs, which take a second harness build (``make
   build/clw_harness_reset``) whose design and model reset the useful
   counters every 256 allocations (``HARNESS_RESET_PERIOD``), name that
@@ -3235,6 +3279,127 @@ A harness option that names the first instruction of a plain window
 (``--uopc-fused-entry 0x80003100:1``) fails at the first entry at
 0x8000_3104, which the window copy serves, so the check does see a block
 served from a copy it may not use.
+
+Two taken blocks a cycle
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs for two taken blocks a cycle come ahead of the paired predictor,
+so on this design they measure one block a cycle. In these loops every
+block retires, so blocks per cycle (Figures) is the FTQ allocation rate.
+
+- ``taken3`` to ``taken6`` hold 16 taken blocks, each in its own window,
+  which the micro-BTB holds, and ``taken_single`` holds one. Each runs more
+  than 100,000 cycles even at 8 micro-ops a cycle, with rename always
+  ready. ``taken5_fence_i`` refills its lines after a fence.i. Only
+  ``taken5`` carries the floor of 7.2 micro-ops a cycle, and the others are
+  reported.
+- ``trip9``, ``trip10`` and ``trip_nested`` call a loop of one block after a
+  random branch. The number of blocks before the loop changes from pass to
+  pass, so whatever the trip count the exit falls in the first block of a
+  pair in some passes and in the second in others. Each run holds its
+  conditional MPKI to 3% above the model's.
+- At every restart the harness already compares global history, path
+  history, the return stack and every exact loop overlay slot with the
+  model (Invariants). These runs hold the restarts and overlay slots
+  checked to a least count, so the comparison cannot pass without its case.
+- ``taken6_ftq_full`` offers 6 micro-ops a block against the 4.8 a cycle
+  that rename takes on average under backpressure, so the FTQ fills, and
+  its interrupts add restarts. In ``trip10_ftq_full`` the FTQ is full in
+  most cycles anyway. Both hold the cycles with ``ftq_bp_full`` set to a
+  least count.
+
+We ran these runs, and ``loops``, ``loops_short``, ``ubtb16``, ``ubtb32``,
+``ubtb40``, ``rvc_loop``, ``loop_exit``, ``trips``,
+``loops_short_interrupts``, ``rvc_loop_backpressure``,
+``loop_exit_uopc_redirect`` and ``trips_uopc_hit_rate``, on the harness
+alone with their lines of the run list, two at a time. The whole list,
+``make test_top`` and the unit benches were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 14 26 22
+
+   * - run
+     - micro-ops a cycle
+     - blocks a cycle
+     - conditional MPKI, design and model
+     - result
+   * - ``taken3``
+     - 2.995
+     - 0.998
+     - 0.016, 0.015
+     - passes
+   * - ``taken4``
+     - 3.991
+     - 0.998
+     - 0.016, 0.015
+     - passes
+   * - ``taken5``
+     - 4.983
+     - 0.997
+     - 0.016, 0.015
+     - fails, under 7.2
+   * - ``taken6``
+     - 5.979
+     - 0.997
+     - 0.016, 0.015
+     - passes
+   * - ``taken_single``
+     - 4.991
+     - 0.998
+     - 0.004, 0.002
+     - passes
+   * - ``taken5_fence_i``
+     - 4.974
+     - 0.995
+     - 0.017, 0.016
+     - passes
+   * - ``trip9``
+     - 1.194
+     - 0.279
+     - 1.991, 1.960 (+1.6%)
+     - passes, 397 restarts and 399 overlay slots checked
+   * - ``trip10``
+     - 1.244
+     - 0.288
+     - 1.858, 1.815 (+2.4%)
+     - passes, 399 and 400
+   * - ``trip_nested``
+     - 2.825
+     - 0.547
+     - 0.318, 0.286 (+11%)
+     - fails on MPKI, 163 and 284
+   * - ``taken6_ftq_full``
+     - 4.723
+     - 0.788
+     - 0.062, 0.061
+     - passes, FTQ full in 30,942 cycles (18.1%), 153 restarts
+   * - ``trip10_ftq_full``
+     - 1.241
+     - 0.287
+     - 1.901, 1.853 (+2.6%)
+     - passes, FTQ full in 114,853 cycles (68.7%), 448 restarts and 440 overlay slots
+
+``taken5`` gives 4.98 micro-ops a cycle, under its floor of 7.2, because one
+block a cycle of 5 micro-ops allows at most 5. The other loops of 16 blocks
+and ``taken_single`` likewise run at one block a cycle. ``trip_nested``
+mispredicts 16 conditional branches more than the model over 1,000 passes
+(158 against 142), with seeds 1 and 2 alike. A copy built outside the make
+targets with 3,000 passes also mispredicts 16 more (403 against 387,
++4.1%), so the whole gap comes in the first 1,000 passes. Both failures
+are listed in Known issues.
+
+The earlier throughput runs passed with 7.977 micro-ops a cycle in
+``loops``, 7.851 in ``ubtb16``, 7.779 in ``ubtb32``, 5.364 in ``ubtb40``
+and 7.908 in ``rvc_loop``, at 0.997, 0.982, 0.973, 0.671 and 0.753 blocks
+a cycle, and the other earlier runs above passed too.
+
+``trip9`` and ``trip10`` run at 0.28 and 0.29 blocks a cycle with rename
+always ready, and the FTQ is full in 70.1% and 68.9% of their cycles,
+against 0.2% in ``taken5``. ``trips`` (0.250 blocks a cycle, 73.8%) and
+``loop_exit`` (0.249, 73.0%) show the same. In loops whose back-edge is
+sometimes not taken, a full FTQ and not the prediction of one block a
+cycle sets the rate. What holds the entries was not traced.
 
 Coverage
 ~~~~~~~~
