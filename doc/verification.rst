@@ -3399,7 +3399,10 @@ always ready, and the FTQ is full in 70.1% and 68.9% of their cycles,
 against 0.2% in ``taken5``. ``trips`` (0.250 blocks a cycle, 73.8%) and
 ``loop_exit`` (0.249, 73.0%) show the same. In loops whose back-edge is
 sometimes not taken, a full FTQ and not the prediction of one block a
-cycle sets the rate. What holds the entries was not traced.
+cycle sets the rate. ``trip10`` run by hand with ``--execute-delay 1:1``
+gives the same 0.288 blocks a cycle with the FTQ full in 69.1% of its
+cycles, so the back end does not hold the entries. What holds them,
+commit or the predictor update, was not traced.
 
 Coverage
 ~~~~~~~~
