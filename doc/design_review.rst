@@ -476,8 +476,10 @@ review, the FTQ, micro-op cache and predictor unit notes, the unit figures
 of Build and test flow, and the port lists of four units. Rows 31 to 41 are
 the cases it showed. No RTL was built and no test, simulation or synthesis
 was run for either review. The timing figures of row 32 are worked out
-from the unit figures and were not measured. The runs named below do not
-exist yet, so every row is not built. The specification written with those
+from the unit figures and were not measured. The runs of rows 28 to 30 were
+written afterwards and ran on the one-block design, whose outcome the last
+column gives beside ``not built``. The other rows name runs and benches
+that do not exist yet. The specification written with those
 fixes (Microarchitecture, Two blocks a cycle, with its departures from the
 plan and its build order) was then read a second time against rows 28 to
 41, together with the rest of the Microarchitecture notes, the Prediction
@@ -550,10 +552,10 @@ each as its row gives it. Nothing was built or run for that change either.
        same lines is served from one read. A fill chooses a way away from
        the ways of the blocks next to it in the FTQ. The tag rows of both
        blocks are read in one cycle.
-     - Throughput runs of 16-block loops of 3, 4, 5 and 6 micro-ops a
-       block, a single-block loop, and the 5-micro-op loop after a
-       fence.i, with a floor of 7.2 on the last.
-     - not built
+     - ``taken3``, ``taken4``, ``taken5``, ``taken6``, ``taken_single``
+       and ``taken5_fence_i``, with a floor of 7.2 on ``taken5``.
+     - not built. ``taken5`` fails at 4.983 on the one-block design, the
+       other five pass
    * - 29
      - A single-block loop of 10 iterations has iteration 9 in A and the
        exit in B. B reads the loop state beside A, sees 8 iterations and
@@ -563,10 +565,11 @@ each as its row gives it. Nothing was built or run for that change either.
      - The loop overlay is chained like the return stack. B reads the
        state as A leaves it, one overlay write takes both steps, and B's
        checkpoint is taken after A.
-     - Single-block loops whose trip counts put the exit in A and in B,
-       with the MPKI compared with the model's and a redirect at B checked
-       against the model's history, return stack and loop state.
-     - not built
+     - ``trip9``, ``trip10`` and ``trip_nested``, held to 3% of the
+       model's MPKI, with history, return stack and loop overlay compared
+       with the model at every restart.
+     - not built. ``trip_nested`` fails at +11% on the one-block design,
+       the other two pass
    * - 30
      - With one free FTQ entry only A is allocated, but history has
        advanced by both blocks, so B's transfer is recorded again when B is
@@ -574,9 +577,10 @@ each as its row gives it. Nothing was built or run for that change either.
      - medium
      - History, return stack and loop overlay advance only by the blocks
        allocated. The state after A that s0 formed for B is taken.
-     - A taken-block loop under rename backpressure that keeps the FTQ near
-       full, with the history invariant checked at every redirect.
-     - not built
+     - ``taken6_ftq_full`` and ``trip10_ftq_full``, under rename
+       backpressure with a least count of cycles with the FTQ full and of
+       restarts compared with the model.
+     - not built. Both pass on the one-block design
    * - 31
      - In a loop of 16 taken blocks of 5 micro-ops, 1.6 blocks retire a
        cycle, but the commit pointer moves by one block a cycle (FTQ,

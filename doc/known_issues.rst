@@ -386,4 +386,26 @@ when they fail, and they do not fail the target. Every other failure does.
        hold fewer than 8 micro-ops therefore feeds rename no more than one
        block of micro-ops a cycle. Its specification is written, with the
        fixes of the Design review (Microarchitecture, Two blocks a cycle),
-       and none of its RTL is
+       and none of its RTL is. ``taken5`` gives 4.983 micro-ops and 0.997
+       blocks a cycle against the feature's floor of 7.2
+   * - taken5
+     - failing test
+     - a loop of 16 taken blocks of 5 micro-ops gives 4.983 micro-ops a
+       cycle (0.997 blocks) with rename always ready, seed 1, against 7.2.
+       One block a cycle gives at most 5, and two taken branches a cycle
+       is not built
+   * - trip_nested
+     - failing test
+     - a loop of 9 iterations inside one of 10 gives a conditional MPKI of
+       0.318 against the model's 0.286 (+11%, 158 mispredicts against
+       142), seeds 1 and 2. A copy with 3,000 passes gave 403 against 387,
+       so the extra 16 all come in the first passes while the loop
+       predictor trains. Not traced
+   * - full FTQ in loops with a sometimes-taken back edge
+     - weakness
+     - ``trip9``, ``trip10``, ``trips`` and ``loop_exit`` run at 0.25 to
+       0.29 blocks a cycle with rename always ready, and the FTQ is full in
+       about 70% of their cycles. ``trip10`` with a one-cycle execute delay
+       gives the same 0.288, so the back end does not hold the entries.
+       Commit or the predictor update does, and which of the two was not
+       traced. Such loops stay at this rate whatever the predictor does
