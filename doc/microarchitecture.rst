@@ -1356,8 +1356,9 @@ Two blocks a cycle
 ------------------
 
 This section specifies two taken branches a cycle, the first item of the
-later work. It is not built, and nothing in it has been run. The rest of
-this page describes the design as built.
+later work. Only its two commits a cycle are built (Build order, step 2),
+and the predictor, the FTQ allocation and fetch still take one block a
+cycle. The rest of this page describes the design as built.
 
 With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds
 rename 5 micro-ops a cycle. The predictor therefore searches a pair of
@@ -1737,8 +1738,11 @@ The block at the commit pointer commits under the present rule. The block
 after it commits in the same cycle when the tracked last retired micro-op
 lies in a younger block than it, is its ``eob``, or sits at or past its end
 offset when it is cut. The decision still uses
-registered state. ``ftq_bp_commit`` and the return-stack commit ports carry
-both blocks, the older at index 0. In a loop of 5-micro-op blocks 1.6 blocks
+registered state. The flag that the tracked block has not committed clears
+when either commit takes the block of the tracked micro-op, and a flush
+keeps a block only when neither commit of its cycle takes it.
+``ftq_bp_commit`` and the return-stack commit ports carry both blocks, the
+older at index 0. In a loop of 5-micro-op blocks 1.6 blocks
 retire a cycle, so with one commit a cycle the 48 entries would fill and
 hold the predictor to one block a cycle.
 
@@ -2357,6 +2361,16 @@ changed lines of each step once its tests pass.
    - Proofs: ``clw_ftq_order`` with two allocations, two commits and takes
      of two a cycle, and ``clw_ras_repair`` with two ops and two commits a
      cycle, both at 4 entries, since the banks need an even count.
+
+   The two commits of this step are built, with the predictor still
+   allocating one block a cycle: the commit rule and both commit ports of
+   ``clw_ftq``, two commits into the committed stack of ``clw_ras`` and two
+   transfers into the committed history of ``clw_ghist``. ``clw_bp`` passes
+   both commits to ``clw_ghist``. ``test_ftq``, ``test_ras`` and ``test_bp``
+   run their two-commit cases, and both proofs take two commits a cycle at
+   their present sizes. The harness prints commits per cycle. Parity banks,
+   the allocation pair, ``ftq_bp_room``, two s2 records, update pairs, the
+   fetch pair and the look port are not built yet.
 
 3. ``clw_loop``. Banks, two blocks in every stage, the assumed step and
    update pairs.

@@ -43,6 +43,9 @@ Structure
    * - ``dv/checkers/clw_state_checker.sv``
      - reports the observation points to the harness through DPI, bound into
        ``clw_bp``, ``clw_ras`` and ``clw_loop``
+   * - ``dv/checkers/clw_ftq_commit_observer.sv``
+     - reports the blocks the FTQ commits in each cycle to the harness
+       through DPI, bound into ``clw_ftq``
 
 Every checker under ``dv/checkers/`` is compiled in, so the unit checkers
 also run at the top level. The build uses the project's Verilator flags
@@ -513,6 +516,10 @@ Figures
        micro-op at rename (see Invariants)
    * - override bubbles
      - two per ``perf_override`` pulse
+   * - FTQ commits per cycle
+     - blocks committed over the same cycles as micro-ops per cycle, and
+       the cycles with two commits, reported by ``clw_ftq_commit_observer``
+       through DPI
    * - micro-op cache hit rate
      - the figure of record: the share of retired micro-ops that carry
        ``from_uopc``, from reset to the end of the run, first pass

@@ -24,11 +24,11 @@ module clw_bp
     input  clw_pc_t       ras_bp_top,
 
     // TRAINING
-    input  logic           ftq_bp_update_valid,
-    input  clw_bp_update_t ftq_bp_update,
-    output logic           bp_ftq_update_ready,
-    input  clw_bp_commit_t ftq_bp_commit,
-    input  clw_btb_fix_t   ftq_bp_fix,
+    input  logic                                  ftq_bp_update_valid,
+    input  clw_bp_update_t                        ftq_bp_update,
+    output logic                                  bp_ftq_update_ready,
+    input  clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
+    input  clw_btb_fix_t                          ftq_bp_fix,
 
     // RECOVERY
     input clw_bp_restart_t rec_bp_restart,

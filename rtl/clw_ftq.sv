@@ -9,15 +9,15 @@ module clw_ftq
     input logic ifu_init_done,
 
     // PREDICTOR
-    input  clw_ftq_alloc_t bp_ftq_alloc_s0,
-    output clw_ftq_idx_t   ftq_bp_alloc_idx,
-    output logic           ftq_bp_full,
-    input  clw_ftq_pred_t  bp_ftq_pred_s2,
-    output logic           ftq_bp_update_valid,
-    output clw_bp_update_t ftq_bp_update,
-    input  logic           bp_ftq_update_ready,
-    output clw_bp_commit_t ftq_bp_commit,
-    output clw_btb_fix_t   ftq_bp_fix,
+    input  clw_ftq_alloc_t                        bp_ftq_alloc_s0,
+    output clw_ftq_idx_t                          ftq_bp_alloc_idx,
+    output logic                                  ftq_bp_full,
+    input  clw_ftq_pred_t                         bp_ftq_pred_s2,
+    output logic                                  ftq_bp_update_valid,
+    output clw_bp_update_t                        ftq_bp_update,
+    input  logic                                  bp_ftq_update_ready,
+    output clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
+    output clw_btb_fix_t                          ftq_bp_fix,
 
     // FETCH
     output logic           ftq_fetch_valid,
@@ -57,12 +57,12 @@ module clw_ftq
     output clw_pc_t                               ftq_rec_end_target,
 
     // RETURN STACK
-    output clw_ftq_idx_t ftq_ras_oldest_idx,
-    output logic         ftq_ras_commit_valid,
-    output clw_ftq_idx_t ftq_ras_commit_idx,
-    output logic         ftq_ras_commit_push,
-    output logic         ftq_ras_commit_pop,
-    output clw_pc_t      ftq_ras_commit_ret_addr
+    output clw_ftq_idx_t                        ftq_ras_oldest_idx,
+    output logic         [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_valid,
+    output clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_idx,
+    output logic         [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_push,
+    output logic         [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_pop,
+    output clw_pc_t      [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_ret_addr
 );
 
   // POINTERS
@@ -156,16 +156,36 @@ module clw_ftq
   end
 
   // COMMIT
+  // The block after the commit pointer commits beside it only when the
+  // tracked micro-op lies in a younger block than the first. Either commit
+  // that takes the tracked block clears its flag.
+  ftq_ptr_t [BLOCKS_PER_CYCLE-1:0] commit_pair_ptr;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] commit_pair_idx;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_done;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_fire;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_takes_last;
   clw_ftq_idx_t commit_idx;
-  logic commit_fire;
-  logic commit_done;
 
+  assign commit_pair_ptr[0] = commit_ptr;
+  assign commit_pair_ptr[1] = ptr_inc(commit_ptr);
   assign commit_idx = commit_ptr.idx;
-  assign commit_done = last_eob
-      || (entry_cut[commit_idx] && last_offset >= entry_end_offset[commit_idx]);
-  assign commit_fire = last_live && (commit_ptr != alloc_ptr)
-      && (last_idx != commit_idx || commit_done);
-  assign last_live_next = retire_any || (last_live && !(commit_fire && last_idx == commit_idx));
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      commit_pair_idx[b] = commit_pair_ptr[b].idx;
+      commit_done[b] = last_eob || (entry_cut[commit_pair_idx[b]]
+          && last_offset >= entry_end_offset[commit_pair_idx[b]]);
+    end
+  end
+
+  assign commit_fire[0] = last_live && (commit_pair_ptr[0] != alloc_ptr)
+      && (last_idx != commit_pair_idx[0] || commit_done[0]);
+  assign commit_fire[1] = last_live && (commit_pair_ptr[0] != alloc_ptr)
+      && (commit_pair_ptr[1] != alloc_ptr) && last_idx != commit_pair_idx[0]
+      && (last_idx != commit_pair_idx[1] || commit_done[1]);
+  assign commit_takes_last[0] = commit_fire[0] && last_idx == commit_pair_idx[0];
+  assign commit_takes_last[1] = commit_fire[1] && last_idx == commit_pair_idx[1];
+  assign last_live_next = retire_any || (last_live && commit_takes_last == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,26 +204,28 @@ module clw_ftq
   end
 
   always_comb begin
-    logic [XLEN-1:5] window;
-    clw_offset_t end_offset;
-    clw_cti_kind_e end_kind;
-    logic end_taken;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      logic [XLEN-1:5] window;
+      clw_offset_t end_offset;
+      clw_cti_kind_e end_kind;
+      logic end_taken;
 
-    window = entry_start_pc[commit_idx][XLEN-1:5];
-    end_offset = entry_end_offset[commit_idx];
-    end_kind = entry_end_kind[commit_idx];
-    end_taken = entry_end_taken[commit_idx];
+      window = entry_start_pc[commit_pair_idx[b]][XLEN-1:5];
+      end_offset = entry_end_offset[commit_pair_idx[b]];
+      end_kind = entry_end_kind[commit_pair_idx[b]];
+      end_taken = entry_end_taken[commit_pair_idx[b]];
 
-    ftq_bp_commit.valid = commit_fire;
-    ftq_bp_commit.taken = end_taken;
-    ftq_bp_commit.branch_pc = halfword_pc(window, end_offset);
-    ftq_bp_commit.target = entry_end_target[commit_idx];
+      ftq_bp_commit[b].valid = commit_fire[b];
+      ftq_bp_commit[b].taken = end_taken;
+      ftq_bp_commit[b].branch_pc = halfword_pc(window, end_offset);
+      ftq_bp_commit[b].target = entry_end_target[commit_pair_idx[b]];
 
-    ftq_ras_commit_valid = commit_fire;
-    ftq_ras_commit_idx = commit_idx;
-    ftq_ras_commit_push = end_taken && clw_cti_push(end_kind);
-    ftq_ras_commit_pop = end_taken && clw_cti_pop(end_kind);
-    ftq_ras_commit_ret_addr = halfword_pc(window, end_offset + 1'b1);
+      ftq_ras_commit_valid[b] = commit_fire[b];
+      ftq_ras_commit_idx[b] = commit_pair_idx[b];
+      ftq_ras_commit_push[b] = end_taken && clw_cti_push(end_kind);
+      ftq_ras_commit_pop[b] = end_taken && clw_cti_pop(end_kind);
+      ftq_ras_commit_ret_addr[b] = halfword_pc(window, end_offset + 1'b1);
+    end
   end
 
   assign ftq_ras_oldest_idx = commit_idx;
@@ -491,7 +513,9 @@ module clw_ftq
 
   always_comb begin
     update_ptr_next = update_fire ? ptr_inc(update_ptr) : update_ptr;
-    commit_ptr_next = commit_fire ? ptr_inc(commit_ptr) : commit_ptr;
+    commit_ptr_next = commit_ptr;
+    if (commit_fire[1]) commit_ptr_next = ptr_inc(commit_pair_ptr[1]);
+    else if (commit_fire[0]) commit_ptr_next = commit_pair_ptr[1];
     alloc_ptr_next = alloc_ptr;
     fetch_ptr_next = fetch_ptr;
     prefetch_ptr_next = prefetch_ptr;
@@ -538,7 +562,7 @@ module clw_ftq
   assign ftq_rec_commit_idx = commit_idx;
   assign ftq_rec_fetched = ptr_dist(fetch_ptr, commit_ptr);
 
-  // The block a flush keeps, with this cycle's retirements applied
+  // The block a flush keeps, with this cycle's retirements and commits applied
   assign ftq_rec_flush_keep = last_live_next;
   assign ftq_rec_flush_idx = last_idx_next;
 

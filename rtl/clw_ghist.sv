@@ -23,7 +23,7 @@ module clw_ghist
     input logic [PATH_WIDTH-1:0] bp_ghist_target_s0,  // t[16:1]
 
     // COMMITTED COPY
-    input clw_bp_commit_t ftq_bp_commit,
+    input clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
 
     output clw_hist_ckpt_t                         ghist_bp_ckpt_s0,
     output logic           [    2*TAGE_TABLES-1:0] ghist_bp_drop_s0,
@@ -50,8 +50,12 @@ module clw_ghist
   logic [PATH_WIDTH-1:0] front_target;
   logic [2*TAGE_TABLES-1:0] front_drop;
   clw_hist_ckpt_t override_shifted;
-  clw_hist_ckpt_t commit_shifted;
+  clw_hist_ckpt_t [BLOCKS_PER_CYCLE:0] commit_step;  // before each commit and after the last
+  clw_hist_ckpt_t [BLOCKS_PER_CYCLE-1:0] commit_shifted;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_shift;
   logic [2*TAGE_TABLES-1:0] commit_drop;
+  logic [2*TAGE_TABLES-1:0] commit_drop_ahead;
+  logic [2*TAGE_TABLES-1:0] commit_second_drop;
 
   logic write_en;
   ptr_t write_ptr;
@@ -107,23 +111,42 @@ module clw_ghist
   );
 
   // COMMITTED COPY
+  // Two transfers in order. The second block's oldest bits are read both at
+  // the committed pointer and one step past it, so neither read waits for
+  // the first block's shift.
+  assign commit_shift[0] = ftq_bp_commit[0].valid && ftq_bp_commit[0].taken;
+  assign commit_shift[1] = ftq_bp_commit[1].valid && ftq_bp_commit[1].taken;
   assign commit_drop = drop_bits(buffer_q, commit_q.ptr[GHIST_PTR_WIDTH-1:1]);
+  assign commit_drop_ahead = drop_bits(buffer_q, commit_q.ptr[GHIST_PTR_WIDTH-1:1] + 1'b1);
+  assign commit_second_drop = commit_shift[0] ? commit_drop_ahead : commit_drop;
 
   clw_hist_shift u_commit_shift (
       .hist     (commit_q),
       .drop     (commit_drop),
-      .branch   (ftq_bp_commit.branch_pc[16:1]),
-      .target   (ftq_bp_commit.target[16:1]),
-      .hist_next(commit_shifted)
+      .branch   (ftq_bp_commit[0].branch_pc[16:1]),
+      .target   (ftq_bp_commit[0].target[16:1]),
+      .hist_next(commit_shifted[0])
   );
 
-  assign commit_next = (ftq_bp_commit.valid && ftq_bp_commit.taken) ? commit_shifted : commit_q;
+  assign commit_step[0] = commit_q;
+  assign commit_step[1] = commit_shift[0] ? commit_shifted[0] : commit_q;
+
+  clw_hist_shift u_commit_second_shift (
+      .hist     (commit_step[1]),
+      .drop     (commit_second_drop),
+      .branch   (ftq_bp_commit[1].branch_pc[16:1]),
+      .target   (ftq_bp_commit[1].target[16:1]),
+      .hist_next(commit_shifted[1])
+  );
+
+  assign commit_step[2] = commit_shift[1] ? commit_shifted[1] : commit_step[1];
+  assign commit_next = commit_step[BLOCKS_PER_CYCLE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_q <= '0;
-    end else if (ftq_bp_commit.valid && ftq_bp_commit.taken) begin
-      commit_q <= commit_shifted;
+    end else if (commit_shift != '0) begin
+      commit_q <= commit_next;
     end
   end
 

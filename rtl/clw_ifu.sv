@@ -65,7 +65,7 @@ module clw_ifu
   logic ftq_bp_update_valid;
   clw_bp_update_t ftq_bp_update;
   logic bp_ftq_update_ready;
-  clw_bp_commit_t ftq_bp_commit;
+  clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit;
   clw_btb_fix_t ftq_bp_fix;
   clw_bp_restart_t rec_bp_restart;
   logic rec_bp_hold;
@@ -145,11 +145,11 @@ module clw_ifu
   clw_cti_kind_e ftq_rec_end_kind;
   clw_pc_t ftq_rec_end_target;
   clw_ftq_idx_t ftq_ras_oldest_idx;
-  logic ftq_ras_commit_valid;
-  clw_ftq_idx_t ftq_ras_commit_idx;
-  logic ftq_ras_commit_push;
-  logic ftq_ras_commit_pop;
-  clw_pc_t ftq_ras_commit_ret_addr;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_valid;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_idx;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_push;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_pop;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_ret_addr;
   logic rec_ras_ckpt_read;
   clw_ftq_idx_t rec_ras_ckpt_idx;
   logic rec_ras_restore_valid;

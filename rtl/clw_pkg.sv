@@ -30,6 +30,9 @@ package clw_pkg;
 
   typedef logic [FTQ_IDX_WIDTH-1:0] clw_ftq_idx_t;  // 0 to 47, wraps
 
+  // TWO BLOCKS A CYCLE
+  localparam int unsigned BLOCKS_PER_CYCLE = 2;  // index 0 is the older block
+
   // PRIVILEGE AND TRANSLATION
   typedef enum logic [1:0] {
     PRIV_U = 2'd0,

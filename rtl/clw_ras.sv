@@ -16,12 +16,12 @@ module clw_ras
     output clw_pc_t      ras_bp_top,
 
     // COMMIT
-    input clw_ftq_idx_t ftq_ras_oldest_idx,
-    input logic         ftq_ras_commit_valid,
-    input clw_ftq_idx_t ftq_ras_commit_idx,
-    input logic         ftq_ras_commit_push,
-    input logic         ftq_ras_commit_pop,
-    input clw_pc_t      ftq_ras_commit_ret_addr,
+    input clw_ftq_idx_t                        ftq_ras_oldest_idx,
+    input logic         [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_valid,
+    input clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_idx,
+    input logic         [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_push,
+    input logic         [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_pop,
+    input clw_pc_t      [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_ret_addr,
 
     // RECOVERY
     input logic         rec_ras_ckpt_read,
@@ -57,14 +57,27 @@ module clw_ras
   endfunction
 
   // COMMITTED STACK
+  // The first block's op and then the second's. When both push to one
+  // position the second write wins.
   clw_pc_t committed_stack[RAS_DEPTH];
   ras_tos_t committed_tos;
   ras_tos_t committed_tos_next;
-  ras_tos_t committed_pop_tos;
+  ras_tos_t [BLOCKS_PER_CYCLE:0] committed_step_tos;  // before each commit and after the last
+  logic [BLOCKS_PER_CYCLE-1:0] committed_write;
 
-  assign committed_pop_tos = ftq_ras_commit_pop ? committed_tos - 1'b1 : committed_tos;
-  assign committed_tos_next = !ftq_ras_commit_valid ? committed_tos
-      : ftq_ras_commit_push ? committed_pop_tos + 1'b1 : committed_pop_tos;
+  always_comb begin
+    ras_tos_t step_tos;
+    step_tos = committed_tos;
+    committed_step_tos[0] = step_tos;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      if (ftq_ras_commit_valid[b] && ftq_ras_commit_pop[b]) step_tos = step_tos - 1'b1;
+      if (ftq_ras_commit_valid[b] && ftq_ras_commit_push[b]) step_tos = step_tos + 1'b1;
+      committed_step_tos[b+1] = step_tos;
+      committed_write[b] = ftq_ras_commit_valid[b] && ftq_ras_commit_push[b];
+    end
+  end
+
+  assign committed_tos_next = committed_step_tos[BLOCKS_PER_CYCLE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,8 +85,9 @@ module clw_ras
       for (int p = 0; p < RAS_DEPTH; p++) committed_stack[p] <= '0;
     end else begin
       committed_tos <= committed_tos_next;
-      if (ftq_ras_commit_valid && ftq_ras_commit_push) begin
-        committed_stack[committed_tos_next] <= ftq_ras_commit_ret_addr;
+      for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+        if (committed_write[b])
+          committed_stack[committed_step_tos[b+1]] <= ftq_ras_commit_ret_addr[b];
       end
     end
   end
@@ -157,10 +171,12 @@ module clw_ras
       map_next[tos_next] = '{in_flight: 1'b1, idx: op_idx};
     end
 
-    // Committed block
-    if (ftq_ras_commit_valid) begin
-      for (int p = 0; p < RAS_DEPTH; p++) begin
-        if (map_next[p].idx == ftq_ras_commit_idx) map_next[p].in_flight = 1'b0;
+    // Committed blocks
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      if (ftq_ras_commit_valid[b]) begin
+        for (int p = 0; p < RAS_DEPTH; p++) begin
+          if (map_next[p].idx == ftq_ras_commit_idx[b]) map_next[p].in_flight = 1'b0;
+        end
       end
     end
   end

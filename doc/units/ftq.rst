@@ -86,7 +86,7 @@ entries past the update pointer.
    * - update
      - by one when ``bp_ftq_update_ready`` takes the record
    * - commit
-     - by one in a cycle with ``ftq_bp_commit.valid``
+     - by one or two, the number of set ``ftq_bp_commit[i].valid``
    * - fetch
      - by one when ``fetch_ftq_ready`` takes the block, and back to the
        allocation pointer at a drop
@@ -125,9 +125,18 @@ We track the last retired micro-op (entry, offset, end-of-block flag) from
 the highest valid retire lane, together with a flag that its block has not
 committed yet. The block at the commit pointer commits when that micro-op
 belongs to a younger block, carries ``eob``, or sits at or past the end
-offset of a cut block. The decision uses registered state, so a block
-commits at the earliest one cycle after its last retirement, and the commit
-pointer takes one block a cycle.
+offset of a cut block. The block after it commits in the same cycle when
+the micro-op lies in a younger block than the first, and then by the same
+rule applied to the second block. The decision uses registered state, so a
+block commits at the earliest one cycle after its last retirement, and the
+commit pointer takes up to two blocks a cycle. The predictor still
+allocates one block a cycle, so two commits only drain a backlog, for
+example after a run of retirements held by the back end.
+
+The flag clears when either commit takes the block of the tracked micro-op.
+If only the first commit cleared it, a second commit of that block would
+leave it set, and the block after it would commit in the next cycle before
+any micro-op of it retired (Design review, row 46).
 
 Note that the offset rule applies only to cut blocks. Both halves of a
 cracked AMO carry one offset, and only the second carries ``eob``, so the
@@ -135,7 +144,8 @@ first half must not complete a block whose end was predicted.
 
 A commit drives ``ftq_bp_commit`` with the block's end transfer
 (``branch_pc`` is the last halfword of the end) and the push or pop of that
-transfer to the committed return stack. The update record is filled as the
+transfer to the committed return stack. Both ports carry two blocks, the
+older at index 0, and index 1 is valid only with index 0. The update record is filled as the
 package comments say. ``slot_exec`` and ``slot_taken`` come from the
 resolutions of the slot's offset, and ``slot_false`` from an early redirect
 of kind ``CTI_NONE`` at the predicted taken slot. The end fields are those of
@@ -238,7 +248,7 @@ Flush
 
 A flush names no entry. At the flush edge the FTQ takes the last retired
 micro-op including the retirements of that cycle. If its block has not
-committed, the block is kept. It is cut after that micro-op unless the
+committed and neither commit of that cycle takes it, the block is kept. It is cut after that micro-op unless the
 micro-op carries ``eob``, is past the end of a cut block, or is a branch that
 mispredicts in the same cycle, whose resolution then sets the end. The cut is
 not taken, targets the sequential successor and clears the outcomes of
@@ -255,13 +265,16 @@ committed copy moves past history buffer bits that nobody wrote. The
 checkpoint restart writes them. It also needs no wait for the commit
 pointer, so every flush restarts at c1. A flush that keeps no uncommitted
 block restarts from the committed state, which then holds every retired
-block because the tracked block has committed.
+block because the tracked block has committed, at the latest by one of the
+two commits of the flush cycle.
 
 Return stack
 ------------
 
 The committed stack is 32 entries of 64 bits with a 5-bit pointer and
-follows the architectural rules at every commit. The speculative state keeps
+follows the architectural rules at every commit. With two commits in a
+cycle it applies the first block's pop and push and then the second's, and
+when both push to one position the second address is kept. The speculative state keeps
 one pushed address per FTQ entry, a map of the 32 stack positions and a
 speculative ``tos``. A map position either reads the committed stack or
 names the FTQ entry whose push wrote it. An s2 op pops by moving ``tos``
@@ -272,8 +285,8 @@ The map and ``tos`` are written to the checkpoint RAM at the s2 of every
 block, before its own op. A restore reads that row at c0 and applies the
 redirecting branch's push or pop at c1. Positions that name an entry older
 than the commit pointer are turned back into committed positions, and
-positions that name the entry committing in the same cycle are turned back
-as well. A committed position holds the same address as the push it
+positions that name either entry committing in the same cycle are turned
+back as well. A committed position holds the same address as the push it
 replaces, because no newer committed push can have written that position
 while the checkpoint still named it.
 
@@ -282,7 +295,7 @@ address is never overwritten while any live map names it. An entry's
 address slot is rewritten only when that FTQ entry is reused, and by then
 every map that named it has either committed the push or been dropped. A
 restore from the committed state points every position at the committed
-stack and takes the committed ``tos`` after the commit of the same cycle.
+stack and takes the committed ``tos`` after both commits of the same cycle.
 
 ``ras_bp_top`` is read from the registered map and ``tos``, so it includes
 every op up to the previous cycle. ``ras_obs_tos`` and ``ras_obs_stack`` show
@@ -336,7 +349,7 @@ Links between the three units
      - restore from the checkpoint plus one op, or from the committed stack
    * - ``ftq_ras_commit_*``, ``ftq_ras_oldest_idx``
      - any
-     - committed block's op and the commit pointer
+     - ops of up to two committed blocks, in order, and the commit pointer
 
 We rely on the predictor killing its s1 and s2 blocks at
 ``rec_bp_restart.valid``. ``bp_ftq_pred_s2.valid`` and ``ftq_idx`` also write
@@ -355,7 +368,11 @@ in every cycle outside a recovery. Its phases mix ops, build call chains
 deeper than 32, pop past the bottom and alternate nesting, with redirects of
 any block in flight (including the one committing in the restore cycle),
 stale s2 ops in the restore cycle and flushes that drain before the
-committed restore. A reset is applied in mid-traffic.
+committed restore. A reset is applied in mid-traffic. Commits take zero,
+one or two of the oldest blocks a cycle, never a block younger than a
+pending restore. The run fails unless it has 100 cycles with two commits,
+five of them in a restore cycle, one in which the restoring block is the
+second commit, and one while a flush drains.
 
 ``make test_ftq`` drives ``clw_ftq``, ``clw_ras`` and ``clw_recover`` with a
 predictor, fetch, predecode and back end written in the testbench. A block
@@ -369,7 +386,11 @@ under mispredicted nesting), an update port held low for hundreds of cycles
 (FTQ full, flushes under a full FTQ), two mispredicts in one cycle, frequent
 flushes of every kind, and a reset in mid-traffic followed by an init sweep.
 About one early redirect in five drops an empty block, which delivers no
-micro-op.
+micro-op. Up to two blocks commit a cycle, and the model checks both
+records and both return-stack ops. When the model expects two commits
+whose second takes the last retired micro-op, the back end retires nothing
+in that cycle half of the time and flushes in it a quarter of the time, so
+a flag left set by the second commit would commit the next block early.
 The run fails unless each directed case below was reached. Every flush
 restart is checked against the kept block's checkpoint and end, or the
 committed state when nothing is kept.
@@ -382,37 +403,52 @@ committed state when nothing is kept.
      - count
      - result
    * - two mispredicts in one cycle, the older applied
-     - 90
+     - 100
      - pass
    * - of those, the older one on port 1
-     - 37
+     - 38
      - pass
    * - mispredict clearing an executed younger slot
-     - 155
+     - 148
      - pass
    * - resolution and retirement in one cycle
-     - 10,188
+     - 10,079
      - pass
    * - cycles with 48 entries held and the update stalled
-     - 4,800
+     - 4,572
      - pass
    * - flush with 48 entries held
-     - 43
+     - 38
      - pass
    * - flush with a mispredicted branch retiring in the same cycle
-     - 18
+     - 31
      - pass
    * - flushes of all six kinds
      - all
      - pass
    * - committed return stack overflows
-     - 64
+     - 59
      - pass
    * - early redirects of empty blocks
-     - 73
+     - 92
      - pass
    * - of those, with every older block committed
-     - 12
+     - 20
+     - pass
+   * - two commits in one cycle
+     - 1,694
+     - pass
+   * - of those, in a flush cycle
+     - 110
+     - pass
+   * - two commits whose second takes the last retired micro-op
+     - 1,219
+     - pass
+   * - of those, with no retirement in the commit cycle
+     - 627
+     - pass
+   * - of those, with a flush in the commit cycle
+     - 109
      - pass
 
 Seeds 1 to 16 of ``test_ftq`` and 1 to 4 of ``test_ras`` pass. One-line
@@ -424,10 +460,14 @@ end at the restart each made ``test_ftq`` fail, at cycles 1,724 and 1,722
 of seed 1.
 
 The checkers assert the pointer order, that no entry is allocated while 48
-are held, that the update and commit pointers move only with their
-handshakes, that fetch and update records stay stable until taken, that
+are held, that the update pointer moves only with its handshake and the
+commit pointer by exactly its commits, that a second commit comes only with
+a first, that fetch and update records stay stable until taken, that
 nothing moves before ``ifu_init_done``, and that every return stack restore
-equals the view recorded at the block's checkpoint plus its op.
+equals the view recorded at the block's checkpoint plus its op. An entry is
+marked when a micro-op of it retires and unmarked when it is allocated, and
+each committing block must be marked or have a marked block younger than
+it before the commit pointer reaches allocation.
 
 Formal proof
 ------------
@@ -435,7 +475,7 @@ Formal proof
 ``clw_ftq`` takes an ``ENTRIES`` parameter so that the pointer order can be
 proved at four entries. ``dv/formal/ftq/clw_ftq_order.sby`` binds a module
 that assumes the back-end port rules (retirements name fetched blocks in
-order and never a block in the cycle it commits, a redirect names a fetched
+order and never a block in a cycle it commits, a redirect names a fetched
 block no older than the last retired micro-op and an empty block a younger
 one, s2 names a real entry) and asserts as immediate assertions:
 
@@ -448,7 +488,9 @@ one, s2 names a real entry) and asserts as immediate assertions:
   restart block
 - no allocation while ``ENTRIES`` blocks are held
 - the last retired block, while uncommitted, lies between the commit and
-  fetch pointers
+  fetch pointers, and a micro-op of it has retired since its allocation
+- a second commit comes only with a first, and each committing block, or
+  a block younger than it, has a micro-op retired since its allocation
 
 SymbiYosys with smtbmc and yices proves all of them by k-induction at depth
 8, so the proof is unbounded. The final blocks behind the prefetch pointer
@@ -461,10 +503,11 @@ drop that leaves the prefetch pointer in place makes the proof fail.
 
 ``clw_ras`` takes ``ENTRIES`` and ``RAS_DEPTH`` parameters for the repair
 proof in ``dv/formal/ras/clw_ras_repair.sby``. Its top drives the stack from
-a free environment that pushes and pops for new blocks, commits the oldest,
-redirects any block in flight with a new op (including the one committing
-in the restore cycle) and restores the committed stack when nothing is in
-flight. In every cycle it asserts that ``ras_obs_tos``, ``ras_obs_stack``
+a free environment that pushes and pops for new blocks, commits the oldest
+one or two, redirects any block in flight with a new op (including one
+committing in the restore cycle, first or second) and restores the committed
+stack when nothing is in flight. A second commit never takes a block younger
+than a pending restore. In every cycle it asserts that ``ras_obs_tos``, ``ras_obs_stack``
 and ``ras_bp_top`` equal an architectural stack that commits every retired
 op and replays the ops in flight. With 2 FTQ entries and 2 stack entries,
 so that both the stack and the entry index wrap within a few cycles, the

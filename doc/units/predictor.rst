@@ -171,7 +171,8 @@ these reads:
   The bits read for the s0 block travel with it to s2.
 - an override uses the bits carried with the s2 block, so it needs no reads
   of its own
-- the committed copy has its own set
+- the committed copy has two sets, at its pointer and one step past it,
+  for the two commits of a cycle
 
 The speculative state takes, in priority order:
 
@@ -182,7 +183,7 @@ The speculative state takes, in priority order:
    * - event
      - new state
    * - restart, ``use_committed``
-     - the committed copy, including a ``ftq_bp_commit`` of the same cycle.
+     - the committed copy, including both commits of the same cycle.
        ``apply_taken`` is ignored
    * - restart
      - ``rec_bp_restart.ckpt``, with one transfer from ``branch_pc`` to
@@ -192,8 +193,11 @@ The speculative state takes, in priority order:
    * - s0 allocates on a micro-BTB hit
      - the s0 state with the assumed transfer
 
-The committed copy (pointer, path and folds) moves on every
-``ftq_bp_commit`` with ``taken`` set. The recovery unit sets
+The committed copy (pointer, path and folds) takes the transfer of every
+committed block with ``taken`` set, that of ``ftq_bp_commit[0]`` first and
+then that of ``ftq_bp_commit[1]``. The second transfer drops the bits read
+one step past the pointer when the first block was taken, and those at the
+pointer otherwise, so neither read waits for the first shift. The recovery unit sets
 ``use_committed`` for a flush that keeps no uncommitted block, and the
 committed copy then equals the state after the last retired micro-op. Other
 flushes come with the checkpoint and end of the last kept block.
@@ -798,7 +802,11 @@ of the prediction notes, with folds computed from their definition.
 The run has three phases: the loop always taken, the loop branch falling
 through every fourth pass with random ``rec_bp_hold`` and slow resolution so
 the FTQ fills, and random flushes from the committed history, half of them
-in the cycle of their last commit. A reset in the middle of a cycle during
+in the cycle of their last commit. From the second phase on, commits pause
+in one cycle of four, and the bench's FTQ then commits two blocks a cycle
+while two are ready. The run fails unless 100 cycles have two commits and
+two flush restarts fall in such a cycle (10 in seed 1), which checks the committed history
+after both transfers. A reset in the middle of a cycle during
 the last phase is followed by a second sweep, and the first block after
 each reset must start at ``boot_pc`` with zero history.
 

@@ -20,18 +20,20 @@ module clw_ftq_checker
     input logic                           last_live_next,
     input clw_ftq_idx_t                   last_idx_next,
 
-    input clw_ftq_alloc_t bp_ftq_alloc_s0,
-    input logic           ftq_bp_full,
-    input logic           alloc_write,
-    input logic           ftq_bp_update_valid,
-    input clw_bp_update_t ftq_bp_update,
-    input logic           bp_ftq_update_ready,
-    input clw_bp_commit_t ftq_bp_commit,
-    input logic           ftq_fetch_valid,
-    input clw_ftq_fetch_t ftq_fetch_block,
-    input logic           fetch_ftq_ready,
-    input logic           ftq_icache_prefetch_valid,
-    input clw_ftq_idx_t   ftq_icache_prefetch_idx,
+    input clw_ftq_alloc_t                        bp_ftq_alloc_s0,
+    input logic                                  ftq_bp_full,
+    input logic                                  alloc_write,
+    input logic                                  ftq_bp_update_valid,
+    input clw_bp_update_t                        ftq_bp_update,
+    input logic                                  bp_ftq_update_ready,
+    input clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
+    input logic                                  ftq_fetch_valid,
+    input clw_ftq_fetch_t                        ftq_fetch_block,
+    input logic                                  fetch_ftq_ready,
+    input logic                                  ftq_icache_prefetch_valid,
+    input clw_ftq_idx_t                          ftq_icache_prefetch_idx,
+
+    input clw_retire_t [RETIRE_LANES-1:0] retire,
 
     input logic rec_ftq_hold,
     input logic rec_ftq_flush,
@@ -151,18 +153,69 @@ module clw_ftq_checker
     ftq_bp_update_valid == (update_ptr != commit_ptr))
   else $error("FTQ update valid does not match the committed blocks");
 
-  a_commit_one_step :
-  assert property (@(posedge clk) disable iff (!active_q) commit_ptr != $past(
-      commit_ptr
-  ) |-> $past(
-      ftq_bp_commit.valid
+  logic [COUNT_WIDTH-1:0] commit_step;
+
+  assign commit_step = COUNT_WIDTH'(ftq_bp_commit[0].valid) + COUNT_WIDTH'(ftq_bp_commit[1].valid);
+
+  a_commit_step :
+  assert property (@(posedge clk) disable iff (!active_q) ptr_distance(
+      commit_ptr, $past(commit_ptr)
+  ) == $past(
+      commit_step
   ))
-  else $error("FTQ commit pointer moved without a commit");
+  else $error("FTQ commit pointer moved by other than its commits");
+
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_commit[1].valid |-> ftq_bp_commit[0].valid)
+  else $error("FTQ committed the second block without the first");
 
   a_commit_live :
   assert property (@(posedge clk) disable iff (!active_q)
-    ftq_bp_commit.valid |-> last_live && commit_ptr != alloc_ptr)
+    ftq_bp_commit[0].valid |-> last_live && commit_ptr != alloc_ptr)
   else $error("FTQ committed with no retired block");
+
+  // RETIRED BEFORE COMMIT
+  // An entry is marked when a micro-op of it retires and cleared when it is
+  // allocated again. A committing block must be marked, or a younger one.
+  logic [FTQ_ENTRIES-1:0] entry_retired;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_after_retire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_retired <= '0;
+    end else begin
+      if (alloc_write) entry_retired[alloc_ptr[FTQ_IDX_WIDTH-1:0]] <= 1'b0;
+      for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+        if (ifu_init_done && retire[lane].valid) entry_retired[retire[lane].ftq_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      commit_after_retire[b] = 1'b0;
+      for (int e = 0; e < FTQ_ENTRIES; e++) begin
+        if (age(
+                FTQ_IDX_WIDTH'(e), commit_ptr[FTQ_IDX_WIDTH-1:0]
+            ) >= COUNT_WIDTH'(b) && age(
+                FTQ_IDX_WIDTH'(e), commit_ptr[FTQ_IDX_WIDTH-1:0]
+            ) < alloc_count - commit_count && entry_retired[e]) begin
+          commit_after_retire[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_commit_after_retire :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_commit[0].valid |-> commit_after_retire[0])
+  else $error("FTQ committed a block before a micro-op of it or a younger block retired");
+
+  a_second_commit_after_retire :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_commit[1].valid |-> commit_after_retire[1])
+  else $error("FTQ committed a second block before a micro-op of it or a younger block retired");
 
   // HANDSHAKES
   a_fetch_final :
@@ -198,7 +251,7 @@ module clw_ftq_checker
 
   a_nothing_before_init :
   assert property (@(posedge clk) disable iff (!active_q)
-    !ifu_init_done |-> !alloc_write && !ftq_bp_commit.valid && !ftq_fetch_valid)
+    !ifu_init_done |-> !alloc_write && !ftq_bp_commit[0].valid && !ftq_fetch_valid)
   else $error("FTQ moved before the init sweep ended");
 
   a_hold_stops_alloc :
@@ -230,6 +283,10 @@ module clw_ftq_checker
     ftq_bp_update_valid && !bp_ftq_update_ready && ftq_bp_full);
   c_empty_drop :
   cover property (@(posedge clk) disable iff (!active_q) rec_ftq_early.valid && rec_ftq_early.empty);
+  c_two_commits :
+  cover property (@(posedge clk) disable iff (!active_q) ftq_bp_commit[1].valid);
+  c_two_commits_flush :
+  cover property (@(posedge clk) disable iff (!active_q) ftq_bp_commit[1].valid && rec_ftq_flush);
 
 endmodule
 
@@ -260,6 +317,7 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .fetch_ftq_ready          (fetch_ftq_ready),
     .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
     .ftq_icache_prefetch_idx  (ftq_icache_prefetch_idx),
+    .retire                   (retire),
     .rec_ftq_hold             (rec_ftq_hold),
     .rec_ftq_flush            (rec_ftq_flush),
     .rec_ftq_drop_valid       (rec_ftq_drop_valid),

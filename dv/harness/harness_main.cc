@@ -471,6 +471,10 @@ uint64_t prefetch_waits = 0;
 uint64_t prefetch_wait_cycles = 0;
 uint64_t prefetch_held_cycles = 0;  // waits while a completed line is held for its block
 
+// FTQ COMMITS FROM THE OBSERVER
+uint64_t ftq_commit_blocks = 0;
+uint64_t ftq_commit_pairs = 0;  // cycles with two commits
+
 // MICRO-OP CACHE MISSES BY CAUSE FROM THE OBSERVER
 // Names in the order of the observer's cause numbers
 constexpr std::array<const char*, 9> kUopcMissCauses = {
@@ -682,6 +686,11 @@ void clw_useful_reset_cycle(unsigned char start, unsigned char active, unsigned 
   useful_resets.sweeps += start != 0;
   useful_resets.sweep_cycles += active != 0;
   useful_resets.held_cycles += held != 0;
+}
+
+void clw_ftq_commit(unsigned int count) {
+  ftq_commit_blocks += count;
+  ftq_commit_pairs += count == 2;
 }
 
 void clw_prefetch_buffer_wait(unsigned char first, unsigned char held) {
@@ -1128,6 +1137,8 @@ int main(int argc, char** argv) {
   std::printf("mispredict events            %" PRIu64 " pulses for %" PRIu64 " mispredicts applied\n",
               mispredict_pulses, figures.mispredicts_applied);
   std::printf("override bubbles            %" PRIu64 " (%" PRIu64 " overrides)\n", 2 * overrides, overrides);
+  std::printf("FTQ commits per cycle       %.3f (%" PRIu64 " blocks, %" PRIu64 " cycles with two)\n",
+              per_cycle(ftq_commit_blocks), ftq_commit_blocks, ftq_commit_pairs);
   std::printf("micro-BTB hit rate          not observable at the ports\n");
   std::printf("early redirects             %" PRIu64 " applied, %" PRIu64 " raised by predecode\n", early_redirects,
               early_redirects_raised);

@@ -6,19 +6,21 @@ module clw_ftq_order_formal
 ) (
     input logic clk,
     input logic rst_n,
+    input logic ifu_init_done,
 
-    input logic         [FTQ_IDX_WIDTH:0] update_ptr,
-    input logic         [FTQ_IDX_WIDTH:0] commit_ptr,
-    input logic         [FTQ_IDX_WIDTH:0] fetch_ptr,
-    input logic         [FTQ_IDX_WIDTH:0] prefetch_ptr,
-    input logic         [FTQ_IDX_WIDTH:0] alloc_ptr,
-    input logic                           alloc_write,
-    input logic         [    ENTRIES-1:0] entry_final,
-    input logic                           commit_fire,
-    input logic                           last_live,
-    input clw_ftq_idx_t                   last_idx,
-    input logic                           last_live_next,
-    input clw_ftq_idx_t                   last_idx_next,
+    input logic         [     FTQ_IDX_WIDTH:0] update_ptr,
+    input logic         [     FTQ_IDX_WIDTH:0] commit_ptr,
+    input logic         [     FTQ_IDX_WIDTH:0] fetch_ptr,
+    input logic         [     FTQ_IDX_WIDTH:0] prefetch_ptr,
+    input logic         [     FTQ_IDX_WIDTH:0] alloc_ptr,
+    input logic                                alloc_write,
+    input logic         [         ENTRIES-1:0] entry_final,
+    input logic         [BLOCKS_PER_CYCLE-1:0] commit_fire,
+    input clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] commit_pair_idx,
+    input logic                                last_live,
+    input clw_ftq_idx_t                        last_idx,
+    input logic                                last_live_next,
+    input clw_ftq_idx_t                        last_idx_next,
 
     input clw_ftq_pred_t                          bp_ftq_pred_s2,
     input clw_retire_t         [RETIRE_LANES-1:0] retire,
@@ -82,7 +84,9 @@ module clw_ftq_order_formal
           if (last_live)
             assume (age(retire[lane].ftq_idx, commit_idx) >= age(last_idx, commit_idx));
           // A block commits only after its last micro-op retired
-          if (commit_fire) assume (retire[lane].ftq_idx != commit_idx);
+          for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+            if (commit_fire[b]) assume (retire[lane].ftq_idx != commit_pair_idx[b]);
+          end
           for (int later = lane + 1; later < RETIRE_LANES; later++) begin
             if (retire[later].valid) begin
               assume (age(retire[later].ftq_idx, commit_idx) >=
@@ -130,6 +134,51 @@ module clw_ftq_order_formal
     end
   end
 
+  // RETIRED BEFORE COMMIT
+  // A committing block, or a block younger than it, has a retired micro-op.
+  // An entry's mark is cleared when it is allocated again.
+  logic [ENTRIES-1:0] entry_retired = '0;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_after_retire;
+  count_t alloc_ahead;
+
+  assign alloc_ahead = ptr_distance(alloc_ptr, commit_ptr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_retired <= '0;
+    end else begin
+      if (alloc_write) entry_retired[alloc_ptr[FTQ_IDX_WIDTH-1:0]] <= 1'b0;
+      for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+        if (ifu_init_done && retire[lane].valid) entry_retired[retire[lane].ftq_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      commit_after_retire[b] = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (age(
+                FTQ_IDX_WIDTH'(e), commit_idx
+            ) >= count_t'(b) && age(
+                FTQ_IDX_WIDTH'(e), commit_idx
+            ) < alloc_ahead && entry_retired[e]) begin
+          commit_after_retire[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started) begin
+      if (commit_fire[1]) assert (commit_fire[0]);
+      if (last_live) assert (entry_retired[last_idx]);
+      for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+        if (commit_fire[b]) assert (commit_after_retire[b]);
+      end
+    end
+  end
+
   // PREFETCHED BLOCKS
   // Prefetch passes only blocks whose s2 prediction is written, and s2
   // writes only blocks that are not final, so an s2 override that moves the
@@ -159,6 +208,7 @@ bind clw_ftq clw_ftq_order_formal #(
 ) u_order_formal (
     .clk               (clk),
     .rst_n             (rst_n),
+    .ifu_init_done     (ifu_init_done),
     .update_ptr        (update_ptr),
     .commit_ptr        (commit_ptr),
     .fetch_ptr         (fetch_ptr),
@@ -167,6 +217,7 @@ bind clw_ftq clw_ftq_order_formal #(
     .alloc_write       (alloc_write),
     .entry_final       (entry_final),
     .commit_fire       (commit_fire),
+    .commit_pair_idx   (commit_pair_idx),
     .last_live         (last_live),
     .last_idx          (last_idx),
     .last_live_next    (last_live_next),

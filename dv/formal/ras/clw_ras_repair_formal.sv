@@ -14,6 +14,7 @@ module clw_ras_repair_formal
     input logic    env_pop,
     input clw_pc_t env_ret_addr,
     input logic    env_commit,
+    input logic    env_commit_second,
     input logic    env_read,
     input logic [$clog2(ENTRIES)-1:0] env_pick,
     input logic    env_restore_push,
@@ -58,21 +59,27 @@ module clw_ras_repair_formal
 
   // DRIVE
   logic op_fire;
-  logic commit_fire;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_fire;
+  count_t commit_count;
   logic read_fire;
   logic flush_fire;
   pos_t op_idx;
   pos_t read_idx;
   pos_t restore_idx;
-  logic commit_push;
-  logic commit_pop;
-  clw_pc_t commit_ret_addr;
+  pos_t [BLOCKS_PER_CYCLE-1:0] commit_idx;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_push;
+  logic [BLOCKS_PER_CYCLE-1:0] commit_pop;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] commit_ret_addr;
 
   assign op_idx = at(oldest, count);
   assign read_idx = at(oldest, count_t'(env_pick));
   assign restore_idx = at(oldest, count_t'(restore_pos));
   assign op_fire = rst_n && !restore_pending && !flush_fire && env_op && count < count_t'(ENTRIES);
-  assign commit_fire = rst_n && env_commit && count != '0;
+  // The second commit never takes a block younger than a pending restore.
+  assign commit_fire[0] = rst_n && env_commit && count != '0;
+  assign commit_fire[1] = commit_fire[0] && env_commit_second && count > count_t'(1)
+      && !(restore_pending && restore_pos == '0);
+  assign commit_count = count_t'(commit_fire[0]) + count_t'(commit_fire[1]);
   assign read_fire = rst_n && !restore_pending && env_read && count != '0;
   assign flush_fire = rst_n && !restore_pending && env_flush && count == '0;
 
@@ -86,20 +93,30 @@ module clw_ras_repair_formal
   always_comb begin
     if (read_fire) begin
       assume (count_t'(env_pick) < count);
-      assume (!(commit_fire && env_pick == '0));
+      assume (!(commit_fire[0] && env_pick == '0));
+      assume (!(commit_fire[1] && count_t'(env_pick) < count_t'(2)));
     end
   end
 
   // The redirecting block commits with its new op
   always_comb begin
-    commit_push = block_push[oldest];
-    commit_pop = block_pop[oldest];
-    commit_ret_addr = block_ret_addr[oldest];
-    if (restore_pending && restore_pos == '0) begin
-      commit_push = env_restore_push;
-      commit_pop = env_restore_pop;
-      commit_ret_addr = env_restore_ret_addr;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      commit_idx[b] = at(oldest, count_t'(b));
+      commit_push[b] = block_push[commit_idx[b]];
+      commit_pop[b] = block_pop[commit_idx[b]];
+      commit_ret_addr[b] = block_ret_addr[commit_idx[b]];
+      if (restore_pending && count_t'(restore_pos) == count_t'(b)) begin
+        commit_push[b] = env_restore_push;
+        commit_pop[b] = env_restore_pop;
+        commit_ret_addr[b] = env_restore_ret_addr;
+      end
     end
+  end
+
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] commit_ftq_idx;
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) commit_ftq_idx[b] = clw_ftq_idx_t'(commit_idx[b]);
   end
 
   clw_ras_op_t bp_ras_op_s2;
@@ -126,7 +143,7 @@ module clw_ras_repair_formal
       .ras_bp_top               (ras_bp_top),
       .ftq_ras_oldest_idx       (clw_ftq_idx_t'(oldest)),
       .ftq_ras_commit_valid     (commit_fire),
-      .ftq_ras_commit_idx       (clw_ftq_idx_t'(oldest)),
+      .ftq_ras_commit_idx       (commit_ftq_idx),
       .ftq_ras_commit_push      (commit_push),
       .ftq_ras_commit_pop       (commit_pop),
       .ftq_ras_commit_ret_addr  (commit_ret_addr),
@@ -153,19 +170,22 @@ module clw_ras_repair_formal
       tos_t   tos;
       count_t remaining;
 
-      // Committed stack follows the architectural rules
+      // Committed stack follows the architectural rules, one block after
+      // the other
       tos = model_tos;
-      if (commit_fire) begin
-        if (commit_pop) tos = tos - 1'b1;
-        if (commit_push) begin
-          tos = tos + 1'b1;
-          model_stack[tos] <= commit_ret_addr;
+      for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+        if (commit_fire[b]) begin
+          if (commit_pop[b]) tos = tos - 1'b1;
+          if (commit_push[b]) begin
+            tos = tos + 1'b1;
+            model_stack[tos] <= commit_ret_addr[b];
+          end
         end
-        oldest <= oldest + 1'b1;
       end
+      oldest <= at(oldest, commit_count);
       model_tos <= tos;
 
-      remaining = count - (commit_fire ? 1'b1 : 1'b0);
+      remaining = count - commit_count;
       if (op_fire) begin
         block_push[op_idx] <= env_push;
         block_pop[op_idx] <= env_pop;
@@ -178,12 +198,12 @@ module clw_ras_repair_formal
         block_push[restore_idx] <= env_restore_push;
         block_pop[restore_idx] <= env_restore_pop;
         block_ret_addr[restore_idx] <= env_restore_ret_addr;
-        remaining = count_t'(restore_pos) + 1'b1 - (commit_fire ? 1'b1 : 1'b0);
+        remaining = count_t'(restore_pos) + 1'b1 - commit_count;
       end
       count <= remaining;
 
       restore_pending <= read_fire;
-      if (read_fire) restore_pos <= commit_fire ? env_pick - 1'b1 : env_pick;
+      if (read_fire) restore_pos <= pos_t'(count_t'(env_pick) - commit_count);
     end
   end
 

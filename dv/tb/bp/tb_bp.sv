@@ -71,7 +71,7 @@ module tb_bp;
   logic ftq_bp_update_valid;
   clw_bp_update_t ftq_bp_update;
   logic bp_ftq_update_ready;
-  clw_bp_commit_t ftq_bp_commit;
+  clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit;
   clw_bp_restart_t rec_bp_restart;
   logic rec_bp_hold;
   logic perf_override;
@@ -190,6 +190,8 @@ module tb_bp;
   int bubble_overrides;
   int bubble_restarts;
   int flush_pending;
+  int commit_pairs;
+  int commit_pair_flushes;  // a flush restart in the cycle of two commits
   int flush_keep;
   int flush_passes;
   int phase3_allocs;
@@ -436,26 +438,45 @@ module tb_bp;
         execute(exec_ptr);
       end
 
-      // commit, and sometimes a flush right behind it
-      ftq_bp_commit.valid <= 1'b0;
+      // commit of up to two blocks, and sometimes a flush right behind it.
+      // After the first phase commits sometimes pause, so a backlog builds
+      // that two commits a cycle drain.
+      ftq_bp_commit[0].valid <= 1'b0;
+      ftq_bp_commit[1].valid <= 1'b0;
       if (commit_ptr != exec_ptr && entries[commit_ptr].executed &&
-          cycle - entries[commit_ptr].executed_cycle >= COMMIT_DELAY && flush_pending == 0) begin
+          cycle - entries[commit_ptr].executed_cycle >= COMMIT_DELAY && flush_pending == 0 &&
+          (cycle < PHASE1_END || $urandom_range(
+              0, 3
+          ) != 0)) begin
+        int count;
         entry_t e;
-        e = entries[commit_ptr];
-        ftq_bp_commit.valid <= 1'b1;
-        ftq_bp_commit.taken <= e.end_taken;
-        ftq_bp_commit.branch_pc <= branch_address(e.start_pc, e.end_offset);
-        ftq_bp_commit.target <= e.end_target;
-        committed_history = e.history_after;
-        committed_path = e.path_after;
-        if (cycle >= PHASE2_END && !rec_bp_restart.valid && $urandom_range(0, 40) == 0) begin
-          // every other flush comes a cycle after its commit
-          flushes++;
-          flush_pending = (flushes % 2 == 0) ? 2 : 1;
-          flush_keep = commit_ptr;
-          flush_passes = e.passes_after;
+        count = 0;
+        for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+          if (b == 0 || (commit_ptr != exec_ptr && entries[commit_ptr].executed &&
+              cycle - entries[commit_ptr].executed_cycle >= COMMIT_DELAY)) begin
+            e = entries[commit_ptr];
+            ftq_bp_commit[b].valid <= 1'b1;
+            ftq_bp_commit[b].taken <= e.end_taken;
+            ftq_bp_commit[b].branch_pc <= branch_address(e.start_pc, e.end_offset);
+            ftq_bp_commit[b].target <= e.end_target;
+            committed_history = e.history_after;
+            committed_path = e.path_after;
+            flush_keep = commit_ptr;
+            commit_ptr = wrap(commit_ptr + 1);
+            count++;
+          end
         end
-        commit_ptr = wrap(commit_ptr + 1);
+        if (count == 2) commit_pairs++;
+        if (cycle >= PHASE2_END && !rec_bp_restart.valid && $urandom_range(
+                0, count == 2 ? 6 : 40
+            ) == 0) begin
+          // every other flush comes a cycle after its commit, and one after
+          // two commits restarts in their cycle
+          flushes++;
+          flush_pending = (flushes % 2 == 0 && count == 1) ? 2 : 1;
+          flush_passes  = e.passes_after;
+          if (count == 2) commit_pair_flushes++;
+        end
       end else if (flush_pending != 0) begin
         flush_pending--;
       end
@@ -518,6 +539,9 @@ module tb_bp;
           fail("trained loop is not predicted with zero bubbles");
         if (restarts_checked < 20) fail("too few restarts were checked");
         if (flushes < 20) fail("too few flushes");
+        $display("two commits in %0d cycles, %0d of them with a flush restart", commit_pairs,
+                 commit_pair_flushes);
+        if (commit_pairs < 100 || commit_pair_flushes < 2) fail("too few cycles with two commits");
         if (boots_checked != 2) fail("the block after each reset was not checked");
         if (phase3_allocs < 1000) fail("allocation stopped during the flush phase");
         if (errors == 0) begin

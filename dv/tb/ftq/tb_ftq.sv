@@ -49,7 +49,7 @@ module tb_ftq;
   logic ftq_bp_update_valid;
   clw_bp_update_t ftq_bp_update;
   logic bp_ftq_update_ready;
-  clw_bp_commit_t ftq_bp_commit;
+  clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit;
   clw_btb_fix_t ftq_bp_fix;
   clw_bp_restart_t rec_bp_restart;
   logic rec_bp_hold;
@@ -90,11 +90,11 @@ module tb_ftq;
   clw_cti_kind_e ftq_rec_end_kind;
   clw_pc_t ftq_rec_end_target;
   clw_ftq_idx_t ftq_ras_oldest_idx;
-  logic ftq_ras_commit_valid;
-  clw_ftq_idx_t ftq_ras_commit_idx;
-  logic ftq_ras_commit_push;
-  logic ftq_ras_commit_pop;
-  clw_pc_t ftq_ras_commit_ret_addr;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_valid;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_idx;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_push;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_pop;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_ret_addr;
   logic rec_ras_ckpt_read;
   clw_ftq_idx_t rec_ras_ckpt_idx;
   logic rec_ras_restore_valid;
@@ -278,6 +278,11 @@ module tb_ftq;
   int resolve_with_retire;
   int ras_overflows;
   int commits;
+  int commit_pairs;
+  int commit_pairs_flush;
+  int commit_pairs_last;  // the second block holds the last retired micro-op
+  int commit_pairs_last_quiet;  // and nothing retires in the commit cycle
+  int commit_pairs_last_flush;  // and a flush arrives in the commit cycle
   int updates;
   int last_commit_cycle;
   bit [5:0] flush_kinds_seen;
@@ -315,6 +320,15 @@ module tb_ftq;
     if (last_seq > b.seq) return 1'b1;
     if (last_seq < b.seq) return 1'b0;
     return last_eob || (b.cut && last_offset >= int'(b.end_offset));
+  endfunction
+
+  // Two blocks commit in this cycle and the second holds the last retired
+  // micro-op, so its flag must clear on the second commit.
+  function automatic bit pair_takes_last();
+    if (commit_count + 1 >= model_queue.size()) return 1'b0;
+    return last_valid && last_seq == model_queue[commit_count+1].seq && committable(
+        model_queue[commit_count+1]
+    );
   endfunction
 
   // CHECKS BEFORE THE EDGE
@@ -363,24 +377,45 @@ module tb_ftq;
     end
 
 
-    // Commit, one block in order, only once it is retired, and in the first
-    // cycle that the retirements allow
-    if (!ftq_bp_commit.valid && commit_count < model_queue.size() && committable(
-            model_queue[commit_count]
-        )) begin
-      fail($sformatf("block %0d retired but not committed", model_queue[commit_count].seq));
+    // Commit, up to two blocks in order, each only once it is retired and in
+    // the first cycle that the retirements allow
+    if (ftq_bp_commit[1].valid && ftq_bp_commit[0].valid) begin
+      commit_pairs++;
+      if (flush.valid) commit_pairs_flush++;
+      if (pair_takes_last()) begin
+        commit_pairs_last++;
+        if (retire_count == 0) commit_pairs_last_quiet++;
+        if (flush.valid) commit_pairs_last_flush++;
+      end
     end
-    if (ftq_bp_commit.valid) begin
-      if (commit_count >= model_queue.size()) fail("commit with no block left");
-      else begin
+    if (ftq_bp_commit[1].valid && !ftq_bp_commit[0].valid) fail("second commit without the first");
+    for (int c = 0; c < BLOCKS_PER_CYCLE; c++) begin
+      if (!ftq_bp_commit[c].valid) begin
+        if ((c == 0 || ftq_bp_commit[0].valid) && commit_count < model_queue.size() && committable(
+                model_queue[commit_count]
+            )) begin
+          fail($sformatf(
+               "block %0d retired but not committed on port %0d", model_queue[commit_count].seq, c
+               ));
+        end
+        break;
+      end
+      if (commit_count >= model_queue.size()) begin
+        fail("commit with no block left");
+        break;
+      end else begin
         tb_ftq_block b;
         b = model_queue[commit_count];
         if (!committable(b)) fail($sformatf("block %0d committed before it retired", b.seq));
-        if (ftq_bp_commit.taken !== b.end_taken || ftq_bp_commit.target !== b.end_target
-            || ftq_bp_commit.branch_pc !== b.halfword(
+        if (ftq_bp_commit[c].taken !== b.end_taken || ftq_bp_commit[c].target !== b.end_target
+            || ftq_bp_commit[c].branch_pc !== b.halfword(
                 int'(b.end_offset)
             )) begin
-          fail($sformatf("commit %h of block %0d", ftq_bp_commit, b.seq));
+          fail($sformatf("commit %h of block %0d on port %0d", ftq_bp_commit[c], b.seq, c));
+        end
+        if (ftq_ras_commit_valid[c] !== 1'b1 || int'(ftq_ras_commit_idx[c]) != b.idx
+            || ftq_ras_commit_push[c] !== b.push_op() || ftq_ras_commit_pop[c] !== b.pop_op()) begin
+          fail($sformatf("return-stack commit of block %0d on port %0d", b.seq, c));
         end
         if (b.push_op() && !b.pop_op() && model_tos == RAS_DEPTH - 1) ras_overflows++;
         apply_stack_op(model_stack, model_tos, b);
@@ -596,6 +631,13 @@ module tb_ftq;
           resolve_pos[ports] = i;
           ports++;
           if (resolve[ports-1].mispredict) mispredict_pos = i;
+    // Two commits whose second takes the last retired micro-op, often with
+    // nothing retiring beside them or with a flush in the same cycle
+    if (pair_takes_last()) begin
+      if ($urandom_range(0, 1) == 0) limit = 0;
+      if ($urandom_range(0, 3) == 0) flush_now = 1'b1;
+    end
+
         end else break;
       end
       if (mispredict_pos == i) begin
@@ -1197,7 +1239,10 @@ module tb_ftq;
                      resolve[port].mispredict, resolve[port].taken);
           end
         end
-        if (ftq_bp_commit.valid) $display("  commit idx %0d", u_ftq.commit_ptr.idx);
+        if (ftq_bp_commit[0].valid) begin
+          $display("  commit idx %0d, %0d blocks", u_ftq.commit_ptr.idx,
+                   1 + int'(ftq_bp_commit[1].valid));
+        end
       end
       check_outputs();
       apply_requests();
@@ -1230,12 +1275,18 @@ module tb_ftq;
                empty_drops, empty_drops_committed);
       $display("tb_ftq: slot corrections %0d, of them for empty blocks %0d", slot_fixes,
                empty_slot_fixes);
+      $display("tb_ftq: two commits %0d, in a flush cycle %0d", commit_pairs, commit_pairs_flush);
+      $display(
+          "tb_ftq: two commits taking the last retired micro-op %0d, with no retirement %0d, with a flush %0d",
+          commit_pairs_last, commit_pairs_last_quiet, commit_pairs_last_flush);
       if (restarts_mispredict == 0 || restarts_early == 0 || restarts_flush == 0
           || double_mispredicts == 0 || older_on_port1 == 0 || younger_slot_cleared == 0 || resolve_with_retire == 0
           || update_stall_full == 0 || flush_when_full == 0 || flush_with_mispredict_retire == 0
           || flush_kinds_seen != '1 || ras_overflows == 0 || prefetch_fires == 0
           || prefetch_ahead_cycles == 0 || empty_drops == 0 || empty_drops_committed == 0
-          || slot_fixes == 0 || empty_slot_fixes == 0) begin
+          || slot_fixes == 0 || empty_slot_fixes == 0 || commit_pairs == 0
+          || commit_pairs_flush == 0 || commit_pairs_last_quiet == 0
+          || commit_pairs_last_flush == 0) begin
         fail("a directed case was not reached");
       end
       if (errors != 0) begin

@@ -32,11 +32,11 @@ module tb_ras;
   clw_ras_op_t bp_ras_op_s2;
   clw_pc_t ras_bp_top;
   clw_ftq_idx_t ftq_ras_oldest_idx;
-  logic ftq_ras_commit_valid;
-  clw_ftq_idx_t ftq_ras_commit_idx;
-  logic ftq_ras_commit_push;
-  logic ftq_ras_commit_pop;
-  clw_pc_t ftq_ras_commit_ret_addr;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_valid;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_idx;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_push;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_pop;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_ret_addr;
   logic rec_ras_ckpt_read;
   clw_ftq_idx_t rec_ras_ckpt_idx;
   logic rec_ras_restore_valid;
@@ -103,6 +103,10 @@ module tb_ras;
   int flushes;
   int overflows;
   int underflows;
+  int commit_pairs;
+  int commit_pairs_restore;  // two commits in a restore cycle
+  int commit_pairs_restored;  // the restoring block is the second commit
+  int commit_pairs_flush;  // two commits while a flush drains
   int restore_target;  // position in in_flight of the redirecting block
   block_t restore_block;
   int flush_keep;  // blocks kept by the pending flush
@@ -139,11 +143,20 @@ module tb_ras;
     return b;
   endfunction
 
+  // Commits of 0, 1 or 2 of the oldest blocks, at most available
+  function automatic int random_commit(int available);
+    int roll;
+    roll = $urandom_range(0, 99);
+    if (available <= 0 || roll >= 55) return 0;
+    if (roll < 20 && available > 1) return 2;
+    return 1;
+  endfunction
+
   // DRIVE
   // Inputs change on the falling edge and the model samples on the rising one.
   block_t drive_op;
   bit drive_op_valid;
-  bit drive_commit;
+  int drive_commit;  // blocks committed this cycle, 0 to 2
   bit drive_restore;
   bit drive_restore_committed;
   bit drive_ckpt_read;
@@ -171,7 +184,7 @@ module tb_ras;
   task automatic drive_cycle();
     clear_inputs();
     drive_op_valid = 1'b0;
-    drive_commit = 1'b0;
+    drive_commit = 0;
     drive_restore = 1'b0;
     drive_restore_committed = 1'b0;
     drive_ckpt_read = 1'b0;
@@ -195,12 +208,9 @@ module tb_ras;
           state = FLUSH_DRAIN;
           flushes++;
         end
-        // Commit of the oldest block, never one that a redirect reads
-        if (in_flight.size() > 0 && $urandom_range(
-                0, 99
-            ) < 45 && !(drive_ckpt_read && drive_ckpt_pos == 0)) begin
-          drive_commit = 1'b1;
-        end
+        // Commit of the oldest blocks, never one that a redirect reads
+        drive_commit = random_commit(in_flight.size());
+        if (drive_ckpt_read && drive_commit > drive_ckpt_pos) drive_commit = drive_ckpt_pos;
       end
       REDIRECT_RESTORE: begin
         drive_restore = 1'b1;
@@ -209,7 +219,8 @@ module tb_ras;
           drive_op = random_block((next_idx + 1) % FTQ_ENTRIES);
           drive_op_valid = 1'b1;
         end
-        if (in_flight.size() > 0 && $urandom_range(0, 99) < 45) drive_commit = 1'b1;
+        // The redirecting block may commit, but no block after it
+        drive_commit = random_commit(restore_target + 1);
       end
       FLUSH_DRAIN: begin
         if (in_flight.size() > flush_keep) begin
@@ -219,7 +230,8 @@ module tb_ras;
         end
         ftq_ras_oldest_idx = clw_ftq_idx_t'(in_flight.size() > 0 ? in_flight[0].idx : next_idx);
         if (in_flight.size() > 0) begin
-          if ($urandom_range(0, 1) == 0) drive_commit = 1'b1;
+          if ($urandom_range(0, 1) == 0) drive_commit = 1;
+          if (in_flight.size() > 1 && $urandom_range(0, 2) == 0) drive_commit = 2;
           // Stale ops from a killed pipeline while the flush waits
           if ($urandom_range(0, 3) == 0) begin
             drive_op = random_block((next_idx + 3) % FTQ_ENTRIES);
@@ -242,12 +254,20 @@ module tb_ras;
       bp_ras_op_s2.pop = drive_op.pop;
       bp_ras_op_s2.ret_addr = drive_op.ret_addr;
     end
-    if (drive_commit) begin
-      ftq_ras_commit_valid = 1'b1;
-      ftq_ras_commit_idx = clw_ftq_idx_t'(in_flight[0].idx);
-      ftq_ras_commit_push = in_flight[0].push;
-      ftq_ras_commit_pop = in_flight[0].pop;
-      ftq_ras_commit_ret_addr = in_flight[0].ret_addr;
+    for (int b = 0; b < drive_commit; b++) begin
+      block_t c;
+      c = in_flight[b];
+      ftq_ras_commit_valid[b] = 1'b1;
+      ftq_ras_commit_idx[b] = clw_ftq_idx_t'(c.idx);
+      ftq_ras_commit_push[b] = c.push;
+      ftq_ras_commit_pop[b] = c.pop;
+      ftq_ras_commit_ret_addr[b] = c.ret_addr;
+    end
+    if (drive_commit == 2) begin
+      commit_pairs++;
+      if (state == REDIRECT_RESTORE) commit_pairs_restore++;
+      if (state == REDIRECT_RESTORE && restore_target == 1) commit_pairs_restored++;
+      if (state == FLUSH_DRAIN) commit_pairs_flush++;
     end
     if (drive_ckpt_read) begin
       rec_ras_ckpt_read = 1'b1;
@@ -294,7 +314,7 @@ module tb_ras;
     check_now = (state == IDLE);
     if (trace)
       $display(
-          "cycle %0d state %0d op %0d(%0d %0d %0d) commit %0d ckpt %0d@%0d restore %0d/%0d inflight %0d",
+          "cycle %0d state %0d op %0d(%0d %0d %0d) commits %0d ckpt %0d@%0d restore %0d/%0d inflight %0d",
           cycle,
           state,
           drive_op_valid,
@@ -309,7 +329,7 @@ module tb_ras;
           in_flight.size()
       );
 
-    if (drive_commit) begin
+    for (int c = 0; c < drive_commit; c++) begin
       block_t b;
       b = in_flight.pop_front();
       if (b.push && !b.pop && model_tos == RAS_DEPTH - 1) overflows++;
@@ -325,7 +345,7 @@ module tb_ras;
           next_idx = (next_idx + 1) % FTQ_ENTRIES;
         end
         if (drive_ckpt_read) begin
-          restore_target = drive_commit ? drive_ckpt_pos - 1 : drive_ckpt_pos;
+          restore_target = drive_ckpt_pos - drive_commit;
           state = REDIRECT_RESTORE;
           check_now = 1'b0;
         end
@@ -360,7 +380,7 @@ module tb_ras;
     next_idx = 0;
     state = IDLE;
     check_now = 1'b1;
-    drive_commit = 1'b0;
+    drive_commit = 0;
     drive_op_valid = 1'b0;
   endtask
 
@@ -396,7 +416,12 @@ module tb_ras;
       $display(
           "tb_ras: %0d cycles, %0d checks, %0d restores, %0d flushes, %0d overflows, %0d underflows, %0d errors",
           cycle, checks, restores, flushes, overflows, underflows, errors);
-      if (errors != 0 || restores < 100 || flushes < 5 || overflows == 0 || underflows == 0) begin
+      $display(
+          "tb_ras: two commits in %0d cycles, %0d in a restore cycle, %0d of them with the restoring block second, %0d while a flush drains",
+          commit_pairs, commit_pairs_restore, commit_pairs_restored, commit_pairs_flush);
+      if (errors != 0 || restores < 100 || flushes < 5 || overflows == 0 || underflows == 0
+          || commit_pairs < 100 || commit_pairs_restore < 5 || commit_pairs_restored == 0
+          || commit_pairs_flush == 0) begin
         $display("FAIL tb_ras");
         $fatal(1);
       end
