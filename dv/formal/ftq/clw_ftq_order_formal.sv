@@ -100,6 +100,8 @@ module clw_ftq_order_formal
         assume (age(rec_ftq_drop_idx, commit_idx) < fetched);
         if (last_live_next)
           assume (age(rec_ftq_drop_idx, commit_idx) >= age(last_idx_next, commit_idx));
+        // Also when both commits of the cycle take every retired block
+        if (last_live) assume (age(rec_ftq_drop_idx, commit_idx) >= age(last_idx, commit_idx));
         assume (!rec_ftq_flush);
       end
       if (bp_ftq_pred_s2.valid) assume (bp_ftq_pred_s2.ftq_idx < FTQ_IDX_WIDTH'(ENTRIES));
