@@ -1649,6 +1649,8 @@ fault to each line, picked at random from a fixed list:
 - move a compare by one (``<`` and ``<=``, ``>`` and ``>=``)
 - swap ``==`` and ``!=``
 
+With ``--since REV`` the draw takes only lines that differ from revision
+``REV`` (``git diff``), so that a change gets rows on its own lines.
 The rows go to ``dv/mutants/mutants.tsv`` and are committed before they are
 run. Later draws only add rows. ``scripts/mutants run`` copies ``rtl/`` to
 ``build/mutants/<id>/``, applies the row and runs its test with ``RTL`` and
@@ -1712,6 +1714,16 @@ reads that flag while no block is picked. The pick was then written as an
 AND-OR over its one-hot select, in which the same line starts the OR, and
 on the next run ``m068`` was killed with the other five. The row was not
 waived and no equivalence proof was tried.
+
+The two commits a cycle of the FTQ got eight rows drawn with ``--since``
+on the lines they changed: four in ``clw_ftq`` against ``test_ftq``
+(``m077`` to ``m080``), two in ``clw_ras`` against ``test_ras`` (``m081``
+and ``m082``) and two in ``clw_ghist`` against ``test_bp`` (``m083`` and
+``m084``). Run with ``scripts/mutants run --timeout 900``, one job and
+``JOBS=1``, all eight were killed, ``m077`` by ``a_commit_in_order`` and
+the bench's model, ``m079`` by ``a_last_retired_fetched``, the others by the
+benches' models. The change rewrote the line of ``m029`` in ``clw_ras``,
+which was not run and leaves the table at its next run.
 
 Coverage
 --------

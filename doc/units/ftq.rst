@@ -457,7 +457,12 @@ and the ``eob`` commit rule each made ``test_ftq`` fail, and faults in the resto
 range check and the commit cleanup each made ``test_ras`` fail. Keeping an
 empty block (allocation at the block plus one) and replaying its predicted
 end at the restart each made ``test_ftq`` fail, at cycles 1,724 and 1,722
-of seed 1.
+of seed 1. On copies of the design with two commits, clearing the tracked
+block's flag on the first commit alone (the case of Design review, row 46)
+stopped seed 1 of ``test_ftq`` on ``a_last_retired_fetched``
+and made the FTQ proof fail at step 7, and turning back only the stack
+positions that name the first committing entry made the return-stack proof
+fail at step 7.
 
 The checkers assert the pointer order, that no entry is allocated while 48
 are held, that the update pointer moves only with its handshake and the

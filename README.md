@@ -96,9 +96,9 @@ Built and running at the top level:
   16-bit path history and folded histories.
 - 32-entry return stack with a committed copy and exact repair from per-block
   checkpoints.
-- 48-entry FTQ with allocation at s0, commit from the retire lanes,
-  predictor training once per block in commit order, and a prefetch pointer
-  that runs ahead of fetch.
+- 48-entry FTQ with allocation at s0, commit of up to two blocks a cycle
+  from the retire lanes, predictor training once per block in commit order,
+  and a prefetch pointer that runs ahead of fetch.
 - Recovery from two resolution ports, early redirects from predecode and every
   flush kind (exception, interrupt, privilege change, fence.i, sfence.vma,
   satp write).
