@@ -130,8 +130,9 @@ the micro-op lies in a younger block than the first, and then by the same
 rule applied to the second block. The decision uses registered state, so a
 block commits at the earliest one cycle after its last retirement, and the
 commit pointer takes up to two blocks a cycle. The predictor still
-allocates one block a cycle, so two commits only drain a backlog, for
-example after a run of retirements held by the back end.
+allocates one block a cycle, so two commits in a cycle only catch up where
+retirement has run behind, for example after a mispredict or a long execute
+delay. In ``ubtb16`` one cycle has two commits, and in ``sort`` 1,941.
 
 The flag clears when either commit takes the block of the tracked micro-op.
 If only the first commit cleared it, a second commit of that block would
