@@ -3265,9 +3265,12 @@ changed units were not run.
        flush cycle
    * - ``make test_ras``, seeds 1 to 4
      - all pass, 3,266 to 3,321 cycles of two commits a seed
-   * - ``make test_bp``, seed 1
-     - passes, 769 cycles of two commits and 10 flush restarts from the
-       committed history in such a cycle
+   * - ``make test_bp``, seeds 1 to 4
+     - seeds 1 and 4 pass, with 769 and 771 cycles of two commits and 10
+       and 5 flush restarts from the committed history in such a cycle.
+       Seeds 2 and 3 stop in their first cycles on ``a_wait_bounded`` of
+       ``clw_sc_checker``, and so does the bench of the design before this
+       change, built apart
    * - ``clw_ftq_order`` and ``clw_ras_repair``
      - proved, in 10 s and 52 s
    * - ``make lint``, ``make elab``

@@ -804,11 +804,12 @@ through every fourth pass with random ``rec_bp_hold`` and slow resolution so
 the FTQ fills, and random flushes from the committed history, half of them
 in the cycle of their last commit. From the second phase on, commits pause
 in one cycle of four, and the bench's FTQ then commits two blocks a cycle
-while two are ready. The run fails unless 100 cycles have two commits and
-two flush restarts fall in such a cycle (10 in seed 1), which checks the committed history
-after both transfers. A reset in the middle of a cycle during
-the last phase is followed by a second sweep, and the first block after
-each reset must start at ``boot_pc`` with zero history.
+while two are ready. A flush after two commits always restarts in their
+cycle, so the committed history is checked after both transfers. The run
+fails unless 100 cycles have two commits and two such restarts happen (10
+in seed 1, 5 in seed 4). A reset in the middle of a cycle during the last
+phase is followed by a second sweep, and the first block after each reset
+must start at ``boot_pc`` with zero history.
 
 A second bench in the same target drives ``clw_btb`` and ``clw_tage_base``
 directly. It predicts one block at a time from a pool of 24 start PCs, 14 of
