@@ -335,7 +335,7 @@ Links between the three units
    * - ``ftq_rec_flush_keep``, ``ftq_rec_flush_idx``
      - c0
      - block of the last retired micro-op, with this cycle's retirements,
-       and whether it is still uncommitted
+       and whether it is still uncommitted after this cycle's commits
    * - ``ftq_rec_ckpt``, ``ftq_rec_window``, ``ftq_rec_end_*``
      - c1
      - checkpoint, aligned window and end of the read entry after the cut
