@@ -3248,7 +3248,7 @@ Two commits a cycle
 
 With two FTQ commits a cycle (Microarchitecture, Two blocks a cycle, Build
 order, step 2) we ran the unit benches of the changed units, both proofs
-that they touch, lint, elab and 82 runs of the top-level list, each run
+that they touch, lint, elab and 84 runs of the top-level list, each run
 alone on ``build/clw_harness`` as ``make test_top`` starts it, two at a
 time under ``nice`` at a load of about 10. ``make test``, ``make test_top``
 as a whole, ``make fuzz``, ``make coverage`` and the synthesis of the
@@ -3278,8 +3278,9 @@ changed units were not run.
    * - the 40 runs whose names start with ``loops``, ``ubtb``,
        ``rvc_loop``, ``sort``, ``call``, ``fuzz_1`` and
        ``restart_straddle``
-     - 39 pass. ``sort_useful_reset_stress`` needs the second harness
-       build and is listed below. ``ubtb16`` gives 7.851 micro-ops a cycle
+     - all pass, ``sort_useful_reset_stress`` on the second harness build
+       (``build/clw_harness_reset``) with 2,565 cycles of two commits.
+       ``ubtb16`` gives 7.851 micro-ops a cycle
        and 0.981 commits a cycle, one cycle with two, and ``loops``,
        ``ubtb32`` and ``rvc_loop`` give 7.977, 7.779 and 7.908 micro-ops a
        cycle
@@ -3293,6 +3294,8 @@ changed units were not run.
        ``main_call_interrupt`` and the ``random`` runs of ``page_fault``,
        ``smc``, ``fusion`` and ``amo``)
      - all pass, with 1 to 8,094 cycles of two commits a run
+   * - ``search_useful_reset`` and ``tree_useful_reset``
+     - pass
    * - ``scripts/mutants run`` of ``m077`` to ``m084``
      - all killed (Build and test flow, Mutants)
 
