@@ -1742,9 +1742,9 @@ registered state. The flag that the tracked block has not committed clears
 when either commit takes the block of the tracked micro-op, and a flush
 keeps a block only when neither commit of its cycle takes it.
 ``ftq_bp_commit`` and the return-stack commit ports carry both blocks, the
-older at index 0. In a loop of 5-micro-op blocks 1.6 blocks
-retire a cycle, so with one commit a cycle the 48 entries would fill and
-hold the predictor to one block a cycle.
+older at index 0. In a loop of 5-micro-op blocks 1.6 blocks retire a cycle,
+so with one commit a cycle the 48 entries would fill and hold the predictor
+to one block a cycle.
 
 Update pairs
 ~~~~~~~~~~~~

@@ -146,12 +146,13 @@ first half must not complete a block whose end was predicted.
 A commit drives ``ftq_bp_commit`` with the block's end transfer
 (``branch_pc`` is the last halfword of the end) and the push or pop of that
 transfer to the committed return stack. Both ports carry two blocks, the
-older at index 0, and index 1 is valid only with index 0. The update record is filled as the
-package comments say. ``slot_exec`` and ``slot_taken`` come from the
-resolutions of the slot's offset, and ``slot_false`` from an early redirect
-of kind ``CTI_NONE`` at the predicted taken slot. The end fields are those of
-the (possibly cut) block. A cut that is not taken leaves ``end_kind`` as the
-resolution gave it, and a flush cut sets it to ``CTI_NONE``.
+older at index 0, and index 1 is valid only with index 0. The update record
+is filled as the package comments say. ``slot_exec`` and ``slot_taken`` come
+from the resolutions of the slot's offset, and ``slot_false`` from an early
+redirect of kind ``CTI_NONE`` at the predicted taken slot. The end fields
+are those of the (possibly cut) block. A cut that is not taken leaves
+``end_kind`` as the resolution gave it, and a flush cut sets it to
+``CTI_NONE``.
 
 Recovery
 --------
@@ -249,13 +250,13 @@ Flush
 
 A flush names no entry. At the flush edge the FTQ takes the last retired
 micro-op including the retirements of that cycle. If its block has not
-committed and neither commit of that cycle takes it, the block is kept. It is cut after that micro-op unless the
-micro-op carries ``eob``, is past the end of a cut block, or is a branch that
-mispredicts in the same cycle, whose resolution then sets the end. The cut is
-not taken, targets the sequential successor and clears the outcomes of
-younger slots. Every younger entry is dropped. With no retired micro-op left
-uncommitted, every entry from the commit pointer is dropped and the redirect
-reports ``keep_none``.
+committed and neither commit of that cycle takes it, the block is kept. It
+is cut after that micro-op unless the micro-op carries ``eob``, is past the
+end of a cut block, or is a branch that mispredicts in the same cycle, whose
+resolution then sets the end. The cut is not taken, targets the sequential
+successor and clears the outcomes of younger slots. Every younger entry is
+dropped. With no retired micro-op left uncommitted, every entry from the
+commit pointer is dropped and the redirect reports ``keep_none``.
 
 A flush that keeps a block restarts from that block's checkpoint and its
 end, exactly like a mispredict, and the return stack restores the block's
@@ -273,14 +274,14 @@ Return stack
 ------------
 
 The committed stack is 32 entries of 64 bits with a 5-bit pointer and
-follows the architectural rules at every commit. With two commits in a
-cycle it applies the first block's pop and push and then the second's, and
-when both push to one position the second address is kept. The speculative state keeps
-one pushed address per FTQ entry, a map of the 32 stack positions and a
-speculative ``tos``. A map position either reads the committed stack or
-names the FTQ entry whose push wrote it. An s2 op pops by moving ``tos``
-and pushes by writing its address into its own entry's slot and pointing the
-map position above ``tos`` at that entry.
+follows the architectural rules at every commit. With two commits in a cycle
+it applies the first block's pop and push and then the second's, and when
+both push to one position the second address is kept. The speculative state
+keeps one pushed address per FTQ entry, a map of the 32 stack positions and
+a speculative ``tos``. A map position either reads the committed stack or
+names the FTQ entry whose push wrote it. An s2 op pops by moving ``tos`` and
+pushes by writing its address into its own entry's slot and pointing the map
+position above ``tos`` at that entry.
 
 The map and ``tos`` are written to the checkpoint RAM at the s2 of every
 block, before its own op. A restore reads that row at c0 and applies the

@@ -197,10 +197,10 @@ The committed copy (pointer, path and folds) takes the transfer of every
 committed block with ``taken`` set, that of ``ftq_bp_commit[0]`` first and
 then that of ``ftq_bp_commit[1]``. The second transfer drops the bits read
 one step past the pointer when the first block was taken, and those at the
-pointer otherwise, so neither read waits for the first shift. The recovery unit sets
-``use_committed`` for a flush that keeps no uncommitted block, and the
-committed copy then equals the state after the last retired micro-op. Other
-flushes come with the checkpoint and end of the last kept block.
+pointer otherwise, so neither read waits for the first shift. The recovery
+unit sets ``use_committed`` for a flush that keeps no uncommitted block, and
+the committed copy then equals the state after the last retired micro-op.
+Other flushes come with the checkpoint and end of the last kept block.
 
 Micro-BTB
 ---------
