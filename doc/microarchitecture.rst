@@ -1356,8 +1356,9 @@ Two blocks a cycle
 ------------------
 
 This section specifies two taken branches a cycle, the first item of the
-later work. It is not built, and nothing in it has been run. The rest of
-this page describes the design as built.
+later work. Only its two commits a cycle are built (Build order, step 2),
+and the predictor, the FTQ allocation and fetch still take one block a
+cycle. The rest of this page describes the design as built.
 
 With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds
 rename 5 micro-ops a cycle. The predictor therefore searches a pair of
@@ -2451,6 +2452,16 @@ changed lines of each step once its tests pass.
    - Proofs: ``clw_ftq_order`` with two allocations, two commits and takes
      of two a cycle, and ``clw_ras_repair`` with two ops and two commits a
      cycle, both at 4 entries, since the banks need an even count.
+
+   The two commits of this step are built, with the predictor still
+   allocating one block a cycle: the commit rule and both commit ports of
+   ``clw_ftq``, two commits into the committed stack of ``clw_ras`` and two
+   transfers into the committed history of ``clw_ghist``. ``clw_bp`` passes
+   both commits to ``clw_ghist``. ``test_ftq``, ``test_ras`` and ``test_bp``
+   run their two-commit cases, and both proofs take two commits a cycle at
+   their present sizes. The harness prints commits per cycle. Parity banks,
+   the allocation pair, ``ftq_bp_room``, two s2 records, update pairs, the
+   fetch pair and the look port are not built yet.
 
 3. ``clw_loop``. Banks, two blocks in every stage, the assumed step and
    update pairs.

@@ -45,6 +45,9 @@ Structure
        ``clw_bp``, ``clw_ras`` and ``clw_loop``
    * - ``dv/checkers/clw_ftq_observer.sv``
      - reports every cycle with ``ftq_bp_full`` set, bound into ``clw_ftq``
+   * - ``dv/checkers/clw_ftq_commit_observer.sv``
+     - reports the blocks the FTQ commits in each cycle to the harness
+       through DPI, bound into ``clw_ftq``
 
 Every checker under ``dv/checkers/`` is compiled in, so the unit checkers
 also run at the top level. The build uses the project's Verilator flags
@@ -531,6 +534,10 @@ Figures
        micro-op at rename (see Invariants)
    * - override bubbles
      - two per ``perf_override`` pulse
+   * - FTQ commits per cycle
+     - blocks committed over the same cycles as micro-ops per cycle, and
+       the cycles with two commits, reported by ``clw_ftq_commit_observer``
+       through DPI
    * - micro-op cache hit rate
      - the figure of record: the share of retired micro-ops that carry
        ``from_uopc``, from reset to the end of the run, first pass
@@ -3403,6 +3410,62 @@ cycle sets the rate. ``trip10`` run by hand with ``--execute-delay 1:1``
 gives the same 0.288 blocks a cycle with the FTQ full in 69.1% of its
 cycles, so the back end does not hold the entries. What holds them,
 commit or the predictor update, was not traced.
+
+Two commits a cycle
+~~~~~~~~~~~~~~~~~~~
+
+With two FTQ commits a cycle (Microarchitecture, Two blocks a cycle, Build
+order, step 2) we ran the unit benches of the changed units, both proofs
+that they touch, lint, elab and 84 runs of the top-level list, each run
+alone on ``build/clw_harness`` as ``make test_top`` starts it, two at a
+time under ``nice`` at a load of about 10. ``make test``, ``make test_top``
+as a whole, ``make fuzz``, ``make coverage`` and the synthesis of the
+changed units were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_ftq``, seeds 1 to 16
+     - all pass, seed 1 with 1,694 cycles of two commits, 110 of them in a
+       flush cycle
+   * - ``make test_ras``, seeds 1 to 4
+     - all pass, 3,266 to 3,321 cycles of two commits a seed
+   * - ``make test_bp``, seeds 1 to 4
+     - seeds 1 and 4 pass, with 769 and 771 cycles of two commits and 10
+       and 5 flush restarts from the committed history in such a cycle.
+       Seeds 2 and 3 stop in their first cycles on ``a_wait_bounded`` of
+       ``clw_sc_checker``, and so does the bench of the design before this
+       change, built apart
+   * - ``clw_ftq_order`` and ``clw_ras_repair``
+     - proved, in 10 s and 52 s
+   * - ``make lint``, ``make elab``
+     - clean, passes
+   * - the 40 runs whose names start with ``loops``, ``ubtb``,
+       ``rvc_loop``, ``sort``, ``call``, ``fuzz_1`` and
+       ``restart_straddle``
+     - all pass, ``sort_useful_reset_stress`` on the second harness build
+       (``build/clw_harness_reset``) with 2,565 cycles of two commits.
+       ``ubtb16`` gives 7.851 micro-ops a cycle
+       and 0.981 commits a cycle, one cycle with two, and ``loops``,
+       ``ubtb32`` and ``rvc_loop`` give 7.977, 7.779 and 7.908 micro-ops a
+       cycle
+   * - 42 runs with flushes, resets, resolution at retirement and a full
+       FTQ (``flush_*``, ``ftq_full_interrupt_*``,
+       ``mispredict_retire_flush_*``, ``resolve_at_retire*``,
+       ``double_mispredict_*``, ``top_stress_*``, ``reset_*``,
+       ``top_reset_*``, ``wrong_path_*``, ``isa*``,
+       ``restart_held_rob_full``, ``indirect_interrupts``,
+       ``top_interrupt_indirect_1``, ``fused_call_interrupt``,
+       ``main_call_interrupt`` and the ``random`` runs of ``page_fault``,
+       ``smc``, ``fusion`` and ``amo``)
+     - all pass, with 1 to 8,094 cycles of two commits a run
+   * - ``search_useful_reset`` and ``tree_useful_reset``
+     - pass
+   * - ``scripts/mutants run`` of ``m077`` to ``m084``
+     - all killed (Build and test flow, Mutants)
 
 Coverage
 ~~~~~~~~
