@@ -6,23 +6,28 @@ module clw_loop
     input logic rst_n,
 
     // LOOKUP
-    input  logic                           bp_loop_valid_s0,  // s0 block moves to s1
-    input  clw_pc_t                        bp_loop_pc_s0,
-    input  logic                           bp_loop_valid_s1,  // s1 block moves to s2
-    input  logic                           btb_bp_hit_s1,
-    input  clw_slot_t      [BTB_SLOTS-1:0] btb_bp_slots_s1,
-    output clw_loop_pred_t [BTB_SLOTS-1:0] loop_bp_pred_s2,
+    input logic [BLOCKS_PER_CYCLE-1:0] bp_loop_valid_s0,  // s0 blocks move to s1
+    input clw_pc_t [BLOCKS_PER_CYCLE-1:0] bp_loop_pc_s0,
+    input logic [BLOCKS_PER_CYCLE-1:0] bp_loop_valid_s1,  // s1 blocks move to s2
+    input logic [BLOCKS_PER_CYCLE-1:0] btb_bp_hit_s1,
+    input clw_slot_t [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] btb_bp_slots_s1,
+    output clw_loop_pred_t [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] loop_bp_pred_s2,
+    // Only the direction and the end offset are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input clw_assumed_end_t bp_loop_assumed_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // FINAL PREDICTION
-    input logic bp_loop_live_s2,
-    input clw_ftq_idx_t bp_loop_ftq_idx_s2,
-    input logic [BTB_SLOTS-1:0] bp_loop_taken_s2,  // slot seen and finally predicted taken
+    // The younger block is live only when the older does not override.
+    input logic [BLOCKS_PER_CYCLE-1:0] bp_loop_live_s2,
+    input clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] bp_loop_ftq_idx_s2,
+    input logic [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] bp_loop_taken_s2,  // seen and finally taken
 
     // TRAINING
-    input logic           bp_loop_update,
+    input clw_block_count_t bp_loop_update,  // blocks of the update pair accepted
     // Only the start PC, the slots and their outcomes are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input clw_bp_update_t ftq_bp_update,
+    input clw_bp_update_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_update,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // RECOVERY
@@ -38,6 +43,7 @@ module clw_loop
   localparam int unsigned WAY_WIDTH = $clog2(LOOP_WAYS);
   localparam int unsigned ENTRY_WIDTH = $clog2(LOOP_ENTRIES);
   localparam int unsigned OFFSET_WIDTH = $bits(clw_offset_t);
+  localparam int unsigned BANK_ROWS = FTQ_ENTRIES / 2;
   localparam logic [1:0] CONFIDENT = 2'd3;
   localparam logic [2:0] AGE_MAX = 3'd7;
 
@@ -47,6 +53,7 @@ module clw_loop
   typedef logic [LOOP_HASH_WIDTH-1:0] hash_t;
   typedef logic [LOOP_TAG_WIDTH-1:0] tag_t;
   typedef logic [LOOP_COUNT_WIDTH-1:0] count_t;
+  typedef logic [FTQ_IDX_WIDTH-2:0] bank_row_t;
 
   localparam count_t COUNT_MAX = '1;
 
@@ -181,6 +188,34 @@ module clw_loop
     return result;
   endfunction
 
+  // One s2 block applied to the overlay: its tracked hits on the path that
+  // the taken bits give, then the branches it covered without a hit
+  function automatic overlay_t block_step(overlay_t overlay, set_t set, hash_t hash,
+                                          logic [3:0] first, slot_read_t [BTB_SLOTS-1:0] slots,
+                                          logic [BTB_SLOTS-1:0] current,
+                                          logic [BTB_SLOTS-1:0] taken);
+    overlay_t result;
+    clw_offset_t last;
+    logic [BTB_SLOTS-1:0] applied;
+    entry_idx_t [BTB_SLOTS-1:0] entry;
+
+    // A block with no taken slot covers a branch at offset 16 as well.
+    last = 5'd16;
+    for (int t = 0; t < BTB_SLOTS; t++) begin
+      if (taken[t] && slots[t].offset < last) last = slots[t].offset;
+    end
+
+    result = overlay;
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      entry[s]   = {set, slots[s].way};
+      applied[s] = slots[s].hit && current[s] && slots[s].offset <= last;
+      if (applied[s]) begin
+        result = advance(result, entry[s], {slots[s].offset, hash}, slots[s].iteration, taken[s]);
+      end
+    end
+    return unseen(result, set, hash, first, last, applied, entry);
+  endfunction
+
   // One retired branch applied to the ways of its set
   function automatic set_entries_t train(set_entries_t ways, tag_t tag, logic taken,
                                          logic predicted);
@@ -244,6 +279,28 @@ module clw_loop
     return result;
   endfunction
 
+  // Slot 0 and then slot 1 of one committed block
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_entries_t train_block(set_entries_t ways, clw_bp_update_t update);
+    set_entries_t result;
+    result = ways;
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      if (update.btb_hit && update.slots[s].valid && update.slots[s].kind == CTI_COND
+          && update.slot_exec[s] && update.slots[s].offset >= {1'b0, update.start_pc[4:1]}) begin
+        result = train(
+            result,
+            {
+              update.slots[s].offset, hash_of(update.start_pc)
+            },
+            update.slot_taken[s],
+            update.slots[s].taken
+        );
+      end
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // TRAINED TABLE
   entry_t [LOOP_ENTRIES-1:0] table_q;
 
@@ -254,146 +311,204 @@ module clw_loop
   /* verilator lint_on UNUSEDSIGNAL */
 
   // S0 READ
-  set_t set_s0;
-  hash_t hash_s0;
-  way_read_t [LOOP_WAYS-1:0] way_s0;
-
-  assign set_s0  = set_of(bp_loop_pc_s0);
-  assign hash_s0 = hash_of(bp_loop_pc_s0);
+  set_t [BLOCKS_PER_CYCLE-1:0] set_s0;
+  hash_t [BLOCKS_PER_CYCLE-1:0] hash_s0;
+  way_read_t [BLOCKS_PER_CYCLE-1:0][LOOP_WAYS-1:0] way_s0;
 
   always_comb begin
-    for (int w = 0; w < LOOP_WAYS; w++) begin
-      entry_idx_t entry;
-      entry = {set_s0, way_t'(w)};
-      way_s0[w].match = table_q[entry].valid && table_q[entry].tag[LOOP_HASH_WIDTH-1:0] == hash_s0;
-      way_s0[w].offset = table_q[entry].tag[LOOP_TAG_WIDTH-1-:OFFSET_WIDTH];
-      way_s0[w].trip = table_q[entry].trip;
-      way_s0[w].iteration = table_q[entry].iteration;
-      way_s0[w].confidence = table_q[entry].confidence;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      set_s0[b]  = set_of(bp_loop_pc_s0[b]);
+      hash_s0[b] = hash_of(bp_loop_pc_s0[b]);
+      for (int w = 0; w < LOOP_WAYS; w++) begin
+        entry_idx_t entry;
+        entry = {set_s0[b], way_t'(w)};
+        way_s0[b][w].match = table_q[entry].valid
+            && table_q[entry].tag[LOOP_HASH_WIDTH-1:0] == hash_s0[b];
+        way_s0[b][w].offset = table_q[entry].tag[LOOP_TAG_WIDTH-1-:OFFSET_WIDTH];
+        way_s0[b][w].trip = table_q[entry].trip;
+        way_s0[b][w].iteration = table_q[entry].iteration;
+        way_s0[b][w].confidence = table_q[entry].confidence;
+      end
     end
   end
 
   // S1 TAG COMPARE
-  set_t set_s1;
-  hash_t hash_s1;
-  logic [3:0] first_s1;
-  way_read_t [LOOP_WAYS-1:0] way_s1;
-  slot_read_t [BTB_SLOTS-1:0] slot_s1;
+  set_t [BLOCKS_PER_CYCLE-1:0] set_s1;
+  hash_t [BLOCKS_PER_CYCLE-1:0] hash_s1;
+  logic [BLOCKS_PER_CYCLE-1:0][3:0] first_s1;
+  way_read_t [BLOCKS_PER_CYCLE-1:0][LOOP_WAYS-1:0] way_s1;
+  slot_read_t [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] slot_s1;
+  logic [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] seen_s1;  // slot valid from the block's start
 
   always_ff @(posedge clk) begin
-    if (bp_loop_valid_s0) begin
-      set_s1   <= set_s0;
-      hash_s1  <= hash_s0;
-      first_s1 <= bp_loop_pc_s0[4:1];
-      way_s1   <= way_s0;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      if (bp_loop_valid_s0[b]) begin
+        set_s1[b]   <= set_s0[b];
+        hash_s1[b]  <= hash_s0[b];
+        first_s1[b] <= bp_loop_pc_s0[b][4:1];
+        way_s1[b]   <= way_s0[b];
+      end
     end
   end
 
   always_comb begin
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      logic tracked;
-      tracked = btb_bp_hit_s1 && btb_bp_slots_s1[s].valid && btb_bp_slots_s1[s].kind == CTI_COND
-          && btb_bp_slots_s1[s].offset >= {1'b0, first_s1};
-      slot_s1[s] = '0;
-      slot_s1[s].offset = btb_bp_slots_s1[s].offset;
-      for (int w = 0; w < LOOP_WAYS; w++) begin
-        if (tracked && way_s1[w].match && way_s1[w].offset == btb_bp_slots_s1[s].offset) begin
-          slot_s1[s].hit = 1'b1;
-          slot_s1[s].way = way_t'(w);
-          slot_s1[s].trip = way_s1[w].trip;
-          slot_s1[s].iteration = way_s1[w].iteration;
-          slot_s1[s].confidence = way_s1[w].confidence;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        logic tracked;
+        seen_s1[b][s] = btb_bp_hit_s1[b] && btb_bp_slots_s1[b][s].valid
+            && btb_bp_slots_s1[b][s].offset >= {1'b0, first_s1[b]};
+        tracked = seen_s1[b][s] && btb_bp_slots_s1[b][s].kind == CTI_COND;
+        slot_s1[b][s] = '0;
+        slot_s1[b][s].offset = btb_bp_slots_s1[b][s].offset;
+        for (int w = 0; w < LOOP_WAYS; w++) begin
+          if (tracked && way_s1[b][w].match
+              && way_s1[b][w].offset == btb_bp_slots_s1[b][s].offset) begin
+            slot_s1[b][s].hit = 1'b1;
+            slot_s1[b][s].way = way_t'(w);
+            slot_s1[b][s].trip = way_s1[b][w].trip;
+            slot_s1[b][s].iteration = way_s1[b][w].iteration;
+            slot_s1[b][s].confidence = way_s1[b][w].confidence;
+          end
         end
       end
     end
   end
 
   // S2 PREDICTION
-  set_t set_s2;
-  hash_t hash_s2;
-  logic [3:0] first_s2;
-  slot_read_t [BTB_SLOTS-1:0] slot_s2;
+  set_t [BLOCKS_PER_CYCLE-1:0] set_s2;
+  hash_t [BLOCKS_PER_CYCLE-1:0] hash_s2;
+  logic [BLOCKS_PER_CYCLE-1:0][3:0] first_s2;
+  slot_read_t [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] slot_s2;
+  logic [BTB_SLOTS-1:0] older_seen_s2;  // for the assumed step only
   overlay_t overlay_q;
-  entry_idx_t [BTB_SLOTS-1:0] entry_s2;
-  tag_t [BTB_SLOTS-1:0] tag_s2;
-  logic [BTB_SLOTS-1:0] current_s2;  // the entry still holds the branch
+  entry_idx_t [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] entry_s2;
+  logic [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] current_s2;  // the entry still holds the branch
 
   always_ff @(posedge clk) begin
-    if (bp_loop_valid_s1) begin
-      set_s2   <= set_s1;
-      hash_s2  <= hash_s1;
-      first_s2 <= first_s1;
-      slot_s2  <= slot_s1;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      if (bp_loop_valid_s1[b]) begin
+        set_s2[b]   <= set_s1[b];
+        hash_s2[b]  <= hash_s1[b];
+        first_s2[b] <= first_s1[b];
+        slot_s2[b]  <= slot_s1[b];
+      end
     end
+    if (bp_loop_valid_s1[0]) older_seen_s2 <= seen_s1[0];
   end
 
   always_comb begin
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      count_t base;
-      entry_s2[s] = {set_s2, slot_s2[s].way};
-      tag_s2[s] = {slot_s2[s].offset, hash_s2};
-      current_s2[s] = holds(table_q[entry_s2[s]], tag_s2[s]);
-      base = slot_s2[s].iteration;
-      for (int k = 0; k < LOOP_OVERLAY_SLOTS; k++) begin
-        if (overlay_q[k].valid && overlay_q[k].entry == entry_s2[s]) base = overlay_q[k].iteration;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        entry_s2[b][s]   = {set_s2[b], slot_s2[b][s].way};
+        current_s2[b][s] = holds(table_q[entry_s2[b][s]], {slot_s2[b][s].offset, hash_s2[b]});
       end
-      loop_bp_pred_s2[s].confident = slot_s2[s].hit && slot_s2[s].confidence == CONFIDENT;
-      loop_bp_pred_s2[s].taken = base != slot_s2[s].trip;
     end
   end
 
-  // SPECULATIVE ADVANCE
-  overlay_t overlay_s2;
-
-  // A slot is on the predicted path when no slot before it is taken, and a
-  // block with no taken slot covers a branch at offset 16 as well.
-  logic [BTB_SLOTS-1:0] applied_s2;
-  clw_offset_t last_s2;
+  // ASSUMED STEP
+  // The younger block reads the overlay as the older's assumed end leaves
+  // it. The older overrides whenever its final end or direction differs, so
+  // this equals the older's final step whenever the younger is kept.
+  logic [BTB_SLOTS-1:0] assumed_taken_s2;
+  overlay_t overlay_older_s2;  // after the older's final step
+  overlay_t overlay_assumed_s2;  // after the older's assumed step
+  overlay_t overlay_pair_s2;  // after the younger's step on top of it
 
   always_comb begin
-    last_s2 = 5'd16;
-    for (int t = 0; t < BTB_SLOTS; t++) begin
-      if (bp_loop_taken_s2[t] && slot_s2[t].offset < last_s2) last_s2 = slot_s2[t].offset;
-    end
-    overlay_s2 = overlay_q;
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      applied_s2[s] = slot_s2[s].hit && current_s2[s] && slot_s2[s].offset <= last_s2;
-      if (applied_s2[s]) begin
-        overlay_s2 =
-            advance(overlay_s2, entry_s2[s], tag_s2[s], slot_s2[s].iteration, bp_loop_taken_s2[s]);
+      assumed_taken_s2[s] = bp_loop_assumed_s2.taken && older_seen_s2[s]
+          && slot_s2[0][s].offset == bp_loop_assumed_s2.end_offset;
+    end
+    overlay_older_s2 = block_step(overlay_q, set_s2[0], hash_s2[0], first_s2[0], slot_s2[0],
+                                  current_s2[0], bp_loop_taken_s2[0]);
+    overlay_assumed_s2 = overlay_q;
+    if (bp_loop_assumed_s2.valid) begin
+      overlay_assumed_s2 = block_step(overlay_q, set_s2[0], hash_s2[0], first_s2[0], slot_s2[0],
+                                      current_s2[0], assumed_taken_s2);
+    end
+    overlay_pair_s2 = block_step(
+      overlay_assumed_s2,
+      set_s2[1],
+      hash_s2[1],
+      first_s2[1],
+      slot_s2[1],
+      current_s2[1],
+      bp_loop_taken_s2[1]
+    );
+  end
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        count_t   base;
+        overlay_t seen_overlay;
+        seen_overlay = (b == 0) ? overlay_q : overlay_assumed_s2;
+        base = slot_s2[b][s].iteration;
+        for (int k = 0; k < LOOP_OVERLAY_SLOTS; k++) begin
+          if (seen_overlay[k].valid && seen_overlay[k].entry == entry_s2[b][s]) begin
+            base = seen_overlay[k].iteration;
+          end
+        end
+        loop_bp_pred_s2[b][s].confident = slot_s2[b][s].hit
+            && slot_s2[b][s].confidence == CONFIDENT;
+        loop_bp_pred_s2[b][s].taken = base != slot_s2[b][s].trip;
       end
     end
-    overlay_s2 = unseen(overlay_s2, set_s2, hash_s2, first_s2, last_s2, applied_s2, entry_s2);
   end
 
   // CHECKPOINTS
-  ckpt_t ckpt_write;
+  // Row i of the FTQ sits in bank i[0], so the two s2 blocks, which hold
+  // consecutive entries, never meet on one bank.
+  ckpt_t [BLOCKS_PER_CYCLE-1:0] ckpt_write;
+  ckpt_t [1:0] bank_read;
   ckpt_t ckpt_read;
+  logic [1:0] bank_write;
+  ckpt_t [1:0] bank_write_data;
+  bank_row_t [1:0] bank_write_row;
+  logic restore_bank_q;
 
   always_comb begin
-    ckpt_write.overlay = overlay_q;
-    ckpt_write.set = set_s2;
-    ckpt_write.hash = hash_s2;
-    ckpt_write.first = first_s2;
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      ckpt_write.slots[s].hit = slot_s2[s].hit;
-      ckpt_write.slots[s].way = slot_s2[s].way;
-      ckpt_write.slots[s].offset = slot_s2[s].offset;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      ckpt_write[b].overlay = (b == 0) ? overlay_q : overlay_assumed_s2;
+      ckpt_write[b].set = set_s2[b];
+      ckpt_write[b].hash = hash_s2[b];
+      ckpt_write[b].first = first_s2[b];
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        ckpt_write[b].slots[s].hit = slot_s2[b][s].hit;
+        ckpt_write[b].slots[s].way = slot_s2[b][s].way;
+        ckpt_write[b].slots[s].offset = slot_s2[b][s].offset;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      logic older;
+      older = bp_loop_live_s2[0] && bp_loop_ftq_idx_s2[0][0] == k[0];
+      bank_write[k] = older || (bp_loop_live_s2[1] && bp_loop_ftq_idx_s2[1][0] == k[0]);
+      bank_write_data[k] = older ? ckpt_write[0] : ckpt_write[1];
+      bank_write_row[k] = older ? bp_loop_ftq_idx_s2[0][FTQ_IDX_WIDTH-1:1] :
+          bp_loop_ftq_idx_s2[1][FTQ_IDX_WIDTH-1:1];
     end
   end
 
-  clw_ram_1r1w #(
-      .DEPTH(FTQ_ENTRIES),
-      .WIDTH($bits(ckpt_t))
-  ) u_ckpt_ram (
-      .clk    (clk),
-      .rd_en  (bp_loop_restart && !bp_loop_restart_committed),
-      .rd_addr(bp_loop_restart_idx),
-      .rd_data(ckpt_read),
-      .wr_en  (bp_loop_live_s2),
-      .wr_addr(bp_loop_ftq_idx_s2),
-      .wr_data(ckpt_write)
-  );
+  for (genvar k = 0; k < 2; k++) begin : g_ckpt_bank
+    clw_ram_1r1w #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH($bits(ckpt_t))
+    ) u_ckpt_ram (
+        .clk    (clk),
+        .rd_en  (bp_loop_restart && !bp_loop_restart_committed && bp_loop_restart_idx[0] == k[0]),
+        .rd_addr(bp_loop_restart_idx[FTQ_IDX_WIDTH-1:1]),
+        .rd_data(bank_read[k]),
+        .wr_en  (bank_write[k]),
+        .wr_addr(bank_write_row[k]),
+        .wr_data(bank_write_data[k])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (bp_loop_restart) restore_bank_q <= bp_loop_restart_idx[0];
+  end
+
+  assign ckpt_read = bank_read[restore_bank_q];
 
   // RESTORE
   // The checkpoint is read in the restart cycle and applied in the next one,
@@ -465,43 +580,50 @@ module clw_loop
   end
 
   // TRAINING
-  set_t set_u;
-  hash_t hash_u;
-  set_entries_t ways_u;
-  set_entries_t ways_trained;
-  logic [LOOP_WAYS-1:0] replaced;  // entry valid or tag changed
+  // The second block of an update pair trains on the table as the first
+  // leaves it, as two updates in consecutive cycles would.
+  logic take_first;
+  logic take_second;
+  set_t [BLOCKS_PER_CYCLE-1:0] set_u;
+  set_entries_t [BLOCKS_PER_CYCLE-1:0] ways_u;
+  set_entries_t [BLOCKS_PER_CYCLE-1:0] ways_trained;
+  logic [BLOCKS_PER_CYCLE-1:0][LOOP_WAYS-1:0] replaced;  // entry valid or tag changed
 
-  assign set_u  = set_of(ftq_bp_update.start_pc);
-  assign hash_u = hash_of(ftq_bp_update.start_pc);
+  assign take_first  = bp_loop_update != '0;
+  assign take_second = bp_loop_update == clw_block_count_t'(2);
 
   always_comb begin
-    for (int w = 0; w < LOOP_WAYS; w++) ways_u[w] = table_q[{set_u, way_t'(w)}];
-    ways_trained = ways_u;
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      if (ftq_bp_update.btb_hit && ftq_bp_update.slots[s].valid
-          && ftq_bp_update.slots[s].kind == CTI_COND && ftq_bp_update.slot_exec[s]
-          && ftq_bp_update.slots[s].offset >= {1'b0, ftq_bp_update.start_pc[4:1]}) begin
-        ways_trained = train(
-          ways_trained,
-          {
-            ftq_bp_update.slots[s].offset, hash_u
-          },
-          ftq_bp_update.slot_taken[s],
-          ftq_bp_update.slots[s].taken
-        );
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) set_u[b] = set_of(ftq_bp_update[b].start_pc);
+
+    for (int w = 0; w < LOOP_WAYS; w++) ways_u[0][w] = table_q[{set_u[0], way_t'(w)}];
+    ways_trained[0] = train_block(ways_u[0], ftq_bp_update[0]);
+
+    for (int w = 0; w < LOOP_WAYS; w++) ways_u[1][w] = table_q[{set_u[1], way_t'(w)}];
+    if (set_u[1] == set_u[0]) ways_u[1] = ways_trained[0];
+    ways_trained[1] = train_block(ways_u[1], ftq_bp_update[1]);
+
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      for (int w = 0; w < LOOP_WAYS; w++) begin
+        replaced[b][w] = (b == 0 ? take_first : take_second)
+            && (ways_u[b][w].valid != ways_trained[b][w].valid
+            || (ways_trained[b][w].valid && ways_u[b][w].tag != ways_trained[b][w].tag));
       end
-    end
-    for (int w = 0; w < LOOP_WAYS; w++) begin
-      replaced[w] = bp_loop_update && (ways_u[w].valid != ways_trained[w].valid
-          || (ways_trained[w].valid && ways_u[w].tag != ways_trained[w].tag));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_q <= '0;
-    end else if (bp_loop_update) begin
-      for (int w = 0; w < LOOP_WAYS; w++) table_q[{set_u, way_t'(w)}] <= ways_trained[w];
+    end else begin
+      for (int set = 0; set < LOOP_SETS; set++) begin
+        for (int w = 0; w < LOOP_WAYS; w++) begin
+          if (take_second && set_u[1] == set_t'(set)) begin
+            table_q[{set_t'(set), way_t'(w)}] <= ways_trained[1][w];
+          end else if (take_first && set_u[0] == set_t'(set)) begin
+            table_q[{set_t'(set), way_t'(w)}] <= ways_trained[0][w];
+          end
+        end
+      end
     end
   end
 
@@ -512,13 +634,16 @@ module clw_loop
     if (bp_loop_restart && bp_loop_restart_committed) overlay_next = '0;
     else if (bp_loop_restart) overlay_next = overlay_q;
     else if (restore_q) overlay_next = overlay_restored;
-    else if (bp_loop_live_s2) overlay_next = overlay_s2;
+    else if (bp_loop_live_s2[1]) overlay_next = overlay_pair_s2;
+    else if (bp_loop_live_s2[0]) overlay_next = overlay_older_s2;
     else overlay_next = overlay_q;
 
     for (int k = 0; k < LOOP_OVERLAY_SLOTS; k++) begin
-      for (int w = 0; w < LOOP_WAYS; w++) begin
-        if (replaced[w] && overlay_next[k].entry == {set_u, way_t'(w)}) begin
-          overlay_next[k].valid = 1'b0;
+      for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+        for (int w = 0; w < LOOP_WAYS; w++) begin
+          if (replaced[b][w] && overlay_next[k].entry == {set_u[b], way_t'(w)}) begin
+            overlay_next[k].valid = 1'b0;
+          end
         end
       end
     end

@@ -33,6 +33,8 @@ package clw_pkg;
   // TWO BLOCKS A CYCLE
   localparam int unsigned BLOCKS_PER_CYCLE = 2;  // index 0 is the older block
 
+  typedef logic [1:0] clw_block_count_t;  // 0 to 2 blocks
+
   // PRIVILEGE AND TRANSLATION
   typedef enum logic [1:0] {
     PRIV_U = 2'd0,
@@ -71,6 +73,15 @@ package clw_pkg;
   function automatic logic clw_cti_pop(input clw_cti_kind_e kind);
     return kind inside {CTI_RET, CTI_RET_CALL};
   endfunction
+
+  // What an s2 block assumed in s0, for the younger block beside it
+  typedef struct packed {
+    logic valid;
+    logic taken;
+    clw_offset_t end_offset;
+    clw_cti_kind_e kind;
+    clw_pc_t ret_addr;  // window + 2 * (end_offset + 1)
+  } clw_assumed_end_t;
 
   // EXCEPTION CAUSES
   typedef enum logic [3:0] {

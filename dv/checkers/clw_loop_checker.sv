@@ -9,7 +9,12 @@ module clw_loop_checker
     input logic rst_n,
     // Lint without --assert does not count reads inside assertions.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic bp_loop_live_s2,
+    input logic [BLOCKS_PER_CYCLE-1:0] bp_loop_live_s2,
+    input clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] bp_loop_ftq_idx_s2,
+    input logic assumed_valid,
+    input clw_block_count_t bp_loop_update,
+    input logic [LOOP_OVERLAY_SLOTS-1:0][SLOT_WIDTH-1:0] overlay_older,
+    input logic [LOOP_OVERLAY_SLOTS-1:0][SLOT_WIDTH-1:0] overlay_assumed,
     input logic bp_loop_restart,
     input logic bp_loop_restart_committed,
     input logic restore_q,
@@ -84,8 +89,33 @@ module clw_loop_checker
   // A restart and the rebuild in the next cycle have no s2 block beside them.
   a_restart_alone :
   assert property (@(posedge clk) disable iff (!active_q) (bp_loop_restart || restore_q) |->
-      !bp_loop_live_s2)
+      bp_loop_live_s2 == '0)
   else $error("an s2 block advanced the loop overlay during a restore");
+
+  // PAIRS
+  a_pair_banks :
+  assert property (@(posedge clk) disable iff (!active_q) bp_loop_live_s2 == '1 |->
+      bp_loop_ftq_idx_s2[0][0] != bp_loop_ftq_idx_s2[1][0])
+  else $error("both s2 blocks wrote one loop checkpoint bank");
+
+  a_younger_behind_older :
+  assert property (@(posedge clk) disable iff (!active_q) bp_loop_live_s2[1] && assumed_valid |->
+      bp_loop_live_s2[0])
+  else $error("the younger s2 block is live beside an older one that is not");
+
+  // The younger block was predicted on the older's assumed step, so the pair
+  // is kept only when the final step is the same.
+  a_assumed_is_final :
+  assert property (@(posedge clk) disable iff (!active_q) bp_loop_live_s2 == '1 && assumed_valid
+      |-> overlay_older == overlay_assumed)
+  else
+    $error(
+        "the younger block was kept beside an older block whose step differs from its assumption"
+    );
+
+  a_update_count :
+  assert property (@(posedge clk) disable iff (!active_q) bp_loop_update != 2'd3)
+  else $error("more than two loop updates in a cycle");
 
 endmodule
 
@@ -96,6 +126,11 @@ bind clw_loop clw_loop_checker #(
     .clk                      (clk),
     .rst_n                    (rst_n),
     .bp_loop_live_s2          (bp_loop_live_s2),
+    .bp_loop_ftq_idx_s2       (bp_loop_ftq_idx_s2),
+    .assumed_valid            (bp_loop_assumed_s2.valid),
+    .bp_loop_update           (bp_loop_update),
+    .overlay_older            (overlay_older_s2),
+    .overlay_assumed          (overlay_assumed_s2),
     .bp_loop_restart          (bp_loop_restart),
     .bp_loop_restart_committed(bp_loop_restart_committed),
     .restore_q                (restore_q),

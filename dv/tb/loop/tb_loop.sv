@@ -7,7 +7,7 @@ module tb_loop;
   localparam int OVERLAY = 4;
   localparam int ENTRIES = 64;
   localparam int COUNT_MAX = 1023;
-  localparam int ROUNDS = 1500;
+  localparam int ROUNDS = 2000;
   localparam int MAX_IN_FLIGHT = 40;
   localparam int LONG_BLOCK = 12;  // its slot 0 runs past the iteration limit
 
@@ -42,6 +42,7 @@ module tb_loop;
   typedef struct {
     int idx;
     int desc;
+    bit younger;  // second block of its s2 pair, beside an older one
     ref_overlay_t prior;
     bit [SLOTS-1:0] hit;
     int entry[SLOTS];
@@ -61,17 +62,18 @@ module tb_loop;
   initial #1 rst_n = 1'b0;
 
   // DUT
-  logic bp_loop_valid_s0;
-  clw_pc_t bp_loop_pc_s0;
-  logic bp_loop_valid_s1;
-  logic btb_bp_hit_s1;
-  clw_slot_t [SLOTS-1:0] btb_bp_slots_s1;
-  clw_loop_pred_t [SLOTS-1:0] loop_bp_pred_s2;
-  logic bp_loop_live_s2;
-  clw_ftq_idx_t bp_loop_ftq_idx_s2;
-  logic [SLOTS-1:0] bp_loop_taken_s2;
-  logic bp_loop_update;
-  clw_bp_update_t ftq_bp_update;
+  logic [1:0] bp_loop_valid_s0;
+  clw_pc_t [1:0] bp_loop_pc_s0;
+  logic [1:0] bp_loop_valid_s1;
+  logic [1:0] btb_bp_hit_s1;
+  clw_slot_t [1:0][SLOTS-1:0] btb_bp_slots_s1;
+  clw_loop_pred_t [1:0][SLOTS-1:0] loop_bp_pred_s2;
+  clw_assumed_end_t bp_loop_assumed_s2;
+  logic [1:0] bp_loop_live_s2;
+  clw_ftq_idx_t [1:0] bp_loop_ftq_idx_s2;
+  logic [1:0][SLOTS-1:0] bp_loop_taken_s2;
+  clw_block_count_t bp_loop_update;
+  clw_bp_update_t [1:0] ftq_bp_update;
   logic bp_loop_restart;
   logic bp_loop_restart_committed;
   clw_ftq_idx_t bp_loop_restart_idx;
@@ -88,6 +90,7 @@ module tb_loop;
       .btb_bp_hit_s1            (btb_bp_hit_s1),
       .btb_bp_slots_s1          (btb_bp_slots_s1),
       .loop_bp_pred_s2          (loop_bp_pred_s2),
+      .bp_loop_assumed_s2       (bp_loop_assumed_s2),
       .bp_loop_live_s2          (bp_loop_live_s2),
       .bp_loop_ftq_idx_s2       (bp_loop_ftq_idx_s2),
       .bp_loop_taken_s2         (bp_loop_taken_s2),
@@ -319,12 +322,13 @@ module tb_loop;
 
   // STIMULUS
   flight_t flights[$];
-  int stage1;  // block number in s1, -1 for none
-  int stage2;
-  int stage1_idx;
-  int stage2_idx;
+  int stage1[2];  // blocks in s0 this cycle by pair index, -1 for none
+  int stage2[2];  // blocks in s1 this cycle
+  int stage1_idx[2];
+  int stage2_idx[2];
   int next_idx;
   int last_issued;
+  int single_block;  // the block of a single-block loop burst, or -1
   bit restart_now;
   bit restart_committed;
   int restart_idx;
@@ -332,18 +336,32 @@ module tb_loop;
   bit restart_taken;
   bit restart_dropped;
   bit restore_next;
+  bit override_now;
   ref_overlay_t restored;
 
+  int pairs;
+  int younger_checked;
+  int older_overrides;
+  int direction_overrides;
+  int kept_on_btb_miss;
+  int exits_older;
+  int exits_younger;
+  int younger_restarts;
+  int update_pairs;
+  int update_pairs_one_set;
+  int update_pairs_one_block;
+
   task automatic clear_inputs();
-    bp_loop_valid_s0 = 0;
+    bp_loop_valid_s0 = '0;
     bp_loop_pc_s0 = '0;
-    bp_loop_valid_s1 = 0;
-    btb_bp_hit_s1 = 0;
+    bp_loop_valid_s1 = '0;
+    btb_bp_hit_s1 = '0;
     btb_bp_slots_s1 = '0;
-    bp_loop_live_s2 = 0;
+    bp_loop_assumed_s2 = '0;
+    bp_loop_live_s2 = '0;
     bp_loop_ftq_idx_s2 = '0;
     bp_loop_taken_s2 = '0;
-    bp_loop_update = 0;
+    bp_loop_update = '0;
     ftq_bp_update = '0;
     bp_loop_restart = 0;
     bp_loop_restart_committed = 0;
@@ -401,105 +419,118 @@ module tb_loop;
     return overlay;
   endfunction
 
-  // One block in s2: check the prediction, choose the final directions
-  // and find where the truth leaves the predicted path.
-  task automatic predict_s2(int b, int idx);
-    block_desc_t d = blocks[b];
-    flight_t f;
-    bit [SLOTS-1:0] final_taken;
-    bit [SLOTS-1:0] seen;
-    int order[SLOTS];
-    bit stop;
-    bit mispredict;
+  // One block applied to the overlay with the given taken slots
+  function automatic void block_step(ref ref_overlay_t overlay, input flight_t f,
+                                     input bit [SLOTS-1:0] taken);
+    block_desc_t d = blocks[f.desc];
+    int last = 16;
+    int counted[$];
+    for (int t = 0; t < SLOTS; t++) begin
+      if (taken[t] && int'(d.slots[t].offset) < last) last = int'(d.slots[t].offset);
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (f.hit[s] && int'(d.slots[s].offset) <= last) begin
+        advance(overlay, f.entry[s], table_ref[f.entry[s]].tag, table_ref[f.entry[s]].iteration,
+                taken[s]);
+        counted.push_back(f.entry[s]);
+      end
+    end
+    unseen(overlay, d.pc, last, counted);
+  endfunction
 
-    f.idx = idx;
-    f.desc = b;
-    f.prior = overlay_ref;
+  function automatic bit [SLOTS-1:0] seen_of(block_desc_t d);
+    bit [SLOTS-1:0] seen;
+    for (int s = 0; s < SLOTS; s++) begin
+      seen[s] = d.btb_hit && d.slots[s].valid && d.slots[s].offset >= {1'b0, d.pc[4:1]};
+    end
+    return seen;
+  endfunction
+
+  // Checks the s2 predictions of the block at pair index i against the
+  // overlay it reads, and picks its final directions.
+  task automatic check_block(ref flight_t f, input int i, input ref_overlay_t overlay,
+                             input bit single);
+    block_desc_t d = blocks[f.desc];
+    bit [SLOTS-1:0] seen = seen_of(d);
+    bit [SLOTS-1:0] final_taken;
     f.hit = '0;
     f.exec = '0;
     f.outcome = '0;
     f.end_offset = 5'd15;
     f.end_taken = 0;
-
     for (int s = 0; s < SLOTS; s++) begin
       bit want_confident = 0;
       bit want_taken;
       int base;
-      seen[s] = d.btb_hit && d.slots[s].valid && d.slots[s].offset >= {1'b0, d.pc[4:1]};
       f.entry[s] = tracked(d, s) ? find_entry(d.pc, d.slots[s].offset) : -1;
-      f.hit[s] = f.entry[s] >= 0;
+      f.hit[s]   = f.entry[s] >= 0;
       if (f.hit[s]) begin
         ref_entry_t e = table_ref[f.entry[s]];
         base = e.iteration;
         for (int k = 0; k < OVERLAY; k++) begin
-          if (overlay_ref[k].valid && overlay_ref[k].entry == f.entry[s])
-            base = overlay_ref[k].iteration;
+          if (overlay[k].valid && overlay[k].entry == f.entry[s]) base = overlay[k].iteration;
         end
         want_confident = e.confidence == 3;
         want_taken = base != e.trip;
         checked_predictions++;
-        if (loop_bp_pred_s2[s].taken != want_taken) begin
+        if (i == 1) younger_checked++;
+        if (single && want_confident && !want_taken) begin
+          if (i == 0) exits_older++;
+          else exits_younger++;
+        end
+        if (loop_bp_pred_s2[i][s].taken != want_taken) begin
           errors++;
           if (errors < 10)
             $display(
-                "ERROR %0t: block %0d slot %0d direction %0d, expected %0d",
+                "ERROR %0t: block %0d index %0d slot %0d direction %0d, expected %0d",
                 $time,
-                b,
+                f.desc,
+                i,
                 s,
-                loop_bp_pred_s2[s].taken,
+                loop_bp_pred_s2[i][s].taken,
                 want_taken
             );
         end
       end
-      if (loop_bp_pred_s2[s].confident != want_confident) begin
+      if (loop_bp_pred_s2[i][s].confident != want_confident) begin
         errors++;
         if (errors < 10)
           $display(
-              "ERROR %0t: block %0d slot %0d confident %0d, expected %0d",
+              "ERROR %0t: block %0d index %0d slot %0d confident %0d, expected %0d",
               $time,
-              b,
+              f.desc,
+              i,
               s,
-              loop_bp_pred_s2[s].confident,
+              loop_bp_pred_s2[i][s].confident,
               want_confident
           );
       end
       if (want_confident) confident_predictions++;
       if (d.slots[s].kind != CTI_COND) final_taken[s] = 1;
       else if (want_confident) final_taken[s] = want_taken;
-      else if (b == LONG_BLOCK && s == 0) final_taken[s] = 1;
-      else if ($urandom_range(0, 9) < 8) final_taken[s] = truth_taken(b, s);
+      else if (f.desc == LONG_BLOCK && s == 0) final_taken[s] = 1;
+      else if ($urandom_range(0, 9) < 8) final_taken[s] = truth_taken(f.desc, s);
       else final_taken[s] = $urandom_range(0, 1);
       f.predicted[s] = seen[s] && final_taken[s];
     end
+  endtask
 
-    // Overlay advance on the predicted path
-    begin
-      int last = 16;
-      int counted[$];
-      for (int t = 0; t < SLOTS; t++) begin
-        if (f.predicted[t] && int'(d.slots[t].offset) < last) last = int'(d.slots[t].offset);
-      end
-      for (int s = 0; s < SLOTS; s++) begin
-        if (f.hit[s] && int'(d.slots[s].offset) <= last) begin
-          advance(overlay_ref, f.entry[s], table_ref[f.entry[s]].tag,
-                  table_ref[f.entry[s]].iteration, f.predicted[s]);
-          counted.push_back(f.entry[s]);
-        end
-      end
-      unseen(overlay_ref, d.pc, last, counted);
-    end
-
-    // Truth walk in offset order
+  // Walks the truth in offset order and finds where it leaves the predicted
+  // path. Returns whether it does.
+  function automatic bit walk(ref flight_t f);
+    block_desc_t d = blocks[f.desc];
+    bit [SLOTS-1:0] seen = seen_of(d);
+    int order[SLOTS];
+    bit stop = 0;
+    bit mispredict = 0;
     order[0] = (seen[1] && (!seen[0] || d.slots[1].offset < d.slots[0].offset)) ? 1 : 0;
     order[1] = 1 - order[0];
-    stop = 0;
-    mispredict = 0;
     for (int i = 0; i < SLOTS; i++) begin
       int s = order[i];
       bit real_taken;
       if (stop || !seen[s]) continue;
-      real_taken = truth_taken(b, s);
-      truth_step(b, s, real_taken);
+      real_taken = truth_taken(f.desc, s);
+      truth_step(f.desc, s, real_taken);
       f.exec[s] = 1;
       f.outcome[s] = real_taken;
       if (real_taken != f.predicted[s]) mispredict = 1;
@@ -510,20 +541,142 @@ module tb_loop;
       end
     end
     f.truth_after = truth;
-    flights.push_back(f);
+    return mispredict;
+  endfunction
 
-    bp_loop_live_s2 = 1;
-    bp_loop_ftq_idx_s2 = clw_ftq_idx_t'(idx);
-    bp_loop_taken_s2 = f.predicted;
+  // The two blocks in s2: the older reads the overlay, the younger reads it
+  // after the older's assumed end, and one write takes both steps unless the
+  // older's final end differs from its assumption.
+  task automatic predict_pair();
+    flight_t older;
+    flight_t younger;
+    bit [1:0] present;
+    bit single;
+    bit mispredict_older;
+    bit mispredict_younger;
+    bit override;
+    bit final_taken;
+    int final_end;
+    bit assumed_taken;
+    int assumed_end;
+    bit [SLOTS-1:0] seen;
+    bit [SLOTS-1:0] assumed_slots;
+    ref_overlay_t assumed_overlay;
+    int older_place;
 
-    if (mispredict || $urandom_range(0, 59) == 0) begin
-      int pick = mispredict ? flights.size() - 1 : $urandom_range(0, flights.size() - 1);
+    present[0] = stage2[0] >= 0;
+    present[1] = stage2[1] >= 0;
+    single = present == 2'b11 && stage2[0] == stage2[1];
+    if (present == 2'b11) pairs++;
+    mispredict_older = 0;
+    mispredict_younger = 0;
+    override = 0;
+    older_place = -1;
+    assumed_overlay = overlay_ref;
+
+    if (present[0]) begin
+      block_desc_t d = blocks[stage2[0]];
+      older.idx = stage2_idx[0];
+      older.desc = stage2[0];
+      older.younger = 0;
+      older.prior = overlay_ref;
+      check_block(older, 0, overlay_ref, single);
+      seen = seen_of(d);
+
+      final_taken = 0;
+      final_end = 15;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (older.predicted[s] && (!final_taken || int'(d.slots[s].offset) < final_end)) begin
+          final_taken = 1;
+          final_end   = int'(d.slots[s].offset);
+        end
+      end
+
+      // The assumption is mostly the final end. A micro-BTB block that the
+      // BTB misses stands, and otherwise a different end overrides.
+      assumed_taken = final_taken;
+      assumed_end   = final_end;
+      if (!d.btb_hit) begin
+        if ($urandom_range(0, 1) == 0) begin
+          assumed_taken = 1;
+          assumed_end   = $urandom_range(0, 15);
+          kept_on_btb_miss++;
+        end
+      end else if (present[1] && $urandom_range(0, 5) == 0) begin
+        int pick = $urandom_range(0, SLOTS - 1);
+        if (!final_taken || $urandom_range(0, 1) == 0) begin
+          assumed_taken = !final_taken;
+        end
+        if (assumed_taken) begin
+          assumed_end = seen[pick] ? int'(d.slots[pick].offset) : $urandom_range(0, 15);
+        end else begin
+          assumed_end = 15;
+        end
+      end
+      if (d.btb_hit) begin
+        override = assumed_taken != final_taken || (final_taken && assumed_end != final_end);
+      end
+      if (override) begin
+        older_overrides++;
+        if (assumed_taken != final_taken) direction_overrides++;
+      end
+
+      for (int s = 0; s < SLOTS; s++) begin
+        assumed_slots[s] = assumed_taken && seen[s] && int'(d.slots[s].offset) == assumed_end;
+      end
+      block_step(assumed_overlay, older, assumed_slots);
+
+      bp_loop_assumed_s2.valid = 1;
+      bp_loop_assumed_s2.taken = assumed_taken;
+      bp_loop_assumed_s2.end_offset = clw_offset_t'(assumed_end);
+      bp_loop_assumed_s2.kind = assumed_taken ? CTI_COND : CTI_NONE;
+      bp_loop_live_s2[0] = 1;
+      bp_loop_ftq_idx_s2[0] = clw_ftq_idx_t'(older.idx);
+      bp_loop_taken_s2[0] = older.predicted;
+
+      mispredict_older = walk(older);
+      block_step(overlay_ref, older, older.predicted);
+      flights.push_back(older);
+      older_place = flights.size() - 1;
+    end
+
+    // The younger block's predictions follow the assumption just driven.
+    #1;
+    if (present[1]) begin
+      younger.idx = stage2_idx[1];
+      younger.desc = stage2[1];
+      younger.younger = present[0];
+      check_block(younger, 1, assumed_overlay, single);
+      if (!override) begin
+        younger.prior = assumed_overlay;
+        overlay_ref   = assumed_overlay;
+        block_step(overlay_ref, younger, younger.predicted);
+        bp_loop_live_s2[1] = 1;
+        bp_loop_ftq_idx_s2[1] = clw_ftq_idx_t'(younger.idx);
+        bp_loop_taken_s2[1] = younger.predicted;
+        mispredict_younger = walk(younger);
+        flights.push_back(younger);
+      end
+    end
+
+    // An override drops the younger block and every block behind it.
+    if (override) begin
+      override_now = 1;
+      next_idx = (older.idx + 1) % FTQ_ENTRIES;
+    end
+
+    if (mispredict_older || mispredict_younger || $urandom_range(0, 59) == 0) begin
+      int pick;
+      if (mispredict_older) pick = older_place;
+      else if (mispredict_younger) pick = flights.size() - 1;
+      else pick = $urandom_range(0, flights.size() - 1);
       restart_now = 1;
       restart_committed = 0;
-      restart_dropped = !mispredict && $urandom_range(0, 2) == 0;
+      restart_dropped = !(mispredict_older || mispredict_younger) && $urandom_range(0, 2) == 0;
       restart_idx = flights[pick].idx;
       restart_end = flights[pick].end_offset;
       restart_taken = flights[pick].end_taken;
+      if (flights[pick].younger) younger_restarts++;
       if (restart_dropped) begin
         // A dropped block replays none of its slots, and its end fields
         // are driven as they are and must be ignored
@@ -546,29 +699,47 @@ module tb_loop;
     end
   endtask
 
-  task automatic update_oldest();
-    flight_t f = flights.pop_front();
-    block_desc_t d = blocks[f.desc];
-    int changed;
-    ftq_bp_update = '0;
-    ftq_bp_update.start_pc = d.pc;
-    ftq_bp_update.btb_hit = d.btb_hit;
-    ftq_bp_update.slots = d.slots;
-    for (int s = 0; s < SLOTS; s++) ftq_bp_update.slots[s].taken = f.predicted[s];
-    ftq_bp_update.slot_exec = f.exec;
-    ftq_bp_update.slot_taken = f.outcome;
-    ftq_bp_update.end_offset = f.end_offset;
-    ftq_bp_update.end_taken = f.end_taken;
-    bp_loop_update = 1;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (tracked(d, s) && f.exec[s]) begin
-        changed = train(d.pc, d.slots[s].offset, f.outcome[s], f.predicted[s]);
-        if (changed >= 0) drop_entry(changed);
+  // The oldest blocks in flight, up to two a cycle, the second trained on
+  // the table as the first leaves it
+  task automatic update_oldest(int count);
+    for (int i = 0; i < count; i++) begin
+      flight_t f = flights.pop_front();
+      block_desc_t d = blocks[f.desc];
+      int changed;
+      ftq_bp_update[i] = '0;
+      ftq_bp_update[i].start_pc = d.pc;
+      ftq_bp_update[i].btb_hit = d.btb_hit;
+      ftq_bp_update[i].slots = d.slots;
+      for (int s = 0; s < SLOTS; s++) ftq_bp_update[i].slots[s].taken = f.predicted[s];
+      ftq_bp_update[i].slot_exec  = f.exec;
+      ftq_bp_update[i].slot_taken = f.outcome;
+      ftq_bp_update[i].end_offset = f.end_offset;
+      ftq_bp_update[i].end_taken  = f.end_taken;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (tracked(d, s) && f.exec[s]) begin
+          changed = train(d.pc, d.slots[s].offset, f.outcome[s], f.predicted[s]);
+          if (changed >= 0) drop_entry(changed);
+        end
       end
+      truth_updated = f.truth_after;
+      updates++;
     end
-    truth_updated = f.truth_after;
-    updates++;
+    bp_loop_update = clw_block_count_t'(count);
+    if (count == 2) begin
+      update_pairs++;
+      if (ftq_bp_update[0].start_pc[8:5] == ftq_bp_update[1].start_pc[8:5]) update_pairs_one_set++;
+      if (ftq_bp_update[0].start_pc == ftq_bp_update[1].start_pc) update_pairs_one_block++;
+    end
   endtask
+
+  // A block with a counted loop in slot 0, for a single-block loop burst
+  function automatic int loop_block();
+    int b = $urandom_range(0, BLOCKS - 1);
+    if (b == LONG_BLOCK || b == 15 || !blocks[b].btb_hit || blocks[b].slots[0].kind != CTI_COND
+        || blocks[b].trip[0] < 2)
+      return -1;
+    return b;
+  endfunction
 
   initial begin
     int round;
@@ -583,15 +754,17 @@ module tb_loop;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    stage1 = -1;
-    stage2 = -1;
+    stage1 = '{-1, -1};
+    stage2 = '{-1, -1};
     next_idx = 0;
     restart_now = 0;
     restore_next = 0;
+    override_now = 0;
 
     for (round = 0; round < ROUNDS; round++) begin
       int burst;
       burst = $urandom_range(4, 30);
+      single_block = ($urandom_range(0, 2) == 0) ? loop_block() : -1;
 
       // A few loops change their trip count now and then
       if (round % 100 == 99) begin
@@ -608,8 +781,8 @@ module tb_loop;
 
         if (restart_now) begin
           drive_restart();
-          stage1 = -1;
-          stage2 = -1;
+          stage1 = '{-1, -1};
+          stage2 = '{-1, -1};
           continue;
         end
         if (restore_next) begin
@@ -617,31 +790,44 @@ module tb_loop;
           restore_next = 0;
         end
 
-        if (stage2 >= 0) predict_s2(stage2, stage2_idx);
-        if (restart_now) begin
-          stage1 = -1;
-          stage2 = -1;
+        if (stage2[0] >= 0 || stage2[1] >= 0) predict_pair();
+        if (restart_now || override_now) begin
+          override_now = 0;
+          stage1 = '{-1, -1};
+          stage2 = '{-1, -1};
           continue;
         end
 
         stage2 = stage1;
         stage2_idx = stage1_idx;
-        if (stage1 >= 0) begin
-          bp_loop_valid_s1 = 1;
-          btb_bp_hit_s1 = blocks[stage1].btb_hit;
-          btb_bp_slots_s1 = blocks[stage1].slots;
+        for (int i = 0; i < 2; i++) begin
+          if (stage1[i] >= 0) begin
+            bp_loop_valid_s1[i] = 1;
+            btb_bp_hit_s1[i] = blocks[stage1[i]].btb_hit;
+            btb_bp_slots_s1[i] = blocks[stage1[i]].slots;
+          end
         end
 
-        stage1 = -1;
+        // One block goes at either index, and two go as a pair
+        stage1 = '{-1, -1};
         if (cycle < burst && flights.size() < MAX_IN_FLIGHT && $urandom_range(0, 9) < 8) begin
-          // Block 15 often follows block 13 while its loop is in the overlay
-          if (last_issued == 13 && $urandom_range(0, 1) == 0) stage1 = 15;
-          else stage1 = $urandom_range(0, 4) == 0 ? LONG_BLOCK : $urandom_range(0, BLOCKS - 1);
-          last_issued = stage1;
-          stage1_idx = next_idx;
-          next_idx = (next_idx + 1) % FTQ_ENTRIES;
-          bp_loop_valid_s0 = 1;
-          bp_loop_pc_s0 = blocks[stage1].pc;
+          int count;
+          int first;
+          count = $urandom_range(0, 3) == 0 ? 1 : 2;
+          first = count == 2 ? 0 : $urandom_range(0, 1);
+          for (int i = first; i < first + count; i++) begin
+            int b;
+            // Block 15 often follows block 13 while its loop is in the overlay
+            if (single_block >= 0) b = single_block;
+            else if (last_issued == 13 && $urandom_range(0, 1) == 0) b = 15;
+            else b = $urandom_range(0, 4) == 0 ? LONG_BLOCK : $urandom_range(0, BLOCKS - 1);
+            last_issued = b;
+            stage1[i] = b;
+            stage1_idx[i] = next_idx;
+            next_idx = (next_idx + 1) % FTQ_ENTRIES;
+            bp_loop_valid_s0[i] = 1;
+            bp_loop_pc_s0[i] = blocks[b].pc;
+          end
         end
       end
 
@@ -657,18 +843,21 @@ module tb_loop;
           restore_next = 0;
         end
       end
-      stage1 = -1;
-      stage2 = -1;
+      stage1 = '{-1, -1};
+      stage2 = '{-1, -1};
 
       // UPDATES, OLDEST FIRST, SOME LEFT IN FLIGHT
       begin
         int keep;
         keep = $urandom_range(0, 12);
         while (flights.size() > keep) begin
+          int count;
           @(negedge clk);
           check_overlay("update");
           clear_inputs();
-          if ($urandom_range(0, 3) != 0) update_oldest();
+          count = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 2);
+          if (count > flights.size() - keep) count = flights.size() - keep;
+          update_oldest(count);
         end
       end
     end
@@ -685,8 +874,20 @@ module tb_loop;
         "allocations %0d, allocations without a victim %0d, iteration overflows %0d, overlay checks %0d",
         allocations, no_victim, overflows, overlay_checks);
     $display("exact bits cleared by a block that covered its branch unseen %0d", unseen_clears);
+    $display(
+        "pairs in s2 %0d, younger slots checked %0d, older overrides %0d (%0d of direction), kept on a BTB miss %0d",
+        pairs, younger_checked, older_overrides, direction_overrides, kept_on_btb_miss);
+    $display(
+        "single-block loop exits in the older block %0d and in the younger %0d, restarts at a younger block %0d",
+        exits_older, exits_younger, younger_restarts);
+    $display("update pairs %0d, in one set %0d, of one block %0d", update_pairs,
+             update_pairs_one_set, update_pairs_one_block);
     if (checked_predictions < 1000 || confident_predictions < 500 || allocations < 15 || no_victim < 5
-        || overflows < 1 || committed_restarts < 5 || dropped_restarts < 5 || unseen_clears < 20) begin
+        || overflows < 1 || committed_restarts < 5 || dropped_restarts < 5 || unseen_clears < 20
+        || pairs < 1000 || younger_checked < 1000 || older_overrides < 50
+        || direction_overrides < 20 || kept_on_btb_miss < 20 || exits_older < 20
+        || exits_younger < 20 || younger_restarts < 50 || update_pairs < 1000
+        || update_pairs_one_set < 200 || update_pairs_one_block < 50) begin
       $display("ERROR: the run did not reach every case");
       errors++;
     end
