@@ -1356,9 +1356,10 @@ Two blocks a cycle
 ------------------
 
 This section specifies two taken branches a cycle, the first item of the
-later work. Only its two commits a cycle are built (Build order, step 2),
-and the predictor, the FTQ allocation and fetch still take one block a
-cycle. The rest of this page describes the design as built.
+later work. Only its two commits a cycle (Build order, step 2) and the two
+blocks a stage of the loop predictor (step 3) are built, and the predictor,
+the FTQ allocation and fetch still take one block a cycle. The rest of this
+page describes the design as built.
 
 With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds
 rename 5 micro-ops a cycle. The predictor therefore searches a pair of
@@ -2470,6 +2471,21 @@ changed lines of each step once its tests pass.
      loops whose exits fall in the older and in the younger block, a
      restart at the younger block's checkpoint, an older block whose final
      direction differs from its assumption, and update pairs in one set.
+
+   This step is built. ``clw_loop`` holds two blocks in every stage, reads
+   the overlay for the younger block after the older's assumed step, takes
+   both steps in one overlay write, checkpoints each block into the bank
+   of its index parity and restores from either bank, and trains update
+   pairs. It takes ``clw_block_count_t`` and ``clw_assumed_end_t`` from
+   ``clw_pkg``, the only types of step 1 that are built. ``clw_bp`` drives
+   its one block a cycle as the younger block of every stage and as the
+   first block of an update pair, with the older index idle and
+   ``bp_loop_assumed_s2`` at zero, so the top level behaves as before.
+   ``test_loop`` runs every case above against its reference, and
+   ``clw_loop_checker`` asserts the bank, liveness and assumed-step rules of
+   the Predictor notes (Loop predictor). The older block's drive from
+   ``clw_bp``, its assumed end and the push or pop override rule come with
+   step 7. No synthesis was run on the two banks.
 
 4. ``clw_uopc`` and ``clw_uopc_writer``. The look-ahead of two levels, the
    third tag row read, the set of each way and its compare in the take,

@@ -55,7 +55,7 @@ another unit. The observation points keep their names in ``clw_bp``.
      - flops, with a mark per row of every table (10 x 512)
    * - ``clw_loop``
      - 64-entry loop predictor, overlay and its checkpoints
-     - flops, ``clw_ram_1r1w`` of 48 x 176
+     - flops, 2 ``clw_ram_1r1w`` of 24 x 176
    * - ``clw_ittage``
      - indirect predictor hashes, provider, update and useful bits
      - flops
@@ -594,7 +594,10 @@ Loop predictor
 --------------
 
 ``clw_loop`` keeps the 64 trained entries in flops, 43 bits each, with the
-fields and rules of the prediction notes. It follows the predictor stages:
+fields and rules of the prediction notes. Every stage holds two blocks, the
+older at index 0, which in the paired predictor are B of one search and A of
+the next (Microarchitecture, Two blocks a cycle). Each block takes the path
+below on its own registers:
 
 - **s0.** The four ways of set ``a[8:5]`` are read and their hash part of
   the tag (``a[20:9] ^ a[32:21]``) is compared, so s1 only compares offsets.
@@ -606,35 +609,75 @@ fields and rules of the prediction notes. It follows the predictor stages:
   ``loop_bp_pred_s2`` gives ``confident`` and ``taken`` per slot. The slot
   direction mux in ``clw_bp`` then takes the loop direction when
   ``confident`` is set. The overlay advance takes the final taken bit of
-  every slot (``slot_taken_s2``) and is written at the clock edge.
+  every slot (``bp_loop_taken_s2``) and is written at the clock edge.
 
 Fields read in s0 may be trained before the block reaches s2. That only
 changes the prediction. Before an overlay advance, s2 checks that the entry
 still holds the branch, so the overlay never counts a branch under an entry
 that was reallocated in the meantime.
 
-Training reads the set directly when ``ftq_bp_update`` is accepted and
-applies slot 0 and then slot 1 in one cycle. The loop predictor is always
-ready, keeps no metadata in the FTQ, and trains on the table as it stands
-at the update, which is what the model does at retire.
+Until the predictor searches pairs, ``clw_bp`` drives its one block a cycle
+as the younger block of every stage and as the first block of an update
+pair, and the older index stays idle. With no older block the younger reads
+the overlay as it stands, so the unit behaves as it did with one block.
+
+Younger block
+~~~~~~~~~~~~~
+
+The older block of s2 reads the registered overlay. The younger reads it
+after the older's assumed step, which applies the older's tracked hits with
+the end and direction that s0 assumed for it (``bp_loop_assumed_s2``):
+
+- a slot that the BTB gave the block (valid, at or after ``a[4:1]``) and
+  that sits at an assumed taken end is taken
+- every other tracked slot up to that end, and every slot of a block assumed
+  not taken, is not taken
+- exact bits are cleared as for the older block's own step, so a block
+  assumed taken at an end where the BTB gave no slot covers offset 16, as
+  its final step would
+
+The older block overrides whenever its final end or direction differs from
+the assumption, so the assumed step equals its final step whenever the
+younger block is live. One overlay write at the clock edge takes both steps,
+the younger's on top of the assumed step. When only the older block is live
+the write takes its final step alone. A single-block loop that fills both
+blocks therefore counts two iterations a cycle, and an exit that falls in
+the younger block is predicted from the older's iteration plus one.
+
+The assumed step sits in front of the younger block's overlay search, so
+the younger's s2 path is one overlay step longer than the older's.
+
+Training reads the set of each block of the update pair when it is
+accepted (``bp_loop_update`` gives 0, 1 or 2 blocks) and applies slot 0 and
+then slot 1 of the first block and then of the second, all in one cycle.
+The second block reads the ways that the first block's training leaves when
+both name one set. The loop predictor is always ready, keeps no metadata in
+the FTQ, and trains on the table as it stands at the update, which is what
+the model does at retire.
 
 Overlay
 ~~~~~~~
 
 The overlay has four slots of 35 bits (valid, exact, entry, tag,
 iteration). Its checkpoint (the overlay before the block, the set, hash
-and start offset, and per slot the hit, way and offset) is 176 bits, held in
-a ``clw_ram_1r1w`` of 48 rows by FTQ index, written by every live s2 block.
+and start offset, and per slot the hit, way and offset) is 176 bits. The
+checkpoints sit in two ``clw_ram_1r1w`` banks of 24 rows, entry ``i`` in
+bank ``i[0]`` at row ``i[5:1]``, and each maps to four
+``fakeregfile_32x46`` macros. The two s2 blocks hold consecutive FTQ
+entries, so each live block writes its own bank in the same cycle. The
+older block's row holds the overlay before its step and the younger's the
+overlay after the older's assumed step.
 
-A restart reads the checkpoint of ``rec_bp_restart.ftq_idx`` in the restart
-cycle and rebuilds the overlay in the next one. The first block of the new
-path is in s0 in that cycle and reaches s2 two cycles later, so it always
-sees the rebuilt overlay. A restart with ``use_committed`` empties the
-overlay at once. ``clw_recover`` passes the kept block's FTQ index and its
-end after the cut in ``rec_bp_restart``, next to ``apply_taken``. When an
-early redirect drops an empty block, it passes that block's index with
-``drop_block`` set, and the overlay is rebuilt from the checkpoint alone,
-with no slot advanced and no exact bit cleared.
+A restart reads the checkpoint of ``rec_bp_restart.ftq_idx`` from the bank
+of its parity in the restart cycle and rebuilds the overlay in the next
+one. The first block of the new path is in s0 in that cycle and reaches s2
+two cycles later, so it always sees the rebuilt overlay. A restart with
+``use_committed`` empties the overlay at once. ``clw_recover`` passes the
+kept block's FTQ index and its end after the cut in ``rec_bp_restart``,
+next to ``apply_taken``. When an early redirect drops an empty block, it
+passes that block's index with ``drop_block`` set, and the overlay is
+rebuilt from the checkpoint alone, with no slot advanced and no exact bit
+cleared.
 
 .. list-table::
    :header-rows: 1
@@ -649,11 +692,20 @@ with no slot advanced and no exact bit cleared.
    * - cycle after a restart
      - the checkpoint, filtered and advanced by the kept block (only
        filtered with ``drop_block``)
-   * - live s2 block
-     - advanced by the block's tracked hits on the predicted path
+   * - younger s2 block live
+     - advanced by the older block's assumed step, if an older block is
+       there, and then by the younger's tracked hits on its predicted path
+   * - older s2 block live alone
+     - advanced by its tracked hits on the predicted path
 
 A training step that allocates or invalidates an entry drops the overlay
-slots naming it in the same cycle, whichever row of the table applies.
+slots naming it in the same cycle, whichever row of the table applies and
+whichever block of the update pair makes it.
+
+``clw_loop_checker`` asserts that the two live s2 blocks write different
+banks, that a younger block is live beside an older one only when the older
+is live too, that the older block's final step equals its assumed step
+whenever both are live, and that an update pair holds at most two blocks.
 
 For the harness, ``loop_obs_overlay`` in ``clw_loop`` shows the overlay.
 After a restart it holds the rebuilt overlay from the second cycle after
@@ -697,19 +749,29 @@ Loop and indirect benches
 rules written from the prediction notes. A program of 16 blocks, eight of
 them in one set, holds conditional branches with fixed trip counts of 0 to
 14, a few random ones, and one loop of 1,030 passes that runs past the
-iteration limit. Blocks are predicted back to back in bursts. The bench
-checks ``confident`` and ``taken`` of every hit slot at s2, then picks the
-final directions (the loop's when confident, else mostly the truth) and
-restarts on the first slot whose truth differs. It adds random restarts on
-older blocks in flight, a third of which drop that block with
-``drop_block`` while driving its end fields unchanged, and, less often,
-restarts from the committed state.
-Between bursts the oldest blocks are updated in order, and some stay in
-flight into the next burst. One block shares the window of another and
-misses the BTB, so it covers that block's loop branch without a hit.
-``loop_obs_overlay`` is compared with the reference overlay in every cycle.
-No update is made while a block is between s0 and s2, so the fields read in
-s0 are the reference's.
+iteration limit. Blocks are predicted back to back in bursts, mostly two a
+cycle as a pair and otherwise one at either index. In one burst of three all
+blocks are the same block with a counted loop, as a single-block loop, so
+its exits fall in the older and in the younger block. The bench checks
+``confident`` and ``taken`` of every hit slot at s2, the younger block's
+against the reference overlay after the older block's assumed step, then
+picks the final directions (the loop's when confident, else mostly the
+truth) and restarts on the first slot whose truth differs.
+
+The older block's assumption is mostly its final end. In one pair of six
+it differs, in direction or in end, and the older block overrides, so the
+younger and the blocks in s1 are dropped. Half the blocks that miss the BTB
+are assumed taken at a random end and stand, as a micro-BTB block does.
+The bench adds random restarts on blocks in flight, older and younger, a
+third of which drop that block with ``drop_block`` while driving its end
+fields unchanged, and, less often, restarts from the committed state.
+
+Between bursts the oldest blocks are updated in order, zero, one or two a
+cycle, and some stay in flight into the next burst. One block shares the
+window of another and misses the BTB, so it covers that block's loop
+branch without a hit. ``loop_obs_overlay`` is compared with the reference
+overlay in every cycle. No update is made while a block is between s0 and
+s2, so the fields read in s0 are the reference's.
 
 ``make test_ittage`` drives ``clw_ittage`` alone against a reference of the
 indirect rules. Each transaction predicts one block from 8 PCs and 12
@@ -729,17 +791,32 @@ cycles of the sweep.
    * - ``make test_loop SEED=1``
      - count
    * - hit slots checked at s2, of them confident
-     - 12,000 and 5,568
+     - 27,005 and 17,785
+   * - of them in a younger block
+     - 13,435
+   * - cycles with two blocks in s2
+     - 14,390
+   * - overrides of the older block, of them in direction
+     - 1,645 and 1,140
+   * - blocks that missed the BTB and stood with a taken assumption
+     - 467
+   * - single-block loop exits predicted in the older and in the younger
+       block
+     - 485 and 453
    * - restarts, of them from the committed state and with ``drop_block``
-     - 2,100, 79 and 80
+     - 2,770, 96 and 81
+   * - restarts at a younger block's checkpoint
+     - 1,038
    * - updates, allocations, allocations with no victim
-     - 14,067, 21 and 81
+     - 27,586, 17 and 78
+   * - update pairs, of them in one set and of one block
+     - 8,748, 3,777 and 2,878
    * - iteration overflows
-     - 2
+     - 3
    * - exact bits cleared by a block that covered its branch without a hit
-     - 47
+     - 263
    * - cycles with the overlay compared
-     - 47,955
+     - 63,854
 
 .. list-table::
    :header-rows: 1
