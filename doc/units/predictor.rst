@@ -767,7 +767,9 @@ third of which drop that block with ``drop_block`` while driving its end
 fields unchanged, and, less often, restarts from the committed state.
 
 Between bursts the oldest blocks are updated in order, zero, one or two a
-cycle, and some stay in flight into the next burst. One block shares the
+cycle, and some stay in flight into the next burst. The records of the two
+oldest blocks are offered in every update cycle, also when fewer are
+taken. One block shares the
 window of another and misses the BTB, so it covers that block's loop
 branch without a hit. ``loop_obs_overlay`` is compared with the reference
 overlay in every cycle. No update is made while a block is between s0 and

@@ -700,8 +700,20 @@ module tb_loop;
   endtask
 
   // The oldest blocks in flight, up to two a cycle, the second trained on
-  // the table as the first leaves it
+  // the table as the first leaves it. Both records are offered, as the FTQ
+  // offers them, also when fewer are taken.
   task automatic update_oldest(int count);
+    for (int i = 0; i < 2 && i < flights.size(); i++) begin
+      flight_t f = flights[i];
+      block_desc_t d = blocks[f.desc];
+      ftq_bp_update[i] = '0;
+      ftq_bp_update[i].start_pc = d.pc;
+      ftq_bp_update[i].btb_hit = d.btb_hit;
+      ftq_bp_update[i].slots = d.slots;
+      for (int s = 0; s < SLOTS; s++) ftq_bp_update[i].slots[s].taken = f.predicted[s];
+      ftq_bp_update[i].slot_exec  = f.exec;
+      ftq_bp_update[i].slot_taken = f.outcome;
+    end
     for (int i = 0; i < count; i++) begin
       flight_t f = flights.pop_front();
       block_desc_t d = blocks[f.desc];
