@@ -1731,7 +1731,7 @@ The two blocks a stage of the loop predictor got four rows drawn with
 ``--since`` on the lines of ``clw_loop`` that they changed (``m085`` to
 ``m088``), against ``test_loop``. Run with ``scripts/mutants run --timeout
 900`` and one job, all four were killed by the bench's reference, ``m085``
-also by an assertion. ``m087`` makes the loop predictor train on every
+also by ``a_assumed_is_final``. ``m087`` makes the loop predictor train on every
 update record that is offered, and it is killed only because the bench
 offers both records of the pair in every update cycle. The change moved
 the lines of ``m033``, ``m034`` and ``m035`` without changing them, so their
