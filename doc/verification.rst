@@ -3467,6 +3467,43 @@ changed units were not run.
    * - ``scripts/mutants run`` of ``m077`` to ``m084``
      - all killed (Build and test flow, Mutants)
 
+Loop predictor with two blocks a stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With two blocks in every stage of ``clw_loop`` (Microarchitecture, Two
+blocks a cycle, Build order, step 3) we ran the loop bench, the predictor
+bench, lint, elab and the 43 runs of the top-level list whose names start
+with ``loop``, ``trip``, ``taken``, ``ubtb``, ``sort`` and ``fuzz_1``, two
+at a time under ``nice`` at a load of about 7. ``clw_bp`` still drives one
+block a cycle, so the top-level runs check that nothing changed. Every
+figure we compared (cycles, micro-ops and blocks a cycle, MPKI, restarts
+and overlay slots checked, FTQ full cycles) equals the one given above for
+the design before this change. ``make test``, ``make test_top`` as a whole,
+``make fuzz``, ``make coverage`` and the synthesis of ``clw_loop`` and
+``clw_bp`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_loop``, seeds 1 to 12
+     - all pass. Seed 1 is given in the Predictor notes (Loop predictor)
+   * - ``make test_bp``, seeds 1 to 4
+     - seeds 1 and 4 pass. Seeds 2 and 3 stop in their first cycles on
+       ``a_wait_bounded`` of ``clw_sc_checker``, as before this change
+   * - ``make lint``, ``make elab``
+     - clean, passes
+   * - the 43 runs above
+     - 41 pass. ``taken5`` (4.983 micro-ops a cycle) and ``trip_nested``
+       (MPKI 0.318 against 0.286) fail as listed in Known issues.
+       ``sort_useful_reset_stress`` ran on ``build/clw_harness_reset``
+       with 2,565 cycles of two commits
+   * - ``scripts/mutants run`` of ``m085`` to ``m088``, and of ``m033`` to
+       ``m035`` again
+     - all killed (Build and test flow, Mutants)
+
 Coverage
 ~~~~~~~~
 
