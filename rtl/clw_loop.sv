@@ -457,8 +457,8 @@ module clw_loop
   end
 
   // CHECKPOINTS
-  // Row i of the FTQ sits in bank i[0], so the two s2 blocks, which hold
-  // consecutive entries, never meet on one bank.
+  // FTQ entry i sits in bank i[0] at row i[5:1], so the two s2 blocks, which
+  // hold consecutive entries, never meet on one bank.
   ckpt_t [BLOCKS_PER_CYCLE-1:0] ckpt_write;
   ckpt_t [1:0] bank_read;
   ckpt_t ckpt_read;
