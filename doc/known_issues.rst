@@ -286,7 +286,28 @@ when they fail, and they do not fail the target. Every other failure does.
        with placement parasitics, gives -0.8 ps of hold slack at BC (Build
        and test flow, Layout figures). The flow legalizes the placement
        again after that repair, which is the likely cause, but the path was
-       not read. It is not checked after routing or in ``clw_bp``
+       not read. It is not checked after routing or in ``clw_bp``. These
+       figures are for the single checkpoint RAM of 48 rows (3 macros of
+       64 x 64). The checkpoint is now two banks by entry parity (8 macros
+       of 32 x 46), for which neither run was repeated
+   * - timing of the younger block in ``clw_loop``
+     - not measured
+     - the younger block's overlay search in s2 sits behind the older
+       block's assumed step (Microarchitecture, Two blocks a cycle, Loop
+       overlay). No synthesis of ``clw_loop`` or ``clw_bp`` was run with it
+   * - idle second block of the loop predictor
+     - weakness
+     - until the predictor allocates two blocks a cycle, ``clw_bp`` drives
+       its one block into the younger index of every ``clw_loop`` stage, and
+       the older index, the assumed step and the second update are idle at
+       the top level. Only ``test_loop`` exercises them, and ``make
+       coverage`` will show their branches missed
+   * - ``test_bp`` seeds 2 and 3
+     - weakness
+     - the predictor bench stops in its first cycles on ``a_wait_bounded``
+       of ``clw_sc_checker`` with seeds 2 and 3, on the design before two
+       commits a cycle as after it. ``make test`` runs seed 1, which passes.
+       Not traced
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
@@ -385,8 +406,11 @@ when they fail, and they do not fail the target. Every other failure does.
        queued and fetched a cycle, is not built. A loop whose taken blocks
        hold fewer than 8 micro-ops therefore feeds rename no more than one
        block of micro-ops a cycle. Its specification is written, with the
-       fixes of the Design review (Microarchitecture, Two blocks a cycle),
-       and none of its RTL is. ``taken5`` gives 4.983 micro-ops and 0.997
+       fixes of the Design review (Microarchitecture, Two blocks a cycle).
+       Of its build order, two FTQ commits a cycle (with the committed
+       return stack and history) and the two blocks a stage of
+       ``clw_loop`` are built. The predictor still allocates one block a
+       cycle, and the rest is not built. ``taken5`` gives 4.983 micro-ops and 0.997
        blocks a cycle against the feature's floor of 7.2
    * - taken5
      - failing test
