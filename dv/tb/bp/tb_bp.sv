@@ -58,7 +58,7 @@ module tb_bp;
 
   // DUT SIGNALS
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic ifu_init_done;
   logic btb_ifu_init_done;
   logic tage_ifu_init_done;
@@ -77,6 +77,9 @@ module tb_bp;
   logic perf_override;
 
   always #5 clk = ~clk;
+
+  // Reset falls after time zero so that every asynchronous reset sees an edge
+  initial #1 rst_n = 1'b0;
 
   assign ifu_init_done = btb_ifu_init_done && tage_ifu_init_done;
   assign ras_bp_top = RETURN_PC;  // the program has one return

@@ -10,7 +10,7 @@ module tb_btb;
 
   // DUT SIGNALS
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic btb_ifu_init_done;
   logic tage_ifu_init_done;
   logic req_s0;
@@ -34,6 +34,9 @@ module tb_btb;
   logic tage_bp_busy;
 
   always #5 clk = ~clk;
+
+  // Reset falls after time zero so that every asynchronous reset sees an edge
+  initial #1 rst_n = 1'b0;
 
   assign update_fire = update_valid && btb_bp_update_ready && tage_bp_update_ready;
 

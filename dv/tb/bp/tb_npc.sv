@@ -13,7 +13,7 @@ module tb_npc;
 
   // DUT SIGNALS
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic ifu_init_done;
   logic restart;
   clw_pc_t restart_pc;
@@ -34,6 +34,9 @@ module tb_npc;
   clw_offset_t fix_end;
 
   always #5 clk = ~clk;
+
+  // Reset falls after time zero so that every asynchronous reset sees an edge
+  initial #1 rst_n = 1'b0;
 
   clw_npc u_dut (
       .clk                   (clk),
