@@ -3504,6 +3504,44 @@ the design before this change. ``make test``, ``make test_top`` as a whole,
        ``m035`` again
      - all killed (Build and test flow, Mutants)
 
+Reset edge in the predictor benches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test_bp`` with seeds 2 and 3 stopped at the first clock edge (5 ns,
+with ``rst_n`` still low) on ``a_wait_bounded`` of ``clw_sc_checker``. The
+bench started with ``rst_n`` low and gave it no edge, so no asynchronous
+reset had acted by that edge. The checker's flopped copy of reset and
+``job_wait_q`` of ``clw_sc`` still held their random initial values, and a
+copy of the checker that printed them showed ``active_q`` set and
+``job_wait_q`` at 20 in seed 2 and 27 in seed 3, against the bound of 16.
+Seeds 5 and 8 stopped the same way (29 and 28). No job had started, and
+neither ``clw_sc`` nor the bound of the checker is at fault. The bound is
+the one given in Predictor, Statistical corrector, where a job that has
+waited 16 cycles forces a free table cycle.
+
+The three benches of ``make test_bp`` now hold ``rst_n`` high at time zero
+and lower it 1 ns later, like the other unit benches, so reset clears
+every control register before the first edge (Interface, Reset and init
+sweep). ``tb_bp`` prints the same figures as before the change with seeds
+1, 4, 6 and 7. The RTL and the checkers were not changed, and no top-level
+run was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_bp``, seeds 1 to 8
+     - all three benches pass in every seed. ``tb_bp`` checked 7,302 to
+       7,544 blocks with 726 to 786 cycles of two commits, 5 to 23 of them
+       with a flush restart
+   * - ``make test_sc``, seeds 1 to 3
+     - all pass with no mismatch, seed 1 with 7,803 predictions checked,
+       450 reversals and 3 forced cycles
+   * - ``make lint``
+     - clean
+
 Coverage
 ~~~~~~~~
 

@@ -907,6 +907,11 @@ checked. Seven of its lookups fall in the cycle in which the block's training
 record sits in the training stage (new blocks, a changed target, a changed
 kind and a block trained not taken), and must show the record's outcome.
 
+All three benches hold ``rst_n`` high at time zero and lower it 1 ns later.
+A reset that starts low has no edge, so the asynchronous reset of a flop
+would act only at the first clock edge, and the checkers would sample
+random state at that edge (Interface, Reset and init sweep).
+
 ``make test_bp SEED=1`` gave the following counts.
 
 .. list-table::
