@@ -302,12 +302,6 @@ when they fail, and they do not fail the target. Every other failure does.
        the older index, the assumed step and the second update are idle at
        the top level. Only ``test_loop`` exercises them, and ``make
        coverage`` will show their branches missed
-   * - ``test_bp`` seeds 2 and 3
-     - weakness
-     - the predictor bench stops in its first cycles on ``a_wait_bounded``
-       of ``clw_sc_checker`` with seeds 2 and 3, on the design before two
-       commits a cycle as after it. ``make test`` runs seed 1, which passes.
-       Not traced
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
