@@ -180,14 +180,32 @@ class Bench : public ClwBench<Vtb_tage_top> {
     top_->insert_slot = block.insert_slot;
   }
 
+  // The update takes the useful bits from the tables as they are when it is
+  // applied, so a useful reset since the lookup halves them.
+  ClwTageLookup at_update(const ClwTageLookup& lookup) const {
+    ClwTageLookup view = lookup;
+    for (int slot = 0; slot < 2; ++slot) {
+      ClwTageSlot& seen = view.slots[slot];
+      for (int table = 1; table <= kTables; ++table) {
+        seen.entries[table - 1].u = tage_.entry(table, lookup.index[table - 1] ^ slot).u;
+      }
+      if (seen.provider > 0) {
+        const ClwTageEntry& provider = seen.entries[seen.provider - 1];
+        seen.new_provider = provider.u == 0 && (provider.ctr == 0 || provider.ctr == -1);
+      }
+    }
+    return view;
+  }
+
   // Base lanes first, then the tagged tables slot by slot, then the useful reset
   void apply_model_update(const Block& block) {
     ++counts.updates;
     bool trained = false;
+    const ClwTageLookup view = at_update(block.expected);
     for (int slot = 0; slot < 2; ++slot) {
       if (block.valid[slot] && block.conditional[slot] && block.exec[slot]) {
         base_.train(block.pc, slot, block.taken[slot]);
-        tage_.update(block.expected, slot, block.taken[slot]);
+        tage_.update(view, slot, block.taken[slot]);
         trained = true;
         ++counts.trained_slots;
       }
