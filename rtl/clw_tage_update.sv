@@ -45,6 +45,7 @@ module clw_tage_update
 );
 
   localparam int unsigned WAIT_LIMIT = 16;
+  localparam int unsigned LOG_DEPTH = 4;
   localparam int unsigned ALLOC_COUNT_WIDTH = $clog2(USEFUL_RESET_PERIOD);
   localparam logic [TAGE_CTR_WIDTH-1:0] CTR_MAX = 3'b011;
   localparam logic [TAGE_CTR_WIDTH-1:0] CTR_MIN = 3'b100;
@@ -141,6 +142,15 @@ module clw_tage_update
   logic [BTB_SLOTS-1:0][1:0] base_ctr_q;
   logic [TAGE_TABLES-1:0] hit_q;  // the cache holds the block's row
 
+  // Rows of the latest writes, newest first
+  typedef struct packed {
+    logic all;  // a useful reset, which touches every row
+    logic [TAGE_TABLES-1:0] changed;
+    row_addr_t [TAGE_TABLES-1:0] row;
+  } write_log_t;
+
+  write_log_t [LOG_DEPTH-1:0] log_q;
+
   // Row cache
   logic [TAGE_TABLES-1:0] cache_valid_q;
   row_addr_t [TAGE_TABLES-1:0] cache_row_q;
@@ -151,6 +161,8 @@ module clw_tage_update
   logic grant;
   logic waiting;
   logic [BTB_SLOTS-1:0] trained;
+  logic [TAGE_WRITES_WIDTH-1:0] missed_writes;
+  logic rows_untouched;
   logic block_quiet;
   logic start;
   logic [TAGE_TABLES-1:0] cache_hit;
@@ -159,13 +171,38 @@ module clw_tage_update
   logic clean;  // idle write-back of dirty rows this cycle
 
   // ACCEPT
-  // A block is done at once when its metadata shows no change for the
-  // outcomes and no row was written since its prediction read.
+  // A block is done at once when it trains no slot, or when its metadata
+  // shows no change for the outcomes and none of its rows was written since
+  // its prediction read. Rows are checked against the last writes rather
+  // than the change count, because one write in a loop pass would otherwise
+  // send every block in flight through the engine.
+  assign missed_writes = writes_q - ftq_bp_update.meta.tage.writes;
+
   always_comb begin
-    block_quiet = ftq_bp_update.meta.tage.writes == writes_q;
+    rows_untouched = missed_writes <= TAGE_WRITES_WIDTH'(LOG_DEPTH);
+    for (int j = 0; j < LOG_DEPTH; j++) begin
+      logic hit;
+      hit = log_q[j].all;
+      for (int i = 0; i < TAGE_TABLES; i++) begin
+        if (log_q[j].changed[i] &&
+            (log_q[j].row[i] == ftq_bp_update.meta.tage.index[i][TAGE_INDEX_WIDTH-1:2])) begin
+          hit = 1'b1;
+        end
+      end
+      if (hit && (TAGE_WRITES_WIDTH'(j) < missed_writes)) rows_untouched = 1'b0;
+    end
+  end
+
+  always_comb begin
     for (int s = 0; s < BTB_SLOTS; s++) begin
       trained[s] = ftq_bp_update.slots[s].valid && (ftq_bp_update.slots[s].kind == CTI_COND) &&
           ftq_bp_update.slot_exec[s];
+    end
+  end
+
+  always_comb begin
+    block_quiet = rows_untouched || !(|trained);
+    for (int s = 0; s < BTB_SLOTS; s++) begin
       if (trained[s] && !ftq_bp_update.meta.tage.quiet[s][ftq_bp_update.slot_taken[s]]) begin
         block_quiet = 1'b0;
       end
@@ -515,6 +552,21 @@ module clw_tage_update
         end
         default:  state_q <= UPD_IDLE;
       endcase
+    end
+  end
+
+  // WRITE LOG
+  // A useful reset changes every row, so it fills the log.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_q <= {LOG_DEPTH{write_log_t'{all: 1'b1, changed: '0, row: '0}}};
+    end else if (sweep_start) begin
+      log_q <= {LOG_DEPTH{write_log_t'{all: 1'b1, changed: '0, row: '0}}};
+    end else if ((state_q == UPD_DECIDE) && (|decided_update)) begin
+      log_q[LOG_DEPTH-1:1] <= log_q[LOG_DEPTH-2:0];
+      log_q[0].all <= 1'b0;
+      log_q[0].changed <= decided_update;
+      for (int i = 0; i < TAGE_TABLES; i++) log_q[0].row[i] <= index_q[i][TAGE_INDEX_WIDTH-1:2];
     end
   end
 

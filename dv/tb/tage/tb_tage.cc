@@ -147,6 +147,7 @@ class Bench : public ClwBench<Vtb_tage_top> {
   }
 
   const ClwTage& tage() const { return tage_; }
+  bool engine_busy() const { return top_->engine_busy; }
 
   Counts counts;
 
@@ -385,6 +386,115 @@ void run_batches(Bench& bench, int batches) {
   }
 }
 
+// ROWS WRITTEN AFTER A READ
+// Y mispredicts and allocates while X and Z wait behind it. X shares no row
+// with Y and must be accepted with the engine left idle. Z reads the other
+// bank of Y's rows, so it must go through the engine although its metadata
+// shows no change. Both are checked against the model by a later lookup.
+std::shared_ptr<Block> one_slot(uint64_t pc, const ClwTageHistory& history, int slot) {
+  auto block = std::make_shared<Block>();
+  block->pc = pc;
+  block->history = history;
+  block->offset = {2, 9};
+  block->valid[slot] = true;
+  block->conditional[slot] = true;
+  block->exec[slot] = true;
+  return block;
+}
+
+bool shares_row(const Block& a, const Block& b) {
+  for (int table = 1; table <= kTables; ++table) {
+    if ((ClwTage::index_of(table, a.pc, a.history) >> 2) == (ClwTage::index_of(table, b.pc, b.history) >> 2)) {
+      return true;
+    }
+  }
+  return false;
+}
+
+void predict(Bench& bench, const std::shared_ptr<Block>& block) {
+  bool read_done = false;
+  bool update_done = false;
+  do {
+    bench.cycle(block, nullptr, read_done, update_done);
+  } while (!read_done);
+}
+
+// Returns whether the engine ran after the block was taken.
+bool update(Bench& bench, Block& block, int slot, bool taken) {
+  bool read_done = false;
+  bool update_done = false;
+  block.taken[slot] = taken;
+  block.end_taken = taken;
+  block.end_offset = taken ? block.offset[slot] : 15;
+  block.end_conditional = taken;
+  do {
+    bench.cycle(nullptr, &block, read_done, update_done);
+  } while (!update_done);
+  return bench.engine_busy();
+}
+
+void run_row_log(Bench& bench, int rounds, int& skipped, int& engine_runs) {
+  std::mt19937_64& random = bench.random();
+  for (int round = 0; round < rounds; ++round) {
+    const uint64_t pc_y = kCodeBase + 0x400000 + (random() & 0x3fffe0);
+    const ClwTageHistory history_y = random_history(random);
+    auto y = one_slot(pc_y, history_y, 0);
+    auto z = one_slot(pc_y, history_y, 1);
+    std::shared_ptr<Block> x;
+    do {
+      x = one_slot(kCodeBase + 0x400000 + (random() & 0x3fffe0), random_history(random), 0);
+    } while (shares_row(*x, *y));
+
+    predict(bench, y);
+    predict(bench, x);
+    predict(bench, z);
+    bool read_done = false;
+    bool update_done = false;
+    while (!z->seen) {
+      bench.cycle(nullptr, nullptr, read_done, update_done);
+    }
+    // Only a slot with no tagged provider is sure to allocate or to be quiet
+    if (y->expected.slots[0].provider != 0 || x->expected.slots[0].provider != 0 ||
+        z->expected.slots[1].provider != 0 || !y->compare || !x->compare || !z->compare) {
+      bench.wait_idle();
+      continue;
+    }
+    const uint64_t resets = bench.tage().useful_resets();
+    const bool y_ran = update(bench, *y, 0, !y->expected.slots[0].taken);
+    const bool x_ran = update(bench, *x, 0, x->expected.slots[0].taken);
+    const bool z_ran = update(bench, *z, 1, z->expected.slots[1].taken);
+    // A useful reset between the reads and the updates sends every block through the engine
+    if (bench.tage().useful_resets() != resets) {
+      bench.wait_idle();
+      continue;
+    }
+    if (!y_ran) {
+      bench.fail("round %d: the allocating block 0x%" PRIx64 " did not start the engine", round, y->pc);
+    }
+    if (x_ran) {
+      bench.fail("round %d: block 0x%" PRIx64 " shares no row with the write but started the engine", round, x->pc);
+    }
+    if (!z_ran) {
+      bench.fail("round %d: block 0x%" PRIx64 " slot 1 reads a written row but skipped the engine", round, z->pc);
+    }
+    skipped += !x_ran;
+    engine_runs += z_ran;
+    bench.wait_idle();
+
+    // The tables as the model has them after all three updates
+    for (const auto& block : {y, x, z}) {
+      auto again = std::make_shared<Block>(*block);
+      again->compare = true;
+      again->seen = false;
+      predict(bench, again);
+      while (!again->seen) {
+        bench.cycle(nullptr, nullptr, read_done, update_done);
+      }
+    }
+    bench.wait_idle();
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -393,6 +503,13 @@ int main(int argc, char** argv) {
 
   std::printf("random batches\n");
   run_batches(bench, 8000);
+
+  std::printf("rows written after a read\n");
+  int skipped = 0;
+  int engine_runs = 0;
+  run_row_log(bench, 200, skipped, engine_runs);
+  std::printf("blocks skipped past a write to other rows %d, sent through the engine by a written row %d\n",
+              skipped, engine_runs);
 
   const Counts& counts = bench.counts;
   const ClwTage& tage = bench.tage();
@@ -408,10 +525,11 @@ int main(int argc, char** argv) {
               kUsefulPeriod, counts.sweep_updates, counts.sweep_lookups);
   // Allocations that find no free entry are rare in random traffic, so they are counted but not required
   const bool exercised = tage.useful_resets() > 0 && counts.forced_cycles > 0 && counts.alternate_used > 0 &&
-                         counts.sweep_updates > 0 && counts.sweep_lookups > 0;
+                         counts.sweep_updates > 0 && counts.sweep_lookups > 0 && skipped >= 50 &&
+                         engine_runs >= 50;
   if (!exercised) {
-    std::printf("  the run missed a useful reset, a forced cycle, an alternate hand-over, or an update or\n"
-                "  lookup during a sweep\n");
+    std::printf("  the run missed a useful reset, a forced cycle, an alternate hand-over, an update or\n"
+                "  lookup during a sweep, or 50 blocks of each kind past a write\n");
   }
   const bool pass = bench.failures == 0 && exercised;
   std::printf("%s test_tage (%d mismatches)\n", pass ? "PASS" : "FAIL", bench.failures);

@@ -47,6 +47,7 @@ module tb_tage_top
     output logic                    force_read_off,
     output logic                    busy,
     output logic                    sweeping,               // coverage only
+    output logic                    engine_busy,
     // Useful counters of entry I_i,s of every table, slot 1 in the upper half
     output logic    [           39:0] useful_s2
 );
@@ -112,6 +113,7 @@ module tb_tage_top
 
   // OUTPUTS
   assign sweeping  = u_tage.u_update.sweep_active;
+  assign engine_busy = u_tage.u_update.update_tage_busy;
   assign useful_s2 = u_tage.useful_s2;
   assign taken_s2 = {pred[1].taken, pred[0].taken};
   assign ctr_s2   = {pred[1].ctr, pred[0].ctr};
