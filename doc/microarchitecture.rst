@@ -1823,9 +1823,8 @@ first's result, as two updates in consecutive cycles would do it.
        the counter in its metadata counts the change the first makes in the
        same cycle
    * - tagged update engine
-     - taken when both blocks are quiet for their outcomes and their
-       ``writes`` equal the change count. Otherwise the second waits for the
-       engine
+     - taken when both blocks can skip the engine (Prediction, Tagged
+       tables). Otherwise the second waits for the engine
    * - corrector
      - local history and thresholds take both blocks in order, the second
        from the first's result, and both histories are written through the

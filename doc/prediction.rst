@@ -249,6 +249,14 @@ the block. The period of 4,096 is the parameter ``USEFUL_RESET_PERIOD`` of
 ``clw_ifu`` (a power of two), and the count has as many bits as the period
 needs. Tests may build the design and the model with a shorter period.
 
+The RTL update engine reads and writes the rows of a block over three
+cycles, so it skips every block whose update cannot change an entry. That is
+a block that trains no slot, or one whose trained slots, by the entries
+read for its prediction, change nothing for their outcomes, when none of its
+rows has been written since that read. The engine keeps the rows of its last
+four writes for this check. A block read before more than four writes, or
+before a useful reset, goes through the engine.
+
 **Direction of a slot.** The TAGE prediction of a conditional slot is
 passed to the statistical corrector, which may reverse it. A confident loop
 predictor entry then overrides both. The result is the direction used for

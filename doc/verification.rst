@@ -3394,15 +3394,127 @@ The earlier throughput runs passed with 7.977 micro-ops a cycle in
 and 7.908 in ``rvc_loop``, at 0.997, 0.982, 0.973, 0.671 and 0.753 blocks
 a cycle, and the other earlier runs above passed too.
 
-``trip9`` and ``trip10`` run at 0.28 and 0.29 blocks a cycle with rename
-always ready, and the FTQ is full in 70.1% and 68.9% of their cycles,
+``trip9`` and ``trip10`` ran at 0.28 and 0.29 blocks a cycle with rename
+always ready, and the FTQ was full in 70.1% and 68.9% of their cycles,
 against 0.2% in ``taken5``. ``trips`` (0.250 blocks a cycle, 73.8%) and
-``loop_exit`` (0.249, 73.0%) show the same. In loops whose back-edge is
-sometimes not taken, a full FTQ and not the prediction of one block a
-cycle sets the rate. ``trip10`` run by hand with ``--execute-delay 1:1``
-gives the same 0.288 blocks a cycle with the FTQ full in 69.1% of its
-cycles, so the back end does not hold the entries. What holds them,
-commit or the predictor update, was not traced.
+``loop_exit`` (0.249, 73.0%) showed the same. ``trip10`` run by hand with
+``--execute-delay 1:1`` gave the same 0.288 blocks a cycle with the FTQ full
+in 69.1% of its cycles, so the back end did not hold the entries.
+
+Full FTQ in trip loops
+~~~~~~~~~~~~~~~~~~~~~~
+
+We traced ``trip10`` (seed 1) in a local harness build that printed the FTQ
+pointers, the update handshake and the states of the update engines in
+every cycle. The build was not committed. Over cycles 20,000 to 167,207 an
+entry spent these times on average:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - from, to
+     - mean cycles
+     - median
+   * - allocation, s2 write
+     - 2.0
+     - 2
+   * - allocation, fetch
+     - 3.0
+     - 3
+   * - fetch, last micro-op retired
+     - 7.1
+     - 8
+   * - last retirement, commit
+     - 1.1
+     - 1
+   * - commit, predictor update
+     - 150.8
+     - 177
+   * - allocation, predictor update
+     - 162.1
+     - 189
+
+The FTQ was full in 68.5% of these cycles. In 65.2% of the full cycles the
+block at the update pointer waited for the tagged update engine, in 33.5%
+an update was taken in that cycle, and in 1.2% it waited for a base table
+lane. It never waited for commit. The engine ran for 80% of the blocks, at
+three cycles each (row read, decide, idle), which passes about 0.3 blocks a
+cycle. A block skipped the engine only when no tagged row at all had been
+written since its prediction read. The loop exit, which TAGE alone
+predicts wrong, and the rare arm write a row in almost every pass of about
+15 blocks, while a block waited about 160 cycles from prediction to update,
+so almost no block skipped.
+
+The mispredictions do not explain the rate. ``trip10`` has 399 of them, each
+costing about 13 cycles from the fetch of the branch to the first
+correct-path micro-op at rename (about 6 to the resolution and 7 of
+redirect on a micro-op cache hit), about 5,200 cycles in all. Its 6,013
+overrides (loop exits and returns) cost 12,026 bubble cycles. One block a
+cycle for its 48,015 blocks with these losses gives about 65,000 cycles,
+against 167,207 measured. It is a fault of the design, so the engine now
+checks a block's rows against the rows of its last four writes (Prediction,
+Tagged tables). ``test_tage`` gained 200 rounds in which a block that shares
+no row with an older block's allocation must be taken with the engine
+idle, and one that reads the other bank of the allocated rows must go
+through it, both followed by lookups checked against the model.
+
+``test_tage`` also failed at seeds 2, 3 and 5 before the change, with a
+useful counter of table 1 one below the model. The bench applied each
+update with the useful bits of its lookup, so a useful reset between the
+two was lost in the model only. It now takes them from the tables at the
+update, and seeds 1, 2, 3 and 5 pass.
+
+We ran the runs of the run list whose names begin with ``trip``, ``loop``,
+``ubtb`` and ``taken`` on the harness alone, two at a time, before and after
+the change. The other runs moved by less than 0.01 micro-ops a cycle and
+kept their results, apart from ``ubtb40`` (5.364 and 5.394 micro-ops a
+cycle).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 18 22 22
+
+   * - run
+     - blocks a cycle, before and after
+     - FTQ full, before and after
+     - conditional mispredicts, before and after, model
+     - result after
+   * - ``trip9``
+     - 0.279, 0.657
+     - 70.1%, 17.4%
+     - 389, 389, 383
+     - passes
+   * - ``trip10``
+     - 0.288, 0.680
+     - 68.9%, 13.6%
+     - 391, 394, 382
+     - fails, MPKI 3.1% above the model
+   * - ``trip10_ftq_full``
+     - 0.287, 0.670
+     - 68.7%, 13.3%
+     - 400, 400, 390
+     - fails, FTQ full in 9,542 cycles against 50,000
+   * - ``trip_nested``
+     - 0.547, 0.664
+     - 22.5%, 1.4%
+     - 158, 158, 142
+     - fails on MPKI, as before
+   * - ``trips``
+     - 0.250, 0.361
+     - 73.8%, 61.0%
+     - 949, 942, 907
+     - passes
+   * - ``loop_exit``
+     - 0.249, 0.482
+     - 73.0%, 21.0%
+     - 41, 42, 35
+     - passes
+
+``trip10`` at seeds 2, 3 and 4 gives 392 mispredicts (+2.6%) and passes.
+In ``trips`` the engine still runs for 56% of the blocks, and the FTQ
+waits for it in 67% of its full cycles. Whether those blocks change entries
+or were read before more than four writes was not traced.
 
 Coverage
 ~~~~~~~~
