@@ -254,7 +254,7 @@ cycles, so it skips every block whose update cannot change an entry. That is
 a block that trains no slot, or one whose trained slots, by the entries
 read for its prediction, change nothing for their outcomes, when none of its
 rows has been written since that read. The engine keeps the rows of its last
-four writes for this check. A block read before more than four writes, or
+eight writes for this check. A block read before more than eight writes, or
 before a useful reset, goes through the engine.
 
 **Direction of a slot.** The TAGE prediction of a conditional slot is

@@ -3441,10 +3441,9 @@ an update was taken in that cycle, and in 1.2% it waited for a base table
 lane. It never waited for commit. The engine ran for 80% of the blocks, at
 three cycles each (row read, decide, idle), which passes about 0.3 blocks a
 cycle. A block skipped the engine only when no tagged row at all had been
-written since its prediction read. The loop exit, which TAGE alone
-predicts wrong, and the rare arm write a row in almost every pass of about
-15 blocks, while a block waited about 160 cycles from prediction to update,
-so almost no block skipped.
+written since its prediction read, about 160 cycles earlier, and in a loop
+of about 15 blocks a pass that mispredicts or overrides writes often enough
+that few blocks found none.
 
 The mispredictions do not explain the rate. ``trip10`` has 399 of them, each
 costing about 13 cycles from the fetch of the branch to the first
@@ -3453,7 +3452,7 @@ redirect on a micro-op cache hit), about 5,200 cycles in all. Its 6,013
 overrides (loop exits and returns) cost 12,026 bubble cycles. One block a
 cycle for its 48,015 blocks with these losses gives about 65,000 cycles,
 against 167,207 measured. It is a fault of the design, so the engine now
-checks a block's rows against the rows of its last four writes (Prediction,
+checks a block's rows against the rows of its last eight writes (Prediction,
 Tagged tables). ``test_tage`` gained 200 rounds in which a block that shares
 no row with an older block's allocation must be taken with the engine
 idle, and one that reads the other bank of the allocated rows must go
@@ -3481,40 +3480,48 @@ cycle).
      - conditional mispredicts, before and after, model
      - result after
    * - ``trip9``
-     - 0.279, 0.657
-     - 70.1%, 17.4%
-     - 389, 389, 383
+     - 0.279, 0.658
+     - 70.1%, 17.3%
+     - 389, 388, 383
      - passes
    * - ``trip10``
-     - 0.288, 0.680
-     - 68.9%, 13.6%
-     - 391, 394, 382
-     - fails, MPKI 3.1% above the model
+     - 0.288, 0.682
+     - 68.9%, 13.3%
+     - 391, 390, 382
+     - passes
    * - ``trip10_ftq_full``
-     - 0.287, 0.670
-     - 68.7%, 13.3%
+     - 0.287, 0.671
+     - 68.7%, 13.2%
      - 400, 400, 390
-     - fails, FTQ full in 9,542 cycles against 50,000
+     - fails, FTQ full in 9,451 cycles against the 50,000 it needs
    * - ``trip_nested``
-     - 0.547, 0.664
-     - 22.5%, 1.4%
+     - 0.547, 0.666
+     - 22.5%, 1.1%
      - 158, 158, 142
      - fails on MPKI, as before
    * - ``trips``
-     - 0.250, 0.361
-     - 73.8%, 61.0%
-     - 949, 942, 907
+     - 0.250, 0.436
+     - 73.8%, 51.3%
+     - 949, 939, 907
      - passes
    * - ``loop_exit``
-     - 0.249, 0.482
-     - 73.0%, 21.0%
+     - 0.249, 0.487
+     - 73.0%, 19.6%
      - 41, 42, 35
      - passes
 
-``trip10`` at seeds 2, 3 and 4 gives 392 mispredicts (+2.6%) and passes.
-In ``trips`` the engine still runs for 56% of the blocks, and the FTQ
-waits for it in 67% of its full cycles. Whether those blocks change entries
-or were read before more than four writes was not traced.
+``trip10_ftq_full`` held the FTQ near full only through this fault. Rename
+backpressure alone no longer fills it, so the run fails its least count.
+
+A first version kept four writes. It gave ``trip10`` 394 mispredicts, 3.1%
+above the model, which fails the run (seeds 2, 3 and 4 gave 392), and
+``trips`` 0.361 blocks a cycle. With eight, ``trip10`` traced again shows
+44 cycles on average from commit to update, and in its full cycles the
+block at the update pointer waits for a base table lane (30%) or the engine
+(26%), or is taken (44%). In ``trips`` the engine still runs for 38% of the
+blocks, and the FTQ waits for it in 66% of its full cycles. Whether those
+blocks change entries or were read before more than eight writes was not
+traced. The engine and its compare were not synthesized.
 
 Coverage
 ~~~~~~~~

@@ -45,7 +45,7 @@ module clw_tage_update
 );
 
   localparam int unsigned WAIT_LIMIT = 16;
-  localparam int unsigned LOG_DEPTH = 4;
+  localparam int unsigned LOG_DEPTH = 8;
   localparam int unsigned ALLOC_COUNT_WIDTH = $clog2(USEFUL_RESET_PERIOD);
   localparam logic [TAGE_CTR_WIDTH-1:0] CTR_MAX = 3'b011;
   localparam logic [TAGE_CTR_WIDTH-1:0] CTR_MIN = 3'b100;
