@@ -3512,6 +3512,10 @@ cycle).
 
 ``trip10_ftq_full`` held the FTQ near full only through this fault. Rename
 backpressure alone no longer fills it, so the run fails its least count.
+The new run ``trip10_ftq_full_slow`` adds ``--execute-delay 90:110``, which
+holds the entries at commit instead. It gives 0.299 blocks a cycle, the FTQ
+full in 82,589 cycles (51.5%), 391 mispredicts against the model's 390,
+and 439 restarts and 438 overlay slots checked, and passes.
 
 A first version kept four writes. It gave ``trip10`` 394 mispredicts, 3.1%
 above the model, which fails the run (seeds 2, 3 and 4 gave 392), and
