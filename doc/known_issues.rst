@@ -421,9 +421,21 @@ when they fail, and they do not fail the target. Every other failure does.
        predictor trains. Not traced
    * - full FTQ in loops with a sometimes-taken back edge
      - weakness
-     - ``trip9``, ``trip10``, ``trips`` and ``loop_exit`` run at 0.25 to
-       0.29 blocks a cycle with rename always ready, and the FTQ is full in
-       about 70% of their cycles. ``trip10`` with a one-cycle execute delay
-       gives the same 0.288, so the back end does not hold the entries.
-       Commit or the predictor update does, and which of the two was not
-       traced. Such loops stay at this rate whatever the predictor does
+     - the tagged update engine spends three cycles on each block it
+       handles, one block at a time. A block skips it only when it trains
+       no slot, or when its metadata shows no change and none of its rows
+       is among the last eight writes since its prediction read. ``trips``
+       runs at 0.436 blocks a cycle with rename always ready, its FTQ is
+       full in 51.3% of its cycles and waits for the engine in 66% of
+       those. ``trip9``, ``trip10`` and ``loop_exit`` give 0.658, 0.682
+       and 0.487 blocks a cycle, with the FTQ full in 17%, 13% and 20% of
+       their cycles (Verification, Full FTQ in trip loops). The compare of
+       the eight logged rows has not been synthesized
+   * - trip10_ftq_full
+     - failing test
+     - since the tagged update keeps pace, rename backpressure no longer
+       fills the FTQ of ``trip10``. Seed 4 gives 9,451 cycles with the FTQ
+       full against the 50,000 that the run asks for. The run passed before
+       only because the update engine held the FTQ full.
+       ``trip10_ftq_full_slow`` keeps the FTQ near full with a slow execute
+       and passes
