@@ -47,7 +47,28 @@ module clw_uopc_fill
   logic [3:0] lane_count;
   logic [3:0] head_lanes;  // lanes that belong to the collected block
 
-  assign lane_valid = rec_ifu_kill ? '0 : wr_uopc_fill_valid;
+  // REGISTERED LANES
+  // The writer's lanes are registered to take the kill's path through the
+  // writer out of the line queue's cycle. A kill in the writer cycle clears
+  // the registered valid. A kill in the next cycle is applied only at the
+  // collector's flops and at the queue's push, so it stays off the lanes'
+  // logic.
+  logic [LANES-1:0] fill_valid_q;
+  clw_uop_t [LANES-1:0] fill_uop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_q <= '0;
+    end else begin
+      fill_valid_q <= rec_ifu_kill ? '0 : wr_uopc_fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_uopc_fill_valid != '0) fill_uop_q <= wr_uopc_fill_uop;
+  end
+
+  assign lane_valid = fill_valid_q;
 
   always_comb begin
     any_eob = 1'b0;
@@ -55,7 +76,7 @@ module clw_uopc_fill
     last_eob = '0;
     lane_count = '0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      lane_eob[lane] = lane_valid[lane] && wr_uopc_fill_uop[lane].eob;
+      lane_eob[lane] = lane_valid[lane] && fill_uop_q[lane].eob;
       if (lane_eob[lane]) first_eob = 3'(lane);
     end
     for (int lane = 0; lane < LANES; lane++) begin
@@ -84,7 +105,7 @@ module clw_uopc_fill
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_entry[lane] = clw_uopc_entry_of(wr_uopc_fill_uop[lane]);
+      lane_entry[lane] = clw_uopc_entry_of(fill_uop_q[lane]);
     end
     for (int slot = 0; slot < LANES; slot++) begin
       head_rotated[slot] = lane_entry[3'(slot)-lane_base[2:0]];
@@ -92,12 +113,12 @@ module clw_uopc_fill
   end
 
   always_comb begin
-    lane_idx = col_active_q ? col_idx_q : wr_uopc_fill_uop[0].ftq_idx;
-    lane_pc = col_active_q ? col_pc_q : wr_uopc_fill_uop[0].pc;
+    lane_idx = col_active_q ? col_idx_q : fill_uop_q[0].ftq_idx;
+    lane_pc = col_active_q ? col_pc_q : fill_uop_q[0].pc;
     lane_bad = col_active_q && col_bad_q;
     lane_done_count = lane_base + {1'b0, head_lanes};
     for (int lane = 0; lane < LANES; lane++) begin
-      if ((4'(lane) < head_lanes) && wr_uopc_fill_uop[lane].exc_valid) lane_bad = 1'b1;
+      if ((4'(lane) < head_lanes) && fill_uop_q[lane].exc_valid) lane_bad = 1'b1;
     end
     for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
       if ((5'(index) >= lane_base) && (5'(index) < lane_done_count)) begin
@@ -126,7 +147,7 @@ module clw_uopc_fill
       lane = 4'(slot) + tail_first;
       if (lane < lane_count) begin
         tail_uops[slot] = lane_entry[lane[2:0]];
-        if (wr_uopc_fill_uop[lane[2:0]].exc_valid) tail_bad = 1'b1;
+        if (fill_uop_q[lane[2:0]].exc_valid) tail_bad = 1'b1;
       end
     end
   end
@@ -146,8 +167,8 @@ module clw_uopc_fill
   always_ff @(posedge clk) begin
     if (tail_any) begin
       col_bad_q <= tail_bad;
-      col_idx_q <= wr_uopc_fill_uop[tail_first[2:0]].ftq_idx;
-      col_pc_q <= wr_uopc_fill_uop[tail_first[2:0]].pc;
+      col_idx_q <= fill_uop_q[tail_first[2:0]].ftq_idx;
+      col_pc_q <= fill_uop_q[tail_first[2:0]].pc;
       col_count_q <= 5'(lane_count - tail_first);
       col_uops_q <= tail_uops;
     end else if (!any_eob && (lane_count != '0)) begin
@@ -194,11 +215,11 @@ module clw_uopc_fill
     end
     for (int lane = 0; lane < LANES; lane++) begin
       lane_held[lane] = '{
-          eob: wr_uopc_fill_uop[lane].eob,
-          exc: wr_uopc_fill_uop[lane].exc_valid,
-          taken: wr_uopc_fill_uop[lane].pred_taken,
-          idx: wr_uopc_fill_uop[lane].ftq_idx,
-          pc: wr_uopc_fill_uop[lane].pc,
+          eob: fill_uop_q[lane].eob,
+          exc: fill_uop_q[lane].exc_valid,
+          taken: fill_uop_q[lane].pred_taken,
+          idx: fill_uop_q[lane].ftq_idx,
+          pc: fill_uop_q[lane].pc,
           entry: lane_entry[lane]
       };
     end
@@ -252,7 +273,7 @@ module clw_uopc_fill
   always_comb begin
     if (any_eob) begin
       done_bad = lane_bad;
-      done_taken = wr_uopc_fill_uop[first_eob].pred_taken;
+      done_taken = fill_uop_q[first_eob].pred_taken;
       done_idx = lane_idx;
       done_pc = lane_pc;
       done_count = lane_done_count;

@@ -5,7 +5,7 @@ module clw_uopc_fill_checker
     input logic clk,
     input logic rst_n,
     input logic rec_ifu_kill,
-    input logic [RENAME_LANES-1:0] wr_uopc_fill_valid,
+    input logic [RENAME_LANES-1:0] fill_valid,
     input logic [RENAME_LANES-1:0] lane_eob,
     input logic done_valid,
     input logic done_shared,
@@ -59,7 +59,7 @@ module clw_uopc_fill_checker
   else $error("uopc fill buffer offered a block that did not end");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (wr_uopc_fill_valid == '0) && !rec_ifu_kill && (held_valid_q != '0) |-> held_offer)
+    (fill_valid == '0) && !rec_ifu_kill && (held_valid_q != '0) |-> held_offer)
   else $error("uopc held block not offered in an idle writer cycle");
 
   /* verilator lint_on SYNCASYNCNET */
@@ -70,7 +70,7 @@ bind clw_uopc_fill clw_uopc_fill_checker u_clw_uopc_fill_checker (
     .clk(clk),
     .rst_n(rst_n),
     .rec_ifu_kill(rec_ifu_kill),
-    .wr_uopc_fill_valid(wr_uopc_fill_valid),
+    .fill_valid(fill_valid_q),
     .lane_eob(lane_eob),
     .done_valid(done_valid),
     .done_shared(done_shared),
