@@ -828,6 +828,7 @@ module tb_uopc;
 
   clw_ftq_fetch_t ftq[$];
   job_t jobs[$];  // missed blocks from I-cache to fill lanes, in FTQ order
+  job_t lane_jobs[$];  // blocks that ended on the registered fill lanes
   job_t held_jobs[$];  // blocks that ended behind another in one writer cycle
   int reported;  // jobs whose predecode report was sent
   int lanes_sent;  // micro-ops of jobs[0] already on the fill lanes
@@ -1192,6 +1193,7 @@ module tb_uopc;
   task automatic reset_bench();
     ftq.delete();
     jobs.delete();
+    lane_jobs.delete();
     held_jobs.delete();
     line_queue.delete();
     clear_pending();
@@ -2105,6 +2107,9 @@ module tb_uopc;
       if (successor_hit_now) begin
         foreach (jobs[index])
         if (jobs[index].block.ftq_idx == successor_hit_idx) jobs[index].successor_hit = 1'b1;
+        foreach (lane_jobs[index])
+        if (lane_jobs[index].block.ftq_idx == successor_hit_idx)
+          lane_jobs[index].successor_hit = 1'b1;
         foreach (held_jobs[index])
         if (held_jobs[index].block.ftq_idx == successor_hit_idx)
           held_jobs[index].successor_hit = 1'b1;
@@ -2112,11 +2117,13 @@ module tb_uopc;
         if (line_queue[index].ftq_idx == successor_hit_idx) line_queue[index].alone = 1'b1;
       end
 
-      // The first block to end in a writer cycle is offered at once and the
-      // others are held, one offered in each cycle without an end. The next
-      // end gives up the held blocks that are left, which ends the wait of
-      // the block queued last.
-      if (handed_jobs.size() != 0) begin
+      // The fill lanes are registered, so blocks reach the fill buffer a
+      // cycle after the writer hands them over, and a kill in that cycle
+      // drops them. The first block to end in a fill buffer cycle is offered
+      // at once and the others are held, one offered in each cycle without
+      // an end. The next end gives up the held blocks that are left, which
+      // ends the wait of the block queued last.
+      if (lane_jobs.size() != 0 && !do_kill) begin
         bit given_up;
         given_up = held_jobs.size() != 0;
         foreach (held_jobs[index]) begin
@@ -2125,11 +2132,9 @@ module tb_uopc;
           held_drops++;
         end
         held_jobs.delete();
-        foreach (handed_jobs[index]) begin
-          if (index == 0) fill_block(jobs[0], head_done, 1'b1);
-          else held_jobs.push_back(jobs[0]);
-          void'(jobs.pop_front());
-          reported--;
+        foreach (lane_jobs[index]) begin
+          if (index == 0) fill_block(lane_jobs[index], head_done, 1'b1);
+          else held_jobs.push_back(lane_jobs[index]);
         end
         if (given_up && line_queue.size() != 0) line_queue[$].alone = 1'b1;
       end else if (held_jobs.size() != 0 && !do_kill) begin
@@ -2137,6 +2142,12 @@ module tb_uopc;
         queued = line_queue.size();
         fill_block(held_jobs.pop_front(), head_done, 1'b1);
         if (line_queue.size() != queued) held_fills++;
+      end
+      lane_jobs.delete();
+      foreach (handed_jobs[index]) begin
+        lane_jobs.push_back(jobs[0]);
+        void'(jobs.pop_front());
+        reported--;
       end
       if (head_done) begin
         void'(line_queue.pop_front());
