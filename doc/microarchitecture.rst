@@ -776,7 +776,20 @@ Fill
 
 The fill buffer takes the micro-ops that the writer hands to the queue from
 the decoder path, in order, collects them into blocks and offers every
-block that ends to the line queue, one block a cycle:
+block that ends to the line queue, one block a cycle. The writer's lanes
+(``wr_uopc_fill_valid`` and ``wr_uopc_fill_uop``) are registered at the
+input of the fill buffer, and the buffer collects the lanes of the cycle
+before. The writer's lane assignment depends on the kill, and without the
+register the kill from the resolve port ran through the writer, the
+collector, the line queue and the way links into the queue's head in one
+cycle, which does not close at 2.6 ns. A kill in the writer cycle clears the
+registered valid bits, and a kill in the next cycle drops the registered
+lanes with the block being collected. That second kill is applied at the
+flops of the fill buffer and at the queue's push and not to the lanes
+themselves, because the kill arrives from the resolve port late in the
+cycle and the collector's logic is long. A block may therefore be offered
+in a kill cycle, and the queue does not take it. A writer cycle below is
+the cycle in which its lanes leave the register:
 
 - the first block to end in a writer cycle is offered in that cycle
 - blocks that start and end behind it in the same cycle (up to seven, of at
@@ -789,8 +802,8 @@ block that ends to the line queue, one block a cycle:
 Blocks therefore reach the queue in FTQ order, and the held lanes never
 need more than one writer cycle's worth of micro-ops. The fill buffer
 cannot stall the writer, so a block that is still held at the next end is
-the one that gives way. A kill empties the held lanes together with the
-fill buffer and the queue. An offered block is filled when all of these
+the one that gives way. A kill empties the registered lanes and the held
+lanes together with the fill buffer and the queue. An offered block is filled when all of these
 hold in the cycle it is offered:
 
 - the I-cache lines its bytes were read from have not been evicted since
@@ -803,9 +816,10 @@ The key of a filled block is the ``pc`` of its first micro-op, its end is
 the ``offset`` of its last micro-op, and ``priv`` is ``csr_priv``.
 Complete blocks wait in a queue of two blocks, and their lines are written
 in order, one a cycle. A block that finds the queue full when it is offered
-is not filled, and it is not offered again. A held block reads its way
-links, fill permission and eviction check in its offer cycle. Those can
-only have been withdrawn since its end, by an eviction or by the FTQ
+is not filled, and it is not offered again. Every block, held or
+not, reads its way links, fill permission and eviction check in its offer
+cycle, which is at least a cycle after the writer wrote its last micro-op.
+Those can only have been withdrawn since then, by an eviction or by the FTQ
 taking its entry or the entry before it again, so the later check is never
 weaker.
 

@@ -2024,7 +2024,9 @@ look-ahead itself, the miss of a lookup whose matching line an eviction of
 its cycle removes and the wait of a hit whose way is written in its cycle, bypassed writes with ageing on every second bypass of a
 set, the shared last line of a lower-half block, entry into the window
 copy at a later start, and way links that an eviction of one I-cache way
-follows. The model keeps the entry points of each line from the micro-ops
+follows. As in the design, the fill lanes reach the model's fill buffer a
+cycle after the writer hands them over, and a kill in either cycle drops
+them. The model keeps the entry points of each line from the micro-ops
 it writes there. The model decides a hit by marking
 every block index that a visible line of the start holds and requiring all
 of them up to the end, not by the sums the design uses. Every lookup
