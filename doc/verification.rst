@@ -3111,6 +3111,20 @@ bench's model catches on every seed run, and held blocks never offered,
 which ``clw_uopc_fill_checker`` stops at its first idle writer cycle.
 ``make lint`` and ``make elab`` passed.
 
+With the fill lanes registered at the input of the fill buffer
+(Microarchitecture, Micro-op cache, Fill) we ran ``make test_uopc`` (seeds 1
+to 10), ``make lint`` and ``make elab``, which passed, and on the harness
+alone every run of the top-level list whose name begins with ``uopc``,
+``sort``, ``uop3k``, ``loops``, ``restart``, ``fusion``, ``taken`` or
+``ubtb``, 71 runs. All passed but ``taken5``, a known failing test, which
+gave 4.983 micro-ops a cycle as before. ``uop3k_uopc_hit_rate`` gave 92.25%
+of retired micro-ops and 86.48% per lookup, with the same miss causes as
+before (cold 292, not filled 436, set full and bypassed 379, forced after an
+early redirect 72). ``sort_uopc_hit_rate`` gave 99.17% and 96.94% per
+lookup. The throughput runs gave 7.977 (``loops``), 7.850 (``ubtb16``) and
+7.775 (``ubtb32``) micro-ops a cycle. ``make sta`` was not run on this
+change.
+
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
 
