@@ -3116,14 +3116,19 @@ With the fill lanes registered at the input of the fill buffer
 to 10), ``make lint`` and ``make elab``, which passed, and on the harness
 alone every run of the top-level list whose name begins with ``uopc``,
 ``sort``, ``uop3k``, ``loops``, ``restart``, ``fusion``, ``taken`` or
-``ubtb``, 71 runs. All passed but ``taken5``, a known failing test, which
+``ubtb``, 72 runs, with ``sort_useful_reset_stress`` on the build with its
+useful reset period. All passed but ``taken5``, a known failing test, which
 gave 4.983 micro-ops a cycle as before. ``uop3k_uopc_hit_rate`` gave 92.25%
 of retired micro-ops and 86.48% per lookup, with the same miss causes as
 before (cold 292, not filled 436, set full and bypassed 379, forced after an
 early redirect 72). ``sort_uopc_hit_rate`` gave 99.17% and 96.94% per
 lookup. The throughput runs gave 7.977 (``loops``), 7.850 (``ubtb16``) and
-7.775 (``ubtb32``) micro-ops a cycle. ``make sta`` was not run on this
-change.
+7.775 (``ubtb32``) micro-ops a cycle. A planted fault on a copy of the
+design, a kill in the writer cycle that leaves the registered valid bits
+set, passed ``test_uopc`` on seeds 1 to 3. The writer already drops its
+lanes in a kill cycle, so the fault cannot show at the ports of
+``clw_uopc``, and the kill term at the register only guards the fill buffer
+on its own. ``make sta`` was not run on this change.
 
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
