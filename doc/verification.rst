@@ -2024,7 +2024,9 @@ look-ahead itself, the miss of a lookup whose matching line an eviction of
 its cycle removes and the wait of a hit whose way is written in its cycle, bypassed writes with ageing on every second bypass of a
 set, the shared last line of a lower-half block, entry into the window
 copy at a later start, and way links that an eviction of one I-cache way
-follows. The model keeps the entry points of each line from the micro-ops
+follows. As in the design, the fill lanes reach the model's fill buffer a
+cycle after the writer hands them over, and a kill in either cycle drops
+them. The model keeps the entry points of each line from the micro-ops
 it writes there. The model decides a hit by marking
 every block index that a visible line of the start holds and requiring all
 of them up to the end, not by the sums the design uses. Every lookup
@@ -3108,6 +3110,25 @@ against ``test_uopc``: transfers recorded in slots 0 to 3 only, which the
 bench's model catches on every seed run, and held blocks never offered,
 which ``clw_uopc_fill_checker`` stops at its first idle writer cycle.
 ``make lint`` and ``make elab`` passed.
+
+With the fill lanes registered at the input of the fill buffer
+(Microarchitecture, Micro-op cache, Fill) we ran ``make test_uopc`` (seeds 1
+to 10), ``make lint`` and ``make elab``, which passed, and on the harness
+alone every run of the top-level list whose name begins with ``uopc``,
+``sort``, ``uop3k``, ``loops``, ``restart``, ``fusion``, ``taken`` or
+``ubtb``, 72 runs, with ``sort_useful_reset_stress`` on the build with its
+useful reset period. All passed but ``taken5``, a known failing test, which
+gave 4.983 micro-ops a cycle as before. ``uop3k_uopc_hit_rate`` gave 92.25%
+of retired micro-ops and 86.48% per lookup, with the same miss causes as
+before (cold 292, not filled 436, set full and bypassed 379, forced after an
+early redirect 72). ``sort_uopc_hit_rate`` gave 99.17% and 96.94% per
+lookup. The throughput runs gave 7.977 (``loops``), 7.850 (``ubtb16``) and
+7.775 (``ubtb32``) micro-ops a cycle. A planted fault on a copy of the
+design, a kill in the writer cycle that leaves the registered valid bits
+set, passed ``test_uopc`` on seeds 1 to 3. The writer already drops its
+lanes in a kill cycle, so the fault cannot show at the ports of
+``clw_uopc``, and the kill term at the register only guards the fill buffer
+on its own. ``make sta`` was not run on this change.
 
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
