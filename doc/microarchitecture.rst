@@ -581,9 +581,8 @@ block. Whether a block begins with a skip is known only once the block
 before it is decided, so the stage compares both keys, the start PC and the
 start PC with bit 1 set, and the decision picks one. It also compares the
 window key (the start PC with bits 4 to 1 clear) and registers, for each of
-the two keys, whether the block enters the window copy, with the entry
-line, the entry slot and the entry index (see Entry at a later start). All
-three keys share a set.
+the two keys, whether the block enters the window copy and its entry line
+(see Entry at a later start). All three keys share a set.
 
 The stage reads, in every cycle:
 
@@ -616,11 +615,14 @@ each key is formed again from the corrected matches and fields at every
 edge. The registered matches therefore equal a read of the set in the next
 cycle.
 
-The entry is formed twice, once from the row read in the cycle and once
-from the held matches, and the load select picks one of the two in front
-of the flops. That select depends on the take of the head block, which
-comes at the end of the hit rule, so the hit rule and the FTQ fetch read
-behind it never reach the entry's slot count and index add.
+The entry line is chosen twice, once from the row read in the cycle and
+once from the held matches, and the load select picks one of the two in
+front of the flops. That select depends on the take of the head block,
+which comes at the end of the hit rule. The entry slot and the entry index
+are not registered. They are counted in the decision cycle from the
+registered ``starts`` and ``base`` of the entry line and the registered
+start PC, beside the prefix sums of the hit rule, so neither the FTQ start
+PC nor the tag row read reaches the slot count and index add.
 ``rec_ifu_kill``, ``rec_ifu_redirect`` and every flush drop the stage.
 
 Lookup and hit rule

@@ -241,8 +241,6 @@ module clw_uopc_ahead
   typedef struct packed {
     logic [1:0] enter;
     clw_uopc_ways_t [1:0] entry_way;
-    logic [1:0][3:0] entry_index;
-    logic [1:0][2:0] entry_slot;
     clw_uopc_ways_t [1:0] use_own;
     clw_uopc_ways_t [1:0] use_cont;
   } entry_choice_t;
@@ -253,17 +251,11 @@ module clw_uopc_ahead
       input clw_uopc_ways_t window_cont, input clw_uopc_end_row_t ends);
     entry_choice_t result;
     logic [3:0] position;
-    logic [2:0] slot;
     result = '0;
     for (int variant = 0; variant < 2; variant++) begin
       position = (variant == SKIP) ? (start_position | 4'd1) : start_position;
       for (int way = 0; way < UOPC_WAYS; way++) begin
         result.entry_way[variant][way] = window_own[way] && ends[way].starts[position];
-        slot = clw_uopc_entry_slot(ends[way].starts, position);
-        if (result.entry_way[variant][way]) begin
-          result.entry_slot[variant]  = result.entry_slot[variant] | slot;
-          result.entry_index[variant] = result.entry_index[variant] | (ends[way].base + 4'(slot));
-        end
       end
       result.enter[variant] = (position != '0) && !(|(own[variant] | cont[variant])) &&
           (|result.entry_way[variant]);
@@ -273,9 +265,9 @@ module clw_uopc_ahead
     return result;
   endfunction
 
-  // The entry is formed for the read row and for the held row apart, and
-  // the load select comes last, because load waits on take at the end of
-  // the lookup's hit rule and must not feed the slot count and index add.
+  // The entry line is chosen for the read row and for the held row apart,
+  // and the load select comes last, because load waits on take at the end
+  // of the lookup's hit rule.
   entry_choice_t load_entry;
   entry_choice_t hold_entry;
 
@@ -305,8 +297,6 @@ module clw_uopc_ahead
 
   logic [1:0] enter_q;
   clw_uopc_ways_t [1:0] entry_way_q;
-  logic [1:0][3:0] entry_index_q;
-  logic [1:0][2:0] entry_slot_q;
   clw_uopc_ways_t [1:0] use_own_q;  // own lines, or the window copy's when entered
   clw_uopc_ways_t [1:0] use_cont_q;
 
@@ -341,11 +331,9 @@ module clw_uopc_ahead
       set_q <= look_set;
     end
     if (!ahead_drop) begin
-      ends_q        <= next_ends_row;
-      links_q       <= load ? load_links : hold_links;
-      entry_way_q   <= next_entry.entry_way;
-      entry_index_q <= next_entry.entry_index;
-      entry_slot_q  <= next_entry.entry_slot;
+      ends_q      <= next_ends_row;
+      links_q     <= load ? load_links : hold_links;
+      entry_way_q <= next_entry.entry_way;
     end
   end
 
@@ -360,10 +348,30 @@ module clw_uopc_ahead
   assign match_cont = skip ? use_cont_q[SKIP] : use_cont_q[PLAIN];
   assign ahead_enter = skip ? enter_q[SKIP] : enter_q[PLAIN];
   assign ahead_entry_way = skip ? entry_way_q[SKIP] : entry_way_q[PLAIN];
-  assign ahead_entry_index = skip ? entry_index_q[SKIP] : entry_index_q[PLAIN];
-  assign ahead_entry_slot = skip ? entry_slot_q[SKIP] : entry_slot_q[PLAIN];
   assign ahead_lost = |((match_own | match_cont) & evicted);
   assign read_ways = valid_q ? (use_own_q[PLAIN] | use_own_q[SKIP] | use_cont_q[PLAIN] |
                                 use_cont_q[SKIP]) : '0;
+
+  // ENTRY INDEX
+  // The entry point count and the index add run in the decision cycle, on
+  // the registered row and start, beside the lookup's prefix sums. Read in
+  // the load cycle they followed the FTQ start PC through the tag row read
+  // and missed the clock.
+  logic [3:0] entry_position;
+
+  assign entry_position = skip ? (pc_q[4:1] | 4'd1) : pc_q[4:1];
+
+  always_comb begin
+    logic [2:0] slot;
+    ahead_entry_index = '0;
+    ahead_entry_slot  = '0;
+    for (int way = 0; way < UOPC_WAYS; way++) begin
+      slot = clw_uopc_entry_slot(ends_q[way].starts, entry_position);
+      if (ahead_entry_way[way]) begin
+        ahead_entry_slot  = ahead_entry_slot | slot;
+        ahead_entry_index = ahead_entry_index | (ends_q[way].base + 4'(slot));
+      end
+    end
+  end
 
 endmodule
