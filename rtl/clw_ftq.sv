@@ -233,11 +233,43 @@ module clw_ftq
   assign pred_write = ifu_init_done && !rec_ftq_hold && bp_ftq_pred_s2.valid && pred_live;
 
   // FETCH
+  // The fetch block feeds the micro-op cache lookup and its hit rule in the
+  // same cycle, so its start, end and final bit are read through a one-hot
+  // copy of the fetch pointer, as the update row is. The target stays on
+  // the binary index.
   clw_ftq_idx_t fetch_idx;
+  logic [ENTRIES-1:0] fetch_row;  // one-hot, bit fetch_idx set
+  logic [ENTRIES-1:0] fetch_next_row;
+  logic [ENTRIES-1:0] fetch_row_next;
   logic fetch_fire;
+  clw_pc_t fetch_start_pc;
+  clw_offset_t fetch_end_offset;
+  logic fetch_end_taken;
+  clw_cti_kind_e fetch_end_kind;
+  clw_pc_t fetch_next_start_pc;
 
   assign fetch_idx = fetch_ptr.idx;
-  assign ftq_fetch_valid = (fetch_ptr != alloc_ptr) && entry_final[fetch_idx];
+  assign fetch_next_row = {fetch_row[ENTRIES-2:0], fetch_row[ENTRIES-1]};
+
+  always_comb begin
+    fetch_start_pc = '0;
+    fetch_end_offset = '0;
+    fetch_end_taken = 1'b0;
+    fetch_end_kind = CTI_NONE;
+    fetch_next_start_pc = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (fetch_row[e]) begin
+        fetch_start_pc   = fetch_start_pc | entry_start_pc[e];
+        fetch_end_offset = fetch_end_offset | entry_end_offset[e];
+        fetch_end_taken  = fetch_end_taken | entry_end_taken[e];
+        fetch_end_kind   = clw_cti_kind_e'(fetch_end_kind | entry_end_kind[e]);
+      end
+      if (fetch_next_row[e]) fetch_next_start_pc = fetch_next_start_pc | entry_start_pc[e];
+    end
+  end
+
+  assign ftq_fetch_alloc = fetch_ptr != alloc_ptr;
+  assign ftq_fetch_valid = ftq_fetch_alloc && (|(fetch_row & entry_final));
   assign fetch_fire = ftq_fetch_valid && fetch_ftq_ready;
 
   // The entry after the fetch entry, for the look-ahead of the micro-op
@@ -246,16 +278,15 @@ module clw_ftq
   ftq_ptr_t fetch_next_ptr;
 
   assign fetch_next_ptr = ptr_inc(fetch_ptr);
-  assign ftq_fetch_alloc = fetch_ptr != alloc_ptr;
   assign ftq_fetch_next_valid = ftq_fetch_alloc && (fetch_next_ptr != alloc_ptr);
-  assign ftq_fetch_next_pc = entry_start_pc[fetch_next_ptr.idx];
+  assign ftq_fetch_next_pc = fetch_next_start_pc;
 
   always_comb begin
     ftq_fetch_block.ftq_idx = fetch_idx;
-    ftq_fetch_block.start_pc = entry_start_pc[fetch_idx];
-    ftq_fetch_block.end_offset = entry_end_offset[fetch_idx];
-    ftq_fetch_block.taken = entry_end_taken[fetch_idx];
-    ftq_fetch_block.taken_kind = entry_end_kind[fetch_idx];
+    ftq_fetch_block.start_pc = fetch_start_pc;
+    ftq_fetch_block.end_offset = fetch_end_offset;
+    ftq_fetch_block.taken = fetch_end_taken;
+    ftq_fetch_block.taken_kind = fetch_end_kind;
     ftq_fetch_block.target = entry_end_target[fetch_idx];
   end
 
@@ -533,6 +564,18 @@ module clw_ftq
       prefetch_ptr <= prefetch_ptr_next;
       alloc_ptr <= alloc_ptr_next;
     end
+  end
+
+  // FETCH ROW
+  always_comb begin
+    fetch_row_next = fetch_row;
+    if (rec_ftq_flush || rec_ftq_drop_valid) fetch_row_next = ENTRIES'(1) << alloc_ptr_next.idx;
+    else if (fetch_fire) fetch_row_next = fetch_next_row;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fetch_row <= ENTRIES'(1);
+    else fetch_row <= fetch_row_next;
   end
 
   assign ftq_rec_commit_idx = commit_idx;

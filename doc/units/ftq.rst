@@ -36,6 +36,12 @@ so the row of the current update pointer is always on its output. The end
 fields and slot outcomes of that row are read through a one-hot copy of the
 update pointer, because the predictor's update ready depends on them in the
 same cycle (Build and test flow, Paths inside the FTQ and the I-cache).
+In the same way, the start PC, end offset, taken bit, kind and final bit
+of the fetch entry, and the start PC of the entry after it, are read
+through a one-hot copy of the fetch pointer, because the micro-op cache
+decides its hit and ``fetch_ftq_ready`` from them in the same cycle. A
+flush or drop loads the copy from the new allocation pointer. The target
+stays on the binary index.
 
 .. list-table::
    :header-rows: 1
@@ -423,8 +429,8 @@ empty block (allocation at the block plus one) and replaying its predicted
 end at the restart each made ``test_ftq`` fail, at cycles 1,724 and 1,722
 of seed 1.
 
-The checkers assert the pointer order, that no entry is allocated while 48
-are held, that the update and commit pointers move only with their
+The checkers assert the pointer order, that the one-hot update and fetch
+rows match their pointers, that no entry is allocated while 48 are held, that the update and commit pointers move only with their
 handshakes, that fetch and update records stay stable until taken, that
 nothing moves before ``ifu_init_done``, and that every return stack restore
 equals the view recorded at the block's checkpoint plus its op.
@@ -449,6 +455,7 @@ one, s2 names a real entry) and asserts as immediate assertions:
 - no allocation while ``ENTRIES`` blocks are held
 - the last retired block, while uncommitted, lies between the commit and
   fetch pointers
+- the one-hot fetch row has exactly the bit of the fetch pointer's index set
 
 SymbiYosys with smtbmc and yices proves all of them by k-induction at depth
 8, so the proof is unbounded. The final blocks behind the prefetch pointer

@@ -12,6 +12,7 @@ module clw_ftq_checker
     input logic         [FTQ_ENTRIES-1:0] update_row,
     input logic         [FTQ_IDX_WIDTH:0] commit_ptr,
     input logic         [FTQ_IDX_WIDTH:0] fetch_ptr,
+    input logic         [FTQ_ENTRIES-1:0] fetch_row,
     input logic         [FTQ_IDX_WIDTH:0] prefetch_ptr,
     input logic         [FTQ_IDX_WIDTH:0] alloc_ptr,
     input logic         [FTQ_ENTRIES-1:0] entry_final,
@@ -146,6 +147,11 @@ module clw_ftq_checker
     update_row == FTQ_ENTRIES'(1) << update_ptr[FTQ_IDX_WIDTH-1:0])
   else $error("FTQ one-hot update row does not match the update pointer");
 
+  a_fetch_row :
+  assert property (@(posedge clk) disable iff (!active_q)
+    fetch_row == FTQ_ENTRIES'(1) << fetch_ptr[FTQ_IDX_WIDTH-1:0])
+  else $error("FTQ one-hot fetch row does not match the fetch pointer");
+
   a_update_pending :
   assert property (@(posedge clk) disable iff (!active_q)
     ftq_bp_update_valid == (update_ptr != commit_ptr))
@@ -241,6 +247,7 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .update_row               (update_row),
     .commit_ptr               (commit_ptr),
     .fetch_ptr                (fetch_ptr),
+    .fetch_row                (fetch_row),
     .prefetch_ptr             (prefetch_ptr),
     .alloc_ptr                (alloc_ptr),
     .entry_final              (entry_final),

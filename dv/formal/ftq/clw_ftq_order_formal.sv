@@ -10,6 +10,7 @@ module clw_ftq_order_formal
     input logic         [FTQ_IDX_WIDTH:0] update_ptr,
     input logic         [FTQ_IDX_WIDTH:0] commit_ptr,
     input logic         [FTQ_IDX_WIDTH:0] fetch_ptr,
+    input logic         [    ENTRIES-1:0] fetch_row,
     input logic         [FTQ_IDX_WIDTH:0] prefetch_ptr,
     input logic         [FTQ_IDX_WIDTH:0] alloc_ptr,
     input logic                           alloc_write,
@@ -130,6 +131,11 @@ module clw_ftq_order_formal
     end
   end
 
+  // FETCH ROW
+  always_comb begin
+    if (started) assert (fetch_row == ENTRIES'(1) << fetch_idx);
+  end
+
   // PREFETCHED BLOCKS
   // Prefetch passes only blocks whose s2 prediction is written, and s2
   // writes only blocks that are not final, so an s2 override that moves the
@@ -162,6 +168,7 @@ bind clw_ftq clw_ftq_order_formal #(
     .update_ptr        (update_ptr),
     .commit_ptr        (commit_ptr),
     .fetch_ptr         (fetch_ptr),
+    .fetch_row         (fetch_row),
     .prefetch_ptr      (prefetch_ptr),
     .alloc_ptr         (alloc_ptr),
     .alloc_write       (alloc_write),
