@@ -431,8 +431,25 @@ fetch index, reads ``entry_end_offset[fetch_idx]`` into
 ``clw_uopc_lookup`` and ``fetch_ftq_ready`` to the entry index register of
 ``clw_uopc_ahead``. It counts in the ``clw_uopc`` row. The entry has since
 been moved ahead of the load select, which leaves that path a 2 to 1
-select after ``fetch_ftq_ready``, and the whole design has not been timed
-again.
+select after ``fetch_ftq_ready``.
+
+The fetch block is now read like the update row, through a one-hot copy of
+the fetch pointer (FTQ, return stack and recovery, Queue entries). Its start
+PC, end offset, taken bit and kind, the final bit behind
+``ftq_fetch_valid`` and the start PC of the entry after it no longer wait on
+the buffers of the binary index. ``make synth UNIT=clw_ftq`` on that change
+gives 122,083 cells, 17,745.0 µm² and +495.9 ps, with no failing endpoint,
+and took 15 min 50 s at a load of about 10 to 12 on 8 cores. Its worst path
+runs from the FTQ index of the s2 record through the live check of the
+prediction to the end offset flops of an entry, which the change does not
+touch. Its last inverter drives the write enables of every entry with no
+buffer (378.6 ps). We read the output ports of that netlist with
+``report_checks`` in an OpenSTA session under the unit constraints. The
+fields that the hit rule and the look-ahead read leave the unit at 482.2 ps
+or earlier (start PC 457.3 ps, end offset 453.0 ps, taken bit 482.2 ps,
+kind 455.1 ps, ``ftq_fetch_valid`` 390.7 ps, ``ftq_fetch_next_pc``
+456.4 ps). The target, still on the binary index, leaves at 548.0 ps, and
+``ftq_fetch_next_valid`` at 684.9 ps.
 
 Unit figures
 ~~~~~~~~~~~~
@@ -502,11 +519,11 @@ bits, which is held in flops.
      - ``bp_ghist_restart`` through the oldest-bit reads to
        ``ghist_bp_drop_s0``
    * - ``clw_ftq``
-     - 127,257
-     - 18,119
-     - 746.9
-     - ``ifu_init_done`` through the last-retired pick of the eight lanes to
-       ``ftq_rec_flush_idx``
+     - 122,083
+     - 17,745
+     - 495.9
+     - FTQ index of ``bp_ftq_pred_s2`` through the live check of the
+       prediction to the end offset flops of an entry
    * - ``clw_recover``
      - 1,961
      - 203
