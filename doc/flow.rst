@@ -758,6 +758,31 @@ fail, all of them bits of the look-ahead's entry index. No path from
      - above 214.8
      - no lookup path is among the 5,000 worst
 
+The entry slot and entry index are now counted in the decision cycle, from
+the registered ``starts`` and ``base`` of the entry line and the registered
+start PC (Microarchitecture, Micro-op cache, Look-ahead). The two entry
+registers are gone, and the path from the FTQ port through the tag row read
+ends at the registered row and the entry line instead. The count and the
+add sit beside the prefix sums of the hit rule, which are deeper, in front
+of the hit stage's count and shift registers.
+
+This change is a retiming and must keep every output of
+``clw_uopc_ahead``. We checked that with a SymbiYosys task that was run by
+hand and is not kept in the tree, because it holds a copy of the module
+before the change. The task put both versions side by side on the same
+free inputs and started them from reset, with the flops that have no reset
+alike in both. It asserted that every output is equal (the entry index and
+slot once a cycle without a drop has passed since reset, or while
+``ahead_enter`` is set), that every register both versions keep is equal,
+and that the old entry registers equal the count and add on the new
+registered row. smtbmc with bitwuzla proved it by k-induction at depth 2 in
+67 s. With yices, neither the base case nor the induction ended within
+15 minutes, and abc pdr did not end within 15 minutes either. A smaller
+task on the old module alone, which asserts the same relation between its
+entry registers and the count on its registered row, proved in 39 s with
+bitwuzla, and its induction fails when the skip is left out of the entry
+position.
+
 A first run of the staged design, before the decision waited out an
 eviction of its set, gave -466.4 ps with all 5,000 worst endpoints failing
 (29 minutes). There the I-cache report, at the port with 520 ps of input
