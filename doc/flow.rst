@@ -162,18 +162,18 @@ between units is timed from its real launch flop. The macro views have one
 corner only, so the BC corner times the macros with the same Liberty data as
 WC. Clocks are ideal and wires carry no load, as in ``make synth``.
 
-The figures below are from ``make -j2 sta`` on the design with the
-fusion-head rule of ``clw_predecode``, entry at a later start and the
-late-start rule of ``clw_uopc``, which had not been timed before. Every unit
-was mapped afresh from committed sources on an 8-core machine shared with a
-layout run and four simulation builds (load 6 to 11), and the run took
-88 minutes. It predates the per-slot transfer records and the held block
-ends of the micro-op cache, the next halfword of lower-half blocks in
-``clw_icache`` and the staged line write, none of which has been timed by
-``make sta``. Area includes the macros, and the ``clw_ifu`` row is the
-top-level wiring. The slack column is the worst setup slack of the endpoints
-inside each unit, at either corner. The mapping time is that of the Yosys
-step alone.
+The figures below are from ``make -j2 sta`` on the tree of ``26402c5``,
+the first whole-design run on the staged line write. That tree holds entry
+at a later start with the entry formed ahead of the load select, the
+one-hot FTQ update row and the first steps of two blocks a cycle in the
+predictor, but neither the entry count in the decision cycle nor the
+one-hot fetch row (Paths inside the FTQ and the I-cache, and Unit figures).
+Every unit was mapped afresh on an 8-core machine shared with layout runs,
+netlist simulations and harness builds (load 8 to 13). Area includes the
+macros, and the ``clw_ifu`` row is the top-level wiring. The slack column is
+the worst setup slack of the endpoints inside each unit, at either corner,
+and the endpoints at the block's output ports have -55.6 ps. The mapping
+time is that of the Yosys step alone.
 
 .. list-table:: ``make sta`` on the whole design
    :header-rows: 1
@@ -189,56 +189,56 @@ step alone.
      - 261,050
      - 85,477.7
      - 154
-     - 41 min
+     - 56 min
      - 75.6
    * - ``clw_uopc``
-     - 615,719
-     - 100,119.9
+     - 899,815
+     - 131,935.8
      - 336
-     - 23 min
-     - -2,000.9
+     - 36 min
+     - -924.9
    * - ``clw_icache``
-     - 303,141
-     - 64,018.8
+     - 302,648
+     - 64,033.4
      - 16
-     - 12 min
-     - -80.8
+     - 14 min
+     - 222.4
    * - ``clw_predecode``
      - 44,868
      - 4,901.5
      - 0
-     - 40 min
-     - 770.9
+     - 29 min
+     - 737.0
    * - ``clw_uopq``
      - 118,615
      - 15,215.7
      - 0
-     - 7 min
-     - 61.2
+     - 5 min
+     - 55.6
    * - ``clw_uopc_writer``
      - 71,418
      - 8,324.1
      - 0
-     - 5 min
-     - 265.9
+     - 4 min
+     - 261.7
    * - ``clw_ftq``
-     - 130,626
-     - 18,284.8
+     - 127,257
+     - 18,119.4
      - 18
-     - 8 min
-     - -44.6
+     - 16 min
+     - 147.7
    * - ``clw_decode``
      - 124,655
      - 14,543.4
      - 0
-     - 10 min
+     - 15 min
      - 668.2
    * - ``clw_itlb``
      - 32,869
      - 4,984.7
      - 0
-     - 6 min
-     - 93.6
+     - 3 min
+     - 437.4
    * - ``clw_ras``
      - 31,932
      - 5,270.8
@@ -250,19 +250,19 @@ step alone.
      - 199.1
      - 0
      - 6 s
-     - 988.7
+     - 921.4
    * - ``clw_ifu`` (top level)
      - 5
      - 0.7
      - 0
-     - 6 s
+     - 3 s
      - 2,149.0
    * - total
-     - 1,736,835
-     - 321,341.2
+     - 2,017,069
+     - 353,006.1
      - 528
      -
-     - -2,000.9
+     - -924.9
 
 .. list-table:: Worst slack of ``make sta``, in ps
    :header-rows: 1
@@ -273,34 +273,69 @@ step alone.
      - hold
      - failing endpoints of the 2,000 worst
    * - WC
-     - -2,000.9
+     - -924.9
      - 47.7
      - 2,000 setup, 0 hold
    * - BC
-     - 108.2
+     - 490.7
      - -2.0
      - 0 setup, 593 hold
 
-Every one of the 2,000 worst setup endpoints at WC lies on the line write of
-``clw_uopc``, and all of them start at the same fill buffer state flop of
-``clw_icache`` (``u_fill/fb_state_q[5]``). The worst path takes 1,383 ps
-inside the I-cache to form its eviction and line write report to the
-micro-op cache, then 1,800 ps through the cover check of ``clw_uopc_queue``
-(``u_covered_match`` and ``u_covered``) into the write valid of the queue,
-and ends at the enables of the data macros of a way, 336 endpoints at
--2,000.9 ps over 60 levels. The last gate, one ``AO21x1`` driving the
-enables of the 42 macros of a way, takes 1,368 ps with no buffer before
-placement. The same path also reaches the entry flops of the look-ahead
-(``u_ahead/entry_index_q``, -1,836.5 ps), whose correction reads the line
-write. The cell count of ``clw_uopc`` rose from 547,025 to 615,719 with entry
-at a later start. The worst endpoints inside ``clw_icache`` (-80.8 ps) and
-``clw_ftq`` (-44.6 ps) are not in the 2,000 listed and are traced below
-(Paths inside the FTQ and the I-cache).
+Every one of the 2,000 worst setup endpoints at WC lies in ``clw_uopc``, and
+all of them start at the ``resolve`` port (780 ps of input delay) and take
+61 levels. A resolution's redirect in ``clw_recover`` (1,056 ps) reaches the
+hit stage of the micro-op cache and the fill output of ``clw_uopc_writer``,
+which forms the fill of the decoded block in the same cycle (1,857 ps). The
+fill buffer of ``clw_uopc_fill`` then completes the block and hands it to the
+fill queue (2,648 ps), and the queue's insertion and the link check of
+``clw_uopc_links`` end in the registers of the queue's head block and write
+stage. Neither unit run shows this chain, because it crosses from
+``clw_uopc`` into the writer and back, and each unit alone sees 520 ps at
+its ports. The endpoints group as follows, worst first.
 
-The run before, on the design before those three changes, gave -2,050.6 ps
-at WC and +116.4 ps at BC with 1,667,798 cells, and worst slacks of -39.6 ps
-inside ``clw_icache``, +773.8 ps in ``clw_predecode`` and +134.8 ps in
-``clw_itlb``.
+.. list-table:: Worst endpoints of ``make sta`` by register, WC
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - endpoint in ``clw_uopc``
+     - slack (ps)
+     - start
+   * - ``u_queue/head``, the queue's head block
+     - -924.9
+     - ``resolve``
+   * - ``u_queue/write_set``, the set of the write stage
+     - -924.9
+     - ``resolve``
+   * - ``u_queue/head_idx``
+     - -924.6
+     - ``resolve``
+   * - ``u_queue/queue_links_q`` (no reset)
+     - -916.1
+     - ``resolve``
+   * - ``u_queue/queue_links_q`` (synchronous reset)
+     - -914.7
+     - ``resolve``
+
+This path is not fixed. Registering the writer's fill output, or the hand-off
+from the fill buffer to the queue, would cut it at a unit edge, and either
+changes the cycle in which a fill reaches the queue, so the flush and
+invalidation rules of the fill buffer (Microarchitecture, Micro-op cache,
+Fill) must be checked again with it.
+
+The run before, on the design with the fusion-head rule of
+``clw_predecode``, entry at a later start and the late-start rule, before the
+staged line write, gave -2,000.9 ps at WC and +108.2 ps at BC with 1,736,835
+cells. Every one of its 2,000 worst endpoints at WC lay on the old line
+write, from a fill buffer state flop of ``clw_icache``
+(``u_fill/fb_state_q[5]``) through the I-cache's eviction and line write
+report (1,383 ps) and the cover check of ``clw_uopc_queue`` into the
+enables of the data macros of a way. The same path reached the entry flops
+of the look-ahead (``u_ahead/entry_index_q``, -1,836.5 ps). The worst
+endpoints inside ``clw_icache`` (-80.8 ps) and ``clw_ftq`` (-44.6 ps) are
+traced below (Paths inside the FTQ and the I-cache). The run before that gave
+-2,050.6 ps at WC and +116.4 ps at BC with 1,667,798 cells, and worst slacks
+of -39.6 ps inside ``clw_icache``, +773.8 ps in ``clw_predecode`` and
++134.8 ps in ``clw_itlb``.
 
 The first whole-design run, on the design before the look-ahead and before
 the corrector held its local history write, gave -2,678.2 ps at WC and
@@ -323,8 +358,9 @@ The lookup moved off the critical path with the look-ahead stage
 (Microarchitecture, Micro-op cache), which gained 627.6 ps at WC and put BC
 setup in the clear. The line write has since been rebuilt as stages that
 start at flops (Microarchitecture, Micro-op cache, Line write, and Fetch,
-I-cache and ITLB), and ``make sta`` has not been run on it. The figures
-below are from ``make synth UNIT=clw_uopc``.
+I-cache and ITLB), and the run at the head of this section is the first
+``make sta`` on it. No failing path starts at the I-cache's report any more,
+and ``clw_icache`` has +222.4 ps.
 
 The 593 hold failures at BC are the two macro write paths known from the
 unit runs: 560 at the write data of the FTQ payload macro, driven by
