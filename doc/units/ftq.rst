@@ -40,6 +40,12 @@ Both RAMs map to ``fakeregfile_64x64`` macros, 7 for the checkpoint and 11
 for the update fields. The return stack and the loop predictor keep their
 own checkpoints by FTQ index (Return stack below, and Predictor, Loop
 predictor, Overlay).
+In the same way, the start PC, end offset, taken bit, kind and final bit
+of the fetch entry, and the start PC of the entry after it, are read
+through a one-hot copy of the fetch pointer, because the micro-op cache
+decides its hit and ``fetch_ftq_ready`` from them in the same cycle. A
+flush or drop loads the copy from the new allocation pointer. The target
+stays on the binary index.
 
 .. list-table::
    :header-rows: 1
@@ -470,10 +476,11 @@ and made the FTQ proof fail at step 7, and turning back only the stack
 positions that name the first committing entry made the return-stack proof
 fail at step 7.
 
-The checkers assert the pointer order, that no entry is allocated while 48
-are held, that the update pointer moves only with its handshake and the
-commit pointer by exactly its commits, that a second commit comes only with
-a first, that fetch and update records stay stable until taken, that
+The checkers assert the pointer order, that the one-hot update and fetch
+rows match their pointers, that no entry is allocated while 48 are held,
+that the update pointer moves only with its handshake and the commit
+pointer by exactly its commits, that a second commit comes only with a
+first, that fetch and update records stay stable until taken, that
 nothing moves before ``ifu_init_done``, and that every return stack restore
 equals the view recorded at the block's checkpoint plus its op. An entry is
 marked when a micro-op of it retires and unmarked when it is allocated, and
@@ -502,6 +509,7 @@ one, s2 names a real entry) and asserts as immediate assertions:
   fetch pointers, and a micro-op of it has retired since its allocation
 - a second commit comes only with a first, and each committing block, or
   a block younger than it, has a micro-op retired since its allocation
+- the one-hot fetch row has exactly the bit of the fetch pointer's index set
 
 SymbiYosys with smtbmc and yices proves all of them by k-induction at depth
 8, so the proof is unbounded. The final blocks behind the prefetch pointer
