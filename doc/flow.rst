@@ -613,11 +613,11 @@ bits, which is held in flops.
      - 1,291.7
      - ``rvc_inst`` to ``rvc_expanded``
    * - ``clw_uopc``
-     - 546,392
-     - 91,276
-     - -2,363.2
-     - ``ftq_fetch_block`` start PC through the tag row read, the key
-       compares, the hit rule and the read ways to a data macro address
+     - 894,652
+     - 131,364
+     - 97.5
+     - ``write_set`` of the write stage through the correction of the
+       registered row and the cover check to the fill queue's registers
        (see below)
    * - ``clw_uopc_writer``
      - 69,215
@@ -818,6 +818,35 @@ task on the old module alone, which asserts the same relation between its
 entry registers and the count on its registered row, proved in 39 s with
 bitwuzla, and its induction fails when the skip is left out of the entry
 position.
+
+With the entry count in the decision cycle, ``make synth UNIT=clw_uopc``
+took 34 min 46 s of wall time at a load of about 9 to 12 on 8 cores, beside
+a layout run, netlist simulations and harness builds. It gives 894,652 cells
+and 131,363.6 µm² with the same 336 macros, and meets 2.6 ns: WNS is
++97.5 ps and TNS 0, with hold at +7.3 ps. All of the 5,000 worst endpoints
+lie on the line write, between +97.5 ps and +161.2 ps, so every path of the
+look-ahead, the lookup and the hit rule has more than 161.2 ps.
+
+.. list-table:: ``clw_uopc`` paths with the entry count in the decision cycle
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - path
+     - slack (ps)
+     - worst path
+   * - line write
+     - 97.5
+     - ``write_set`` of the write stage through the correction of the
+       registered row (``clw_uopc_row``) and the cover check of the fill
+       queue (``u_covered_match``, ``u_covered``) to the queue's next block
+       registers, 3,952 of the 5,000 worst endpoints
+   * - line write to the data macros
+     - 117.7
+     - the same set to the address flops of the data macros, 1,048
+       endpoints
+   * - look-ahead, lookup and hit rule
+     - above 161.2
+     - no path is among the 5,000 worst
 
 A first run of the staged design, before the decision waited out an
 eviction of its set, gave -466.4 ps with all 5,000 worst endpoints failing
