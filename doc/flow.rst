@@ -487,6 +487,22 @@ kind 455.1 ps, ``ftq_fetch_valid`` 390.7 ps, ``ftq_fetch_next_pc``
 456.4 ps). The target, still on the binary index, leaves at 548.0 ps, and
 ``ftq_fetch_next_valid`` at 684.9 ps.
 
+We timed the whole design by hand with ``syn/sta.tcl`` on the netlists of
+the ``make sta`` run of ``26402c5``, with the new ``clw_ftq`` netlist in
+place of its own. That netlist comes from a tree before the first steps of
+two blocks a cycle, whose commit ports to the predictor and the return
+stack are twice as wide in ``26402c5``, so those ports were not all
+connected and the figures hold only for the other paths. The session took
+about 5 minutes. WC setup stays at -924.5 ps on the fill queue path
+(Whole-design timing), the worst endpoint inside ``clw_ftq`` goes from
++147.7 ps to +78.9 ps, and ``clw_recover`` from +921.4 ps to +1,046.7 ps.
+The ports stay at -55.2 ps. The path from the fetch read into the
+look-ahead ends in ``clw_uopc`` and is hidden behind the fill queue path,
+so its slack was not read. The same session with the new ``clw_uopc``
+netlist as well was stopped after 3 minutes, because the machine had less
+than 0.5 GB of memory left beside a layout run and another timing run, and
+it has not been run again.
+
 Unit figures
 ~~~~~~~~~~~~
 

@@ -122,12 +122,15 @@ when they fail, and they do not fail the target. Every other failure does.
        missed 2.6 ns by 474.0 ps in the entry of the look-ahead, from the
        hit of the previous block through the block take and the load
        select to the entry index flops. The second formed the entry before
-       that select, and the unit now misses by 89.5 ps (TNS -249.9 ps, six
-       endpoints), all entry index flops of ``clw_uopc_ahead`` on a path
-       from the ``ftq_fetch_block`` port through the tag row read of the
-       read candidate. This is the best figure after two attempts.
-       ``make sta`` has not been run on the staged write (Build and test
-       flow, Unit figures)
+       that select and missed by 89.5 ps (TNS -249.9 ps, six endpoints),
+       all entry index flops of ``clw_uopc_ahead`` on a path from the
+       ``ftq_fetch_block`` port through the tag row read of the read
+       candidate. The third counts the entry slot and index in the
+       decision cycle from the registered row, and the unit meets 2.6 ns
+       at +97.5 ps, its worst path on the line write from the write
+       stage's set to the fill queue (Build and test flow, Unit figures).
+       The first ``make sta`` on the staged write fails on a path from the
+       ``resolve`` port into the fill queue (see timing at 2.6 ns)
    * - ways held by the look-ahead
      - weakness
      - a line write passes over every way that the look-ahead holds, for
@@ -139,8 +142,8 @@ when they fail, and they do not fail the target. Every other failure does.
        those of the window copy
    * - ``clw_uopc`` synthesis time
      - weakness
-     - ``make synth UNIT=clw_uopc`` took 29, 32 and 34 minutes for the
-       staged line write on a machine at a load of about 8 to 10, against a goal
+     - ``make synth UNIT=clw_uopc`` took 29, 32, 34 and 35 minutes for the
+       staged line write on a machine at a load of about 8 to 12, against a goal
        of about 30 minutes
    * - I-cache write hold after a redirect
      - weakness
@@ -239,21 +242,19 @@ when they fail, and they do not fail the target. Every other failure does.
        holds at a reduced size only
    * - timing at 2.6 ns
      - missed target
-     - ``make sta`` times the whole design at -2,000.9 ps of setup slack at
-       WC and +108.2 ps at BC, on the design with the fusion-head rule of
-       ``clw_predecode``, entry at a later start and the late-start rule of
-       ``clw_uopc``, which came after the run before (-2,050.6 ps and
-       +116.4 ps). Every one of the 2,000 worst endpoints is on the
-       micro-op cache line write (see micro-op cache line write timing).
-       The worst endpoints inside ``clw_icache`` (-80.8 ps) lie on the same
-       line write. The one inside ``clw_ftq`` (-44.6 ps, the update index)
-       was fixed with a one-hot update row and has +188.5 ps in a timing
-       session by hand with the new ``clw_ftq`` netlist beside the cached
-       others (Build and test flow, Paths inside the FTQ and the I-cache).
-       The per-slot transfer records, the held block ends, the next
-       halfword of lower-half blocks and the one-hot update row came after
-       the ``make sta`` run and have not been timed by it. The run fails
-       hold at BC by -2.0 ps at the FTQ payload macro and by -1.9 ps at
+     - ``make sta`` on the staged line write (``26402c5``) times the whole
+       design at -924.9 ps of setup slack at WC and +490.7 ps at BC. Every
+       one of the 2,000 worst endpoints lies in the fill queue of
+       ``clw_uopc``, on one chain from the ``resolve`` port through the
+       redirect of ``clw_recover``, the fill output of ``clw_uopc_writer``
+       and the fill buffer into the queue's head block and write stage
+       registers (Build and test flow, Whole-design timing). That chain
+       crosses from ``clw_uopc`` into the writer and back, so no unit run
+       shows it, and it is not fixed. The block's output ports have
+       -55.6 ps. Every other unit meets 2.6 ns in that run, ``clw_icache``
+       at +222.4 ps and ``clw_ftq`` at +147.7 ps. The entry count in the
+       decision cycle and the one-hot fetch row came after that run. The
+       run fails hold at BC by -2.0 ps at the FTQ payload macro and by -1.9 ps at
        the loop checkpoint register file, both direct flop-to-macro paths
        left to the hold repair of ``make pnr``. In ``clw_ftq`` alone that
        path starts at a port, and every path from the unit's own flops to
@@ -262,14 +263,22 @@ when they fail, and they do not fail the target. Every other failure does.
        ``clw_bp`` has no run after repair
    * - FTQ fetch read into the micro-op cache lookup
      - missed target
-     - a path that is not on the line write ends in ``clw_uopc`` at
-       -363.8 ps over 64 levels, from the FTQ fetch index through the end
-       offset of the fetch block (``ftq_fetch_block``, out of the FTQ at
-       775 ps), the hit rule of ``clw_uopc_lookup`` and ``fetch_ftq_ready``
-       to the entry index flops of ``clw_uopc_ahead``. The line write
-       figure hides it in the ``clw_uopc`` row of ``make sta``. A one-hot
-       fetch row, like the update row, would save about 250 ps and would
-       not close it alone. Not fixed
+     - a path that is not on the line write ended in ``clw_uopc`` at
+       -363.8 ps over 64 levels in the ``make sta`` run before the staged
+       line write, from the FTQ fetch index through the end offset of the
+       fetch block (``ftq_fetch_block``, out of the FTQ at 775 ps), the hit
+       rule of ``clw_uopc_lookup`` and ``fetch_ftq_ready`` to the entry
+       index flops of ``clw_uopc_ahead``. The entry is now formed ahead of
+       the load select and counted in the decision cycle, so that path
+       ends in a 2 to 1 select after ``fetch_ftq_ready``, and the FTQ reads
+       the fetch block through a one-hot fetch row. In
+       ``make synth UNIT=clw_ftq`` the fields the hit rule reads leave the
+       unit at 482.2 ps or earlier, and in ``make synth UNIT=clw_uopc``
+       every lookup and hit path has more than 161.2 ps with 520 ps of
+       input delay (Build and test flow, Paths inside the FTQ and the
+       I-cache). The whole-design path has not been timed with both
+       changes. In the ``make sta`` run of ``26402c5`` it is hidden behind
+       the fill queue path (see timing at 2.6 ns)
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
