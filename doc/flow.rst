@@ -496,7 +496,7 @@ connected and the figures hold only for the other paths. The session took
 about 5 minutes. WC setup stays at -924.5 ps on the fill queue path
 (Whole-design timing), the worst endpoint inside ``clw_ftq`` goes from
 +147.7 ps to +78.9 ps, and ``clw_recover`` from +921.4 ps to +1,046.7 ps.
-The ports stay at -55.2 ps. The path from the fetch read into the
+The ports go from -55.6 ps to -55.2 ps. The path from the fetch read into the
 look-ahead ends in ``clw_uopc`` and is hidden behind the fill queue path,
 so its slack was not read. The same session with the new ``clw_uopc``
 netlist as well was stopped after 3 minutes, because the machine had less
