@@ -487,6 +487,22 @@ kind 455.1 ps, ``ftq_fetch_valid`` 390.7 ps, ``ftq_fetch_next_pc``
 456.4 ps). The target, still on the binary index, leaves at 548.0 ps, and
 ``ftq_fetch_next_valid`` at 684.9 ps.
 
+We timed the whole design by hand with ``syn/sta.tcl`` on the netlists of
+the ``make sta`` run of ``26402c5``, with the new ``clw_ftq`` netlist in
+place of its own. That netlist comes from a tree before the first steps of
+two blocks a cycle, whose commit ports to the predictor and the return
+stack are twice as wide in ``26402c5``, so those ports were not all
+connected and the figures hold only for the other paths. The session took
+about 5 minutes. WC setup stays at -924.5 ps on the fill queue path
+(Whole-design timing), the worst endpoint inside ``clw_ftq`` goes from
++147.7 ps to +78.9 ps, and ``clw_recover`` from +921.4 ps to +1,046.7 ps.
+The ports go from -55.6 ps to -55.2 ps. The path from the fetch read into the
+look-ahead ends in ``clw_uopc`` and is hidden behind the fill queue path,
+so its slack was not read. The same session with the new ``clw_uopc``
+netlist as well was stopped after 3 minutes, because the machine had less
+than 0.5 GB of memory left beside a layout run and another timing run, and
+it has not been run again.
+
 Unit figures
 ~~~~~~~~~~~~
 
@@ -613,11 +629,11 @@ bits, which is held in flops.
      - 1,291.7
      - ``rvc_inst`` to ``rvc_expanded``
    * - ``clw_uopc``
-     - 546,392
-     - 91,276
-     - -2,363.2
-     - ``ftq_fetch_block`` start PC through the tag row read, the key
-       compares, the hit rule and the read ways to a data macro address
+     - 894,652
+     - 131,364
+     - 97.5
+     - ``write_set`` of the write stage through the correction of the
+       registered row and the cover check to the fill queue's registers
        (see below)
    * - ``clw_uopc_writer``
      - 69,215
@@ -818,6 +834,35 @@ task on the old module alone, which asserts the same relation between its
 entry registers and the count on its registered row, proved in 39 s with
 bitwuzla, and its induction fails when the skip is left out of the entry
 position.
+
+With the entry count in the decision cycle, ``make synth UNIT=clw_uopc``
+took 34 min 46 s of wall time at a load of about 9 to 12 on 8 cores, beside
+a layout run, netlist simulations and harness builds. It gives 894,652 cells
+and 131,363.6 µm² with the same 336 macros, and meets 2.6 ns: WNS is
++97.5 ps and TNS 0, with hold at +7.3 ps. All of the 5,000 worst endpoints
+lie on the line write, between +97.5 ps and +161.2 ps, so every path of the
+look-ahead, the lookup and the hit rule has more than 161.2 ps.
+
+.. list-table:: ``clw_uopc`` paths with the entry count in the decision cycle
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - path
+     - slack (ps)
+     - worst path
+   * - line write
+     - 97.5
+     - ``write_set`` of the write stage through the correction of the
+       registered row (``clw_uopc_row``) and the cover check of the fill
+       queue (``u_covered_match``, ``u_covered``) to the queue's next block
+       registers, 3,952 of the 5,000 worst endpoints
+   * - line write to the data macros
+     - 117.7
+     - the same set to the address flops of the data macros, 1,048
+       endpoints
+   * - look-ahead, lookup and hit rule
+     - above 161.2
+     - no path is among the 5,000 worst
 
 A first run of the staged design, before the decision waited out an
 eviction of its set, gave -466.4 ps with all 5,000 worst endpoints failing
