@@ -9,6 +9,7 @@ module tb_netlist;
   localparam int RESET_CYCLES = 4;
   localparam int SWEEP_CYCLES = 4096;  // longest init sweep of the specification
   localparam int AFTER_SWEEP_CYCLES = 256;
+  localparam int PROGRESS_CYCLES = 50;
 
   // RECORDED INPUTS
   logic clk;
@@ -309,6 +310,13 @@ module tb_netlist;
       #4 compare();
       #1 clk = 1'b1;
       #5 clk = 1'b0;
+
+      // A replay can take hours, so progress is flushed to the log for a
+      // run that is stopped before its end.
+      if (errors == 0 && cycle % PROGRESS_CYCLES == 0) begin
+        $display("%0d cycles match", cycle);
+        $fflush();
+      end
     end
 
     if (fields != FIELDS && !$feof(log_file)) begin
