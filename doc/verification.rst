@@ -1619,6 +1619,26 @@ restart with an I-cache hit over 12 cycles or a restart that hit over 7, and
 Over the profile's runs 37.4% of the retired micro-ops came from the cache
 and 33.7% of the lookups hit.
 
+After the staged line write of the micro-op cache and the I-cache
+(Microarchitecture, Micro-op cache, Line write), the I-cache write hold
+after a redirect and the hit-only extra access of taken blocks that end at
+15 (Fetch, I-cache and ITLB, Next halfword), we ran seeds 5047 to 5166 of
+the mixed programs and seeds 421 to 540 of the profile under all five sets,
+1,200 runs (240 of each set), on the harness built from ``9e048f9``. Six
+``make fuzz`` of 40 seeds went one after another, alternating between the
+mixed programs and the profile, each with ``JOBS=1 HARNESS_JOBS=2`` under
+``nice`` and a ``FUZZ_DIR`` of its own, beside a timing run, a layout run
+and other builds at sampled load averages of 6.6 to 13.3 on the 8 cores. A
+batch took 175 to 233 seconds for the mixed programs and 884 to 1,076
+seconds for the profile, 59 minutes in all. The mixed programs ran 198 to
+89,336 instructions (median 6,092), and 48 of them have the S-mode phase.
+The profile's programs ran 60,160 to 152,546 (median 93,838). Every program
+built and reached ``tohost`` in Spike, and every run passed, so no new seed
+joined the run list. No run had a decoder restart with an I-cache hit over
+12 cycles or a restart that hit over 7, and 207 mixed and 472 profile runs
+had a decoder restart of exactly 12 cycles. Over the profile's runs 40.7%
+of the retired micro-ops came from the cache and 35.9% of the lookups hit.
+
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

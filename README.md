@@ -187,12 +187,11 @@ at the first cycle in which the first correct-path micro-op is valid at
 rename. `make coverage` reached 99.7% of RTL lines and 98.6% of branches over
 the top-level list on this design, against a threshold of 90% for both, with
 the RAM wrappers' sizing functions excluded because they run only at
-elaboration. `make fuzz` ran seeds 841 to 5046 under all five option sets, and every
+elaboration. `make fuzz` ran seeds 841 to 5166 under all five option sets, and every
 seed that failed was fixed and is on the run list (Verification, Random
-programs). Seeds 4927 to 5046 and seeds 301 to 420 of the micro-op cache
-profile (`make fuzz FUZZ_PROFILE=uopc`) ran on the design with the transfer
-records, the held block ends and the next halfword of lower-half blocks,
-before the staged line write, and all passed. The coverage figure predates
+programs). Seeds 5047 to 5166 and seeds 421 to 540 of the micro-op cache
+profile (`make fuzz FUZZ_PROFILE=uopc`), 1,200 runs, ran on the design with
+the staged line write, and all passed. The coverage figure predates
 the work after release 1.0.
 
 ### Synthesis
