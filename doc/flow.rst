@@ -1403,9 +1403,11 @@ used. A netlist that is missing stops the target with the unit's name, and
 
 The whole design does not fit in one simulation here. The Icarus compiler
 needs about 10 KB for each cell: 1.2 GB and 19 s for ``clw_uopq``
-(118,615 cells) and 6.3 GB and 123 s for ``clw_uopc`` (615,719 cells)
-alone. By that figure the 1,736,835 cells of the design would need about
-18 GB of the machine's 23 GB, which other jobs share. Verilator is slower still on gate-level code. Its
+(118,615 cells) and 6.3 GB and 123 s for ``clw_uopc`` (615,719 cells, before
+the staged line write) alone. By that figure the 2,017,069 cells of the
+design with the staged line write would need about 20 GB of the machine's
+23 GB, which other jobs share, and the 899,815 cells of its ``clw_uopc``
+about 9 GB. Verilator is slower still on gate-level code. Its
 conversion of ``clw_uopq`` alone took 237 s and 2.6 GB before any C++ was
 compiled, so a Verilator build of the whole netlist, as the harness would
 need, is out of reach.
@@ -1431,10 +1433,10 @@ is built once and kept for the other target.
      - cells
      - top-level control outputs they drive
    * - ``clw_uopc``
-     - 615,719
+     - 899,815
      - ``perf_uopc_hit``, ``perf_uopc_miss``
    * - ``clw_icache``, ``clw_itlb``, ``clw_recover``, ``clw_uopq``
-     - 456,562
+     - 456,069
      - ``rename_valid``, ``axi_arvalid``, ``axi_rready``,
        ``ptw_req_valid``, ``perf_icache_miss``, ``perf_prefetch_hit``,
        ``perf_itlb_miss``, ``perf_mispredict``, ``perf_early_redirect``
@@ -1442,7 +1444,7 @@ is built once and kept for the other target.
      - 337,850
      - ``perf_override``
    * - ``clw_ftq``, ``clw_decode``, ``clw_uopc_writer``
-     - 326,699
+     - 323,330
      - none
 
 Both targets use one bench, ``dv/netlist/tb_netlist.sv``, which drives the
@@ -1459,7 +1461,8 @@ of ``clw_pkg``.
   the AR fields and the L2 TLB request only where the record has their valid
   high. While every output matches, the netlists give the harness exactly
   what the RTL gave it, so the run passes on them as it did on the RTL.
-  The bench stops at the tenth difference.
+  The bench stops at the tenth difference. It prints the cycles matched
+  every 50 cycles, so a replay stopped for time shows how far it matched.
 - ``make netlist_reset`` starts from an unknown state in every flop and macro
   row, holds the inputs idle and known (bare translation, machine mode,
   every ready high, no response, resolution, retirement or flush) and
@@ -1477,16 +1480,18 @@ of ``clw_pkg``.
 Netlist figures
 ~~~~~~~~~~~~~~~
 
-We ran both targets on the netlists of the latest whole-design run of
-``make sta``, whose sources match the current RTL, with ``NETLIST_GROUPS``
-set to the group that drives the most outputs. The
-machine was shared with a layout run, a timing run and other builds, at a
-load of about 11 on 8 cores, and both targets ran at ``nice -n 10``. Peak
-memory is that of the largest process, the Icarus compiler.
+We ran both targets on the netlists of the whole-design ``make sta`` of
+``9e048f9``, the design with the staged line write, whose hashes match the
+current sources. Each ran with ``NETLIST_GROUPS`` set to one group, one
+group at a time, at ``nice -n 10`` on a machine shared with a layout run
+and other builds at a load of about 6 to 13 on 8 cores. The figures come
+from ``/usr/bin/time -v`` on the make. Peak memory is that of the largest
+process, which is the Icarus compiler when the target builds the
+simulation and the simulator when it reuses a kept one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 12 12 12 18
+   :widths: 18 28 12 12 12 18
 
    * - target
      - units as netlists
@@ -1495,47 +1500,58 @@ memory is that of the largest process, the Icarus compiler.
      - peak memory
      - result
    * - ``make netlist_reset``
-     - ``clw_icache``, ``clw_itlb``, ``clw_recover``, ``clw_uopq``
-     - 1,155 s
-     - 815 s
-     - 5.8 GB
+     - ``clw_bp``, ``clw_ras``, ``clw_predecode``
+     - 814 s
+     - 791 s
+     - 4.3 GB
      - pass
-   * - ``make netlist_test``
+   * - ``make netlist_test NETLIST_RUN=amo``
      - the same
      - kept
-     - stopped after 2,620 s
-     - 2.0 GB
-     - no difference in the first 2,090 of 3,259 cycles
+     - 542 s
+     - 1.5 GB
+     - pass, 764 of 764 cycles match
 
 In the reset run every control output was known in every cycle, the first
-AXI read left 519 cycles after release and the sweep values held until
-then. ``axi_rready`` is a register, so it is still low in the cycle between
-release and the first clock edge, and the bench checks it high only from the
-second cycle. The replay ran ``loops_short`` (seed 1), whose 3,259 cycles
-include reset and the init sweep. It went at about 40 cycles a minute once
-the program ran, and it was stopped at the end of the session, after about
-2,090 cycles, with no output different from the record. Those cycles hold
-1,297 cycles of rename traffic (10,292 micro-ops offered), 16 AR requests,
-1,277 micro-op cache hits and 56 misses, 8 I-cache misses, 7 mispredicts,
-8 overrides, 6 early redirects and 5 prefetch hits. The whole replay, and so
-the pass of the run on the netlists, has not been reached yet.
+AXI read left 519 cycles after release, the sweep values held until then,
+and the run counted 12 performance pulses after release. ``axi_rready`` is
+a register, so it is still low in the cycle between release and the first
+clock edge, and the bench checks it high only from the second cycle.
 
-The other three groups have not been run. The ``clw_uopc`` group needs
-6.3 GB in the compiler for its netlist alone and more for the RTL copies of
-the rest, which was more than the machine had free while the other jobs
-ran, and there was no time left for the two smaller groups. So
-``perf_uopc_hit``, ``perf_uopc_miss`` and ``perf_override`` have not been
-checked from netlists yet, and neither have the netlists of ``clw_bp``,
-``clw_ras``, ``clw_predecode``, ``clw_ftq``, ``clw_decode`` and
-``clw_uopc_writer`` in the replay.
+The replay ran ``amo`` (seed 1), the shortest program of the run list that
+goes through both the micro-op cache and the decoders. Its 764 cycles
+include reset and the init sweep. On the RTL the run retires 261
+instructions as 289 micro-ops, 67 of them from the micro-op cache, with 22
+lookups that hit and 100 that missed, the AMOs cracked by the decoders, 7
+restarts that hit, 5 through the decoders, 3 early redirects and 12
+I-cache misses. ``fusion`` is 7 cycles shorter but hits only 6 times.
+Every output of the netlists matched the record in every cycle, so ``amo``
+passes with ``clw_bp``, ``clw_ras`` and ``clw_predecode`` as netlists. The
+replay went at about 200 cycles a minute through reset and the sweep and
+at about 40 cycles a minute once the program ran.
+
+The other three groups have not been run on these netlists. The
+``clw_uopc`` group needs about 9 GB in the compiler for its netlist alone,
+and the machine had 6 to 13 GB available during these runs, with a layout
+router holding 8.5 GB, so the group was left out to keep that run safe.
+The groups of ``clw_icache`` and of ``clw_ftq`` were not run for time. So
+``perf_uopc_hit`` and ``perf_uopc_miss`` have still not been seen from a
+netlist, and neither has the netlist of ``clw_uopc``, which holds the
+staged line write.
+
+On the netlists before the staged line write, the group of ``clw_icache``,
+``clw_itlb``, ``clw_recover`` and ``clw_uopq`` passed ``make
+netlist_reset`` (build 1,155 s, run 815 s, 5.8 GB), and its replay of
+``loops_short`` matched the first 2,090 of 3,259 cycles when it was
+stopped for time.
 
 Most of a build goes to the Icarus compiler on the RTL copies. Stack
 samples of the compiler showed it removing unused events (``nodangle``)
 and looking up the target of each procedural assignment among the signals
 of its scope (``find_signal``), and a flattened unit puts tens of thousands
-of signals in one scope. The netlists alone build in minutes. Writing the RTL copies with their hierarchy would cut the build time, but
-needs module names that do not clash between the units, and has not been
-done.
+of signals in one scope. The netlists alone build in minutes. Writing the
+RTL copies with their hierarchy would cut the build time, but needs module
+names that do not clash between the units, and has not been done.
 
 An earlier run with every unit but ``clw_uopq`` as RTL, before the
 don't-care branches were folded, showed ``perf_override`` unknown during
