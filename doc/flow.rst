@@ -1511,8 +1511,14 @@ simulation and the simulator when it reuses a kept one.
      - 542 s
      - 1.5 GB
      - pass, 764 of 764 cycles match
+   * - ``make netlist_reset``
+     - ``clw_ftq``, ``clw_decode``, ``clw_uopc_writer``
+     - 853 s
+     - 466 s
+     - 4.4 GB
+     - pass
 
-In the reset run every control output was known in every cycle, the first
+In each reset run every control output was known in every cycle, the first
 AXI read left 519 cycles after release, the sweep values held until then,
 and the run counted 12 performance pulses after release. ``axi_rready`` is
 a register, so it is still low in the cycle between release and the first
@@ -1530,14 +1536,14 @@ passes with ``clw_bp``, ``clw_ras`` and ``clw_predecode`` as netlists. The
 replay went at about 200 cycles a minute through reset and the sweep and
 at about 40 cycles a minute once the program ran.
 
-The other three groups have not been run on these netlists. The
-``clw_uopc`` group needs about 9 GB in the compiler for its netlist alone,
-and the machine had 6 to 13 GB available during these runs, with a layout
-router holding 8.5 GB, so the group was left out to keep that run safe.
-The groups of ``clw_icache`` and of ``clw_ftq`` were not run for time. So
-``perf_uopc_hit`` and ``perf_uopc_miss`` have still not been seen from a
-netlist, and neither has the netlist of ``clw_uopc``, which holds the
-staged line write.
+The other two groups have not been run on these netlists, and the replay
+ran on the first group only. The ``clw_uopc`` group needs about 9 GB in the
+compiler for its netlist alone, and the machine had 6 to 13 GB available
+during these runs, with a layout router holding 8.5 GB, so the group was
+left out to keep that run safe. The group of ``clw_icache`` was not run for
+time. So ``perf_uopc_hit`` and ``perf_uopc_miss`` have still not been seen
+from a netlist, and neither has the netlist of ``clw_uopc``, which holds
+the staged line write.
 
 On the netlists before the staged line write, the group of ``clw_icache``,
 ``clw_itlb``, ``clw_recover`` and ``clw_uopq`` passed ``make

@@ -73,10 +73,11 @@ the make targets measured. Release 1.1 is not reached:
   whole of `clw_ifu` will not route in 23 GB.
 - The netlist checks run on groups of unit netlists beside the RTL of the
   other units, because the whole netlist does not fit Icarus here. On the
-  netlists of the staged line write, the group of `clw_bp`, `clw_ras` and
-  `clw_predecode` leaves reset with every control output known
-  (`make netlist_reset`) and passes `amo` of the run list
-  (`make netlist_test NETLIST_RUN=amo`). The other three groups, among
+  netlists of the staged line write, the groups of `clw_bp`, `clw_ras`
+  and `clw_predecode` and of `clw_ftq`, `clw_decode` and
+  `clw_uopc_writer` leave reset with every control output known
+  (`make netlist_reset`), and the first passes `amo` of the run list
+  (`make netlist_test NETLIST_RUN=amo`). The other two groups, among
   them the `clw_uopc` netlist, have not run on these netlists.
 - Counted per lookup, `uop3k` stays at 86.48%. The decoders give 6
   micro-ops a cycle from the first to the last micro-op, but 5.91 and 5.96
