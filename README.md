@@ -72,9 +72,13 @@ the make targets measured. Release 1.1 is not reached:
   largest units (`clw_uopc`, `clw_uopq`, `clw_bp`, `clw_icache`) and the
   whole of `clw_ifu` will not route in 23 GB.
 - The netlist checks run on groups of unit netlists beside the RTL of the
-  other units, because the whole netlist does not fit Icarus here. One
-  group has left reset with every control output known. No group has
-  finished a top-level test.
+  other units, because the whole netlist does not fit Icarus here. On the
+  netlists of the staged line write, the groups of `clw_bp`, `clw_ras`
+  and `clw_predecode` and of `clw_ftq`, `clw_decode` and
+  `clw_uopc_writer` leave reset with every control output known
+  (`make netlist_reset`), and the first passes `amo` of the run list
+  (`make netlist_test NETLIST_RUN=amo`). The other two groups, among
+  them the `clw_uopc` netlist, have not run on these netlists.
 - Counted per lookup, `uop3k` stays at 86.48%. The decoders give 6
   micro-ops a cycle from the first to the last micro-op, but 5.91 and 5.96
   over whole decoder testbench runs. Restarts through the decoders meet 12
@@ -187,12 +191,11 @@ at the first cycle in which the first correct-path micro-op is valid at
 rename. `make coverage` reached 99.7% of RTL lines and 98.6% of branches over
 the top-level list on this design, against a threshold of 90% for both, with
 the RAM wrappers' sizing functions excluded because they run only at
-elaboration. `make fuzz` ran seeds 841 to 5046 under all five option sets, and every
+elaboration. `make fuzz` ran seeds 841 to 5166 under all five option sets, and every
 seed that failed was fixed and is on the run list (Verification, Random
-programs). Seeds 4927 to 5046 and seeds 301 to 420 of the micro-op cache
-profile (`make fuzz FUZZ_PROFILE=uopc`) ran on the design with the transfer
-records, the held block ends and the next halfword of lower-half blocks,
-before the staged line write, and all passed. The coverage figure predates
+programs). Seeds 5047 to 5166 and seeds 421 to 540 of the micro-op cache
+profile (`make fuzz FUZZ_PROFILE=uopc`), 1,200 runs, ran on the design with
+the staged line write, and all passed. The coverage figure predates
 the work after release 1.0.
 
 ### Synthesis
