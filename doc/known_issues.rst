@@ -45,7 +45,9 @@ when they fail, and they do not fail the target. Every other failure does.
        cycles, the limit, in many runs. In ``make fuzz`` seeds 3557 to 4826
        2,041 of the 6,350 runs had such a restart, and on the merged design
        324 of the 1,000 runs of seeds 4827 to 4926 and profile seeds 201 to
-       300. A restart at a fusion
+       300. On the staged line write 207 of the 600 runs of seeds 5047 to
+       5166 and 472 of the 600 runs of profile seeds 421 to 540 had one.
+       A restart at a fusion
        head whose tail is carried into the next block takes 12 cycles, as
        decode holds the head until the tail is in its buffer, and one that
        restarts at an ``auipc`` + ``jalr`` pair of different ``rd`` took 12
@@ -378,12 +380,6 @@ when they fail, and they do not fail the target. Every other failure does.
        can be due in that cycle, because no AR has been sent. The netlist
        reset check expects it from the second cycle. The notes or the flop
        have not been changed
-   * - staged line write in random programs
-     - weakness
-     - the staged line write, the I-cache write hold and the hit-only
-       extra access at 15 came after the last ``make fuzz`` campaign
-       (seeds 4927 to 5046 and profile seeds 301 to 420), and run only
-       under the run list, which includes its fuzz entries
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed
