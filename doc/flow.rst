@@ -1105,16 +1105,16 @@ adds.
      - not routed
      - 41 min to global route
    * - ``clw_ittage``
-     - clock tree, detailed placement failed after hold repair. Timed
-       after placement, fails
-     - 626.1
-     - 1,383.7
-     - 81.2
-     - 16.7
-     - 17,898
-     - 7,963.6
-     - not routed
-     - 42 min
+     - routed with a port clock latency of 285 ps, fails hold at BC on
+       output ports
+     - 522.8
+     - 1,208.9
+     - 86.6
+     - -40.6
+     - 19,223
+     - 8,125.2
+     - 0
+     - 2 h 18 min
    * - ``clw_itlb``
      - detailed route, stopped by hand in its 2nd iteration. Timed after
        global route, fails as not routed
@@ -1246,10 +1246,10 @@ largest flow step.
      - 6 to 11
      - 14.4 GB (detailed route)
    * - ``clw_ittage``
-     - ``626b791``
+     - ``d2f8946``
      - 2
-     - 2.0 to 12.9
-     - 0.7 GB (placement)
+     - 5.9 to 14.8
+     - 8.3 GB (detailed route)
    * - ``clw_itlb``
      - ``626b791``
      - 2
@@ -1402,6 +1402,12 @@ the midpoint of the smallest and largest network latency.
      - 670
      - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
        tree without hold repair, RTL ``145a86a``
+   * - ``clw_ittage``
+     - 182.4, a table macro
+     - 388.9, a table macro
+     - 285
+     - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
+       tree without hold repair, RTL ``9e048f9``
 
 With 670 ps, ``clw_btb`` failed hold at 1,189 endpoints after its clock
 tree, the worst by 298.6 ps at the write data of a bank macro, where it had
@@ -1414,8 +1420,23 @@ setup at WC and -5.3 ps of hold at BC. Its clock tree now spans 237.6 ps to
 its first iteration, beside a gate-level simulation and a timing session.
 It was started again from the global route and stopped by hand at 60% of
 its first iteration with 2,966 violations at 14.4 GB, to free the machine
-for the release runs. No other unit has been laid out with the port clock
-yet.
+for the release runs.
+
+``clw_ittage`` was then laid out with 285 ps (RTL ``d2f8946``, two threads,
+load 6 to 15). Hold repair after its clock tree no longer stopped detailed
+placement, as it had without the port clock, and the unit routed with no
+DRC violation in 2 h 18 min, most of it in detailed route (1 h 35 min,
+8.3 GB). Timed on extracted parasitics it has +522.8 ps of setup at WC,
++1,208.9 ps at BC and +86.6 ps of hold at WC, and fails hold at BC by
+40.6 ps. Every failing path ends at an output port, the worst at
+``ittage_bp_force`` from a flop whose clock arrives at 133.2 ps at BC. The
+virtual clock keeps 285 ps at both corners, while the unit's own tree is
+faster at BC, so an output that leaves early at BC misses the 20 ps hold
+requirement against a capture edge the neighbour would see sooner as well.
+We read one ``report_clock_latency`` and did not check which corner it
+gives. A latency per corner for the virtual clock would remove the error,
+and has not been tried. We
+count this run as the unit's second attempt and list the miss.
 
 A later round ran ``clw_tage``, ``clw_ftq`` (to its clock tree),
 ``clw_ras``, ``clw_ghist``, ``clw_ram_1p`` and ``clw_ram_1r1w`` on the RTL

@@ -324,11 +324,16 @@ when they fail, and they do not fail the target. Every other failure does.
        figure. ``clw_btb`` now passes its clock tree and global route with
        the port clock (see below) and was stopped in detailed route, for
        memory, with +10.8 ps of setup at WC and -5.3 ps of hold at BC after
-       global route. ``clw_ittage`` and ``clw_tage`` end in the clock tree
-       step, ``clw_ittage`` on the hold buffers of the minimum input delay
-       under the ideal clock and ``clw_tage`` on one clock buffer that
-       detailed placement could not place. Only ``clw_btb`` has been run
-       with the port clock. ``clw_uopc_writer`` stops at pin
+       global route. ``clw_ittage`` routes with the port clock and no DRC
+       violation, with every setup and WC hold figure positive, and fails
+       hold at BC by 40.6 ps at its output ports (``ittage_bp_force`` the
+       worst), because the virtual clock keeps one latency at both
+       corners while the unit's tree is faster at BC. This is its second
+       attempt, and the miss stands. ``clw_tage`` ends in the clock tree
+       step on one clock buffer that detailed placement could not place.
+       Only ``clw_btb`` and ``clw_ittage`` have been run with the port
+       clock, and the other units named in Build and test flow, Layout
+       figures still need a run to their clock tree for their latency. ``clw_uopc_writer`` stops at pin
        placement, with more ports than its die has pin places. ``clw_sc``
        has not been run, ``clw_predecode`` was stopped in the flow's
        synthesis, and ``clw_decode_buffer``, ``clw_icache_prefetch`` and
