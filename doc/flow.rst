@@ -162,14 +162,14 @@ between units is timed from its real launch flop. The macro views have one
 corner only, so the BC corner times the macros with the same Liberty data as
 WC. Clocks are ideal and wires carry no load, as in ``make synth``.
 
-The figures below are from ``make -j2 sta`` on the tree of ``26402c5``,
+The figures below are from ``make -j2 sta`` on the tree of ``9e048f9``,
 the first whole-design run on the staged line write. That tree holds entry
-at a later start with the entry formed ahead of the load select, the
-one-hot FTQ update row and the first steps of two blocks a cycle in the
-predictor, but neither the entry count in the decision cycle nor the
-one-hot fetch row (Paths inside the FTQ and the I-cache, and Unit figures).
-Every unit was mapped afresh on an 8-core machine shared with layout runs,
-netlist simulations and harness builds (load 8 to 13). Area includes the
+at a later start with the entry formed ahead of the load select and the
+one-hot FTQ update row, but neither the entry count in the decision cycle
+nor the one-hot fetch row (Paths inside the FTQ and the I-cache, and Unit
+figures), and none of the work on two blocks a cycle. Every unit was mapped
+afresh on an 8-core machine shared with a layout run and harness builds
+(load 6 to 11), and the run took 101 minutes. Area includes the
 macros, and the ``clw_ifu`` row is the top-level wiring. The slack column is
 the worst setup slack of the endpoints inside each unit, at either corner,
 and the endpoints at the block's output ports have -55.6 ps. The mapping
@@ -316,11 +316,127 @@ its ports. The endpoints group as follows, worst first.
      - -914.7
      - ``resolve``
 
-This path is not fixed. Registering the writer's fill output, or the hand-off
-from the fill buffer to the queue, would cut it at a unit edge, and either
-changes the cycle in which a fill reaches the queue, so the flush and
-invalidation rules of the fill buffer (Microarchitecture, Micro-op cache,
-Fill) must be checked again with it.
+The fill buffer now registers the writer's fill lanes at its input
+(Microarchitecture, Micro-op cache, Fill), which ends this chain at flops.
+
+The second run, ``make -j2 sta`` on the tree of ``a82bfb3``, holds the
+registered fill lanes, the entry count in the decision cycle, the one-hot
+fetch row, the tagged update's write log and the first two steps of two
+blocks a cycle, two FTQ commits a cycle and two blocks in every stage of
+``clw_loop``. Its units were mapped by hand-started makes of their netlist
+targets while the last changes landed, beside the release test run and a
+layout run (load 6 to 14). ``clw_predecode`` was mapped once in 68 minutes,
+and its netlist was taken from that mapping with the two commands of the
+netlist rule after its make had been stopped. The timing step took
+4 minutes.
+
+.. list-table:: ``make sta`` on the whole design, second run
+   :header-rows: 1
+   :widths: 24 14 14 10 14 24
+
+   * - unit
+     - cells
+     - area (µm²)
+     - macros
+     - mapping time
+     - worst slack (ps)
+   * - ``clw_bp``
+     - 301,741
+     - 89,678.1
+     - 159
+     - 73 min
+     - -770.5
+   * - ``clw_uopc``
+     - 900,295
+     - 132,223.7
+     - 336
+     - 51 min
+     - 45.0
+   * - ``clw_icache``
+     - 302,648
+     - 64,033.4
+     - 16
+     - 28 min
+     - 222.4
+   * - ``clw_predecode``
+     - 44,868
+     - 4,901.5
+     - 0
+     - 68 min
+     - 754.9
+   * - ``clw_uopq``
+     - 118,615
+     - 15,215.7
+     - 0
+     - 15 min
+     - 67.9
+   * - ``clw_uopc_writer``
+     - 71,418
+     - 8,324.1
+     - 0
+     - 6 min
+     - 272.6
+   * - ``clw_ftq``
+     - 135,688
+     - 18,945.1
+     - 18
+     - 16 min
+     - -161.4
+   * - ``clw_decode``
+     - 124,655
+     - 14,543.4
+     - 0
+     - 14 min
+     - 668.2
+   * - ``clw_itlb``
+     - 32,869
+     - 4,984.7
+     - 0
+     - 3 min
+     - 380.6
+   * - ``clw_ras``
+     - 36,199
+     - 5,678.4
+     - 4
+     - 1 min
+     - -190.4
+   * - ``clw_recover``
+     - 1,937
+     - 199.1
+     - 0
+     - 7 s
+     - 936.4
+   * - ``clw_ifu`` (top level)
+     - 5
+     - 0.7
+     - 0
+     - 4 s
+     - 2,127.8
+   * - total
+     - 2,070,938
+     - 358,727.8
+     - 533
+     -
+     - -770.5
+
+The second run gives -770.5 ps of setup slack at WC and +651.5 ps at BC,
++47.7 ps of hold at WC and -2.0 ps of hold at BC (559 of the 2,000 worst
+hold endpoints, the flop-to-macro paths of the first run). The chain from
+``resolve`` into the fill queue is gone, and ``clw_uopc`` has +45.0 ps.
+Every one of the 2,000 worst setup endpoints now starts at the overlay
+register of ``clw_loop`` (named ``u_loop/ckpt_write`` by Yosys, after the
+checkpoint write data it drives) and takes 70 to 74 levels. The path runs
+through the older block's assumed step and the younger block's overlay
+search in s2 (1,759 ps), the override logic of ``clw_bp`` and back into the
+overlay write of ``clw_loop``. It ends at -770.5 ps in the overlay register
+itself and at about -190 ps in the checkpoint rows of ``clw_ras`` and the
+history buffer of ``clw_ghist``, which gives ``clw_ftq`` and ``clw_ras``
+their negative rows. Until the predictor allocates two blocks a cycle,
+``clw_bp`` drives its one block into the younger index of ``clw_loop``, so
+the real block takes the longer path behind the idle older block's step.
+These endpoints hide any other path below -190 ps. This is the second run
+on the staged line write, and the miss is listed in Known issues with this
+figure.
 
 The run before, on the design with the fusion-head rule of
 ``clw_predecode``, entry at a later start and the late-start rule, before the

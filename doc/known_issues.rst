@@ -244,25 +244,27 @@ when they fail, and they do not fail the target. Every other failure does.
        holds at a reduced size only
    * - timing at 2.6 ns
      - missed target
-     - ``make sta`` on the staged line write (``26402c5``) times the whole
-       design at -924.9 ps of setup slack at WC and +490.7 ps at BC. Every
-       one of the 2,000 worst endpoints lies in the fill queue of
-       ``clw_uopc``, on one chain from the ``resolve`` port through the
-       redirect of ``clw_recover``, the fill output of ``clw_uopc_writer``
-       and the fill buffer into the queue's head block and write stage
-       registers (Build and test flow, Whole-design timing). That chain
-       crosses from ``clw_uopc`` into the writer and back, so no unit run
-       shows it, and it is not fixed. The block's output ports have
-       -55.6 ps. Every other unit meets 2.6 ns in that run, ``clw_icache``
-       at +222.4 ps and ``clw_ftq`` at +147.7 ps. The entry count in the
-       decision cycle and the one-hot fetch row came after that run. The
-       run fails hold at BC by -2.0 ps at the FTQ payload macro and by -1.9 ps at
-       the loop checkpoint register file, both direct flop-to-macro paths
-       left to the hold repair of ``make pnr``. In ``clw_ftq`` alone that
-       path starts at a port, and every path from the unit's own flops to
-       its macros met hold after repair at its clock tree (+4.5 ps at BC
-       to the checkpoint macro's write address). The whole-design path from
-       ``clw_bp`` has no run after repair
+     - ``make sta`` ran twice on the staged line write, and the best figure
+       is -770.5 ps of setup slack at WC (``a82bfb3``, +651.5 ps at BC).
+       Every one of its 2,000 worst endpoints starts at the overlay
+       register of ``clw_loop`` and runs through the idle older block's
+       assumed step of the two-block stages, the override logic of
+       ``clw_bp`` and back into the overlay write, and the same start
+       reaches ``clw_ras`` and ``clw_ghist`` at about -190 ps (Build and
+       test flow, Whole-design timing). Driving the one block into the
+       older index until the predictor allocates two blocks a cycle would
+       leave the younger path constant, and has not been tried. These
+       endpoints hide any other path below -190 ps. ``clw_uopc`` has
+       +45.0 ps in that run. The first run (``9e048f9``) gave -924.9 ps,
+       every failing path from the ``resolve`` port through the writer's
+       fill into the fill queue, which the fill buffer's registered lanes
+       removed. Both runs fail hold at BC by -2.0 ps at the FTQ payload
+       macro, a direct flop-to-macro path left to the hold repair of
+       ``make pnr``. In ``clw_ftq`` alone that path starts at a port, and
+       every path from the unit's own flops to its macros met hold after
+       repair at its clock tree (+4.5 ps at BC to the checkpoint macro's
+       write address). The whole-design path from ``clw_bp`` has no run
+       after repair
    * - FTQ fetch read into the micro-op cache lookup
      - missed target
      - a path that is not on the line write ended in ``clw_uopc`` at
@@ -279,8 +281,8 @@ when they fail, and they do not fail the target. Every other failure does.
        every lookup and hit path has more than 161.2 ps with 520 ps of
        input delay (Build and test flow, Paths inside the FTQ and the
        I-cache). The whole-design path has not been timed with both
-       changes. In the ``make sta`` run of ``26402c5`` it is hidden behind
-       the fill queue path (see timing at 2.6 ns)
+       changes. In the second ``make sta`` run ``clw_uopc`` has +45.0 ps, so
+       no path into it fails there
    * - area of history reads
      - weakness
      - the folded-history rebuild reads the 1,024-bit circular buffer
@@ -302,10 +304,12 @@ when they fail, and they do not fail the target. Every other failure does.
        64 x 64). The checkpoint is now two banks by entry parity (8 macros
        of 32 x 46), for which neither run was repeated
    * - timing of the younger block in ``clw_loop``
-     - not measured
+     - missed target
      - the younger block's overlay search in s2 sits behind the older
        block's assumed step (Microarchitecture, Two blocks a cycle, Loop
-       overlay). No synthesis of ``clw_loop`` or ``clw_bp`` was run with it
+       overlay). It is the worst path of the second ``make sta`` run,
+       -770.5 ps (see timing at 2.6 ns). No unit synthesis of ``clw_loop``
+       or ``clw_bp`` was run with it
    * - idle second block of the loop predictor
      - weakness
      - until the predictor allocates two blocks a cycle, ``clw_bp`` drives
@@ -360,23 +364,22 @@ when they fail, and they do not fail the target. Every other failure does.
        clock tree, against 3,818)
    * - netlist checks
      - not measured
-     - the synthesized netlist has not passed a top-level test.
-       ``make netlist_reset`` and ``make netlist_test`` run the ``clw_ifu``
+     - ``make netlist_reset`` and ``make netlist_test`` run the ``clw_ifu``
        netlist of ``make sta`` with the netlists of one group of units and
        the RTL of the others in Icarus, because the whole netlist needs
-       about 18 GB to compile (Build and test flow, Netlist checks). Only
-       the group of ``clw_icache``, ``clw_itlb``, ``clw_recover`` and
-       ``clw_uopq`` has run. It left reset with every control output known
-       in every reset cycle and the 4,352 cycles after, and its replay of
-       ``loops_short`` matched the RTL run for the first 2,090 of 3,259
-       cycles when it was stopped for time. The groups that hold
-       ``clw_uopc``, ``clw_bp``, ``clw_ras``, ``clw_predecode``, ``clw_ftq``,
-       ``clw_decode`` and ``clw_uopc_writer`` have not run, so
-       ``perf_uopc_hit``, ``perf_uopc_miss`` and ``perf_override`` have not
-       been seen from a netlist. A group takes about 19 minutes to build,
-       most of it in the RTL of the other units, and the ``clw_uopc`` group
-       needs about 9 GB. The netlists were those of the ``make sta`` run
-       before the staged line write
+       about 18 GB to compile (Build and test flow, Netlist checks). On the
+       netlists of the staged line write (``9e048f9``) the groups of
+       ``clw_bp``, ``clw_ras`` and ``clw_predecode`` and of ``clw_ftq``,
+       ``clw_decode`` and ``clw_uopc_writer`` left reset with every control
+       output known, and the first passed ``amo`` (764 of 764 cycles). The
+       group of ``clw_icache``, ``clw_itlb``, ``clw_recover`` and
+       ``clw_uopq`` left reset the same way on the netlists before the
+       staged write, and its replay of ``loops_short`` was stopped after
+       2,090 of 3,259 cycles. The ``clw_uopc`` group needs about 9 GB and
+       was started once, and stopped in its compile when the disk of the
+       machine filled, so ``perf_uopc_hit`` and ``perf_uopc_miss`` have not
+       been seen from a netlist. No group has run on the netlists of the
+       second ``make sta`` run
    * - ``axi_rready`` in the first cycle after reset
      - deviation
      - ``axi_rready`` comes from a flop that reset holds low, so it is low in

@@ -47,44 +47,63 @@ reference model.
                                                        +------------------+
 ```
 
-## Release 1.0 and the work after it
+## Release 1.1
 
 Release 1.0 has every unit of the plan built, integrated and tested at the
 top level. Since then the line write of the micro-op cache runs in stages
 that each start at flops, a micro-op cache line serves a taken end at every
 control transfer it holds, every block that ends is offered to the fill
 queue, a restart at a 32-bit instruction in the last halfword of a window
-completes from the I-cache's next halfword, and unit layout times the ports
-against the unit's own clock insertion delay. The figures below are what
-the make targets measured. Release 1.1 is not reached:
+completes from the I-cache's next halfword, unit layout times the ports
+against the unit's own clock insertion delay, and the synthesized netlist
+is simulated in groups of units. For the later work, two taken branches a
+cycle is specified and reviewed, and its first steps are built: the FTQ
+commits up to two blocks a cycle, and the loop predictor carries two
+blocks in every stage. The figures below are what the make targets
+measured. Release 1.1 is not reached:
 
-- Timing at 2.6 ns is missed. `make synth UNIT=clw_uopc` gives positive
-  slack on every path of the staged line write, and the unit misses by
-  89.5 ps on six entry index flops of the look-ahead, whose path starts at
-  the FTQ fetch block. `make sta` has not been run on the staged write. Its
-  last run, on the design before it, gave -2,000.9 ps at the slow corner,
-  every failing path on the old line write.
+- Timing at 2.6 ns is missed. `make sta` ran twice on the staged line
+  write. The first run gave -924.9 ps at the slow corner, every failing
+  path from the `resolve` port through the writer's fill into the fill
+  queue. With the writer's fill lanes registered at the fill buffer, the
+  look-ahead's entry count in the decision cycle and a one-hot FTQ fetch
+  row, the second run gives -770.5 ps at the slow corner and +651.5 ps at
+  the fast corner, and `clw_uopc` meets 2.6 ns inside the whole design
+  (+45.0 ps). Every failing path of the second run starts at the overlay
+  register of the loop predictor and runs through the two-block stages
+  added to `clw_loop`, behind the idle older block's assumed step. Hold
+  before layout fails by 2.0 ps at the fast corner on flop-to-macro paths
+  left to layout.
 - The block is laid out unit by unit (`make pnr UNIT=`). `clw_rvc_expand`,
   `clw_decoder`, `clw_recover`, `clw_ram_1p` and `clw_ram_1r1w` route and
-  pass. `clw_btb` passes its clock tree and global route with the port
-  clock, and its detailed route did not finish here. Every other unit
-  still needs a run to its clock tree to give its port clock latency. The
-  largest units (`clw_uopc`, `clw_uopq`, `clw_bp`, `clw_icache`) and the
-  whole of `clw_ifu` will not route in 23 GB.
+  pass. With the port clock, `clw_ittage` routes with no DRC violation and
+  positive setup at both corners, and fails hold at the fast corner by
+  40.6 ps at its output ports, because its virtual clock keeps one latency
+  at both corners. `clw_btb` passes its clock tree and global route, and
+  its detailed route did not finish here. Every other unit still needs a
+  run to its clock tree to give its port clock latency. The largest units
+  (`clw_uopc`, `clw_uopq`, `clw_bp`, `clw_icache`) and the whole of
+  `clw_ifu` will not route in 23 GB.
 - The netlist checks run on groups of unit netlists beside the RTL of the
   other units, because the whole netlist does not fit Icarus here. On the
   netlists of the staged line write, the groups of `clw_bp`, `clw_ras`
   and `clw_predecode` and of `clw_ftq`, `clw_decode` and
   `clw_uopc_writer` leave reset with every control output known
   (`make netlist_reset`), and the first passes `amo` of the run list
-  (`make netlist_test NETLIST_RUN=amo`). The other two groups, among
-  them the `clw_uopc` netlist, have not run on these netlists.
+  (`make netlist_test NETLIST_RUN=amo`). The group of `clw_icache`,
+  `clw_itlb`, `clw_recover` and `clw_uopq` left reset the same way on the
+  netlists before the staged write. The `clw_uopc` group, which needs
+  about 9 GB in Icarus, has not run.
+- Two taken branches a cycle is not built past its first steps. The
+  predictor allocates one block a cycle, so `taken5` gives 4.98 micro-ops
+  a cycle against the feature's 7.2.
 - Counted per lookup, `uop3k` stays at 86.48%. The decoders give 6
   micro-ops a cycle from the first to the last micro-op, but 5.91 and 5.96
   over whole decoder testbench runs. Restarts through the decoders meet 12
   cycles, often exactly, so they have no margin.
 - Coverage meets its threshold but runs outside CI, because with it
-  `.ci/run` would pass the half hour that CI aims at.
+  `.ci/run` would pass the half hour that CI aims at. It has not been run
+  since release 1.0.
 
 Each of these, and every deviation and weakness found so far, is a row of
 [Known issues](doc/known_issues.rst) with its reason.
@@ -168,19 +187,24 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | figure | target | measured | run |
 | --- | --- | --- | --- |
 | micro-ops per cycle, loop kernel, rename always ready | 7.2 | 7.98 | `loops` |
-| micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 7.85, 7.78, 5.36 (40 reported only) | `ubtb16`, `ubtb32`, `ubtb40` |
+| micro-ops per cycle, loops of 16, 32 and 40 taken blocks | 7.2 | 7.85, 7.78, 5.39 (40 reported only) | `ubtb16`, `ubtb32`, `ubtb40` |
+| micro-ops per cycle, 16 taken blocks of 5 micro-ops, two taken branches a cycle | 7.2 | 4.99 at 0.997 blocks a cycle, missed (not built) | `taken5` |
+| micro-ops per cycle, 16 taken blocks of 3, 4 and 6 micro-ops, one block, 5 micro-ops after fence.i | reported | 3.00, 3.99, 5.98, 4.99, 4.98 | `taken3`, `taken4`, `taken6`, `taken_single`, `taken5_fence_i` |
 | micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
-| conditional MPKI over the program suite against the model | within 3% | 8.453 against 8.236 (+2.6%) | `top_target_mpki` |
+| conditional MPKI over the program suite against the model | within 3% | 3.743 against 3.667 (+2.1%) | `top_target_mpki` |
 | redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run with rename always ready |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.48% per lookup) | `uop3k_uopc_hit_rate` |
-| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 98.92% (96.79% per lookup) | `sort_uopc_hit_rate` |
-| worst setup slack at 2.6 ns, whole design, slow corner, before the staged line write | 0 ps | -2,000.9 ps, missed | `make sta` |
-| worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | -89.5 ps, missed | `make synth UNIT=clw_uopc` |
-| worst hold slack, whole design, fast corner, before layout, before the staged line write | 0 ps | -2.0 ps, missed | `make sta` |
+| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 99.29% (97.78% per lookup) | `sort_uopc_hit_rate` |
+| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -770.5 ps, missed | `make sta` |
+| worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | +97.5 ps | `make synth UNIT=clw_uopc` |
+| worst hold slack, whole design, fast corner, before layout | 0 ps | -2.0 ps, missed | `make sta` |
 
-The hit rate of record is the share of retired micro-ops that came from the
+The suite of `top_target_mpki` is every run with default traffic, so it now
+includes the loop kernels of two taken branches a cycle, whose conditional
+branches the predictor and the model both predict almost always, and its
+MPKI fell from 8.453 (model 8.236) to 3.743. The hit rate of record is the share of retired micro-ops that came from the
 micro-op cache (Verification, Figures). The renamer is fed by micro-ops, so
 blocks looked up and then dropped before decode no longer count against the
 cache, as they did when the rate was counted per lookup. Per lookup `uop3k`
@@ -203,14 +227,14 @@ the work after release 1.0.
 `make sta` gives the whole-design figure. It maps each unit alone once,
 maps `clw_ifu` with the units as black boxes, and times all the netlists
 together under the top-level constraints at the ASAP7 slow and fast corners
-(see [flow](doc/flow.rst)). Its last run, on the design before the staged
-line write, fails with -2,000.9 ps of setup slack at the slow corner:
-every one of its 2,000 worst endpoints lies on the old line write of the
-micro-op cache, from the I-cache's eviction report through the fill
-queue's cover check to the data macro enables. The design then held
-1,736,835 cells and 528 macros in 321,341 µm² before layout.
-`make synth UNIT=clw_name` synthesizes one unit with 520 ps of delay on
-every port. Every unit alone meets 2.6 ns except `clw_uopc`, which misses
-by 89.5 ps on the staged line write with the look-ahead's entry formed
-ahead of its select (899,815 cells). Both misses are listed in
+(see [flow](doc/flow.rst)). Its last run, on the tree with the first two
+steps of two taken branches a cycle, fails with -770.5 ps of setup slack at
+the slow corner. Every one of its 2,000 worst endpoints starts at the
+overlay register of the loop predictor, through the idle older block's
+assumed step that the two-block stages put in front of the real block.
+The design then held 2,070,938 cells and 533 macros in 358,728 µm² before
+layout. `make synth UNIT=clw_name` synthesizes one unit with 520 ps of
+delay on every port. `make synth UNIT=clw_uopc` meets 2.6 ns with +97.5 ps
+on the tree before the fill lanes were registered (894,652 cells), and no
+unit run has been repeated with the two-block stages of `clw_loop`. Both misses are listed in
 [Known issues](doc/known_issues.rst).
