@@ -156,10 +156,21 @@ when they fail, and they do not fail the target. Every other failure does.
        micro-ops, through more bypassed fills, which was not traced. A run
        of redirects less than six cycles apart holds every line write
        until fetch waits for a free fill buffer
+   * - kill term of the registered fill lanes
+     - weakness
+     - the registered valid bits of the writer's lanes are cleared by a
+       kill in the cycle they are written, but the writer already drops its
+       lanes in a kill cycle, so a copy of the design without that term
+       passed ``test_uopc`` seeds 1 to 3. The term cannot be seen at the
+       ports of ``clw_uopc``. The cost of the extra fill cycle and of lanes
+       dropped by a kill in the next cycle was measured only by the hit
+       rate runs (``sort_uopc_hit_rate`` 99.29%, ``uop3k_uopc_hit_rate``
+       92.25%)
    * - block ends given up by the fill buffer
      - weakness
-     - the fill buffer offers the first block to end in a writer cycle at
-       once and holds the others, one offered a cycle in cycles that end no
+     - the fill buffer registers the writer's lanes, offers the first block
+       to end in a writer cycle in the cycle after, drops the lanes on a
+       kill in that cycle, and holds the others, one offered a cycle in cycles that end no
        block. Held blocks still waiting when the next block ends are given
        up, and a block offered into a full line queue is not offered again.
        The 116 ``uop3k`` misses once blamed on unoffered blocks come from
