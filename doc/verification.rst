@@ -44,10 +44,9 @@ Structure
      - reports the observation points to the harness through DPI, bound into
        ``clw_bp``, ``clw_ras`` and ``clw_loop``
    * - ``dv/checkers/clw_ftq_observer.sv``
-     - reports every cycle with ``ftq_bp_full`` set, bound into ``clw_ftq``
-   * - ``dv/checkers/clw_ftq_commit_observer.sv``
-     - reports the blocks the FTQ commits in each cycle to the harness
-       through DPI, bound into ``clw_ftq``
+     - reports every cycle with ``ftq_bp_full`` set and the blocks the FTQ
+       commits in each cycle to the harness through DPI, bound into
+       ``clw_ftq``
 
 Every checker under ``dv/checkers/`` is compiled in, so the unit checkers
 also run at the top level. The build uses the project's Verilator flags
@@ -536,7 +535,7 @@ Figures
      - two per ``perf_override`` pulse
    * - FTQ commits per cycle
      - blocks committed over the same cycles as micro-ops per cycle, and
-       the cycles with two commits, reported by ``clw_ftq_commit_observer``
+       the cycles with two commits, reported by ``clw_ftq_observer``
        through DPI
    * - micro-op cache hit rate
      - the figure of record: the share of retired micro-ops that carry

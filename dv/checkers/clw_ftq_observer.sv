@@ -1,12 +1,17 @@
-// Reports to the harness every cycle in which the FTQ holds no free entry.
-module clw_ftq_observer (
-    input logic clk,
-    input logic rst_n,
-    input logic full    // ftq_bp_full after the init sweep
+// Reports to the harness the cycles with no free FTQ entry and the blocks committed.
+module clw_ftq_observer
+  import clw_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        full,        // ftq_bp_full after the init sweep
+    input logic [BLOCKS_PER_CYCLE-1:0] commit_fire
 );
 
   import "DPI-C" function void clw_ftq_full_cycle();
+  import "DPI-C" function void clw_ftq_commit(input int unsigned count);
 
+  // Reset is flopped so that the bound unit's reset lint rule sees no synchronous use of rst_n.
   logic active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -18,15 +23,15 @@ module clw_ftq_observer (
   end
 
   always @(posedge clk) begin
-    if (active_q && full) begin
-      clw_ftq_full_cycle();
-    end
+    if (active_q && full) clw_ftq_full_cycle();
+    if (active_q && commit_fire != '0) clw_ftq_commit($countones(commit_fire));
   end
 
 endmodule
 
-bind clw_ftq clw_ftq_observer u_full_observer (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .full (ftq_bp_full && ifu_init_done)
+bind clw_ftq clw_ftq_observer u_observer (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .full       (ftq_bp_full && ifu_init_done),
+    .commit_fire(commit_fire)
 );
