@@ -251,14 +251,15 @@ module clw_bp
   );
 
   // LOOP PREDICTOR
-  // The one block of a cycle is the younger of every stage, as A of a search
-  // is, and the older stays idle. It updates as the first of a pair.
+  // The one block of a cycle is the older of every stage and the younger
+  // stays idle, so the block's overlay step does not sit behind the idle
+  // block's assumed step. It updates as the first of a pair.
   logic [BLOCKS_PER_CYCLE-1:0] loop_valid_s0;
   clw_pc_t [BLOCKS_PER_CYCLE-1:0] loop_pc_s0;
   logic [BLOCKS_PER_CYCLE-1:0] loop_valid_s1;
   logic [BLOCKS_PER_CYCLE-1:0] loop_btb_hit_s1;
   clw_slot_t [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] loop_slots_s1;
-  // The older block's predictions are unused while it stays idle.
+  // The younger block's predictions are unused while it stays idle.
   /* verilator lint_off UNUSEDSIGNAL */
   clw_loop_pred_t [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] loop_pair_pred_s2;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -267,15 +268,15 @@ module clw_bp
   logic [BLOCKS_PER_CYCLE-1:0][BTB_SLOTS-1:0] loop_taken_s2;
   clw_bp_update_t [BLOCKS_PER_CYCLE-1:0] loop_update;
 
-  assign loop_valid_s0 = {alloc_s0, 1'b0};
-  assign loop_pc_s0 = {npc_bp_pc_s0, clw_pc_t'(0)};
-  assign loop_valid_s1 = {s1_valid_q, 1'b0};
-  assign loop_btb_hit_s1 = {btb_bp_hit_s1, 1'b0};
-  assign loop_slots_s1 = {btb_bp_slots_s1, {BTB_SLOTS{clw_slot_t'(0)}}};
-  assign loop_bp_pred_s2 = loop_pair_pred_s2[1];
-  assign loop_live_s2 = {live_s2, 1'b0};
-  assign loop_ftq_idx_s2 = {s2_q.ftq_idx, clw_ftq_idx_t'(0)};
-  assign loop_taken_s2 = {slot_taken_s2, BTB_SLOTS'(0)};
+  assign loop_valid_s0 = {1'b0, alloc_s0};
+  assign loop_pc_s0 = {clw_pc_t'(0), npc_bp_pc_s0};
+  assign loop_valid_s1 = {1'b0, s1_valid_q};
+  assign loop_btb_hit_s1 = {1'b0, btb_bp_hit_s1};
+  assign loop_slots_s1 = {{BTB_SLOTS{clw_slot_t'(0)}}, btb_bp_slots_s1};
+  assign loop_bp_pred_s2 = loop_pair_pred_s2[0];
+  assign loop_live_s2 = {1'b0, live_s2};
+  assign loop_ftq_idx_s2 = {clw_ftq_idx_t'(0), s2_q.ftq_idx};
+  assign loop_taken_s2 = {BTB_SLOTS'(0), slot_taken_s2};
   assign loop_update = {clw_bp_update_t'(0), ftq_bp_update};
 
   clw_loop u_loop (
