@@ -530,6 +530,9 @@ cases and found them sound once rows 42 to 47 are fixed:
 The specification was then changed to carry the fixes of rows 42 to 47,
 each as its row gives it. Nothing was built or run for that change either.
 
+Row 48 came from the second ``make sta`` run after step 3 of the build
+order, not from a review.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 26 8 26 24 12
@@ -855,3 +858,21 @@ each as its row gives it. Nothing was built or run for that change either.
      - A ``clw_npc`` case in the bench of ``test_bp`` with an older
        override, in which the younger's record is not applied.
      - not built
+   * - 48
+     - The younger block of s2 reads the loop overlay after the older's
+       assumed step, so its prediction passes the older's overlay search,
+       increment and reorder, then its own search, the override logic of
+       ``clw_bp`` and its own step into the overlay write. In the second
+       ``make sta`` run, with the one block in the younger index, that path
+       took 70 to 74 levels and -770.5 ps at the slow corner.
+     - high
+     - The younger block searches the registered overlay and corrects the
+       count of an entry that the assumed step applies or pushes out, both
+       from s2 registers, and the assumed step is formed beside the
+       override (Microarchitecture, Two blocks a cycle, Loop overlay).
+       Until the pair is predicted, the one block is driven into the older
+       index.
+     - ``test_loop`` against its reference with both blocks live, and
+       ``make sta`` after step 7.
+     - not built. The older index is driven, and the third ``make sta``
+       run times it

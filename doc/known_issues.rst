@@ -319,13 +319,15 @@ when they fail, and they do not fail the target. Every other failure does.
      - the younger block's overlay search in s2 sits behind the older
        block's assumed step (Microarchitecture, Two blocks a cycle, Loop
        overlay). It is the worst path of the second ``make sta`` run,
-       -770.5 ps (see timing at 2.6 ns). No unit synthesis of ``clw_loop``
-       or ``clw_bp`` was run with it
+       -770.5 ps (see timing at 2.6 ns). The specification now forms the
+       younger block's prediction beside the assumed step (Design review,
+       row 48), which is not built. No unit synthesis of ``clw_loop`` or
+       ``clw_bp`` was run with the two-block stages
    * - idle second block of the loop predictor
      - weakness
      - until the predictor allocates two blocks a cycle, ``clw_bp`` drives
-       its one block into the younger index of every ``clw_loop`` stage, and
-       the older index, the assumed step and the second update are idle at
+       its one block into the older index of every ``clw_loop`` stage, and
+       the younger index, the assumed step and the second update are idle at
        the top level. Only ``test_loop`` exercises them, and ``make
        coverage`` will show their branches missed
    * - layout of the units

@@ -1388,7 +1388,7 @@ pointer and hands those that hit to a staging buffer of three blocks. The
 I-cache and decoder path keeps one block a cycle. Everything downstream of
 the FTQ still sees blocks in FTQ order.
 
-The fixes of the Design review (Two taken branches a cycle, rows 28 to 47)
+The fixes of the Design review (Two taken branches a cycle, rows 28 to 48)
 are all part of this specification. Where it departs from the plan, the
 reason is given in Departures from the plan below.
 
@@ -1678,11 +1678,24 @@ predicted from the older's iteration plus one, as the model predicts it.
 Checkpoint rows are written into the bank of each index parity, the older
 block's before its step and the younger's after the older's assumed step.
 
-The overlay search, increment and reorder for the assumed step sit in front
-of the younger block's search, so ``clw_loop``'s s2 path grows by one
-overlay step. The override path of ``clw_bp``, which these steps and the
-kind compare of Return stack join, keeps at least 722 ps of slack today
-(Build and test flow, Unit figures).
+The younger block's prediction does not wait for the assumed step. It
+searches the registered overlay beside the older block and then corrects
+its count in parallel:
+
+- an entry that the older block's assumed step applies takes the count
+  that step gives, the older's own count stepped by its assumed direction
+- an entry that the assumed step pushes out of the overlay takes its
+  trained count
+- every other entry takes the registered overlay's count
+
+Each correction compares entry numbers held in s2 registers and in the
+overlay register beside the search, so it adds a select after the search.
+The assumed step itself is formed beside the
+predictions and the override, and only the younger block's own step follows
+the override into the overlay write. The path into the overlay register is
+then the one-block path with that select added. With the assumed step in
+front of the younger block's search, the second ``make sta`` run gave
+-770.5 ps on that path (Design review, row 48).
 
 Micro-BTB training
 ~~~~~~~~~~~~~~~~~~
@@ -2493,9 +2506,12 @@ changed lines of each step once its tests pass.
    of its index parity and restores from either bank, and trains update
    pairs. It takes ``clw_block_count_t`` and ``clw_assumed_end_t`` from
    ``clw_pkg``, the only types of step 1 that are built. ``clw_bp`` drives
-   its one block a cycle as the younger block of every stage and as the
-   first block of an update pair, with the older index idle and
-   ``bp_loop_assumed_s2`` at zero, so the top level behaves as before.
+   its one block a cycle as the older block of every stage and as the
+   first block of an update pair, with the younger index idle and
+   ``bp_loop_assumed_s2`` at zero, so the top level behaves as before. It
+   first drove the younger index, as A of a search sits there, but the real
+   block then sat behind the idle block's assumed step, the worst path of
+   the second ``make sta`` run.
    ``test_loop`` runs every case above against its reference, and
    ``clw_loop_checker`` asserts the bank, liveness and assumed-step rules of
    the Predictor notes (Loop predictor). The older block's drive from
