@@ -1524,6 +1524,18 @@ the midpoint of the smallest and largest network latency.
      - 285
      - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
        tree without hold repair, RTL ``9e048f9``
+   * - ``clw_icache_fill``
+     - 119.8, a flop
+     - 222.0, a flop
+     - 171
+     - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
+       tree without hold repair, RTL ``30a71b7``
+   * - ``clw_itlb``
+     - 177.8, a flop
+     - 308.6, a flop
+     - 243
+     - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
+       tree without hold repair, RTL ``30a71b7``
 
 With 670 ps, ``clw_btb`` failed hold at 1,189 endpoints after its clock
 tree, the worst by 298.6 ps at the write data of a bank macro, where it had

@@ -61,3 +61,5 @@ export CLW_PORT_LATENCY
 # repair, because the macro and register trees of a unit are not balanced.
 CLW_LATENCY_clw_btb = 670
 CLW_LATENCY_clw_ittage = 285
+CLW_LATENCY_clw_icache_fill = 171
+CLW_LATENCY_clw_itlb = 243
