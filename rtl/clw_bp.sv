@@ -210,24 +210,47 @@ module clw_bp
   );
 
   // TABLES
+  // Copy B of the BTB and the indirect tables is not read, and the second
+  // block of an update pair is never offered, while the search takes one
+  // block a cycle.
+  clw_block_count_t btb_update_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BLOCKS_PER_CYCLE-1:0] btb_pair_insert;
+  logic [BLOCKS_PER_CYCLE-1:0] btb_pair_insert_slot;
+  logic btb_copy_b_hit_s1;
+  logic [1:0] btb_copy_b_way_s1;
+  clw_slot_t [BTB_SLOTS-1:0] btb_copy_b_slots_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   clw_btb u_btb (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .btb_ifu_init_done  (btb_ifu_init_done),
-      .bp_btb_req_s0      (read_s0),
-      .bp_btb_pc_s0       (npc_bp_pc_s0),
-      .bp_btb_pc_s1       (s1_q.pc),
-      .btb_bp_hit_s1      (btb_bp_hit_s1),
-      .btb_bp_way_s1      (btb_bp_way_s1),
-      .btb_bp_slots_s1    (btb_bp_slots_s1),
-      .bp_btb_update      (update_fire),
-      .ftq_bp_update      (ftq_bp_update),
-      .ftq_btb_fix        (ftq_bp_fix),
-      .btb_bp_update_ready(btb_bp_update_ready),
-      .btb_bp_insert      (btb_bp_insert),
-      .btb_bp_insert_slot (btb_bp_insert_slot),
-      .btb_bp_force       (btb_bp_force)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .btb_ifu_init_done     (btb_ifu_init_done),
+      .bp_btb_req_s0         (read_s0),
+      .bp_btb_pc_s0          (npc_bp_pc_s0),
+      .bp_btb_pc_s1          (s1_q.pc),
+      .btb_bp_hit_s1         (btb_bp_hit_s1),
+      .btb_bp_way_s1         (btb_bp_way_s1),
+      .btb_bp_slots_s1       (btb_bp_slots_s1),
+      .bp_btb_copy_b_req_s0  (1'b0),
+      .bp_btb_copy_b_pc_s0   ('0),
+      .bp_btb_copy_b_pc_s1   ('0),
+      .btb_bp_copy_b_hit_s1  (btb_copy_b_hit_s1),
+      .btb_bp_copy_b_way_s1  (btb_copy_b_way_s1),
+      .btb_bp_copy_b_slots_s1(btb_copy_b_slots_s1),
+      .bp_btb_update         ({1'b0, update_fire}),
+      .ftq_bp_update_valid   ({1'b0, ftq_bp_update_valid}),
+      .ftq_bp_update         ({clw_bp_update_t'(0), ftq_bp_update}),
+      .ftq_btb_fix           (ftq_bp_fix),
+      .btb_bp_update_take    (btb_update_take),
+      .btb_bp_insert         (btb_pair_insert),
+      .btb_bp_insert_slot    (btb_pair_insert_slot),
+      .btb_bp_force          (btb_bp_force)
   );
+
+  assign btb_bp_update_ready = btb_update_take != '0;
+  assign btb_bp_insert = btb_pair_insert[0];
+  assign btb_bp_insert_slot = btb_pair_insert_slot[0];
 
   clw_tage #(
       .USEFUL_RESET_PERIOD(USEFUL_RESET_PERIOD)
@@ -303,22 +326,40 @@ module clw_bp
   );
 
   // INDIRECT PREDICTOR
+  clw_block_count_t ittage_update_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ittage_copy_b_hit_s2;
+  clw_pc_t ittage_copy_b_target_s2;
+  clw_ittage_meta_t ittage_copy_b_meta_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   clw_ittage u_ittage (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .bp_ittage_req_s0      (read_s0),
-      .bp_ittage_valid_s0    (alloc_s0),
-      .bp_ittage_pc_s0       (npc_bp_pc_s0),
-      .bp_ittage_hist_s0     (ghist_bp_ckpt_s0),
-      .bp_ittage_valid_s1    (s1_valid_q),
-      .ittage_bp_hit_s2      (ittage_bp_hit_s2),
-      .ittage_bp_target_s2   (ittage_bp_target_s2),
-      .ittage_bp_meta_s2     (ittage_bp_meta_s2),
-      .bp_ittage_update      (update_fire),
-      .ftq_bp_update         (ftq_bp_update),
-      .ittage_bp_update_ready(ittage_bp_update_ready),
-      .ittage_bp_force       (ittage_bp_force)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .bp_ittage_req_s0          (read_s0),
+      .bp_ittage_valid_s0        (alloc_s0),
+      .bp_ittage_pc_s0           (npc_bp_pc_s0),
+      .bp_ittage_hist_s0         (ghist_bp_ckpt_s0),
+      .bp_ittage_valid_s1        (s1_valid_q),
+      .ittage_bp_hit_s2          (ittage_bp_hit_s2),
+      .ittage_bp_target_s2       (ittage_bp_target_s2),
+      .ittage_bp_meta_s2         (ittage_bp_meta_s2),
+      .bp_ittage_copy_b_req_s0   (1'b0),
+      .bp_ittage_copy_b_valid_s0 (1'b0),
+      .bp_ittage_copy_b_pc_s0    ('0),
+      .bp_ittage_copy_b_hist_s0  ('0),
+      .bp_ittage_copy_b_valid_s1 (1'b0),
+      .ittage_bp_copy_b_hit_s2   (ittage_copy_b_hit_s2),
+      .ittage_bp_copy_b_target_s2(ittage_copy_b_target_s2),
+      .ittage_bp_copy_b_meta_s2  (ittage_copy_b_meta_s2),
+      .bp_ittage_update          ({1'b0, update_fire}),
+      .ftq_bp_update_valid       ({1'b0, ftq_bp_update_valid}),
+      .ftq_bp_update             ({clw_bp_update_t'(0), ftq_bp_update}),
+      .ittage_bp_update_take     (ittage_update_take),
+      .ittage_bp_force           (ittage_bp_force)
   );
+
+  assign ittage_bp_update_ready = ittage_update_take != '0;
 
   // STATISTICAL CORRECTOR
   always_comb begin

@@ -1,4 +1,4 @@
-// Block BTB of 4,096 entries in two set banks of one-port SRAM.
+// Block BTB of 4,096 entries in two set banks of one-port SRAM, held as two copies.
 module clw_btb
   import clw_pkg::*;
 (
@@ -7,7 +7,7 @@ module clw_btb
 
     output logic btb_ifu_init_done,
 
-    // PREDICTION READ
+    // PREDICTION READ OF COPY A
     input  logic                      bp_btb_req_s0,
     input  clw_pc_t                   bp_btb_pc_s0,
     input  clw_pc_t                   bp_btb_pc_s1,
@@ -15,21 +15,31 @@ module clw_btb
     output logic      [          1:0] btb_bp_way_s1,
     output clw_slot_t [BTB_SLOTS-1:0] btb_bp_slots_s1,
 
+    // PREDICTION READ OF COPY B
+    input  logic                      bp_btb_copy_b_req_s0,
+    input  clw_pc_t                   bp_btb_copy_b_pc_s0,
+    input  clw_pc_t                   bp_btb_copy_b_pc_s1,
+    output logic                      btb_bp_copy_b_hit_s1,
+    output logic      [          1:0] btb_bp_copy_b_way_s1,
+    output clw_slot_t [BTB_SLOTS-1:0] btb_bp_copy_b_slots_s1,
+
     // UPDATE
-    input  logic           bp_btb_update,        // update accepted this cycle
+    input clw_block_count_t bp_btb_update,  // blocks accepted
+    input logic [BLOCKS_PER_CYCLE-1:0] ftq_bp_update_valid,
     // The FTQ index of the update is read only by the checker.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  clw_bp_update_t ftq_bp_update,
+    input clw_bp_update_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_update,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  clw_btb_fix_t   ftq_btb_fix,          // slot correction from an early redirect
-    output logic           btb_bp_update_ready,
-    output logic           btb_bp_insert,        // the update inserts a transfer
-    output logic           btb_bp_insert_slot,
-    output logic           btb_bp_force          // an update has waited too long
+    input clw_btb_fix_t ftq_btb_fix,  // slot correction from an early redirect
+    output clw_block_count_t btb_bp_update_take,
+    output logic [BLOCKS_PER_CYCLE-1:0] btb_bp_insert,  // the update inserts a transfer
+    output logic [BLOCKS_PER_CYCLE-1:0] btb_bp_insert_slot,
+    output logic btb_bp_force  // a write has waited too long
 );
 
   localparam int unsigned SETS = 1024;
   localparam int unsigned BANKS = 2;
+  localparam int unsigned COPIES = 2;  // copy A, then copy B
   localparam int unsigned ROWS = SETS / BANKS;
   localparam int unsigned ROW_WIDTH = $clog2(ROWS);
   localparam int unsigned SET_WIDTH = $clog2(SETS);
@@ -65,6 +75,12 @@ module clw_btb
     UPDATE_PICK,  // set data returns, rewrite and choose the way
     UPDATE_WRITE
   } update_state_e;
+
+  typedef struct packed {
+    logic hit;
+    logic [1:0] way;
+    clw_slot_t [BTB_SLOTS-1:0] slots;
+  } lookup_t;
 
   typedef logic [SET_WIDTH-1:0] set_t;
   typedef logic [ROW_WIDTH-1:0] row_t;
@@ -112,26 +128,48 @@ module clw_btb
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // SRAM PORTS
-  logic [BANKS-1:0][BTB_WAYS-1:0] ram_req;
-  logic [BANKS-1:0][BTB_WAYS-1:0] ram_we;
-  row_t [BANKS-1:0] ram_addr;
-  btb_entry_t [BANKS-1:0] ram_wdata;
-  btb_entry_t [BANKS-1:0][BTB_WAYS-1:0] ram_rdata;
+  // S1 TAG COMPARE
+  function automatic lookup_t lookup(btb_entry_t [BTB_WAYS-1:0] entries, clw_pc_t pc);
+    lookup_t result;
+    logic [BTB_WAYS-1:0] way_match;
+    result = '0;
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      way_match[w] = entry_valid(entries[w]) && (entries[w].tag == tag_of(pc));
+    end
+    for (int w = BTB_WAYS - 1; w >= 0; w--) begin
+      if (way_match[w]) begin
+        result.hit = 1'b1;
+        result.way = 2'(w);
+      end
+    end
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      result.slots[s] = result.hit ? unpack_slot(entries[result.way].slots[s]) : '0;
+    end
+    return result;
+  endfunction
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar w = 0; w < BTB_WAYS; w++) begin : g_way
-      clw_ram_1p #(
-          .DEPTH(ROWS),
-          .WIDTH(ENTRY_WIDTH)
-      ) u_ram (
-          .clk  (clk),
-          .req  (ram_req[b][w]),
-          .we   (ram_we[b][w]),
-          .addr (ram_addr[b]),
-          .wdata(ram_wdata[b]),
-          .rdata(ram_rdata[b][w])
-      );
+  // SRAM PORTS
+  logic [COPIES-1:0][BANKS-1:0][BTB_WAYS-1:0] ram_req;
+  logic [COPIES-1:0][BANKS-1:0][BTB_WAYS-1:0] ram_we;
+  row_t [COPIES-1:0][BANKS-1:0] ram_addr;
+  btb_entry_t [COPIES-1:0][BANKS-1:0] ram_wdata;
+  btb_entry_t [COPIES-1:0][BANKS-1:0][BTB_WAYS-1:0] ram_rdata;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      for (genvar w = 0; w < BTB_WAYS; w++) begin : g_way
+        clw_ram_1p #(
+            .DEPTH(ROWS),
+            .WIDTH(ENTRY_WIDTH)
+        ) u_ram (
+            .clk  (clk),
+            .req  (ram_req[c][b][w]),
+            .we   (ram_we[c][b][w]),
+            .addr (ram_addr[c][b]),
+            .wdata(ram_wdata[c][b]),
+            .rdata(ram_rdata[c][b][w])
+        );
+      end
     end
   end
 
@@ -151,43 +189,42 @@ module clw_btb
 
   assign btb_ifu_init_done = !sweep_q;
 
-  // PREDICTION BANK
+  // PREDICTION BANKS
   set_t pred_set;
   logic pred_bank;
   logic pred_bank_q;
+  set_t copy_b_set;
+  logic copy_b_bank;
+  logic copy_b_bank_q;
 
-  assign pred_set  = set_of(bp_btb_pc_s0);
+  assign pred_set = set_of(bp_btb_pc_s0);
   assign pred_bank = pred_set[0];
+  assign copy_b_set = set_of(bp_btb_copy_b_pc_s0);
+  assign copy_b_bank = copy_b_set[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pred_bank_q <= 1'b0;
-    end else if (bp_btb_req_s0) begin
-      pred_bank_q <= pred_bank;
+      pred_bank_q   <= 1'b0;
+      copy_b_bank_q <= 1'b0;
+    end else begin
+      if (bp_btb_req_s0) pred_bank_q <= pred_bank;
+      if (bp_btb_copy_b_req_s0) copy_b_bank_q <= copy_b_bank;
     end
   end
 
-  // S1 TAG COMPARE
-  logic [BTB_WAYS-1:0] way_match;
+  // S1 RESULTS
+  lookup_t copy_a_s1;
+  lookup_t copy_b_s1;
 
-  always_comb begin
-    btb_bp_hit_s1 = 1'b0;
-    btb_bp_way_s1 = '0;
-    for (int w = 0; w < BTB_WAYS; w++) begin
-      way_match[w] = entry_valid(ram_rdata[pred_bank_q][w]) &&
-          (ram_rdata[pred_bank_q][w].tag == tag_of(bp_btb_pc_s1));
-    end
-    for (int w = BTB_WAYS - 1; w >= 0; w--) begin
-      if (way_match[w]) begin
-        btb_bp_hit_s1 = 1'b1;
-        btb_bp_way_s1 = 2'(w);
-      end
-    end
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      btb_bp_slots_s1[s] = btb_bp_hit_s1 ?
-          unpack_slot(ram_rdata[pred_bank_q][btb_bp_way_s1].slots[s]) : '0;
-    end
-  end
+  assign copy_a_s1 = lookup(ram_rdata[0][pred_bank_q], bp_btb_pc_s1);
+  assign copy_b_s1 = lookup(ram_rdata[1][copy_b_bank_q], bp_btb_copy_b_pc_s1);
+
+  assign btb_bp_hit_s1 = copy_a_s1.hit;
+  assign btb_bp_way_s1 = copy_a_s1.way;
+  assign btb_bp_slots_s1 = copy_a_s1.slots;
+  assign btb_bp_copy_b_hit_s1 = copy_b_s1.hit;
+  assign btb_bp_copy_b_way_s1 = copy_b_s1.way;
+  assign btb_bp_copy_b_slots_s1 = copy_b_s1.slots;
 
   // ENTRY REWRITE
   // The four steps of the prediction notes, on slots kept in offset order.
@@ -240,26 +277,34 @@ module clw_btb
 
   // UPDATE DECISION
   // The rewrite of the entry as predicted decides whether the update needs
-  // the SRAM at all, and where the base table sets a new counter.
+  // the SRAM at all, and where the base table sets a new counter. The second
+  // block of a pair is taken only when it needs no write.
+  slots_t [BLOCKS_PER_CYCLE-1:0] pair_slots;
+  btb_slot_t [BLOCKS_PER_CYCLE-1:0] pair_end;
+  rewrite_t [BLOCKS_PER_CYCLE-1:0] predicted_rewrite;
+  logic [BLOCKS_PER_CYCLE-1:0] pair_quiet;
   slots_t update_slots;
   btb_slot_t update_end;
-  rewrite_t predicted_rewrite;
 
   always_comb begin
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      update_slots[s] = ftq_bp_update.btb_hit ? pack_slot(ftq_bp_update.slots[s]) : '0;
+    for (int k = 0; k < BLOCKS_PER_CYCLE; k++) begin
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        pair_slots[k][s] = ftq_bp_update[k].btb_hit ? pack_slot(ftq_bp_update[k].slots[s]) : '0;
+      end
+      pair_end[k].valid = 1'b1;
+      pair_end[k].offset = ftq_bp_update[k].end_offset;
+      pair_end[k].kind = ftq_bp_update[k].end_kind;
+      pair_end[k].target = ftq_bp_update[k].end_target[VA_WIDTH-1:1];
+      predicted_rewrite[k] = rewrite(pair_slots[k], ftq_bp_update[k].slot_false,
+                                     ftq_bp_update[k].end_taken, pair_end[k]);
+      pair_quiet[k] = predicted_rewrite[k].slots == pair_slots[k];
+      btb_bp_insert[k] = predicted_rewrite[k].insert;
+      btb_bp_insert_slot[k] = predicted_rewrite[k].insert_slot;
     end
-    update_end.valid  = 1'b1;
-    update_end.offset = ftq_bp_update.end_offset;
-    update_end.kind   = ftq_bp_update.end_kind;
-    update_end.target = ftq_bp_update.end_target[VA_WIDTH-1:1];
   end
 
-  assign predicted_rewrite = rewrite(
-      update_slots, ftq_bp_update.slot_false, ftq_bp_update.end_taken, update_end
-  );
-  assign btb_bp_insert = predicted_rewrite.insert;
-  assign btb_bp_insert_slot = predicted_rewrite.insert_slot;
+  assign update_slots = pair_slots[0];
+  assign update_end   = pair_end[0];
 
   // SLOT CORRECTION
   // A correction waits in one register and goes ahead of the next update. A
@@ -291,7 +336,18 @@ module clw_btb
   logic [4:0] wait_q;
   logic [1:0] victim_q;
   logic update_bank;
+  logic read_grant;
+  logic write_grant;
   logic update_grant;
+  logic ready;
+  logic [BANKS-1:0] lag_valid_q;  // copy B lag register of each bank
+  row_t [BANKS-1:0] lag_row_q;
+  logic [BANKS-1:0][1:0] lag_way_q;
+  btb_entry_t [BANKS-1:0] lag_entry_q;
+  logic [BANKS-1:0][4:0] lag_wait_q;
+  logic [BANKS-1:0] lag_load;
+  logic [BANKS-1:0] lag_go;
+  logic [BANKS-1:0] lag_late;
   logic [BTB_WAYS-1:0] pick_match;
   logic [BTB_WAYS-1:0] pick_free;
   logic pick_found;
@@ -307,14 +363,20 @@ module clw_btb
   logic pick_write;
   btb_entry_t pick_entry;
 
+  // A write of copy A also waits until the lag register of its bank has
+  // passed the last write on to copy B.
   assign update_bank = update_set_q[0];
-  assign update_grant = !sweep_q && !(bp_btb_req_s0 && (pred_bank == update_bank));
-  assign btb_bp_update_ready = !sweep_q && !fix_pending_q &&
-      ((state_q == UPDATE_IDLE) || ((state_q == UPDATE_WRITE) && update_grant));
+  assign read_grant = !sweep_q && !(bp_btb_req_s0 && (pred_bank == update_bank));
+  assign write_grant = read_grant && !lag_valid_q[update_bank];
+  assign update_grant = (state_q == UPDATE_WRITE) ? write_grant : read_grant;
+  assign ready = !sweep_q && !fix_pending_q &&
+      ((state_q == UPDATE_IDLE) || ((state_q == UPDATE_WRITE) && write_grant));
   assign fix_start = !sweep_q && fix_pending_q &&
-      ((state_q == UPDATE_IDLE) || ((state_q == UPDATE_WRITE) && update_grant));
-  assign btb_bp_force = ((state_q == UPDATE_READ) || (state_q == UPDATE_WRITE)) &&
-      (wait_q == 5'(WAIT_LIMIT));
+      ((state_q == UPDATE_IDLE) || ((state_q == UPDATE_WRITE) && write_grant));
+  assign btb_bp_update_take = !ready ? 2'd0 :
+      (ftq_bp_update_valid[1] && pair_quiet[1]) ? 2'd2 : 2'd1;
+  assign btb_bp_force = (((state_q == UPDATE_READ) || (state_q == UPDATE_WRITE)) &&
+      (wait_q == 5'(WAIT_LIMIT))) || (|lag_late);
 
   // Blocks in flight together predict from the same entry, so the entry as
   // predicted can miss the slots that older updates added. The rewrite is
@@ -323,9 +385,9 @@ module clw_btb
   // second way. Slots found false are matched by offset.
   always_comb begin
     for (int w = 0; w < BTB_WAYS; w++) begin
-      pick_match[w] = entry_valid(ram_rdata[update_bank][w]) &&
-          (ram_rdata[update_bank][w].tag == update_tag_q);
-      pick_free[w] = !entry_valid(ram_rdata[update_bank][w]);
+      pick_match[w] = entry_valid(ram_rdata[0][update_bank][w]) &&
+          (ram_rdata[0][update_bank][w].tag == update_tag_q);
+      pick_free[w] = !entry_valid(ram_rdata[0][update_bank][w]);
     end
     pick_found = |pick_match;
 
@@ -344,7 +406,7 @@ module clw_btb
       end
     end
 
-    pick_base = pick_found ? ram_rdata[update_bank][pick_way].slots : update_slots_q;
+    pick_base = pick_found ? ram_rdata[0][update_bank][pick_way].slots : update_slots_q;
     for (int b = 0; b < BTB_SLOTS; b++) begin
       pick_drop[b] = 1'b0;
       for (int s = 0; s < BTB_SLOTS; s++) begin
@@ -382,7 +444,7 @@ module clw_btb
         default: ;
       endcase
 
-      if (bp_btb_update && (predicted_rewrite.slots != update_slots)) state_q <= UPDATE_READ;
+      if ((bp_btb_update != '0) && !pair_quiet[0]) state_q <= UPDATE_READ;
       if (fix_start) state_q <= UPDATE_READ;
 
       fix_pending_q <= ftq_btb_fix.valid || (fix_pending_q && !fix_start);
@@ -405,15 +467,15 @@ module clw_btb
       fix_end_q.kind <= ftq_btb_fix.kind;
       fix_end_q.target <= ftq_btb_fix.target[VA_WIDTH-1:1];
     end
-    if (bp_btb_update) begin
-      update_set_q <= set_of(ftq_bp_update.start_pc);
-      update_tag_q <= tag_of(ftq_bp_update.start_pc);
-      update_hit_q <= ftq_bp_update.btb_hit;
-      update_way_q <= ftq_bp_update.btb_way;
+    if (bp_btb_update != '0) begin
+      update_set_q <= set_of(ftq_bp_update[0].start_pc);
+      update_tag_q <= tag_of(ftq_bp_update[0].start_pc);
+      update_hit_q <= ftq_bp_update[0].btb_hit;
+      update_way_q <= ftq_bp_update[0].btb_way;
       update_slots_q <= update_slots;
-      update_false_q <= ftq_bp_update.slot_false;
+      update_false_q <= ftq_bp_update[0].slot_false;
       update_fix_q <= 1'b0;
-      update_end_taken_q <= ftq_bp_update.end_taken;
+      update_end_taken_q <= ftq_bp_update[0].end_taken;
       update_end_q <= update_end;
     end else if (fix_start) begin
       update_set_q <= set_of(fix_pc_q);
@@ -431,35 +493,95 @@ module clw_btb
     end
   end
 
+  // LAG REGISTERS OF COPY B
+  // Each write of copy A waits here for a cycle in which the copy B read
+  // leaves its bank free. Update reads use copy A only.
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_lag
+    assign lag_load[b] = (state_q == UPDATE_WRITE) && write_grant && (update_bank == b[0]);
+    assign lag_go[b] = lag_valid_q[b] && !sweep_q &&
+        !(bp_btb_copy_b_req_s0 && (copy_b_bank == b[0]));
+    assign lag_late[b] = lag_valid_q[b] && (lag_wait_q[b] == 5'(WAIT_LIMIT));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lag_valid_q[b] <= 1'b0;
+        lag_wait_q[b]  <= '0;
+      end else if (lag_load[b]) begin
+        lag_valid_q[b] <= 1'b1;
+        lag_wait_q[b]  <= '0;
+      end else if (lag_go[b]) begin
+        lag_valid_q[b] <= 1'b0;
+        lag_wait_q[b]  <= '0;
+      end else if (lag_valid_q[b] && !lag_late[b]) begin
+        lag_wait_q[b] <= lag_wait_q[b] + 5'd1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lag_load[b]) begin
+        lag_row_q[b]   <= update_set_q[SET_WIDTH-1:1];
+        lag_way_q[b]   <= update_way_q;
+        lag_entry_q[b] <= write_entry_q;
+      end
+    end
+  end
+
   // BANK REQUESTS
-  // The sweep owns both banks, then a prediction read, then the update.
+  // The sweep owns every bank of both copies. In copy A a prediction read
+  // comes next and then the update, in copy B the read and then the lag write.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      ram_req[b] = '0;
-      ram_we[b] = '0;
-      ram_addr[b] = update_set_q[SET_WIDTH-1:1];
-      ram_wdata[b] = write_entry_q;
+      ram_req[0][b] = '0;
+      ram_we[0][b] = '0;
+      ram_addr[0][b] = update_set_q[SET_WIDTH-1:1];
+      ram_wdata[0][b] = write_entry_q;
       if (sweep_q) begin
-        ram_req[b] = '1;
-        ram_we[b] = '1;
-        ram_addr[b] = sweep_row_q;
-        ram_wdata[b] = '0;
+        ram_req[0][b] = '1;
+        ram_we[0][b] = '1;
+        ram_addr[0][b] = sweep_row_q;
+        ram_wdata[0][b] = '0;
       end else if (bp_btb_req_s0 && (pred_bank == 1'(b))) begin
-        ram_req[b]  = '1;
-        ram_addr[b] = pred_set[SET_WIDTH-1:1];
+        ram_req[0][b]  = '1;
+        ram_addr[0][b] = pred_set[SET_WIDTH-1:1];
       end else if (update_bank == 1'(b)) begin
         if (state_q == UPDATE_READ) begin
-          ram_req[b] = '1;
-        end else if (state_q == UPDATE_WRITE) begin
-          ram_req[b][update_way_q] = 1'b1;
-          ram_we[b][update_way_q]  = 1'b1;
+          ram_req[0][b] = '1;
+        end else if (lag_load[b]) begin
+          ram_req[0][b][update_way_q] = 1'b1;
+          ram_we[0][b][update_way_q]  = 1'b1;
         end
+      end
+
+      ram_req[1][b] = '0;
+      ram_we[1][b] = '0;
+      ram_addr[1][b] = lag_row_q[b];
+      ram_wdata[1][b] = lag_entry_q[b];
+      if (sweep_q) begin
+        ram_req[1][b] = '1;
+        ram_we[1][b] = '1;
+        ram_addr[1][b] = sweep_row_q;
+        ram_wdata[1][b] = '0;
+      end else if (bp_btb_copy_b_req_s0 && (copy_b_bank == 1'(b))) begin
+        ram_req[1][b]  = '1;
+        ram_addr[1][b] = copy_b_set[SET_WIDTH-1:1];
+      end else if (lag_go[b]) begin
+        ram_req[1][b][lag_way_q[b]] = 1'b1;
+        ram_we[1][b][lag_way_q[b]]  = 1'b1;
       end
     end
   end
 
   // Direction training belongs to the base table.
   logic unused_update;
-  assign unused_update = ^{ftq_bp_update.meta, ftq_bp_update.slot_exec, ftq_bp_update.slot_taken};
+  assign unused_update = ^{
+      ftq_bp_update[0].meta,
+      ftq_bp_update[0].slot_exec,
+      ftq_bp_update[0].slot_taken,
+      ftq_bp_update[1].meta,
+      ftq_bp_update[1].slot_exec,
+      ftq_bp_update[1].slot_taken,
+      ftq_bp_update_valid[0]
+  };
 
 endmodule
