@@ -450,7 +450,7 @@ module clw_btb
       fix_pending_q <= ftq_btb_fix.valid || (fix_pending_q && !fix_start);
 
       if (((state_q == UPDATE_READ) || (state_q == UPDATE_WRITE)) && !update_grant) begin
-        wait_q <= wait_q + 5'd1;
+        if (wait_q != 5'(WAIT_LIMIT)) wait_q <= wait_q + 5'd1;
       end else begin
         wait_q <= '0;
       end

@@ -7,6 +7,7 @@ module tb_ittage;
   localparam int PCS = 8;
   localparam int CONTEXTS = 12;
   localparam int TRANSACTIONS = 4000;
+  localparam int PAIRS = 1500;
   localparam int SWEEP_CYCLES = 256;
 
   typedef struct {
@@ -39,26 +40,51 @@ module tb_ittage;
   logic ittage_bp_hit_s2;
   clw_pc_t ittage_bp_target_s2;
   clw_ittage_meta_t ittage_bp_meta_s2;
-  logic bp_ittage_update;
+  logic bp_ittage_copy_b_req_s0;
+  logic bp_ittage_copy_b_valid_s0;
+  clw_pc_t bp_ittage_copy_b_pc_s0;
+  clw_hist_ckpt_t bp_ittage_copy_b_hist_s0;
+  logic bp_ittage_copy_b_valid_s1;
+  logic ittage_bp_copy_b_hit_s2;
+  clw_pc_t ittage_bp_copy_b_target_s2;
+  clw_ittage_meta_t ittage_bp_copy_b_meta_s2;
+  clw_block_count_t bp_ittage_update;
+  logic [1:0] ftq_bp_update_valid;
+  clw_bp_update_t [1:0] ftq_bp_update_pair;
   clw_bp_update_t ftq_bp_update;
+  clw_bp_update_t ftq_bp_update_second;
+  clw_block_count_t ittage_bp_update_take;
   logic ittage_bp_update_ready;
   logic ittage_bp_force;
 
+  // A single update is the first block of a pair whose second is not offered.
+  assign ftq_bp_update_pair = {ftq_bp_update_second, ftq_bp_update};
+  assign ittage_bp_update_ready = ittage_bp_update_take != 2'd0;
+
   clw_ittage u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .bp_ittage_req_s0      (bp_ittage_req_s0),
-      .bp_ittage_valid_s0    (bp_ittage_valid_s0),
-      .bp_ittage_pc_s0       (bp_ittage_pc_s0),
-      .bp_ittage_hist_s0     (bp_ittage_hist_s0),
-      .bp_ittage_valid_s1    (bp_ittage_valid_s1),
-      .ittage_bp_hit_s2      (ittage_bp_hit_s2),
-      .ittage_bp_target_s2   (ittage_bp_target_s2),
-      .ittage_bp_meta_s2     (ittage_bp_meta_s2),
-      .bp_ittage_update      (bp_ittage_update),
-      .ftq_bp_update         (ftq_bp_update),
-      .ittage_bp_update_ready(ittage_bp_update_ready),
-      .ittage_bp_force       (ittage_bp_force)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .bp_ittage_req_s0          (bp_ittage_req_s0),
+      .bp_ittage_valid_s0        (bp_ittage_valid_s0),
+      .bp_ittage_pc_s0           (bp_ittage_pc_s0),
+      .bp_ittage_hist_s0         (bp_ittage_hist_s0),
+      .bp_ittage_valid_s1        (bp_ittage_valid_s1),
+      .ittage_bp_hit_s2          (ittage_bp_hit_s2),
+      .ittage_bp_target_s2       (ittage_bp_target_s2),
+      .ittage_bp_meta_s2         (ittage_bp_meta_s2),
+      .bp_ittage_copy_b_req_s0   (bp_ittage_copy_b_req_s0),
+      .bp_ittage_copy_b_valid_s0 (bp_ittage_copy_b_valid_s0),
+      .bp_ittage_copy_b_pc_s0    (bp_ittage_copy_b_pc_s0),
+      .bp_ittage_copy_b_hist_s0  (bp_ittage_copy_b_hist_s0),
+      .bp_ittage_copy_b_valid_s1 (bp_ittage_copy_b_valid_s1),
+      .ittage_bp_copy_b_hit_s2   (ittage_bp_copy_b_hit_s2),
+      .ittage_bp_copy_b_target_s2(ittage_bp_copy_b_target_s2),
+      .ittage_bp_copy_b_meta_s2  (ittage_bp_copy_b_meta_s2),
+      .bp_ittage_update          (bp_ittage_update),
+      .ftq_bp_update_valid       (ftq_bp_update_valid),
+      .ftq_bp_update             (ftq_bp_update_pair),
+      .ittage_bp_update_take     (ittage_bp_update_take),
+      .ittage_bp_force           (ittage_bp_force)
   );
 
   // REFERENCE
@@ -117,8 +143,10 @@ module tb_ittage;
       end else begin
         e.ctr--;
       end
+      // A write that changes nothing is skipped, which matters when the
+      // entry has changed since this block read it.
       written[p] = e != l.read[p];
-      table_ref[p][l.index[p]] = e;
+      if (written[p]) table_ref[p][l.index[p]] = e;
     end
     if (predicted && predicted_target == t) return;
     begin
@@ -192,19 +220,27 @@ module tb_ittage;
     bp_ittage_pc_s0 = '0;
     bp_ittage_hist_s0 = '0;
     bp_ittage_valid_s1 = 0;
-    bp_ittage_update = 0;
+    bp_ittage_copy_b_req_s0 = 0;
+    bp_ittage_copy_b_valid_s0 = 0;
+    bp_ittage_copy_b_pc_s0 = '0;
+    bp_ittage_copy_b_hist_s0 = '0;
+    bp_ittage_copy_b_valid_s1 = 0;
+    bp_ittage_update = 2'd0;
+    ftq_bp_update_valid = 2'b01;
   endtask
 
-  // A read that s0 would make for another block, when no force is up
-  task automatic busy_read(int bank_of_table[TABLES]);
-    clw_pc_t pc;
-    int c;
-    idle_inputs();
-    if (ittage_bp_force) begin
-      forced++;
-      return;
-    end
-    // Prefer a block that meets every waiting write on its bank
+  // Reads that s0 would make for other blocks. Copy A is left free in a
+  // forced cycle and copy B in the cycle after it, as clw_bp holds a search.
+  // Copy B always reads a block that meets every waiting write on its bank,
+  // and copy A does so with meet_a set, else it reads at random.
+  bit forced_before;
+  int copy_b_busy_reads;
+  int lag_forced;
+  int last_index[TABLES];  // entries of the block being updated
+  int copies_compared;
+  int pairs_taken[3];
+
+  task automatic meeting_block(int bank_of_table[TABLES], output clw_pc_t pc, output int c);
     for (int attempt = 0; attempt < 64; attempt++) begin
       bit meets = 1;
       pc = pcs[$urandom_range(0, PCS-1)] + 64'($urandom_range(0, 15)) * 2;
@@ -215,14 +251,179 @@ module tb_ittage;
       end
       if (meets) break;
     end
-    bp_ittage_req_s0  = 1;
-    bp_ittage_pc_s0   = pc;
-    bp_ittage_hist_s0 = contexts[c];
+  endtask
+
+  task automatic busy_read(int bank_of_table[TABLES], bit copy_b, bit meet_a);
+    clw_pc_t pc;
+    int c;
+    idle_inputs();
+    meeting_block(bank_of_table, pc, c);
+    if (copy_b && !forced_before) begin
+      bp_ittage_copy_b_req_s0  = 1;
+      bp_ittage_copy_b_pc_s0   = pc;
+      bp_ittage_copy_b_hist_s0 = contexts[c];
+      copy_b_busy_reads++;
+    end
+    if (!meet_a) begin
+      pc = pcs[$urandom_range(0, PCS-1)] + 64'($urandom_range(0, 15)) * 2;
+      c  = $urandom_range(0, CONTEXTS - 1);
+    end
+    if (ittage_bp_force) begin
+      forced++;
+    end else begin
+      bp_ittage_req_s0  = 1;
+      bp_ittage_pc_s0   = pc;
+      bp_ittage_hist_s0 = contexts[c];
+    end
+    forced_before = ittage_bp_force;
+  endtask
+
+  // Predict one block through copy A, with copy B read beside it when asked,
+  // and check both against the reference lookup.
+  task automatic predict(clw_pc_t pc, clw_hist_ckpt_t h, bit both, output clw_ittage_meta_t meta);
+    ref_lookup_t l;
+    l = lookup(pc, h);
+    @(negedge clk);
+    idle_inputs();
+    bp_ittage_req_s0 = 1;
+    bp_ittage_valid_s0 = 1;
+    bp_ittage_pc_s0 = pc;
+    bp_ittage_hist_s0 = h;
+    bp_ittage_copy_b_req_s0 = both;
+    bp_ittage_copy_b_valid_s0 = both;
+    bp_ittage_copy_b_pc_s0 = pc;
+    bp_ittage_copy_b_hist_s0 = h;
+    @(negedge clk);
+    idle_inputs();
+    bp_ittage_valid_s1 = 1;
+    bp_ittage_copy_b_valid_s1 = both;
+    @(negedge clk);
+    idle_inputs();
+    meta = ittage_bp_meta_s2;
+    predictions++;
+    if (ittage_bp_hit_s2 != (l.provider > 0))
+      fail($sformatf("hit %0d, expected provider %0d", ittage_bp_hit_s2, l.provider));
+    if (meta.provider != 3'(l.provider))
+      fail($sformatf("provider %0d, expected %0d", meta.provider, l.provider));
+    if (l.provider > 0) begin
+      hits++;
+      if (ittage_bp_target_s2 != widen(l.read[l.provider-1].target)) begin
+        fail($sformatf(
+             "target %h, expected %h", ittage_bp_target_s2, widen(l.read[l.provider-1].target)));
+      end
+      if (meta.provider_ctr != 2'(l.read[l.provider-1].ctr)) fail("provider counter differs");
+    end
+    for (int i = 0; i < TABLES; i++) begin
+      if (meta.index[i] != 9'(l.index[i]) || meta.tag[i] != l.tag[i]
+          || meta.valid[i] != l.read[i].valid) begin
+        fail($sformatf(
+             "table %0d index %0d tag %h valid %0d, expected %0d %h %0d",
+             i + 1,
+             meta.index[i],
+             meta.tag[i],
+             meta.valid[i],
+             l.index[i],
+             l.tag[i],
+             l.read[i].valid
+             ));
+      end
+    end
+    if (both) begin
+      copies_compared++;
+      if (ittage_bp_copy_b_meta_s2 != meta || ittage_bp_copy_b_hit_s2 != ittage_bp_hit_s2
+          || ittage_bp_copy_b_target_s2 != ittage_bp_target_s2) begin
+        fail($sformatf("copy B read %p, copy A %p", ittage_bp_copy_b_meta_s2, meta));
+      end
+    end
+  endtask
+
+  // Update record of a predicted block as the FTQ hands it over, and its
+  // effect on the reference, from the lookup made at its prediction. The
+  // target depends on the pc and the context, with some noise.
+  task automatic make_update(int p, int c, ref_lookup_t l, clw_ittage_meta_t meta, int variant,
+                             clw_pc_t first_target, output clw_bp_update_t u);
+    clw_pc_t btb_target;
+    clw_pc_t real_target;
+    bit cond_first;
+    bit predicted;
+    clw_pc_t predicted_target;
+
+    real_target = targets[(p+c/3)%5];
+    if ($urandom_range(0, 9) == 0) real_target = targets[$urandom_range(0, 5)];
+    if (variant == 2) real_target = first_target;
+    if (variant == 3) real_target = targets[$urandom_range(0, 5)];
+    btb_target = targets[$urandom_range(0, 5)];
+    cond_first = $urandom_range(0, 7) == 0;
+
+    u = '0;
+    u.start_pc = pcs[p];
+    u.meta.ittage = meta;
+    u.btb_hit = 1;
+    u.slots[0].valid = 1;
+    u.slots[0].offset = cond_first ? 5'd2 : 5'd9;
+    u.slots[0].kind = cond_first ? CTI_COND : CTI_IND;
+    u.slots[0].taken = 1;
+    u.slots[0].target = cond_first ? targets[0] : btb_target;
+    u.slots[1].valid = cond_first;
+    u.slots[1].offset = 5'd9;
+    u.slots[1].kind = CTI_IND_CALL;
+    u.slots[1].taken = cond_first;
+    u.slots[1].target = btb_target;
+    u.end_offset = 5'd9;
+    u.end_taken = (variant == 1) ? 1'b0 : $urandom_range(0, 15) != 0;
+    u.end_kind = cond_first ? CTI_IND_CALL : CTI_IND;
+    u.end_target = real_target;
+
+    predicted = !cond_first;
+    for (int i = 0; i < TABLES; i++) written[i] = 0;
+    predicted_target = l.provider > 0 ? widen(l.read[l.provider-1].target) : btb_target;
+    if (u.end_taken) train(l, real_target, predicted, predicted_target);
+  endtask
+
+  // Wait until every write has reached copy A. With contend set, copy B
+  // reads meet the waiting writes on their banks, and so do the copy A reads
+  // of half the updates, and the reads go on for 20 cycles after the last
+  // write reached copy A, so that the lag registers wait as well.
+  task automatic land_writes(bit contend, bit [TABLES-1:0] tables);
+    int bank_of_table[TABLES];
+    int ready_cycles;
+    bit meet_a;
+    forced_before = 0;
+    ready_cycles = 0;
+    meet_a = $urandom_range(0, 1) == 1;
+    for (int cycle = 0; cycle < 60; cycle++) begin
+      @(negedge clk);
+      idle_inputs();
+      if (ittage_bp_update_ready && (!contend || ready_cycles == 20)) break;
+      if (!ittage_bp_update_ready) waited++;
+      else ready_cycles++;
+      if (ittage_bp_update_ready && ittage_bp_force) lag_forced++;
+      for (int i = 0; i < TABLES; i++) bank_of_table[i] = tables[i] ? last_index[i] & 1 : -1;
+      if (contend) busy_read(bank_of_table, 1, meet_a);
+      if (cycle == 59) fail("a write waited 60 cycles");
+    end
+    // The read pipeline drains and the lag registers empty
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
   endtask
 
   initial begin
+    ref_lookup_t l;
+    clw_ittage_meta_t meta;
+    clw_bp_update_t first;
+    clw_bp_update_t second;
+    bit [TABLES-1:0] first_written;
+    bit [TABLES-1:0] second_written;
+    int expected;
+
     idle_inputs();
     ftq_bp_update = '0;
+    ftq_bp_update_second = '0;
+    copy_b_busy_reads = 0;
+    lag_forced = 0;
+    copies_compared = 0;
+    pairs_taken = '{0, 0, 0};
     make_program();
     skip_ref = 0;
     for (int i = 0; i < TABLES; i++) begin
@@ -242,117 +443,88 @@ module tb_ittage;
     end
     if (!ittage_bp_update_ready) fail("update not ready after the sweep");
 
+    // SINGLE UPDATES
+    // Copy B is read beside copy A in one prediction of two, once the writes
+    // of the last update have passed its lag registers.
     for (int n = 0; n < TRANSACTIONS; n++) begin
       int p;
       int c;
-      clw_pc_t pc;
-      ref_lookup_t l;
-      clw_ittage_meta_t meta;
-      clw_pc_t btb_target;
-      clw_pc_t real_target;
-      bit cond_first;
-      bit predicted;
-      clw_pc_t predicted_target;
-      int bank_of_table[TABLES];
       bit contend;
+      bit [TABLES-1:0] tables;
 
-      p  = $urandom_range(0, PCS - 1);
-      c  = $urandom_range(0, CONTEXTS - 1);
-      pc = pcs[p];
-      l  = lookup(pc, contexts[c]);
-
-      // s0, s1, s2
-      @(negedge clk);
-      idle_inputs();
-      bp_ittage_req_s0 = 1;
-      bp_ittage_valid_s0 = 1;
-      bp_ittage_pc_s0 = pc;
-      bp_ittage_hist_s0 = contexts[c];
-      @(negedge clk);
-      idle_inputs();
-      bp_ittage_valid_s1 = 1;
-      @(negedge clk);
-      idle_inputs();
-      meta = ittage_bp_meta_s2;
-      predictions++;
-      if (ittage_bp_hit_s2 != (l.provider > 0))
-        fail($sformatf("hit %0d, expected provider %0d", ittage_bp_hit_s2, l.provider));
-      if (meta.provider != 3'(l.provider))
-        fail($sformatf("provider %0d, expected %0d", meta.provider, l.provider));
-      if (l.provider > 0) begin
-        hits++;
-        if (ittage_bp_target_s2 != widen(l.read[l.provider-1].target)) begin
-          fail($sformatf(
-               "target %h, expected %h", ittage_bp_target_s2, widen(l.read[l.provider-1].target)));
-        end
-        if (meta.provider_ctr != 2'(l.read[l.provider-1].ctr)) fail("provider counter differs");
-      end
+      p = $urandom_range(0, PCS - 1);
+      c = $urandom_range(0, CONTEXTS - 1);
+      l = lookup(pcs[p], contexts[c]);
+      predict(pcs[p], contexts[c], $urandom_range(0, 1) == 1, meta);
+      make_update(p, c, l, meta, 0, '0, first);
       for (int i = 0; i < TABLES; i++) begin
-        if (meta.index[i] != 9'(l.index[i]) || meta.tag[i] != l.tag[i]
-            || meta.valid[i] != l.read[i].valid) begin
-          fail($sformatf(
-               "table %0d index %0d tag %h valid %0d, expected %0d %h %0d",
-               i + 1,
-               meta.index[i],
-               meta.tag[i],
-               meta.valid[i],
-               l.index[i],
-               l.tag[i],
-               l.read[i].valid
-               ));
-        end
+        tables[i] = written[i];
+        last_index[i] = int'(meta.index[i]);
       end
 
-      // The target depends on the pc and the context, with some noise
-      real_target = targets[(p+c/3)%5];
-      if ($urandom_range(0, 9) == 0) real_target = targets[$urandom_range(0, 5)];
-      btb_target = targets[$urandom_range(0, 5)];
-      cond_first = $urandom_range(0, 7) == 0;
-
-      // Update record as the FTQ hands it over
-      ftq_bp_update = '0;
-      ftq_bp_update.start_pc = pc;
-      ftq_bp_update.meta.ittage = meta;
-      ftq_bp_update.btb_hit = 1;
-      ftq_bp_update.slots[0].valid = 1;
-      ftq_bp_update.slots[0].offset = cond_first ? 5'd2 : 5'd9;
-      ftq_bp_update.slots[0].kind = cond_first ? CTI_COND : CTI_IND;
-      ftq_bp_update.slots[0].taken = 1;
-      ftq_bp_update.slots[0].target = cond_first ? targets[0] : btb_target;
-      ftq_bp_update.slots[1].valid = cond_first;
-      ftq_bp_update.slots[1].offset = 5'd9;
-      ftq_bp_update.slots[1].kind = CTI_IND_CALL;
-      ftq_bp_update.slots[1].taken = cond_first;
-      ftq_bp_update.slots[1].target = btb_target;
-      ftq_bp_update.end_offset = 5'd9;
-      ftq_bp_update.end_taken = $urandom_range(0, 15) != 0;
-      ftq_bp_update.end_kind = cond_first ? CTI_IND_CALL : CTI_IND;
-      ftq_bp_update.end_target = real_target;
-
-      predicted = !cond_first;
-      for (int i = 0; i < TABLES; i++) written[i] = 0;
-      predicted_target = l.provider > 0 ? widen(l.read[l.provider-1].target) : btb_target;
-      if (ftq_bp_update.end_taken) train(l, real_target, predicted, predicted_target);
-
       @(negedge clk);
-      if (!ittage_bp_update_ready) fail("update not ready when idle");
-      bp_ittage_update = 1;
+      ftq_bp_update = first;
+      #1;
+      if (ittage_bp_update_take != 2'd1)
+        fail($sformatf("take %0d of one block when idle", ittage_bp_update_take));
+      bp_ittage_update = 2'd1;
 
       // Writes land in idle cycles, or under reads that meet their bank
       contend = $urandom_range(0, 3) == 0;
-      for (int cycle = 0; cycle < 40; cycle++) begin
-        @(negedge clk);
-        idle_inputs();
-        if (ittage_bp_update_ready) break;
-        waited++;
-        for (int i = 0; i < TABLES; i++) bank_of_table[i] = written[i] ? l.index[i] & 1 : -1;
-        if (contend) busy_read(bank_of_table);
-        if (cycle == 39) fail("a write waited 40 cycles");
+      land_writes(contend, tables);
+    end
+
+    // UPDATE PAIRS
+    // Both blocks of a pair come from one prediction, so they name the same
+    // entries. The reference applies them in order, and the second is taken
+    // with the first only when the reference writes no table for it.
+    for (int n = 0; n < PAIRS; n++) begin
+      int p;
+      int c;
+      int variant;
+
+      p = $urandom_range(0, PCS - 1);
+      c = $urandom_range(0, CONTEXTS - 1);
+      l = lookup(pcs[p], contexts[c]);
+      predict(pcs[p], contexts[c], 1, meta);
+      make_update(p, c, l, meta, 0, '0, first);
+      for (int i = 0; i < TABLES; i++) begin
+        first_written[i] = written[i];
+        last_index[i] = int'(meta.index[i]);
       end
-      // The read pipeline drains before the next prediction
+      variant = $urandom_range(1, 3);
+      make_update(p, c, l, meta, variant, first.end_target, second);
+      for (int i = 0; i < TABLES; i++) second_written[i] = written[i];
+      expected = (second_written != '0) ? 1 : 2;
+
       @(negedge clk);
-      idle_inputs();
-      @(negedge clk);
+      ftq_bp_update = first;
+      ftq_bp_update_second = second;
+      ftq_bp_update_valid = 2'b11;
+      #1;
+      if (ittage_bp_update_take != 2'(expected)) begin
+        fail($sformatf("pair %0d: take %0d, expected %0d", n, ittage_bp_update_take, expected));
+      end
+      bp_ittage_update = ittage_bp_update_take;
+      pairs_taken[ittage_bp_update_take]++;
+      if (ittage_bp_update_take == 2'd1) begin
+        // the second waits for the first's writes and goes alone
+        land_writes(0, first_written);
+        ftq_bp_update = second;
+        ftq_bp_update_valid = 2'b01;
+        #1;
+        if (ittage_bp_update_take != 2'd1) fail("second block not taken alone");
+        bp_ittage_update = 2'd1;
+        land_writes(0, second_written);
+      end else begin
+        land_writes(0, first_written);
+      end
+      ftq_bp_update_second = '0;
+    end
+
+    // Every entry the pairs wrote, through both copies
+    for (int p = 0; p < PCS; p++) begin
+      for (int c = 0; c < CONTEXTS; c++) predict(pcs[p], contexts[c], 1, meta);
     end
 
     $display("predictions %0d, hits %0d, allocations %0d, useful clears %0d, replaced targets %0d",
@@ -360,8 +532,14 @@ module tb_ittage;
     $display(
         "cycles waited for a write %0d, forced cycles %0d, allocations past the lowest table %0d",
         waited, forced, skipped);
+    $display("copy B reads beside waiting writes %0d, cycles forced by a lag write %0d",
+             copy_b_busy_reads, lag_forced);
+    $display("predictions compared between the copies %0d", copies_compared);
+    $display("update pairs %0d, taken two %0d, taken one %0d", PAIRS, pairs_taken[2],
+             pairs_taken[1]);
     if (hits < 500 || allocations < 100 || useful_clears < 5 || replacements < 20 || forced < 5
-        || skipped < 20) begin
+        || skipped < 20 || lag_forced < 5 || copies_compared < 1000 || pairs_taken[2] < 200
+        || pairs_taken[1] < 200) begin
       fail("the run did not reach every case");
     end
     if (errors != 0) begin
