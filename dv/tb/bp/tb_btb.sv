@@ -1,8 +1,9 @@
-// Update and correction rules of the BTB and the TAGE base table against a reference written from the prediction notes.
+// Update and correction rules of the BTB and the TAGE base table, and the copies of the BTB, against a reference written from the prediction notes.
 module tb_btb;
   import clw_pkg::*;
 
   localparam int TRANSACTIONS = 4000;
+  localparam int PAIRS = 800;
   localparam int POOL = 24;
   localparam int SETS = 1024;
 
@@ -21,13 +22,22 @@ module tb_btb;
   slots_t btb_bp_slots_s1;
   logic [BTB_SLOTS-1:0][1:0] tage_bp_ctr_s1;
   logic [BTB_SLOTS-1:0][7:0] tage_bp_writes_s1;
-  logic update_valid;
+  logic copy_b_req_s0;
+  clw_pc_t copy_b_pc_s0;
+  clw_pc_t copy_b_pc_s1;
+  logic copy_b_hit_s1;
+  logic [1:0] copy_b_way_s1;
+  slots_t copy_b_slots_s1;
+  logic [1:0] update_valid;
+  clw_block_count_t update_accepted;
   logic update_fire;
   clw_bp_update_t ftq_bp_update;
+  clw_bp_update_t ftq_bp_update_second;
+  clw_block_count_t btb_bp_update_take;
   logic btb_bp_update_ready;
   logic tage_bp_update_ready;
-  logic btb_bp_insert;
-  logic btb_bp_insert_slot;
+  logic [1:0] btb_bp_insert;
+  logic [1:0] btb_bp_insert_slot;
   logic btb_bp_force;
   clw_btb_fix_t fix;
   logic tage_bp_force;
@@ -38,25 +48,37 @@ module tb_btb;
   // Reset falls after time zero so that every asynchronous reset sees an edge
   initial #1 rst_n = 1'b0;
 
-  assign update_fire = update_valid && btb_bp_update_ready && tage_bp_update_ready;
+  // The base table takes one block a cycle, so the second block of a pair
+  // never trains a counter in this bench.
+  assign btb_bp_update_ready = btb_bp_update_take != 2'd0;
+  assign update_accepted = !(update_valid[0] && btb_bp_update_ready && tage_bp_update_ready) ?
+      2'd0 : (update_valid[1] && btb_bp_update_take == 2'd2) ? 2'd2 : 2'd1;
+  assign update_fire = update_accepted != 2'd0;
 
   clw_btb u_btb (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .btb_ifu_init_done  (btb_ifu_init_done),
-      .bp_btb_req_s0      (req_s0),
-      .bp_btb_pc_s0       (pc_s0),
-      .bp_btb_pc_s1       (pc_s1),
-      .btb_bp_hit_s1      (btb_bp_hit_s1),
-      .btb_bp_way_s1      (btb_bp_way_s1),
-      .btb_bp_slots_s1    (btb_bp_slots_s1),
-      .bp_btb_update      (update_fire),
-      .ftq_bp_update      (ftq_bp_update),
-      .ftq_btb_fix        (fix),
-      .btb_bp_update_ready(btb_bp_update_ready),
-      .btb_bp_insert      (btb_bp_insert),
-      .btb_bp_insert_slot (btb_bp_insert_slot),
-      .btb_bp_force       (btb_bp_force)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .btb_ifu_init_done     (btb_ifu_init_done),
+      .bp_btb_req_s0         (req_s0),
+      .bp_btb_pc_s0          (pc_s0),
+      .bp_btb_pc_s1          (pc_s1),
+      .btb_bp_hit_s1         (btb_bp_hit_s1),
+      .btb_bp_way_s1         (btb_bp_way_s1),
+      .btb_bp_slots_s1       (btb_bp_slots_s1),
+      .bp_btb_copy_b_req_s0  (copy_b_req_s0),
+      .bp_btb_copy_b_pc_s0   (copy_b_pc_s0),
+      .bp_btb_copy_b_pc_s1   (copy_b_pc_s1),
+      .btb_bp_copy_b_hit_s1  (copy_b_hit_s1),
+      .btb_bp_copy_b_way_s1  (copy_b_way_s1),
+      .btb_bp_copy_b_slots_s1(copy_b_slots_s1),
+      .bp_btb_update         (update_accepted),
+      .ftq_bp_update_valid   (update_valid),
+      .ftq_bp_update         ({ftq_bp_update_second, ftq_bp_update}),
+      .ftq_btb_fix           (fix),
+      .btb_bp_update_take    (btb_bp_update_take),
+      .btb_bp_insert         (btb_bp_insert),
+      .btb_bp_insert_slot    (btb_bp_insert_slot),
+      .btb_bp_force          (btb_bp_force)
   );
 
   clw_tage_base u_tage (
@@ -69,8 +91,8 @@ module tb_btb;
       .base_tage_writes_s1   (tage_bp_writes_s1),
       .tage_base_update      (update_fire),
       .ftq_bp_update         (ftq_bp_update),
-      .btb_bp_insert         (btb_bp_insert),
-      .btb_bp_insert_slot    (btb_bp_insert_slot),
+      .btb_bp_insert         (btb_bp_insert[0]),
+      .btb_bp_insert_slot    (btb_bp_insert_slot[0]),
       .base_tage_update_ready(tage_bp_update_ready),
       .base_tage_force       (tage_bp_force),
       .base_tage_busy        (tage_bp_busy)
@@ -286,6 +308,8 @@ module tb_btb;
   int fixes_changed;
   int fixes_unchanged;
   int fixes_dropped;
+  int copies_compared;
+  int pairs_taken[3];
 
   function automatic clw_pc_t canonical(logic [63:0] value);
     return {{16{value[47]}}, value[47:1], 1'b0};
@@ -293,7 +317,7 @@ module tb_btb;
 
   task automatic fail(string message);
     errors++;
-    if (errors <= 20) $display("ERROR: %s", message);
+    if (errors <= 20) $display("ERROR %0t: %s", $time, message);
   endtask
 
   // The bench drives on the falling edge and samples one time unit later, so
@@ -325,6 +349,29 @@ module tb_btb;
   logic read_valid;
   clw_pc_t read_pc;
 
+  // COPY B READS
+  // With copy_b_mode set, copy B is read in every cycle of stall mode at
+  // the block being updated, so its lag register waits for the force, and
+  // otherwise in one cycle of two at random. It is left free in the cycle
+  // after a force, as clw_bp holds a search one cycle ahead of copy B.
+  logic copy_b_mode;
+  logic forced_before;
+  int copy_b_reads;
+  int lag_forced;
+
+  always @(negedge clk) begin
+    if (copy_b_mode) begin
+      copy_b_req_s0 = !forced_before && (stall_mode || $urandom_range(0, 1) == 1);
+      copy_b_pc_s0 = (stall_mode || $urandom_range(0, 1) == 1) ? stall_pc :
+          pool[$urandom_range(0, POOL-1)];
+      copy_b_pc_s1 = copy_b_pc_s0;
+      if (copy_b_req_s0) copy_b_reads++;
+      // Read from the design for this count only
+      if (u_btb.lag_late != '0) lag_forced++;
+    end
+    forced_before = btb_bp_force || tage_bp_force;
+  end
+
   always @(negedge clk) begin
     if (read_valid && check_reads) begin
       for (int s = 0; s < BTB_SLOTS; s++) begin
@@ -353,33 +400,139 @@ module tb_btb;
     if (btb_bp_force || tage_bp_force) forced++;
   end
 
+  // Read one block from both copies in the same cycle. Copy B must give what
+  // copy A gives, and both what the reference holds.
+  task automatic compare_copies(clw_pc_t a);
+    logic ref_hit;
+    int ref_way;
+    slots_t ref_found;
+    ref_lookup(a, ref_hit, ref_way, ref_found);
+    @(negedge clk);
+    req_s0 = 1'b1;
+    pc_s0 = a;
+    pc_s1 = a;
+    copy_b_req_s0 = 1'b1;
+    copy_b_pc_s0 = a;
+    copy_b_pc_s1 = a;
+    @(negedge clk);
+    req_s0 = 1'b0;
+    copy_b_req_s0 = 1'b0;
+    copies_compared++;
+    if (copy_b_hit_s1 != btb_bp_hit_s1 || copy_b_way_s1 != btb_bp_way_s1 ||
+        copy_b_slots_s1 != btb_bp_slots_s1) begin
+      fail($sformatf(
+           "copy B of %h: hit %b way %0d %p, copy A %b %0d %p",
+           a,
+           copy_b_hit_s1,
+           copy_b_way_s1,
+           copy_b_slots_s1,
+           btb_bp_hit_s1,
+           btb_bp_way_s1,
+           btb_bp_slots_s1
+           ));
+    end
+    if (copy_b_hit_s1 != ref_hit || (ref_hit && (int'(copy_b_way_s1) != ref_way ||
+                                                 copy_b_slots_s1 != ref_found))) begin
+      fail($sformatf(
+           "copy B of %h: hit %b way %0d, expected %b %0d",
+           a,
+           copy_b_hit_s1,
+           copy_b_way_s1,
+           ref_hit,
+           ref_way
+           ));
+    end
+  endtask
+
+  // Wait until both units are idle again, let the lag register pass its
+  // last write with copy B left alone for a cycle, and compare the copies at
+  // the block and at a random one.
+  task automatic drain_and_compare(clw_pc_t a);
+    int cycles;
+    cycles = 0;
+    while (!(btb_bp_update_ready && tage_bp_update_ready) || cycles < 3) begin
+      @(negedge clk);
+      cycles++;
+    end
+    stall_mode = 1'b0;
+    copy_b_mode = 1'b0;
+    req_s0 = 1'b0;
+    copy_b_req_s0 = 1'b0;
+    @(negedge clk);
+    compare_copies(a);
+    compare_copies(pool[$urandom_range(0, POOL-1)]);
+    copy_b_mode = 1'b1;
+    if (cycles > 80) fail($sformatf("update took %0d cycles", cycles));
+  endtask
+
   // Send one update, and with drain set wait until both units are idle again.
   task automatic send(clw_bp_update_t u, logic stall, logic drain, logic check);
-    int cycles;
     stall_pc = u.start_pc;
     check_reads = check;
     @(negedge clk);
     stall_mode = stall;
     ftq_bp_update = u;
-    update_valid = 1'b1;
+    ftq_bp_update_second = '0;
+    update_valid = 2'b01;
     #1;
     while (!update_fire) begin
       @(negedge clk);
       #1;
     end
     @(negedge clk);
-    update_valid = 1'b0;
-    cycles = 0;
-    while (drain && (!(btb_bp_update_ready && tage_bp_update_ready) || cycles < 3)) begin
-      @(negedge clk);
-      cycles++;
+    update_valid = 2'b00;
+    if (drain) drain_and_compare(u.start_pc);
+  endtask
+
+  // Offer two updates of one block as a pair once both units are idle. The
+  // BTB must take the second with the first exactly when the second's
+  // rewrite as predicted changes nothing, and otherwise takes it alone
+  // later. The reference applies both in order either way.
+  task automatic send_pair(clw_bp_update_t first, clw_bp_update_t second);
+    slots_t predicted;
+    slots_t result;
+    logic inserted;
+    int position;
+    logic quiet;
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      predicted[s] = second.btb_hit ? clean(second.slots[s]) : '0;
     end
-    if (drain) begin
-      stall_mode = 1'b0;
-      req_s0 = 1'b0;
-      @(negedge clk);
+    ref_rewrite(predicted, second, result, inserted, position);
+    quiet = result == predicted;
+    stall_pc = first.start_pc;
+    check_reads = 1'b0;
+    @(negedge clk);
+    ftq_bp_update = first;
+    ftq_bp_update_second = second;
+    update_valid = 2'b11;
+    #1;
+    if (btb_bp_update_take != (quiet ? 2'd2 : 2'd1)) begin
+      fail($sformatf(
+           "pair of %h: take %0d, expected %0d", first.start_pc, btb_bp_update_take, quiet ? 2 : 1
+           ));
     end
-    if (cycles > 80) fail($sformatf("update took %0d cycles", cycles));
+    if (btb_bp_insert[1] != inserted || (inserted && btb_bp_insert_slot[1] != 1'(position))) begin
+      fail($sformatf(
+           "pair of %h: second insert %b at %b, expected %b at %0d",
+           first.start_pc,
+           btb_bp_insert[1],
+           btb_bp_insert_slot[1],
+           inserted,
+           position
+           ));
+    end
+    if (update_accepted == 2'd0) fail("pair offered to idle units was not taken");
+    ref_update(first);
+    ref_update(second);
+    pairs_taken[update_accepted]++;
+    if (update_accepted == 2'd2) begin
+      @(negedge clk);
+      update_valid = 2'b00;
+      ftq_bp_update_second = '0;
+      drain_and_compare(first.start_pc);
+    end else begin
+      send(second, 1'b0, 1'b1, 1'b0);
+    end
   endtask
 
   // Drive a correction for one cycle and wait until it has been written.
@@ -404,9 +557,9 @@ module tb_btb;
     clw_btb_fix_t f;
     f = '0;
     f.start_pc = a;
-    f.offset = slots[$urandom_range(0, slots[1].valid ? 1 : 0)].offset;
+    f.offset = slots[$urandom_range(0, slots[1].valid?1 : 0)].offset;
     if ($urandom_range(0, 5) == 0) f.offset = 5'($urandom_range(0, 16));
-    f.kind = ($urandom_range(0, 1) == 1) ? CTI_NONE : clw_cti_kind_e'($urandom_range(1, 7));
+    f.kind   = ($urandom_range(0, 1) == 1) ? CTI_NONE : clw_cti_kind_e'($urandom_range(1, 7));
     f.target = canonical({$urandom, $urandom});
     return f;
   endfunction
@@ -527,8 +680,18 @@ module tb_btb;
     req_s0 = 1'b0;
     pc_s0 = '0;
     pc_s1 = '0;
-    update_valid = 1'b0;
+    update_valid = 2'b00;
     ftq_bp_update = '0;
+    ftq_bp_update_second = '0;
+    copy_b_mode = 1'b0;
+    forced_before = 1'b0;
+    copy_b_req_s0 = 1'b0;
+    copy_b_pc_s0 = '0;
+    copy_b_pc_s1 = '0;
+    copy_b_reads = 0;
+    lag_forced = 0;
+    copies_compared = 0;
+    pairs_taken = '{0, 0, 0};
     ref_victim = '0;
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < BTB_WAYS; w++) begin
@@ -554,6 +717,7 @@ module tb_btb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     while (!(btb_ifu_init_done && tage_ifu_init_done)) @(negedge clk);
+    copy_b_mode = 1'b1;
 
     // Blocks are predicted one at a time, and in the last third in groups of
     // three before any of their updates, so that updates meet counters and
@@ -566,7 +730,7 @@ module tb_btb;
             pool[$urandom_range(0, POOL-1)];
         predict(a, hit, way, slots, counters, writes);
         check_prediction(n + g, a, hit, way, slots, counters);
-        batch[g] = random_update(a, hit, way, slots, counters, writes);
+        batch[g]   = random_update(a, hit, way, slots, counters, writes);
         dropped[g] = 1'b0;
 
         // An early redirect corrects a slot of the block as predicted, and
@@ -595,8 +759,51 @@ module tb_btb;
       end
     end
 
+    // UPDATE PAIRS
+    // Two outcomes of one prediction of a block, so both name one entry. The
+    // second trains no counter, because the base table takes one block a
+    // cycle. Half of the second blocks leave the entry as predicted: not
+    // taken with no false slot, or taken at a slot with its own kind and
+    // target.
+    for (int n = 0; n < PAIRS; n++) begin
+      clw_bp_update_t first;
+      clw_bp_update_t second;
+      a = pool[$urandom_range(0, POOL-1)];
+      predict(a, hit, way, slots, counters, writes);
+      check_prediction(TRANSACTIONS + n, a, hit, way, slots, counters);
+      first = random_update(a, hit, way, slots, counters, writes);
+      second = random_update(a, hit, way, slots, counters, writes);
+      second.slot_exec = '0;
+      second.slot_taken = '0;
+      if ($urandom_range(0, 1) == 1) begin
+        second.slot_false = '0;
+        if (hit && $urandom_range(0, 1) == 1) begin
+          int s;
+          s = $urandom_range(0, slots[1].valid ? 1 : 0);
+          second.end_taken = 1'b1;
+          second.end_offset = slots[s].offset;
+          second.end_kind = slots[s].kind;
+          second.end_target = slots[s].target;
+        end else begin
+          second.end_taken  = 1'b0;
+          second.end_offset = 5'd15;
+          second.end_kind   = CTI_NONE;
+          second.end_target = '0;
+        end
+      end
+      send_pair(first, second);
+    end
+
+    // Every block of the pool through both copies
+    copy_b_mode = 1'b0;
+    for (int i = 0; i < POOL; i++) compare_copies(pool[i]);
+
     $display("transactions %0d, hits %0d, inserts %0d, replacements %0d, forced cycles %0d",
              TRANSACTIONS, hits, inserts, replacements, forced);
+    $display("copy B reads %0d, cycles with a lag write forced %0d, copy compares %0d",
+             copy_b_reads, lag_forced, copies_compared);
+    $display("update pairs %0d, taken two %0d, taken one %0d", PAIRS, pairs_taken[2],
+             pairs_taken[1]);
     $display("counter reads during an update %0d", bypass_reads);
     $display("corrections %0d that changed a slot, %0d that found none, %0d of dropped blocks",
              fixes_changed, fixes_unchanged, fixes_dropped);
@@ -605,6 +812,10 @@ module tb_btb;
       fail("too few corrections of each kind");
     end
     if (forced == 0) fail("no update was ever forced");
+    if (lag_forced < 20 || copies_compared < 2000 || pairs_taken[2] < 200 || pairs_taken[1] < 200)
+    begin
+      fail("too few lag forces, copy compares or pairs of each kind");
+    end
     if (errors == 0) begin
       $display("PASS tb_btb");
       $finish;
