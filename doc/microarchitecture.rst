@@ -1372,9 +1372,11 @@ Two blocks a cycle
 ------------------
 
 This section specifies two taken branches a cycle, the first item of the
-later work. Only its two commits a cycle (Build order, step 2) and the two
-blocks a stage of the loop predictor (step 3) are built, and the predictor,
-the FTQ allocation and fetch still take one block a cycle. The rest of this
+later work. Only its two commits a cycle (Build order, step 2), the two
+blocks a stage of the loop predictor (step 3) and the table copies and
+update pairs of the BTB and the indirect predictor (part of step 5) are
+built, and the predictor, the FTQ allocation and fetch still take one block
+a cycle. The rest of this
 page describes the design as built.
 
 With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds
@@ -2545,6 +2547,26 @@ changed lines of each step once its tests pass.
      with the reference applied in order.
    - ``test_sc``: update pairs on one local history entry and on two, each
      followed at once by prediction reads of both entries.
+
+   This step is built for ``clw_btb`` and ``clw_ittage`` (with
+   ``clw_ittage_table``). Each holds every SRAM table twice, which adds 80
+   macros to the BTB and 16 to the indirect tables, 160 and 32 in all by the
+   RAM wrapper rules. Copy B has its own read port (``bp_btb_copy_b_req_s0``
+   and ``bp_ittage_copy_b_req_s0`` with their PCs, the indirect
+   predictor's history and its valid bits), its own tag compare and
+   provider choice, and its own s1 results of the BTB and s2 results of the
+   indirect predictor. Each bank of copy B has a lag register with its own
+   wait count, and the sweep writes both copies. Both units take update
+   pairs and give ``btb_bp_update_take`` and ``ittage_bp_update_take``,
+   counted as if the first block were offered, so a take above 0 is the
+   present ready. The indirect predictor's second block reads the useful
+   bits and the skip bit as the first leaves them. ``clw_bp`` drives copy B
+   idle and offers no second block, so the top level behaves as before.
+   ``test_bp`` and ``test_ittage`` run the cases above.
+   ``clw_btb_checker`` and ``clw_ittage_checker`` assert the bank and lag
+   rules, and the first also the BTB's take. The copies of the base table, the tagged tables and
+   the corrector, their update pairs and the corrector's second write port
+   are not built, and no synthesis was run on the copies.
 
 6. ``clw_npc``. The second search and two training records.
 

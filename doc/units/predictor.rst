@@ -278,6 +278,24 @@ tag and writes it only if a slot at the corrected offset is still there. It
 never allocates, so it takes no victim. The micro-BTB clears the entry of
 the same start that ends at that offset in the cycle the correction arrives.
 
+The BTB is held twice (Microarchitecture, Two blocks a cycle, Table
+copies), 16 RAMs and 160 macros in all. Copy A is read through
+``bp_btb_req_s0`` and copy B through ``bp_btb_copy_b_req_s0``, each with its
+own bank select and tag compare. The update engine reads copy A only. Its
+write goes to copy A and, at the same edge, into the lag register of that
+bank of copy B, which writes copy B in the first later cycle in which the
+copy B read leaves the bank free. A write of copy A waits while the lag
+register of its bank is full. A waiting engine step and a lag write that
+have waited 16 cycles both assert ``btb_bp_force``. The engine's wait count
+stops at 16, so the force stays up until its step goes.
+
+Of an update pair, the BTB takes the second block with the first only when
+the second's rewrite as predicted changes nothing, so the engine still works
+on one block at a time. ``btb_bp_update_take`` is 0 when the first block
+cannot be taken, which is the ready of a single update, 2 when the second is
+offered and can go with it, and 1 otherwise. ``btb_bp_insert`` and
+``btb_bp_insert_slot`` are given for both blocks.
+
 Base table
 ----------
 
@@ -734,9 +752,19 @@ different tables, so every table takes at most one write per block, and a
 write that changes nothing is skipped. Each table keeps one waiting write.
 It goes out in the first cycle in which s0 reads the other bank or reads
 nothing, and after 16 cycles it raises ``ittage_bp_force``, which holds s0
-for one cycle. ``ittage_bp_update_ready`` is low while any write waits and
+for one cycle. ``ittage_bp_update_take`` is 0 while any write waits and
 during the init sweep, which clears all 256 rows of every bank in 256
 cycles. Reads during the sweep report no hit.
+
+Every table is held twice, four RAMs and 8 macros a table. Copy B has its
+own index and tag hash, provider choice and s2 register. A write goes to
+copy A only when the lag register of its bank of copy B is empty, and moves
+into that register at the same edge. The lag register writes copy B in the
+first later cycle in which the copy B read leaves the bank free, and after
+16 cycles it also raises ``ittage_bp_force``. Of an update pair, the second
+block is taken only when it writes no table. It reads the useful bits and
+the skip bit as the first block leaves them, and its useful bit changes are
+applied after the first's at the same edge.
 
 The provider fields in the metadata are those of the prediction, so
 updates of several blocks in flight that share an entry each start from the
@@ -783,8 +811,25 @@ and checkpoint. Blocks whose first taken slot is a conditional check the
 case with no predicted target. In one transaction of four, reads that meet
 the waiting writes on their bank are made until the writes land, and the
 bench holds s0 while ``ittage_bp_force`` is set, as ``clw_bp`` does. The
-bench also checks that ``ittage_bp_update_ready`` stays low for the 256
+bench also checks that ``ittage_bp_update_take`` stays 0 for the 256
 cycles of the sweep.
+
+In those transactions copy B reads a block that meets the waiting writes
+in every cycle but the one after a force, for 20 cycles after the last write
+reached copy A, and copy A does so in half of them, so that lag writes wait
+for their force. Every other prediction reads copy B beside copy A, after
+the last update's writes have passed the lag registers, and copy B's hit,
+target and metadata must equal copy A's. A second phase offers 1,500
+update pairs, two outcomes of one prediction, whose second block is not
+taken, repeats the first's target or takes a random one. The reference
+applies both in order, and the take must be 2 exactly when it writes no
+table for the second block. In one pair of three the bench picks a block
+whose provider holds a saturated counter below valid, useful entries in
+every table above it. Its first block is wrong and clears those useful
+bits, and its second has the provider's target behind a taken conditional,
+so it writes no provider entry and allocates only if it sees the cleared
+bits. At the end every block is read from both
+copies.
 
 .. list-table::
    :header-rows: 1
@@ -827,13 +872,23 @@ cycles of the sweep.
    * - ``make test_ittage SEED=1``
      - count
    * - predictions checked, of them with a provider
-     - 4,000 and 3,868
+     - 5,596 and 5,475
    * - allocations, useful clears, replaced targets
-     - 277, 40 and 96
+     - 392, 122 and 232
    * - allocations that passed over the lowest qualifying table
-     - 105
+     - 106
    * - cycles with a write waiting, cycles forced
-     - 6,973 and 354
+     - 5,738 and 548
+   * - copy B reads beside waiting writes, cycles with a lag write at its
+       limit
+     - 22,589 and 378
+   * - predictions compared between the copies
+     - 3,643
+   * - update pairs taken two and one at a time
+     - 812 and 688
+   * - pairs whose first block clears the useful bits above a saturated
+       provider
+     - 38
 
 Bank arbitration
 ----------------
@@ -901,6 +956,20 @@ the 16-cycle force lets it through. In the last third the bench predicts
 three blocks, often the same one, before their three updates, so updates
 meet state written after their prediction.
 
+Copy B is read in one cycle of two, and during those stalled updates in
+every cycle at the block being updated, so that its lag register waits for
+the force. As ``clw_bp`` will, the bench leaves copy A free in a forced
+cycle and copy B in the cycle after it. Once an update has drained, copy B
+is left alone for a cycle and the block and a random one are read from both
+copies in the same cycle. Copy B must give copy A's hit, way and slots and
+the reference's. A last phase offers 800 update pairs, two outcomes of one
+prediction of a block, and half of the second blocks leave the entry as
+predicted. The take must be 2 exactly when the reference's rewrite of the
+second block as predicted changes nothing, the second block's insertion
+must match the reference, and the reference applies both blocks in order.
+The second block trains no counter, because the base table still takes
+one block a cycle.
+
 A third bench drives ``clw_npc`` alone against a model of the micro-BTB
 table and its replacement, with the end, kind and target of every hit
 checked. Seven of its lookups fall in the cycle in which the block's training
@@ -912,7 +981,8 @@ A reset that starts low has no edge, so the asynchronous reset of a flop
 would act only at the first clock edge, and the checkers would sample
 random state at that edge (Interface, Reset and init sweep).
 
-``make test_bp SEED=1`` gave the following counts.
+``make test_bp SEED=1`` gave the following counts. The first five are the
+same on the design before the table copies.
 
 .. list-table::
    :header-rows: 1
@@ -921,21 +991,27 @@ random state at that edge (Interface, Reset and init sweep).
    * - result
      - count
    * - correct-path blocks checked
-     - 8,328
+     - 9,122
    * - allocations checked
-     - 11,826
+     - 10,916
    * - restarts checked (mispredicts and flushes)
-     - 350
+     - 185
    * - blocks after reset checked at ``boot_pc``
      - 2
    * - allocations in the 400-cycle trained window
      - 400, with no override
    * - BTB and base table updates checked
-     - 4,000, of which 919 round-robin replacements
+     - 4,000, of which 1,369 round-robin replacements
    * - counters read during an update and checked
-     - 3,604
+     - 3,456
    * - cycles with an update forced
-     - 202
+     - 400
+   * - copy B reads, and cycles with a lag write at its limit
+     - 25,481 and 209
+   * - reads compared between the copies
+     - 7,750
+   * - update pairs taken two and one at a time
+     - 543 and 257
 
 With the whole front end and all four direction and target predictors,
 ``make test_top`` gave a suite conditional MPKI of 8.514 against 8.257 for

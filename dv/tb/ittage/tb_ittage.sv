@@ -239,6 +239,7 @@ module tb_ittage;
   int last_index[TABLES];  // entries of the block being updated
   int copies_compared;
   int pairs_taken[3];
+  int crowded_pairs;
 
   task automatic meeting_block(int bank_of_table[TABLES], output clw_pc_t pc, output int c);
     for (int attempt = 0; attempt < 64; attempt++) begin
@@ -352,8 +353,14 @@ module tb_ittage;
     if ($urandom_range(0, 9) == 0) real_target = targets[$urandom_range(0, 5)];
     if (variant == 2) real_target = first_target;
     if (variant == 3) real_target = targets[$urandom_range(0, 5)];
+    if (variant == 4 && l.provider > 0) real_target = widen(l.read[l.provider-1].target);
+    if (variant == 5 && l.provider > 0) begin
+      for (int k = 0; k < 6; k++) begin
+        if (targets[k] != widen(l.read[l.provider-1].target)) real_target = targets[k];
+      end
+    end
     btb_target = targets[$urandom_range(0, 5)];
-    cond_first = $urandom_range(0, 7) == 0;
+    cond_first = variant == 4 || $urandom_range(0, 7) == 0;
 
     u = '0;
     u.start_pc = pcs[p];
@@ -370,7 +377,7 @@ module tb_ittage;
     u.slots[1].taken = cond_first;
     u.slots[1].target = btb_target;
     u.end_offset = 5'd9;
-    u.end_taken = (variant == 1) ? 1'b0 : $urandom_range(0, 15) != 0;
+    u.end_taken = (variant == 1) ? 1'b0 : (variant >= 4) || $urandom_range(0, 15) != 0;
     u.end_kind = cond_first ? CTI_IND_CALL : CTI_IND;
     u.end_target = real_target;
 
@@ -424,6 +431,7 @@ module tb_ittage;
     lag_forced = 0;
     copies_compared = 0;
     pairs_taken = '{0, 0, 0};
+    crowded_pairs = 0;
     make_program();
     skip_ref = 0;
     for (int i = 0; i < TABLES; i++) begin
@@ -477,22 +485,45 @@ module tb_ittage;
     // UPDATE PAIRS
     // Both blocks of a pair come from one prediction, so they name the same
     // entries. The reference applies them in order, and the second is taken
-    // with the first only when the reference writes no table for it.
+    // with the first only when the reference writes no table for it. In one
+    // pair of three the bench looks for a block whose provider has a
+    // saturated counter below useful entries in every table above it. A
+    // wrong first block then clears those useful bits, and a second block
+    // with the provider's target behind a conditional writes no provider
+    // entry and allocates only if it sees the cleared bits.
     for (int n = 0; n < PAIRS; n++) begin
       int p;
       int c;
       int variant;
+      bit crowded;
 
       p = $urandom_range(0, PCS - 1);
       c = $urandom_range(0, CONTEXTS - 1);
+      crowded = 0;
+      if ($urandom_range(0, 2) == 0) begin
+        for (int q = 0; q < PCS * CONTEXTS && !crowded; q++) begin
+          ref_lookup_t probe;
+          probe = lookup(pcs[q/CONTEXTS], contexts[q%CONTEXTS]);
+          crowded = probe.provider > 0 && probe.provider < TABLES
+              && probe.read[probe.provider-1].ctr == 3;
+          for (int i = probe.provider; i < TABLES; i++) begin
+            if (!probe.read[i].valid || !useful_ref[i][probe.index[i]]) crowded = 0;
+          end
+          if (crowded) begin
+            p = q / CONTEXTS;
+            c = q % CONTEXTS;
+          end
+        end
+      end
+      if (crowded) crowded_pairs++;
       l = lookup(pcs[p], contexts[c]);
       predict(pcs[p], contexts[c], 1, meta);
-      make_update(p, c, l, meta, 0, '0, first);
+      make_update(p, c, l, meta, crowded ? 5 : 0, '0, first);
       for (int i = 0; i < TABLES; i++) begin
         first_written[i] = written[i];
         last_index[i] = int'(meta.index[i]);
       end
-      variant = $urandom_range(1, 3);
+      variant = crowded ? 4 : $urandom_range(1, 3);
       make_update(p, c, l, meta, variant, first.end_target, second);
       for (int i = 0; i < TABLES; i++) second_written[i] = written[i];
       expected = (second_written != '0) ? 1 : 2;
@@ -535,8 +566,8 @@ module tb_ittage;
     $display("copy B reads beside waiting writes %0d, cycles forced by a lag write %0d",
              copy_b_busy_reads, lag_forced);
     $display("predictions compared between the copies %0d", copies_compared);
-    $display("update pairs %0d, taken two %0d, taken one %0d", PAIRS, pairs_taken[2],
-             pairs_taken[1]);
+    $display("update pairs %0d, taken two %0d, taken one %0d, below crowded tables %0d", PAIRS,
+             pairs_taken[2], pairs_taken[1], crowded_pairs);
     if (hits < 500 || allocations < 100 || useful_clears < 5 || replacements < 20 || forced < 5
         || skipped < 20 || lag_forced < 5 || copies_compared < 1000 || pairs_taken[2] < 200
         || pairs_taken[1] < 200) begin
