@@ -628,7 +628,10 @@ slack against the 2,600 ps clock under ``syn/unit.sdc``. A unit that holds
 others is measured whole, so ``clw_icache`` includes the fill and prefetch
 buffers and ``clw_decode`` includes the instruction buffer and the six
 decoders. The RAM wrappers are measured at their default shape of 64 by 32
-bits, which is held in flops.
+bits, which is held in flops. The rows of ``clw_btb`` and ``clw_ittage``
+predate their table copies (Microarchitecture, Two blocks a cycle, Table
+copies), which raise their macros from 80 to 160 and from 16 to 32 by the
+RAM wrapper rules. Neither unit has been synthesized with the copies.
 
 .. list-table::
    :header-rows: 1

@@ -328,6 +328,15 @@ when they fail, and they do not fail the target. Every other failure does.
        the older index, the assumed step and the second update are idle at
        the top level. Only ``test_loop`` exercises them, and ``make
        coverage`` will show their branches missed
+   * - idle copy B of the BTB and the indirect tables
+     - weakness
+     - until the predictor searches pairs, ``clw_bp`` drives the copy B
+       ports of ``clw_btb`` and ``clw_ittage`` idle and offers no second
+       update block, so copy B is written through its lag registers but
+       never read at the top level. Only ``test_bp`` and ``test_ittage``
+       read it and take update pairs, and ``make coverage`` will show those
+       branches missed. No synthesis has been run on the copies, which add
+       96 macros to ``clw_bp``
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
@@ -426,9 +435,10 @@ when they fail, and they do not fail the target. Every other failure does.
        block of micro-ops a cycle. Its specification is written, with the
        fixes of the Design review (Microarchitecture, Two blocks a cycle).
        Of its build order, two FTQ commits a cycle (with the committed
-       return stack and history) and the two blocks a stage of
-       ``clw_loop`` are built. The predictor still allocates one block a
-       cycle, and the rest is not built. ``taken5`` gives 4.983 micro-ops and 0.997
+       return stack and history), the two blocks a stage of
+       ``clw_loop`` and the table copies and update pairs of ``clw_btb``
+       and ``clw_ittage`` are built. The predictor still allocates one
+       block a cycle, and the rest is not built. ``taken5`` gives 4.983 micro-ops and 0.997
        blocks a cycle against the feature's floor of 7.2
    * - taken5
      - failing test

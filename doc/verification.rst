@@ -3705,6 +3705,49 @@ run was made.
    * - ``make lint``
      - clean
 
+Table copies of the BTB and the indirect predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With copy B, its lag registers and update pairs in ``clw_btb`` and
+``clw_ittage`` (Microarchitecture, Two blocks a cycle, Build order, step 5)
+we ran both benches, lint and the 15 runs of the top-level list named
+``loops``, ``sort``, ``uop3k`` and ``taken5`` or running ``indirect``, two
+at a time under ``nice``. ``clw_bp`` drives copy B idle and offers no second
+update block, so these runs check that nothing changed. Each printed exactly
+what the design before the change printed, built apart from the same tree
+and run on the same programs. The bench cases are described in the
+Predictor notes (Branch target buffer, Indirect predictor, and their
+benches). ``make test``, ``make fuzz``, ``make coverage``, ``make elab`` and
+the synthesis of ``clw_btb``, ``clw_ittage`` and ``clw_bp`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_bp``, seeds 1 to 4
+     - all three benches pass. ``tb_bp`` prints the same counts as on the
+       design before the change in seed 1. ``tb_btb`` seed 1 compared the
+       copies 7,750 times, saw a lag write at its limit in 209 cycles and
+       took 543 update pairs whole and 257 one block at a time
+   * - ``make test_ittage``, seeds 1 to 4
+     - all pass. Seed 1 compared 3,643 predictions between the copies,
+       saw a lag write at its limit in 378 cycles and took 812 pairs
+       whole and 688 one block at a time, 38 of them below crowded tables
+   * - ``make lint``
+     - clean
+   * - the 15 top-level runs above
+     - 14 pass. ``taken5`` fails as listed in Known issues, with 4.983
+       micro-ops a cycle as before
+   * - a copy of the RTL in which the lag register never writes copy B of
+       the BTB
+     - ``tb_btb`` seed 1 fails at its first copy compare after a write
+   * - a copy of the RTL in which the second block of an indirect pair
+       reads the useful bits without the first block's changes
+     - passed ``tb_ittage`` seeds 1 and 2 before the bench looked for
+       crowded tables, and fails seeds 1 to 3 with them, first at pair 0
+
 Coverage
 ~~~~~~~~
 

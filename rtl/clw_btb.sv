@@ -496,7 +496,6 @@ module clw_btb
   // LAG REGISTERS OF COPY B
   // Each write of copy A waits here for a cycle in which the copy B read
   // leaves its bank free. Update reads use copy A only.
-
   for (genvar b = 0; b < BANKS; b++) begin : g_lag
     assign lag_load[b] = (state_q == UPDATE_WRITE) && write_grant && (update_bank == b[0]);
     assign lag_go[b] = lag_valid_q[b] && !sweep_q &&
