@@ -3717,8 +3717,8 @@ update block, so these runs check that nothing changed. Each printed exactly
 what the design before the change printed, built apart from the same tree
 and run on the same programs. The bench cases are described in the
 Predictor notes (Branch target buffer, Indirect predictor, and their
-benches). ``make test``, ``make fuzz``, ``make coverage``, ``make elab`` and
-the synthesis of ``clw_btb``, ``clw_ittage`` and ``clw_bp`` were not run.
+benches). ``make test``, ``make fuzz``, ``make coverage`` and the
+synthesis of ``clw_btb``, ``clw_ittage`` and ``clw_bp`` were not run.
 
 .. list-table::
    :header-rows: 1
@@ -3735,8 +3735,8 @@ the synthesis of ``clw_btb``, ``clw_ittage`` and ``clw_bp`` were not run.
      - all pass. Seed 1 compared 3,643 predictions between the copies,
        saw a lag write at its limit in 378 cycles and took 812 pairs
        whole and 688 one block at a time, 38 of them below crowded tables
-   * - ``make lint``
-     - clean
+   * - ``make lint``, ``make elab``
+     - clean, passes
    * - the 15 top-level runs above
      - 14 pass. ``taken5`` fails as listed in Known issues, with 4.983
        micro-ops a cycle as before
