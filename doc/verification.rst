@@ -3737,9 +3737,13 @@ synthesis of ``clw_btb``, ``clw_ittage`` and ``clw_bp`` were not run.
        whole and 688 one block at a time, 38 of them below crowded tables
    * - ``make lint``, ``make elab``
      - clean, passes
+   * - macros, read with Yosys (``read_slang`` and ``stat`` of each unit,
+       not a make target)
+     - 160 arrays of 256 x 32 in ``clw_btb`` and 32 in ``clw_ittage``
    * - the 15 top-level runs above
-     - 14 pass. ``taken5`` fails as listed in Known issues, with 4.983
-       micro-ops a cycle as before
+     - 14 pass. ``taken5`` fails as listed in Known issues, with 4.986
+       micro-ops a cycle on both designs (the 4.983 of Known issues comes
+       from an earlier tree). ``loops`` gives 7.977 and ``uop3k`` 7.139
    * - a copy of the RTL in which the lag register never writes copy B of
        the BTB
      - ``tb_btb`` seed 1 fails at its first copy compare after a write
