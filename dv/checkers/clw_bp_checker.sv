@@ -27,7 +27,8 @@ module clw_bp_checker
     input logic [31:0] ubtb_train_match,
 
     input logic read_s0,
-    input logic force_update
+    input logic force_update,
+    input logic copy_b_read_s0
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -162,6 +163,12 @@ module clw_bp_checker
   assert property (@(posedge clk) disable iff (!active_q) force_update |-> !read_s0)
   else $error("s0 read the banks in a forced update cycle");
 
+  // Copy B is read one cycle after copy A, so a forced cycle frees it in the
+  // next cycle.
+  a_force_frees_copy_b :
+  assert property (@(posedge clk) disable iff (!active_q) force_update |=> !copy_b_read_s0)
+  else $error("copy B was read in the cycle after a forced update cycle");
+
   // FINAL PREDICTION
   a_pred_not_restart :
   assert property (@(posedge clk) disable iff (!active_q)
@@ -237,5 +244,6 @@ bind clw_bp clw_bp_checker u_bp_checker (
     .ubtb_lookup_match  (u_npc.lookup_match),
     .ubtb_train_match   (u_npc.train_match),
     .read_s0            (read_s0),
-    .force_update       (force_update)
+    .force_update       (force_update),
+    .copy_b_read_s0     (u_btb.bp_btb_copy_b_req_s0 || u_ittage.bp_ittage_copy_b_req_s0)
 );
