@@ -2564,7 +2564,8 @@ changed lines of each step once its tests pass.
    idle and offers no second block, so the top level behaves as before.
    ``test_bp`` and ``test_ittage`` run the cases above.
    ``clw_btb_checker`` and ``clw_ittage_checker`` assert the bank and lag
-   rules, and the first also the BTB's take. The copies of the base table, the tagged tables and
+   rules, and the first also the BTB's take. ``clw_bp_checker`` asserts
+   that copy B is not read in the cycle after a forced cycle. The copies of the base table, the tagged tables and
    the corrector, their update pairs and the corrector's second write port
    are not built, and no synthesis was run on the copies.
 
