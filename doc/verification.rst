@@ -3710,12 +3710,14 @@ Table copies of the BTB and the indirect predictor
 
 With copy B, its lag registers and update pairs in ``clw_btb`` and
 ``clw_ittage`` (Microarchitecture, Two blocks a cycle, Build order, step 5)
-we ran both benches, lint and the 15 runs of the top-level list named
+we ran both benches, lint, elab and the 15 runs of the top-level list named
 ``loops``, ``sort``, ``uop3k`` and ``taken5`` or running ``indirect``, two
 at a time under ``nice``. ``clw_bp`` drives copy B idle and offers no second
 update block, so these runs check that nothing changed. Each printed exactly
 what the design before the change printed, built apart from the same tree
-and run on the same programs. The bench cases are described in the
+and run on the same programs. Those 15 runs were made before the last
+assertion of ``clw_bp_checker`` and a blank line of ``clw_btb`` were added,
+and ``make test_top`` ran after both. The bench cases are described in the
 Predictor notes (Branch target buffer, Indirect predictor, and their
 benches). ``make test``, ``make fuzz``, ``make coverage`` and the
 synthesis of ``clw_btb``, ``clw_ittage`` and ``clw_bp`` were not run.
@@ -3744,6 +3746,12 @@ synthesis of ``clw_btb``, ``clw_ittage`` and ``clw_bp`` were not run.
      - 14 pass. ``taken5`` fails as listed in Known issues, with 4.986
        micro-ops a cycle on both designs (the 4.983 of Known issues comes
        from an earlier tree). ``loops`` gives 7.977 and ``uop3k`` 7.139
+   * - ``make test_top``, once on the final tree
+     - 224 of the 227 runs pass. ``taken5``, ``trip_nested`` and
+       ``trip10_ftq_full`` fail as listed in Known issues, with their
+       figures there. The suite conditional MPKI is 3.743 against the
+       model's 3.667 (+2.1%), as in the README, and ``top_target_mpki``
+       passes
    * - a copy of the RTL in which the lag register never writes copy B of
        the BTB
      - ``tb_btb`` seed 1 fails at its first copy compare after a write
