@@ -19,9 +19,13 @@ module clw_bp
     input  logic           ftq_bp_full,
 
     // FINAL PREDICTION
-    output clw_ftq_pred_t bp_ftq_pred_s2,
-    output clw_ras_op_t   bp_ras_op_s2,
-    input  clw_pc_t       ras_bp_top,
+    output clw_ftq_pred_t                           bp_ftq_pred_s2,
+    output clw_ras_op_t      [BLOCKS_PER_CYCLE-1:0] bp_ras_op_s2,
+    output clw_assumed_end_t                        bp_ras_assumed_s2,
+    // The younger block's top is unused while it stays idle.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  clw_pc_t          [BLOCKS_PER_CYCLE-1:0] ras_bp_top,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // TRAINING
     input  logic                                  ftq_bp_update_valid,
@@ -411,7 +415,7 @@ module clw_bp
       slot_seen_s2[s] = s2_btb_hit_q && s2_slots_q[s].valid &&
           (s2_slots_q[s].offset >= {1'b0, s2_q.pc[4:1]});
       if ((s2_slots_q[s].kind == CTI_RET) || (s2_slots_q[s].kind == CTI_RET_CALL)) begin
-        slot_target_s2[s] = ras_bp_top;
+        slot_target_s2[s] = ras_bp_top[0];
       end else if (((s2_slots_q[s].kind == CTI_IND) || (s2_slots_q[s].kind == CTI_IND_CALL)) &&
                    ittage_bp_hit_s2) begin
         slot_target_s2[s] = ittage_bp_target_s2;
@@ -432,7 +436,7 @@ module clw_bp
 
   always_comb begin
     if ((s2_q.assumed_kind == CTI_RET) || (s2_q.assumed_kind == CTI_RET_CALL)) begin
-      keep_target_s2 = ras_bp_top;
+      keep_target_s2 = ras_bp_top[0];
     end else if (((s2_q.assumed_kind == CTI_IND) || (s2_q.assumed_kind == CTI_IND_CALL)) &&
                  ittage_bp_hit_s2) begin
       keep_target_s2 = ittage_bp_target_s2;
@@ -493,13 +497,19 @@ module clw_bp
     bp_ftq_pred_s2.meta.sc = sc_bp_meta_s2;
   end
 
+  // RETURN STACK OP
+  // The one block of a cycle is the older, so its top never sits behind the
+  // idle younger block's assumed op.
   always_comb begin
-    bp_ras_op_s2.valid = live_s2;
-    bp_ras_op_s2.ftq_idx = s2_q.ftq_idx;
-    bp_ras_op_s2.push = live_s2 && taken_s2 && clw_cti_push(kind_s2);
-    bp_ras_op_s2.pop = live_s2 && taken_s2 && clw_cti_pop(kind_s2);
-    bp_ras_op_s2.ret_addr = return_pc_s2;
+    bp_ras_op_s2 = '0;
+    bp_ras_op_s2[0].valid = live_s2;
+    bp_ras_op_s2[0].ftq_idx = s2_q.ftq_idx;
+    bp_ras_op_s2[0].push = live_s2 && taken_s2 && clw_cti_push(kind_s2);
+    bp_ras_op_s2[0].pop = live_s2 && taken_s2 && clw_cti_pop(kind_s2);
+    bp_ras_op_s2[0].ret_addr = return_pc_s2;
   end
+
+  assign bp_ras_assumed_s2 = '0;
 
   // OBSERVATION
   always_ff @(posedge clk or negedge rst_n) begin

@@ -60,8 +60,11 @@ module clw_ifu
   clw_ftq_idx_t ftq_bp_alloc_idx;
   logic ftq_bp_full;
   clw_ftq_pred_t bp_ftq_pred_s2;
-  clw_ras_op_t bp_ras_op_s2;
-  clw_pc_t ras_bp_top;
+  clw_ras_op_t [BLOCKS_PER_CYCLE-1:0] bp_ras_op_s2;
+  clw_assumed_end_t bp_ras_assumed_s2;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] ras_bp_top;
+  logic [BLOCKS_PER_CYCLE-1:0] bp_ras_ckpt_valid_s2;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] bp_ras_ckpt_idx_s2;
   logic ftq_bp_update_valid;
   clw_bp_update_t ftq_bp_update;
   logic bp_ftq_update_ready;
@@ -115,6 +118,7 @@ module clw_ifu
       .ftq_bp_full        (ftq_bp_full),
       .bp_ftq_pred_s2     (bp_ftq_pred_s2),
       .bp_ras_op_s2       (bp_ras_op_s2),
+      .bp_ras_assumed_s2  (bp_ras_assumed_s2),
       .ras_bp_top         (ras_bp_top),
       .ftq_bp_update_valid(ftq_bp_update_valid),
       .ftq_bp_update      (ftq_bp_update),
@@ -209,12 +213,17 @@ module clw_ifu
       .ftq_ras_commit_ret_addr  (ftq_ras_commit_ret_addr)
   );
 
+  // The one s2 record of a cycle checkpoints as the older block.
+  assign bp_ras_ckpt_valid_s2 = {1'b0, bp_ftq_pred_s2.valid};
+  assign bp_ras_ckpt_idx_s2   = {clw_ftq_idx_t'(0), bp_ftq_pred_s2.ftq_idx};
+
   clw_ras u_ras (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .bp_ras_ckpt_valid_s2     (bp_ftq_pred_s2.valid),
-      .bp_ras_ckpt_idx_s2       (bp_ftq_pred_s2.ftq_idx),
+      .bp_ras_ckpt_valid_s2     (bp_ras_ckpt_valid_s2),
+      .bp_ras_ckpt_idx_s2       (bp_ras_ckpt_idx_s2),
       .bp_ras_op_s2             (bp_ras_op_s2),
+      .bp_ras_assumed_s2        (bp_ras_assumed_s2),
       .ras_bp_top               (ras_bp_top),
       .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),
       .ftq_ras_commit_valid     (ftq_ras_commit_valid),

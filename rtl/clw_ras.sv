@@ -10,10 +10,11 @@ module clw_ras
     input logic rst_n,
 
     // PREDICTOR
-    input  logic         bp_ras_ckpt_valid_s2,
-    input  clw_ftq_idx_t bp_ras_ckpt_idx_s2,
-    input  clw_ras_op_t  bp_ras_op_s2,
-    output clw_pc_t      ras_bp_top,
+    input  logic             [BLOCKS_PER_CYCLE-1:0] bp_ras_ckpt_valid_s2,
+    input  clw_ftq_idx_t     [BLOCKS_PER_CYCLE-1:0] bp_ras_ckpt_idx_s2,
+    input  clw_ras_op_t      [BLOCKS_PER_CYCLE-1:0] bp_ras_op_s2,
+    input  clw_assumed_end_t                        bp_ras_assumed_s2,
+    output clw_pc_t          [BLOCKS_PER_CYCLE-1:0] ras_bp_top,
 
     // COMMIT
     input clw_ftq_idx_t                        ftq_ras_oldest_idx,
@@ -36,8 +37,14 @@ module clw_ras
 
   localparam int unsigned TOS_WIDTH = $clog2(RAS_DEPTH);
   localparam int unsigned ADDR_WIDTH = $clog2(ENTRIES);
+  localparam int unsigned BANK_ROWS = ENTRIES / 2;
 
   typedef logic [TOS_WIDTH-1:0] ras_tos_t;
+  typedef logic [ADDR_WIDTH-2:0] bank_row_t;
+
+  if (ENTRIES % 2 != 0) begin : g_bad_entries
+    $error("clw_ras needs an even ENTRIES for its two checkpoint banks");
+  end
 
   // A stack position reads either the committed copy or the push of an
   // in-flight block, named by its FTQ entry.
@@ -97,48 +104,96 @@ module clw_ras
   ras_ref_t [RAS_DEPTH-1:0] map;
   ras_tos_t tos;
 
-  // CHECKPOINTS
-  ras_ckpt_t ckpt_write;
-  ras_ckpt_t ckpt_read;
+  // OLDER BLOCK ASSUMED OP
+  logic assumed_push;
+  logic assumed_pop;
+  ras_tos_t assumed_pop_tos;
+  ras_tos_t assumed_tos;
+  ras_ref_t [RAS_DEPTH-1:0] assumed_map;
+
+  assign assumed_push = bp_ras_assumed_s2.valid && bp_ras_assumed_s2.taken && clw_cti_push(
+      bp_ras_assumed_s2.kind
+  );
+  assign assumed_pop = bp_ras_assumed_s2.valid && bp_ras_assumed_s2.taken && clw_cti_pop(
+      bp_ras_assumed_s2.kind
+  );
+  assign assumed_pop_tos = assumed_pop ? tos - 1'b1 : tos;
 
   always_comb begin
-    ckpt_write.map = map;
-    ckpt_write.tos = tos;
+    assumed_map = map;
+    assumed_tos = assumed_pop_tos;
+    if (assumed_push) begin
+      assumed_tos = assumed_pop_tos + 1'b1;
+      assumed_map[assumed_tos] = '{in_flight: 1'b1, idx: bp_ras_ckpt_idx_s2[0]};
+    end
   end
 
-  clw_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH($bits(ras_ckpt_t))
-  ) u_ckpt_ram (
-      .clk(clk),
-      .rd_en(rec_ras_ckpt_read),
-      .rd_addr(rec_ras_ckpt_idx[ADDR_WIDTH-1:0]),
-      .rd_data(ckpt_read),
-      .wr_en(bp_ras_ckpt_valid_s2),
-      .wr_addr(bp_ras_ckpt_idx_s2[ADDR_WIDTH-1:0]),
-      .wr_data(ckpt_write)
-  );
+  // CHECKPOINTS
+  // FTQ entry i sits in bank i[0] at row i[ADDR_WIDTH-1:1], so the two s2
+  // blocks, which hold consecutive entries, never meet on one bank.
+  ras_ckpt_t [BLOCKS_PER_CYCLE-1:0] ckpt_write;
+  ras_ckpt_t [1:0] bank_read;
+  ras_ckpt_t ckpt_read;
+  logic [1:0] bank_write;
+  ras_ckpt_t [1:0] bank_write_data;
+  bank_row_t [1:0] bank_write_row;
+  logic restore_bank_q;
+
+  always_comb begin
+    ckpt_write[0].map = map;
+    ckpt_write[0].tos = tos;
+    ckpt_write[1].map = assumed_map;
+    ckpt_write[1].tos = assumed_tos;
+    for (int k = 0; k < 2; k++) begin
+      logic older;
+      older = bp_ras_ckpt_valid_s2[0] && bp_ras_ckpt_idx_s2[0][0] == k[0];
+      bank_write[k] = older || (bp_ras_ckpt_valid_s2[1] && bp_ras_ckpt_idx_s2[1][0] == k[0]);
+      bank_write_data[k] = older ? ckpt_write[0] : ckpt_write[1];
+      bank_write_row[k] = older ? bp_ras_ckpt_idx_s2[0][ADDR_WIDTH-1:1] :
+          bp_ras_ckpt_idx_s2[1][ADDR_WIDTH-1:1];
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_ckpt_bank
+    clw_ram_1r1w #(
+        .DEPTH(BANK_ROWS),
+        .WIDTH($bits(ras_ckpt_t))
+    ) u_ckpt_ram (
+        .clk    (clk),
+        .rd_en  (rec_ras_ckpt_read && rec_ras_ckpt_idx[0] == k[0]),
+        .rd_addr(rec_ras_ckpt_idx[ADDR_WIDTH-1:1]),
+        .rd_data(bank_read[k]),
+        .wr_en  (bank_write[k]),
+        .wr_addr(bank_write_row[k]),
+        .wr_data(bank_write_data[k])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restore_bank_q <= 1'b0;
+    else if (rec_ras_ckpt_read) restore_bank_q <= rec_ras_ckpt_idx[0];
+  end
+
+  assign ckpt_read = bank_read[restore_bank_q];
 
   // NEXT VIEW
+  // A restore wins over both s2 ops. Otherwise the older op is applied and
+  // then the younger, whose valid is clear when the older overrides.
   ras_ref_t [RAS_DEPTH-1:0] map_next;
   ras_tos_t tos_next;
-  logic op_apply;
-  logic op_push;
-  logic op_pop;
-  clw_ftq_idx_t op_idx;
-  clw_pc_t op_ret_addr;
+  logic [BLOCKS_PER_CYCLE-1:0] push_write;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] push_idx;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] push_addr;
   logic [FTQ_IDX_WIDTH-1:0] restore_age;
 
   assign restore_age = idx_dist(rec_ras_restore_idx, ftq_ras_oldest_idx);
 
   always_comb begin
-    op_apply = 1'b0;
-    op_push = 1'b0;
-    op_pop = 1'b0;
-    op_idx = rec_ras_restore_idx;
-    op_ret_addr = rec_ras_restore_ret_addr;
-    map_next = map;
-    tos_next = tos;
+    map_next   = map;
+    tos_next   = tos;
+    push_write = '0;
+    push_idx   = '0;
+    push_addr  = '0;
 
     if (rec_ras_restore_valid && rec_ras_restore_committed) begin
       map_next = '0;
@@ -153,22 +208,25 @@ module clw_ras
         end
       end
       tos_next = ckpt_read.tos;
-      op_apply = 1'b1;
-      op_push  = rec_ras_restore_push;
-      op_pop   = rec_ras_restore_pop;
-    end else if (bp_ras_op_s2.valid) begin
-      op_apply = 1'b1;
-      op_push = bp_ras_op_s2.push;
-      op_pop = bp_ras_op_s2.pop;
-      op_idx = bp_ras_op_s2.ftq_idx;
-      op_ret_addr = bp_ras_op_s2.ret_addr;
-    end
-
-    // Pop, then push
-    if (op_apply && op_pop) tos_next = tos_next - 1'b1;
-    if (op_apply && op_push) begin
-      tos_next = tos_next + 1'b1;
-      map_next[tos_next] = '{in_flight: 1'b1, idx: op_idx};
+      if (rec_ras_restore_pop) tos_next = tos_next - 1'b1;
+      if (rec_ras_restore_push) begin
+        tos_next = tos_next + 1'b1;
+        map_next[tos_next] = '{in_flight: 1'b1, idx: rec_ras_restore_idx};
+        push_write[0] = 1'b1;
+        push_idx[0] = rec_ras_restore_idx;
+        push_addr[0] = rec_ras_restore_ret_addr;
+      end
+    end else begin
+      for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+        if (bp_ras_op_s2[b].valid && bp_ras_op_s2[b].pop) tos_next = tos_next - 1'b1;
+        if (bp_ras_op_s2[b].valid && bp_ras_op_s2[b].push) begin
+          tos_next = tos_next + 1'b1;
+          map_next[tos_next] = '{in_flight: 1'b1, idx: bp_ras_op_s2[b].ftq_idx};
+          push_write[b] = 1'b1;
+          push_idx[b] = bp_ras_op_s2[b].ftq_idx;
+          push_addr[b] = bp_ras_op_s2[b].ret_addr;
+        end
+      end
     end
 
     // Committed blocks
@@ -191,15 +249,34 @@ module clw_ras
     end
   end
 
+  // The two s2 pushes of a cycle name consecutive entries, so they never
+  // write one address.
   always_ff @(posedge clk) begin
-    if (op_apply && op_push) pushed_addr[op_idx] <= op_ret_addr;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      if (push_write[b]) pushed_addr[push_idx[b]] <= push_addr[b];
+    end
   end
 
   // TOP
+  // The younger block sees the stack after the older's assumed op, which
+  // needs a second read of the map one below tos for a pop.
   ras_ref_t top_ref;
+  ras_ref_t below_ref;
+  ras_tos_t below_tos;
+  clw_pc_t  below_top;
 
   assign top_ref = map[tos];
-  assign ras_bp_top = top_ref.in_flight ? pushed_addr[top_ref.idx] : committed_stack[tos];
+  assign below_tos = tos - 1'b1;
+  assign below_ref = map[below_tos];
+  assign below_top = below_ref.in_flight ? pushed_addr[below_ref.idx] : committed_stack[below_tos];
+
+  assign ras_bp_top[0] = top_ref.in_flight ? pushed_addr[top_ref.idx] : committed_stack[tos];
+
+  always_comb begin
+    if (assumed_push) ras_bp_top[1] = bp_ras_assumed_s2.ret_addr;
+    else if (assumed_pop) ras_bp_top[1] = below_top;
+    else ras_bp_top[1] = ras_bp_top[0];
+  end
 
   // OBSERVATION POINTS
   // Read only by the bound checker, so synthesis removes the stack view.

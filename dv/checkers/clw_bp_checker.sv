@@ -8,16 +8,16 @@ module clw_bp_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic ifu_init_done,
 
-    input clw_ftq_alloc_t  bp_ftq_alloc_s0,
-    input logic            ftq_bp_full,
-    input clw_ftq_pred_t   bp_ftq_pred_s2,
-    input clw_ras_op_t     bp_ras_op_s2,
-    input logic            ftq_bp_update_valid,
-    input clw_bp_update_t  ftq_bp_update,
-    input logic            bp_ftq_update_ready,
-    input clw_bp_restart_t rec_bp_restart,
-    input logic            rec_bp_hold,
-    input logic            perf_override,
+    input clw_ftq_alloc_t                         bp_ftq_alloc_s0,
+    input logic                                   ftq_bp_full,
+    input clw_ftq_pred_t                          bp_ftq_pred_s2,
+    input clw_ras_op_t     [BLOCKS_PER_CYCLE-1:0] bp_ras_op_s2,
+    input logic                                   ftq_bp_update_valid,
+    input clw_bp_update_t                         ftq_bp_update,
+    input logic                                   bp_ftq_update_ready,
+    input clw_bp_restart_t                        rec_bp_restart,
+    input logic                                   rec_bp_hold,
+    input logic                                   perf_override,
 
     input logic bp_obs_restart_s0,
     input clw_pc_t bp_obs_start_pc_s0,
@@ -180,13 +180,14 @@ module clw_bp_checker
 
   a_ras_with_pred :
   assert property (@(posedge clk) disable iff (!active_q)
-    (bp_ras_op_s2.valid == bp_ftq_pred_s2.valid) &&
-    (!bp_ras_op_s2.valid || (bp_ras_op_s2.ftq_idx == bp_ftq_pred_s2.ftq_idx)))
+    (bp_ras_op_s2[0].valid == bp_ftq_pred_s2.valid) &&
+    (!bp_ras_op_s2[0].valid || (bp_ras_op_s2[0].ftq_idx == bp_ftq_pred_s2.ftq_idx)))
   else $error("bp_ras_op_s2 does not follow bp_ftq_pred_s2");
 
   a_ras_kind :
   assert property (@(posedge clk) disable iff (!active_q)
-    (bp_ras_op_s2.push || bp_ras_op_s2.pop) |-> bp_ras_op_s2.valid && bp_ftq_pred_s2.taken)
+    (bp_ras_op_s2[0].push || bp_ras_op_s2[0].pop) |-> bp_ras_op_s2[0].valid &&
+      bp_ftq_pred_s2.taken)
   else $error("RAS operation without a taken transfer");
 
   a_pred_end :

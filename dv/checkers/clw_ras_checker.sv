@@ -5,27 +5,32 @@ module clw_ras_checker
     parameter int unsigned RAS_DEPTH = 32,
     parameter int unsigned TOS_WIDTH = 5
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     // Lint without --assert does not count reads inside assertions.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                         bp_ras_ckpt_valid_s2,
-    input clw_ftq_idx_t                 bp_ras_ckpt_idx_s2,
-    input clw_ras_op_t                  bp_ras_op_s2,
-    input clw_pc_t                      ras_bp_top,
-    input logic                         rec_ras_restore_valid,
-    input logic                         rec_ras_restore_committed,
-    input clw_ftq_idx_t                 rec_ras_restore_idx,
-    input logic                         rec_ras_restore_push,
-    input logic                         rec_ras_restore_pop,
-    input clw_pc_t                      rec_ras_restore_ret_addr,
-    input logic         [TOS_WIDTH-1:0] committed_tos_next,
-    input logic         [TOS_WIDTH-1:0] ras_obs_tos,
-    input clw_pc_t                      ras_obs_stack            [RAS_DEPTH]
+    input logic             [BLOCKS_PER_CYCLE-1:0] bp_ras_ckpt_valid_s2,
+    input clw_ftq_idx_t     [BLOCKS_PER_CYCLE-1:0] bp_ras_ckpt_idx_s2,
+    input clw_ras_op_t      [BLOCKS_PER_CYCLE-1:0] bp_ras_op_s2,
+    input clw_assumed_end_t                        bp_ras_assumed_s2,
+    input clw_pc_t          [BLOCKS_PER_CYCLE-1:0] ras_bp_top,
+    input logic                                    rec_ras_restore_valid,
+    input logic                                    rec_ras_restore_committed,
+    input clw_ftq_idx_t                            rec_ras_restore_idx,
+    input logic                                    rec_ras_restore_push,
+    input logic                                    rec_ras_restore_pop,
+    input clw_pc_t                                 rec_ras_restore_ret_addr,
+    input logic             [       TOS_WIDTH-1:0] committed_tos_next,
+    input logic             [       TOS_WIDTH-1:0] ras_obs_tos,
+    input clw_pc_t                                 ras_obs_stack            [RAS_DEPTH]
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef logic [TOS_WIDTH-1:0] tos_t;
+
+  function automatic clw_ftq_idx_t idx_next(clw_ftq_idx_t idx);
+    return (idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 : idx + 1'b1;
+  endfunction
 
   logic active_q;
 
@@ -45,6 +50,34 @@ module clw_ras_checker
   logic expect_view;
   logic expect_committed;
   tos_t expect_committed_tos;
+
+  // The older block sees the view as it stands, and the younger the view
+  // after the older block's assumed op.
+  logic assumed_push;
+  logic assumed_pop;
+  clw_pc_t block_stack[BLOCKS_PER_CYCLE][RAS_DEPTH];
+  tos_t block_tos[BLOCKS_PER_CYCLE];
+
+  assign assumed_push = bp_ras_assumed_s2.valid && bp_ras_assumed_s2.taken && clw_cti_push(
+      bp_ras_assumed_s2.kind
+  );
+  assign assumed_pop = bp_ras_assumed_s2.valid && bp_ras_assumed_s2.taken && clw_cti_pop(
+      bp_ras_assumed_s2.kind
+  );
+
+  always_comb begin
+    tos_t tos;
+    block_stack[0] = ras_obs_stack;
+    block_tos[0] = ras_obs_tos;
+    block_stack[1] = ras_obs_stack;
+    tos = ras_obs_tos;
+    if (assumed_pop) tos = tos - 1'b1;
+    if (assumed_push) begin
+      tos = tos + 1'b1;
+      block_stack[1][tos] = bp_ras_assumed_s2.ret_addr;
+    end
+    block_tos[1] = tos;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,11 +106,13 @@ module clw_ras_checker
         end
         expect_tos <= tos;
       end
-      if (bp_ras_ckpt_valid_s2) begin
-        shadow_valid[bp_ras_ckpt_idx_s2] <= 1'b1;
-        shadow_tos[bp_ras_ckpt_idx_s2]   <= ras_obs_tos;
-        for (int p = 0; p < RAS_DEPTH; p++) begin
-          shadow_stack[bp_ras_ckpt_idx_s2][p] <= ras_obs_stack[p];
+      for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+        if (bp_ras_ckpt_valid_s2[b]) begin
+          shadow_valid[bp_ras_ckpt_idx_s2[b]] <= 1'b1;
+          shadow_tos[bp_ras_ckpt_idx_s2[b]]   <= block_tos[b];
+          for (int p = 0; p < RAS_DEPTH; p++) begin
+            shadow_stack[bp_ras_ckpt_idx_s2[b]][p] <= block_stack[b][p];
+          end
         end
       end
     end
@@ -103,14 +138,34 @@ module clw_ras_checker
   else $error("return stack flush restore did not take the committed pointer");
 
   // LINKS
-  a_op_has_checkpoint :
-  assert property (@(posedge clk) disable iff (!active_q)
-    bp_ras_op_s2.valid |-> bp_ras_ckpt_valid_s2 && bp_ras_ckpt_idx_s2 == bp_ras_op_s2.ftq_idx)
-  else $error("return stack op without the checkpoint of its block");
+  for (genvar b = 0; b < BLOCKS_PER_CYCLE; b++) begin : g_block
+    a_op_has_checkpoint :
+    assert property (@(posedge clk) disable iff (!active_q)
+      bp_ras_op_s2[b].valid |-> bp_ras_ckpt_valid_s2[b] &&
+        bp_ras_ckpt_idx_s2[b] == bp_ras_op_s2[b].ftq_idx)
+    else $error("return stack op without the checkpoint of its block");
 
-  a_top_matches_view :
-  assert property (@(posedge clk) disable iff (!active_q) ras_bp_top == ras_obs_stack[ras_obs_tos])
-  else $error("return stack top differs from the stack view");
+    a_top_matches_view :
+    assert property (@(posedge clk) disable iff (!active_q)
+      ras_bp_top[b] == block_stack[b][block_tos[b]])
+    else $error("return stack top differs from the stack view");
+  end
+
+  // TWO BLOCKS
+  a_younger_after_older :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ras_ckpt_valid_s2[1] |-> bp_ras_ckpt_valid_s2[0] &&
+      bp_ras_ckpt_idx_s2[1] == idx_next(
+      bp_ras_ckpt_idx_s2[0]
+  ))
+  else $error("younger return stack checkpoint does not follow the older block");
+
+  a_younger_kept_as_assumed :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ras_op_s2[1].valid |-> bp_ras_op_s2[0].valid &&
+      bp_ras_op_s2[0].push == assumed_push && bp_ras_op_s2[0].pop == assumed_pop &&
+      (!assumed_push || bp_ras_op_s2[0].ret_addr == bp_ras_assumed_s2.ret_addr))
+  else $error("younger return stack op kept behind an older op that differs from its assumption");
 
   c_restore :
   cover property (@(posedge clk) disable iff (!active_q) expect_view);
@@ -123,6 +178,7 @@ bind clw_ras clw_ras_checker u_ras_checker (
     .bp_ras_ckpt_valid_s2     (bp_ras_ckpt_valid_s2),
     .bp_ras_ckpt_idx_s2       (bp_ras_ckpt_idx_s2),
     .bp_ras_op_s2             (bp_ras_op_s2),
+    .bp_ras_assumed_s2        (bp_ras_assumed_s2),
     .ras_bp_top               (ras_bp_top),
     .rec_ras_restore_valid    (rec_ras_restore_valid),
     .rec_ras_restore_committed(rec_ras_restore_committed),

@@ -66,8 +66,9 @@ module tb_bp;
   clw_ftq_idx_t ftq_bp_alloc_idx;
   logic ftq_bp_full;
   clw_ftq_pred_t bp_ftq_pred_s2;
-  clw_ras_op_t bp_ras_op_s2;
-  clw_pc_t ras_bp_top;
+  clw_ras_op_t [BLOCKS_PER_CYCLE-1:0] bp_ras_op_s2;
+  clw_assumed_end_t bp_ras_assumed_s2;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] ras_bp_top;
   logic ftq_bp_update_valid;
   clw_bp_update_t ftq_bp_update;
   logic bp_ftq_update_ready;
@@ -82,7 +83,7 @@ module tb_bp;
   initial #1 rst_n = 1'b0;
 
   assign ifu_init_done = btb_ifu_init_done && tage_ifu_init_done;
-  assign ras_bp_top = RETURN_PC;  // the program has one return
+  assign ras_bp_top = {RETURN_PC, RETURN_PC};  // the program has one return
 
   clw_bp u_dut (
       .clk                (clk),
@@ -96,6 +97,7 @@ module tb_bp;
       .ftq_bp_full        (ftq_bp_full),
       .bp_ftq_pred_s2     (bp_ftq_pred_s2),
       .bp_ras_op_s2       (bp_ras_op_s2),
+      .bp_ras_assumed_s2  (bp_ras_assumed_s2),
       .ras_bp_top         (ras_bp_top),
       .ftq_bp_update_valid(ftq_bp_update_valid),
       .ftq_bp_update      (ftq_bp_update),

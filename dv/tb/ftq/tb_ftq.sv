@@ -44,8 +44,8 @@ module tb_ftq;
   clw_ftq_idx_t ftq_bp_alloc_idx;
   logic ftq_bp_full;
   clw_ftq_pred_t bp_ftq_pred_s2;
-  clw_ras_op_t bp_ras_op_s2;
-  clw_pc_t ras_bp_top;
+  clw_ras_op_t [BLOCKS_PER_CYCLE-1:0] bp_ras_op_s2;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] ras_bp_top;
   logic ftq_bp_update_valid;
   clw_bp_update_t ftq_bp_update;
   logic bp_ftq_update_ready;
@@ -157,9 +157,10 @@ module tb_ftq;
   clw_ras u_ras (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .bp_ras_ckpt_valid_s2     (bp_ftq_pred_s2.valid),
-      .bp_ras_ckpt_idx_s2       (bp_ftq_pred_s2.ftq_idx),
+      .bp_ras_ckpt_valid_s2     ({1'b0, bp_ftq_pred_s2.valid}),
+      .bp_ras_ckpt_idx_s2       ({clw_ftq_idx_t'(0), bp_ftq_pred_s2.ftq_idx}),
       .bp_ras_op_s2             (bp_ras_op_s2),
+      .bp_ras_assumed_s2        ('0),
       .ras_bp_top               (ras_bp_top),
       .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),
       .ftq_ras_commit_valid     (ftq_ras_commit_valid),
@@ -349,7 +350,7 @@ module tb_ftq;
              ));
       end
     end
-    if (ras_bp_top != stack[tos]) fail("return stack top differs from the model");
+    if (ras_bp_top[0] != stack[tos]) fail("return stack top differs from the model");
   endtask
 
   task automatic check_outputs();
@@ -731,11 +732,11 @@ module tb_ftq;
       end
       override_now = s2_block.drop_younger;
       bp_ftq_pred_s2 = s2_block.pred_record();
-      bp_ras_op_s2.valid = 1'b1;
-      bp_ras_op_s2.ftq_idx = clw_ftq_idx_t'(s2_block.idx);
-      bp_ras_op_s2.push = s2_block.push_op();
-      bp_ras_op_s2.pop = s2_block.pop_op();
-      bp_ras_op_s2.ret_addr = s2_block.halfword(int'(s2_block.end_offset) + 1);
+      bp_ras_op_s2[0].valid = 1'b1;
+      bp_ras_op_s2[0].ftq_idx = clw_ftq_idx_t'(s2_block.idx);
+      bp_ras_op_s2[0].push = s2_block.push_op();
+      bp_ras_op_s2[0].pop = s2_block.pop_op();
+      bp_ras_op_s2[0].ret_addr = s2_block.halfword(int'(s2_block.end_offset) + 1);
     end
 
     alloc_drive = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !restart_now && !override_now

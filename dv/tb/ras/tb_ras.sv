@@ -10,6 +10,8 @@ module tb_ras;
     bit push;
     bit pop;
     clw_pc_t ret_addr;
+    bit younger;  // second block of an s2 pair
+    bit after_push;  // younger block behind an older push
   } block_t;
 
   typedef enum int {
@@ -27,10 +29,11 @@ module tb_ras;
   initial #1 rst_n = 1'b0;
 
   // DUT
-  logic bp_ras_ckpt_valid_s2;
-  clw_ftq_idx_t bp_ras_ckpt_idx_s2;
-  clw_ras_op_t bp_ras_op_s2;
-  clw_pc_t ras_bp_top;
+  logic [BLOCKS_PER_CYCLE-1:0] bp_ras_ckpt_valid_s2;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] bp_ras_ckpt_idx_s2;
+  clw_ras_op_t [BLOCKS_PER_CYCLE-1:0] bp_ras_op_s2;
+  clw_assumed_end_t bp_ras_assumed_s2;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] ras_bp_top;
   clw_ftq_idx_t ftq_ras_oldest_idx;
   logic [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_valid;
   clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] ftq_ras_commit_idx;
@@ -52,6 +55,7 @@ module tb_ras;
       .bp_ras_ckpt_valid_s2     (bp_ras_ckpt_valid_s2),
       .bp_ras_ckpt_idx_s2       (bp_ras_ckpt_idx_s2),
       .bp_ras_op_s2             (bp_ras_op_s2),
+      .bp_ras_assumed_s2        (bp_ras_assumed_s2),
       .ras_bp_top               (ras_bp_top),
       .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),
       .ftq_ras_commit_valid     (ftq_ras_commit_valid),
@@ -86,6 +90,17 @@ module tb_ras;
     end
   endfunction
 
+  // The older block's assumed transfer pushes or pops as its kind says,
+  // and only when it is valid and taken.
+  function automatic bit assumed_push(clw_assumed_end_t assumed);
+    return assumed.valid && assumed.taken &&
+        (assumed.kind == CTI_CALL || assumed.kind == CTI_IND_CALL || assumed.kind == CTI_RET_CALL);
+  endfunction
+
+  function automatic bit assumed_pop(clw_assumed_end_t assumed);
+    return assumed.valid && assumed.taken && (assumed.kind == CTI_RET || assumed.kind == CTI_RET_CALL);
+  endfunction
+
   function automatic void model_view(output clw_pc_t stack[RAS_DEPTH], output int tos);
     stack = model_stack;
     tos   = model_tos;
@@ -107,6 +122,14 @@ module tb_ras;
   int commit_pairs_restore;  // two commits in a restore cycle
   int commit_pairs_restored;  // the restoring block is the second commit
   int commit_pairs_flush;  // two commits while a flush drains
+  int op_pairs;  // two s2 ops in one cycle
+  int call_return_pairs;  // a call in the older block, a return in the younger
+  int override_cycles;  // older op differs from its assumption, younger dropped
+  int stale_pairs;  // two s2 ops that lose to a restore
+  int restores_younger;  // restores at the younger block's row
+  int restores_after_push;  // of them, behind an older push
+  int top_push_checks;  // younger top after an assumed push
+  int top_pop_checks;  // younger top after an assumed pop only
   int restore_target;  // position in in_flight of the redirecting block
   block_t restore_block;
   int flush_keep;  // blocks kept by the pending flush
@@ -143,6 +166,46 @@ module tb_ras;
     return b;
   endfunction
 
+  // An assumed end that gives the block's own push and pop
+  function automatic clw_assumed_end_t assumed_of(block_t b);
+    clw_assumed_end_t assumed;
+    clw_cti_kind_e quiet[4] = '{CTI_NONE, CTI_COND, CTI_JUMP, CTI_IND};
+    assumed = '0;
+    assumed.valid = 1'b1;
+    assumed.taken = 1'b1;
+    assumed.end_offset = clw_offset_t'($urandom_range(0, 15));
+    assumed.ret_addr = b.ret_addr;
+    if (b.push && b.pop) assumed.kind = CTI_RET_CALL;
+    else if (b.push) assumed.kind = ($urandom_range(0, 1) == 0) ? CTI_CALL : CTI_IND_CALL;
+    else if (b.pop) assumed.kind = CTI_RET;
+    else begin
+      // No transfer, or one that neither pushes nor pops
+      assumed.kind = quiet[$urandom_range(0, 3)];
+      case ($urandom_range(
+          0, 2
+      ))
+        0: assumed.valid = 1'b0;
+        1: begin
+          assumed.taken = 1'b0;
+          assumed.kind  = clw_cti_kind_e'($urandom_range(0, 7));
+        end
+        default: ;
+      endcase
+      if (!assumed.valid) assumed.kind = clw_cti_kind_e'($urandom_range(0, 7));
+    end
+    return assumed;
+  endfunction
+
+  function automatic clw_assumed_end_t random_assumed();
+    clw_assumed_end_t assumed;
+    assumed.valid = $urandom_range(0, 3) != 0;
+    assumed.taken = $urandom_range(0, 3) != 0;
+    assumed.end_offset = clw_offset_t'($urandom_range(0, 15));
+    assumed.kind = clw_cti_kind_e'($urandom_range(0, 7));
+    assumed.ret_addr = random_pc();
+    return assumed;
+  endfunction
+
   // Commits of 0, 1 or 2 of the oldest blocks, at most available
   function automatic int random_commit(int available);
     int roll;
@@ -156,6 +219,9 @@ module tb_ras;
   // Inputs change on the falling edge and the model samples on the rising one.
   block_t drive_op;
   bit drive_op_valid;
+  block_t drive_younger;
+  bit drive_younger_valid;
+  clw_assumed_end_t drive_assumed;
   int drive_commit;  // blocks committed this cycle, 0 to 2
   bit drive_restore;
   bit drive_restore_committed;
@@ -163,9 +229,10 @@ module tb_ras;
   int drive_ckpt_pos;
 
   task automatic clear_inputs();
-    bp_ras_ckpt_valid_s2 = 1'b0;
+    bp_ras_ckpt_valid_s2 = '0;
     bp_ras_ckpt_idx_s2 = '0;
     bp_ras_op_s2 = '0;
+    bp_ras_assumed_s2 = '0;
     ftq_ras_commit_valid = 1'b0;
     ftq_ras_commit_idx = '0;
     ftq_ras_commit_push = 1'b0;
@@ -181,9 +248,21 @@ module tb_ras;
     rec_ras_restore_ret_addr = '0;
   endtask
 
+  task automatic drive_block(int b, block_t block);
+    bp_ras_ckpt_valid_s2[b] = 1'b1;
+    bp_ras_ckpt_idx_s2[b] = clw_ftq_idx_t'(block.idx);
+    bp_ras_op_s2[b].valid = 1'b1;
+    bp_ras_op_s2[b].ftq_idx = clw_ftq_idx_t'(block.idx);
+    bp_ras_op_s2[b].push = block.push;
+    bp_ras_op_s2[b].pop = block.pop;
+    bp_ras_op_s2[b].ret_addr = block.ret_addr;
+  endtask
+
   task automatic drive_cycle();
     clear_inputs();
     drive_op_valid = 1'b0;
+    drive_younger_valid = 1'b0;
+    drive_assumed = random_assumed();
     drive_commit = 0;
     drive_restore = 1'b0;
     drive_restore_committed = 1'b0;
@@ -192,10 +271,26 @@ module tb_ras;
 
     case (state)
       IDLE: begin
-        // New s2 block
+        // New s2 blocks, the younger kept only behind an older block whose
+        // op is the one it assumed
         if (in_flight.size() < FTQ_ENTRIES && $urandom_range(0, 99) < 70) begin
           drive_op = random_block(next_idx);
           drive_op_valid = 1'b1;
+          if (in_flight.size() + 1 < FTQ_ENTRIES && $urandom_range(0, 99) < 50) begin
+            drive_younger = random_block((next_idx + 1) % FTQ_ENTRIES);
+            if (phase % 4 == 3 && $urandom_range(0, 1) == 0) begin
+              drive_op.push = 1'b1;
+              drive_op.pop = 1'b0;
+              drive_younger.push = 1'b0;
+              drive_younger.pop = 1'b1;
+            end
+            drive_younger.younger = 1'b1;
+            drive_younger.after_push = drive_op.push;
+            drive_younger_valid = 1'b1;
+            drive_assumed = assumed_of(drive_op);
+          end else if ($urandom_range(0, 1) == 0) begin
+            drive_assumed = assumed_of(drive_op);
+          end
         end
         // Redirect of a block in flight
         if (in_flight.size() > 0 && $urandom_range(0, 99) < 6) begin
@@ -203,6 +298,11 @@ module tb_ras;
           drive_ckpt_pos  = $urandom_range(0, in_flight.size() - 1);
           if ($urandom_range(0, 3) == 0) drive_ckpt_pos = in_flight.size() - 1;
           if ($urandom_range(0, 3) == 0) drive_ckpt_pos = 0;
+          // Favour the younger row of a pair, which was written from the
+          // older block's assumed op
+          if ($urandom_range(0, 1) == 0) begin
+            foreach (in_flight[i]) if (in_flight[i].younger) drive_ckpt_pos = i;
+          end
         end else if ($urandom_range(0, 199) == 0) begin
           flush_keep = in_flight.size() == 0 ? 0 : $urandom_range(0, in_flight.size());
           state = FLUSH_DRAIN;
@@ -214,10 +314,16 @@ module tb_ras;
       end
       REDIRECT_RESTORE: begin
         drive_restore = 1'b1;
-        // A stale s2 op in the restore cycle must lose to the restore
+        // Stale s2 ops in the restore cycle must lose to the restore
         if ($urandom_range(0, 3) == 0) begin
           drive_op = random_block((next_idx + 1) % FTQ_ENTRIES);
           drive_op_valid = 1'b1;
+          if ($urandom_range(0, 1) == 0) begin
+            drive_younger = random_block((next_idx + 2) % FTQ_ENTRIES);
+            drive_younger_valid = 1'b1;
+            drive_assumed = assumed_of(drive_op);
+            stale_pairs++;
+          end
         end
         // The redirecting block may commit, but no block after it
         drive_commit = random_commit(restore_target + 1);
@@ -236,6 +342,11 @@ module tb_ras;
           if ($urandom_range(0, 3) == 0) begin
             drive_op = random_block((next_idx + 3) % FTQ_ENTRIES);
             drive_op_valid = 1'b1;
+            if ($urandom_range(0, 1) == 0) begin
+              drive_younger = random_block((next_idx + 4) % FTQ_ENTRIES);
+              drive_younger_valid = 1'b1;
+              drive_assumed = assumed_of(drive_op);
+            end
           end
         end else begin
           drive_restore = 1'b1;
@@ -245,15 +356,9 @@ module tb_ras;
       default: ;
     endcase
 
-    if (drive_op_valid) begin
-      bp_ras_ckpt_valid_s2 = 1'b1;
-      bp_ras_ckpt_idx_s2 = clw_ftq_idx_t'(drive_op.idx);
-      bp_ras_op_s2.valid = 1'b1;
-      bp_ras_op_s2.ftq_idx = clw_ftq_idx_t'(drive_op.idx);
-      bp_ras_op_s2.push = drive_op.push;
-      bp_ras_op_s2.pop = drive_op.pop;
-      bp_ras_op_s2.ret_addr = drive_op.ret_addr;
-    end
+    bp_ras_assumed_s2 = drive_assumed;
+    if (drive_op_valid) drive_block(0, drive_op);
+    if (drive_younger_valid) drive_block(1, drive_younger);
     for (int b = 0; b < drive_commit; b++) begin
       block_t c;
       c = in_flight[b];
@@ -302,9 +407,19 @@ module tb_ras;
                  stack[p]);
       end
     end
-    if (ras_bp_top != stack[tos]) begin
+    if (ras_bp_top[0] != stack[tos]) begin
       errors++;
-      $display("ERROR cycle %0d: top %h, model %h", cycle, ras_bp_top, stack[tos]);
+      $display("ERROR cycle %0d: top %h, model %h", cycle, ras_bp_top[0], stack[tos]);
+    end
+
+    // Younger block, after the older block's assumed op
+    if (assumed_push(drive_assumed)) top_push_checks++;
+    else if (assumed_pop(drive_assumed)) top_pop_checks++;
+    apply_op(stack, tos, assumed_push(drive_assumed), assumed_pop(drive_assumed),
+             drive_assumed.ret_addr);
+    if (ras_bp_top[1] != stack[tos]) begin
+      errors++;
+      $display("ERROR cycle %0d: younger top %h, model %h", cycle, ras_bp_top[1], stack[tos]);
     end
   endtask
 
@@ -343,8 +458,25 @@ module tb_ras;
         if (drive_op_valid) begin
           in_flight.push_back(drive_op);
           next_idx = (next_idx + 1) % FTQ_ENTRIES;
+          if (!drive_younger_valid && (drive_op.push != assumed_push(
+                  drive_assumed
+              ) || drive_op.pop != assumed_pop(
+                  drive_assumed
+              )))
+            override_cycles++;
+        end
+        if (drive_younger_valid) begin
+          in_flight.push_back(drive_younger);
+          next_idx = (next_idx + 1) % FTQ_ENTRIES;
+          op_pairs++;
+          if (drive_op.push && !drive_op.pop && drive_younger.pop && !drive_younger.push)
+            call_return_pairs++;
         end
         if (drive_ckpt_read) begin
+          if (in_flight[drive_ckpt_pos-drive_commit].younger) begin
+            restores_younger++;
+            if (in_flight[drive_ckpt_pos-drive_commit].after_push) restores_after_push++;
+          end
           restore_target = drive_ckpt_pos - drive_commit;
           state = REDIRECT_RESTORE;
           check_now = 1'b0;
@@ -410,7 +542,11 @@ module tb_ras;
       // the drive agree on it.
       if (state == REDIRECT_RESTORE) in_flight[restore_target] = restore_block;
       drive_cycle();
-      if (drive_ckpt_read) restore_block = random_block(in_flight[drive_ckpt_pos].idx);
+      if (drive_ckpt_read) begin
+        restore_block = random_block(in_flight[drive_ckpt_pos].idx);
+        restore_block.younger = in_flight[drive_ckpt_pos].younger;
+        restore_block.after_push = in_flight[drive_ckpt_pos].after_push;
+      end
     end
     if (drive_cycles >= cycles + 10) begin
       $display(
@@ -419,9 +555,17 @@ module tb_ras;
       $display(
           "tb_ras: two commits in %0d cycles, %0d in a restore cycle, %0d of them with the restoring block second, %0d while a flush drains",
           commit_pairs, commit_pairs_restore, commit_pairs_restored, commit_pairs_flush);
+      $display(
+          "tb_ras: two s2 ops in %0d cycles, %0d call and return pairs, %0d stale pairs, %0d overrides",
+          op_pairs, call_return_pairs, stale_pairs, override_cycles);
+      $display(
+          "tb_ras: %0d restores at a younger row, %0d behind a push, younger top checked after %0d pushes and %0d pops",
+          restores_younger, restores_after_push, top_push_checks, top_pop_checks);
       if (errors != 0 || restores < 100 || flushes < 5 || overflows == 0 || underflows == 0
           || commit_pairs < 100 || commit_pairs_restore < 5 || commit_pairs_restored == 0
-          || commit_pairs_flush == 0) begin
+          || commit_pairs_flush == 0 || op_pairs < 100 || call_return_pairs < 20
+          || stale_pairs == 0 || override_cycles == 0 || restores_younger < 20
+          || restores_after_push == 0 || top_push_checks < 100 || top_pop_checks < 100) begin
         $display("FAIL tb_ras");
         $fatal(1);
       end
