@@ -40,6 +40,7 @@ module clw_ras
   localparam int unsigned BANK_ROWS = ENTRIES / 2;
 
   typedef logic [TOS_WIDTH-1:0] ras_tos_t;
+  typedef logic [ADDR_WIDTH-1:0] entry_t;
   typedef logic [ADDR_WIDTH-2:0] bank_row_t;
 
   if (ENTRIES % 2 != 0) begin : g_bad_entries
@@ -49,8 +50,8 @@ module clw_ras
   // A stack position reads either the committed copy or the push of an
   // in-flight block, named by its FTQ entry.
   typedef struct packed {
-    logic in_flight;
-    clw_ftq_idx_t idx;
+    logic   in_flight;
+    entry_t idx;
   } ras_ref_t;
 
   typedef struct packed {
@@ -58,9 +59,9 @@ module clw_ras
     ras_tos_t tos;
   } ras_ckpt_t;
 
-  function automatic logic [FTQ_IDX_WIDTH-1:0] idx_dist(clw_ftq_idx_t idx, clw_ftq_idx_t base);
+  function automatic entry_t idx_dist(entry_t idx, entry_t base);
     if (idx >= base) return idx - base;
-    return idx + clw_ftq_idx_t'(ENTRIES) - base;
+    return idx + entry_t'(ENTRIES) - base;
   endfunction
 
   // COMMITTED STACK
@@ -124,7 +125,7 @@ module clw_ras
     assumed_tos = assumed_pop_tos;
     if (assumed_push) begin
       assumed_tos = assumed_pop_tos + 1'b1;
-      assumed_map[assumed_tos] = '{in_flight: 1'b1, idx: bp_ras_ckpt_idx_s2[0]};
+      assumed_map[assumed_tos] = '{in_flight: 1'b1, idx: bp_ras_ckpt_idx_s2[0][ADDR_WIDTH-1:0]};
     end
   end
 
@@ -182,11 +183,15 @@ module clw_ras
   ras_ref_t [RAS_DEPTH-1:0] map_next;
   ras_tos_t tos_next;
   logic [BLOCKS_PER_CYCLE-1:0] push_write;
-  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] push_idx;
+  entry_t [BLOCKS_PER_CYCLE-1:0] push_idx;
   clw_pc_t [BLOCKS_PER_CYCLE-1:0] push_addr;
-  logic [FTQ_IDX_WIDTH-1:0] restore_age;
+  entry_t restore_idx;
+  entry_t oldest_idx;
+  entry_t restore_age;
 
-  assign restore_age = idx_dist(rec_ras_restore_idx, ftq_ras_oldest_idx);
+  assign restore_idx = rec_ras_restore_idx[ADDR_WIDTH-1:0];
+  assign oldest_idx  = ftq_ras_oldest_idx[ADDR_WIDTH-1:0];
+  assign restore_age = idx_dist(restore_idx, oldest_idx);
 
   always_comb begin
     map_next   = map;
@@ -203,7 +208,7 @@ module clw_ras
       // Those now older than the oldest live block read the committed copy.
       for (int p = 0; p < RAS_DEPTH; p++) begin
         map_next[p] = ckpt_read.map[p];
-        if (idx_dist(ckpt_read.map[p].idx, ftq_ras_oldest_idx) > restore_age) begin
+        if (idx_dist(ckpt_read.map[p].idx, oldest_idx) > restore_age) begin
           map_next[p].in_flight = 1'b0;
         end
       end
@@ -211,9 +216,9 @@ module clw_ras
       if (rec_ras_restore_pop) tos_next = tos_next - 1'b1;
       if (rec_ras_restore_push) begin
         tos_next = tos_next + 1'b1;
-        map_next[tos_next] = '{in_flight: 1'b1, idx: rec_ras_restore_idx};
+        map_next[tos_next] = '{in_flight: 1'b1, idx: restore_idx};
         push_write[0] = 1'b1;
-        push_idx[0] = rec_ras_restore_idx;
+        push_idx[0] = restore_idx;
         push_addr[0] = rec_ras_restore_ret_addr;
       end
     end else begin
@@ -221,9 +226,9 @@ module clw_ras
         if (bp_ras_op_s2[b].valid && bp_ras_op_s2[b].pop) tos_next = tos_next - 1'b1;
         if (bp_ras_op_s2[b].valid && bp_ras_op_s2[b].push) begin
           tos_next = tos_next + 1'b1;
-          map_next[tos_next] = '{in_flight: 1'b1, idx: bp_ras_op_s2[b].ftq_idx};
+          map_next[tos_next] = '{in_flight: 1'b1, idx: bp_ras_op_s2[b].ftq_idx[ADDR_WIDTH-1:0]};
           push_write[b] = 1'b1;
-          push_idx[b] = bp_ras_op_s2[b].ftq_idx;
+          push_idx[b] = bp_ras_op_s2[b].ftq_idx[ADDR_WIDTH-1:0];
           push_addr[b] = bp_ras_op_s2[b].ret_addr;
         end
       end
@@ -233,7 +238,9 @@ module clw_ras
     for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
       if (ftq_ras_commit_valid[b]) begin
         for (int p = 0; p < RAS_DEPTH; p++) begin
-          if (map_next[p].idx == ftq_ras_commit_idx[b]) map_next[p].in_flight = 1'b0;
+          if (map_next[p].idx == ftq_ras_commit_idx[b][ADDR_WIDTH-1:0]) begin
+            map_next[p].in_flight = 1'b0;
+          end
         end
       end
     end

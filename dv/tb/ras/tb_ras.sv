@@ -248,6 +248,13 @@ module tb_ras;
     rec_ras_restore_ret_addr = '0;
   endtask
 
+  // A stale op never names a block that stays in flight, whose checkpoint
+  // row it would overwrite.
+  function automatic bit live(int idx, int kept);
+    for (int i = 0; i < kept && i < in_flight.size(); i++) if (in_flight[i].idx == idx) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic drive_block(int b, block_t block);
     bp_ras_ckpt_valid_s2[b] = 1'b1;
     bp_ras_ckpt_idx_s2[b] = clw_ftq_idx_t'(block.idx);
@@ -314,12 +321,21 @@ module tb_ras;
       end
       REDIRECT_RESTORE: begin
         drive_restore = 1'b1;
-        // Stale s2 ops in the restore cycle must lose to the restore
-        if ($urandom_range(0, 3) == 0) begin
-          drive_op = random_block((next_idx + 1) % FTQ_ENTRIES);
+        // Stale s2 ops in the restore cycle must lose to the restore. They
+        // name entries after the redirecting block, which the restore drops.
+        if ($urandom_range(
+                0, 3
+            ) == 0 && !live(
+                (restore_block.idx + 1) % FTQ_ENTRIES, restore_target + 1
+            )) begin
+          drive_op = random_block((restore_block.idx + 1) % FTQ_ENTRIES);
           drive_op_valid = 1'b1;
-          if ($urandom_range(0, 1) == 0) begin
-            drive_younger = random_block((next_idx + 2) % FTQ_ENTRIES);
+          if ($urandom_range(
+                  0, 1
+              ) == 0 && !live(
+                  (restore_block.idx + 2) % FTQ_ENTRIES, restore_target + 1
+              )) begin
+            drive_younger = random_block((restore_block.idx + 2) % FTQ_ENTRIES);
             drive_younger_valid = 1'b1;
             drive_assumed = assumed_of(drive_op);
             stale_pairs++;
@@ -339,10 +355,18 @@ module tb_ras;
           if ($urandom_range(0, 1) == 0) drive_commit = 1;
           if (in_flight.size() > 1 && $urandom_range(0, 2) == 0) drive_commit = 2;
           // Stale ops from a killed pipeline while the flush waits
-          if ($urandom_range(0, 3) == 0) begin
+          if ($urandom_range(
+                  0, 3
+              ) == 0 && !live(
+                  (next_idx + 3) % FTQ_ENTRIES, in_flight.size()
+              )) begin
             drive_op = random_block((next_idx + 3) % FTQ_ENTRIES);
             drive_op_valid = 1'b1;
-            if ($urandom_range(0, 1) == 0) begin
+            if ($urandom_range(
+                    0, 1
+                ) == 0 && !live(
+                    (next_idx + 4) % FTQ_ENTRIES, in_flight.size()
+                )) begin
               drive_younger = random_block((next_idx + 4) % FTQ_ENTRIES);
               drive_younger_valid = 1'b1;
               drive_assumed = assumed_of(drive_op);
@@ -429,13 +453,17 @@ module tb_ras;
     check_now = (state == IDLE);
     if (trace)
       $display(
-          "cycle %0d state %0d op %0d(%0d %0d %0d) commits %0d ckpt %0d@%0d restore %0d/%0d inflight %0d",
+          "cycle %0d state %0d op %0d(%0d %0d %0d) younger %0d(%0d %0d %0d) commits %0d ckpt %0d@%0d restore %0d/%0d inflight %0d",
           cycle,
           state,
           drive_op_valid,
           drive_op.idx,
           drive_op.push,
           drive_op.pop,
+          drive_younger_valid,
+          drive_younger.idx,
+          drive_younger.push,
+          drive_younger.pop,
           drive_commit,
           drive_ckpt_read,
           drive_ckpt_pos,
