@@ -328,6 +328,15 @@ when they fail, and they do not fail the target. Every other failure does.
        the older index, the assumed step and the second update are idle at
        the top level. Only ``test_loop`` exercises them, and ``make
        coverage`` will show their branches missed
+   * - idle younger block of the return stack
+     - weakness
+     - until the predictor allocates two blocks a cycle, ``clw_bp`` drives
+       its one block into the older index of ``clw_ras``, and the younger
+       op, the younger checkpoint row, ``ras_bp_top[1]`` and the assumed op
+       are idle at the top level. Only ``test_ras`` and ``clw_ras_repair``
+       exercise them, and ``make coverage`` will show their branches
+       missed. The two checkpoint banks and the second map read have not
+       been synthesized
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
@@ -426,16 +435,25 @@ when they fail, and they do not fail the target. Every other failure does.
        block of micro-ops a cycle. Its specification is written, with the
        fixes of the Design review (Microarchitecture, Two blocks a cycle).
        Of its build order, two FTQ commits a cycle (with the committed
-       return stack and history) and the two blocks a stage of
-       ``clw_loop`` are built. The predictor still allocates one block a
-       cycle, and the rest is not built. ``taken5`` gives 4.983 micro-ops and 0.997
-       blocks a cycle against the feature's floor of 7.2
+       return stack and history), the two s2 blocks of ``clw_ras`` and the
+       two blocks a stage of ``clw_loop`` are built. The predictor still
+       allocates one block a cycle, and the rest is not built. ``taken5``
+       gives 4.983 micro-ops and 0.997 blocks a cycle against the feature's
+       floor of 7.2
    * - taken5
      - failing test
      - a loop of 16 taken blocks of 5 micro-ops gives 4.983 micro-ops a
        cycle (0.997 blocks) with rename always ready, seed 1, against 7.2.
        One block a cycle gives at most 5, and two taken branches a cycle
        is not built
+   * - clw_ras_repair
+     - failing test
+     - the return stack repair proof with two s2 ops and two commits a
+       cycle at 4 FTQ entries runs past the 600 s of ``make formal``. Run
+       alone without a limit, abc ``pdr`` proved it in 11 min 44 s of
+       processor time. The banked checkpoint needs at least 4 entries, so
+       the earlier proof at 2 entries, which took about half a minute, can
+       no longer be run
    * - trip_nested
      - failing test
      - a loop of 9 iterations inside one of 10 gives a conditional MPKI of

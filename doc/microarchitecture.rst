@@ -104,15 +104,21 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - final prediction of the s2 block, and the drop of younger entries on
        an override
    * - ``bp_ras_op_s2``
-     - ``clw_ras_op_t``
+     - ``clw_ras_op_t [2]``
      - predictor
      - ``clw_ras``
-     - push or pop of the s2 block
+     - push or pop of the older and the younger s2 block
+   * - ``bp_ras_assumed_s2``
+     - ``clw_assumed_end_t``
+     - predictor
+     - ``clw_ras``
+     - the older s2 block as its s0 assumed it
    * - ``ras_bp_top``
-     - ``clw_pc_t``
+     - ``clw_pc_t [2]``
      - ``clw_ras``
      - predictor
-     - speculative top, including the op of the previous cycle
+     - speculative top, including the ops of the previous cycle, and for
+       the younger block after the older's assumed op
    * - ``ftq_bp_update_valid``, ``ftq_bp_update``, ``bp_ftq_update_ready``
      - ``clw_bp_update_t``
      - ``clw_ftq``
@@ -1372,10 +1378,11 @@ Two blocks a cycle
 ------------------
 
 This section specifies two taken branches a cycle, the first item of the
-later work. Only its two commits a cycle (Build order, step 2) and the two
-blocks a stage of the loop predictor (step 3) are built, and the predictor,
-the FTQ allocation and fetch still take one block a cycle. The rest of this
-page describes the design as built.
+later work. Only its two commits a cycle and the two s2 blocks of the return
+stack (Build order, step 2) and the two blocks a stage of the loop predictor
+(step 3) are built, and the predictor, the FTQ allocation and fetch still
+take one block a cycle. The rest of this page describes the design as
+built.
 
 With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds
 rename 5 micro-ops a cycle. The predictor therefore searches a pair of
@@ -1641,6 +1648,10 @@ older block assumed in s0 instead (``bp_ras_assumed_s2``):
      - the view at ``tos - 1``, a second read of the map
    * - no transfer, or one that neither pushes nor pops
      - the view at ``tos``, as ``ras_bp_top[0]``
+
+The assumed transfer pushes or pops only when ``valid`` and ``taken`` are
+both set, and then as ``clw_cti_push`` and ``clw_cti_pop`` give for its
+kind.
 
 The older block overrides when its final end, direction or target differs
 from its assumption, and with this rule also when both are taken at the same
@@ -2446,9 +2457,11 @@ changed lines of each step once its tests pass.
    tracked-block flag and the flush keep of either commit, update pairs, the
    fetch pair and the look port. ``clw_bp`` takes one entry and one update,
    drives A's start PC and the younger checkpoint row of the allocation
-   pair and the younger index of every other two-block port, and
-   ``clw_uopc`` takes one block with the look offset 0 or 1 of its present
-   candidate. The harness prints commits per cycle.
+   pair and the younger index of every other two-block port except those
+   of ``clw_ras``, and ``clw_uopc`` takes one block with the look offset 0
+   or 1 of its present candidate. At ``clw_ras`` the one block is the older,
+   index 0, so that its top and op never sit behind the idle block's
+   assumed op in timing. The harness prints commits per cycle.
 
    - ``test_ftq``: two commits in one cycle, also in a flush cycle. Two
      commits whose second block holds the last retired micro-op, with no
@@ -2478,6 +2491,18 @@ changed lines of each step once its tests pass.
    their present sizes. The harness prints commits per cycle. Parity banks,
    the allocation pair, ``ftq_bp_room``, two s2 records, update pairs, the
    fetch pair and the look port are not built yet.
+
+   The two s2 blocks of ``clw_ras`` are built as well. It applies both ops
+   of a cycle, the older first, gives ``ras_bp_top[1]`` after the older
+   block's assumed op, writes both checkpoint rows into the bank of each
+   index parity, the younger's after the older's assumed op, and restores
+   from either bank. ``clw_bp`` drives its one block as the older block,
+   with index 1 not valid and ``bp_ras_assumed_s2`` at zero, so the top
+   level behaves as before. ``test_ras`` runs the cases above against its
+   reference, ``clw_ras_checker`` asserts the younger block's top and
+   checkpoint, and ``clw_ras_repair`` takes two ops and two commits a
+   cycle at 4 entries, though it runs past the time limit of
+   ``make formal`` (Known issues). No synthesis was run on the two banks.
 
 3. ``clw_loop``. Banks, two blocks in every stage, the assumed step and
    update pairs.

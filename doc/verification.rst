@@ -2306,9 +2306,11 @@ its depth.
      - smtbmc yices, k-induction at depth 8
      - proved
    * - ``clw_ras_repair``
-     - ``clw_ras``, 2 FTQ entries, 2 stack entries
+     - ``clw_ras``, 4 FTQ entries, 2 stack entries, two s2 ops and two
+       commits a cycle
      - abc pdr
-     - proved
+     - times out at 600 s, proved in a longer run (Two s2 blocks in the
+       return stack)
    * - ``clw_uopq_conservation``
      - ``clw_uopq``, 4 entries, 2 lanes
      - abc pdr
@@ -3704,6 +3706,55 @@ run was made.
        450 reversals and 3 forced cycles
    * - ``make lint``
      - clean
+
+Two s2 blocks in the return stack
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With two s2 blocks a cycle in ``clw_ras`` (Microarchitecture, Two blocks a
+cycle, Build order, step 2) we ran the return stack, FTQ and predictor
+benches, the repair proof alone with the command of ``make formal``, lint
+and the 35 runs of the top-level list on the programs ``loops``, ``calls``,
+``sort``, ``taken5`` and the four ``restart_*`` programs, apart from
+``sort_useful_reset_stress``, which needs the second harness build. The
+runs went two at a time under ``nice`` at a load of about 12. ``clw_bp``
+drives its one block as the older block, so the top-level runs check that
+nothing changed. We ran the same 35 runs on a harness built from the
+design before this change, and every line that each run prints, apart from
+the program line, is the same in both. ``make test``, ``make test_top`` as
+a whole, ``make elab``, ``make fuzz``, ``make coverage`` and the synthesis
+of ``clw_ras`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_ras``, seeds 1 to 8
+     - all pass. Seed 1 is given in the FTQ notes (Return stack and
+       Verification)
+   * - ``make test_ftq``, seeds 1 to 4
+     - all pass, seed 1 with the same counts as before this change
+   * - ``make test_bp``, seed 1
+     - all three benches pass
+   * - ``clw_ras_repair``
+     - fails, timed out after 600 s. The same task run by SymbiYosys
+       without a time limit was proved by abc ``pdr`` in 13 min 29 s of
+       wall time and 11 min 44 s of processor time. Without the zero start
+       of the upper address bits it had not finished after 25 min
+   * - ``make lint``
+     - clean
+   * - the 35 runs above
+     - 34 pass. ``taken5`` fails as listed in Known issues, at 4.986
+       micro-ops a cycle before and after this change. ``loops`` gives
+       7.977 micro-ops a cycle, ``calls`` 2.024 and ``sort`` 1.115
+
+A first version of the bench drove its stale s2 ops at entries counted
+from the allocation point, which can wrap onto a live entry when 48 blocks
+are in flight. Seed 3 then wrote a stale checkpoint row over that of the
+oldest block and failed at its restore. The stale ops now name entries
+after the redirecting block or after the kept blocks of a flush, as the
+predictor's own stale blocks do, and skip any entry that stays in flight.
 
 Coverage
 ~~~~~~~~

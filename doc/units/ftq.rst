@@ -22,7 +22,7 @@ FTQ at that clock edge, and restarts the predictor one cycle later.
      - flops, 2 ``clw_ram_1r1w`` of 48 rows
    * - ``clw_ras``
      - committed stack, speculative pushes, stack map, checkpoints
-     - flops, 1 ``clw_ram_1r1w`` of 48 rows
+     - flops, 2 ``clw_ram_1r1w`` of 24 rows
    * - ``clw_recover``
      - arbitration, pending request, restart and redirect records
      - flops
@@ -295,7 +295,11 @@ position above ``tos`` at that entry.
 
 The map and ``tos`` are written to the checkpoint RAM at the s2 of every
 block, before its own op. A restore reads that row at c0 and applies the
-redirecting branch's push or pop at c1. Positions that name an entry older
+redirecting branch's push or pop at c1. The RAM is two banks of 24 rows, and
+entry ``i`` sits in bank ``i[0]`` at row ``i[5:1]``, so the two s2 blocks of
+a cycle, which hold consecutive entries, write different banks. The restore
+reads the bank of its index parity and selects that bank's output with the
+parity registered at c0. Positions that name an entry older
 than the commit pointer are turned back into committed positions, and
 positions that name either entry committing in the same cycle are turned
 back as well. A committed position holds the same address as the push it
@@ -309,8 +313,21 @@ every map that named it has either committed the push or been dropped. A
 restore from the committed state points every position at the committed
 stack and takes the committed ``tos`` after both commits of the same cycle.
 
-``ras_bp_top`` is read from the registered map and ``tos``, so it includes
-every op up to the previous cycle. ``ras_obs_tos`` and ``ras_obs_stack`` show
+Up to two s2 ops are applied a cycle, the older block's and then the
+younger's, whose valid ``clw_bp`` clears when the older block overrides. A
+restore in the same cycle wins over both. The two pushes of a cycle name
+consecutive entries, so the address slots take two writes a cycle at
+different entries. The younger block's checkpoint row is the map and
+``tos`` after the older block's assumed op (``bp_ras_assumed_s2``), whose
+push points the map position above ``tos`` at the older block's entry. The
+older block is kept with the younger only when its op equals that
+assumption, so the row equals the view after the older's real op.
+
+``ras_bp_top[0]`` is read from the registered map and ``tos``, so it
+includes every op up to the previous cycle. ``ras_bp_top[1]`` is the
+assumed return address after an assumed push, the view at ``tos - 1``
+after an assumed pop only, read through a second port of the map, and
+``ras_bp_top[0]`` otherwise. ``ras_obs_tos`` and ``ras_obs_stack`` show
 the speculative view. Nothing reads ``ras_obs_stack`` outside the checker,
 so synthesis removes its 32 multiplexers.
 
@@ -365,7 +382,8 @@ Links between the three units
 
 We rely on the predictor killing its s1 and s2 blocks at
 ``rec_bp_restart.valid``. ``bp_ftq_pred_s2.valid`` and ``ftq_idx`` also write
-the return stack checkpoint.
+the return stack checkpoint, as the older block's row, and the younger row
+stays idle while the predictor allocates one block a cycle.
 
 Verification
 ------------
@@ -385,6 +403,55 @@ one or two of the oldest blocks a cycle, never a block younger than a
 pending restore. The run fails unless it has 100 cycles with two commits,
 five of them in a restore cycle, one in which the restoring block is the
 second commit, and one while a flush drains.
+
+Half of the new s2 blocks come with a younger block in the same cycle,
+driven as the older block assumed it. One block alone comes with a random
+assumed end or its own, so that an older block whose op differs from its
+assumption is seen with the younger dropped. In the alternating phase half
+of the pairs are a call in the older block and a return in the younger.
+Stale pairs are driven in restore cycles and while a flush drains, and half
+of the redirects pick the youngest block that was the younger of a pair.
+``ras_bp_top[1]`` is compared in every checked cycle with the expected view
+after the assumed op. The run fails unless it has 100 cycles with two ops,
+20 call and return pairs, a stale pair, an older op that differs from its
+assumption, 20 restores at a younger block's row, one of them behind an
+older push, and 100 checks of the younger top after an assumed push and
+after an assumed pop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - case of ``make test_ras`` (seed 1)
+     - count
+     - result
+   * - cycles with two commits
+     - 5,827
+     - pass
+   * - of those, in a restore cycle
+     - 249
+     - pass
+   * - cycles with two s2 ops
+     - 10,223
+     - pass
+   * - of those, a call in the older block and a return in the younger
+     - 2,232
+     - pass
+   * - stale pairs that lose to a restore
+     - 184
+     - pass
+   * - older op that differs from its assumption, younger dropped
+     - 4,074
+     - pass
+   * - restores at a younger block's row
+     - 1,009
+     - pass
+   * - of those, behind an older push
+     - 508
+     - pass
+   * - younger top after an assumed push, and after a pop only
+     - 10,341 and 6,810
+     - pass
 
 ``make test_ftq`` drives ``clw_ftq``, ``clw_ras`` and ``clw_recover`` with a
 predictor, fetch, predecode and back end written in the testbench. A block
@@ -466,7 +533,9 @@ committed state when nothing is kept.
 Seeds 1 to 16 of ``test_ftq`` and 1 to 4 of ``test_ras`` pass. One-line
 faults in the flush cut, the age compare, the port choice, the slot clearing
 and the ``eob`` commit rule each made ``test_ftq`` fail, and faults in the restore
-range check and the commit cleanup each made ``test_ras`` fail. Keeping an
+range check and the commit cleanup each made ``test_ras`` fail, and so did writing the
+younger checkpoint row with the map before the older block's assumed op and
+giving the younger block the top at ``tos`` after an assumed pop. Keeping an
 empty block (allocation at the block plus one) and replaying its predicted
 end at the restart each made ``test_ftq`` fail, at cycles 1,724 and 1,722
 of seed 1. On copies of the design with two commits, clearing the tracked
@@ -482,7 +551,11 @@ that the update pointer moves only with its handshake and the commit
 pointer by exactly its commits, that a second commit comes only with a
 first, that fetch and update records stay stable until taken, that
 nothing moves before ``ifu_init_done``, and that every return stack restore
-equals the view recorded at the block's checkpoint plus its op. An entry is
+equals the view recorded at the block's checkpoint plus its op. For the
+younger s2 block that view is taken after the older block's assumed op, and
+its top must equal that view's top. A younger checkpoint comes only with an
+older one at the entry before it, and a younger op only behind an older op
+that equals its assumption. An entry is
 marked when a micro-op of it retires and unmarked when it is allocated, and
 each committing block must be marked or have a marked block younger than
 it before the commit pointer reaches allocation.
@@ -521,26 +594,39 @@ allocation at 49 held blocks, a commit without a retired micro-op, or a
 drop that leaves the prefetch pointer in place makes the proof fail.
 
 ``clw_ras`` takes ``ENTRIES`` and ``RAS_DEPTH`` parameters for the repair
-proof in ``dv/formal/ras/clw_ras_repair.sby``. Its top drives the stack from
-a free environment that pushes and pops for new blocks, commits the oldest
-one or two, redirects any block in flight with a new op (including one
-committing in the restore cycle, first or second) and restores the committed
-stack when nothing is in flight. A second commit never takes a block younger
-than a pending restore. In every cycle it asserts that ``ras_obs_tos``, ``ras_obs_stack``
-and ``ras_bp_top`` equal an architectural stack that commits every retired
-op and replays the ops in flight. With 2 FTQ entries and 2 stack entries,
-so that both the stack and the entry index wrap within a few cycles, the
-abc ``pdr`` engine proves every assertion for all reachable states in about
-half a minute of processor time. It replaced a bounded run of ``bmc3`` to a
-depth of 12 cycles, which took three minutes. Dropping the range check of
-the restore makes the bounded run fail at step 5. The restore assertion of ``clw_ras_checker`` is the
-concurrent form and runs at full size in both testbenches.
+proof in ``dv/formal/ras/clw_ras_repair.sby``. Its entry references are
+``$clog2(ENTRIES)`` bits wide, which is the FTQ index width at 48 entries.
+Its top drives the stack from a free environment that pushes and pops for
+up to two new blocks a cycle, commits the oldest one or two, redirects any
+block in flight with a new op (including one committing in the restore
+cycle, first or second) and restores the committed stack when nothing is in
+flight. A younger block comes only with an older one whose op equals the
+free assumed op, and a second commit never takes a block younger than a
+pending restore. In every cycle it asserts that ``ras_obs_tos``,
+``ras_obs_stack`` and ``ras_bp_top[0]`` equal an architectural stack that
+commits every retired op and replays the ops in flight, and that
+``ras_bp_top[1]`` equals the top of that stack after the assumed op.
+Return addresses differ in their low four bits only, and the address slots,
+which have no reset, start with their upper bits at zero. A read of a slot
+that was never written is still caught through its free low bits. The
+banks need an even count of at least 4, so the proof runs with 4 FTQ
+entries and 2 stack entries. The abc ``pdr`` engine proves every assertion
+for all reachable states, but not within the 600 s of ``make formal`` (see
+Known limitations). With 2 FTQ entries and one op a cycle the same proof
+took about half a minute of processor time. It replaced a bounded run of
+``bmc3`` to a depth of 12 cycles, which took three minutes. Dropping the
+range check of the restore makes the bounded run fail at step 5. The
+restore and top assertions of ``clw_ras_checker`` are the concurrent form
+and run at full size in both testbenches.
 
 Known limitations
 -----------------
 
-- The return stack proof holds at a reduced size (2 FTQ entries, 2 stack
-  entries) only.
+- The return stack proof holds at a reduced size (4 FTQ entries, 2 stack
+  entries) only, and it takes longer than ``FORMAL_TIMEOUT``, so
+  ``make formal`` fails it. Run without a time limit, it was proved in
+  11 min 44 s of processor time (Verification, Two s2 blocks in the return
+  stack).
 - The FTQ trusts the back-end port rules. A resolution that arrives after
   its block committed, or a retirement of a block the FTQ dropped, corrupts
   the commit tracking. The back-end checker of the harness asserts these

@@ -193,6 +193,16 @@ module clw_ras_repair_formal
       .rec_ras_restore_ret_addr (env_restore_ret_addr)
   );
 
+  // INITIAL ADDRESS SLOTS
+  // The slots have no reset. Their bits above the ones the environment
+  // writes start at zero, which leaves the proof to learn less, and a read
+  // of an unwritten slot is still caught through its free low bits.
+  always_comb begin
+    if (!started) begin
+      for (int e = 0; e < ENTRIES; e++) assume (u_ras.pushed_addr[e][XLEN-1:4] == '0);
+    end
+  end
+
   // ENVIRONMENT UPDATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
