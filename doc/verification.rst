@@ -3731,10 +3731,11 @@ of ``clw_ras`` were not run.
    * - run
      - result
    * - ``make test_ras``, seeds 1 to 8
-     - all pass. Seed 1 is given in the FTQ notes (Return stack and
-       Verification)
+     - all pass. Seed 1 is given in FTQ, return stack and recovery
+       (Verification)
    * - ``make test_ftq``, seeds 1 to 4
-     - all pass, seed 1 with the same counts as before this change
+     - all pass, seed 1 with the same counts as before this change, 1,694
+       cycles of two commits among them
    * - ``make test_bp``, seed 1
      - all three benches pass
    * - ``clw_ras_repair``
@@ -3746,7 +3747,8 @@ of ``clw_ras`` were not run.
      - clean
    * - the 35 runs above
      - 34 pass. ``taken5`` fails as listed in Known issues, at 4.986
-       micro-ops a cycle before and after this change. ``loops`` gives
+       micro-ops a cycle before and after this change (Known issues gives
+       4.983, measured on an earlier design). ``loops`` gives
        7.977 micro-ops a cycle, ``calls`` 2.024 and ``sort`` 1.115
 
 A first version of the bench drove its stale s2 ops at entries counted
