@@ -157,6 +157,39 @@ module clw_bp
   assign bp_ftq_alloc_s0.start_pc = npc_bp_pc_s0;
   assign bp_ftq_alloc_s0.ckpt = ghist_bp_ckpt_s0;
 
+  // MICRO-BTB
+  // The predictor takes one block a cycle, so it reads search A alone and
+  // trains through the older record only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] npc_bp_pair_pc_s0;
+  logic [BLOCKS_PER_CYCLE-1:0] npc_bp_pair_hit_s0;
+  clw_offset_t [BLOCKS_PER_CYCLE-1:0] npc_bp_pair_end_s0;
+  clw_cti_kind_e [BLOCKS_PER_CYCLE-1:0] npc_bp_pair_kind_s0;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] npc_bp_pair_target_s0;
+  logic [BLOCKS_PER_CYCLE-1:0][PATH_WIDTH-1:0] npc_bp_pair_branch_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BLOCKS_PER_CYCLE-1:0] npc_train_s2;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] npc_train_pc_s2;
+  logic [BLOCKS_PER_CYCLE-1:0] npc_train_taken_s2;
+  clw_offset_t [BLOCKS_PER_CYCLE-1:0] npc_train_end_s2;
+  clw_cti_kind_e [BLOCKS_PER_CYCLE-1:0] npc_train_kind_s2;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] npc_train_target_s2;
+
+  always_comb begin
+    npc_train_s2 = '0;
+    npc_train_pc_s2 = '0;
+    npc_train_taken_s2 = '0;
+    npc_train_end_s2 = '0;
+    npc_train_kind_s2 = {BLOCKS_PER_CYCLE{CTI_NONE}};
+    npc_train_target_s2 = '0;
+    npc_train_s2[0] = live_s2;
+    npc_train_pc_s2[0] = s2_q.pc;
+    npc_train_taken_s2[0] = taken_s2;
+    npc_train_end_s2[0] = end_s2;
+    npc_train_kind_s2[0] = kind_s2;
+    npc_train_target_s2[0] = target_s2;
+  end
+
   clw_npc u_npc (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -166,23 +199,30 @@ module clw_bp
       .bp_npc_restart_pc     (rec_bp_restart.pc),
       .bp_npc_override_s2    (override_s2),
       .bp_npc_override_pc_s2 (target_s2),
-      .bp_npc_advance_s0     (alloc_s0),
-      .npc_bp_pc_s0          (npc_bp_pc_s0),
-      .npc_bp_hit_s0         (npc_bp_hit_s0),
-      .npc_bp_end_s0         (npc_bp_end_s0),
-      .npc_bp_kind_s0        (npc_bp_kind_s0),
-      .npc_bp_target_s0      (npc_bp_target_s0),
-      .npc_bp_branch_s0      (npc_bp_branch_s0),
-      .bp_npc_train_s2       (live_s2),
-      .bp_npc_train_pc_s2    (s2_q.pc),
-      .bp_npc_train_taken_s2 (taken_s2),
-      .bp_npc_train_end_s2   (end_s2),
-      .bp_npc_train_kind_s2  (kind_s2),
-      .bp_npc_train_target_s2(target_s2),
+      .bp_npc_advance_s0     (clw_block_count_t'(alloc_s0)),
+      .npc_bp_pc_s0          (npc_bp_pair_pc_s0),
+      .npc_bp_hit_s0         (npc_bp_pair_hit_s0),
+      .npc_bp_end_s0         (npc_bp_pair_end_s0),
+      .npc_bp_kind_s0        (npc_bp_pair_kind_s0),
+      .npc_bp_target_s0      (npc_bp_pair_target_s0),
+      .npc_bp_branch_s0      (npc_bp_pair_branch_s0),
+      .bp_npc_train_s2       (npc_train_s2),
+      .bp_npc_train_pc_s2    (npc_train_pc_s2),
+      .bp_npc_train_taken_s2 (npc_train_taken_s2),
+      .bp_npc_train_end_s2   (npc_train_end_s2),
+      .bp_npc_train_kind_s2  (npc_train_kind_s2),
+      .bp_npc_train_target_s2(npc_train_target_s2),
       .bp_npc_fix            (ftq_bp_fix.valid),
       .bp_npc_fix_pc         (ftq_bp_fix.start_pc),
       .bp_npc_fix_end        (ftq_bp_fix.offset)
   );
+
+  assign npc_bp_pc_s0 = npc_bp_pair_pc_s0[0];
+  assign npc_bp_hit_s0 = npc_bp_pair_hit_s0[0];
+  assign npc_bp_end_s0 = npc_bp_pair_end_s0[0];
+  assign npc_bp_kind_s0 = npc_bp_pair_kind_s0[0];
+  assign npc_bp_target_s0 = npc_bp_pair_target_s0[0];
+  assign npc_bp_branch_s0 = npc_bp_pair_branch_s0[0];
 
   // HISTORY
   clw_ghist u_ghist (

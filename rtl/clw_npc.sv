@@ -1,4 +1,4 @@
-// Next-PC selection and the micro-BTB.
+// Next-PC selection and the micro-BTB, searched for two blocks a cycle.
 module clw_npc
   import clw_pkg::*;
 (
@@ -6,31 +6,31 @@ module clw_npc
     input logic rst_n,
 
     // NEXT-PC SOURCES, HIGHEST PRIORITY FIRST
-    input logic    ifu_init_done,
-    input clw_pc_t boot_pc,
-    input logic    bp_npc_restart,
-    input clw_pc_t bp_npc_restart_pc,
-    input logic    bp_npc_override_s2,
-    input clw_pc_t bp_npc_override_pc_s2,
-    input logic    bp_npc_advance_s0,
+    input logic             ifu_init_done,
+    input clw_pc_t          boot_pc,
+    input logic             bp_npc_restart,
+    input clw_pc_t          bp_npc_restart_pc,
+    input logic             bp_npc_override_s2,
+    input clw_pc_t          bp_npc_override_pc_s2,
+    input clw_block_count_t bp_npc_advance_s0,
 
-    // S0 BLOCK
-    output clw_pc_t                        npc_bp_pc_s0,
-    output logic                           npc_bp_hit_s0,
-    output clw_offset_t                    npc_bp_end_s0,
-    output clw_cti_kind_e                  npc_bp_kind_s0,
-    output clw_pc_t                        npc_bp_target_s0,
-    output logic          [PATH_WIDTH-1:0] npc_bp_branch_s0,  // b[16:1] of the hit entry
+    // S0 BLOCKS, A AT INDEX 0
+    output clw_pc_t       [BLOCKS_PER_CYCLE-1:0]                 npc_bp_pc_s0,
+    output logic          [BLOCKS_PER_CYCLE-1:0]                 npc_bp_hit_s0,
+    output clw_offset_t   [BLOCKS_PER_CYCLE-1:0]                 npc_bp_end_s0,
+    output clw_cti_kind_e [BLOCKS_PER_CYCLE-1:0]                 npc_bp_kind_s0,
+    output clw_pc_t       [BLOCKS_PER_CYCLE-1:0]                 npc_bp_target_s0,
+    output logic          [BLOCKS_PER_CYCLE-1:0][PATH_WIDTH-1:0] npc_bp_branch_s0,  // b[16:1]
 
-    // TRAINING FROM S2
-    input logic          bp_npc_train_s2,
+    // TRAINING FROM S2, OLDER AT INDEX 0
+    input logic          [BLOCKS_PER_CYCLE-1:0] bp_npc_train_s2,
     // Training keeps the tag bits of the start PC and drops target bit 0.
     /* verilator lint_off UNUSEDSIGNAL */
-    input clw_pc_t       bp_npc_train_pc_s2,
-    input logic          bp_npc_train_taken_s2,
-    input clw_offset_t   bp_npc_train_end_s2,
-    input clw_cti_kind_e bp_npc_train_kind_s2,
-    input clw_pc_t       bp_npc_train_target_s2,
+    input clw_pc_t       [BLOCKS_PER_CYCLE-1:0] bp_npc_train_pc_s2,
+    input logic          [BLOCKS_PER_CYCLE-1:0] bp_npc_train_taken_s2,
+    input clw_offset_t   [BLOCKS_PER_CYCLE-1:0] bp_npc_train_end_s2,
+    input clw_cti_kind_e [BLOCKS_PER_CYCLE-1:0] bp_npc_train_kind_s2,
+    input clw_pc_t       [BLOCKS_PER_CYCLE-1:0] bp_npc_train_target_s2,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // BTB SLOT CORRECTION
@@ -49,55 +49,77 @@ module clw_npc
   typedef logic [TAG_WIDTH-1:0] tag_t;
   typedef logic [INDEX_WIDTH-1:0] index_t;
 
+  typedef struct packed {
+    clw_offset_t end_offset;
+    clw_cti_kind_e kind;
+    logic [XLEN-2:0] target;  // bits 63 to 1
+  } block_end_t;
+
   // ENTRIES
   logic [ENTRIES-1:0] valid_q;
   logic [ENTRIES-1:0][1:0] useful_q;
   tag_t [ENTRIES-1:0] tag_q;
-  clw_offset_t [ENTRIES-1:0] end_q;
-  clw_cti_kind_e [ENTRIES-1:0] kind_q;
-  logic [ENTRIES-1:0][XLEN-2:0] target_q;  // bits 63 to 1
+  block_end_t [ENTRIES-1:0] end_q;
   logic [ENTRIES-1:0][PATH_WIDTH-1:0] branch_q;
   index_t victim_q;
 
+  // SEARCHES
   clw_pc_t pc_q;
   clw_pc_t pc_next;
-  clw_pc_t sequential_pc;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] search_pc;
+  clw_pc_t [BLOCKS_PER_CYCLE-1:0] search_next_pc;
+  logic [BLOCKS_PER_CYCLE-1:0][ENTRIES-1:0] lookup_match;
+  logic [BLOCKS_PER_CYCLE-1:0][BLOCKS_PER_CYCLE-1:0] search_forward;  // [search][record]
 
-  logic [ENTRIES-1:0] lookup_match;
-  logic table_hit;
-  logic lookup_hit;
-  clw_offset_t table_end;
-  clw_cti_kind_e table_kind;
-  clw_pc_t table_target;
-  logic [PATH_WIDTH-1:0] table_branch;
-  logic train_forward;
+  // Training stage, one cycle after s2
+  logic [BLOCKS_PER_CYCLE-1:0] train_q;
+  tag_t [BLOCKS_PER_CYCLE-1:0] train_tag_q;  // start PC bits 23 to 1
+  logic [BLOCKS_PER_CYCLE-1:0] train_taken_q;
+  block_end_t [BLOCKS_PER_CYCLE-1:0] train_end_q;
+  logic [BLOCKS_PER_CYCLE-1:0][PATH_WIDTH-1:0] train_branch;
 
-  // training stage, one cycle after s2
-  logic train_q;
-  tag_t train_tag_q;  // start PC bits 23 to 1
-  logic train_taken_q;
-  clw_offset_t train_end_q;
-  clw_cti_kind_e train_kind_q;
-  logic [XLEN-2:0] train_target_q;
+  // Older record, on the registered table
+  logic [ENTRIES-1:0] older_match;
+  logic older_hit;
+  logic older_same;
+  logic older_free_found;
+  index_t older_free_index;
+  logic older_count;
+  logic older_rewrite;
+  logic older_allocate;
+  logic victim_advance;
+  logic older_drop;
+  logic [ENTRIES-1:0] older_write;
 
-  logic [ENTRIES-1:0] train_match;
-  logic train_hit;
-  index_t train_index;
-  logic train_same;
-  logic [ENTRIES-1:0] train_unused;
-  logic train_invalid_found;
-  index_t train_invalid_index;
-  logic train_unused_found;
-  index_t train_unused_index;
-  logic train_any_free;
-  index_t train_free_index;
-  logic [PATH_WIDTH-1:0] train_branch;
+  // Table as the older record leaves it
+  logic [ENTRIES-1:0] middle_valid;
+  logic [ENTRIES-1:0][1:0] middle_useful;
+  index_t middle_victim;
 
-  logic write_entry;
-  index_t write_index;
+  // Younger record, on that table
+  logic [ENTRIES-1:0] younger_tag_match;
+  logic [ENTRIES-1:0] younger_match;
+  logic younger_same_tag;
+  logic younger_hit;
+  logic younger_same;
+  block_end_t younger_found_end;
+  logic younger_free_found;
+  index_t younger_free_index;
+  logic younger_count;
+  logic younger_rewrite;
+  logic younger_allocate;
+  logic younger_countdown;
+  logic younger_drop;
+  logic [ENTRIES-1:0] younger_write;
+
+  // Read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BLOCKS_PER_CYCLE-1:0][ENTRIES-1:0] train_match;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [ENTRIES-1:0] fix_match;
   logic [ENTRIES-1:0] valid_next;
   logic [ENTRIES-1:0][1:0] useful_next;
-  logic victim_advance;
 
   // LOWEST SET BIT
   // A five-level tree, so the search is as deep as a 32-input OR.
@@ -117,76 +139,106 @@ module clw_npc
     return {found[0], index[0]};
   endfunction
 
-  // Index of a one-hot vector.
-  function automatic index_t encode(logic [ENTRIES-1:0] onehot);
-    index_t index;
-    index = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (onehot[i]) index = index | index_t'(i);
-    end
-    return index;
+  // Invalid entries go first, then unused ones. Taking the lowest unused
+  // entry alone would let each new block evict the one allocated before it.
+  function automatic logic [INDEX_WIDTH:0] free_entry(logic [ENTRIES-1:0] valid,
+                                                      logic [ENTRIES-1:0][1:0] useful);
+    logic [  ENTRIES-1:0] unused;
+    logic [INDEX_WIDTH:0] invalid_first;
+    logic [INDEX_WIDTH:0] unused_first;
+    for (int i = 0; i < ENTRIES; i++) unused[i] = valid[i] && (useful[i] == 2'd0);
+    invalid_first = lowest(~valid);
+    unused_first  = lowest(unused);
+    return invalid_first[INDEX_WIDTH] ? invalid_first : unused_first;
   endfunction
 
-  // S0 LOOKUP
-  // Training never allocates a tag that is present, so at most one entry
-  // matches and the hit entry is read through an AND-OR tree.
-  always_comb begin
-    table_end = '0;
-    table_kind = CTI_NONE;
-    table_target = '0;
-    table_branch = '0;
+  // Entry of a one-hot match, read through an AND-OR tree.
+  function automatic block_end_t read_end(logic [ENTRIES-1:0] onehot,
+                                          block_end_t [ENTRIES-1:0] entries);
+    block_end_t found;
+    found = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      lookup_match[i] = valid_q[i] && (tag_q[i] == pc_q[TAG_WIDTH:1]);
-      if (lookup_match[i]) begin
-        table_end = table_end | end_q[i];
-        table_kind = clw_cti_kind_e'(table_kind | kind_q[i]);
-        table_target = table_target | {target_q[i], 1'b0};
-        table_branch = table_branch | branch_q[i];
+      if (onehot[i]) found = found | entries[i];
+    end
+    return found;
+  endfunction
+
+  function automatic logic [PATH_WIDTH-1:0] read_branch(
+      logic [ENTRIES-1:0] onehot, logic [ENTRIES-1:0][PATH_WIDTH-1:0] entries);
+    logic [PATH_WIDTH-1:0] found;
+    found = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (onehot[i]) found = found | entries[i];
+    end
+    return found;
+  endfunction
+
+  function automatic clw_pc_t sequential(logic [XLEN-1:5] window);
+    return {window + 59'd1, 5'b0};
+  endfunction
+
+  // S0 SEARCHES
+  // A is searched at the PC register and B at A's next PC, in series. The
+  // training stage writes the table at the end of its cycle, so both of its
+  // records are forwarded to both searches, the younger first. A one-block
+  // loop then hits on its second iteration, after one override. A taken
+  // record that finds no free entry is forwarded all the same and hits once.
+  assign search_pc[0] = pc_q;
+  assign search_pc[1] = search_next_pc[0];
+
+  for (genvar s = 0; s < BLOCKS_PER_CYCLE; s++) begin : g_search
+    block_end_t table_end;
+    block_end_t found_end;
+
+    always_comb begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        lookup_match[s][i] = valid_q[i] && (tag_q[i] == search_pc[s][TAG_WIDTH:1]);
+      end
+      for (int r = 0; r < BLOCKS_PER_CYCLE; r++) begin
+        search_forward[s][r] = train_q[r] && (train_tag_q[r] == search_pc[s][TAG_WIDTH:1]);
       end
     end
-  end
 
-  assign table_hit = |lookup_match;
+    assign table_end = read_end(lookup_match[s], end_q);
 
-  // TRAINING FORWARD
-  // The training stage writes the table at the end of its cycle, so its
-  // record is forwarded to the lookup of that cycle. A one-block loop then
-  // hits on its second iteration, after one override. A taken record that
-  // finds no free entry is forwarded all the same and hits once.
-  assign train_forward = train_q && train_tag_q == pc_q[TAG_WIDTH:1];
-  assign lookup_hit = train_forward ? train_taken_q : table_hit;
-
-  always_comb begin
-    npc_bp_end_s0 = table_end;
-    npc_bp_kind_s0 = table_kind;
-    npc_bp_target_s0 = table_target;
-    npc_bp_branch_s0 = table_branch;
-    if (train_forward) begin
-      npc_bp_end_s0 = train_end_q;
-      npc_bp_kind_s0 = train_kind_q;
-      npc_bp_target_s0 = {train_target_q, 1'b0};
-      npc_bp_branch_s0 = train_branch;
+    always_comb begin
+      npc_bp_hit_s0[s] = |lookup_match[s];
+      found_end = table_end;
+      npc_bp_branch_s0[s] = read_branch(lookup_match[s], branch_q);
+      if (search_forward[s][1]) begin
+        npc_bp_hit_s0[s] = train_taken_q[1];
+        found_end = train_end_q[1];
+        npc_bp_branch_s0[s] = train_branch[1];
+      end else if (search_forward[s][0]) begin
+        npc_bp_hit_s0[s] = train_taken_q[0];
+        found_end = train_end_q[0];
+        npc_bp_branch_s0[s] = train_branch[0];
+      end
     end
-  end
 
-  assign npc_bp_pc_s0  = pc_q;
-  assign npc_bp_hit_s0 = lookup_hit;
+    assign npc_bp_pc_s0[s] = search_pc[s];
+    assign npc_bp_end_s0[s] = found_end.end_offset;
+    assign npc_bp_kind_s0[s] = found_end.kind;
+    assign npc_bp_target_s0[s] = {found_end.target, 1'b0};
+    assign search_next_pc[s] = npc_bp_hit_s0[s] ? npc_bp_target_s0[s] : sequential(
+        search_pc[s][XLEN-1:5]
+    );
+  end
 
   // NEXT PC
-  assign sequential_pc = {pc_q[XLEN-1:5] + 59'd1, 5'b0};
-
   always_comb begin
     if (!ifu_init_done) pc_next = boot_pc;
     else if (bp_npc_restart) pc_next = bp_npc_restart_pc;
     else if (bp_npc_override_s2) pc_next = bp_npc_override_pc_s2;
-    else if (lookup_hit) pc_next = npc_bp_target_s0;
-    else pc_next = sequential_pc;
+    else if (bp_npc_advance_s0[1]) pc_next = search_next_pc[1];
+    else pc_next = search_next_pc[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pc_q <= '0;
-    end else if (!ifu_init_done || bp_npc_restart || bp_npc_override_s2 || bp_npc_advance_s0) begin
+    end else if (!ifu_init_done || bp_npc_restart || bp_npc_override_s2 ||
+                 (bp_npc_advance_s0 != '0)) begin
       pc_q <= pc_next;
     end
   end
@@ -194,92 +246,131 @@ module clw_npc
   // TRAINING STAGE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      train_q <= 1'b0;
+      train_q <= '0;
     end else begin
       train_q <= bp_npc_train_s2;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (bp_npc_train_s2) begin
-      train_tag_q <= bp_npc_train_pc_s2[TAG_WIDTH:1];
-      train_taken_q <= bp_npc_train_taken_s2;
-      train_end_q <= bp_npc_train_end_s2;
-      train_kind_q <= bp_npc_train_kind_s2;
-      train_target_q <= bp_npc_train_target_s2[XLEN-1:1];
+  for (genvar r = 0; r < BLOCKS_PER_CYCLE; r++) begin : g_record
+    always_ff @(posedge clk) begin
+      if (bp_npc_train_s2[r]) begin
+        train_tag_q[r] <= bp_npc_train_pc_s2[r][TAG_WIDTH:1];
+        train_taken_q[r] <= bp_npc_train_taken_s2[r];
+        train_end_q[r].end_offset <= bp_npc_train_end_s2[r];
+        train_end_q[r].kind <= bp_npc_train_kind_s2[r];
+        train_end_q[r].target <= bp_npc_train_target_s2[r][XLEN-1:1];
+      end
+    end
+
+    assign train_branch[r] = {train_tag_q[r][15:4], 4'b0} + PATH_WIDTH'(train_end_q[r].end_offset);
+  end
+
+  // OLDER RECORD
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      older_match[i] = valid_q[i] && (tag_q[i] == train_tag_q[0]);
+    end
+  end
+
+  assign older_hit = |older_match;
+  assign older_same = read_end(older_match, end_q) == train_end_q[0];
+  assign {older_free_found, older_free_index} = free_entry(valid_q, useful_q);
+
+  assign older_count = train_q[0] && train_taken_q[0] && older_hit && older_same;
+  assign older_rewrite = train_q[0] && train_taken_q[0] && older_hit && !older_same;
+  assign older_allocate = train_q[0] && train_taken_q[0] && !older_hit && older_free_found;
+  assign older_drop = train_q[0] && !train_taken_q[0] && older_hit;
+
+  always_comb begin
+    victim_advance = 1'b0;
+    if (train_q[0] && train_taken_q[0] && !older_hit && !older_free_found) begin
+      victim_advance = 1'b1;
     end
   end
 
   always_comb begin
+    middle_valid  = valid_q;
+    middle_useful = useful_q;
+    older_write   = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      train_match[i] = valid_q[i] && (tag_q[i] == train_tag_q);
+      if (older_count && older_match[i] && (useful_q[i] != USEFUL_MAX)) begin
+        middle_useful[i] = useful_q[i] + 2'd1;
+      end
+      if (older_rewrite && older_match[i]) older_write[i] = 1'b1;
+      if (older_allocate && (older_free_index == index_t'(i))) begin
+        older_write[i]   = 1'b1;
+        middle_valid[i]  = 1'b1;
+        middle_useful[i] = 2'd0;
+      end
+      if (victim_advance && (victim_q == index_t'(i))) middle_useful[i] = useful_q[i] - 2'd1;
+      if (older_drop && older_match[i]) middle_valid[i] = 1'b0;
     end
   end
 
-  assign train_hit   = |train_match;
-  assign train_index = encode(train_match);
+  assign middle_victim = victim_q + index_t'(victim_advance);
 
-  // Invalid entries go first, then unused ones. Taking the lowest unused
-  // entry alone would let each new block evict the one allocated before it.
+  // YOUNGER RECORD
+  // An entry that the older record wrote holds the older's tag and end, so
+  // a younger record of that tag finds it there and never takes a second.
+  assign younger_same_tag = train_tag_q[1] == train_tag_q[0];
+
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      train_unused[i] = valid_q[i] && (useful_q[i] == 2'd0);
+      younger_tag_match[i] = tag_q[i] == train_tag_q[1];
+      younger_match[i] = middle_valid[i] &&
+          (older_write[i] ? younger_same_tag : younger_tag_match[i]);
     end
   end
 
-  assign {train_invalid_found, train_invalid_index} = lowest(~valid_q);
-  assign {train_unused_found, train_unused_index} = lowest(train_unused);
-  assign train_any_free = train_invalid_found || train_unused_found;
-  assign train_free_index = train_invalid_found ? train_invalid_index : train_unused_index;
+  assign younger_hit = |younger_match;
+  assign younger_found_end = (|(younger_match & older_write)) ? train_end_q[0] : read_end(
+      younger_match, end_q
+  );
+  assign younger_same = younger_found_end == train_end_q[1];
+  assign {younger_free_found, younger_free_index} = free_entry(middle_valid, middle_useful);
 
-  assign train_same = (end_q[train_index] == train_end_q) && (kind_q[train_index] == train_kind_q) &&
-      (target_q[train_index] == train_target_q);
-  assign train_branch = {train_tag_q[15:4], 4'b0} + PATH_WIDTH'(train_end_q);
+  assign younger_count = train_q[1] && train_taken_q[1] && younger_hit && younger_same;
+  assign younger_rewrite = train_q[1] && train_taken_q[1] && younger_hit && !younger_same;
+  assign younger_allocate = train_q[1] && train_taken_q[1] && !younger_hit && younger_free_found;
+  assign younger_countdown = train_q[1] && train_taken_q[1] && !younger_hit && !younger_free_found;
+  assign younger_drop = train_q[1] && !train_taken_q[1] && younger_hit;
 
   // A corrected BTB slot also removes the micro-BTB block that ends there,
   // which would otherwise stand on the BTB miss and predict it again.
-  logic [ENTRIES-1:0] fix_match;
-
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       fix_match[i] = bp_npc_fix && valid_q[i] && (tag_q[i] == bp_npc_fix_pc[TAG_WIDTH:1]) &&
-          (end_q[i] == bp_npc_fix_end);
+          (end_q[i].end_offset == bp_npc_fix_end);
     end
   end
 
-  // Decide the entry write and the new valid and useful state.
   always_comb begin
-    valid_next = valid_q;
-    useful_next = useful_q;
-    write_entry = 1'b0;
-    write_index = train_index;
-    victim_advance = 1'b0;
-    if (train_q) begin
-      if (train_taken_q && train_hit) begin
-        if (train_same) begin
-          if (useful_q[train_index] != USEFUL_MAX) begin
-            useful_next[train_index] = useful_q[train_index] + 2'd1;
-          end
-        end else begin
-          write_entry = 1'b1;
-        end
-      end else if (train_taken_q) begin
-        if (train_any_free) begin
-          write_entry = 1'b1;
-          write_index = train_free_index;
-          valid_next[train_free_index] = 1'b1;
-          useful_next[train_free_index] = 2'd0;
-        end else begin
-          useful_next[victim_q] = useful_q[victim_q] - 2'd1;
-          victim_advance = 1'b1;
-        end
-      end else if (train_hit) begin
-        valid_next[train_index] = 1'b0;
+    valid_next = middle_valid;
+    useful_next = middle_useful;
+    younger_write = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (younger_count && younger_match[i] && (middle_useful[i] != USEFUL_MAX)) begin
+        useful_next[i] = middle_useful[i] + 2'd1;
       end
+      if (younger_rewrite && younger_match[i]) younger_write[i] = 1'b1;
+      if (younger_allocate && (younger_free_index == index_t'(i))) begin
+        younger_write[i] = 1'b1;
+        valid_next[i] = 1'b1;
+        useful_next[i] = 2'd0;
+      end
+      if (younger_countdown && (middle_victim == index_t'(i))) begin
+        useful_next[i] = middle_useful[i] - 2'd1;
+      end
+      if (younger_drop && younger_match[i]) valid_next[i] = 1'b0;
     end
     valid_next = valid_next & ~fix_match;
   end
 
+  assign train_match[0] = older_match;
+  assign train_match[1] = younger_match;
+
+  // TABLE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= '0;
@@ -288,17 +379,24 @@ module clw_npc
     end else begin
       valid_q  <= valid_next;
       useful_q <= useful_next;
-      if (victim_advance) victim_q <= victim_q + index_t'(1);
+      if (victim_advance || younger_countdown) begin
+        victim_q <= middle_victim + index_t'(younger_countdown);
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (write_entry) begin
-      tag_q[write_index] <= train_tag_q;
-      end_q[write_index] <= train_end_q;
-      kind_q[write_index] <= train_kind_q;
-      target_q[write_index] <= train_target_q;
-      branch_q[write_index] <= train_branch;
+  // The younger record's write goes last, as it is applied after the older's.
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (younger_write[i]) begin
+        tag_q[i] <= train_tag_q[1];
+        end_q[i] <= train_end_q[1];
+        branch_q[i] <= train_branch[1];
+      end else if (older_write[i]) begin
+        tag_q[i] <= train_tag_q[0];
+        end_q[i] <= train_end_q[0];
+        branch_q[i] <= train_branch[0];
+      end
     end
   end
 

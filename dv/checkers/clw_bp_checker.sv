@@ -23,9 +23,6 @@ module clw_bp_checker
     input clw_pc_t bp_obs_start_pc_s0,
     input logic [PATH_WIDTH-1:0] bp_obs_path_s0,
 
-    input logic [31:0] ubtb_lookup_match,
-    input logic [31:0] ubtb_train_match,
-
     input logic read_s0,
     input logic force_update
     /* verilator lint_on UNUSEDSIGNAL */
@@ -85,17 +82,6 @@ module clw_bp_checker
   assert property (@(posedge clk) disable iff (!active_q)
     rec_bp_restart.valid && !rec_bp_restart.use_committed |-> !rec_bp_restart.ckpt.ptr[0])
   else $error("odd history pointer in a restart checkpoint");
-
-  // MICRO-BTB
-  // The lookup reads the hit entry through an AND-OR tree, which needs at
-  // most one matching tag.
-  a_ubtb_lookup_unique :
-  assert property (@(posedge clk) disable iff (!active_q) $onehot0(ubtb_lookup_match))
-  else $error("two micro-BTB entries match the s0 PC");
-
-  a_ubtb_train_unique :
-  assert property (@(posedge clk) disable iff (!active_q) $onehot0(ubtb_train_match))
-  else $error("two micro-BTB entries match the trained block");
 
   // UPDATE HANDSHAKE
   a_update_hold :
@@ -234,8 +220,6 @@ bind clw_bp clw_bp_checker u_bp_checker (
     .bp_obs_restart_s0  (bp_obs_restart_s0),
     .bp_obs_start_pc_s0 (bp_obs_start_pc_s0),
     .bp_obs_path_s0     (bp_obs_path_s0),
-    .ubtb_lookup_match  (u_npc.lookup_match),
-    .ubtb_train_match   (u_npc.train_match),
     .read_s0            (read_s0),
     .force_update       (force_update)
 );

@@ -7,14 +7,14 @@ BP_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakera
   $(RTL)/clw_fold.sv $(RTL)/clw_hist_shift.sv $(RTL)/clw_ghist.sv $(RTL)/clw_npc.sv \
   $(RTL)/clw_btb.sv $(TAGE_SOURCES) $(RTL)/clw_loop.sv $(RTL)/clw_init_sweep.sv $(RTL)/clw_ittage_table.sv \
   $(RTL)/clw_ittage.sv $(RTL)/clw_ram_1r1w.sv $(RTL)/clw_sc_table.sv $(RTL)/clw_sc.sv \
-  $(RTL)/clw_bp.sv dv/checkers/clw_bp_checker.sv dv/checkers/clw_sc_checker.sv \
+  $(RTL)/clw_bp.sv dv/checkers/clw_bp_checker.sv dv/checkers/clw_npc_checker.sv dv/checkers/clw_sc_checker.sv \
   dv/checkers/clw_loop_checker.sv dv/checkers/clw_ittage_checker.sv dv/checkers/clw_tage_checker.sv \
   dv/tb/bp/tb_bp.sv
 
 BTB_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_ram_1p.sv $(wildcard $(RTL)/fakeram7_*.sv) \
   $(RTL)/clw_btb.sv $(RTL)/clw_init_sweep.sv $(RTL)/clw_tage_base.sv dv/tb/bp/tb_btb.sv
 
-NPC_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_npc.sv dv/tb/bp/tb_npc.sv
+NPC_TB_SOURCES := $(RTL)/clw_pkg.sv $(RTL)/clw_npc.sv dv/checkers/clw_npc_checker.sv dv/tb/bp/tb_npc.sv
 
 .PHONY: test_bp
 
