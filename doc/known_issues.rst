@@ -328,6 +328,15 @@ when they fail, and they do not fail the target. Every other failure does.
        the older index, the assumed step and the second update are idle at
        the top level. Only ``test_loop`` exercises them, and ``make
        coverage`` will show their branches missed
+   * - idle second search of the micro-BTB
+     - weakness
+     - until the predictor allocates two blocks a cycle, ``clw_bp`` reads
+       only A's search of ``clw_npc``, advances the PC register by 0 or 1
+       and sends the older training record alone. B's search, the advance
+       of 2 and the younger record run only in the ``clw_npc`` bench of
+       ``test_bp``, and ``make coverage`` will show them missed at the top
+       level. The rule that the younger record is sent only when the older
+       block does not override belongs to ``clw_bp`` and is not built
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
@@ -426,9 +435,10 @@ when they fail, and they do not fail the target. Every other failure does.
        block of micro-ops a cycle. Its specification is written, with the
        fixes of the Design review (Microarchitecture, Two blocks a cycle).
        Of its build order, two FTQ commits a cycle (with the committed
-       return stack and history) and the two blocks a stage of
-       ``clw_loop`` are built. The predictor still allocates one block a
-       cycle, and the rest is not built. ``taken5`` gives 4.983 micro-ops and 0.997
+       return stack and history), the two blocks a stage of ``clw_loop``
+       and the two micro-BTB searches and training records of ``clw_npc``
+       are built. The predictor still allocates one block a cycle, and the
+       rest is not built. ``taken5`` gives 4.983 micro-ops and 0.997
        blocks a cycle against the feature's floor of 7.2
    * - taken5
      - failing test

@@ -1372,9 +1372,10 @@ Two blocks a cycle
 ------------------
 
 This section specifies two taken branches a cycle, the first item of the
-later work. Only its two commits a cycle (Build order, step 2) and the two
-blocks a stage of the loop predictor (step 3) are built, and the predictor,
-the FTQ allocation and fetch still take one block a cycle. The rest of this
+later work. Only its two commits a cycle (Build order, step 2), the two
+blocks a stage of the loop predictor (step 3) and the two micro-BTB searches
+(step 6) are built, and the predictor, the FTQ allocation and fetch still
+take one block a cycle. The rest of this
 page describes the design as built.
 
 With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds

@@ -1974,6 +1974,43 @@ so the same folds and path recur and the tables fill with hits.
   finds no free entry is counted but not required, because random traffic
   rarely makes every entry above the provider useful.
 
+The ``clw_npc`` bench of ``test_bp`` (``dv/tb/bp/tb_npc.sv``) checks the
+two searches and the two training records of a cycle against a model of the
+micro-BTB, written from Prediction, Micro-BTB and Microarchitecture, Two
+blocks a cycle. The model applies the two training records of a cycle one
+after the other, and a search in the training cycle takes the youngest
+record of its tag.
+After every cycle with training records the bench compares the valid bits,
+tags, useful counts and round-robin pointer of the table with the model's,
+because the replacement rule fixes where each block is placed. The pair
+cases are:
+
+- pair searches. 6,000 cycles of two random records from a pool of 40
+  blocks, a quarter of them with both records of one tag, beside a search
+  at one record's start or at a random block. Both searches are checked,
+  B at the model's next PC of A, and the PC register must then hold A's
+  start, A's next PC or B's next PC for an advance of 0, 1 or 2
+- a one-block loop over a full micro-BTB. Every entry is brought to a
+  useful count of 3, and the loop block then sends both records of every
+  cycle with its own tag for 48 cycles. Both searches must hit through the
+  forward, the records count entries down until the older's count-down
+  leaves an entry at zero, the younger then takes that entry, and the loop
+  block must end up in exactly one entry
+- two records of different tags on a full micro-BTB for 96 cycles, each
+  counting an entry down in turn, with the pointer moving by two a cycle,
+  until entries reach zero and both records allocate
+- an older override. The older record arrives with the override, and the
+  younger record is not valid while its fields hold a new taken block or a
+  present block trained not taken. The table must show the older record
+  alone
+
+``clw_npc_checker`` is bound into ``clw_npc`` in this bench, in ``tb_bp``
+and in the harness. It asserts that no two valid entries hold one tag, that
+both searches and both training lookups match at most one entry, that B
+starts at A's next PC, that the PC register follows the advance count, that
+each search takes the younger record when both carry its tag, and that a
+younger record in an override cycle belongs to the overriding block.
+
 ``make test_sc SEED=1`` gave:
 
 .. list-table::

@@ -906,6 +906,8 @@ table and its replacement, with the end, kind and target of every hit
 checked. Seven of its lookups fall in the cycle in which the block's training
 record sits in the training stage (new blocks, a changed target, a changed
 kind and a block trained not taken), and must show the record's outcome.
+It also searches two blocks a cycle and trains two records a cycle, as
+Verification, Predictor unit benches describes.
 
 All three benches hold ``rst_n`` high at time zero and lower it 1 ns later.
 A reset that starts low has no edge, so the asynchronous reset of a flop
