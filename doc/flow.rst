@@ -646,10 +646,11 @@ bits, which is held in flops.
      - ``ftq_bp_update`` start PC through the ready terms of the tables to
        ``bp_ftq_update_ready``
    * - ``clw_npc``
-     - 21,464
-     - 3,091
-     - 1,253.1
-     - PC register through the micro-BTB tag compare to ``npc_bp_end_s0``
+     - 43,215
+     - 5,565
+     - 555.3
+     - PC register through A's search and B's tag compare to B's
+       ``npc_bp_end_s0`` (see below)
    * - ``clw_btb``
      - 10,640
      - 28,617
@@ -773,6 +774,18 @@ bits, which is held in flops.
      - 1,521
      - 1,686.3
      - ``rd_addr`` through the 64 to 1 read mux to ``rd_data``
+
+``make synth UNIT=clw_npc`` with both searches and both training records
+(Microarchitecture, Two blocks a cycle, Build order, step 6) took 32 minutes
+of wall time at a load of about 14 on 8 cores, nearly all of it in ABC.
+Every path through the second search ends at B's outputs or at the PC
+register. The worst of them is the worst path of the unit, from bit 1 of
+the PC register through A's tag compare, A's next PC and B's tag compare to
+B's end offset, which arrives at 1,524.7 ps and has 555.3 ps of slack
+against the 520 ps output delay. A's own results leave with 1,087.1 ps of
+slack (end offset) and 1,171.6 ps (hit). The worst PC register input has
+981.8 ps, and the worst path of the training stage, from a record's tag to
+the ``b[16:1]`` field of an entry, has 827.3 ps.
 
 ``clw_uopc`` is kept as the modules of the Micro-op cache unit notes, so
 ABC maps each one alone. ``make synth UNIT=clw_uopc`` on the design with one

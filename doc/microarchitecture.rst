@@ -2555,6 +2555,21 @@ changed lines of each step once its tests pass.
      of different tags with no free entry, and an older override whose
      younger record is not applied.
 
+   This step is built. ``clw_npc`` searches the micro-BTB at the PC
+   register and at A's next PC in series, forwards both training records to
+   both searches with the younger one first, and applies the older record
+   and then the younger one on the table as the older leaves it, each with
+   its own allocation and count-down. Its ports are the arrays of the
+   ``clw_npc`` table below, and ``clw_npc_checker`` asserts one entry per
+   tag, the B start and the advance of the PC register. ``clw_bp`` reads
+   index 0 of every output, advances by 0 or 1 and sends record 1 as not
+   valid, so the six top-level runs we compared (``loops``, ``ubtb16``,
+   ``ubtb32``, ``ubtb40``, ``taken5`` and ``sort``) give the same logs as
+   before. ``test_bp`` runs the cases above with seeds 1 to 8, and ``make
+   synth UNIT=clw_npc`` meets 2.6 ns with 555.3 ps of slack on the path
+   through the second search (Build and test flow, Unit figures).
+   ``UNIT=clw_bp`` was not run, since its B paths come with step 7.
+
 7. ``clw_bp``. The pair search, B's start PC in the search cycle, B's
    registers, two blocks in every stage, overrides, two transfers of
    history, and the return-stack and overlay chains. The FTQ allocates two

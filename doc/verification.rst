@@ -3742,6 +3742,47 @@ run was made.
    * - ``make lint``
      - clean
 
+Two micro-BTB searches
+~~~~~~~~~~~~~~~~~~~~~~
+
+With the two searches and two training records of ``clw_npc``
+(Microarchitecture, Two blocks a cycle, Build order, step 6) we ran the
+predictor benches, lint and six runs of the top-level list, each alone on
+``build/clw_harness`` as ``make test_top`` starts it, and the same six runs
+on a harness built from the tree before this change. ``clw_bp`` still reads
+A's search alone and sends the older record alone, so the top-level runs
+check that nothing changed, and every log of the six is identical to the
+one from the earlier tree. The synthesis of ``clw_npc`` is given in Build
+and test flow, Unit figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_bp``, seeds 1 to 8
+     - all three benches pass in every seed. ``tb_npc`` ran 6,098 pair
+       searches with 4,263 to 4,339 cycles of two records, 1,082 to 1,179
+       of them of one tag, and 1,567 to 1,646 searches that took the
+       younger record. In the one-block loop the loop block took its entry
+       after 65 count-downs, in the cycle in which the older record's
+       count-down left an entry at zero
+   * - ``make lint``
+     - clean
+   * - ``loops``, ``ubtb16``, ``ubtb32``, ``ubtb40``, ``sort``
+     - pass, with 7.977, 7.850, 7.775, 5.392 and 1.115 micro-ops a cycle,
+       as before this change
+   * - ``taken5``
+     - fails at 4.986 micro-ops a cycle as before this change (Known
+       issues)
+   * - copies of ``clw_npc`` with one fault each, built with the bench
+     - four faults caught, each by the table compare, the forward check or
+       the checker: the younger record looked up on the registered table,
+       the older record winning the forward, the younger's free entry
+       taken from the registered table, and the younger ignoring an entry
+       the older wrote. The copies were not kept
+
 Coverage
 ~~~~~~~~
 
