@@ -3747,13 +3747,15 @@ Two micro-BTB searches
 
 With the two searches and two training records of ``clw_npc``
 (Microarchitecture, Two blocks a cycle, Build order, step 6) we ran the
-predictor benches, lint and six runs of the top-level list, each alone on
-``build/clw_harness`` as ``make test_top`` starts it, and the same six runs
-on a harness built from the tree before this change. ``clw_bp`` still reads
-A's search alone and sends the older record alone, so the top-level runs
-check that nothing changed, and every log of the six is identical to the
-one from the earlier tree. The synthesis of ``clw_npc`` is given in Build
-and test flow, Unit figures.
+predictor benches, lint, elab, six runs of the top-level list, each alone
+on ``build/clw_harness`` as ``make test_top`` starts it, the same six runs
+on a harness built from the tree before this change, and then ``make
+test_top`` as a whole. ``clw_bp`` still reads A's search alone and sends the
+older record alone, so the top-level runs check that nothing changed, and
+every log of the six is identical to the one from the earlier tree. The
+synthesis of ``clw_npc`` is given in Build and test flow, Unit figures.
+``make test`` as a whole, ``make fuzz``, ``make coverage``, the mutants and
+``make synth UNIT=clw_bp`` were not run.
 
 .. list-table::
    :header-rows: 1
@@ -3768,14 +3770,18 @@ and test flow, Unit figures.
        younger record. In the one-block loop the loop block took its entry
        after 65 count-downs, in the cycle in which the older record's
        count-down left an entry at zero
-   * - ``make lint``
-     - clean
+   * - ``make lint``, ``make elab``
+     - clean, passes
    * - ``loops``, ``ubtb16``, ``ubtb32``, ``ubtb40``, ``sort``
      - pass, with 7.977, 7.850, 7.775, 5.392 and 1.115 micro-ops a cycle,
        as before this change
    * - ``taken5``
      - fails at 4.986 micro-ops a cycle as before this change (Known
        issues)
+   * - ``make test_top``
+     - every run passes except ``taken5``, ``trip_nested`` and
+       ``trip10_ftq_full``, the three failing tests of Known issues. The
+       suite gives a conditional MPKI of 3.743 against 3.667 for the model
    * - copies of ``clw_npc`` with one fault each, built with the bench
      - four faults caught, each by the table compare, the forward check or
        the checker: the younger record looked up on the registered table,
