@@ -3747,7 +3747,7 @@ Two micro-BTB searches
 
 With the two searches and two training records of ``clw_npc``
 (Microarchitecture, Two blocks a cycle, Build order, step 6) we ran the
-predictor benches, lint, elab, six runs of the top-level list, each alone
+benches of ``make test_bp``, lint, elab, six runs of the top-level list, each alone
 on ``build/clw_harness`` as ``make test_top`` starts it, the same six runs
 on a harness built from the tree before this change, and then ``make
 test_top`` as a whole. ``clw_bp`` still reads A's search alone and sends the
