@@ -348,6 +348,15 @@ when they fail, and they do not fail the target. Every other failure does.
        exercise them, and ``make coverage`` will show their branches
        missed. The two checkpoint banks and the second map read have not
        been synthesized
+   * - idle second search of the micro-BTB
+     - weakness
+     - until the predictor allocates two blocks a cycle, ``clw_bp`` reads
+       only A's search of ``clw_npc``, advances the PC register by 0 or 1
+       and sends the older training record alone. B's search, the advance
+       of 2 and the younger record run only in the ``clw_npc`` bench of
+       ``test_bp``, and ``make coverage`` will show them missed at the top
+       level. The rule that the younger record is sent only when the older
+       block does not override belongs to ``clw_bp`` and is not built
    * - layout of the units
      - not measured
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
@@ -447,11 +456,12 @@ when they fail, and they do not fail the target. Every other failure does.
        fixes of the Design review (Microarchitecture, Two blocks a cycle).
        Of its build order, two FTQ commits a cycle (with the committed
        return stack and history), the two s2 blocks of ``clw_ras``, the
-       two blocks a stage of ``clw_loop`` and the table copies and update
-       pairs of ``clw_btb`` and ``clw_ittage`` are built. The predictor
-       still allocates one block a cycle, and the rest is not built.
-       ``taken5`` gives 4.986 micro-ops and 0.997 blocks a cycle against
-       the feature's floor of 7.2
+       two blocks a stage of ``clw_loop``, the table copies and update
+       pairs of ``clw_btb`` and ``clw_ittage`` and the two micro-BTB
+       searches and training records of ``clw_npc`` are built. The
+       predictor still allocates one block a cycle, and the rest is not
+       built. ``taken5`` gives 4.986 micro-ops and 0.997 blocks a cycle
+       against the feature's floor of 7.2
    * - taken5
      - failing test
      - a loop of 16 taken blocks of 5 micro-ops gives 4.986 micro-ops a

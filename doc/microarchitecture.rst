@@ -1380,10 +1380,10 @@ Two blocks a cycle
 This section specifies two taken branches a cycle, the first item of the
 later work. Only its two commits a cycle and the two s2 blocks of the return
 stack (Build order, step 2), the two blocks a stage of the loop predictor
-(step 3) and the table copies and update pairs of the BTB and the indirect
-predictor (part of step 5) are built, and the predictor, the FTQ allocation
-and fetch still take one block a cycle. The rest of this page describes the
-design as built.
+(step 3), the table copies and update pairs of the BTB and the indirect
+predictor (part of step 5) and the two micro-BTB searches (step 6) are
+built, and the predictor, the FTQ allocation and fetch still take one block
+a cycle. The rest of this page describes the design as built.
 
 With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds
 rename 5 micro-ops a cycle. The predictor therefore searches a pair of
@@ -2616,6 +2616,21 @@ changed lines of each step once its tests pass.
      records of one tag in a cycle under the one-hot checker, two records
      of different tags with no free entry, and an older override whose
      younger record is not applied.
+
+   This step is built. ``clw_npc`` searches the micro-BTB at the PC
+   register and at A's next PC in series, forwards both training records to
+   both searches with the younger one first, and applies the older record
+   and then the younger one on the table as the older leaves it, each with
+   its own allocation and count-down. Its ports are the arrays of the
+   ``clw_npc`` table below, and ``clw_npc_checker`` asserts one entry per
+   tag, the B start and the advance of the PC register. ``clw_bp`` reads
+   index 0 of every output, advances by 0 or 1 and sends record 1 as not
+   valid, so the six top-level runs we compared (``loops``, ``ubtb16``,
+   ``ubtb32``, ``ubtb40``, ``taken5`` and ``sort``) give the same logs as
+   before. ``test_bp`` runs the cases above with seeds 1 to 8, and ``make
+   synth UNIT=clw_npc`` meets 2.6 ns with 555.3 ps of slack on the path
+   through the second search (Build and test flow, Unit figures).
+   ``UNIT=clw_bp`` was not run, since its B paths come with step 7.
 
 7. ``clw_bp``. The pair search, B's start PC in the search cycle, B's
    registers, two blocks in every stage, overrides, two transfers of

@@ -1974,6 +1974,43 @@ so the same folds and path recur and the tables fill with hits.
   finds no free entry is counted but not required, because random traffic
   rarely makes every entry above the provider useful.
 
+The ``clw_npc`` bench of ``test_bp`` (``dv/tb/bp/tb_npc.sv``) checks the
+two searches and the two training records of a cycle against a model of the
+micro-BTB, written from Prediction, Micro-BTB and Microarchitecture, Two
+blocks a cycle. The model applies the two training records of a cycle one
+after the other, and a search in the training cycle takes the youngest
+record of its tag.
+After every cycle with training records the bench compares the valid bits,
+tags, useful counts and round-robin pointer of the table with the model's,
+because the replacement rule fixes where each block is placed. The pair
+cases are:
+
+- pair searches. 6,000 cycles of two random records from a pool of 40
+  blocks, a quarter of them with both records of one tag, beside a search
+  at one record's start or at a random block. Both searches are checked,
+  B at the model's next PC of A, and the PC register must then hold A's
+  start, A's next PC or B's next PC for an advance of 0, 1 or 2
+- a one-block loop over a full micro-BTB. Every entry is brought to a
+  useful count of 3, and the loop block then sends both records of every
+  cycle with its own tag for 48 cycles. Both searches must hit through the
+  forward, the records count entries down until the older's count-down
+  leaves an entry at zero, the younger then takes that entry, and the loop
+  block must end up in exactly one entry
+- two records of different tags on a full micro-BTB for 96 cycles, each
+  counting an entry down in turn, with the pointer moving by two a cycle,
+  until entries reach zero and both records allocate
+- an older override. The older record arrives with the override, and the
+  younger record is not valid while its fields hold a new taken block or a
+  present block trained not taken. The table must show the older record
+  alone
+
+``clw_npc_checker`` is bound into ``clw_npc`` in this bench, in ``tb_bp``
+and in the harness. It asserts that no two valid entries hold one tag, that
+both searches and both training lookups match at most one entry, that B
+starts at A's next PC, that the PC register follows the advance count, that
+each search takes the younger record when both carry its tag, and that a
+younger record in an override cycle belongs to the overriding block.
+
 ``make test_sc SEED=1`` gave:
 
 .. list-table::
@@ -3812,6 +3849,53 @@ are in flight. Seed 3 then wrote a stale checkpoint row over that of the
 oldest block and failed at its restore. The stale ops now name entries
 after the redirecting block or after the kept blocks of a flush, as the
 predictor's own stale blocks do, and skip any entry that stays in flight.
+
+Two micro-BTB searches
+~~~~~~~~~~~~~~~~~~~~~~
+
+With the two searches and two training records of ``clw_npc``
+(Microarchitecture, Two blocks a cycle, Build order, step 6) we ran the
+benches of ``make test_bp``, lint, elab, six runs of the top-level list, each alone
+on ``build/clw_harness`` as ``make test_top`` starts it, the same six runs
+on a harness built from the tree before this change, and then ``make
+test_top`` as a whole. ``clw_bp`` still reads A's search alone and sends the
+older record alone, so the top-level runs check that nothing changed, and
+every log of the six is identical to the one from the earlier tree. The
+synthesis of ``clw_npc`` is given in Build and test flow, Unit figures.
+``make test`` as a whole, ``make fuzz``, ``make coverage``, the mutants and
+``make synth UNIT=clw_bp`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_bp``, seeds 1 to 8
+     - all three benches pass in every seed. ``tb_npc`` ran 6,098 pair
+       searches with 4,263 to 4,339 cycles of two records, 1,082 to 1,179
+       of them of one tag, and 1,567 to 1,646 searches that took the
+       younger record. In the one-block loop the loop block took its entry
+       after 65 count-downs, in the cycle in which the older record's
+       count-down left an entry at zero
+   * - ``make lint``, ``make elab``
+     - clean, passes
+   * - ``loops``, ``ubtb16``, ``ubtb32``, ``ubtb40``, ``sort``
+     - pass, with 7.977, 7.850, 7.775, 5.392 and 1.115 micro-ops a cycle,
+       as before this change
+   * - ``taken5``
+     - fails at 4.986 micro-ops a cycle as before this change (Known
+       issues)
+   * - ``make test_top``
+     - every run passes except ``taken5``, ``trip_nested`` and
+       ``trip10_ftq_full``, the three failing tests of Known issues. The
+       suite gives a conditional MPKI of 3.743 against 3.667 for the model
+   * - copies of ``clw_npc`` with one fault each, built with the bench
+     - four faults caught, each by the table compare, the forward check or
+       the checker: the younger record looked up on the registered table,
+       the older record winning the forward, the younger's free entry
+       taken from the registered table, and the younger ignoring an entry
+       the older wrote. The copies were not kept
 
 Coverage
 ~~~~~~~~
