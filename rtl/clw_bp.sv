@@ -14,21 +14,21 @@ module clw_bp
     output logic tage_ifu_init_done,
 
     // FTQ ALLOCATION
-    output clw_ftq_alloc_t bp_ftq_alloc_s0,
-    input  clw_ftq_idx_t   ftq_bp_alloc_idx,
-    input  logic           ftq_bp_full,
+    output clw_ftq_alloc_pair_t bp_ftq_alloc_s0,
+    input  clw_ftq_idx_t        ftq_bp_alloc_idx,
+    input  clw_block_count_t    ftq_bp_room,
 
     // FINAL PREDICTION
-    output clw_ftq_pred_t bp_ftq_pred_s2,
-    output clw_ras_op_t   bp_ras_op_s2,
-    input  clw_pc_t       ras_bp_top,
+    output clw_ftq_pred_t [BLOCKS_PER_CYCLE-1:0] bp_ftq_pred_s2,
+    output clw_ras_op_t                          bp_ras_op_s2,
+    input  clw_pc_t                              ras_bp_top,
 
     // TRAINING
-    input  logic                                  ftq_bp_update_valid,
-    input  clw_bp_update_t                        ftq_bp_update,
-    output logic                                  bp_ftq_update_ready,
-    input  clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
-    input  clw_btb_fix_t                          ftq_bp_fix,
+    input  logic             [BLOCKS_PER_CYCLE-1:0] ftq_bp_update_valid,
+    input  clw_bp_update_t   [BLOCKS_PER_CYCLE-1:0] ftq_bp_update,
+    output clw_block_count_t                        bp_ftq_update_take,
+    input  clw_bp_commit_t   [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
+    input  clw_btb_fix_t                            ftq_bp_fix,
 
     // RECOVERY
     input clw_bp_restart_t rec_bp_restart,
@@ -132,6 +132,7 @@ module clw_bp
   /* verilator lint_on UNUSEDSIGNAL */
 
   // UPDATE SIGNALS
+  logic update_ready;
   logic update_fire;
   logic btb_bp_update_ready;
   logic tage_bp_update_ready;
@@ -150,12 +151,18 @@ module clw_bp
   // override comes too late to free the banks, the restart does not.
   assign restart = ifu_init_done && rec_bp_restart.valid;
   assign force_update = btb_bp_force || tage_bp_force || ittage_bp_force || sc_bp_force;
-  assign read_s0 = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !force_update && !restart;
+  assign read_s0 = ifu_init_done && ftq_bp_room != '0 && !rec_bp_hold && !force_update && !restart;
   assign alloc_s0 = read_s0 && !override_s2;
 
-  assign bp_ftq_alloc_s0.valid = alloc_s0;
-  assign bp_ftq_alloc_s0.start_pc = npc_bp_pc_s0;
-  assign bp_ftq_alloc_s0.ckpt = ghist_bp_ckpt_s0;
+  // One block a search, as A with its checkpoint row in the younger place
+  always_comb begin
+    bp_ftq_alloc_s0 = '0;
+    bp_ftq_alloc_s0.count = clw_block_count_t'(alloc_s0);
+    bp_ftq_alloc_s0.start_pc[0] = npc_bp_pc_s0;
+    bp_ftq_alloc_s0.ckpt[1].valid = alloc_s0;
+    bp_ftq_alloc_s0.ckpt[1].ftq_idx = ftq_bp_alloc_idx;
+    bp_ftq_alloc_s0.ckpt[1].ckpt = ghist_bp_ckpt_s0;
+  end
 
   clw_npc u_npc (
       .clk                   (clk),
@@ -221,7 +228,7 @@ module clw_bp
       .btb_bp_way_s1      (btb_bp_way_s1),
       .btb_bp_slots_s1    (btb_bp_slots_s1),
       .bp_btb_update      (update_fire),
-      .ftq_bp_update      (ftq_bp_update),
+      .ftq_bp_update      (ftq_bp_update[0]),
       .ftq_btb_fix        (ftq_bp_fix),
       .btb_bp_update_ready(btb_bp_update_ready),
       .btb_bp_insert      (btb_bp_insert),
@@ -242,7 +249,7 @@ module clw_bp
       .tage_bp_pred_s2     (tage_bp_pred_s2),
       .tage_bp_meta_s2     (tage_bp_meta_s2),
       .bp_tage_update      (update_fire),
-      .ftq_bp_update       (ftq_bp_update),
+      .ftq_bp_update       (ftq_bp_update[0]),
       .btb_bp_insert       (btb_bp_insert),
       .btb_bp_insert_slot  (btb_bp_insert_slot),
       .tage_bp_update_ready(tage_bp_update_ready),
@@ -277,7 +284,7 @@ module clw_bp
   assign loop_live_s2 = {1'b0, live_s2};
   assign loop_ftq_idx_s2 = {clw_ftq_idx_t'(0), s2_q.ftq_idx};
   assign loop_taken_s2 = {BTB_SLOTS'(0), slot_taken_s2};
-  assign loop_update = {clw_bp_update_t'(0), ftq_bp_update};
+  assign loop_update = {clw_bp_update_t'(0), ftq_bp_update[0]};
 
   clw_loop u_loop (
       .clk                      (clk),
@@ -315,7 +322,7 @@ module clw_bp
       .ittage_bp_target_s2   (ittage_bp_target_s2),
       .ittage_bp_meta_s2     (ittage_bp_meta_s2),
       .bp_ittage_update      (update_fire),
-      .ftq_bp_update         (ftq_bp_update),
+      .ftq_bp_update         (ftq_bp_update[0]),
       .ittage_bp_update_ready(ittage_bp_update_ready),
       .ittage_bp_force       (ittage_bp_force)
   );
@@ -341,14 +348,15 @@ module clw_bp
       .sc_bp_reverse_s2  (sc_bp_reverse_s2),
       .sc_bp_meta_s2     (sc_bp_meta_s2),
       .bp_sc_update      (update_fire),
-      .ftq_bp_update     (ftq_bp_update),
+      .ftq_bp_update     (ftq_bp_update[0]),
       .sc_bp_update_ready(sc_bp_update_ready),
       .sc_bp_force       (sc_bp_force)
   );
 
-  assign bp_ftq_update_ready = ifu_init_done && btb_bp_update_ready && tage_bp_update_ready
+  assign update_ready = ifu_init_done && btb_bp_update_ready && tage_bp_update_ready
       && ittage_bp_update_ready && sc_bp_update_ready;
-  assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
+  assign update_fire = ftq_bp_update_valid[0] && update_ready;
+  assign bp_ftq_update_take = clw_block_count_t'(update_fire);
 
   // S1
   always_ff @(posedge clk or negedge rst_n) begin
@@ -474,23 +482,23 @@ module clw_bp
 
   // FINAL PREDICTION
   always_comb begin
-    bp_ftq_pred_s2 = '0;
-    bp_ftq_pred_s2.valid = live_s2;
-    bp_ftq_pred_s2.ftq_idx = s2_q.ftq_idx;
-    bp_ftq_pred_s2.drop_younger = override_s2;
-    bp_ftq_pred_s2.end_offset = end_s2;
-    bp_ftq_pred_s2.taken = taken_s2;
-    bp_ftq_pred_s2.taken_kind = kind_s2;
-    bp_ftq_pred_s2.target = target_s2;
+    bp_ftq_pred_s2 = '0;  // the younger record stays idle
+    bp_ftq_pred_s2[0].valid = live_s2;
+    bp_ftq_pred_s2[0].ftq_idx = s2_q.ftq_idx;
+    bp_ftq_pred_s2[0].drop_younger = override_s2;
+    bp_ftq_pred_s2[0].end_offset = end_s2;
+    bp_ftq_pred_s2[0].taken = taken_s2;
+    bp_ftq_pred_s2[0].taken_kind = kind_s2;
+    bp_ftq_pred_s2[0].target = target_s2;
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      bp_ftq_pred_s2.slots[s] = s2_slots_q[s];
-      bp_ftq_pred_s2.slots[s].taken = slot_taken_s2[s];
+      bp_ftq_pred_s2[0].slots[s] = s2_slots_q[s];
+      bp_ftq_pred_s2[0].slots[s].taken = slot_taken_s2[s];
     end
-    bp_ftq_pred_s2.btb_hit = s2_btb_hit_q;
-    bp_ftq_pred_s2.btb_way = s2_btb_way_q;
-    bp_ftq_pred_s2.meta.tage = tage_bp_meta_s2;
-    bp_ftq_pred_s2.meta.ittage = ittage_bp_meta_s2;
-    bp_ftq_pred_s2.meta.sc = sc_bp_meta_s2;
+    bp_ftq_pred_s2[0].btb_hit = s2_btb_hit_q;
+    bp_ftq_pred_s2[0].btb_way = s2_btb_way_q;
+    bp_ftq_pred_s2[0].meta.tage = tage_bp_meta_s2;
+    bp_ftq_pred_s2[0].meta.ittage = ittage_bp_meta_s2;
+    bp_ftq_pred_s2[0].meta.sc = sc_bp_meta_s2;
   end
 
   always_comb begin

@@ -9,15 +9,15 @@ module clw_ftq
     input logic ifu_init_done,
 
     // PREDICTOR
-    input  clw_ftq_alloc_t                        bp_ftq_alloc_s0,
-    output clw_ftq_idx_t                          ftq_bp_alloc_idx,
-    output logic                                  ftq_bp_full,
-    input  clw_ftq_pred_t                         bp_ftq_pred_s2,
-    output logic                                  ftq_bp_update_valid,
-    output clw_bp_update_t                        ftq_bp_update,
-    input  logic                                  bp_ftq_update_ready,
-    output clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
-    output clw_btb_fix_t                          ftq_bp_fix,
+    input  clw_ftq_alloc_pair_t                        bp_ftq_alloc_s0,
+    output clw_ftq_idx_t                               ftq_bp_alloc_idx,     // A's entry
+    output clw_block_count_t                           ftq_bp_room,
+    input  clw_ftq_pred_t       [BLOCKS_PER_CYCLE-1:0] bp_ftq_pred_s2,
+    output logic                [BLOCKS_PER_CYCLE-1:0] ftq_bp_update_valid,
+    output clw_bp_update_t      [BLOCKS_PER_CYCLE-1:0] ftq_bp_update,
+    input  clw_block_count_t                           bp_ftq_update_take,
+    output clw_bp_commit_t      [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
+    output clw_btb_fix_t                               ftq_bp_fix,
 
     // FETCH
     output logic           ftq_fetch_valid,
@@ -76,7 +76,6 @@ module clw_ftq
 
   localparam clw_ftq_idx_t LAST_IDX = clw_ftq_idx_t'(ENTRIES - 1);
   localparam ftq_count_t FULL_COUNT = ftq_count_t'(ENTRIES);
-  localparam int unsigned ADDR_WIDTH = $clog2(ENTRIES);
 
   function automatic ftq_ptr_t ptr_inc(ftq_ptr_t ptr);
     if (ptr.idx == LAST_IDX) return '{wrap: ~ptr.wrap, idx: '0};
@@ -116,15 +115,13 @@ module clw_ftq
   ftq_ptr_t alloc_ptr_next;
 
   // ENTRY STATE
-  clw_pc_t entry_start_pc[ENTRIES];
-  clw_offset_t entry_end_offset[ENTRIES];
+  clw_pc_t [ENTRIES-1:0] entry_start_pc;
+  clw_offset_t [ENTRIES-1:0] entry_end_offset;
   logic [ENTRIES-1:0] entry_end_taken;
-  clw_cti_kind_e entry_end_kind[ENTRIES];
-  clw_pc_t entry_end_target[ENTRIES];
+  clw_cti_kind_e [ENTRIES-1:0] entry_end_kind;
+  clw_pc_t [ENTRIES-1:0] entry_end_target;
   logic [ENTRIES-1:0] entry_final;  // s2 prediction written
   logic [ENTRIES-1:0] entry_cut;  // complete once its end offset retires
-  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_valid;
-  clw_offset_t slot_offset[ENTRIES][BTB_SLOTS];
   logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_exec;
   logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_taken;
   logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_false;
@@ -230,29 +227,67 @@ module clw_ftq
 
   assign ftq_ras_oldest_idx = commit_idx;
 
-  // ALLOCATION AND S2 WRITE
+  // ALLOCATION
   ftq_count_t used_count;
   logic full;
-  logic alloc_write;
-  ftq_count_t pred_age;
-  ftq_count_t unfetched_count;
-  logic pred_live;
-  logic pred_write;
+  logic alloc_open;
+  logic [BLOCKS_PER_CYCLE-1:0] alloc_write;
+  ftq_ptr_t [BLOCKS_PER_CYCLE-1:0] alloc_pair_ptr;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] alloc_pair_idx;
   clw_ftq_idx_t alloc_idx;
 
+  assign alloc_pair_ptr[0] = alloc_ptr;
+  assign alloc_pair_ptr[1] = ptr_inc(alloc_ptr);
+  assign alloc_pair_idx[0] = alloc_pair_ptr[0].idx;
+  assign alloc_pair_idx[1] = alloc_pair_ptr[1].idx;
   assign alloc_idx = alloc_ptr.idx;
   assign used_count = ptr_dist(alloc_ptr, update_ptr);
   assign full = (used_count == FULL_COUNT);
-  assign ftq_bp_full = full || rec_ftq_hold || !ifu_init_done;
+  assign alloc_open = ifu_init_done && !rec_ftq_hold && !full;
   assign ftq_bp_alloc_idx = alloc_idx;
-  assign alloc_write = ifu_init_done && !rec_ftq_hold && !full && bp_ftq_alloc_s0.valid;
 
+  always_comb begin
+    ftq_bp_room = '0;
+    if (alloc_open) ftq_bp_room = (used_count == FULL_COUNT - 1'b1) ? 2'd1 : 2'd2;
+  end
+
+  assign alloc_write[0] = alloc_open && bp_ftq_alloc_s0.count != '0;
+  assign alloc_write[1] = alloc_write[0] && bp_ftq_alloc_s0.count >= 2'd2 && ftq_bp_room == 2'd2;
+
+  // CHECKPOINT ROWS
+  // A's row comes with its allocation. B's row comes a cycle after its
+  // entry was taken, and an entry dropped in between lies past the
+  // allocation pointer, so its row is not written.
+  logic [BLOCKS_PER_CYCLE-1:0] ckpt_write;
+
+  assign ckpt_write[0] = bp_ftq_alloc_s0.ckpt[0].valid && idx_dist(
+      bp_ftq_alloc_s0.ckpt[0].ftq_idx, update_ptr.idx
+  ) < used_count;
+  assign ckpt_write[1] = bp_ftq_alloc_s0.ckpt[1].valid && alloc_write[0];
+
+  // S2 RECORDS
   // Stale s2 records from a killed predictor pipeline land outside the
-  // unfetched range or on a final entry and are ignored.
-  assign pred_age = idx_dist(bp_ftq_pred_s2.ftq_idx, fetch_ptr.idx);
+  // unfetched range or on a final entry and are ignored. The younger record
+  // is not written beside an older one that overrides.
+  ftq_count_t unfetched_count;
+  ftq_count_t [BLOCKS_PER_CYCLE-1:0] pred_age;
+  logic [BLOCKS_PER_CYCLE-1:0] pred_live;
+  logic [BLOCKS_PER_CYCLE-1:0] pred_write;
+  logic [BLOCKS_PER_CYCLE-1:0] pred_override;
+
   assign unfetched_count = ptr_dist(alloc_ptr, fetch_ptr);
-  assign pred_live = pred_age < unfetched_count && !entry_final[bp_ftq_pred_s2.ftq_idx];
-  assign pred_write = ifu_init_done && !rec_ftq_hold && bp_ftq_pred_s2.valid && pred_live;
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      pred_age[b]   = idx_dist(bp_ftq_pred_s2[b].ftq_idx, fetch_ptr.idx);
+      pred_live[b]  = pred_age[b] < unfetched_count && !entry_final[bp_ftq_pred_s2[b].ftq_idx];
+      pred_write[b] = ifu_init_done && !rec_ftq_hold && bp_ftq_pred_s2[b].valid && pred_live[b];
+    end
+    if (bp_ftq_pred_s2[0].valid && bp_ftq_pred_s2[0].drop_younger) pred_write[1] = 1'b0;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      pred_override[b] = pred_write[b] && bp_ftq_pred_s2[b].drop_younger;
+    end
+  end
 
   // FETCH
   // The fetch block feeds the micro-op cache lookup and its hit rule in the
@@ -359,143 +394,36 @@ module clw_ftq
   assign flush_window = entry_start_pc[last_idx_next][XLEN-1:5];
   assign flush_target = halfword_pc(flush_window, last_offset_next + 1'b1);
 
-  // ENTRY UPDATE
-  logic [ENTRIES-1:0] entry_alloc;
-  logic [ENTRIES-1:0] entry_end_write;
-  logic [ENTRIES-1:0] entry_cut_next;
-  logic [ENTRIES-1:0] entry_final_next;
-  logic [ENTRIES-1:0] entry_taken_next;
-  clw_offset_t entry_offset_next[ENTRIES];
-  clw_cti_kind_e entry_kind_next[ENTRIES];
-  clw_pc_t entry_target_next[ENTRIES];
-  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_exec_next;
-  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_taken_next;
-  logic [ENTRIES-1:0][BTB_SLOTS-1:0] slot_false_next;
-  logic [ENTRIES-1:0] entry_pred;
-
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      logic mispredict_hit;
-      logic early_hit;
-      logic early_cut;  // an empty block is dropped, not cut
-      logic flush_hit;
-      clw_offset_t cut_offset;
-      logic cut_taken;
-      clw_cti_kind_e cut_kind;
-      clw_pc_t cut_target;
-      clw_offset_t clear_above;
-      logic clear_slots;
-
-      entry_alloc[e] = alloc_write && alloc_idx == clw_ftq_idx_t'(e);
-      entry_pred[e] = pred_write && bp_ftq_pred_s2.ftq_idx == clw_ftq_idx_t'(e);
-      early_hit = rec_ftq_early.valid && rec_ftq_early.ftq_idx == clw_ftq_idx_t'(e);
-      early_cut = early_hit && !rec_ftq_early.empty;
-      flush_hit = flush_cut && last_idx_next == clw_ftq_idx_t'(e);
-
-      // Oldest mispredict of this entry
-      mispredict_hit = 1'b0;
-      cut_offset = resolve[0].offset;
-      cut_taken = resolve[0].taken;
-      cut_kind = resolve[0].kind;
-      cut_target = resolve[0].target;
-      for (int port = 0; port < RESOLVE_PORTS; port++) begin
-        if (mispredict_fire[port] && resolve[port].ftq_idx == clw_ftq_idx_t'(e)) begin
-          if (!mispredict_hit || resolve[port].offset < cut_offset) begin
-            cut_offset = resolve[port].offset;
-            cut_taken  = resolve[port].taken;
-            cut_kind   = resolve[port].kind;
-            cut_target = resolve[port].target;
-          end
-          mispredict_hit = 1'b1;
-        end
-      end
-
-      // End of block
-      entry_end_write[e]   = entry_pred[e] || mispredict_hit || early_cut || flush_hit;
-      entry_offset_next[e] = bp_ftq_pred_s2.end_offset;
-      entry_taken_next[e]  = bp_ftq_pred_s2.taken;
-      entry_kind_next[e]   = bp_ftq_pred_s2.taken_kind;
-      entry_target_next[e] = bp_ftq_pred_s2.target;
-      if (flush_hit) begin
-        entry_offset_next[e] = last_offset_next;
-        entry_taken_next[e]  = 1'b0;
-        entry_kind_next[e]   = CTI_NONE;
-        entry_target_next[e] = flush_target;
-      end else if (early_cut) begin
-        entry_offset_next[e] = rec_ftq_early.offset;
-        entry_taken_next[e]  = rec_ftq_early.taken;
-        entry_kind_next[e]   = rec_ftq_early.kind;
-        entry_target_next[e] = rec_ftq_early.target;
-      end else if (mispredict_hit) begin
-        entry_offset_next[e] = cut_offset;
-        entry_taken_next[e]  = cut_taken;
-        entry_kind_next[e]   = cut_kind;
-        entry_target_next[e] = cut_target;
-      end
-
-      entry_final_next[e] = entry_pred[e] || (entry_final[e] && !entry_alloc[e]);
-      entry_cut_next[e] = mispredict_hit || flush_hit || (entry_cut[e] && !entry_alloc[e]);
-
-      // Slot outcomes
-      clear_slots = flush_hit || mispredict_hit;
-      clear_above = flush_hit ? last_offset_next : cut_offset;
-      for (int s = 0; s < BTB_SLOTS; s++) begin
-        slot_exec_next[e][s]  = slot_exec[e][s] && !entry_alloc[e];
-        slot_taken_next[e][s] = slot_taken[e][s] && !entry_alloc[e];
-        slot_false_next[e][s] = slot_false[e][s] && !entry_alloc[e];
-        for (int port = 0; port < RESOLVE_PORTS; port++) begin
-          if (resolve_fire[port] && resolve[port].ftq_idx == clw_ftq_idx_t'(e)
-              && slot_valid[e][s] && slot_offset[e][s] == resolve[port].offset) begin
-            slot_exec_next[e][s]  = 1'b1;
-            slot_taken_next[e][s] = resolve[port].taken;
-          end
-        end
-        if (clear_slots && slot_offset[e][s] > clear_above) begin
-          slot_exec_next[e][s]  = 1'b0;
-          slot_taken_next[e][s] = 1'b0;
-        end
-        if (early_cut && rec_ftq_early.kind == CTI_NONE && slot_valid[e][s]
-            && (slot_offset[e][s] == rec_ftq_early.offset
-            || (entry_end_taken[e] && slot_offset[e][s] == entry_end_offset[e]))) begin
-          slot_false_next[e][s] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_final <= '0;
-      entry_cut   <= '0;
-      slot_exec   <= '0;
-      slot_taken  <= '0;
-      slot_false  <= '0;
-    end else begin
-      entry_final <= entry_final_next;
-      entry_cut   <= entry_cut_next;
-      slot_exec   <= slot_exec_next;
-      slot_taken  <= slot_taken_next;
-      slot_false  <= slot_false_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (entry_alloc[e]) entry_start_pc[e] <= bp_ftq_alloc_s0.start_pc;
-      if (entry_end_write[e]) begin
-        entry_end_offset[e] <= entry_offset_next[e];
-        entry_end_taken[e]  <= entry_taken_next[e];
-        entry_end_kind[e]   <= entry_kind_next[e];
-        entry_end_target[e] <= entry_target_next[e];
-      end
-      if (entry_pred[e]) begin
-        for (int s = 0; s < BTB_SLOTS; s++) begin
-          slot_valid[e][s]  <= bp_ftq_pred_s2.slots[s].valid;
-          slot_offset[e][s] <= bp_ftq_pred_s2.slots[s].offset;
-        end
-      end
-    end
-  end
+  // ENTRY FIELDS
+  clw_ftq_entries #(
+      .ENTRIES(ENTRIES)
+  ) u_entries (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_write     (alloc_write),
+      .alloc_idx       (alloc_pair_idx),
+      .alloc_start_pc  (bp_ftq_alloc_s0.start_pc),
+      .pred_write      (pred_write),
+      .pred            (bp_ftq_pred_s2),
+      .resolve         (resolve),
+      .resolve_fire    (resolve_fire),
+      .mispredict_fire (mispredict_fire),
+      .rec_ftq_early   (rec_ftq_early),
+      .flush_cut       (flush_cut),
+      .flush_idx       (last_idx_next),
+      .flush_offset    (last_offset_next),
+      .flush_target    (flush_target),
+      .entry_start_pc  (entry_start_pc),
+      .entry_end_offset(entry_end_offset),
+      .entry_end_taken (entry_end_taken),
+      .entry_end_kind  (entry_end_kind),
+      .entry_end_target(entry_end_target),
+      .entry_final     (entry_final),
+      .entry_cut       (entry_cut),
+      .slot_exec       (slot_exec),
+      .slot_taken      (slot_taken),
+      .slot_false      (slot_false)
+  );
 
   // BTB SLOT CORRECTION
   // The slot an early redirect found wrong is corrected apart from the
@@ -534,16 +462,23 @@ module clw_ftq
   // POINTER UPDATE
   // An early redirect for an empty block drops that block too, so no entry
   // is left that fetch never delivers.
-  logic update_fire;
+  ftq_ptr_t [BLOCKS_PER_CYCLE-1:0] update_pair_ptr;
+  logic [BLOCKS_PER_CYCLE-1:0] update_step;
   logic drop_empty;
 
   assign drop_empty = rec_ftq_early.valid && rec_ftq_early.empty;
 
-  assign ftq_bp_update_valid = (update_ptr != commit_ptr);
-  assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
+  assign update_pair_ptr[0] = update_ptr;
+  assign update_pair_ptr[1] = ptr_inc(update_ptr);
+  assign ftq_bp_update_valid[0] = (update_pair_ptr[0] != commit_ptr);
+  assign ftq_bp_update_valid[1] = ftq_bp_update_valid[0] && (update_pair_ptr[1] != commit_ptr);
+  assign update_step[0] = ftq_bp_update_valid[0] && bp_ftq_update_take != '0;
+  assign update_step[1] = ftq_bp_update_valid[1] && bp_ftq_update_take >= 2'd2;
 
   always_comb begin
-    update_ptr_next = update_fire ? ptr_inc(update_ptr) : update_ptr;
+    update_ptr_next = update_ptr;
+    if (update_step[1]) update_ptr_next = ptr_inc(update_pair_ptr[1]);
+    else if (update_step[0]) update_ptr_next = update_pair_ptr[1];
     commit_ptr_next = commit_ptr;
     if (commit_fire[1]) commit_ptr_next = ptr_inc(commit_pair_ptr[1]);
     else if (commit_fire[0]) commit_ptr_next = commit_pair_ptr[1];
@@ -561,10 +496,15 @@ module clw_ftq
       fetch_ptr_next = alloc_ptr_next;
       prefetch_ptr_next = alloc_ptr_next;
     end else begin
-      if (pred_write && bp_ftq_pred_s2.drop_younger) begin
-        alloc_ptr_next = ptr_inc(ptr_from(bp_ftq_pred_s2.ftq_idx, commit_ptr));
-      end else if (alloc_write) begin
-        alloc_ptr_next = ptr_inc(alloc_ptr);
+      // The older override wins, and the pointer moves to the entry after it
+      if (pred_override[0]) begin
+        alloc_ptr_next = ptr_inc(ptr_from(bp_ftq_pred_s2[0].ftq_idx, commit_ptr));
+      end else if (pred_override[1]) begin
+        alloc_ptr_next = ptr_inc(ptr_from(bp_ftq_pred_s2[1].ftq_idx, commit_ptr));
+      end else if (alloc_write[1]) begin
+        alloc_ptr_next = ptr_inc(alloc_pair_ptr[1]);
+      end else if (alloc_write[0]) begin
+        alloc_ptr_next = alloc_pair_ptr[1];
       end
       if (fetch_fire) fetch_ptr_next = ptr_inc(fetch_ptr);
       // Fetch drags the prefetch pointer along when both point at its block.
@@ -611,19 +551,34 @@ module clw_ftq
 
   // HISTORY CHECKPOINTS
   clw_ftq_idx_t ckpt_idx_q;
+  logic [BLOCKS_PER_CYCLE-1:0][$bits(clw_hist_ckpt_t)-1:0] ckpt_write_data;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] ckpt_write_idx;
+  // A recovery reads one checkpoint, so the second read port stays idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BLOCKS_PER_CYCLE-1:0][$bits(clw_hist_ckpt_t)-1:0] ckpt_read_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  clw_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH($bits(clw_hist_ckpt_t))
+  always_comb begin
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      ckpt_write_idx[b]  = bp_ftq_alloc_s0.ckpt[b].ftq_idx;
+      ckpt_write_data[b] = bp_ftq_alloc_s0.ckpt[b].ckpt;
+    end
+  end
+
+  clw_ftq_bank_ram #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  ($bits(clw_hist_ckpt_t))
   ) u_ckpt_ram (
-      .clk(clk),
-      .rd_en(rec_ftq_ckpt_read),
-      .rd_addr(rec_ftq_ckpt_idx[ADDR_WIDTH-1:0]),
-      .rd_data(ftq_rec_ckpt),
-      .wr_en(alloc_write),
-      .wr_addr(alloc_idx[ADDR_WIDTH-1:0]),
-      .wr_data(bp_ftq_alloc_s0.ckpt)
+      .clk    (clk),
+      .wr_en  (ckpt_write),
+      .wr_idx (ckpt_write_idx),
+      .wr_data(ckpt_write_data),
+      .rd_en  ({1'b0, rec_ftq_ckpt_read}),
+      .rd_idx ({clw_ftq_idx_t'(0), rec_ftq_ckpt_idx}),
+      .rd_data(ckpt_read_data)
   );
+
+  assign ftq_rec_ckpt = ckpt_read_data[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ckpt_idx_q <= '0;
@@ -638,9 +593,9 @@ module clw_ftq
   assign ftq_rec_end_target = entry_end_target[ckpt_idx_q];
 
   // UPDATE PAYLOAD
-  // Fields that only the update reads sit in a RAM read at the next update
-  // pointer in every cycle, so the row of the current pointer is always on
-  // the output.
+  // Fields that only the update reads sit in the banked RAM. Each bank reads
+  // its entry of the next update pair in every cycle, so the rows of the
+  // update pointer and of the entry after it are always on the outputs.
   typedef struct packed {
     clw_slot_t [BTB_SLOTS-1:0] slots;
     clw_bp_meta_t meta;
@@ -648,37 +603,45 @@ module clw_ftq
     logic [1:0] btb_way;
   } ftq_payload_t;
 
-  ftq_payload_t payload_write;
-  ftq_payload_t payload_read;
-  clw_ftq_idx_t update_idx;
+  ftq_payload_t [BLOCKS_PER_CYCLE-1:0] payload_write;
+  ftq_payload_t [BLOCKS_PER_CYCLE-1:0] payload_read;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] payload_write_idx;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] payload_read_idx;
+  clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] update_pair_idx;
 
   always_comb begin
-    payload_write.slots = bp_ftq_pred_s2.slots;
-    payload_write.meta = bp_ftq_pred_s2.meta;
-    payload_write.btb_hit = bp_ftq_pred_s2.btb_hit;
-    payload_write.btb_way = bp_ftq_pred_s2.btb_way;
+    for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+      payload_write[b].slots = bp_ftq_pred_s2[b].slots;
+      payload_write[b].meta = bp_ftq_pred_s2[b].meta;
+      payload_write[b].btb_hit = bp_ftq_pred_s2[b].btb_hit;
+      payload_write[b].btb_way = bp_ftq_pred_s2[b].btb_way;
+      payload_write_idx[b] = bp_ftq_pred_s2[b].ftq_idx;
+      update_pair_idx[b] = update_pair_ptr[b].idx;
+    end
   end
 
-  clw_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH($bits(ftq_payload_t))
+  assign payload_read_idx[0] = update_ptr_next.idx;
+  assign payload_read_idx[1] = ptr_inc(update_ptr_next).idx;
+
+  clw_ftq_bank_ram #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  ($bits(ftq_payload_t))
   ) u_payload_ram (
-      .clk(clk),
-      .rd_en(1'b1),
-      .rd_addr(update_ptr_next.idx[ADDR_WIDTH-1:0]),
-      .rd_data(payload_read),
-      .wr_en(pred_write),
-      .wr_addr(bp_ftq_pred_s2.ftq_idx[ADDR_WIDTH-1:0]),
-      .wr_data(payload_write)
+      .clk    (clk),
+      .wr_en  (pred_write),
+      .wr_idx (payload_write_idx),
+      .wr_data(payload_write),
+      .rd_en  ('1),
+      .rd_idx (payload_read_idx),
+      .rd_data(payload_read)
   );
 
-  assign update_idx = update_ptr.idx;
-
-  // UPDATE ROW
-  // The block end and slot outcomes of the update row decide the predictor's
-  // update ready in the same cycle, so they are read through a one-hot copy
-  // of the update pointer. The binary index fans out to every field of the
-  // row and cost that path its slack.
+  // UPDATE ROWS
+  // The block ends and slot outcomes of the update pair decide the
+  // predictor's update take in the same cycle, so they are read through a
+  // one-hot copy of the update pointer and the same row rotated by one. The
+  // binary index fans out to every field of the row and cost that path its
+  // slack.
   typedef struct packed {
     logic [BTB_SLOTS-1:0] slot_exec;
     logic [BTB_SLOTS-1:0] slot_taken;
@@ -688,13 +651,19 @@ module clw_ftq
     clw_cti_kind_e end_kind;
   } update_end_t;
 
-  logic [ENTRIES-1:0] update_row;  // one-hot, bit update_idx set
+  logic [ENTRIES-1:0] update_row;  // one-hot, the update pointer
+  logic [BLOCKS_PER_CYCLE-1:0][ENTRIES-1:0] update_pair_row;
   update_end_t [ENTRIES-1:0] entry_update_end;
-  update_end_t update_end;
+  update_end_t [BLOCKS_PER_CYCLE-1:0] update_end;
+
+  assign update_pair_row[0] = update_row;
+  assign update_pair_row[1] = {update_row[ENTRIES-2:0], update_row[ENTRIES-1]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) update_row <= ENTRIES'(1);
-    else if (update_fire) update_row <= {update_row[ENTRIES-2:0], update_row[ENTRIES-1]};
+    else if (update_step[1])
+      update_row <= {update_row[ENTRIES-3:0], update_row[ENTRIES-1:ENTRIES-2]};
+    else if (update_step[0]) update_row <= update_pair_row[1];
   end
 
   always_comb begin
@@ -706,27 +675,32 @@ module clw_ftq
       entry_update_end[e].end_taken  = entry_end_taken[e];
       entry_update_end[e].end_kind   = entry_end_kind[e];
     end
-    for (int b = 0; b < $bits(update_end_t); b++) begin
-      logic [ENTRIES-1:0] column;
-      for (int e = 0; e < ENTRIES; e++) column[e] = update_row[e] && entry_update_end[e][b];
-      update_end[b] = |column;
+    for (int p = 0; p < BLOCKS_PER_CYCLE; p++) begin
+      for (int b = 0; b < $bits(update_end_t); b++) begin
+        logic [ENTRIES-1:0] column;
+        for (int e = 0; e < ENTRIES; e++)
+        column[e] = update_pair_row[p][e] && entry_update_end[e][b];
+        update_end[p][b] = |column;
+      end
     end
   end
 
   always_comb begin
-    ftq_bp_update.ftq_idx = update_idx;
-    ftq_bp_update.start_pc = entry_start_pc[update_idx];
-    ftq_bp_update.meta = payload_read.meta;
-    ftq_bp_update.slots = payload_read.slots;
-    ftq_bp_update.btb_hit = payload_read.btb_hit;
-    ftq_bp_update.btb_way = payload_read.btb_way;
-    ftq_bp_update.slot_exec = update_end.slot_exec;
-    ftq_bp_update.slot_taken = update_end.slot_taken;
-    ftq_bp_update.slot_false = update_end.slot_false;
-    ftq_bp_update.end_offset = update_end.end_offset;
-    ftq_bp_update.end_taken = update_end.end_taken;
-    ftq_bp_update.end_kind = update_end.end_kind;
-    ftq_bp_update.end_target = entry_end_target[update_idx];
+    for (int p = 0; p < BLOCKS_PER_CYCLE; p++) begin
+      ftq_bp_update[p].ftq_idx = update_pair_idx[p];
+      ftq_bp_update[p].start_pc = entry_start_pc[update_pair_idx[p]];
+      ftq_bp_update[p].meta = payload_read[p].meta;
+      ftq_bp_update[p].slots = payload_read[p].slots;
+      ftq_bp_update[p].btb_hit = payload_read[p].btb_hit;
+      ftq_bp_update[p].btb_way = payload_read[p].btb_way;
+      ftq_bp_update[p].slot_exec = update_end[p].slot_exec;
+      ftq_bp_update[p].slot_taken = update_end[p].slot_taken;
+      ftq_bp_update[p].slot_false = update_end[p].slot_false;
+      ftq_bp_update[p].end_offset = update_end[p].end_offset;
+      ftq_bp_update[p].end_taken = update_end[p].end_taken;
+      ftq_bp_update[p].end_kind = update_end[p].end_kind;
+      ftq_bp_update[p].end_target = entry_end_target[update_pair_idx[p]];
+    end
   end
 
 endmodule

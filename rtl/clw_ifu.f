@@ -33,6 +33,8 @@ clw_init_sweep.sv
 clw_ittage_table.sv
 clw_ittage.sv
 clw_bp.sv
+clw_ftq_bank_ram.sv
+clw_ftq_entries.sv
 clw_ftq.sv
 clw_ras.sv
 clw_recover.sv

@@ -56,15 +56,15 @@ module clw_ifu
 );
 
   // LINKS BETWEEN UNITS
-  clw_ftq_alloc_t bp_ftq_alloc_s0;
+  clw_ftq_alloc_pair_t bp_ftq_alloc_s0;
   clw_ftq_idx_t ftq_bp_alloc_idx;
-  logic ftq_bp_full;
-  clw_ftq_pred_t bp_ftq_pred_s2;
+  clw_block_count_t ftq_bp_room;
+  clw_ftq_pred_t [BLOCKS_PER_CYCLE-1:0] bp_ftq_pred_s2;
   clw_ras_op_t bp_ras_op_s2;
   clw_pc_t ras_bp_top;
-  logic ftq_bp_update_valid;
-  clw_bp_update_t ftq_bp_update;
-  logic bp_ftq_update_ready;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_bp_update_valid;
+  clw_bp_update_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_update;
+  clw_block_count_t bp_ftq_update_take;
   clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit;
   clw_btb_fix_t ftq_bp_fix;
   clw_bp_restart_t rec_bp_restart;
@@ -112,13 +112,13 @@ module clw_ifu
       .tage_ifu_init_done (tage_ifu_init_done),
       .bp_ftq_alloc_s0    (bp_ftq_alloc_s0),
       .ftq_bp_alloc_idx   (ftq_bp_alloc_idx),
-      .ftq_bp_full        (ftq_bp_full),
+      .ftq_bp_room        (ftq_bp_room),
       .bp_ftq_pred_s2     (bp_ftq_pred_s2),
       .bp_ras_op_s2       (bp_ras_op_s2),
       .ras_bp_top         (ras_bp_top),
       .ftq_bp_update_valid(ftq_bp_update_valid),
       .ftq_bp_update      (ftq_bp_update),
-      .bp_ftq_update_ready(bp_ftq_update_ready),
+      .bp_ftq_update_take (bp_ftq_update_take),
       .ftq_bp_commit      (ftq_bp_commit),
       .ftq_bp_fix         (ftq_bp_fix),
       .rec_bp_restart     (rec_bp_restart),
@@ -165,11 +165,11 @@ module clw_ifu
       .ifu_init_done            (ifu_init_done),
       .bp_ftq_alloc_s0          (bp_ftq_alloc_s0),
       .ftq_bp_alloc_idx         (ftq_bp_alloc_idx),
-      .ftq_bp_full              (ftq_bp_full),
+      .ftq_bp_room              (ftq_bp_room),
       .bp_ftq_pred_s2           (bp_ftq_pred_s2),
       .ftq_bp_update_valid      (ftq_bp_update_valid),
       .ftq_bp_update            (ftq_bp_update),
-      .bp_ftq_update_ready      (bp_ftq_update_ready),
+      .bp_ftq_update_take       (bp_ftq_update_take),
       .ftq_bp_commit            (ftq_bp_commit),
       .ftq_bp_fix               (ftq_bp_fix),
       .ftq_fetch_valid          (ftq_fetch_valid),
@@ -212,8 +212,8 @@ module clw_ifu
   clw_ras u_ras (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .bp_ras_ckpt_valid_s2     (bp_ftq_pred_s2.valid),
-      .bp_ras_ckpt_idx_s2       (bp_ftq_pred_s2.ftq_idx),
+      .bp_ras_ckpt_valid_s2     (bp_ftq_pred_s2[0].valid),
+      .bp_ras_ckpt_idx_s2       (bp_ftq_pred_s2[0].ftq_idx),
       .bp_ras_op_s2             (bp_ras_op_s2),
       .ras_bp_top               (ras_bp_top),
       .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),

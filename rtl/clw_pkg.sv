@@ -428,11 +428,23 @@ package clw_pkg;
     clw_pc_t target;
   } clw_slot_t;
 
+  // 48 is even, so two consecutive entries, 47 and 0 included, never share a
+  // parity bank.
+  function automatic clw_ftq_idx_t clw_ftq_idx_next(input clw_ftq_idx_t idx);
+    return (idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
   typedef struct packed {
     logic valid;
-    clw_pc_t start_pc;
+    clw_ftq_idx_t ftq_idx;  // entry whose checkpoint row is written
     clw_hist_ckpt_t ckpt;  // history before the block
-  } clw_ftq_alloc_t;
+  } clw_ftq_ckpt_rec_t;
+
+  typedef struct packed {
+    clw_block_count_t count;  // entries taken at the allocation pointer, A's first
+    clw_pc_t [BLOCKS_PER_CYCLE-1:0] start_pc;  // A and B of this search
+    clw_ftq_ckpt_rec_t [BLOCKS_PER_CYCLE-1:0] ckpt;  // B of the last search, A of this one
+  } clw_ftq_alloc_pair_t;
 
   typedef struct packed {
     logic valid;

@@ -8,16 +8,16 @@ module clw_bp_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic ifu_init_done,
 
-    input clw_ftq_alloc_t  bp_ftq_alloc_s0,
-    input logic            ftq_bp_full,
-    input clw_ftq_pred_t   bp_ftq_pred_s2,
-    input clw_ras_op_t     bp_ras_op_s2,
-    input logic            ftq_bp_update_valid,
-    input clw_bp_update_t  ftq_bp_update,
-    input logic            bp_ftq_update_ready,
-    input clw_bp_restart_t rec_bp_restart,
-    input logic            rec_bp_hold,
-    input logic            perf_override,
+    input clw_ftq_alloc_pair_t                        alloc_pair,
+    input clw_block_count_t                           ftq_bp_room,
+    input clw_ftq_pred_t       [BLOCKS_PER_CYCLE-1:0] pred_pair,
+    input clw_ras_op_t                                bp_ras_op_s2,
+    input logic                [BLOCKS_PER_CYCLE-1:0] update_valid_pair,
+    input clw_bp_update_t      [BLOCKS_PER_CYCLE-1:0] update_pair,
+    input clw_block_count_t                           bp_ftq_update_take,
+    input clw_bp_restart_t                            rec_bp_restart,
+    input logic                                       rec_bp_hold,
+    input logic                                       perf_override,
 
     input logic bp_obs_restart_s0,
     input clw_pc_t bp_obs_start_pc_s0,
@@ -43,42 +43,62 @@ module clw_bp_checker
     end
   end
 
+  // ONE BLOCK A CYCLE
+  // The predictor takes one entry as A, writes one s2 record as the older
+  // and takes one update until it predicts pairs.
+  logic alloc_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  clw_ftq_pred_t bp_ftq_pred_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ftq_bp_update_valid;
+  clw_bp_update_t ftq_bp_update;
+
+  assign alloc_valid = alloc_pair.count != '0;
+  assign bp_ftq_pred_s2 = pred_pair[0];
+  assign ftq_bp_update_valid = update_valid_pair[0];
+  assign ftq_bp_update = update_pair[0];
+
+  a_one_block :
+  assert property (@(posedge clk) disable iff (!active_q)
+    alloc_pair.count <= 2'd1 && !alloc_pair.ckpt[0].valid && alloc_pair.ckpt[1].valid == alloc_valid
+        && !pred_pair[1].valid && bp_ftq_update_take <= 2'd1)
+  else $error("clw_bp moved more than one block a cycle");
+
   // ALLOCATION
   a_alloc_not_full :
-  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.valid |-> !ftq_bp_full)
-  else $error("clw_bp allocated while the FTQ was full");
+  assert property (@(posedge clk) disable iff (!active_q) alloc_valid |-> ftq_bp_room != '0)
+  else $error("clw_bp allocated while the FTQ had no room");
 
   a_alloc_after_init :
-  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.valid |-> ifu_init_done)
+  assert property (@(posedge clk) disable iff (!active_q) alloc_valid |-> ifu_init_done)
   else $error("clw_bp allocated before the init sweep ended");
 
   a_alloc_not_held :
-  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.valid |-> !rec_bp_hold)
+  assert property (@(posedge clk) disable iff (!active_q) alloc_valid |-> !rec_bp_hold)
   else $error("clw_bp allocated under rec_bp_hold");
 
   a_alloc_not_restart :
-  assert property (@(posedge clk) disable iff (!active_q)
-    bp_ftq_alloc_s0.valid |-> !rec_bp_restart.valid)
+  assert property (@(posedge clk) disable iff (!active_q) alloc_valid |-> !rec_bp_restart.valid)
   else $error("clw_bp allocated in a restart cycle");
 
   a_alloc_known :
   assert property (@(posedge clk) disable iff (!active_q) !$isunknown(
-      bp_ftq_alloc_s0.valid
+      alloc_valid
   ) && !$isunknown(
       bp_ftq_pred_s2.valid
   ))
   else $error("clw_bp valid is unknown");
 
   a_alloc_pc_known :
-  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.valid |-> !$isunknown(
-      bp_ftq_alloc_s0.start_pc
+  assert property (@(posedge clk) disable iff (!active_q) alloc_valid |-> !$isunknown(
+      alloc_pair.start_pc[0]
   ))
   else $error("clw_bp allocated an unknown start PC");
 
   // The history buffer reads rely on an even pointer.
   a_alloc_ptr_even :
   assert property (@(posedge clk) disable iff (!active_q)
-    bp_ftq_alloc_s0.valid |-> !bp_ftq_alloc_s0.ckpt.ptr[0])
+    alloc_valid |-> !alloc_pair.ckpt[1].ckpt.ptr[0])
   else $error("odd history pointer in an allocation");
 
   a_restart_ptr_even :
@@ -100,18 +120,19 @@ module clw_bp_checker
   // UPDATE HANDSHAKE
   a_update_hold :
   assert property (@(posedge clk) disable iff (!active_q)
-    ftq_bp_update_valid && !bp_ftq_update_ready |=> ftq_bp_update_valid)
-  else $error("ftq_bp_update_valid dropped before bp_ftq_update_ready");
+    ftq_bp_update_valid && bp_ftq_update_take == '0 |=> ftq_bp_update_valid)
+  else $error("ftq_bp_update_valid dropped before bp_ftq_update_take");
 
   a_update_stable :
   assert property (@(posedge clk) disable iff (!active_q)
-    ftq_bp_update_valid && !bp_ftq_update_ready |=> $stable(
+    ftq_bp_update_valid && bp_ftq_update_take == '0 |=> $stable(
       ftq_bp_update
   ))
-  else $error("ftq_bp_update changed while waiting for bp_ftq_update_ready");
+  else $error("ftq_bp_update changed while waiting for bp_ftq_update_take");
 
   a_update_ready_after_init :
-  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_update_ready |-> ifu_init_done)
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_update_take != '0 |-> ifu_init_done && ftq_bp_update_valid)
   else $error("clw_bp took an update before the init sweep ended");
 
   // UPDATE ORDER
@@ -123,7 +144,7 @@ module clw_bp_checker
   clw_ftq_idx_t next_update;
   logic [FTQ_ENTRIES-1:0] predicted_q;  // written at s2, not updated since
 
-  assign update_fire = ftq_bp_update_valid && bp_ftq_update_ready;
+  assign update_fire = ftq_bp_update_valid && bp_ftq_update_take != '0;
   assign next_update = (last_update_q == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 :
       last_update_q + 1'b1;
 
@@ -218,24 +239,24 @@ module clw_bp_checker
 endmodule
 
 bind clw_bp clw_bp_checker u_bp_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ifu_init_done      (ifu_init_done),
-    .bp_ftq_alloc_s0    (bp_ftq_alloc_s0),
-    .ftq_bp_full        (ftq_bp_full),
-    .bp_ftq_pred_s2     (bp_ftq_pred_s2),
-    .bp_ras_op_s2       (bp_ras_op_s2),
-    .ftq_bp_update_valid(ftq_bp_update_valid),
-    .ftq_bp_update      (ftq_bp_update),
-    .bp_ftq_update_ready(bp_ftq_update_ready),
-    .rec_bp_restart     (rec_bp_restart),
-    .rec_bp_hold        (rec_bp_hold),
-    .perf_override      (perf_override),
-    .bp_obs_restart_s0  (bp_obs_restart_s0),
-    .bp_obs_start_pc_s0 (bp_obs_start_pc_s0),
-    .bp_obs_path_s0     (bp_obs_path_s0),
-    .ubtb_lookup_match  (u_npc.lookup_match),
-    .ubtb_train_match   (u_npc.train_match),
-    .read_s0            (read_s0),
-    .force_update       (force_update)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ifu_init_done     (ifu_init_done),
+    .alloc_pair        (bp_ftq_alloc_s0),
+    .ftq_bp_room       (ftq_bp_room),
+    .pred_pair         (bp_ftq_pred_s2),
+    .bp_ras_op_s2      (bp_ras_op_s2),
+    .update_valid_pair (ftq_bp_update_valid),
+    .update_pair       (ftq_bp_update),
+    .bp_ftq_update_take(bp_ftq_update_take),
+    .rec_bp_restart    (rec_bp_restart),
+    .rec_bp_hold       (rec_bp_hold),
+    .perf_override     (perf_override),
+    .bp_obs_restart_s0 (bp_obs_restart_s0),
+    .bp_obs_start_pc_s0(bp_obs_start_pc_s0),
+    .bp_obs_path_s0    (bp_obs_path_s0),
+    .ubtb_lookup_match (u_npc.lookup_match),
+    .ubtb_train_match  (u_npc.train_match),
+    .read_s0           (read_s0),
+    .force_update      (force_update)
 );

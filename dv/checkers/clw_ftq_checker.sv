@@ -21,18 +21,21 @@ module clw_ftq_checker
     input logic                           last_live_next,
     input clw_ftq_idx_t                   last_idx_next,
 
-    input clw_ftq_alloc_t                        bp_ftq_alloc_s0,
-    input logic                                  ftq_bp_full,
-    input logic                                  alloc_write,
-    input logic                                  ftq_bp_update_valid,
-    input clw_bp_update_t                        ftq_bp_update,
-    input logic                                  bp_ftq_update_ready,
-    input clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
-    input logic                                  ftq_fetch_valid,
-    input clw_ftq_fetch_t                        ftq_fetch_block,
-    input logic                                  fetch_ftq_ready,
-    input logic                                  ftq_icache_prefetch_valid,
-    input clw_ftq_idx_t                          ftq_icache_prefetch_idx,
+    input clw_ftq_alloc_pair_t                        bp_ftq_alloc_s0,
+    input clw_block_count_t                           ftq_bp_room,
+    input logic                [BLOCKS_PER_CYCLE-1:0] alloc_write,
+    input logic                [BLOCKS_PER_CYCLE-1:0] ckpt_write,
+    input clw_ftq_pred_t       [BLOCKS_PER_CYCLE-1:0] bp_ftq_pred_s2,
+    input logic                [BLOCKS_PER_CYCLE-1:0] pred_write,
+    input logic                [BLOCKS_PER_CYCLE-1:0] ftq_bp_update_valid,
+    input clw_bp_update_t      [BLOCKS_PER_CYCLE-1:0] ftq_bp_update,
+    input clw_block_count_t                           bp_ftq_update_take,
+    input clw_bp_commit_t      [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit,
+    input logic                                       ftq_fetch_valid,
+    input clw_ftq_fetch_t                             ftq_fetch_block,
+    input logic                                       fetch_ftq_ready,
+    input logic                                       ftq_icache_prefetch_valid,
+    input clw_ftq_idx_t                               ftq_icache_prefetch_idx,
 
     input clw_retire_t [RETIRE_LANES-1:0] retire,
 
@@ -133,16 +136,32 @@ module clw_ftq_checker
   // FREEING
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!active_q)
-    alloc_write |-> alloc_count < COUNT_WIDTH'(FTQ_ENTRIES))
+    alloc_write[0] |-> alloc_count < COUNT_WIDTH'(FTQ_ENTRIES))
   else $error("FTQ entry reused before its update was accepted");
 
-  a_update_moves_on_handshake :
-  assert property (@(posedge clk) disable iff (!active_q) update_ptr != $past(
-      update_ptr
-  ) |-> $past(
-      ftq_bp_update_valid && bp_ftq_update_ready
+  a_alloc_pair_free :
+  assert property (@(posedge clk) disable iff (!active_q)
+    alloc_write[1] |-> alloc_write[0] && alloc_count < COUNT_WIDTH'(FTQ_ENTRIES - 1))
+  else $error("FTQ allocated B without a second free entry");
+
+  logic [COUNT_WIDTH-1:0] update_step;
+
+  assign update_step = ftq_bp_update_valid[0] && bp_ftq_update_take != '0 ?
+      COUNT_WIDTH'(bp_ftq_update_take) : '0;
+
+  a_update_moves_on_take :
+  assert property (@(posedge clk) disable iff (!active_q) ptr_distance(
+      update_ptr, $past(update_ptr)
+  ) == $past(
+      update_step
   ))
-  else $error("FTQ update pointer moved without an accepted update");
+  else $error("FTQ update pointer moved by other than the accepted updates");
+
+  a_update_take_offered :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_update_take <= 2'd2 && (bp_ftq_update_take != 2'd2 || ftq_bp_update_valid[1])
+        && (bp_ftq_update_take == '0 || ftq_bp_update_valid[0]))
+  else $error("update take past the blocks the FTQ offered");
 
   a_update_row :
   assert property (@(posedge clk) disable iff (!active_q)
@@ -156,8 +175,17 @@ module clw_ftq_checker
 
   a_update_pending :
   assert property (@(posedge clk) disable iff (!active_q)
-    ftq_bp_update_valid == (update_ptr != commit_ptr))
+    ftq_bp_update_valid[0] == (update_ptr != commit_ptr)
+        && ftq_bp_update_valid[1] == (commit_count >= COUNT_WIDTH'(2)))
   else $error("FTQ update valid does not match the committed blocks");
+
+  a_update_pair_order :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_update_valid[0] |-> ftq_bp_update[0].ftq_idx == update_ptr[FTQ_IDX_WIDTH-1:0]
+        && ftq_bp_update[1].ftq_idx == clw_ftq_idx_next(
+      ftq_bp_update[0].ftq_idx
+  ))
+  else $error("FTQ update pair is not the update entry and the one after it");
 
   logic [COUNT_WIDTH-1:0] commit_step;
 
@@ -191,7 +219,8 @@ module clw_ftq_checker
     if (!rst_n) begin
       entry_retired <= '0;
     end else begin
-      if (alloc_write) entry_retired[alloc_ptr[FTQ_IDX_WIDTH-1:0]] <= 1'b0;
+      if (alloc_write[0]) entry_retired[alloc_ptr[FTQ_IDX_WIDTH-1:0]] <= 1'b0;
+      if (alloc_write[1]) entry_retired[clw_ftq_idx_next(alloc_ptr[FTQ_IDX_WIDTH-1:0])] <= 1'b0;
       for (int lane = 0; lane < RETIRE_LANES; lane++) begin
         if (ifu_init_done && retire[lane].valid) entry_retired[retire[lane].ftq_idx] <= 1'b1;
       end
@@ -245,23 +274,72 @@ module clw_ftq_checker
 
   a_update_hold :
   assert property (@(posedge clk) disable iff (!active_q)
-    ftq_bp_update_valid && !bp_ftq_update_ready |=> ftq_bp_update_valid && $stable(
-      ftq_bp_update
+    ftq_bp_update_valid[0] && bp_ftq_update_take == '0 |=> ftq_bp_update_valid[0] && $stable(
+      ftq_bp_update[0]
   ))
   else $error("FTQ withdrew or changed an update that was not accepted");
 
-  a_alloc_respects_full :
+  a_update_second_hold :
   assert property (@(posedge clk) disable iff (!active_q)
-    alloc_write |-> bp_ftq_alloc_s0.valid && !ftq_bp_full)
-  else $error("FTQ allocated while it reported full");
+    ftq_bp_update_valid[1] && bp_ftq_update_take == 2'd1 |=> ftq_bp_update_valid[0]
+        && ftq_bp_update[0] == $past(
+      ftq_bp_update[1]
+  ))
+  else $error("FTQ changed the second update of a pair that took one block");
+
+  // ALLOCATION PAIR
+  logic [COUNT_WIDTH-1:0] free_count;
+
+  assign free_count = COUNT_WIDTH'(FTQ_ENTRIES) - alloc_count;
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_room == (!ifu_init_done || rec_ftq_hold || free_count == '0 ? 2'd0 :
+        free_count == COUNT_WIDTH'(1) ? 2'd1 : 2'd2))
+  else $error("FTQ room does not match its free entries");
+
+  a_alloc_respects_room :
+  assert property (@(posedge clk) disable iff (!active_q)
+    alloc_write[0] |-> bp_ftq_alloc_s0.count != '0 && ftq_bp_room != '0
+        && (alloc_write[1] == (bp_ftq_alloc_s0.count >= 2'd2 && ftq_bp_room == 2'd2)))
+  else $error("FTQ allocated past its room or the entries asked for");
+
+  a_alloc_count_legal :
+  assert property (@(posedge clk) disable iff (!active_q) bp_ftq_alloc_s0.count <= 2'd2)
+  else $error("allocation count above two");
+
+  a_ckpt_row_a :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_alloc_s0.ckpt[1].valid && alloc_write[0] |->
+      bp_ftq_alloc_s0.ckpt[1].ftq_idx == alloc_ptr[FTQ_IDX_WIDTH-1:0])
+  else $error("checkpoint row of A does not name the allocated entry");
+
+  a_ckpt_banks :
+  assert property (@(posedge clk) disable iff (!active_q)
+    ckpt_write == 2'b11 |->
+      bp_ftq_alloc_s0.ckpt[0].ftq_idx[0] != bp_ftq_alloc_s0.ckpt[1].ftq_idx[0])
+  else $error("two checkpoint rows of a cycle meet on one bank");
+
+  a_pred_pair :
+  assert property (@(posedge clk) disable iff (!active_q)
+    pred_write == 2'b11 |->
+      bp_ftq_pred_s2[1].ftq_idx == clw_ftq_idx_next(
+      bp_ftq_pred_s2[0].ftq_idx
+  ))
+  else $error("two s2 records of a cycle are not consecutive entries");
+
+  a_pred_drop_younger :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_pred_s2[0].valid && bp_ftq_pred_s2[0].drop_younger |-> !pred_write[1])
+  else $error("FTQ wrote the younger s2 record beside an older override");
 
   a_nothing_before_init :
   assert property (@(posedge clk) disable iff (!active_q)
-    !ifu_init_done |-> !alloc_write && !ftq_bp_commit[0].valid && !ftq_fetch_valid)
+    !ifu_init_done |-> alloc_write == '0 && !ftq_bp_commit[0].valid && !ftq_fetch_valid)
   else $error("FTQ moved before the init sweep ended");
 
   a_hold_stops_alloc :
-  assert property (@(posedge clk) disable iff (!active_q) rec_ftq_hold |-> !alloc_write)
+  assert property (@(posedge clk) disable iff (!active_q) rec_ftq_hold |-> alloc_write == '0)
   else $error("FTQ allocated during recovery");
 
   // An empty block has no micro-op, so it is younger than every retired one
@@ -286,7 +364,17 @@ module clw_ftq_checker
     alloc_count == COUNT_WIDTH'(FTQ_ENTRIES) && rec_ftq_flush);
   c_update_stall :
   cover property (@(posedge clk) disable iff (!active_q)
-    ftq_bp_update_valid && !bp_ftq_update_ready && ftq_bp_full);
+    ftq_bp_update_valid[0] && bp_ftq_update_take == '0 && ftq_bp_room == '0);
+  c_alloc_pair :
+  cover property (@(posedge clk) disable iff (!active_q) alloc_write[1]);
+  c_alloc_one_free :
+  cover property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_alloc_s0.count == 2'd2 && alloc_write == 2'b01);
+  c_pred_pair :
+  cover property (@(posedge clk) disable iff (!active_q) pred_write == 2'b11);
+  c_update_pair :
+  cover property (@(posedge clk) disable iff (!active_q)
+    ftq_bp_update_valid[1] && bp_ftq_update_take == 2'd2);
   c_empty_drop :
   cover property (@(posedge clk) disable iff (!active_q) rec_ftq_early.valid && rec_ftq_early.empty);
   c_two_commits :
@@ -313,11 +401,14 @@ bind clw_ftq clw_ftq_checker u_ftq_checker (
     .last_live_next           (last_live_next),
     .last_idx_next            (last_idx_next),
     .bp_ftq_alloc_s0          (bp_ftq_alloc_s0),
-    .ftq_bp_full              (ftq_bp_full),
+    .ftq_bp_room              (ftq_bp_room),
     .alloc_write              (alloc_write),
+    .ckpt_write               (ckpt_write),
+    .bp_ftq_pred_s2           (bp_ftq_pred_s2),
+    .pred_write               (pred_write),
     .ftq_bp_update_valid      (ftq_bp_update_valid),
     .ftq_bp_update            (ftq_bp_update),
-    .bp_ftq_update_ready      (bp_ftq_update_ready),
+    .bp_ftq_update_take       (bp_ftq_update_take),
     .ftq_bp_commit            (ftq_bp_commit),
     .ftq_fetch_valid          (ftq_fetch_valid),
     .ftq_fetch_block          (ftq_fetch_block),

@@ -4,7 +4,7 @@ module clw_ftq_observer
 (
     input logic                        clk,
     input logic                        rst_n,
-    input logic                        full,        // ftq_bp_full after the init sweep
+    input logic                        full,        // no room after the init sweep
     input logic [BLOCKS_PER_CYCLE-1:0] commit_fire
 );
 
@@ -32,6 +32,6 @@ endmodule
 bind clw_ftq clw_ftq_observer u_observer (
     .clk        (clk),
     .rst_n      (rst_n),
-    .full       (ftq_bp_full && ifu_init_done),
+    .full       (ftq_bp_room == '0 && ifu_init_done),
     .commit_fire(commit_fire)
 );

@@ -14,7 +14,7 @@ module clw_ftq_order_formal
     input logic         [         ENTRIES-1:0] fetch_row,
     input logic         [     FTQ_IDX_WIDTH:0] prefetch_ptr,
     input logic         [     FTQ_IDX_WIDTH:0] alloc_ptr,
-    input logic                                alloc_write,
+    input logic         [BLOCKS_PER_CYCLE-1:0] alloc_write,
     input logic         [         ENTRIES-1:0] entry_final,
     input logic         [BLOCKS_PER_CYCLE-1:0] commit_fire,
     input clw_ftq_idx_t [BLOCKS_PER_CYCLE-1:0] commit_pair_idx,
@@ -23,12 +23,13 @@ module clw_ftq_order_formal
     input logic                                last_live_next,
     input clw_ftq_idx_t                        last_idx_next,
 
-    input clw_ftq_pred_t                          bp_ftq_pred_s2,
-    input clw_retire_t         [RETIRE_LANES-1:0] retire,
-    input logic                                   rec_ftq_flush,
-    input logic                                   rec_ftq_drop_valid,
-    input clw_ftq_idx_t                           rec_ftq_drop_idx,
-    input clw_early_redirect_t                    rec_ftq_early
+    input clw_ftq_pred_t       [BLOCKS_PER_CYCLE-1:0] bp_ftq_pred_s2,
+    input clw_ftq_alloc_pair_t                        bp_ftq_alloc_s0,
+    input clw_retire_t         [    RETIRE_LANES-1:0] retire,
+    input logic                                       rec_ftq_flush,
+    input logic                                       rec_ftq_drop_valid,
+    input clw_ftq_idx_t                               rec_ftq_drop_idx,
+    input clw_early_redirect_t                        rec_ftq_early
 );
 
   localparam int unsigned COUNT_WIDTH = FTQ_IDX_WIDTH + 1;
@@ -105,7 +106,11 @@ module clw_ftq_order_formal
         if (last_live) assume (age(rec_ftq_drop_idx, commit_idx) >= age(last_idx, commit_idx));
         assume (!rec_ftq_flush);
       end
-      if (bp_ftq_pred_s2.valid) assume (bp_ftq_pred_s2.ftq_idx < FTQ_IDX_WIDTH'(ENTRIES));
+      for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+        if (bp_ftq_pred_s2[b].valid) assume (bp_ftq_pred_s2[b].ftq_idx < FTQ_IDX_WIDTH'(ENTRIES));
+        if (bp_ftq_alloc_s0.ckpt[b].valid)
+          assume (bp_ftq_alloc_s0.ckpt[b].ftq_idx < FTQ_IDX_WIDTH'(ENTRIES));
+      end
       if (rec_ftq_early.valid) begin
         assume (rec_ftq_drop_valid && rec_ftq_early.ftq_idx == rec_ftq_drop_idx);
         // An empty block has no micro-op, so it is younger than every retired one
@@ -129,7 +134,11 @@ module clw_ftq_order_formal
       assert (ptr_distance(fetch_ptr, update_ptr) <= ptr_distance(prefetch_ptr, update_ptr));
       assert (ptr_distance(prefetch_ptr, update_ptr) <= ptr_distance(alloc_ptr, update_ptr));
       assert (ptr_distance(alloc_ptr, update_ptr) <= COUNT_WIDTH'(ENTRIES));
-      if (alloc_write) assert (ptr_distance(alloc_ptr, update_ptr) < COUNT_WIDTH'(ENTRIES));
+      if (alloc_write[0]) assert (ptr_distance(alloc_ptr, update_ptr) < COUNT_WIDTH'(ENTRIES));
+      if (alloc_write[1]) begin
+        assert (alloc_write[0]);
+        assert (ptr_distance(alloc_ptr, update_ptr) < COUNT_WIDTH'(ENTRIES - 1));
+      end
       if (last_live) begin
         assert (last_idx < FTQ_IDX_WIDTH'(ENTRIES));
         assert (age(last_idx, commit_idx) < fetched);
@@ -143,14 +152,18 @@ module clw_ftq_order_formal
   logic [ENTRIES-1:0] entry_retired = '0;
   logic [BLOCKS_PER_CYCLE-1:0] commit_after_retire;
   count_t alloc_ahead;
+  clw_ftq_idx_t alloc_after;  // B's entry
 
   assign alloc_ahead = ptr_distance(alloc_ptr, commit_ptr);
+  assign alloc_after = (alloc_ptr[FTQ_IDX_WIDTH-1:0] == FTQ_IDX_WIDTH'(ENTRIES - 1)) ? '0 :
+      alloc_ptr[FTQ_IDX_WIDTH-1:0] + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_retired <= '0;
     end else begin
-      if (alloc_write) entry_retired[alloc_ptr[FTQ_IDX_WIDTH-1:0]] <= 1'b0;
+      if (alloc_write[0]) entry_retired[alloc_ptr[FTQ_IDX_WIDTH-1:0]] <= 1'b0;
+      if (alloc_write[1]) entry_retired[alloc_after] <= 1'b0;
       for (int lane = 0; lane < RETIRE_LANES; lane++) begin
         if (ifu_init_done && retire[lane].valid) entry_retired[retire[lane].ftq_idx] <= 1'b1;
       end
@@ -232,6 +245,7 @@ bind clw_ftq clw_ftq_order_formal #(
     .last_live_next    (last_live_next),
     .last_idx_next     (last_idx_next),
     .bp_ftq_pred_s2    (bp_ftq_pred_s2),
+    .bp_ftq_alloc_s0   (bp_ftq_alloc_s0),
     .retire            (retire),
     .rec_ftq_flush     (rec_ftq_flush),
     .rec_ftq_drop_valid(rec_ftq_drop_valid),

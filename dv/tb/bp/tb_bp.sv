@@ -62,15 +62,15 @@ module tb_bp;
   logic ifu_init_done;
   logic btb_ifu_init_done;
   logic tage_ifu_init_done;
-  clw_ftq_alloc_t bp_ftq_alloc_s0;
+  clw_ftq_alloc_pair_t bp_ftq_alloc_s0;
   clw_ftq_idx_t ftq_bp_alloc_idx;
-  logic ftq_bp_full;
-  clw_ftq_pred_t bp_ftq_pred_s2;
+  clw_block_count_t ftq_bp_room;
+  clw_ftq_pred_t [BLOCKS_PER_CYCLE-1:0] bp_ftq_pred_s2;
   clw_ras_op_t bp_ras_op_s2;
   clw_pc_t ras_bp_top;
-  logic ftq_bp_update_valid;
-  clw_bp_update_t ftq_bp_update;
-  logic bp_ftq_update_ready;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_bp_update_valid;
+  clw_bp_update_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_update;
+  clw_block_count_t bp_ftq_update_take;
   clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit;
   clw_bp_restart_t rec_bp_restart;
   logic rec_bp_hold;
@@ -93,13 +93,13 @@ module tb_bp;
       .tage_ifu_init_done (tage_ifu_init_done),
       .bp_ftq_alloc_s0    (bp_ftq_alloc_s0),
       .ftq_bp_alloc_idx   (ftq_bp_alloc_idx),
-      .ftq_bp_full        (ftq_bp_full),
+      .ftq_bp_room        (ftq_bp_room),
       .bp_ftq_pred_s2     (bp_ftq_pred_s2),
       .bp_ras_op_s2       (bp_ras_op_s2),
       .ras_bp_top         (ras_bp_top),
       .ftq_bp_update_valid(ftq_bp_update_valid),
       .ftq_bp_update      (ftq_bp_update),
-      .bp_ftq_update_ready(bp_ftq_update_ready),
+      .bp_ftq_update_take (bp_ftq_update_take),
       .ftq_bp_commit      (ftq_bp_commit),
       .ftq_bp_fix         ('0),
       .rec_bp_restart     (rec_bp_restart),
@@ -333,13 +333,13 @@ module tb_bp;
     expect_boot = 1'b1;
     flush_pending = 0;
     for (int i = 0; i < FTQ_ENTRIES; i++) entries[i].live = 1'b0;
-    ftq_bp_update_valid <= 1'b0;
+    ftq_bp_update_valid <= '0;
     ftq_bp_update <= '0;
     ftq_bp_commit <= '0;
     rec_bp_restart <= '0;
     rec_bp_hold <= 1'b0;
     ftq_bp_alloc_idx <= '0;
-    ftq_bp_full <= 1'b0;
+    ftq_bp_room <= 2'd2;
   endtask
 
   initial begin
@@ -388,22 +388,35 @@ module tb_bp;
       end
       rec_bp_restart.valid <= 1'b0;
 
+      // One block a cycle from the predictor, as A with its checkpoint row in
+      // the younger place, one s2 record as the older and one update
+      if (bp_ftq_alloc_s0.count > 2'd1 || bp_ftq_alloc_s0.ckpt[0].valid
+          || bp_ftq_alloc_s0.ckpt[1].valid != (bp_ftq_alloc_s0.count != '0)
+          || (bp_ftq_alloc_s0.count != '0
+          && bp_ftq_alloc_s0.ckpt[1].ftq_idx != clw_ftq_idx_t'(alloc_ptr))) begin
+        fail("allocation is not one block with its own checkpoint row");
+      end
+      if (bp_ftq_pred_s2[1].valid) fail("younger s2 record written");
+      if (bp_ftq_update_take > 2'd1 || (bp_ftq_update_take != '0 && !ftq_bp_update_valid[0])) begin
+        fail("update take past the one block offered");
+      end
+
       // allocation, with folds checked against the observed history
-      if (bp_ftq_alloc_s0.valid) begin
+      if (bp_ftq_alloc_s0.count != '0) begin
         if (!ifu_init_done) fail("allocation before init");
         if (expect_boot) begin
-          if (bp_ftq_alloc_s0.start_pc != BOOT_PC) fail("first block is not at boot_pc");
-          if (bp_ftq_alloc_s0.ckpt != '0) fail("history is not zero at boot");
+          if (bp_ftq_alloc_s0.start_pc[0] != BOOT_PC) fail("first block is not at boot_pc");
+          if (bp_ftq_alloc_s0.ckpt[1].ckpt != '0) fail("history is not zero at boot");
           boots_checked++;
           expect_boot = 1'b0;
         end
-        check_folds(bp_ftq_alloc_s0.ckpt, history_t'(u_dut.bp_obs_ghist_s0), "allocation");
+        check_folds(bp_ftq_alloc_s0.ckpt[1].ckpt, history_t'(u_dut.bp_obs_ghist_s0), "allocation");
         begin
           entry_t e;
           e = entries[alloc_ptr];
           e.live = 1'b1;
-          e.start_pc = bp_ftq_alloc_s0.start_pc;
-          e.ckpt = bp_ftq_alloc_s0.ckpt;
+          e.start_pc = bp_ftq_alloc_s0.start_pc[0];
+          e.ckpt = bp_ftq_alloc_s0.ckpt[1].ckpt;
           e.predicted = 1'b0;
           e.executed = 1'b0;
           entries[alloc_ptr] = e;
@@ -413,21 +426,21 @@ module tb_bp;
       end
 
       // final prediction
-      if (bp_ftq_pred_s2.valid && entries[bp_ftq_pred_s2.ftq_idx].live) begin
-        entries[bp_ftq_pred_s2.ftq_idx].predicted = 1'b1;
-        entries[bp_ftq_pred_s2.ftq_idx].predicted_cycle = cycle;
-        entries[bp_ftq_pred_s2.ftq_idx].pred = bp_ftq_pred_s2;
-        if (bp_ftq_pred_s2.drop_younger) begin
+      if (bp_ftq_pred_s2[0].valid && entries[bp_ftq_pred_s2[0].ftq_idx].live) begin
+        entries[bp_ftq_pred_s2[0].ftq_idx].predicted = 1'b1;
+        entries[bp_ftq_pred_s2[0].ftq_idx].predicted_cycle = cycle;
+        entries[bp_ftq_pred_s2[0].ftq_idx].pred = bp_ftq_pred_s2;
+        if (bp_ftq_pred_s2[0].drop_younger) begin
           overrides++;
-          drop_after(int'(bp_ftq_pred_s2.ftq_idx));
+          drop_after(int'(bp_ftq_pred_s2[0].ftq_idx));
         end
       end
 
-      if (cycle >= PHASE2_END && bp_ftq_alloc_s0.valid) phase3_allocs++;
+      if (cycle >= PHASE2_END && bp_ftq_alloc_s0.count != '0) phase3_allocs++;
 
       // zero-bubble window on the trained loop
       if (cycle >= BUBBLE_START && cycle < BUBBLE_START + BUBBLE_CYCLES) begin
-        if (bp_ftq_alloc_s0.valid) bubble_allocs++;
+        if (bp_ftq_alloc_s0.count != '0) bubble_allocs++;
         if (perf_override) bubble_overrides++;
         if (rec_bp_restart.valid) bubble_restarts++;
       end
@@ -501,35 +514,36 @@ module tb_bp;
       end
 
       // update handshake, in commit order
-      if (ftq_bp_update_valid && bp_ftq_update_ready) begin
-        ftq_bp_update_valid <= 1'b0;
+      if (ftq_bp_update_valid[0] && bp_ftq_update_take != '0) begin
+        ftq_bp_update_valid[0] <= 1'b0;
         update_ptr = wrap(update_ptr + 1);
       end
-      if ((!ftq_bp_update_valid || bp_ftq_update_ready) && update_ptr != commit_ptr &&
-          !(ftq_bp_update_valid && wrap(
+      if ((!ftq_bp_update_valid[0] || bp_ftq_update_take != '0) && update_ptr != commit_ptr &&
+          !(ftq_bp_update_valid[0] && wrap(
               update_ptr
           ) == commit_ptr)) begin
         entry_t e;
         e = entries[update_ptr];
-        ftq_bp_update_valid <= 1'b1;
-        ftq_bp_update.ftq_idx <= clw_ftq_idx_t'(update_ptr);
-        ftq_bp_update.start_pc <= e.start_pc;
-        ftq_bp_update.meta <= e.pred.meta;
-        ftq_bp_update.slots <= e.pred.slots;
-        ftq_bp_update.btb_hit <= e.pred.btb_hit;
-        ftq_bp_update.btb_way <= e.pred.btb_way;
-        ftq_bp_update.slot_exec <= e.slot_exec;
-        ftq_bp_update.slot_taken <= e.slot_taken;
-        ftq_bp_update.slot_false <= e.slot_false;
-        ftq_bp_update.end_offset <= e.end_offset;
-        ftq_bp_update.end_taken <= e.end_taken;
-        ftq_bp_update.end_kind <= e.end_kind;
-        ftq_bp_update.end_target <= e.end_target;
+        ftq_bp_update_valid[0] <= 1'b1;
+        ftq_bp_update[0].ftq_idx <= clw_ftq_idx_t'(update_ptr);
+        ftq_bp_update[0].start_pc <= e.start_pc;
+        ftq_bp_update[0].meta <= e.pred.meta;
+        ftq_bp_update[0].slots <= e.pred.slots;
+        ftq_bp_update[0].btb_hit <= e.pred.btb_hit;
+        ftq_bp_update[0].btb_way <= e.pred.btb_way;
+        ftq_bp_update[0].slot_exec <= e.slot_exec;
+        ftq_bp_update[0].slot_taken <= e.slot_taken;
+        ftq_bp_update[0].slot_false <= e.slot_false;
+        ftq_bp_update[0].end_offset <= e.end_offset;
+        ftq_bp_update[0].end_taken <= e.end_taken;
+        ftq_bp_update[0].end_kind <= e.end_kind;
+        ftq_bp_update[0].end_target <= e.end_target;
       end
 
       rec_bp_hold <= cycle >= PHASE1_END && $urandom_range(0, 15) == 0;
       ftq_bp_alloc_idx <= clw_ftq_idx_t'(alloc_ptr);
-      ftq_bp_full <= occupancy() >= FTQ_ENTRIES - 1;
+      ftq_bp_room <= occupancy() >= FTQ_ENTRIES - 1 ? 2'd0 :
+          occupancy() == FTQ_ENTRIES - 2 ? 2'd1 : 2'd2;
 
       if (cycle == LAST_CYCLE) begin
         $display("blocks checked %0d, allocations checked %0d, restarts checked %0d, boots %0d",

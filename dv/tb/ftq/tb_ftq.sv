@@ -5,7 +5,7 @@ module tb_ftq;
 
   localparam int RAS_DEPTH = 32;
   localparam int PHASE_CYCLES = 6000;
-  localparam int PHASES = 7;
+  localparam int PHASES = 8;
   localparam int WATCHDOG_CYCLES = 3000;
 
   typedef enum int {
@@ -15,6 +15,7 @@ module tb_ftq;
     PHASE_UPDATE_STALL,
     PHASE_DOUBLE_MISPREDICT,
     PHASE_FLUSHES,
+    PHASE_PAIRS,
     PHASE_RESET
   } phase_e;
 
@@ -40,15 +41,15 @@ module tb_ftq;
   initial #1 rst_n = 1'b0;
 
   // DUT
-  clw_ftq_alloc_t bp_ftq_alloc_s0;
+  clw_ftq_alloc_pair_t bp_ftq_alloc_s0;
   clw_ftq_idx_t ftq_bp_alloc_idx;
-  logic ftq_bp_full;
-  clw_ftq_pred_t bp_ftq_pred_s2;
+  clw_block_count_t ftq_bp_room;
+  clw_ftq_pred_t [BLOCKS_PER_CYCLE-1:0] bp_ftq_pred_s2;
   clw_ras_op_t bp_ras_op_s2;
   clw_pc_t ras_bp_top;
-  logic ftq_bp_update_valid;
-  clw_bp_update_t ftq_bp_update;
-  logic bp_ftq_update_ready;
+  logic [BLOCKS_PER_CYCLE-1:0] ftq_bp_update_valid;
+  clw_bp_update_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_update;
+  clw_block_count_t bp_ftq_update_take;
   clw_bp_commit_t [BLOCKS_PER_CYCLE-1:0] ftq_bp_commit;
   clw_btb_fix_t ftq_bp_fix;
   clw_bp_restart_t rec_bp_restart;
@@ -105,60 +106,60 @@ module tb_ftq;
   clw_pc_t rec_ras_restore_ret_addr;
 
   clw_ftq u_ftq (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .ifu_init_done          (ifu_init_done),
-      .bp_ftq_alloc_s0        (bp_ftq_alloc_s0),
-      .ftq_bp_alloc_idx       (ftq_bp_alloc_idx),
-      .ftq_bp_full            (ftq_bp_full),
-      .bp_ftq_pred_s2         (bp_ftq_pred_s2),
-      .ftq_bp_update_valid    (ftq_bp_update_valid),
-      .ftq_bp_update          (ftq_bp_update),
-      .bp_ftq_update_ready    (bp_ftq_update_ready),
-      .ftq_bp_commit          (ftq_bp_commit),
-      .ftq_bp_fix             (ftq_bp_fix),
-      .ftq_fetch_valid        (ftq_fetch_valid),
-      .ftq_fetch_block        (ftq_fetch_block),
-      .fetch_ftq_ready        (fetch_ftq_ready),
-      .ftq_fetch_alloc        (ftq_fetch_alloc),
-      .ftq_fetch_next_valid   (ftq_fetch_next_valid),
-      .ftq_fetch_next_pc      (ftq_fetch_next_pc),
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ifu_init_done            (ifu_init_done),
+      .bp_ftq_alloc_s0          (bp_ftq_alloc_s0),
+      .ftq_bp_alloc_idx         (ftq_bp_alloc_idx),
+      .ftq_bp_room              (ftq_bp_room),
+      .bp_ftq_pred_s2           (bp_ftq_pred_s2),
+      .ftq_bp_update_valid      (ftq_bp_update_valid),
+      .ftq_bp_update            (ftq_bp_update),
+      .bp_ftq_update_take       (bp_ftq_update_take),
+      .ftq_bp_commit            (ftq_bp_commit),
+      .ftq_bp_fix               (ftq_bp_fix),
+      .ftq_fetch_valid          (ftq_fetch_valid),
+      .ftq_fetch_block          (ftq_fetch_block),
+      .fetch_ftq_ready          (fetch_ftq_ready),
+      .ftq_fetch_alloc          (ftq_fetch_alloc),
+      .ftq_fetch_next_valid     (ftq_fetch_next_valid),
+      .ftq_fetch_next_pc        (ftq_fetch_next_pc),
       .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
-      .ftq_icache_prefetch_pc (ftq_icache_prefetch_pc),
-      .ftq_icache_prefetch_idx(ftq_icache_prefetch_idx),
+      .ftq_icache_prefetch_pc   (ftq_icache_prefetch_pc),
+      .ftq_icache_prefetch_idx  (ftq_icache_prefetch_idx),
       .icache_ftq_prefetch_ready(icache_ftq_prefetch_ready),
-      .resolve                (resolve),
-      .retire                 (retire),
-      .rec_ftq_hold           (rec_ftq_hold),
-      .rec_ftq_flush          (rec_ftq_flush),
-      .rec_ftq_drop_valid     (rec_ftq_drop_valid),
-      .rec_ftq_drop_idx       (rec_ftq_drop_idx),
-      .rec_ftq_early          (rec_ftq_early),
-      .rec_ftq_ckpt_read      (rec_ftq_ckpt_read),
-      .rec_ftq_ckpt_idx       (rec_ftq_ckpt_idx),
-      .ftq_rec_ckpt           (ftq_rec_ckpt),
-      .ftq_rec_window         (ftq_rec_window),
-      .ftq_rec_commit_idx     (ftq_rec_commit_idx),
-      .ftq_rec_fetched        (ftq_rec_fetched),
-      .ftq_rec_flush_keep     (ftq_rec_flush_keep),
-      .ftq_rec_flush_idx      (ftq_rec_flush_idx),
-      .ftq_rec_end_offset     (ftq_rec_end_offset),
-      .ftq_rec_end_taken      (ftq_rec_end_taken),
-      .ftq_rec_end_kind       (ftq_rec_end_kind),
-      .ftq_rec_end_target     (ftq_rec_end_target),
-      .ftq_ras_oldest_idx     (ftq_ras_oldest_idx),
-      .ftq_ras_commit_valid   (ftq_ras_commit_valid),
-      .ftq_ras_commit_idx     (ftq_ras_commit_idx),
-      .ftq_ras_commit_push    (ftq_ras_commit_push),
-      .ftq_ras_commit_pop     (ftq_ras_commit_pop),
-      .ftq_ras_commit_ret_addr(ftq_ras_commit_ret_addr)
+      .resolve                  (resolve),
+      .retire                   (retire),
+      .rec_ftq_hold             (rec_ftq_hold),
+      .rec_ftq_flush            (rec_ftq_flush),
+      .rec_ftq_drop_valid       (rec_ftq_drop_valid),
+      .rec_ftq_drop_idx         (rec_ftq_drop_idx),
+      .rec_ftq_early            (rec_ftq_early),
+      .rec_ftq_ckpt_read        (rec_ftq_ckpt_read),
+      .rec_ftq_ckpt_idx         (rec_ftq_ckpt_idx),
+      .ftq_rec_ckpt             (ftq_rec_ckpt),
+      .ftq_rec_window           (ftq_rec_window),
+      .ftq_rec_commit_idx       (ftq_rec_commit_idx),
+      .ftq_rec_fetched          (ftq_rec_fetched),
+      .ftq_rec_flush_keep       (ftq_rec_flush_keep),
+      .ftq_rec_flush_idx        (ftq_rec_flush_idx),
+      .ftq_rec_end_offset       (ftq_rec_end_offset),
+      .ftq_rec_end_taken        (ftq_rec_end_taken),
+      .ftq_rec_end_kind         (ftq_rec_end_kind),
+      .ftq_rec_end_target       (ftq_rec_end_target),
+      .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),
+      .ftq_ras_commit_valid     (ftq_ras_commit_valid),
+      .ftq_ras_commit_idx       (ftq_ras_commit_idx),
+      .ftq_ras_commit_push      (ftq_ras_commit_push),
+      .ftq_ras_commit_pop       (ftq_ras_commit_pop),
+      .ftq_ras_commit_ret_addr  (ftq_ras_commit_ret_addr)
   );
 
   clw_ras u_ras (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .bp_ras_ckpt_valid_s2     (bp_ftq_pred_s2.valid),
-      .bp_ras_ckpt_idx_s2       (bp_ftq_pred_s2.ftq_idx),
+      .bp_ras_ckpt_valid_s2     (bp_ras_op_s2.valid),
+      .bp_ras_ckpt_idx_s2       (bp_ras_op_s2.ftq_idx),
       .bp_ras_op_s2             (bp_ras_op_s2),
       .ras_bp_top               (ras_bp_top),
       .ftq_ras_oldest_idx       (ftq_ras_oldest_idx),
@@ -284,6 +285,22 @@ module tb_ftq;
   int commit_pairs_last_quiet;  // and nothing retires in the commit cycle
   int commit_pairs_last_flush;  // and a flush arrives in the commit cycle
   int updates;
+  int update_takes[3];  // by blocks taken, with at least that many offered
+  int alloc_pairs;
+  int alloc_pairs_wrap;  // A in entry 47, B in entry 0
+  int alloc_one_free;  // two asked, one granted
+  int stale_b_rows;  // B's row for an entry dropped since its allocation
+  int pred_pairs;
+  int pred_pairs_wrap;
+  int younger_dropped;  // the older s2 record overrides beside a younger one
+  int younger_overrides;
+  int look_after_pair;  // next fetch entry is B, a cycle after the pair
+  // The return stack takes one s2 block a cycle, so the younger block of a
+  // pair gives its checkpoint row and op in the next cycle, which the
+  // allocation keeps free of s2 blocks. The model is a cycle ahead then.
+  bit ras_lag;  // the younger block's op is given in this cycle
+  tb_ftq_block ras_lag_block;
+  bit pair_accepted;  // the allocation of the last cycle was a kept pair
   int last_commit_cycle;
   bit [5:0] flush_kinds_seen;
 
@@ -365,15 +382,22 @@ module tb_ftq;
       fail("rec_ifu_kill does not match the mispredicts and flush at the ports");
     end
 
-    // Return stack view, outside recovery
-    if (!recovering && ifu_init_done) check_ras();
+    // Return stack view, outside recovery and until the reset after s2 pairs
+    if (!recovering && ifu_init_done && !ras_lag) check_ras();
 
-    // Update
-    if (ftq_bp_update_valid !== (commit_count > 0)) begin
-      fail($sformatf("update valid %0b with %0d committed blocks", ftq_bp_update_valid, commit_count
-           ));
-    end else if (commit_count > 0 && ftq_bp_update !== model_queue[0].update_record()) begin
-      fail($sformatf("update %h, model %h", ftq_bp_update, model_queue[0].update_record()));
+    // Update pair, the blocks at the update pointer and after it
+    for (int u = 0; u < BLOCKS_PER_CYCLE; u++) begin
+      if (ftq_bp_update_valid[u] !== (commit_count > u)) begin
+        fail($sformatf(
+             "update %0d valid %0b with %0d committed blocks",
+             u,
+             ftq_bp_update_valid[u],
+             commit_count
+             ));
+      end else if (commit_count > u && ftq_bp_update[u] !== model_queue[u].update_record()) begin
+        fail($sformatf(
+             "update %0d %h, model %h", u, ftq_bp_update[u], model_queue[u].update_record()));
+      end
     end
 
 
@@ -465,12 +489,22 @@ module tb_ftq;
       if (perf_mispredict || perf_early_redirect) fail("performance pulse without a restart");
     end
 
-    // Allocation
+    // Allocation room, the free entries up to two
     expect_full = model_queue.size() == FTQ_ENTRIES;
-    if (expect_full && !ftq_bp_full) fail("FTQ not full with 48 blocks held");
+    begin
+      int want_room;
+      want_room = FTQ_ENTRIES - model_queue.size();
+      if (want_room > 2) want_room = 2;
+      if (!ifu_init_done || rec_ftq_hold) want_room = 0;
+      if (int'(ftq_bp_room) != want_room) begin
+        fail($sformatf(
+             "room %0d with %0d blocks held, model %0d", ftq_bp_room, model_queue.size(), want_room
+             ));
+      end
+    end
     if (expect_full) full_cycles++;
-    if (expect_full && !bp_ftq_update_ready && ftq_bp_update_valid) update_stall_full++;
-    if (bp_ftq_alloc_s0.valid && int'(ftq_bp_alloc_idx) != model_next_idx) begin
+    if (expect_full && bp_ftq_update_take == '0 && ftq_bp_update_valid[0]) update_stall_full++;
+    if (alloc_drive && int'(ftq_bp_alloc_idx) != model_next_idx) begin
       fail($sformatf("allocation index %0d, model %0d", ftq_bp_alloc_idx, model_next_idx));
     end
 
@@ -495,14 +529,22 @@ module tb_ftq;
       if (ftq_fetch_alloc !== want_alloc) begin
         fail($sformatf("fetch entry allocated %0b, model %0b", ftq_fetch_alloc, want_alloc));
       end else if (want_alloc && ftq_fetch_block.start_pc !== model_queue[fetch_count].start_pc) begin
-        fail($sformatf("fetch entry pc %h, model %h", ftq_fetch_block.start_pc,
-                       model_queue[fetch_count].start_pc));
+        fail($sformatf(
+             "fetch entry pc %h, model %h",
+             ftq_fetch_block.start_pc,
+             model_queue[fetch_count].start_pc
+             ));
       end
       if (ftq_fetch_next_valid !== want_next) begin
         fail($sformatf("next fetch entry valid %0b, model %0b", ftq_fetch_next_valid, want_next));
       end else if (want_next && ftq_fetch_next_pc !== model_queue[fetch_count+1].start_pc) begin
-        fail($sformatf("next fetch entry pc %h, model %h", ftq_fetch_next_pc,
-                       model_queue[fetch_count+1].start_pc));
+        fail($sformatf(
+             "next fetch entry pc %h, model %h",
+             ftq_fetch_next_pc,
+             model_queue[fetch_count+1].start_pc
+             ));
+      end else if (want_next && model_queue[fetch_count+1].seq == pair_b_seq) begin
+        look_after_pair++;
       end
     end
 
@@ -514,9 +556,13 @@ module tb_ftq;
         fail($sformatf("prefetch valid %0b, model %0b", ftq_icache_prefetch_valid, want_valid));
       end else if (want_valid && (ftq_icache_prefetch_pc !== model_queue[prefetch_count].start_pc
           || int'(ftq_icache_prefetch_idx) != model_queue[prefetch_count].idx)) begin
-        fail($sformatf("prefetch block %0d pc %h, model %0d pc %h", ftq_icache_prefetch_idx,
-                       ftq_icache_prefetch_pc, model_queue[prefetch_count].idx,
-                       model_queue[prefetch_count].start_pc));
+        fail($sformatf(
+             "prefetch block %0d pc %h, model %0d pc %h",
+             ftq_icache_prefetch_idx,
+             ftq_icache_prefetch_pc,
+             model_queue[prefetch_count].idx,
+             model_queue[prefetch_count].start_pc
+             ));
       end
       if (prefetch_count > fetch_count) prefetch_ahead_cycles++;
     end
@@ -537,11 +583,13 @@ module tb_ftq;
   int retire_count;
   int resolve_pos[RESOLVE_PORTS];
   bit alloc_drive;
-  tb_ftq_block alloc_block;
-  bit s1_valid;
-  tb_ftq_block s1_block;
-  bit s2_valid;
-  tb_ftq_block s2_block;
+  tb_ftq_block alloc_blocks[$];  // granted, A first
+  tb_ftq_block s1_blocks[$];
+  tb_ftq_block s2_blocks[$];  // older first
+  int override_pos;  // s2 block whose override wins, or -1
+  clw_ftq_ckpt_rec_t b_row;  // written a cycle after B's allocation
+  int pair_b_seq;  // B of a pair allocated in the cycle before
+  int pair_percent;
   clw_pc_t pred_pc;
   int call_bias;
   int return_bias;
@@ -631,12 +679,12 @@ module tb_ftq;
           resolve_pos[ports] = i;
           ports++;
           if (resolve[ports-1].mispredict) mispredict_pos = i;
-    // Two commits whose second takes the last retired micro-op, often with
-    // nothing retiring beside them or with a flush in the same cycle
-    if (pair_takes_last()) begin
-      if ($urandom_range(0, 1) == 0) limit = 0;
-      if ($urandom_range(0, 3) == 0) flush_now = 1'b1;
-    end
+          // Two commits whose second takes the last retired micro-op, often with
+          // nothing retiring beside them or with a flush in the same cycle
+          if (pair_takes_last()) begin
+            if ($urandom_range(0, 1) == 0) limit = 0;
+            if ($urandom_range(0, 3) == 0) flush_now = 1'b1;
+          end
 
         end else break;
       end
@@ -715,46 +763,95 @@ module tb_ftq;
     end
   endtask
 
+  // Start of the block after one the bench allocates, a guess that s2 may
+  // later overrule
+  function automatic clw_pc_t guess_next(tb_ftq_block b);
+    if ($urandom_range(0, 3) == 0) return random_pc();
+    return b.window() + 64'd32 + 64'(2 * $urandom_range(0, 3));
+  endfunction
+
+  function automatic clw_ras_op_t ras_op(tb_ftq_block b);
+    clw_ras_op_t op;
+    op.valid = 1'b1;
+    op.ftq_idx = clw_ftq_idx_t'(b.idx);
+    op.push = b.push_op();
+    op.pop = b.pop_op();
+    op.ret_addr = b.halfword(int'(b.end_offset) + 1);
+    return op;
+  endfunction
+
   // PREDICTOR, FETCH AND PREDECODE DRIVE
   task automatic drive_front_end();
     bit restart_now;
     bit override_now;
+    int room;
+    int offered;
 
     restart_now = rec_bp_restart.valid;
     bp_ftq_pred_s2 = '0;
     bp_ras_op_s2 = '0;
-    override_now = 1'b0;
-    if (s2_valid && !restart_now) begin
-      if (!s2_block.predicted) begin
-        s2_block.predict(call_bias, return_bias);
-        s2_block.drop_younger = $urandom_range(0, 99) < 5;
+    override_pos = -1;
+    if (s2_blocks.size() > 0 && !restart_now) begin
+      foreach (s2_blocks[b]) begin
+        if (!s2_blocks[b].predicted) begin
+          s2_blocks[b].predict(call_bias, return_bias);
+          s2_blocks[b].drop_younger = $urandom_range(0, 99) < 5;
+        end
+        bp_ftq_pred_s2[b] = s2_blocks[b].pred_record();
+        if (override_pos < 0 && s2_blocks[b].drop_younger) override_pos = b;
       end
-      override_now = s2_block.drop_younger;
-      bp_ftq_pred_s2 = s2_block.pred_record();
-      bp_ras_op_s2.valid = 1'b1;
-      bp_ras_op_s2.ftq_idx = clw_ftq_idx_t'(s2_block.idx);
-      bp_ras_op_s2.push = s2_block.push_op();
-      bp_ras_op_s2.pop = s2_block.pop_op();
-      bp_ras_op_s2.ret_addr = s2_block.halfword(int'(s2_block.end_offset) + 1);
-    end
 
-    alloc_drive = ifu_init_done && !ftq_bp_full && !rec_bp_hold && !restart_now && !override_now
-        && $urandom_range(0, 99) < 85;
+      bp_ras_op_s2 = ras_op(s2_blocks[0]);
+    end else if (ras_lag && !restart_now) begin
+      bp_ras_op_s2 = ras_op(ras_lag_block);
+    end
+    override_now = override_pos >= 0;
+
+    // Allocation of one block or a pair. Now and then a pair is asked for
+    // with one entry free, and the FTQ grants A alone.
+    room = int'(ftq_bp_room);
+    // With pairs, the search of an override cycle sometimes allocates too.
+    // The override discards it, and B's row comes next cycle for an entry
+    // past the allocation pointer.
+    alloc_drive = ifu_init_done && room != 0 && !rec_bp_hold && !restart_now && !pair_accepted
+        && (!override_now || $urandom_range(0, 99) < pair_percent) && $urandom_range(0, 99) < 85;
     bp_ftq_alloc_s0 = '0;
+    bp_ftq_alloc_s0.ckpt[0] = b_row;
+    alloc_blocks.delete();
     if (alloc_drive) begin
-      alloc_block = new(next_seq, int'(ftq_bp_alloc_idx), pred_pc);
-      bp_ftq_alloc_s0.valid = 1'b1;
-      bp_ftq_alloc_s0.start_pc = alloc_block.start_pc;
-      bp_ftq_alloc_s0.ckpt = alloc_block.ckpt;
+      tb_ftq_block a_block;
+      int ask;
+      ask = ($urandom_range(0, 99) < pair_percent) ? 2 : 1;
+      // A pair asked for with one entry free leaves A alone, in every phase
+      if (room == 1 && $urandom_range(0, 1) == 0) ask = 2;
+      a_block = new(next_seq, int'(ftq_bp_alloc_idx), pred_pc);
+      alloc_blocks.push_back(a_block);
+      bp_ftq_alloc_s0.count = clw_block_count_t'(ask);
+      bp_ftq_alloc_s0.start_pc[0] = a_block.start_pc;
+      bp_ftq_alloc_s0.start_pc[1] = random_pc();
+      bp_ftq_alloc_s0.ckpt[1].valid = 1'b1;
+      bp_ftq_alloc_s0.ckpt[1].ftq_idx = ftq_bp_alloc_idx;
+      bp_ftq_alloc_s0.ckpt[1].ckpt = a_block.ckpt;
+      if (ask == 2 && room == 2) begin
+        tb_ftq_block b_block;
+        b_block = new(next_seq + 1, (a_block.idx + 1) % FTQ_ENTRIES, guess_next(a_block));
+        alloc_blocks.push_back(b_block);
+        bp_ftq_alloc_s0.start_pc[1] = b_block.start_pc;
+      end
     end
 
-    // Update ready, held low in long runs in the stall phase
+    // Update takes of 0, 1 or 2, never more than offered, held at zero in
+    // long runs in the stall phase
+    offered = ftq_bp_update_valid[1] ? 2 : ftq_bp_update_valid[0] ? 1 : 0;
+    bp_ftq_update_take = '0;
     if (phase == PHASE_UPDATE_STALL) begin
       if (stall_left > 0) stall_left--;
       else if ($urandom_range(0, 99) < 3) stall_left = $urandom_range(100, 400);
-      bp_ftq_update_ready = stall_left == 0 && $urandom_range(0, 99) < 70;
-    end else begin
-      bp_ftq_update_ready = $urandom_range(0, 99) < 80;
+      if (stall_left == 0 && offered > 0 && $urandom_range(0, 99) < 70) begin
+        bp_ftq_update_take = clw_block_count_t'($urandom_range(1, offered));
+      end
+    end else if (offered > 0 && $urandom_range(0, 99) < 80) begin
+      bp_ftq_update_take = clw_block_count_t'($urandom_range(1, offered));
     end
     fetch_ftq_ready = $urandom_range(0, 99) < ready_percent;
     icache_ftq_prefetch_ready = $urandom_range(0, 99) < 50;
@@ -808,6 +905,8 @@ module tb_ftq;
 
   // MODEL UPDATE AT THE EDGE
   bit dropped;
+  bit overridden;  // an s2 override moved the allocation pointer
+  bit ras_lag_next;
 
   task automatic apply_requests();
     int mispredict_seq[RESOLVE_PORTS];
@@ -996,12 +1095,35 @@ module tb_ftq;
       dropped = 1'b1;
     end
 
-    // Final prediction of the s2 block
-    if (bp_ftq_pred_s2.valid && !dropped) begin
-      int pos = queue_pos(int'(bp_ftq_pred_s2.ftq_idx), fetch_count);
-      if (pos >= 0 && !model_queue[pos].final_) begin
-        model_queue[pos].final_ = 1'b1;
-        if (bp_ftq_pred_s2.drop_younger) drop_after(pos);
+    // Final prediction of the s2 blocks, older first. The younger record is
+    // ignored beside an older one that overrides.
+    overridden   = 1'b0;
+    ras_lag_next = 1'b0;
+    if (!dropped) begin
+      int written;
+      written = 0;
+      for (int b = 0; b < BLOCKS_PER_CYCLE; b++) begin
+        if (bp_ftq_pred_s2[b].valid) begin
+          int pos = queue_pos(int'(bp_ftq_pred_s2[b].ftq_idx), fetch_count);
+          if (pos >= 0 && !model_queue[pos].final_) begin
+            model_queue[pos].final_ = 1'b1;
+            written++;
+            if (bp_ftq_pred_s2[b].drop_younger) begin
+              drop_after(pos);
+              overridden = 1'b1;
+            end
+            if (b == 1 && bp_ftq_pred_s2[b].drop_younger) younger_overrides++;
+          end
+          if (bp_ftq_pred_s2[b].drop_younger) begin
+            if (b == 0 && bp_ftq_pred_s2[1].valid) younger_dropped++;
+            break;
+          end
+        end
+      end
+      if (written == 2) begin
+        ras_lag_next = 1'b1;
+        pred_pairs++;
+        if (bp_ftq_pred_s2[0].ftq_idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) pred_pairs_wrap++;
       end
     end
 
@@ -1013,12 +1135,37 @@ module tb_ftq;
       prefetch_fires += (ftq_icache_prefetch_valid && icache_ftq_prefetch_ready);
     end
     if (ftq_fetch_valid && fetch_ftq_ready && !dropped) fetch_count++;
-    if (alloc_drive && !dropped) begin
-      model_queue.push_back(alloc_block);
-      blocks[alloc_block.seq] = alloc_block;
-      model_next_idx = (model_next_idx + 1) % FTQ_ENTRIES;
+    pair_b_seq = -1;
+    pair_accepted = 1'b0;
+    ras_lag = ras_lag_next;
+    if (ras_lag) ras_lag_block = blocks[s2_blocks[1].seq];
+    if (alloc_drive && !dropped && !overridden) begin
+      foreach (alloc_blocks[b]) begin
+        model_queue.push_back(alloc_blocks[b]);
+        blocks[alloc_blocks[b].seq] = alloc_blocks[b];
+        model_next_idx = (model_next_idx + 1) % FTQ_ENTRIES;
+      end
+      if (alloc_blocks.size() == 2) begin
+        pair_accepted = 1'b1;
+        alloc_pairs++;
+        pair_b_seq = alloc_blocks[1].seq;
+        if (alloc_blocks[0].idx == FTQ_ENTRIES - 1) alloc_pairs_wrap++;
+      end else if (bp_ftq_alloc_s0.count == 2'd2) begin
+        alloc_one_free++;
+      end
     end
-    if (ftq_bp_update_valid && bp_ftq_update_ready) begin
+    if (alloc_drive && (dropped || overridden) && alloc_blocks.size() == 2) stale_b_rows++;
+
+    // B's row follows a cycle later, also when its entry was dropped
+    b_row = '0;
+    if (alloc_drive && alloc_blocks.size() == 2) begin
+      b_row.valid = 1'b1;
+      b_row.ftq_idx = clw_ftq_idx_t'(alloc_blocks[1].idx);
+      b_row.ckpt = alloc_blocks[1].ckpt;
+    end
+
+    if (ftq_bp_update_valid[0]) update_takes[bp_ftq_update_take]++;
+    for (int u = 0; u < int'(bp_ftq_update_take); u++) begin
       tb_ftq_block b;
       b = model_queue.pop_front();
       blocks.delete(b.seq);
@@ -1110,22 +1257,24 @@ module tb_ftq;
       end
     end
 
-    // Predictor pipeline, killed by a restart like the real one
+    // Predictor pipeline, killed by a restart like the real one. An
+    // override drops the blocks in s1 and restarts at the winner's target.
     if (rec_bp_restart.valid) begin
-      s1_valid = 1'b0;
-      s2_valid = 1'b0;
-      pred_pc  = rec_bp_restart.pc;
+      s1_blocks.delete();
+      s2_blocks.delete();
+      pred_pc = rec_bp_restart.pc;
     end else begin
-      bit override_now = s2_valid && s2_block.drop_younger;
-      s2_valid = s1_valid && !override_now;
-      s2_block = s1_block;
-      s1_valid = alloc_drive;
-      s1_block = alloc_block;
-      if (alloc_drive) next_seq++;
-      if (override_now) pred_pc = s2_block.end_target;
-      else if (alloc_drive) begin
-        pred_pc = ($urandom_range(0, 3) == 0) ? random_pc() :
-            alloc_block.window() + 64'd32 + 64'(2 * $urandom_range(0, 3));
+      if (override_pos >= 0) begin
+        pred_pc = s2_blocks[override_pos].end_target;
+        s2_blocks.delete();
+      end else begin
+        s2_blocks = s1_blocks;
+      end
+      s1_blocks.delete();
+      if (alloc_drive && override_pos < 0) begin
+        s1_blocks = alloc_blocks;
+        next_seq += alloc_blocks.size();
+        pred_pc = guess_next(alloc_blocks[$]);
       end
     end
   endtask
@@ -1138,6 +1287,7 @@ module tb_ftq;
     flush_per_mille = 4;
     double_percent = 20;
     ready_percent = 80;
+    pair_percent = 0;
     case (phase)
       PHASE_CALLS: call_bias = 70;
       PHASE_RETURNS: return_bias = 70;
@@ -1147,6 +1297,7 @@ module tb_ftq;
         double_percent = 90;
       end
       PHASE_FLUSHES: flush_per_mille = 25;
+      PHASE_PAIRS: pair_percent = 60;
       default: ;
     endcase
   endtask
@@ -1169,8 +1320,13 @@ module tb_ftq;
     decode_valid = 1'b0;
     decode_dropping = 1'b0;
     window.delete();
-    s1_valid = 1'b0;
-    s2_valid = 1'b0;
+    s1_blocks.delete();
+    s2_blocks.delete();
+    alloc_blocks.delete();
+    b_row = '0;
+    pair_b_seq = -1;
+    ras_lag = 1'b0;
+    pair_accepted = 1'b0;
     alloc_drive = 1'b0;
     pred_pc = random_pc();
     resolve = '0;
@@ -1180,7 +1336,7 @@ module tb_ftq;
     bp_ftq_alloc_s0 = '0;
     bp_ftq_pred_s2 = '0;
     bp_ras_op_s2 = '0;
-    bp_ftq_update_ready = 1'b0;
+    bp_ftq_update_take = '0;
     fetch_ftq_ready = 1'b0;
     icache_ftq_prefetch_ready = 1'b0;
     retire_count = 0;
@@ -1222,9 +1378,10 @@ module tb_ftq;
     if (rst_n) begin
       if (trace) begin
         $display(
-            "cycle %0d: queue %0d commit %0d fetch %0d alloc %0b s2 %0b retire %0d res %0b%0b flush %0b early %0b restart %0b",
-            cycle, model_queue.size(), commit_count, fetch_count, alloc_drive,
-            bp_ftq_pred_s2.valid, retire_count, resolve[0].valid, resolve[1].valid, flush.valid,
+            "cycle %0d: queue %0d commit %0d fetch %0d alloc %0d s2 %0b%0b retire %0d res %0b%0b flush %0b early %0b restart %0b",
+            cycle, model_queue.size(), commit_count, fetch_count,
+            alloc_drive ? alloc_blocks.size() : 0, bp_ftq_pred_s2[0].valid,
+            bp_ftq_pred_s2[1].valid, retire_count, resolve[0].valid, resolve[1].valid, flush.valid,
             pd_rec_early.valid, rec_bp_restart.valid);
       end
       if (trace) begin
@@ -1279,6 +1436,15 @@ module tb_ftq;
       $display(
           "tb_ftq: two commits taking the last retired micro-op %0d, with no retirement %0d, with a flush %0d",
           commit_pairs_last, commit_pairs_last_quiet, commit_pairs_last_flush);
+      $display(
+          "tb_ftq: pair allocations %0d, across the wrap %0d, two asked with one free %0d, stale B rows %0d",
+          alloc_pairs, alloc_pairs_wrap, alloc_one_free, stale_b_rows);
+      $display(
+          "tb_ftq: s2 pairs %0d, across the wrap %0d, younger dropped by the older %0d, younger overrides %0d",
+          pred_pairs, pred_pairs_wrap, younger_dropped, younger_overrides);
+      $display(
+          "tb_ftq: update takes of 0 %0d, of 1 %0d, of 2 %0d, next fetch entry B after a pair %0d",
+          update_takes[0], update_takes[1], update_takes[2], look_after_pair);
       if (restarts_mispredict == 0 || restarts_early == 0 || restarts_flush == 0
           || double_mispredicts == 0 || older_on_port1 == 0 || younger_slot_cleared == 0 || resolve_with_retire == 0
           || update_stall_full == 0 || flush_when_full == 0 || flush_with_mispredict_retire == 0
@@ -1286,7 +1452,10 @@ module tb_ftq;
           || prefetch_ahead_cycles == 0 || empty_drops == 0 || empty_drops_committed == 0
           || slot_fixes == 0 || empty_slot_fixes == 0 || commit_pairs == 0
           || commit_pairs_flush == 0 || commit_pairs_last_quiet == 0
-          || commit_pairs_last_flush == 0) begin
+          || commit_pairs_last_flush == 0 || alloc_pairs == 0 || alloc_pairs_wrap == 0
+          || alloc_one_free == 0 || stale_b_rows == 0 || pred_pairs == 0 || pred_pairs_wrap == 0
+          || younger_dropped == 0 || younger_overrides == 0 || update_takes[0] == 0
+          || update_takes[1] == 0 || update_takes[2] == 0 || look_after_pair == 0) begin
         fail("a directed case was not reached");
       end
       if (errors != 0) begin
