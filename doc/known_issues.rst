@@ -426,10 +426,35 @@ when they fail, and they do not fail the target. Every other failure does.
        block of micro-ops a cycle. Its specification is written, with the
        fixes of the Design review (Microarchitecture, Two blocks a cycle).
        Of its build order, two FTQ commits a cycle (with the committed
-       return stack and history) and the two blocks a stage of
+       return stack and history), the FTQ's allocation pair, room count,
+       two s2 records and update pairs, and the two blocks a stage of
        ``clw_loop`` are built. The predictor still allocates one block a
        cycle, and the rest is not built. ``taken5`` gives 4.983 micro-ops and 0.997
        blocks a cycle against the feature's floor of 7.2
+   * - FTQ fetch pair and look port
+     - not built
+     - ``clw_ftq`` still presents one fetch block on
+       ``fetch_ftq_ready`` with ``ftq_fetch_alloc``,
+       ``ftq_fetch_next_valid`` and ``ftq_fetch_next_pc``, in place of the
+       fetch pair, ``fetch_ftq_take`` and the look port of
+       ``fetch_ftq_look_offset`` (Microarchitecture, Two blocks a cycle,
+       Build order, step 2). ``test_ftq`` therefore has no fetch take of 2
+       and no look offset past 1, and the ``clw_ftq_order`` proof has no
+       fetch take of 2
+   * - return stack beside two s2 records in ``test_ftq``
+     - weakness
+     - ``clw_ras`` still takes one s2 op and one checkpoint row a cycle.
+       In the pairs phase of ``test_ftq`` the bench gives it the younger
+       block's row and op in the cycle after the pair, which it keeps free
+       of s2 blocks, and skips its return stack compare in that cycle. Two
+       s2 pairs in consecutive cycles are therefore not run
+   * - FTQ macro counts and timing after banking
+     - weakness
+     - the parity banks of the FTQ RAMs take 18 and 30 macros of
+       ``fakeregfile_32x46`` in place of 7 and 11 of 64 x 64, and the
+       update pair adds a second read of the end fields and a rotated
+       update row. ``make synth UNIT=clw_ftq`` and ``make sta`` were not
+       run on it, so the FTQ figures in Build and test flow predate it
    * - taken5
      - failing test
      - a loop of 16 taken blocks of 5 micro-ops gives 4.983 micro-ops a

@@ -82,26 +82,26 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - to
      - meaning
    * - ``bp_ftq_alloc_s0``
-     - ``clw_ftq_alloc_t``
+     - ``clw_ftq_alloc_pair_t``
      - predictor
      - ``clw_ftq``
-     - allocate the entry at the allocation pointer, with the history
-       checkpoint before the block
+     - allocate the entries at the allocation pointer, with the history
+       checkpoint rows before the blocks
    * - ``ftq_bp_alloc_idx``
      - ``clw_ftq_idx_t``
      - ``clw_ftq``
      - predictor
      - index the s0 block receives
-   * - ``ftq_bp_full``
-     - 1
+   * - ``ftq_bp_room``
+     - ``clw_block_count_t``
      - ``clw_ftq``
      - predictor
-     - no free entry, s0 holds
+     - entries s0 may take, 0 when none is free and s0 holds
    * - ``bp_ftq_pred_s2``
-     - ``clw_ftq_pred_t``
+     - ``clw_ftq_pred_t [2]``
      - predictor
      - ``clw_ftq``
-     - final prediction of the s2 block, and the drop of younger entries on
+     - final prediction of the s2 blocks, and the drop of younger entries on
        an override
    * - ``bp_ras_op_s2``
      - ``clw_ras_op_t``
@@ -113,11 +113,11 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_ras``
      - predictor
      - speculative top, including the op of the previous cycle
-   * - ``ftq_bp_update_valid``, ``ftq_bp_update``, ``bp_ftq_update_ready``
-     - ``clw_bp_update_t``
+   * - ``ftq_bp_update_valid``, ``ftq_bp_update``, ``bp_ftq_update_take``
+     - ``clw_bp_update_t [2]``
      - ``clw_ftq``
      - predictor
-     - one committed block, in order, for training
+     - up to two committed blocks, in order, for training
    * - ``ftq_bp_commit``
      - ``clw_bp_commit_t``
      - ``clw_ftq``
@@ -1372,10 +1372,11 @@ Two blocks a cycle
 ------------------
 
 This section specifies two taken branches a cycle, the first item of the
-later work. Only its two commits a cycle (Build order, step 2) and the two
-blocks a stage of the loop predictor (step 3) are built, and the predictor,
-the FTQ allocation and fetch still take one block a cycle. The rest of this
-page describes the design as built.
+later work. Only its two commits a cycle and the FTQ's allocation pair, s2
+records and update pairs (Build order, step 2) and the two blocks a stage
+of the loop predictor (step 3) are built, and the predictor and fetch still
+take one block a cycle. The rest of this page describes the design as
+built.
 
 With one block a cycle, a loop whose taken blocks hold 5 micro-ops feeds
 rename 5 micro-ops a cycle. The predictor therefore searches a pair of
@@ -2475,9 +2476,29 @@ changed lines of each step once its tests pass.
    transfers into the committed history of ``clw_ghist``. ``clw_bp`` passes
    both commits to ``clw_ghist``. ``test_ftq``, ``test_ras`` and ``test_bp``
    run their two-commit cases, and both proofs take two commits a cycle at
-   their present sizes. The harness prints commits per cycle. Parity banks,
-   the allocation pair, ``ftq_bp_room``, two s2 records, update pairs, the
-   fetch pair and the look port are not built yet.
+   their present sizes. The harness prints commits per cycle.
+
+   The FTQ side of the allocation, the s2 records and the update is built
+   as well. ``clw_pkg`` holds ``clw_ftq_idx_next``, ``clw_ftq_ckpt_rec_t``
+   and ``clw_ftq_alloc_pair_t``, and ``clw_ftq_alloc_t`` has left it.
+   ``clw_ftq`` takes the allocation pair, writes both start PCs in the
+   search cycle and each checkpoint row into the entry it names, ignores a
+   B row whose entry lies past the allocation pointer, and gives
+   ``ftq_bp_room``. It writes two s2 records a cycle, drops the younger
+   beside an older override, offers the update pair and steps by
+   ``bp_ftq_update_take``. The checkpoint and update payload RAMs are
+   banked by entry parity in ``clw_ftq_bank_ram``, and the fields held in
+   flops sit in ``clw_ftq_entries`` with a second write port. ``clw_bp``
+   takes one entry a search as A, with its row in ``ckpt[1]``, writes its
+   one s2 record at index 0 with index 1 idle, and takes at most one
+   update, so the front end behaves as before. ``test_ftq`` runs the cases
+   above that these parts cover, ``test_bp`` drives the new ports from its
+   FTQ model, and the ``clw_ftq_order`` proof takes two allocations, two s2
+   records and update takes of two a cycle at 4 entries. The fetch pair and
+   the look port, the two s2 ops of ``clw_ras`` and the cases of
+   ``test_ras`` and ``clw_ras_repair`` are not built yet, so ``test_ftq``
+   has no fetch take of 2 and reads the next entry's start PC on the
+   present port (Known issues).
 
 3. ``clw_loop``. Banks, two blocks in every stage, the assumed step and
    update pairs.
@@ -2492,8 +2513,8 @@ changed lines of each step once its tests pass.
    both steps in one overlay write, checkpoints each block into the bank
    of its index parity and restores from either bank, and trains update
    pairs. It takes ``clw_block_count_t`` and ``clw_assumed_end_t`` from
-   ``clw_pkg``, the only types of step 1 that are built. ``clw_bp`` drives
-   its one block a cycle as the younger block of every stage and as the
+   ``clw_pkg``, the only types of step 1 that were built when it landed.
+   ``clw_bp`` drives its one block a cycle as the younger block of every stage and as the
    first block of an update pair, with the older index idle and
    ``bp_loop_assumed_s2`` at zero, so the top level behaves as before.
    ``test_loop`` runs every case above against its reference, and

@@ -44,7 +44,7 @@ Structure
      - reports the observation points to the harness through DPI, bound into
        ``clw_bp``, ``clw_ras`` and ``clw_loop``
    * - ``dv/checkers/clw_ftq_observer.sv``
-     - reports every cycle with ``ftq_bp_full`` set and the blocks the FTQ
+     - reports every cycle with ``ftq_bp_room`` at 0 and the blocks the FTQ
        commits in each cycle to the harness through DPI, bound into
        ``clw_ftq``
 
@@ -520,8 +520,8 @@ Figures
        the figure equals the FTQ allocations a cycle. The micro-ops a block
        are printed beside it
    * - FTQ full
-     - cycles in which ``clw_ftq.ftq_bp_full`` is set after the init sweep,
-       as reported by ``clw_ftq_observer``. The FTQ also raises it in the
+     - cycles in which ``clw_ftq.ftq_bp_room`` is 0 after the init sweep,
+       as reported by ``clw_ftq_observer``. The FTQ also gives no room in the
        cycle of a restart, so every redirect adds at most one cycle
    * - conditional MPKI
      - retired conditional branches whose delivered ``pred_taken`` was
@@ -3352,7 +3352,7 @@ block retires, so blocks per cycle (Figures) is the FTQ allocation rate.
 - ``taken6_ftq_full`` offers 6 micro-ops a block against the 4.8 a cycle
   that rename takes on average under backpressure, so the FTQ fills, and
   its interrupts add restarts. In ``trip10_ftq_full`` the FTQ is full in
-  most cycles anyway. Both hold the cycles with ``ftq_bp_full`` set to a
+  most cycles anyway. Both hold the cycles with no FTQ room to a
   least count.
 
 We ran these runs, and ``loops``, ``loops_short``, ``ubtb16``, ``ubtb32``,

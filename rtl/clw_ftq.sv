@@ -255,9 +255,10 @@ module clw_ftq
   assign alloc_write[1] = alloc_write[0] && bp_ftq_alloc_s0.count >= 2'd2 && ftq_bp_room == 2'd2;
 
   // CHECKPOINT ROWS
-  // A's row comes with its allocation. B's row comes a cycle after its
-  // entry was taken, and an entry dropped in between lies past the
-  // allocation pointer, so its row is not written.
+  // A's row comes with its allocation and B's a cycle later. A B whose
+  // entry was dropped, or whose allocation an override discarded, lies past
+  // the allocation pointer, so its row is skipped. It would otherwise meet
+  // the row of a new A on one bank.
   logic [BLOCKS_PER_CYCLE-1:0] ckpt_write;
 
   assign ckpt_write[0] = bp_ftq_alloc_s0.ckpt[0].valid && idx_dist(

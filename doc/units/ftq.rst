@@ -18,8 +18,14 @@ FTQ at that clock edge, and restarts the predictor one cycle later.
      - contents
      - storage
    * - ``clw_ftq``
-     - pointers, entry state, commit tracking, update record
-     - flops, 2 ``clw_ram_1r1w`` of 48 rows
+     - pointers, commit tracking, update pair
+     - flops
+   * - ``clw_ftq_entries``
+     - entry fields held in flops, with their allocation, s2 and cut writes
+     - flops
+   * - ``clw_ftq_bank_ram``
+     - checkpoint or update payload RAM, banked by entry parity
+     - 2 ``clw_ram_1r1w`` of 24 rows each
    * - ``clw_ras``
      - committed stack, speculative pushes, stack map, checkpoints
      - flops, 1 ``clw_ram_1r1w`` of 48 rows
@@ -30,14 +36,17 @@ FTQ at that clock edge, and restarts the predictor one cycle later.
 Queue entries
 -------------
 
-Each of the 48 entries holds the fields below. Fields that only the update
-reads sit in a RAM that is read at the next update pointer in every cycle,
-so the row of the current update pointer is always on its output. The end
-fields and slot outcomes of that row are read through a one-hot copy of the
-update pointer, because the predictor's update ready depends on them in the
-same cycle (Build and test flow, Paths inside the FTQ and the I-cache).
-Both RAMs map to ``fakeregfile_64x64`` macros, 7 for the checkpoint and 11
-for the update fields. The return stack and the loop predictor keep their
+Each of the 48 entries holds the fields below. Both RAMs are banked by
+entry parity, entry ``i`` in bank ``i[0]`` at row ``i[5:1]``, so two
+consecutive entries never meet on one bank, also across the wrap from 47
+to 0. Each bank of the update payload RAM reads its entry of the next
+update pair in every cycle, so the rows of the update pointer and of the
+entry after it are always on the outputs. The end fields and slot outcomes
+of both are read through a one-hot copy of the update pointer and the same
+row rotated by one, because the predictor's update take depends on them in
+the same cycle (Build and test flow, Paths inside the FTQ and the I-cache).
+A bank of 24 rows maps to ``fakeregfile_32x46`` macros, 2 x 9 for the
+checkpoint and 2 x 15 for the update fields. The return stack and the loop predictor keep their
 own checkpoints by FTQ index (Return stack below, and Predictor, Loop
 predictor, Overlay).
 In the same way, the start PC, end offset, taken bit, kind and final bit
@@ -56,10 +65,10 @@ stays on the binary index.
      - written by
    * - start PC
      - flops
-     - allocation at s0
+     - allocation at s0, A's and B's in the search cycle
    * - history checkpoint
      - RAM, 406 bits
-     - allocation at s0, read by recovery
+     - A's row with its allocation, B's one cycle later, read by recovery
    * - end offset, taken, kind, target
      - flops
      - s2, then a mispredict, early redirect or flush cut
@@ -94,7 +103,8 @@ entries past the update pointer.
    * - pointer
      - moves
    * - update
-     - by one when ``bp_ftq_update_ready`` takes the record
+     - by 0, 1 or 2, the blocks of the update pair that
+       ``bp_ftq_update_take`` accepts
    * - commit
      - by one or two, the number of set ``ftq_bp_commit[i].valid``
    * - fetch
@@ -105,9 +115,10 @@ entries past the update pointer.
        with the fetch pointer when both point at the block fetch takes, and
        to the allocation pointer at a drop
    * - allocation
-     - by one at an s0 allocation, to ``ftq_idx + 1`` at an override, to the
-       kept block plus one at a mispredict, early redirect or flush, and to
-       the block itself at an early redirect of an empty block
+     - by the entries granted at an s0 allocation, to ``ftq_idx + 1`` of
+       the winning s2 record at an override, to the kept block plus one at
+       a mispredict, early redirect or flush, and to the block itself at an
+       early redirect of an empty block
 
 The prefetch pointer lies between the fetch and allocation pointers. It
 offers its block on ``ftq_icache_prefetch_valid`` when the block is final,
@@ -123,10 +134,32 @@ the entry after the fetch pointer (``ftq_fetch_next_pc``), with
 pointer, and ``ftq_fetch_alloc`` when the fetch entry itself does. Start PCs
 are written at allocation, so both hold before the entry is final.
 
-``ftq_bp_full`` is set when 48 entries are held, in a restart cycle and
-before ``ifu_init_done``. An s2 record is written only to an entry between the fetch
-and allocation pointers that is not yet final. A record that fails this test
-comes from a predictor pipeline killed by a restart and is ignored.
+Allocation
+----------
+
+``ftq_bp_room`` gives the entries a search may take. It is 2 with two or
+more entries free, 1 with one free, and 0 when 48 entries are held, in a
+restart cycle and before ``ifu_init_done``. A search takes
+``bp_ftq_alloc_s0.count`` entries at the allocation pointer, A first, and
+B only when the room is 2. With one entry free a pair is granted A alone.
+Both start PCs are written in the search cycle, so every entry before the
+allocation pointer holds its start PC.
+
+Two checkpoint rows come a cycle, each with the entry it names. The row of
+A (``ckpt[1]``) is written with A's allocation. The row of the previous
+search's B (``ckpt[0]``) is written when its entry lies before the
+allocation pointer. A B whose entry was dropped since its allocation, or
+whose allocation an override or redirect discarded, lies past the pointer,
+and its row is ignored. It would otherwise land on the bank that a new A of
+the same parity writes in that cycle.
+
+Two s2 records come a cycle, the older at index 0, for consecutive entries.
+Each is written only to an entry between the fetch and allocation pointers
+that is not yet final. A record that fails this test comes from a predictor
+pipeline killed by a restart and is ignored. The younger record is not
+written when the older carries ``drop_younger``. The older override wins,
+and the allocation pointer moves to the entry after the winning block,
+which also discards an allocation of the same cycle.
 
 Commit and update
 -----------------
@@ -156,8 +189,11 @@ first half must not complete a block whose end was predicted.
 A commit drives ``ftq_bp_commit`` with the block's end transfer
 (``branch_pc`` is the last halfword of the end) and the push or pop of that
 transfer to the committed return stack. Both ports carry two blocks, the
-older at index 0, and index 1 is valid only with index 0. The update record
-is filled as the package comments say. ``slot_exec`` and ``slot_taken`` come
+older at index 0, and index 1 is valid only with index 0. The update pair
+holds the block at the update pointer and, when it has committed too, the
+block after it. ``bp_ftq_update_take`` accepts 0, 1 or 2 of them, never the
+second without the first. Each update record is filled as the package
+comments say. ``slot_exec`` and ``slot_taken`` come
 from the resolutions of the slot's offset, and ``slot_false`` from an early
 redirect of kind ``CTI_NONE`` at the predicted taken slot. The end fields
 are those of the (possibly cut) block. A cut that is not taken leaves
@@ -210,7 +246,7 @@ block, so every source replays that end on the block's history checkpoint.
 
 With ``use_committed`` set, the checkpoint fields are zero.
 ``rec_ifu_redirect`` carries the same PC, the source and the kept entry in the
-same cycle. ``rec_bp_hold`` and ``ftq_bp_full`` are set in that cycle, so the
+same cycle. ``rec_bp_hold`` is set and ``ftq_bp_room`` is 0 in that cycle, so the
 predictor allocates nothing for a block it is about to drop.
 ``perf_mispredict`` and ``perf_early_redirect`` pulse with the restart.
 
@@ -364,8 +400,8 @@ Links between the three units
      - ops of up to two committed blocks, in order, and the commit pointer
 
 We rely on the predictor killing its s1 and s2 blocks at
-``rec_bp_restart.valid``. ``bp_ftq_pred_s2.valid`` and ``ftq_idx`` also write
-the return stack checkpoint.
+``rec_bp_restart.valid``. ``bp_ftq_pred_s2[0].valid`` and ``ftq_idx`` also
+write the return stack checkpoint, which takes one s2 block a cycle.
 
 Verification
 ------------
@@ -390,13 +426,27 @@ second commit, and one while a flush drains.
 predictor, fetch, predecode and back end written in the testbench. A block
 model from the interface and prediction notes predicts every fetch block,
 update record, commit, restart and redirect, ``rec_ifu_kill`` in the request
-cycle, the allocation index and the full flag. A block must commit in the
+cycle, the allocation index and the room. A block must commit in the
 first cycle in which the model's retirements allow it, and never earlier. It also predicts the return
-stack view in every cycle outside recovery. Seven phases of 6,000 cycles
+stack view in every cycle outside recovery. Eight phases of 6,000 cycles
 cover mixed traffic, call-heavy and return-heavy code (return stack overflow
 under mispredicted nesting), an update port held low for hundreds of cycles
 (FTQ full, flushes under a full FTQ), two mispredicts in one cycle, frequent
-flushes of every kind, and a reset in mid-traffic followed by an init sweep.
+flushes of every kind, pairs, and a reset in mid-traffic followed by an
+init sweep.
+
+In the pairs phase the bench's predictor asks for a pair in 60% of its
+allocations, gives B's checkpoint row in the next cycle, and writes both
+s2 records of a pair in one cycle, each with a 5% chance of an override.
+An older override comes with the younger record still valid, which the FTQ
+must ignore. The search of an override cycle sometimes allocates too, so
+that the row of a B the override discarded arrives beside a new A. In
+every phase a pair is asked for in half the cycles with one entry free, and
+the update take is 0, 1 or 2 at random, up to the blocks offered. The model
+checks the room and both update records in every cycle. ``clw_ras`` still
+takes one s2 block a cycle, so the bench gives it the younger block's row
+and op in the cycle after the pair, keeps that cycle free of s2 blocks, and
+skips the return stack compare in it.
 About one early redirect in five drops an empty block, which delivers no
 micro-op. Up to two blocks commit a cycle, and the model checks both
 records and both return-stack ops. When the model expects two commits
@@ -415,55 +465,89 @@ committed state when nothing is kept.
      - count
      - result
    * - two mispredicts in one cycle, the older applied
-     - 100
+     - 87
      - pass
    * - of those, the older one on port 1
-     - 38
+     - 39
      - pass
    * - mispredict clearing an executed younger slot
-     - 148
+     - 152
      - pass
    * - resolution and retirement in one cycle
-     - 10,079
+     - 11,889
      - pass
    * - cycles with 48 entries held and the update stalled
-     - 4,572
+     - 4,315
      - pass
    * - flush with 48 entries held
-     - 38
+     - 39
      - pass
    * - flush with a mispredicted branch retiring in the same cycle
-     - 31
+     - 18
      - pass
    * - flushes of all six kinds
      - all
      - pass
    * - committed return stack overflows
-     - 59
+     - 77
      - pass
    * - early redirects of empty blocks
-     - 92
+     - 94
      - pass
    * - of those, with every older block committed
-     - 20
+     - 27
      - pass
    * - two commits in one cycle
-     - 1,694
+     - 1,973
      - pass
    * - of those, in a flush cycle
-     - 110
+     - 125
      - pass
    * - two commits whose second takes the last retired micro-op
-     - 1,219
+     - 1,394
      - pass
    * - of those, with no retirement in the commit cycle
-     - 627
+     - 740
      - pass
    * - of those, with a flush in the commit cycle
-     - 109
+     - 122
+     - pass
+   * - pair allocations
+     - 1,805
+     - pass
+   * - of those, A in entry 47 and B in entry 0
+     - 37
+     - pass
+   * - a pair asked for with one entry free, A granted alone
+     - 34
+     - pass
+   * - B rows of dropped or discarded entries
+     - 153
+     - pass
+   * - two s2 records written in one cycle
+     - 1,489
+     - pass
+   * - of those, the older in entry 47 and the younger in entry 0
+     - 33
+     - pass
+   * - an older s2 override beside a younger record, which is dropped
+     - 64
+     - pass
+   * - a younger s2 override
+     - 77
+     - pass
+   * - update takes of 0, 1 and 2
+     - 8,441, 10,450, 1,824
+     - pass
+   * - the next fetch entry is B of a pair allocated in the cycle before
+     - 227
      - pass
 
-Seeds 1 to 16 of ``test_ftq`` and 1 to 4 of ``test_ras`` pass. One-line
+Seeds 1 to 16 of ``test_ftq`` and 1 to 4 of ``test_ras`` pass. On copies
+of the design with pairs, writing the row of a B whose entry lies past the
+allocation pointer made seed 1 of ``test_ftq`` fail on the restart
+checkpoint at cycle 36,628, and writing the younger s2 record beside an
+older override stopped it on ``a_pred_drop_younger``. One-line
 faults in the flush cut, the age compare, the port choice, the slot clearing
 and the ``eob`` commit rule each made ``test_ftq`` fail, and faults in the restore
 range check and the commit cleanup each made ``test_ras`` fail. Keeping an
@@ -477,9 +561,14 @@ positions that name the first committing entry made the return-stack proof
 fail at step 7.
 
 The checkers assert the pointer order, that the one-hot update and fetch
-rows match their pointers, that no entry is allocated while 48 are held,
-that the update pointer moves only with its handshake and the commit
-pointer by exactly its commits, that a second commit comes only with a
+rows match their pointers, that no entry is allocated while 48 are held and
+B only with a second free entry, that the room matches the free entries,
+that the update pointer moves by exactly the blocks taken and the commit
+pointer by exactly its commits, that an update take never passes the
+blocks offered, that the update pair is the update entry and the one after
+it, that the two checkpoint rows and the two s2 records of a cycle meet on
+different banks, that the younger s2 record is not written beside an older
+override, that a second commit comes only with a
 first, that fetch and update records stay stable until taken, that
 nothing moves before ``ifu_init_done``, and that every return stack restore
 equals the view recorded at the block's checkpoint plus its op. An entry is
@@ -495,7 +584,10 @@ proved at four entries. ``dv/formal/ftq/clw_ftq_order.sby`` binds a module
 that assumes the back-end port rules (retirements name fetched blocks in
 order and never a block in a cycle it commits, a redirect names a fetched
 block no older than the last retired micro-op and an empty block a younger
-one, s2 names a real entry) and asserts as immediate assertions:
+one, s2 records and checkpoint rows name real entries). The allocation
+count, both s2 records and the update take are free inputs, so the proof
+covers two allocations, two s2 records and update takes of two a cycle. It
+asserts as immediate assertions:
 
 - every pointer index is below ``ENTRIES``
 - update, commit, fetch, prefetch and allocation stay in that order, at
@@ -504,7 +596,8 @@ one, s2 names a real entry) and asserts as immediate assertions:
 - in the cycle after a mispredict, early redirect or flush, the fetch and
   prefetch pointers both equal the allocation pointer, which names the
   restart block
-- no allocation while ``ENTRIES`` blocks are held
+- no allocation while ``ENTRIES`` blocks are held, and no B while
+  ``ENTRIES - 1`` are
 - the last retired block, while uncommitted, lies between the commit and
   fetch pointers, and a micro-op of it has retired since its allocation
 - a second commit comes only with a first, and each committing block, or

@@ -108,9 +108,11 @@ The PC register takes, in priority order:
 4. the micro-BTB target on a hit, when s0 allocates
 5. the next aligned window, when s0 allocates
 
-s0 allocates when ``ifu_init_done`` is set and ``ftq_bp_full``,
-``rec_bp_hold``, a forced update, ``rec_bp_restart.valid`` and an override are
-all clear. The SRAM reads wait for every term but the override, which comes
+s0 allocates one entry when ``ifu_init_done`` is set, ``ftq_bp_room`` is not
+0, and ``rec_bp_hold``, a forced update, ``rec_bp_restart.valid`` and an
+override are all clear. The block goes out as A of the allocation pair, with
+its checkpoint row in ``ckpt[1]`` and ``ckpt[0]`` idle, and its s2 record at
+index 0 of ``bp_ftq_pred_s2``. The SRAM reads wait for every term but the override, which comes
 late in the cycle. A read whose block is overridden is simply dropped.
 
 Note that s0 allocates nothing in an override cycle. The FTQ then drops only
@@ -842,8 +844,9 @@ The init sweep owns every bank after reset. Then a prediction read wins over
 an update. An update read or write that has waited 16 cycles asserts a
 force, which holds s0 for one cycle and frees every bank. The BTB, the base
 lanes and the tagged engine all use this one mechanism.
-``bp_ftq_update_ready`` is set when the BTB state machine, both lanes and
-the tagged engine can take the block. A waiting BTB write accepts the next update in the cycle it
+``bp_ftq_update_take`` is 1 when the first block of the update pair is
+offered and the BTB state machine, both lanes and the tagged engine can take
+it. The second block is never taken yet. A waiting BTB write accepts the next update in the cycle it
 finishes. A lane with a dirty row accepts updates of that row, and updates
 that need no bank, at any time. Note that the ready of a lane depends on
 the update it is offered.
