@@ -3705,6 +3705,47 @@ run was made.
    * - ``make lint``
      - clean
 
+FTQ allocation pair, s2 pairs and update pairs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the allocation pair, ``ftq_bp_room``, two s2 records and update pairs
+in ``clw_ftq`` (Microarchitecture, Two blocks a cycle, Build order, step
+2) we ran the FTQ and predictor benches, the FTQ proof, lint, elab and
+``make test_top JOBS=1 HARNESS_JOBS=2`` once, on a machine shared with
+other builds. ``clw_bp`` still takes one block a cycle, so the top-level
+runs check that nothing changed. For 12 runs we built the design before
+this change apart and compared whole logs. ``make test``, ``make
+coverage``, ``make mutants`` and the synthesis of ``clw_ftq`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_ftq``, seeds 1 to 16
+     - all pass, seed 1 as given in the FTQ notes (Verification)
+   * - ``make test_bp``, seeds 1 and 4
+     - both pass, with the figures of the bench on the design before this
+       change (9,122 and 9,171 blocks checked, 1,264 and 1,231 cycles of
+       two commits)
+   * - ``clw_ftq_order``
+     - proved, in 14 s
+   * - ``make lint``, ``make elab``
+     - clean, passes
+   * - ``make test_top``
+     - 224 of 227 runs pass. ``taken5``, ``trip_nested`` and
+       ``trip10_ftq_full`` fail as listed in Known issues, the last with
+       the 9,451 full cycles given there. The suite's conditional MPKI is
+       3.743 against the model's 3.667, a gap of 2.1%, and
+       ``top_target_mpki`` passes
+   * - ``loops``, ``loops_short``, ``ubtb16``, ``taken6_ftq_full``,
+       ``trip10_ftq_full``, ``sort``, ``trips``, ``sv39``, ``amo``,
+       ``loops_short_interrupts``, ``amo_random`` and
+       ``sv39_backpressure`` on both designs
+     - the logs are identical. ``loops`` gives 7.977 micro-ops a cycle and
+       ``ubtb16`` 7.850
+
 Coverage
 ~~~~~~~~
 
