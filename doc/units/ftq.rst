@@ -546,8 +546,9 @@ committed state when nothing is kept.
 Seeds 1 to 16 of ``test_ftq`` and 1 to 4 of ``test_ras`` pass. On copies
 of the design with pairs, writing the row of a B whose entry lies past the
 allocation pointer made seed 1 of ``test_ftq`` fail on the restart
-checkpoint at cycle 36,628, and writing the younger s2 record beside an
-older override stopped it on ``a_pred_drop_younger``. One-line
+checkpoint at cycle 36,628, writing the younger s2 record beside an older
+override stopped it on ``a_pred_drop_younger``, and granting B with one
+entry free stopped it on ``a_alloc_pair_free``. One-line
 faults in the flush cut, the age compare, the port choice, the slot clearing
 and the ``eob`` commit rule each made ``test_ftq`` fail, and faults in the restore
 range check and the commit cleanup each made ``test_ras`` fail. Keeping an
