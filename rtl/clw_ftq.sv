@@ -395,6 +395,17 @@ module clw_ftq
   assign flush_window = entry_start_pc[last_idx_next][XLEN-1:5];
   assign flush_target = halfword_pc(flush_window, last_offset_next + 1'b1);
 
+  // EARLY REDIRECT CUT
+  logic [ENTRIES-1:0] entry_early_cut;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic early_hit;
+      early_hit = rec_ftq_early.valid && rec_ftq_early.ftq_idx == clw_ftq_idx_t'(e);
+      entry_early_cut[e] = early_hit && !rec_ftq_early.empty;  // an empty block is dropped
+    end
+  end
+
   // ENTRY FIELDS
   clw_ftq_entries #(
       .ENTRIES(ENTRIES)
@@ -410,6 +421,7 @@ module clw_ftq
       .resolve_fire    (resolve_fire),
       .mispredict_fire (mispredict_fire),
       .rec_ftq_early   (rec_ftq_early),
+      .entry_early_cut (entry_early_cut),
       .flush_cut       (flush_cut),
       .flush_idx       (last_idx_next),
       .flush_offset    (last_offset_next),

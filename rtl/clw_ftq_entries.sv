@@ -12,8 +12,8 @@ module clw_ftq_entries
     input clw_ftq_idx_t  [BLOCKS_PER_CYCLE-1:0] alloc_idx,
     input clw_pc_t       [BLOCKS_PER_CYCLE-1:0] alloc_start_pc,
     input logic          [BLOCKS_PER_CYCLE-1:0] pred_write,
-    // The payload of a record and the slot fix of an early redirect go
-    // elsewhere.
+    // Only the end fields and slots of a record and the cut of an early
+    // redirect are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input clw_ftq_pred_t [BLOCKS_PER_CYCLE-1:0] pred,
 
@@ -23,6 +23,7 @@ module clw_ftq_entries
     input logic                [RESOLVE_PORTS-1:0] mispredict_fire,
     input clw_early_redirect_t                     rec_ftq_early,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                [      ENTRIES-1:0] entry_early_cut,
     input logic                                    flush_cut,
     input clw_ftq_idx_t                            flush_idx,
     input clw_offset_t                             flush_offset,
@@ -67,8 +68,7 @@ module clw_ftq_entries
       logic [BLOCKS_PER_CYCLE-1:0] pred_hit;
       int writer;  // record that writes the entry
       logic mispredict_hit;
-      logic early_hit;
-      logic early_cut;  // an empty block is dropped, not cut
+      logic early_cut;
       logic flush_hit;
       clw_offset_t cut_offset;
       logic cut_taken;
@@ -91,8 +91,7 @@ module clw_ftq_entries
         slot_offset_next[e][s] = pred[writer].slots[s].offset;
       end
 
-      early_hit = rec_ftq_early.valid && rec_ftq_early.ftq_idx == clw_ftq_idx_t'(e);
-      early_cut = early_hit && !rec_ftq_early.empty;
+      early_cut = entry_early_cut[e];
       flush_hit = flush_cut && flush_idx == clw_ftq_idx_t'(e);
 
       // Oldest mispredict of this entry
