@@ -3711,10 +3711,15 @@ FTQ allocation pair, s2 pairs and update pairs
 With the allocation pair, ``ftq_bp_room``, two s2 records and update pairs
 in ``clw_ftq`` (Microarchitecture, Two blocks a cycle, Build order, step
 2) we ran the FTQ and predictor benches, the FTQ proof, lint, elab and
-``make test_top JOBS=1 HARNESS_JOBS=2`` once, on a machine shared with
-other builds. ``clw_bp`` still takes one block a cycle, so the top-level
-runs check that nothing changed. For 12 runs we built the design before
-this change apart and compared whole logs. ``make test``, ``make
+``make test_top JOBS=1 HARNESS_JOBS=2``, on a machine shared with other
+builds. ``clw_bp`` still takes one block a cycle, so the top-level runs
+check that nothing changed. For 12 runs we built the design before this
+change apart and compared whole logs. The early redirect cut of each entry
+then moved from ``clw_ftq_entries`` into ``clw_ftq``, after which we ran
+``test_ftq`` (seed 1, the same figures), the proof, lint, the mutants
+``m027``, ``m053`` and ``m077`` to ``m080`` (all killed), the 12 runs
+(the same logs) and ``make test_top`` again, whose log equals the first
+apart from the build lines. ``make test``, ``make
 coverage``, ``make mutants`` and the synthesis of ``clw_ftq`` were not run.
 
 .. list-table::
