@@ -44,7 +44,7 @@ Structure
      - reports the observation points to the harness through DPI, bound into
        ``clw_bp``, ``clw_ras`` and ``clw_loop``
    * - ``dv/checkers/clw_ftq_observer.sv``
-     - reports every cycle with ``ftq_bp_full`` set and the blocks the FTQ
+     - reports every cycle with ``ftq_bp_room`` at 0 and the blocks the FTQ
        commits in each cycle to the harness through DPI, bound into
        ``clw_ftq``
 
@@ -520,8 +520,8 @@ Figures
        the figure equals the FTQ allocations a cycle. The micro-ops a block
        are printed beside it
    * - FTQ full
-     - cycles in which ``clw_ftq.ftq_bp_full`` is set after the init sweep,
-       as reported by ``clw_ftq_observer``. The FTQ also raises it in the
+     - cycles in which ``clw_ftq.ftq_bp_room`` is 0 after the init sweep,
+       as reported by ``clw_ftq_observer``. The FTQ also gives no room in the
        cycle of a restart, so every redirect adds at most one cycle
    * - conditional MPKI
      - retired conditional branches whose delivered ``pred_taken`` was
@@ -3391,7 +3391,7 @@ block retires, so blocks per cycle (Figures) is the FTQ allocation rate.
 - ``taken6_ftq_full`` offers 6 micro-ops a block against the 4.8 a cycle
   that rename takes on average under backpressure, so the FTQ fills, and
   its interrupts add restarts. In ``trip10_ftq_full`` the FTQ is full in
-  most cycles anyway. Both hold the cycles with ``ftq_bp_full`` set to a
+  most cycles anyway. Both hold the cycles with no FTQ room to a
   least count.
 
 We ran these runs, and ``loops``, ``loops_short``, ``ubtb16``, ``ubtb32``,
@@ -3896,6 +3896,52 @@ synthesis of ``clw_npc`` is given in Build and test flow, Unit figures.
        the older record winning the forward, the younger's free entry
        taken from the registered table, and the younger ignoring an entry
        the older wrote. The copies were not kept
+
+FTQ allocation pair, s2 pairs and update pairs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the allocation pair, ``ftq_bp_room``, two s2 records and update pairs
+in ``clw_ftq`` (Microarchitecture, Two blocks a cycle, Build order, step
+2) we ran the FTQ and predictor benches, the FTQ proof, lint, elab and
+``make test_top JOBS=1 HARNESS_JOBS=2``, on a machine shared with other
+builds. ``clw_bp`` still takes one block a cycle, so the top-level runs
+check that nothing changed. For 12 runs we built the design before this
+change apart and compared whole logs. The early redirect cut of each entry
+then moved from ``clw_ftq_entries`` into ``clw_ftq``, after which we ran
+``test_ftq`` (seed 1, the same figures), the proof, lint, the mutants
+``m027``, ``m053`` and ``m077`` to ``m080`` (all killed), the 12 runs
+(the same logs) and ``make test_top`` again, whose log equals the first
+apart from the build lines. ``make test``, ``make
+coverage``, ``make mutants`` and the synthesis of ``clw_ftq`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test_ftq``, seeds 1 to 16
+     - all pass, seed 1 as given in the FTQ notes (Verification)
+   * - ``make test_bp``, seeds 1 and 4
+     - both pass, with the figures of the bench on the design before this
+       change (9,122 and 9,171 blocks checked, 1,264 and 1,231 cycles of
+       two commits)
+   * - ``clw_ftq_order``
+     - proved, in 14 s
+   * - ``make lint``, ``make elab``
+     - clean, passes
+   * - ``make test_top``
+     - 224 of 227 runs pass. ``taken5``, ``trip_nested`` and
+       ``trip10_ftq_full`` fail as listed in Known issues, the last with
+       the 9,451 full cycles given there. The suite's conditional MPKI is
+       3.743 against the model's 3.667, a gap of 2.1%, and
+       ``top_target_mpki`` passes
+   * - ``loops``, ``loops_short``, ``ubtb16``, ``taken6_ftq_full``,
+       ``trip10_ftq_full``, ``sort``, ``trips``, ``sv39``, ``amo``,
+       ``loops_short_interrupts``, ``amo_random`` and
+       ``sv39_backpressure`` on both designs
+     - the logs are identical. ``loops`` gives 7.977 micro-ops a cycle and
+       ``ubtb16`` 7.850
 
 Coverage
 ~~~~~~~~
