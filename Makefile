@@ -111,9 +111,10 @@ $(BUILD)/tests/%.log:
 
 # FORMAL
 # Each task reads its sources relative to its own folder. A proof that is
-# undecided or runs past FORMAL_TIMEOUT seconds fails. A proof module that
-# also holds a random environment (a module named *_sim) runs its concurrent
-# assertions in Verilator as well.
+# undecided or runs past FORMAL_TIMEOUT seconds fails, and so does a cover
+# task with a cover point it does not reach. A proof module that also holds
+# a random environment (a module named *_sim) runs its concurrent assertions
+# in Verilator as well.
 FORMAL_TASKS := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_SIM_SOURCES := $(sort $(shell grep -l '^module [a-z0-9_]*_sim;' dv/formal/*/*_formal.sv))
 FORMAL_SIM_RESULTS := $(FORMAL_SIM_SOURCES:dv/formal/%.sv=$(BUILD)/formal/%.sim.result)

@@ -39,9 +39,14 @@ module clw_ras
   localparam int unsigned ADDR_WIDTH = $clog2(ENTRIES);
   localparam int unsigned BANK_ROWS = ENTRIES / 2;
 
+  // A bank of one row (2 entries, in the proof) is given a one-bit row
+  // address and a two-row RAM, because the RAM wrapper needs at least two.
+  localparam int unsigned ROW_WIDTH = (BANK_ROWS > 1) ? $clog2(BANK_ROWS) : 1;
+  localparam int unsigned RAM_ROWS = (BANK_ROWS > 1) ? BANK_ROWS : 2;
+
   typedef logic [TOS_WIDTH-1:0] ras_tos_t;
   typedef logic [ADDR_WIDTH-1:0] entry_t;
-  typedef logic [ADDR_WIDTH-2:0] bank_row_t;
+  typedef logic [ROW_WIDTH-1:0] bank_row_t;
 
   if (ENTRIES % 2 != 0) begin : g_bad_entries
     $error("clw_ras needs an even ENTRIES for its two checkpoint banks");
@@ -58,6 +63,10 @@ module clw_ras
     ras_ref_t [RAS_DEPTH-1:0] map;
     ras_tos_t tos;
   } ras_ckpt_t;
+
+  function automatic bank_row_t idx_row(entry_t idx);
+    return bank_row_t'(idx >> 1);
+  endfunction
 
   function automatic entry_t idx_dist(entry_t idx, entry_t base);
     if (idx >= base) return idx - base;
@@ -130,8 +139,8 @@ module clw_ras
   end
 
   // CHECKPOINTS
-  // FTQ entry i sits in bank i[0] at row i[ADDR_WIDTH-1:1], so the two s2
-  // blocks, which hold consecutive entries, never meet on one bank.
+  // FTQ entry i sits in bank i[0] at row i / 2, so the two s2 blocks, which
+  // hold consecutive entries, never meet on one bank.
   ras_ckpt_t [BLOCKS_PER_CYCLE-1:0] ckpt_write;
   ras_ckpt_t [1:0] bank_read;
   ras_ckpt_t ckpt_read;
@@ -150,19 +159,19 @@ module clw_ras
       older = bp_ras_ckpt_valid_s2[0] && bp_ras_ckpt_idx_s2[0][0] == k[0];
       bank_write[k] = older || (bp_ras_ckpt_valid_s2[1] && bp_ras_ckpt_idx_s2[1][0] == k[0]);
       bank_write_data[k] = older ? ckpt_write[0] : ckpt_write[1];
-      bank_write_row[k] = older ? bp_ras_ckpt_idx_s2[0][ADDR_WIDTH-1:1] :
-          bp_ras_ckpt_idx_s2[1][ADDR_WIDTH-1:1];
+      bank_write_row[k] = older ? idx_row(bp_ras_ckpt_idx_s2[0][ADDR_WIDTH-1:0]) :
+          idx_row(bp_ras_ckpt_idx_s2[1][ADDR_WIDTH-1:0]);
     end
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_ckpt_bank
     clw_ram_1r1w #(
-        .DEPTH(BANK_ROWS),
+        .DEPTH(RAM_ROWS),
         .WIDTH($bits(ras_ckpt_t))
     ) u_ckpt_ram (
         .clk    (clk),
         .rd_en  (rec_ras_ckpt_read && rec_ras_ckpt_idx[0] == k[0]),
-        .rd_addr(rec_ras_ckpt_idx[ADDR_WIDTH-1:1]),
+        .rd_addr(idx_row(rec_ras_ckpt_idx[ADDR_WIDTH-1:0])),
         .rd_data(bank_read[k]),
         .wr_en  (bank_write[k]),
         .wr_addr(bank_write_row[k]),

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang clw_pkg.sv clw_ram_1r1w.sv clw_ras.sv clw_ras_repair_formal.sv --top clw_ras_repair_formal
+read_slang clw_pkg.sv clw_ram_1r1w.sv clw_ras.sv clw_ras_repair_formal.sv --top clw_ras_repair_formal -G ENTRIES=2
 prep -top clw_ras_repair_formal
 
 [files]

@@ -54,6 +54,7 @@ module clw_ras_repair_formal
   logic restore_pending;
   pos_t restore_pos;
   logic block_push[ENTRIES];
+  logic block_younger[ENTRIES];  // checkpoint written by the younger op
   logic block_pop[ENTRIES];
   addr_t block_ret_addr[ENTRIES];
   addr_t model_stack[RAS_DEPTH];
@@ -237,6 +238,7 @@ module clw_ras_repair_formal
           block_push[op_pos[b]] <= env_op_push[b];
           block_pop[op_pos[b]] <= env_op_pop[b];
           block_ret_addr[op_pos[b]] <= addr_t'(env_op_ret_addr[b]);
+          block_younger[op_pos[b]] <= b == 1;
         end
       end
 
@@ -293,6 +295,20 @@ module clw_ras_repair_formal
       end
       assert (ras_bp_top[0] == clw_pc_t'(view_stack[view_tos]));
       assert (ras_bp_top[1] == younger_top);
+    end
+  end
+
+  // REACHED CASES
+  always_comb begin
+    if (started && rst_n) begin
+      cover (op_fire[1] && env_push && env_pop_second);
+      cover (op_fire[1] && env_pop && env_push_second);
+      cover (op_fire[1] && env_pop && ras_bp_top[1] != ras_bp_top[0]);
+      cover (commit_fire[1] && commit_push[0] && commit_pop[1]);
+      for (int e = 0; e < ENTRIES; e++) begin
+        cover (restore_pending && restore_idx == pos_t'(e) && block_younger[e]);
+        cover (restore_pending && restore_idx == pos_t'(e) && commit_fire[1] && restore_pos == 1'b1);
+      end
     end
   end
 
