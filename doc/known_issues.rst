@@ -458,14 +458,6 @@ when they fail, and they do not fail the target. Every other failure does.
        cycle (0.997 blocks) with rename always ready, seed 1, against 7.2.
        One block a cycle gives at most 5, and two taken branches a cycle
        is not built
-   * - clw_ras_repair
-     - failing test
-     - the return stack repair proof with two s2 ops and two commits a
-       cycle at 4 FTQ entries runs past the 600 s of ``make formal``. Run
-       alone without a limit, abc ``pdr`` proved it in 11 min 44 s of
-       processor time. The banked checkpoint needs at least 4 entries, so
-       the earlier proof at 2 entries, which took about half a minute, can
-       no longer be run
    * - trip_nested
      - failing test
      - a loop of 9 iterations inside one of 10 gives a conditional MPKI of

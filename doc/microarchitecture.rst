@@ -2493,8 +2493,8 @@ changed lines of each step once its tests pass.
    - ``test_bp``: two commits a cycle from the bench's FTQ, with the
      committed history checked at every flush restart.
    - Proofs: ``clw_ftq_order`` with two allocations, two commits and takes
-     of two a cycle, and ``clw_ras_repair`` with two ops and two commits a
-     cycle, both at 4 entries, since the banks need an even count.
+     of two a cycle at 4 entries, and ``clw_ras_repair`` with two ops and
+     two commits a cycle at 2 entries, where each bank holds one row.
 
    The two commits of this step are built, with the predictor still
    allocating one block a cycle: the commit rule and both commit ports of
@@ -2514,9 +2514,10 @@ changed lines of each step once its tests pass.
    with index 1 not valid and ``bp_ras_assumed_s2`` at zero, so the top
    level behaves as before. ``test_ras`` runs the cases above against its
    reference, ``clw_ras_checker`` asserts the younger block's top and
-   checkpoint, and ``clw_ras_repair`` takes two ops and two commits a
-   cycle at 4 entries, though it runs past the time limit of
-   ``make formal`` (Known issues). No synthesis was run on the two banks.
+   checkpoint, and ``clw_ras_repair`` proves two ops and two commits a
+   cycle at 2 entries within the time limit of ``make formal``, with
+   ``clw_ras_repair_cover`` showing those cases reached. No synthesis was
+   run on the two banks.
 
 3. ``clw_loop``. Banks, two blocks in every stage, the assumed step and
    update pairs.

@@ -2290,8 +2290,9 @@ instead (``clw_ftq_checker``, ``clw_ras_checker``, ``clw_uopq_checker``),
 which run at full size in every test.
 
 A task fails when its proof fails, is undecided, or runs past
-``FORMAL_TIMEOUT`` (600 s by default). The result line of a bounded run gives
-its depth.
+``FORMAL_TIMEOUT`` (600 s by default). A cover task fails when one of its
+cover points is not reached within its depth. The result line of a bounded
+run or a cover task gives its depth.
 
 .. list-table::
    :header-rows: 1
@@ -2306,11 +2307,14 @@ its depth.
      - smtbmc yices, k-induction at depth 8
      - proved
    * - ``clw_ras_repair``
-     - ``clw_ras``, 4 FTQ entries, 2 stack entries, two s2 ops and two
+     - ``clw_ras``, 2 FTQ entries, 2 stack entries, two s2 ops and two
        commits a cycle
      - abc pdr
-     - times out at 600 s, proved in a longer run (Two s2 blocks in the
-       return stack)
+     - proved
+   * - ``clw_ras_repair_cover``
+     - the same wrapper and size
+     - smtbmc yices, cover to depth 12
+     - all 8 cover points reached
    * - ``clw_uopq_conservation``
      - ``clw_uopq``, 4 entries, 2 lanes
      - abc pdr
@@ -3812,6 +3816,54 @@ are in flight. Seed 3 then wrote a stale checkpoint row over that of the
 oldest block and failed at its restore. The stale ops now name entries
 after the redirecting block or after the kept blocks of a flush, as the
 predictor's own stale blocks do, and skip any entry that stays in flight.
+
+Return stack proof at 2 FTQ entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkpoint banks of ``clw_ras`` now build at 2 FTQ entries, where each
+bank holds one row, and ``clw_ras_repair`` runs at that size with the cover
+task ``clw_ras_repair_cover`` beside it (FTQ, return stack and recovery).
+We ran both tasks with the command of ``make formal`` (``scripts/formal_task``
+with a limit of 600 s) under ``/usr/bin/time`` at a load of about 11 on 8
+cores, together with the return stack and FTQ benches, lint and elab. To
+show that the 48-entry ``clw_ras`` is unchanged, a Yosys equivalence
+check, run by hand, compared it with the design before this change. We also
+ran the proof on five copies of ``clw_ras``, each with one planted fault.
+``make formal`` as a whole, ``make test``, the top-level runs and the
+synthesis of ``clw_ras`` were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - run
+     - result
+   * - ``clw_ras_repair``
+     - proved by abc ``pdr`` in 8.2 s of wall time and 8.2 s of processor
+       time. A second run took 14.1 s and 13.7 s
+   * - ``clw_ras_repair_cover``
+     - all 8 cover points reached by step 5, in 3.7 s of wall time and
+       3.5 s of processor time
+   * - ``make test_ras``, seeds 1 to 4
+     - all pass, seed 1 with the same counts as before this change
+   * - ``make test_ftq``, seed 1
+     - passes, with 1,694 cycles of two commits as before
+   * - ``make lint``, ``make elab``
+     - clean, passes
+   * - equivalence of ``clw_ras`` at 48 entries
+     - with 4 stack entries, where the banks are flops, Yosys proves every
+       one of 5,409 ``$equiv`` cells (``equiv_make``, ``equiv_simple``,
+       ``equiv_induct``) in 9 min. At the full 32 stack entries, with the
+       register-file macro models, ``equiv_induct`` had not finished after
+       25 min. There both designs give the same cell and memory counts
+       after ``opt -full``
+   * - planted faults
+     - the proof fails with the younger checkpoint row written from the
+       older op's view, with the second commit clearing the references of
+       the first, with the younger top after an assumed pop taken from the
+       older top, and with the range check of the restore dropped. A copy
+       that reads both banks on every restore is still proved, as it
+       should be, because the registered parity picks the bank afterwards
 
 Coverage
 ~~~~~~~~

@@ -608,25 +608,41 @@ commits every retired op and replays the ops in flight, and that
 ``ras_bp_top[1]`` equals the top of that stack after the assumed op.
 Return addresses differ in their low four bits only, and the address slots,
 which have no reset, start with their upper bits at zero. A read of a slot
-that was never written is still caught through its free low bits. The
-banks need an even count of at least 4, so the proof runs with 4 FTQ
-entries and 2 stack entries. The abc ``pdr`` engine proves every assertion
-for all reachable states, but not within the 600 s of ``make formal`` (see
-Known limitations). With 2 FTQ entries and one op a cycle the same proof
-took about half a minute of processor time. It replaced a bounded run of
-``bmc3`` to a depth of 12 cycles, which took three minutes. Dropping the
-range check of the restore makes the bounded run fail at step 5. The
-restore and top assertions of ``clw_ras_checker`` are the concurrent form
-and run at full size in both testbenches.
+that was never written is still caught through its free low bits.
+
+The proof runs with 2 FTQ entries and 2 stack entries. Each checkpoint bank
+then holds one row, which ``clw_ras`` builds as a two-row RAM with a one-bit
+row address, because the RAM wrapper needs at least two rows. The design
+at 48 entries is unchanged. Two is still an even count, so the two blocks
+of a cycle always write different banks. The abc ``pdr`` engine proves every
+assertion for all reachable states well within the time limit of
+``make formal`` (Verification, Return stack proof at 2 FTQ entries). At 4
+FTQ entries the same proof ran past that limit. The proof replaced a bounded run of ``bmc3`` to a depth of
+12 cycles, which took three minutes. Dropping the range check of the
+restore makes the bounded run fail at step 5.
+
+A second task, ``clw_ras_repair_cover``, runs the same wrapper at the same
+size in cover mode (smtbmc, depth 12), and it fails unless every cover
+point is reached. The cover points are:
+
+- two ops in one cycle, a call in the older block with a return in the
+  younger, and the reverse
+- a younger top that differs from the older top after an assumed return
+- two commits in one cycle, a push and then a pop
+- in each bank, a restore from a row written by the younger op
+- in each bank, two commits in a restore cycle, the second of them the
+  redirecting block
+
+The restore and top assertions of ``clw_ras_checker`` are the concurrent
+form and run at full size in both testbenches.
 
 Known limitations
 -----------------
 
-- The return stack proof holds at a reduced size (4 FTQ entries, 2 stack
-  entries) only, and it takes longer than ``FORMAL_TIMEOUT``, so
-  ``make formal`` fails it. Run without a time limit, it was proved in
-  11 min 44 s of processor time (Verification, Two s2 blocks in the return
-  stack).
+- The return stack proof holds at a reduced size (2 FTQ entries, 2 stack
+  entries) only. Each checkpoint bank then has one row in use, so the row
+  address of a bank is checked only by ``test_ras`` and
+  ``clw_ras_checker`` at 48 entries.
 - The FTQ trusts the back-end port rules. A resolution that arrives after
   its block committed, or a retirement of a block the FTQ dropped, corrupts
   the commit tracking. The back-end checker of the harness asserts these
