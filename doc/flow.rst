@@ -1214,16 +1214,16 @@ adds.
      - 0
      - 46 min
    * - ``clw_icache_fill``
-     - detailed route, stopped by hand in its 2nd iteration. Timed after
-       global route, fails as not routed
-     - 1,407.4
-     - 1,767.3
-     - 42.0
-     - 15.8
-     - 17,768
-     - 2,498.2
-     - not routed
-     - 1 h 40 min
+     - routed with a port clock latency of 171 ps, fails hold at BC on
+       output ports
+     - 1,256.2
+     - 1,617.3
+     - 75.6
+     - -24.7
+     - 21,596
+     - 2,774.4
+     - 0
+     - 2 h 8 min
    * - ``clw_btb``
      - detailed route, killed for memory in its first iteration, with a
        port clock latency of 670 ps. Timed after global route, fails as
@@ -1581,6 +1581,16 @@ We read one ``report_clock_latency`` and did not check which corner it
 gives. A latency per corner for the virtual clock would remove the error,
 and has not been tried. We
 count this run as the unit's second attempt and list the miss.
+
+``clw_icache_fill`` was laid out with 171 ps (RTL ``30a71b7``, two
+threads, load 6 to 15). It routed with no DRC violation in 2 h 8 min at a
+peak of 5.8 GB. Timed on extracted parasitics it has +1,256.2 ps of setup
+at WC, +1,617.3 ps at BC and +75.6 ps of hold at WC, and fails hold at BC
+by 24.7 ps at five output ports of fill data, where the unit's own tree
+reaches the launching flop at 92.4 ps while the virtual clock keeps
+171 ps. It is the same miss as in ``clw_ittage``. The unit's earlier run
+without the port clock was stopped by hand in detailed route, so we count
+this run as its second attempt and list the miss.
 
 A later round ran ``clw_tage``, ``clw_ftq`` (to its clock tree),
 ``clw_ras``, ``clw_ghist``, ``clw_ram_1p`` and ``clw_ram_1r1w`` on the RTL
