@@ -1986,10 +1986,11 @@ the reason it is equivalent. A unit joins ``dv/mutants/ci_tests.txt``, and
 so CI, once its own tests pass and none of its rows survives. ``MUTANT_JOBS``
 sets how many mutants run at once (2 by default, 4 in CI).
 
-Two rows are waived as equivalent, with the reasons below, which come from
-reading the RTL. eqy and a Yosys induction were tried on ``m030`` at full
-size and did not finish within 15 minutes, so neither waiver rests on a proof
-yet, and ``m020`` was not tried.
+One row is waived as equivalent, with the reason below, which comes from
+reading the RTL. It was not tried with eqy. A second waived row, ``m030`` in
+``clw_ras``, left the table when the return stack took two s2 ops a cycle
+and its line was rewritten. eqy and a Yosys induction had been tried on it
+at full size and had not finished within 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -2002,9 +2003,10 @@ yet, and ``m020`` was not tried.
        ``fb_free_found`` is set, and then the search has overwritten it.
        ``fill_alloc_idx`` is ignored by the fill buffers without
        ``fill_alloc_valid``
-   * - ``m030``
-     - ``op_pop`` in ``clw_ras`` is read only together with ``op_apply``, and
-       both branches that set ``op_apply`` also set ``op_pop``
+
+Rows ``m028``, ``m030`` and ``m081`` of ``clw_ras`` and ``m036`` and ``m038``
+of ``clw_ittage`` left the table when the two s2 ops of the return stack and
+the table copies of the indirect predictor rewrote their lines.
 
 The micro-op cache rows run against ``test_uopc``. When ``clw_uopc`` was
 split into modules, rows ``m057``, ``m059``, ``m061``, ``m064``, ``m065``

@@ -438,11 +438,11 @@ when they fail, and they do not fail the target. Every other failure does.
        fence.i passed ``prefetch_fence_i_done`` (seed 41), because no fetch
        took the stale buffer before it was reused. ``test_icache`` caught
        the same fault in ``icache_prefetch_fence_done``
-   * - waived mutants ``m020`` and ``m030``
+   * - waived mutant ``m020``
      - weakness
-     - both are waived as equivalent from reading the RTL (Build and test
-       flow, Mutants). An eqy proof of ``m030`` did not finish, and none was
-       tried for ``m020``
+     - it is waived as equivalent from reading the RTL (Build and test
+       flow, Mutants), and no eqy proof was tried. The second waived row,
+       ``m030``, left the table when its line was rewritten
    * - fetch after s2
      - deviation
      - fetch starts a block after its s2, which costs two cycles of redirect
