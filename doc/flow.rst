@@ -438,6 +438,53 @@ These endpoints hide any other path below -190 ps. This is the second run
 on the staged line write, and the miss is listed in Known issues with this
 figure.
 
+The third run, ``make -j2 sta`` on the tree of ``30a71b7``, changes one
+thing: ``clw_bp`` drives its one block into the older index of
+``clw_loop``. Every unit was mapped again, because the sources were in a
+fresh folder, in 2 h 36 min beside layout runs and four unit builds (load 6
+to 15, the mapping at ``nice -n -3``). It gives -124.3 ps of setup slack at
+WC and +651.5 ps at BC, +47.7 ps of hold at WC and -2.0 ps of hold at BC
+(559 of the 2,000 worst hold endpoints, the flop-to-macro paths into the
+FTQ payload macro as before). Cells, area and macros are those of the
+second run. ``clw_bp`` has -124.3 ps, ``clw_ftq`` and ``clw_ras``, whose
+negative rows came from the overlay register, have +129.8 ps and
++578.9 ps, and every other unit has the slack of the second run. Two
+endpoints fail:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 12 10 40
+
+   * - endpoint
+     - slack (ps)
+     - levels
+     - path
+   * - overlay register of ``clw_loop`` (``u_bp/u_loop/ckpt_write``)
+     - -124.3
+     - 59
+     - from the overlay register through the older block's assumed step
+       and the younger block's step into the overlay write, all inside
+       ``clw_loop``
+   * - ``perf_uopc_hit`` (output port)
+     - -44.5
+     - 29
+     - from the ``resolve`` port through ``clw_recover``'s kill, the hit
+       stage of ``clw_uopc`` and the writer's ready to the port, with the
+       520 ps budgets at both ends
+
+The loop path no longer passes through ``clw_bp``, and it is false at the
+top level today, because the younger index is idle. It is timed because
+``clw_loop`` is mapped with its hierarchy kept, so the constant inputs that
+``clw_bp`` ties off do not reach into it. With the pair predicted it becomes
+real, and the fix of Design review row 48 takes the younger block's
+prediction off it but leaves the assumed step in front of the younger
+block's own step. The ``perf_uopc_hit`` path was hidden below -190 ps in
+the second run. ``perf_uopc_hit`` pulses in the cycle in which a hit block
+is taken, which the kill of that cycle decides. A flop in front of the port
+would move the pulse a cycle later and end the path, and has not been
+added. This is the third run after the staged line
+write, and the miss is listed in Known issues with its figure.
+
 The run before, on the design with the fusion-head rule of
 ``clw_predecode``, entry at a later start and the late-start rule, before the
 staged line write, gave -2,000.9 ps at WC and +108.2 ps at BC with 1,736,835

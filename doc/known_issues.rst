@@ -255,27 +255,26 @@ when they fail, and they do not fail the target. Every other failure does.
        holds at a reduced size only
    * - timing at 2.6 ns
      - missed target
-     - ``make sta`` ran twice on the staged line write, and the best figure
-       is -770.5 ps of setup slack at WC (``a82bfb3``, +651.5 ps at BC).
-       Every one of its 2,000 worst endpoints starts at the overlay
-       register of ``clw_loop`` and runs through the idle older block's
-       assumed step of the two-block stages, the override logic of
-       ``clw_bp`` and back into the overlay write, and the same start
-       reaches ``clw_ras`` and ``clw_ghist`` at about -190 ps (Build and
-       test flow, Whole-design timing). Driving the one block into the
-       older index until the predictor allocates two blocks a cycle would
-       leave the younger path constant, and has not been tried. These
-       endpoints hide any other path below -190 ps. ``clw_uopc`` has
-       +45.0 ps in that run. The first run (``9e048f9``) gave -924.9 ps,
-       every failing path from the ``resolve`` port through the writer's
-       fill into the fill queue, which the fill buffer's registered lanes
-       removed. Both runs fail hold at BC by -2.0 ps at the FTQ payload
-       macro, a direct flop-to-macro path left to the hold repair of
-       ``make pnr``. In ``clw_ftq`` alone that path starts at a port, and
-       every path from the unit's own flops to its macros met hold after
-       repair at its clock tree (+4.5 ps at BC to the checkpoint macro's
-       write address). The whole-design path from ``clw_bp`` has no run
-       after repair
+     - ``make sta`` ran three times on the staged line write, and the best
+       figure is -124.3 ps of setup slack at WC (third run, ``30a71b7``,
+       +651.5 ps at BC, Build and test flow, Whole-design timing). Two
+       endpoints fail. The overlay register of ``clw_loop`` fails at
+       -124.3 ps on a path through the older block's assumed step and the
+       younger block's step, which is false while the younger index is
+       idle but is timed because ``clw_loop`` keeps its hierarchy, and
+       becomes real with the pair (Design review, row 48, leaves it). The
+       output ``perf_uopc_hit`` fails at -44.5 ps from the ``resolve`` port
+       through the kill and the hit stage of ``clw_uopc``. The second run
+       gave -770.5 ps with the one block in the younger index, the first
+       -924.9 ps on the writer's fill chain. Every run fails hold at BC by
+       -2.0 ps at the FTQ payload macro, a direct flop-to-macro path left
+       to the hold repair of ``make pnr``. In ``clw_ftq`` alone that path
+       starts at a port, and every path from the unit's own flops to its
+       macros met hold after repair at its clock tree (+4.5 ps at BC to the
+       checkpoint macro's write address). The whole-design path from
+       ``clw_bp`` has no run after repair. The FTQ, the table copies of the
+       BTB and the indirect predictor, the return stack and the micro-BTB
+       have changed since the third run and were not timed again
    * - FTQ fetch read into the micro-op cache lookup
      - missed target
      - a path that is not on the line write ended in ``clw_uopc`` at
@@ -319,7 +318,9 @@ when they fail, and they do not fail the target. Every other failure does.
      - the younger block's overlay search in s2 sits behind the older
        block's assumed step (Microarchitecture, Two blocks a cycle, Loop
        overlay). It is the worst path of the second ``make sta`` run,
-       -770.5 ps (see timing at 2.6 ns). The specification now forms the
+       -770.5 ps (see timing at 2.6 ns), and the third run, with the one
+       block in the older index, still fails by -124.3 ps on the assumed
+       step followed by the younger block's step. The specification now forms the
        younger block's prediction beside the assumed step (Design review,
        row 48), which is not built. No unit synthesis of ``clw_loop`` or
        ``clw_bp`` was run with the two-block stages
