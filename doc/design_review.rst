@@ -874,5 +874,6 @@ order, not from a review.
        index.
      - ``test_loop`` against its reference with both blocks live, and
        ``make sta`` after step 7.
-     - not built. The older index is driven, and the third ``make sta``
-       run times it
+     - not built. With the older index driven, the third ``make sta`` run
+       gives -124.3 ps on the assumed step followed by the younger block's
+       own step, a path this fix leaves in place
