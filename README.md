@@ -57,31 +57,38 @@ queue, a restart at a 32-bit instruction in the last halfword of a window
 completes from the I-cache's next halfword, unit layout times the ports
 against the unit's own clock insertion delay, and the synthesized netlist
 is simulated in groups of units. For the later work, two taken branches a
-cycle is specified and reviewed, and its first steps are built: the FTQ
-commits up to two blocks a cycle, and the loop predictor carries two
-blocks in every stage. The figures below are what the make targets
-measured. Release 1.1 is not reached:
+cycle is specified and reviewed, and its first steps are built with the
+predictor still allocating one block a cycle: the FTQ takes allocation
+pairs, two s2 records and update pairs and commits up to two blocks a
+cycle, the return stack takes two s2 ops, the loop predictor carries two
+blocks in every stage, the micro-BTB is searched twice a cycle, and the BTB
+and indirect tables are held twice. The figures below are what the make
+targets measured. Release 1.1 is not reached:
 
-- Timing at 2.6 ns is missed. `make sta` ran twice on the staged line
-  write. The first run gave -924.9 ps at the slow corner, every failing
-  path from the `resolve` port through the writer's fill into the fill
-  queue. With the writer's fill lanes registered at the fill buffer, the
-  look-ahead's entry count in the decision cycle and a one-hot FTQ fetch
-  row, the second run gives -770.5 ps at the slow corner and +651.5 ps at
-  the fast corner, and `clw_uopc` meets 2.6 ns inside the whole design
-  (+45.0 ps). Every failing path of the second run starts at the overlay
-  register of the loop predictor and runs through the two-block stages
-  added to `clw_loop`, behind the idle older block's assumed step. Hold
+- Timing at 2.6 ns is missed. `make sta` ran three times on the staged
+  line write. The first run gave -924.9 ps at the slow corner on the
+  writer's fill chain, which the fill buffer's registered lanes removed.
+  The second gave -770.5 ps through the idle older block's assumed step of
+  the loop predictor. With the one block in the older index, the third run
+  gives -124.3 ps at the slow corner and +651.5 ps at the fast corner, and
+  only two endpoints fail: a path inside `clw_loop` through the assumed
+  step and the younger block's step, false while the younger block is
+  idle, and the output `perf_uopc_hit` at -44.5 ps from `resolve`. Hold
   before layout fails by 2.0 ps at the fast corner on flop-to-macro paths
-  left to layout.
+  left to layout. The FTQ banks, the table copies, the two return-stack ops
+  and the second micro-BTB search landed after the third run and have not
+  been timed in the whole design.
 - The block is laid out unit by unit (`make pnr UNIT=`). `clw_rvc_expand`,
   `clw_decoder`, `clw_recover`, `clw_ram_1p` and `clw_ram_1r1w` route and
   pass. With the port clock, `clw_ittage` routes with no DRC violation and
   positive setup at both corners, and fails hold at the fast corner by
   40.6 ps at its output ports, because its virtual clock keeps one latency
-  at both corners. `clw_btb` passes its clock tree and global route, and
-  its detailed route did not finish here. Every other unit still needs a
-  run to its clock tree to give its port clock latency. The largest units
+  at both corners. `clw_icache_fill` routes the same way (setup +1,256.2 ps
+  at the slow corner, hold -24.7 ps at the fast corner on five output
+  ports). `clw_btb` passes its clock tree and global route, and its
+  detailed route did not finish here. `clw_itlb` has its port clock
+  latency, and every other unit still needs a run to its clock tree to
+  give its own. The largest units
   (`clw_uopc`, `clw_uopq`, `clw_bp`, `clw_icache`) and the whole of
   `clw_ifu` will not route in 23 GB.
 - The netlist checks run on groups of unit netlists beside the RTL of the
@@ -197,7 +204,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.48% per lookup) | `uop3k_uopc_hit_rate` |
 | micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 99.29% (97.78% per lookup) | `sort_uopc_hit_rate` |
-| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -770.5 ps, missed | `make sta` |
+| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -124.3 ps, missed (third run) | `make sta` |
 | worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | +97.5 ps | `make synth UNIT=clw_uopc` |
 | worst hold slack, whole design, fast corner, before layout | 0 ps | -2.0 ps, missed | `make sta` |
 
@@ -227,11 +234,10 @@ the work after release 1.0.
 `make sta` gives the whole-design figure. It maps each unit alone once,
 maps `clw_ifu` with the units as black boxes, and times all the netlists
 together under the top-level constraints at the ASAP7 slow and fast corners
-(see [flow](doc/flow.rst)). Its last run, on the tree with the first two
-steps of two taken branches a cycle, fails with -770.5 ps of setup slack at
-the slow corner. Every one of its 2,000 worst endpoints starts at the
-overlay register of the loop predictor, through the idle older block's
-assumed step that the two-block stages put in front of the real block.
+(see [flow](doc/flow.rst)). Its last run, with the one loop block in the
+older index, fails with -124.3 ps of setup slack at the slow corner on two
+endpoints, a false path through the idle younger block of the loop
+predictor and the output `perf_uopc_hit`.
 The design then held 2,070,938 cells and 533 macros in 358,728 µm² before
 layout. `make synth UNIT=clw_name` synthesizes one unit with 520 ps of
 delay on every port. `make synth UNIT=clw_uopc` meets 2.6 ns with +97.5 ps
