@@ -363,7 +363,7 @@ when they fail, and they do not fail the target. Every other failure does.
      - ``make pnr`` has routed ``clw_rvc_expand``, ``clw_decoder``,
        ``clw_recover``, ``clw_ram_1p`` and ``clw_ram_1r1w`` only, and all
        five pass. ``clw_loop`` and ``clw_ftq`` have been taken to the clock
-       tree and hold repair only. ``clw_icache_fill``, ``clw_itlb``,
+       tree and hold repair only. ``clw_itlb``,
        ``clw_npc``, ``clw_ras`` and ``clw_ghist`` were stopped in detailed
        route, with no negative slack after global route, so none has a DRC
        figure. ``clw_btb`` now passes its clock tree and global route with
@@ -374,10 +374,15 @@ when they fail, and they do not fail the target. Every other failure does.
        hold at BC by 40.6 ps at its output ports (``ittage_bp_force`` the
        worst), because the virtual clock keeps one latency at both
        corners while the unit's tree is faster at BC. This is its second
-       attempt, and the miss stands. ``clw_tage`` ends in the clock tree
+       attempt, and the miss stands. ``clw_icache_fill`` routes with the
+       port clock (171 ps) and no DRC violation, with +1,256.2 ps of setup
+       at WC, and fails hold at BC by 24.7 ps at five output ports of fill
+       data for the same reason. It was its second attempt, and the miss
+       stands. ``clw_tage`` ends in the clock tree
        step on one clock buffer that detailed placement could not place.
-       Only ``clw_btb`` and ``clw_ittage`` have been run with the port
-       clock, and the other units named in Build and test flow, Layout
+       Only ``clw_btb``, ``clw_ittage`` and ``clw_icache_fill`` have been
+       run with the port clock, ``clw_itlb`` has its latency (243 ps), and
+       the other units named in Build and test flow, Layout
        figures still need a run to their clock tree for their latency. ``clw_uopc_writer`` stops at pin
        placement, with more ports than its die has pin places. ``clw_sc``
        has not been run, ``clw_predecode`` was stopped in the flow's
@@ -396,11 +401,12 @@ when they fail, and they do not fail the target. Every other failure does.
        ``clw_ittage`` could not place its buffers, ``clw_ftq`` took 14,024
        and kept -363.1 ps). ``make pnr`` now times ports against a virtual
        clock with the unit's expected insertion delay (Build and test flow,
-       Port clock in layout). Only ``clw_btb`` has a latency so far (670 ps,
-       the midpoint of a tree that spans 311.2 ps to 1,037.9 ps, because
-       the macro and register trees are not balanced), and the other units
-       need a run to their clock tree each before they can be laid out
-       again. With one value for a tree of that spread, hold repair still
+       Port clock in layout). ``clw_btb`` has a latency of 670 ps, the
+       midpoint of a tree that spans 311.2 ps to 1,037.9 ps, because the
+       macro and register trees are not balanced. ``clw_ittage``,
+       ``clw_icache_fill`` and ``clw_itlb`` have theirs too, and the other
+       units need a run to their clock tree each before they can be laid
+       out again. With one value for a tree of that spread, hold repair still
        adds buffers at the ends of the tree (1,406 in ``clw_btb`` after its
        clock tree, against 3,818)
    * - netlist checks
