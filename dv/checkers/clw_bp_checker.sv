@@ -25,7 +25,12 @@ module clw_bp_checker
 
     input logic read_s0,
     input logic force_update,
-    input logic copy_b_read_s0
+    input logic copy_b_read_s0,
+
+    input clw_block_count_t btb_update_take,
+    input logic             tage_update_ready,
+    input clw_block_count_t ittage_update_take,
+    input logic             sc_update_ready
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -121,6 +126,14 @@ module clw_bp_checker
   assert property (@(posedge clk) disable iff (!active_q)
     bp_ftq_update_take != '0 |-> ifu_init_done && ftq_bp_update_valid)
   else $error("clw_bp took an update before the init sweep ended");
+
+  // Every unit applies the blocks that clw_bp takes, because none of them
+  // sees an update again once the FTQ has moved past it.
+  a_update_taken_by_units :
+  assert property (@(posedge clk) disable iff (!active_q)
+    bp_ftq_update_take != '0 |-> btb_update_take >= bp_ftq_update_take && tage_update_ready
+        && ittage_update_take >= bp_ftq_update_take && sc_update_ready)
+  else $error("clw_bp took %0d update blocks that a table unit did not take", bp_ftq_update_take);
 
   // UPDATE ORDER
   // Blocks reach the predictors in FTQ order, each once after its s2
@@ -251,5 +264,9 @@ bind clw_bp clw_bp_checker u_bp_checker (
     .bp_obs_path_s0    (bp_obs_path_s0),
     .read_s0           (read_s0),
     .force_update      (force_update),
-    .copy_b_read_s0    (u_btb.bp_btb_copy_b_req_s0 || u_ittage.bp_ittage_copy_b_req_s0)
+    .copy_b_read_s0    (u_btb.bp_btb_copy_b_req_s0 || u_ittage.bp_ittage_copy_b_req_s0),
+    .btb_update_take   (btb_update_take),
+    .tage_update_ready (tage_bp_update_ready),
+    .ittage_update_take(ittage_update_take),
+    .sc_update_ready   (sc_bp_update_ready)
 );

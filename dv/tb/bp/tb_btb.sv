@@ -372,6 +372,28 @@ module tb_btb;
     forced_before = btb_bp_force || tage_bp_force;
   end
 
+  // WATCHDOG
+  // An update waits for its set read, its write to copy A and the lag
+  // register of its bank, and each wait raises the force at 16 cycles. Units
+  // that stay busy for BUSY_LIMIT cycles have stopped, so the bench ends.
+  localparam int BUSY_LIMIT = 200;
+  int busy_cycles;
+  int longest_busy;
+
+  always @(negedge clk) begin
+    if (!(btb_ifu_init_done && tage_ifu_init_done) || (btb_bp_update_ready && tage_bp_update_ready))
+    begin
+      busy_cycles = 0;
+    end else begin
+      busy_cycles++;
+      if (busy_cycles > longest_busy) longest_busy = busy_cycles;
+      if (busy_cycles == BUSY_LIMIT) begin
+        $display("FAIL tb_btb: the units took no update for %0d cycles", BUSY_LIMIT);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
   always @(negedge clk) begin
     if (read_valid && check_reads) begin
       for (int s = 0; s < BTB_SLOTS; s++) begin
@@ -804,7 +826,8 @@ module tb_btb;
              copy_b_reads, lag_forced, copies_compared);
     $display("update pairs %0d, taken two %0d, taken one %0d", PAIRS, pairs_taken[2],
              pairs_taken[1]);
-    $display("counter reads during an update %0d", bypass_reads);
+    $display("counter reads during an update %0d, longest busy stretch %0d cycles", bypass_reads,
+             longest_busy);
     $display("corrections %0d that changed a slot, %0d that found none, %0d of dropped blocks",
              fixes_changed, fixes_unchanged, fixes_dropped);
     if (replacements < 20) fail("too few round-robin replacements");

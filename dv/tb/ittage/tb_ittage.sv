@@ -9,6 +9,7 @@ module tb_ittage;
   localparam int TRANSACTIONS = 4000;
   localparam int PAIRS = 1500;
   localparam int SWEEP_CYCLES = 256;
+  localparam int WAIT_LIMIT = 16;  // cycles a write waits before it raises the force
 
   typedef struct {
     bit valid;
@@ -387,6 +388,20 @@ module tb_ittage;
     if (u.end_taken) train(l, real_target, predicted, predicted_target);
   endtask
 
+  // Every write of an update joins its table at the update's edge, and the
+  // writes of the update before have left both copies by then. Age counts
+  // the negedges since that edge, so a force is early below WAIT_LIMIT.
+  int early_forces;
+
+  task automatic check_early_force(int age);
+    if (ittage_bp_force && age < WAIT_LIMIT) begin
+      early_forces++;
+      fail($sformatf(
+           "force raised %0d cycles after the update, before any write waited %0d", age, WAIT_LIMIT
+           ));
+    end
+  endtask
+
   // Wait until every write has reached copy A. With contend set, copy B
   // reads meet the waiting writes on their banks, and so do the copy A reads
   // of half the updates, and the reads go on for 20 cycles after the last
@@ -394,13 +409,17 @@ module tb_ittage;
   task automatic land_writes(bit contend, bit [TABLES-1:0] tables);
     int bank_of_table[TABLES];
     int ready_cycles;
+    int age;
     bit meet_a;
     forced_before = 0;
     ready_cycles = 0;
+    age = 0;
     meet_a = $urandom_range(0, 1) == 1;
     for (int cycle = 0; cycle < 60; cycle++) begin
       @(negedge clk);
       idle_inputs();
+      check_early_force(age);
+      age++;
       if (ittage_bp_update_ready && (!contend || ready_cycles == 20)) break;
       if (!ittage_bp_update_ready) waited++;
       else ready_cycles++;
@@ -412,7 +431,9 @@ module tb_ittage;
     // The read pipeline drains and the lag registers empty
     @(negedge clk);
     idle_inputs();
+    check_early_force(age);
     @(negedge clk);
+    check_early_force(age + 1);
   endtask
 
   initial begin
@@ -430,6 +451,7 @@ module tb_ittage;
     copy_b_busy_reads = 0;
     lag_forced = 0;
     copies_compared = 0;
+    early_forces = 0;
     pairs_taken = '{0, 0, 0};
     crowded_pairs = 0;
     make_program();
@@ -565,7 +587,8 @@ module tb_ittage;
         waited, forced, skipped);
     $display("copy B reads beside waiting writes %0d, cycles forced by a lag write %0d",
              copy_b_busy_reads, lag_forced);
-    $display("predictions compared between the copies %0d", copies_compared);
+    $display("predictions compared between the copies %0d, forces before the wait limit %0d",
+             copies_compared, early_forces);
     $display("update pairs %0d, taken two %0d, taken one %0d, below crowded tables %0d", PAIRS,
              pairs_taken[2], pairs_taken[1], crowded_pairs);
     if (hits < 500 || allocations < 100 || useful_clears < 5 || replacements < 20 || forced < 5
