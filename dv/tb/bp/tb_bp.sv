@@ -5,8 +5,8 @@ module tb_bp;
   // PROGRAM
   // Each window holds at most one control transfer. The loop is
   // A -> B (call) -> C (return) -> D (falls through) -> E (indirect jump) -> A.
-  // The indirect jump trains the indirect predictor, whose writes then meet
-  // later updates.
+  // After the first phase E jumps to the handler instead on one pass of four,
+  // so the indirect predictor keeps writing while later updates wait.
   localparam clw_pc_t BOOT_PC = 64'h0000_0000_8000_0000;
   localparam clw_pc_t A_PC = 64'h0000_0000_8000_0000;
   localparam clw_pc_t SPILL_WINDOW = 64'h0000_0000_8000_0020;
@@ -128,7 +128,8 @@ module tb_bp;
       SPILL_WINDOW: truth = '{1'b1, 1'b1, 5'd16, CTI_JUMP, B_PC};
       B_PC: truth = '{1'b1, 1'b1, 5'd3, CTI_CALL, C_PC};
       window_of(C_PC): truth = '{1'b1, 1'b1, 5'd9, CTI_RET, RETURN_PC};
-      E_WINDOW: truth = '{1'b1, 1'b1, 5'd12, CTI_IND, A_PC};
+      E_WINDOW:
+      truth = '{1'b1, 1'b1, 5'd12, CTI_IND, pattern && passes % 4 == 2 ? HANDLER_PC : A_PC};
       HANDLER_PC: truth = '{1'b1, 1'b1, 5'd5, CTI_JUMP, A_PC};
       default: ;
     endcase
