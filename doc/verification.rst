@@ -3803,6 +3803,25 @@ synthesis of ``clw_btb``, ``clw_ittage`` and ``clw_bp`` were not run.
      - passed ``tb_ittage`` seeds 1 and 2 before the bench looked for
        crowded tables, and fails seeds 1 to 3 with them, first at pair 0
 
+Three rows drawn on these lines outlived their tests, and we added a check
+for each from the update handshake and the wait limit. ``clw_bp_checker``
+now asserts that every table unit takes at least the blocks that
+``bp_ftq_update_take`` takes, and the indirect jump of ``tb_bp`` goes to the
+handler on one pass of four after the first phase, so the indirect
+predictor still writes while later updates are offered. This kills
+``m089``, which let ``clw_bp`` take an update that ``clw_ittage`` had not
+taken. ``tb_ittage`` fails when ``ittage_bp_force`` rises within 16 cycles
+of an update, which kills ``m095``, whose lag register forced at once.
+``tb_btb`` stops when its units stay busy for 200 cycles after the sweep.
+Under ``m090`` the lag register of the BTB never emptied, ``tb_btb`` waited
+forever and the row gave no result in 1,200 s. With the watchdog it fails
+after 200 busy cycles, and ``tb_bp`` fails as well because allocation
+stops. The three rows were run with ``scripts/mutants run --timeout 900``
+and all were killed. ``make test_bp`` and ``make test_ittage``, seeds 1 to
+4, pass on the unchanged design, with no early force and at most 85 busy
+cycles in ``tb_btb``. ``make lint`` is clean. ``make test_top`` was not
+run, although ``clw_bp_checker`` is also bound at the top level.
+
 Two s2 blocks in the return stack
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -814,7 +814,11 @@ case with no predicted target. In one transaction of four, reads that meet
 the waiting writes on their bank are made until the writes land, and the
 bench holds s0 while ``ittage_bp_force`` is set, as ``clw_bp`` does. The
 bench also checks that ``ittage_bp_update_take`` stays 0 for the 256
-cycles of the sweep.
+cycles of the sweep. After every update ``ittage_bp_force`` must stay low
+for 16 cycles, because each write of the update joins its table at the
+update's edge and the writes of the update before have left both copies by
+then. A lag write that is not held by a copy B read leaves at once and
+never raises it.
 
 In those transactions copy B reads a block that meets the waiting writes
 in every cycle but the one after a force, for 20 cycles after the last write
@@ -912,7 +916,9 @@ Verification
 ``make test_bp`` builds ``dv/tb/bp`` with Verilator and runs it with
 assertions on and random initial state. The testbench plays a fake FTQ and
 recovery unit against a five-block loop with a call, a return, a fall-through
-block and a branch at position 16. It resolves every block against the
+block, a branch at position 16 and an indirect jump. From the second phase
+on, the indirect jump goes to the handler block on one pass of four, so the
+indirect predictor keeps writing while later updates are offered. It resolves every block against the
 program and restarts on each mispredict. Its history comes from the formulas
 of the prediction notes, with folds computed from their definition.
 
@@ -933,6 +939,9 @@ of the prediction notes, with folds computed from their definition.
    * - the trained loop allocates in every cycle of a 400-cycle window with
        no override and no restart
      - cycles 2,000 to 2,400
+   * - every table unit takes at least as many blocks as
+       ``bp_ftq_update_take``, because a unit never sees a taken block again
+     - every update
    * - ``clw_bp_checker`` assertions
      - every cycle
 
@@ -972,6 +981,12 @@ second block as predicted changes nothing, the second block's insertion
 must match the reference, and the reference applies both blocks in order.
 The second block trains no counter, because the base table still takes
 one block a cycle.
+
+A watchdog stops the bench when the two units stay busy for 200 cycles
+after the sweep. An update waits for its set read, its write to copy A and
+the lag register of its bank, and the force ends each wait after 16
+cycles, so the longest stretch of a working design is far shorter (85
+cycles in seed 2).
 
 A third bench drives ``clw_npc`` alone against a model of the micro-BTB
 table and its replacement, with the end, kind and target of every hit
