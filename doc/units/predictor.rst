@@ -918,9 +918,10 @@ assertions on and random initial state. The testbench plays a fake FTQ and
 recovery unit against a five-block loop with a call, a return, a fall-through
 block, a branch at position 16 and an indirect jump. From the second phase
 on, the indirect jump goes to the handler block on one pass of four, so the
-indirect predictor keeps writing while later updates are offered. It resolves every block against the
-program and restarts on each mispredict. Its history comes from the formulas
-of the prediction notes, with folds computed from their definition.
+indirect predictor keeps writing while later updates are offered. It
+resolves every block against the program and restarts on each mispredict.
+Its history comes from the formulas of the prediction notes, with folds
+computed from their definition.
 
 .. list-table::
    :header-rows: 1
