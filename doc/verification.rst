@@ -3819,8 +3819,10 @@ after 200 busy cycles, and ``tb_bp`` fails as well because allocation
 stops. The three rows were run with ``scripts/mutants run --timeout 900``
 and all were killed. ``make test_bp`` and ``make test_ittage``, seeds 1 to
 4, pass on the unchanged design, with no early force and at most 85 busy
-cycles in ``tb_btb``. ``make lint`` is clean. ``make test_top`` was not
-run, although ``clw_bp_checker`` is also bound at the top level.
+cycles in ``tb_btb``. ``make lint`` is clean. Because ``clw_bp_checker``
+is also bound at the top level, we built the harness and ran the list lines
+``indirect``, ``top_interrupt_indirect_1`` and ``loops``, which pass.
+``make test_top`` was not run.
 
 Two s2 blocks in the return stack
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
