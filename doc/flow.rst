@@ -2033,8 +2033,18 @@ the reason it is equivalent. A unit joins ``dv/mutants/ci_tests.txt``, and
 so CI, once its own tests pass and none of its rows survives. ``MUTANT_JOBS``
 sets how many mutants run at once (2 by default, 4 in CI).
 
-One row is waived as equivalent, with the reason below, which comes from
-reading the RTL. It was not tried with eqy. A second waived row, ``m030`` in
+Three rows are waived as equivalent, with the reasons below. ``m102`` rests
+on an eqy proof, and ``m020`` and ``m092`` on reading the RTL, so two rows
+are waived without a proof, the most the requirements allow.
+``m102`` is proved by ``cd dv/mutants/equivalence && eqy -f -j 6 m102.eqy``.
+Gold and gate are a wrapper of ``clw_npc`` with the younger training
+record's valid tied low, as ``clw_bp`` ties it, and its taken bit tied to 0
+and to 1, each flattened and optimized by Yosys before eqy matches them.
+eqy proved all 3,364 partitions and passed: a first run at one job proved
+513 of them in about 13 minutes and was stopped, and ``eqy -c -j 6``
+continued it to the end in 2 min 16 s on a loaded machine. An equivalence run of the same pair with ``equiv_simple`` and
+``equiv_induct``, without the optimization, did not finish in 28 minutes,
+and no proof of ``m092`` was tried. A second waived row, ``m030`` in
 ``clw_ras``, left the table when the return stack took two s2 ops a cycle
 and its line was rewritten. eqy and a Yosys induction had been tried on it
 at full size and had not finished within 15 minutes.
@@ -2050,6 +2060,14 @@ at full size and had not finished within 15 minutes.
        ``fb_free_found`` is set, and then the search has overwritten it.
        ``fill_alloc_idx`` is ignored by the fill buffers without
        ``fill_alloc_valid``
+   * - ``m092``
+     - ``clw_btb`` reads ``bp_btb_copy_b_pc_s0`` only together with
+       ``bp_btb_copy_b_req_s0``, in the enable of the copy B bank flop, the
+       lag register's bank check and the copy B address select, and
+       ``clw_bp`` ties that request low until the predictor searches pairs
+   * - ``m102``
+     - record 1's taken bit reaches ``clw_npc`` only through flops loaded
+       with record 1's valid, which ``clw_bp`` ties low. Proved by eqy
 
 Rows ``m028``, ``m030`` and ``m081`` of ``clw_ras`` and ``m036`` and ``m038``
 of ``clw_ittage`` left the table when the two s2 ops of the return stack and

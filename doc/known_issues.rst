@@ -445,11 +445,14 @@ when they fail, and they do not fail the target. Every other failure does.
        fence.i passed ``prefetch_fence_i_done`` (seed 41), because no fetch
        took the stale buffer before it was reused. ``test_icache`` caught
        the same fault in ``icache_prefetch_fence_done``
-   * - waived mutant ``m020``
+   * - waived mutants ``m020`` and ``m092``
      - weakness
-     - it is waived as equivalent from reading the RTL (Build and test
-       flow, Mutants), and no eqy proof was tried. The second waived row,
-       ``m030``, left the table when its line was rewritten
+     - both are waived as equivalent from reading the RTL (Build and test
+       flow, Mutants), and no eqy proof was tried. ``m092`` changes a
+       tie-off of the BTB's idle copy B port and stays equivalent only
+       until the predictor searches pairs. The earlier waived row ``m030``
+       left the table when its line was rewritten, and ``m102`` is waived
+       on an eqy proof
    * - fetch after s2
      - deviation
      - fetch starts a block after its s2, which costs two cycles of redirect
