@@ -1599,6 +1599,24 @@ the midpoint of the smallest and largest network latency.
      - 243
      - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
        tree without hold repair, RTL ``30a71b7``
+   * - ``clw_ghist``
+     - 152.6, a flop
+     - 285.8, a flop
+     - 219
+     - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
+       tree without hold repair, RTL ``0eb6222``
+   * - ``clw_predecode``
+     - 136.6, a flop
+     - 349.9, a flop
+     - 243
+     - ``report_clock_latency`` on ``4_1_cts.odb`` of a run to its clock
+       tree without hold repair, RTL ``0eb6222``
+
+The two measuring runs on RTL ``0eb6222`` reached their clock trees with
+38,914 cells (``clw_ghist``, 9 min) and 49,234 cells (``clw_predecode``,
+30 min). A full run of ``clw_ghist`` with 219 ps was started on the same
+RTL and had not ended when these notes were written. ``clw_predecode`` has
+not been laid out with its latency.
 
 With 670 ps, ``clw_btb`` failed hold at 1,189 endpoints after its clock
 tree, the worst by 298.6 ps at the write data of a bank macro, where it had

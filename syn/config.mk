@@ -63,3 +63,5 @@ CLW_LATENCY_clw_btb = 670
 CLW_LATENCY_clw_ittage = 285
 CLW_LATENCY_clw_icache_fill = 171
 CLW_LATENCY_clw_itlb = 243
+CLW_LATENCY_clw_ghist = 219
+CLW_LATENCY_clw_predecode = 243
