@@ -470,8 +470,8 @@ when they fail, and they do not fail the target. Every other failure does.
        the two blocks a stage of ``clw_loop``, the table copies and update
        pairs of ``clw_btb`` and ``clw_ittage`` and the two micro-BTB
        searches and training records of ``clw_npc`` are built. The
-       predictor still allocates one block a cycle, and the rest is not
-       built. ``taken5`` gives 4.986 micro-ops and 0.997 blocks a cycle
+       predictor still allocates one block a cycle, and the parts in the
+       rows below are not built. ``taken5`` gives 4.986 micro-ops and 0.997 blocks a cycle
        against the feature's floor of 7.2
    * - FTQ fetch pair and look port
      - not built
@@ -483,10 +483,41 @@ when they fail, and they do not fail the target. Every other failure does.
        Build order, step 2). ``test_ftq`` therefore has no fetch take of 2
        and no look offset past 1, and the ``clw_ftq_order`` proof has no
        fetch take of 2
+   * - micro-op cache pair lookup
+     - not built
+     - ``clw_uopc`` looks up one block a cycle at the fetch pointer. The
+       look-ahead, the two blocks in u1, the service of a pair from one
+       read or one access and the fill way chosen away from the
+       neighbouring blocks' ways are not built (Microarchitecture, Two
+       blocks a cycle, Build order, step 4). ``test_uopc`` runs no pair case
+   * - staging buffer and writer for pairs
+     - not built
+     - the staging buffer holds two blocks and ``clw_uopc_writer`` takes
+       one hit block a cycle. ``test_uopc_writer`` has no three-block or
+       two-arrival case
+   * - table copies of TAGE and the corrector
+     - not built
+     - the TAGE base and tagged tables and the corrector's tables hold one
+       copy and take one update a cycle (Microarchitecture, Two blocks a
+       cycle, Build order, step 5). ``test_tage`` and ``test_sc`` have no
+       copy cases
+   * - pair prediction in ``clw_bp``
+     - not built
+     - ``clw_bp`` neither searches pairs nor runs two blocks in its stages,
+       so history, the return stack and the loop overlay advance by one
+       block a cycle and the FTQ allocates one block a cycle (step 7). The
+       harness does not print blocks predicted per cycle
+   * - top-level runs and figures of the pair
+     - not measured
+     - the pair kernels run on the one-block design only, ``make fuzz``
+       has no seed range on a paired design, ``make synth UNIT=clw_bp``
+       has not run with the second search, ``make sta`` has not run on a
+       paired design, and no synthesis gives the cells and macros that the
+       table copies add
    * - return stack beside two s2 records in ``test_ftq``
      - weakness
-     - ``clw_ras`` still takes one s2 op and one checkpoint row a cycle.
-       In the pairs phase of ``test_ftq`` the bench gives it the younger
+     - ``clw_ras`` takes two s2 ops a cycle, but ``test_ftq`` drives only
+       its older op and row. In the pairs phase the bench gives it the younger
        block's row and op in the cycle after the pair, which it keeps free
        of s2 blocks, and skips its return stack compare in that cycle. Two
        s2 pairs in consecutive cycles are therefore not run
