@@ -2060,7 +2060,8 @@ record's valid tied low, as ``clw_bp`` ties it, and its taken bit tied to 0
 and to 1, each flattened and optimized by Yosys before eqy matches them.
 eqy proved all 3,364 partitions and passed: a first run at one job proved
 513 of them in about 13 minutes and was stopped, and ``eqy -c -j 6``
-continued it to the end in 2 min 16 s on a loaded machine. An equivalence run of the same pair with ``equiv_simple`` and
+continued it to the end in 2 min 16 s on a loaded machine. An
+equivalence run of the same pair with ``equiv_simple`` and
 ``equiv_induct``, without the optimization, did not finish in 28 minutes,
 and no proof of ``m092`` was tried. A second waived row, ``m030`` in
 ``clw_ras``, left the table when the return stack took two s2 ops a cycle

@@ -2522,8 +2522,8 @@ changed lines of each step once its tests pass.
    above that these parts cover, ``test_bp`` drives the new ports from its
    FTQ model, and the ``clw_ftq_order`` proof takes two allocations, two s2
    records and update takes of two a cycle at 4 entries. The fetch pair and
-   the look port are not built yet, so ``test_ftq`` has no fetch take of 2 and reads the next entry's start PC on the
-   present port (Known issues).
+   the look port are not built yet, so ``test_ftq`` has no fetch take of 2
+   and reads the next entry's start PC on the present port (Known issues).
 
    The two s2 blocks of ``clw_ras`` are built as well. It applies both ops
    of a cycle, the older first, gives ``ras_bp_top[1]`` after the older
