@@ -19,11 +19,15 @@ foreach cell [get_cells *] {
 }
 read_sdc $::env(SDC_FILE)
 
-# DATA PINS ONLY
-# rst_n is one unbuffered net to every flop until placement builds its tree,
-# so its paths and the recovery and removal checks are left to make pnr.
-set_false_path -from [get_ports rst_n]
-sta::set_recovery_removal_checks_enabled 0
+# RESET RELEASE
+# The SDC leaves rst_n undriven, so recovery and removal are timed from the
+# port as through an ideal reset tree.
+sta::set_recovery_removal_checks_enabled 1
+
+# UNCONSTRAINED PORTS
+if {![check_setup -verbose -unconstrained_endpoints]} {
+  error "a port or endpoint has no timing constraint"
+}
 
 # A unit is the top two levels of the instances above a cell (u_bp.u_tage).
 proc unit_of {pin} {

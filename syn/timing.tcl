@@ -1,11 +1,17 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# DATA PINS ONLY
-# rst_n is one unbuffered net to every flop until placement builds its tree,
-# so its paths and the recovery and removal checks are left to make pnr.
-set_false_path -from [get_ports rst_n]
-sta::set_recovery_removal_checks_enabled 0
+# RESET RELEASE
+# The block SDC leaves rst_n undriven, so its release is timed as through an
+# ideal reset tree. A unit's rst_n keeps the driving cell that layout needs,
+# and before placement that one cell drives every flop, so the unit run
+# leaves its release to make sta and make pnr.
+if {[info exists ::env(CLW_UNIT)] && $::env(CLW_UNIT) ne ""} {
+  set_false_path -from [get_ports rst_n]
+  sta::set_recovery_removal_checks_enabled 0
+} else {
+  sta::set_recovery_removal_checks_enabled 1
+}
 
 # SUMMARY
 set report [open $::env(REPORTS_DIR)/synth_timing.txt w]
