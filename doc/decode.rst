@@ -597,8 +597,9 @@ Two adjacent instructions A then B of one decode group fuse into one micro-op
 when neither is an exception and:
 
 - ``lui`` + ``addi`` (``FUSE_LUI_ADDI``): A is ``lui`` (or ``c.lui``) with
-  rd not x0, and B is ``addi`` (or ``c.addi``) with rd equal to A's rd and
-  rs1 equal to A's rd
+  rd not x0, and B is ``addi`` in any form whose expansion is ``addi``
+  (``c.addi``, ``c.addi16sp``) with rd equal to A's rd and rs1 equal to A's
+  rd
 - ``auipc`` + ``jalr`` (``FUSE_AUIPC_JALR``): A is ``auipc`` with rd not x0,
   and B is ``jalr`` (or ``c.jalr``) with rd equal to A's rd and rs1 equal to
   A's rd

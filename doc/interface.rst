@@ -130,13 +130,13 @@ within 4,096 cycles of release. While reset is asserted and during the sweep:
 
 - ``rename_valid``, ``axi_arvalid`` and ``ptw_req_valid`` are low, so no
   port accepts or starts a transfer.
-- ``axi_rready`` is low during reset and high from the first cycle after
-  release.
+- ``axi_rready`` is low during reset and in the first cycle after release,
+  and high in every later cycle.
 - resolutions, retirements and flushes are ignored. The back end must send
   none, because it holds no micro-op of the IFU.
 
 The first fetch after the sweep starts at ``boot_pc`` with the privilege and
-satp on the CSR inputs. The return stack is cleared to zero with its pointer
+satp on the CSR inputs, and its block has ``ftq_idx`` 0. The return stack is cleared to zero with its pointer
 at zero, and global and path history are cleared to zero.
 
 Rename lanes
@@ -144,7 +144,9 @@ Rename lanes
 
 A transfer happens in every cycle in which ``rename_ready`` is high. Every
 lane with ``rename_valid`` set is then taken. Valid lanes are contiguous from
-lane 0. Lane 0 holds the oldest micro-op.
+lane 0. Lane 0 holds the oldest micro-op. While ``rename_ready`` is low the
+valid lanes keep their micro-ops and more lanes may become valid, until a
+mispredict or flush.
 
 From the cycle after the back end sends a mispredict or a flush,
 ``rename_valid`` stays low until the first micro-op of the new path. Every
@@ -159,7 +161,8 @@ micro-op of a block comes from one source, because a block hits in the
 micro-op cache only when its lines cover the whole block. The hit rate of
 record is the share of retired micro-ops that carry ``from_uopc``, counted
 from reset to the end of the run, with the first pass over cold code
-included. Micro-ops that are dropped on a wrong path or by a flush never
+included. The target holds over a run of 30 passes of the kernel, as in
+``uop3k``. Micro-ops that are dropped on a wrong path or by a flush never
 retire and are not counted.
 
 Micro-op format
@@ -252,8 +255,8 @@ The back end sends a resolution for every control-transfer micro-op it
 executes, carrying the micro-op's ``ftq_idx`` and ``offset``, its kind, the
 real direction and target, and ``mispredict`` set when the direction differs
 from ``pred_taken`` or, for a taken transfer, the target differs from
-``pred_target``. Both ports can carry a resolution in one cycle, in either
-age order.
+``pred_target``. The target of a not-taken resolution is ignored. Both ports
+can carry a resolution in one cycle, in either age order.
 
 The back end must keep these rules, which the testbench checks with
 assertions:
@@ -343,7 +346,8 @@ first. ``arid`` names the buffer: 0 to 3 are the demand fill buffers and 4
 and 5 the prefetch buffers, which always start at beat 0. IDs 6 and 7 are
 never used. An ID is never reused before the last beat of its previous read,
 and at most one read per ID is outstanding. Beats of different IDs can
-interleave. ``axi_rready`` is high in every cycle after reset.
+interleave. ``axi_rready`` is low during reset and in the first cycle after
+release, and high in every later cycle.
 
 An ``rresp`` other than OKAY on any beat of a demand read gives an
 instruction access fault on the line, and the line is not cached. An error on
@@ -385,6 +389,8 @@ At most one request is outstanding. A request is accepted in a cycle with
 ``ptw_resp_valid`` cycle some time later. The response carries the leaf PPN,
 the level of the leaf (0 for a 4 KiB page up to 3 for a 512 GiB page), the
 PTE permission bits, and a page fault or an access fault of the walk.
+``ptw_req.vpn`` is bits 47 to 12 of the address, so under Sv39 its bits 35
+to 27 repeat bit 38.
 
 Exceptions
 ----------

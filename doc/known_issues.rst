@@ -427,14 +427,6 @@ when they fail, and they do not fail the target. Every other failure does.
        machine filled, so ``perf_uopc_hit`` and ``perf_uopc_miss`` have not
        been seen from a netlist. No group has run on the netlists of the
        second ``make sta`` run
-   * - ``axi_rready`` in the first cycle after reset
-     - deviation
-     - ``axi_rready`` comes from a flop that reset holds low, so it is low in
-       the first cycle after reset is released and high from the second,
-       where the interface notes give it high from the first. No R beat
-       can be due in that cycle, because no AR has been sent. The netlist
-       reset check expects it from the second cycle. The notes or the flop
-       have not been changed
    * - one ITLB walk at a time
      - weakness
      - blocks on other pages wait for an outstanding walk, and a completed

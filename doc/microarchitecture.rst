@@ -298,7 +298,10 @@ Predecode registers the fetched window at its input, so f1 and the
 alignment sit in separate cycles. Decode selects a run in one cycle and
 decodes it in the next, to keep the loop through the buffer head pointer
 inside the clock. The first micro-op shows at rename in c11 or c12. The
-budget is 12 cycles through the decoders.
+budget is 12 cycles through the decoders with an I-cache hit, which means
+that every line the restart block needs, with the next line when its last
+instruction runs into it, is in the I-cache array and its pages are in the
+ITLB. A line still in a fill or prefetch buffer counts as a miss.
 
 A restart onto a 32-bit instruction at position 15 needs the first halfword
 of the next window as well. In the lower half of a line the I-cache delivers

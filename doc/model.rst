@@ -314,6 +314,3 @@ specification settles it.
   follow it, and the RTL can count mispredicts there that the model does
   not.
 - The round-robin BTB counter is assumed to be zero after reset.
-- ``c.addi16sp`` expands to ``addi sp, sp, imm``, so ``lui sp, X``
-  followed by ``c.addi16sp`` fuses in the model, although the fusion rule
-  names only ``c.addi``.

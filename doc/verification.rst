@@ -1712,7 +1712,9 @@ Corner cases and targets
      - ``test_sc`` alone (see Predictor unit benches)
    * - return stack overflow under mispredicted nesting
      - ``calls``, ``calls_backpressure``, ``resolve_at_retire``
-   * - 7.2 micro-ops a cycle on loop kernels
+   * - 7.2 micro-ops a cycle on loop kernels of up to 32 taken blocks,
+       which the micro-BTB holds. A longer loop pays two cycles for each
+       block that the micro-BTB misses
      - ``loops``, ``ubtb16``, ``ubtb32``, ``rvc_loop``
    * - conditional MPKI within 3% of the model
      - the runs with default traffic

@@ -251,7 +251,8 @@ that holds the block's first halfword (beat 0 for an extra access). The AR
 channel is a register that holds its request until ``axi_arready``. When it
 is free it takes the lowest fill buffer waiting to issue, and a prefetch
 buffer only when no fill buffer waits.
-``axi_rready`` is low in reset and high from the first clock edge after it.
+``axi_rready`` comes from a flop that reset clears, so it is low during reset
+and in the first cycle after release, and high in every later cycle.
 
 .. list-table::
    :header-rows: 1
