@@ -39,6 +39,7 @@ module clw_port_checker
     clw_offset_t offset;
     logic eob;
     logic cti;
+    logic exception;
     logic resolved;
   } held_uop_t;
 
@@ -96,6 +97,29 @@ module clw_port_checker
     ))
     else $error("rename lane %0d changed or dropped before ready", lane);
   end
+
+  // EXCEPTION MICRO-OPS
+  // Interface, Exceptions: after an exception micro-op nothing more is
+  // fetched on its path until a flush or a mispredict older than it. The
+  // lanes of the cycle that brings the flush or mispredict are still on that
+  // path, so they must be empty as well.
+  logic [RENAME_LANES-1:0] rename_exception;
+  logic exception_wait_q;  // set from the procedural list below
+
+  for (genvar lane = 0; lane < RENAME_LANES; lane++) begin : g_exception
+    localparam logic [RENAME_LANES-1:0] YOUNGER = ~RENAME_LANES'((1 << (lane + 1)) - 1);
+
+    assign rename_exception[lane] = rename_valid[lane] && rename_uop[lane].exc_valid;
+
+    exception_last_lane :
+    assert property (@(posedge clk) disable iff (!active_q)
+        rename_exception[lane] |-> (rename_valid & YOUNGER) == '0)
+    else $error("rename lane after the exception micro-op in lane %0d is valid", lane);
+  end
+
+  exception_ends_path :
+  assert property (@(posedge clk) disable iff (!active_q) exception_wait_q |-> rename_valid == '0)
+  else $error("rename valid after an exception micro-op, before a flush or an older mispredict");
 
   // BACK-END QUIET DURING THE SWEEP
   backend_after_init :
@@ -224,10 +248,17 @@ module clw_port_checker
     int position[RESOLVE_PORTS];
     int cut;
     int retired;
+    int exception_at;
 
     if (!active_q) begin
       held_q.delete();
+      exception_wait_q <= 1'b0;
     end else begin
+
+      exception_at = -1;
+      for (int held = held_q.size() - 1; held >= 0; held--) begin
+        if (held_q[held].exception) exception_at = held;
+      end
 
       // Resolutions
       cut = -1;
@@ -304,6 +335,14 @@ module clw_port_checker
         end
       end
 
+      // The wait ends with a flush or with a mispredict held before the
+      // exception micro-op. Once that micro-op has retired only a flush can.
+      if (flush_valid || (cut >= 0 && cut < exception_at)) begin
+        exception_wait_q <= 1'b0;
+      end else if (rename_ready && !kill && rename_exception != '0) begin
+        exception_wait_q <= 1'b1;
+      end
+
       // Lanes taken in a kill cycle belong to the old path
       if (rename_ready && !kill) begin
         for (int lane = 0; lane < RENAME_LANES; lane++) begin
@@ -312,7 +351,7 @@ module clw_port_checker
                 '{ftq_idx: rename_uop[lane].ftq_idx, offset: rename_uop[lane].offset,
                 eob: rename_uop[lane].eob,
                 cti: rename_uop[lane].cti_kind != CTI_NONE && !rename_uop[lane].exc_valid,
-                resolved: 1'b0});
+                exception: rename_uop[lane].exc_valid, resolved: 1'b0});
           end
         end
       end
