@@ -86,6 +86,7 @@ module tb_uopc_writer;
   int early_percent;
   int reset_per_mille;
   int long_percent;
+  int stray_percent;
   bit draining;
 
   // STATISTICS
@@ -102,6 +103,7 @@ module tb_uopc_writer;
   int kills;
   int resets;
   int exceptions;
+  int stray_hits;  // hit blocks taken after an exception micro-op
   int full_writes;
   int crossings;  // writes with an eob before their last lane
   int fill_ends;  // fill writes that end two or more decoded blocks
@@ -217,6 +219,7 @@ module tb_uopc_writer;
     early_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(10);
     reset_per_mille = ($urandom_range(4) == 0) ? 2 : 0;
     long_percent = $urandom_range(60);
+    stray_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(100, 20);
   endtask
 
   // CHECK
@@ -317,6 +320,22 @@ module tb_uopc_writer;
       return;
     end
 
+    // STRAY HITS
+    // The micro-op cache may go on taking hit blocks after an exception
+    // micro-op, the first of them waiting for the exception's block. None of
+    // them may be written, so they never join the expected stream.
+    if (stopped && !draining && !restart_decode && !early_pending && hit_ready &&
+        $urandom_range(99) < stray_percent) begin
+      hit_block = make_hit(take_idx, random_count());
+      hit_pending = 1'b1;
+      stray_hits++;
+      last_decoded = 1'b0;
+      last_idx = take_idx;
+      take_block++;
+      take_idx = next_idx(take_idx);
+      return;
+    end
+
     // FTQ
     want_take = !draining && !stopped && !early_pending && $urandom_range(99) < take_percent &&
         blocks_in_flight() < FLIGHT_BLOCKS;
@@ -389,6 +408,7 @@ module tb_uopc_writer;
     kills = 0;
     resets = 0;
     exceptions = 0;
+    stray_hits = 0;
     full_writes = 0;
     crossings = 0;
     stall = 0;
@@ -496,15 +516,16 @@ module tb_uopc_writer;
              written, hit_blocks, waiting_hits);
     $display("uopc_writer: %0d decoded blocks, %0d exceptions, %0d early redirects dropping %0d hits",
              decoded_blocks, exceptions, early_redirects, dropped_hits);
+    $display("uopc_writer: %0d hit blocks taken after an exception micro-op", stray_hits);
     $display("uopc_writer: %0d kills, %0d resets, %0d full writes, %0d writes across a block end",
              kills, resets, full_writes, crossings);
     $display("uopc_writer: %0d fill writes ending two or more decoded blocks", fill_ends);
     if (expected.size() != 0) error($sformatf("%0d micro-ops never written", expected.size()));
     if (hit_blocks == 0 || decoded_blocks == 0 || waiting_hits == 0 || dropped_hits == 0 ||
-        kills == 0 || resets == 0 || exceptions == 0 || full_writes == 0 || crossings == 0 ||
-        fill_ends == 0) begin
+        kills == 0 || resets == 0 || exceptions == 0 || stray_hits == 0 || full_writes == 0 ||
+        crossings == 0 || fill_ends == 0) begin
       error({"random traffic missed a hit, decoded block, wait, dropped hit, kill, reset, ",
-             "exception, full write or fill write of several block ends"});
+             "exception, hit after an exception, full write or fill write of several block ends"});
     end
     if (errors == 0) $display("PASS test_uopc_writer_seed%0d", seed);
     else $display("FAIL test_uopc_writer_seed%0d: %0d errors", seed, errors);
