@@ -70,6 +70,7 @@ module clw_uopc_writer
   clw_uop_rec_t [LANES-1:0] rem_q;
   logic last_eob_valid_q;
   clw_ftq_idx_t last_eob_idx_q;
+  logic exception_stop_q;  // an exception micro-op was written, wait for a kill
 
   logic early_hold;
 
@@ -116,7 +117,10 @@ module clw_uopc_writer
 
   // TURN
   // The oldest source decides. A hit block that waits for a decoder block
-  // gives the turn to the decoder lanes up to that block's eob.
+  // gives the turn to the decoder lanes up to that block's eob. After an
+  // exception micro-op neither path writes until the kill, because the
+  // micro-op cache goes on taking blocks while decode holds dec_pd_stop and
+  // the exception's eob would release a hit block waiting behind it.
   logic first_valid;
   logic first_wait;
   clw_ftq_idx_t first_wait_idx;
@@ -135,7 +139,7 @@ module clw_uopc_writer
     end
   end
 
-  assign cache_turn = first_valid && !first_wait && !early_hold;
+  assign cache_turn = first_valid && !first_wait && !early_hold && !exception_stop_q;
 
   // CACHE RUN
   logic [SOURCES-1:0] chained;
@@ -240,7 +244,7 @@ module clw_uopc_writer
 
   always_comb begin
     logic open;
-    open = !cache_turn && !(first_valid && !first_wait);
+    open = !cache_turn && !(first_valid && !first_wait) && !exception_stop_q;
     dec_count = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       dec_allowed[lane] = open && dsrc_valid[lane];
@@ -280,15 +284,18 @@ module clw_uopc_writer
   // DECODER EOB TRACKING
   logic eob_written;
   clw_ftq_idx_t eob_written_idx;
+  logic exception_written;
 
   always_comb begin
     eob_written = 1'b0;
     eob_written_idx = '0;
+    exception_written = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (wr_uopc_fill_valid[lane] && dsrc_uop[lane].eob) begin
         eob_written = 1'b1;
         eob_written_idx = dsrc_uop[lane].ftq_idx;
       end
+      if (wr_uopc_fill_valid[lane] && dsrc_uop[lane].exc_valid) exception_written = 1'b1;
     end
   end
 
@@ -429,12 +436,15 @@ module clw_uopc_writer
       rem_valid_q <= '0;
       last_eob_valid_q <= 1'b0;
       last_eob_idx_q <= '0;
+      exception_stop_q <= 1'b0;
     end else if (rec_ifu_kill) begin
       stage_valid_q <= '0;
       stage_done_q <= '0;
       rem_valid_q <= '0;
       last_eob_valid_q <= 1'b0;
+      exception_stop_q <= 1'b0;
     end else begin
+      if (exception_written) exception_stop_q <= 1'b1;
       stage_valid_q <= stage_valid_d;
       stage_done_q  <= stage_done_d;
       rem_valid_q   <= rem_valid_stage[LANE_WIDTH+1];
