@@ -456,7 +456,9 @@ the cycle it is presented from those registered matches (u0). A hit is taken
 from the FTQ by the cache alone and never reaches the I-cache. A miss is
 passed on to the I-cache in the same cycle, so the decoder path gains no
 cycle. The queue writer (``clw_uopc_writer``) merges
-the cache path and the decoder path in FTQ order into ``clw_uopq``. Fills
+the cache path and the decoder path in FTQ order into ``clw_uopq``, and
+after an exception micro-op it writes nothing from either path until
+``rec_ifu_kill`` (see Micro-op cache unit, Queue writer). Fills
 are taken from the decoder micro-ops that the writer hands to the queue.
 Ports and module split are given in the unit notes (Micro-op cache unit).
 

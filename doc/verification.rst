@@ -475,6 +475,10 @@ than it is sent, or a flush.
        or flush is sent
    * - ``rename_quiet_after_kill``
      - no valid lane in the cycle after a mispredict or flush
+   * - ``exception_last_lane``, ``exception_ends_path``
+     - no valid lane above an exception micro-op, and none from the cycle
+       after one is taken until a flush or a mispredict older than it is
+       sent, that cycle included (Interface, Exceptions)
    * - ``rename_after_init``, ``ar_after_init``, ``ptw_after_init``
      - nothing offered before the init sweep ends
    * - ``backend_after_init``
@@ -871,6 +875,14 @@ Program list
        ``lui`` or ``auipc`` pair that the window end splits, or in a
        ``lui`` pair that fuses and ends in the next window
      - 39,851
+   * - ``uopc_exception_illegal``, ``uopc_exception_access``,
+       ``uopc_exception_page``
+     - a loop at 0x8000_1000 whose branch is taken 6 to 15 times a pass into
+       a window that hits in the micro-op cache, and whose 300 exits run
+       into an illegal word, into a line whose reads fail, or in S-mode into
+       a page whose execute permission an ``sfence.vma`` removed after 8
+       exits
+     - 44,660, 300 traps; 37,775; 46,454, 301 traps
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -1205,6 +1217,27 @@ a random wrong-path target inside a group's line touches the set between
 the eight writes. Earlier versions of the program failed this check. In
 the one traced with ``+uopc_miss_trace``, the window's own fill completed
 among the eight writes, which the ``mret`` before each step now prevents.
+
+``uopc_exception_illegal``, ``uopc_exception_illegal_stall``,
+``uopc_exception_access`` and ``uopc_exception_page`` check that nothing
+follows an exception micro-op at rename (Interface, Exceptions). In
+``sw/uopc_exception.S`` the exit path of a cached loop runs into the
+exception, and the block predicted after it is a hit:
+
+- the illegal word 0x0000_707f at 0x8000_100c, before the window at
+  0x8000_1020
+- the line at 0x8000_1000, whose first 40 demand reads fail
+  (``--rresp-error``), before the head at 0x8000_1040. All 40 faults come
+  at the first exit, because the access-fault restart retries the line
+- the last line of the page at 0x8000_1000 in S-mode, whose execute
+  permission the M-mode handler removes with ``sfence.vma`` after 8 exits,
+  before the head at 0x8000_2000. The loop runs again from the micro-op
+  cache before each later exit
+
+The back end retires 1 to 8 micro-ops a cycle and resolves 1 to 20 cycles
+after delivery, so the hit block would wait many cycles for the flush. The
+port checker's ``exception_ends_path`` fails the run on any valid lane
+before it. ``uopc_exception_access`` asks for 20 access-fault restarts.
 
 ``uopc_fused_entry`` and its two siblings enter a window copy at both
 instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a
@@ -1896,6 +1929,10 @@ Cover points
    * - ``uopc_inclusion_cold_window``
      - a window whose I-cache line eight fresh line writes of its set have
        evicted, entered again and read from a fill buffer
+   * - ``uopc_hit_after_exception``
+     - a hit block predicted after a decoder block that ends in an exception
+       micro-op (illegal instruction, failed line read, and a page whose
+       execute permission an sfence.vma removed), waiting for the flush
 
 Predictor unit benches
 ----------------------
@@ -2279,8 +2316,11 @@ The environment follows the Microarchitecture notes:
   the next cycle. Hits taken after that block leave the stream, the hit in
   u1 is not presented in the redirect cycle, and the next block goes to the
   decoders
-- a decoded block may end in an exception micro-op, after which no block is
-  taken until a kill
+- a decoded block may end in an exception micro-op. After it the FTQ side
+  takes only hit blocks, as the micro-op cache does while decode holds
+  ``dec_pd_stop``, and the first of them waits for the exception's block.
+  These blocks never join the expected stream, so writing one fails the
+  seed. A kill follows once the stream is empty
 - kills, resets in mid-traffic and queue backpressure come at random rates
   that change every 500 cycles
 
@@ -2298,7 +2338,8 @@ test_uopc_writer`` runs seeds 1 to 4, each with a result of its own
 (``test_uopc_writer_seed1`` and so on), and ``SEED=N`` runs seed N alone.
 ``+trace`` in ``SIM_FLAGS`` prints the inputs and lanes of every cycle. A
 seed fails when it saw no hit behind a decoded block, no dropped hit, no
-kill, reset or exception, no full write or no write across a block end.
+kill, reset or exception, no hit after an exception, no full write or no
+write across a block end.
 
 The bench cannot see the cycle in which a micro-op is written, only its
 order, so a writer that holds a block longer than it must passes as long

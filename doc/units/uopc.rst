@@ -290,7 +290,8 @@ Ports of clw_uopc_writer
    * - ``rec_ifu_kill``
      - in
      - 1
-     - empties the staging buffer and the remainder
+     - empties the staging buffer and the remainder, and ends the exception
+       stop
    * - ``rec_ifu_redirect``
      - in
      - ``clw_redirect_t``
@@ -345,6 +346,14 @@ than three sources. The block left part written becomes the head, and its
 slots move down by the micro-ops it gave, by four 2-to-1 stages at the
 register input. Decoder lanes that the queue did not take move down by the
 written count into the remainder the same way.
+
+Once an exception micro-op has been written from the decoder lanes, the
+writer writes nothing from either path until ``rec_ifu_kill``. The micro-op
+cache goes on taking blocks from the FTQ while decode holds ``dec_pd_stop``,
+and the first hit block after the exception waits for the exception's block,
+whose ``eob`` would otherwise release it. Those blocks stay in the staging
+buffer, which then holds ``wr_uopc_ready`` low, until the kill empties it.
+The stop is a flop set from the fill lanes, so it only gates the turn.
 
 Data macros
 -----------
