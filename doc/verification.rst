@@ -4058,6 +4058,47 @@ synthesis of ``clw_ras`` were not run.
        that reads both banks on every restore is still proved, as it
        should be, because the registered parity picks the bank afterwards
 
+Exception stop in the queue writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the writer bench and the exception loops on the writer without and
+with its exception stop (Micro-op cache unit, Queue writer), with the new
+port checker assertions and the bench's hits after an exception in both.
+``make coverage``, ``make formal``, ``make test`` and the timing flow were
+not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - run
+     - without the stop
+     - with the stop
+   * - ``make test_uopc_writer``, seeds 1 to 4
+     - fail with 138, 155, 83 and 151 errors, each a hit block written
+       after the exception micro-op while nothing was due
+     - pass
+   * - ``uopc_exception_illegal``
+     - fails at cycle 726, where the 8 lanes after the exception micro-op
+       at 0x8000_100c hold hit micro-ops of the window at 0x8000_1020
+     - passes
+   * - ``uopc_exception_illegal_stall``
+     - fails at cycle 743
+     - passes
+   * - ``uopc_exception_access``
+     - fails at cycle 734
+     - passes, 39 access-fault restarts
+   * - ``uopc_exception_page``
+     - fails at cycle 2281, where the head block at 0x8000_2000 follows
+       the page fault at 0x8000_1fe0
+     - passes
+
+With the stop we ran all 231 runs of the run list on ``build/clw_harness``
+(the useful-reset runs on ``build/clw_harness_reset``), two at a time. All
+passed except the known failing tests ``taken5``, ``trip_nested`` and
+``trip10_ftq_full``, which failed as listed. The six mutants of
+``clw_uopc_writer`` are still killed by ``test_uopc_writer``.
+
 Coverage
 ~~~~~~~~
 
