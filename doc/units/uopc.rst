@@ -351,9 +351,10 @@ Once an exception micro-op has been written from the decoder lanes, the
 writer writes nothing from either path until ``rec_ifu_kill``. The micro-op
 cache goes on taking blocks from the FTQ while decode holds ``dec_pd_stop``,
 and the first hit block after the exception waits for the exception's block,
-whose ``eob`` would otherwise release it. Those blocks stay in the staging
-buffer, which then holds ``wr_uopc_ready`` low, until the kill empties it.
-The stop is a flop set from the fill lanes, so it only gates the turn.
+whose ``eob`` would otherwise release it. Those blocks wait in the staging
+buffer, and once it is full ``wr_uopc_ready`` stays low until the kill
+empties it. The stop is a flop set from the fill lanes, so it only gates
+the turn.
 
 Data macros
 -----------
