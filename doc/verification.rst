@@ -1218,8 +1218,8 @@ the eight writes. Earlier versions of the program failed this check. In
 the one traced with ``+uopc_miss_trace``, the window's own fill completed
 among the eight writes, which the ``mret`` before each step now prevents.
 
-``uopc_exception_illegal``, ``uopc_exception_illegal_stall``,
-``uopc_exception_access`` and ``uopc_exception_page`` check that nothing
+``uopc_exception_illegal`` and its two siblings, ``uopc_exception_access``
+and ``uopc_exception_page`` check that nothing
 follows an exception micro-op at rename (Interface, Exceptions). In
 ``sw/uopc_exception.S`` the exit path of a cached loop runs into the
 exception, and the block predicted after it is a hit:
@@ -1237,7 +1237,10 @@ exception, and the block predicted after it is a hit:
 The back end retires 1 to 8 micro-ops a cycle and resolves 1 to 20 cycles
 after delivery, so the hit block would wait many cycles for the flush. The
 port checker's ``exception_ends_path`` fails the run on any valid lane
-before it. ``uopc_exception_access`` asks for 20 access-fault restarts.
+before it. In ``uopc_exception_illegal_wrong_path`` the back end also
+resolves wrong-path branches, so a mispredict older than the exception
+micro-op can end the wait.
+``uopc_exception_access`` asks for 20 access-fault restarts.
 
 ``uopc_fused_entry`` and its two siblings enter a window copy at both
 instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a
@@ -4085,6 +4088,9 @@ not run.
    * - ``uopc_exception_illegal_stall``
      - fails at cycle 743
      - passes
+   * - ``uopc_exception_illegal_wrong_path``
+     - fails at cycle 756
+     - passes
    * - ``uopc_exception_access``
      - fails at cycle 734
      - passes, 39 access-fault restarts
@@ -4093,7 +4099,7 @@ not run.
        the page fault at 0x8000_1fe0
      - passes
 
-With the stop we ran all 231 runs of the run list on ``build/clw_harness``
+With the stop we ran the other 231 runs of the run list on ``build/clw_harness``
 (the useful-reset runs on ``build/clw_harness_reset``), two at a time. All
 passed except the known failing tests ``taken5``, ``trip_nested`` and
 ``trip10_ftq_full``, which failed as listed. The six mutants of
