@@ -4099,7 +4099,7 @@ not run.
        the page fault at 0x8000_1fe0
      - passes
 
-With the stop we ran the other 231 runs of the run list on ``build/clw_harness``
+With the stop we ran all 232 runs of the run list on ``build/clw_harness``
 (the useful-reset runs on ``build/clw_harness_reset``), two at a time. All
 passed except the known failing tests ``taken5``, ``trip_nested`` and
 ``trip10_ftq_full``, which failed as listed. The six mutants of
