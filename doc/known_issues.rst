@@ -21,6 +21,15 @@ when they fail, and they do not fail the target. Every other failure does.
        line misses in the ITLB or the I-cache, because the extra access of
        such a block uses the next line on a hit only (Fetch, Next
        halfword). No run measures this case
+   * - prefetch after an exception micro-op
+     - weakness
+     - found by reading and not measured: after an exception micro-op the
+       FTQ keeps allocating and fetch-directed prefetch keeps reading the
+       lines of the path behind it until the flush or an older mispredict,
+       because the prefetcher does not look at the decode stop. Nothing of
+       that path is delivered, which the port checker asserts, but the
+       reads go against Interface, Exceptions, where the IFU fetches
+       nothing more on that path
    * - walks for the extra access at 15
      - weakness
      - the extra access of a taken block that ends at 15 in the upper half
