@@ -2,6 +2,7 @@
 
 void AxiModel::reset() {
   bursts_.clear();
+  line_reads_.clear();
   beat_ = AxiBeat{};
   have_current_ = false;
 }
@@ -51,6 +52,13 @@ void AxiModel::accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t
   if (prefetch && id < kBufferIds) {
     prefetched_[id - kFillIds] = PrefetchLine{entry.line, entry.bytes};
   }
+  entry.serial = ++serial_;
+  LineRead read;
+  read.serial = entry.serial;
+  read.prefetch = prefetch;
+  read.clean = !entry.decode_error && entry.error_beat < 0;
+  read.accepted = cycle;
+  line_reads_[entry.line] = read;
   bursts_[id] = entry;
   line_active_[entry.line] = cycle;
   ++reads_;
@@ -58,6 +66,7 @@ void AxiModel::accept_ar(uint64_t cycle, uint32_t id, uint64_t address, uint32_t
 
 const AxiBeat& AxiModel::beat(uint64_t cycle) {
   beat_ = AxiBeat{};
+  beat_cycle_ = cycle;
   for (const auto& [id, burst] : bursts_) {
     line_active_[burst.line] = cycle;
   }
@@ -108,6 +117,11 @@ void AxiModel::beat_taken() {
   Burst& burst = bursts_.at(beat_.id);
   ++burst.sent;
   if (burst.sent == 4) {
+    const auto read = line_reads_.find(burst.line);
+    if (read != line_reads_.end() && read->second.serial == burst.serial) {
+      read->second.outstanding = false;
+      read->second.done = beat_cycle_;
+    }
     const bool prefetch = beat_.id >= kFillIds;
     if (burst.flushes >= 1) {
       ++after_flush_[prefetch][0];
@@ -118,6 +132,41 @@ void AxiModel::beat_taken() {
     bursts_.erase(beat_.id);
     have_current_ = false;
   }
+}
+
+void AxiModel::fence_i() {
+  for (auto read = line_reads_.begin(); read != line_reads_.end();) {
+    if (read->second.outstanding) {
+      read->second.poisoned = true;
+      ++read;
+    } else {
+      read = line_reads_.erase(read);
+    }
+  }
+}
+
+void AxiModel::demand_seen(uint64_t line_address, uint64_t cycle) {
+  const auto read = line_reads_.find(line_address & ~uint64_t{63});
+  if (read != line_reads_.end() && read->second.prefetch && !read->second.taken && cycle > read->second.accepted) {
+    read->second.taken = true;
+    read->second.taken_cycle = cycle;
+  }
+}
+
+// A clean buffer writes its line two cycles after its last beat at the
+// earliest. Taking that earliest cycle counts a line as cached as soon as it
+// can be, so no hit is ever taken for a buffer.
+bool AxiModel::line_cached(uint64_t line_address, uint64_t cycle) const {
+  constexpr uint64_t kWriteCycles = 2;
+  const auto found = line_reads_.find(line_address & ~uint64_t{63});
+  if (found == line_reads_.end()) {
+    return false;
+  }
+  const LineRead& read = found->second;
+  if (read.outstanding || !read.clean || read.poisoned || read.done + kWriteCycles > cycle) {
+    return false;
+  }
+  return !read.prefetch || (read.taken && read.taken_cycle + kWriteCycles <= cycle);
 }
 
 void AxiModel::flush_seen() {

@@ -66,6 +66,13 @@ class AxiModel {
   uint64_t fence_prefetch_flight() const { return fence_prefetch_flight_; }
   uint64_t fence_prefetch_taken() const { return fence_prefetch_taken_; }
 
+  // I-cache contents as the reads show them. fence.i empties the cache and
+  // poisons every read in flight, and a demand fetch seen at rename takes a
+  // prefetched line into the cache.
+  void fence_i();
+  void demand_seen(uint64_t line_address, uint64_t cycle);
+  bool line_cached(uint64_t line_address, uint64_t cycle) const;
+
   bool busy() const { return !bursts_.empty(); }
   // Last cycle in which a read of the line was outstanding, 0 for never
   uint64_t line_active(uint64_t line_address) const {
@@ -87,7 +94,21 @@ class AxiModel {
     int error_beat = -1;
     uint32_t flushes = 0;
     bool decode_error = false;
+    uint64_t serial = 0;
     std::array<uint8_t, 64> bytes{};
+  };
+
+  // Newest read of a line
+  struct LineRead {
+    uint64_t serial = 0;
+    bool prefetch = false;
+    bool outstanding = true;
+    bool clean = true;
+    bool poisoned = false;
+    uint64_t accepted = 0;
+    uint64_t done = 0;  // cycle of the last beat
+    bool taken = false;  // a demand fetch used the prefetched line
+    uint64_t taken_cycle = 0;
   };
 
   struct PrefetchLine {
@@ -101,6 +122,9 @@ class AxiModel {
   AxiSettings settings_;
   std::map<uint32_t, Burst> bursts_;  // by ID
   std::map<uint64_t, uint64_t> line_active_;
+  std::map<uint64_t, LineRead> line_reads_;
+  uint64_t serial_ = 0;
+  uint64_t beat_cycle_ = 0;
   std::map<uint64_t, uint32_t> error_lines_;
   std::map<uint64_t, uint32_t> prefetch_error_lines_;
   std::map<uint64_t, uint32_t> failed_lines_;

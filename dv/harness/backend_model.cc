@@ -504,9 +504,65 @@ void BackendModel::start_redirect(uint64_t cycle, uint64_t pc, const ClwState& s
   watch_.pc = pc;
   watch_.what = what;
   watch_.straddle = straddles_window(pc);
+  watch_.needs = 1;
+  watch_.virtual_lines[0] = pc & ~uint64_t{63};
+  if (runs_into_next_line(pc, commit)) {
+    watch_.virtual_lines[watch_.needs++] = (pc & ~uint64_t{63}) + 64;
+  }
+}
+
+// The restart block runs into the next line when, on the traced path, it
+// reaches a 32-bit instruction at halfword 15 of an upper window without a
+// taken transfer. Without a record at the restart pc, the bytes in memory
+// decide, as if no transfer were taken.
+bool BackendModel::runs_into_next_line(uint64_t pc, int64_t commit) const {
+  if ((pc & 32) == 0) {
+    return false;
+  }
+  size_t record = commit < 0 ? 0 : static_cast<size_t>(commit) + 1;
+  if (commit >= 0 && record < trace_.records.size() && trace_.records[record].pc == pc) {
+    for (; record < trace_.records.size() && (trace_.records[record].pc >> 5) == (pc >> 5); ++record) {
+      const ClwCommit& instruction = trace_.records[record];
+      const ClwOutcome& outcome = trace_.info[record].outcome;
+      if ((instruction.pc & 63) == 62) {
+        return outcome.length == 4;
+      }
+      if (outcome.taken || outcome.redirect || instruction.next_pc != instruction.pc + outcome.length) {
+        return false;
+      }
+    }
+    return false;
+  }
+  uint64_t address = pc;
+  while ((address & 63) < 62) {
+    uint64_t physical = 0;
+    if (!fetch_address(address, physical) || !memory_.in_ram(physical, 2)) {
+      return false;
+    }
+    address += (memory_.read16(physical) & 3) == 3 ? 4 : 2;
+  }
   uint64_t physical = 0;
-  watch_.line_known = fetch_address(pc, physical);
-  watch_.line = physical & ~uint64_t{63};
+  return (address & 63) == 62 && fetch_address(address, physical) && memory_.in_ram(physical, 2) &&
+         (memory_.read16(physical) & 3) == 3;
+}
+
+// A needed line is a miss when its page is not in the ITLB or the line is
+// not in the I-cache array, a line in a fill or prefetch buffer included.
+// This runs at the edge of the redirect cycle, after its fence.i or
+// sfence.vma has acted.
+void BackendModel::check_residency(uint64_t cycle) {
+  const uint32_t asid = static_cast<uint32_t>((satp_ >> 44) & 0xffff);
+  const uint32_t mode = static_cast<uint32_t>(satp_ >> 60);
+  for (int need = 0; need < watch_.needs; ++need) {
+    const uint64_t line = watch_.virtual_lines[need];
+    uint64_t physical = 0;
+    watch_.translated[need] = fetch_address(line, physical);
+    watch_.lines[need] = physical & ~uint64_t{63};
+    if (!watch_.translated[need] || (translation_on() && !tlb_.page_held(line, asid, mode)) ||
+        !axi_.line_cached(physical, cycle)) {
+      watch_.miss = true;
+    }
+  }
 }
 
 bool BackendModel::straddles_window(uint64_t pc) const {
@@ -524,6 +580,18 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
     const ClwUop& uop = lanes[lane];
     ++figures_.delivered;
     figures_.delivered_uopc += uop.from_uopc;
+
+    // A demand fetch took every prefetched line that the decoders read
+    if (!uop.from_uopc && !uop.exc_valid) {
+      uint64_t physical = 0;
+      if (fetch_address(uop.pc, physical)) {
+        axi_.demand_seen(physical, cycle);
+        const bool wide = memory_.in_ram(physical, 2) && (memory_.read16(physical) & 3) == 3;
+        if ((uop.pc & 63) == 62 && wide && fetch_address(uop.pc + 2, physical)) {
+          axi_.demand_seen(physical, cycle);
+        }
+      }
+    }
 
     // Lanes of a kill cycle were fetched before it, and a fence.i that
     // flushes in this cycle has already been applied to memory
@@ -852,19 +920,31 @@ void BackendModel::check_bytes(uint64_t cycle, const ClwUop& uop) {
 // The restart block is the first one looked up in the micro-op cache after the
 // redirect. It reaches s0 two cycles after the request at the earliest, so
 // lookups before that belong to blocks that the redirect kills.
-void BackendModel::observe_events(uint64_t cycle, bool own_miss, bool reads, bool uopc_lookup, bool uopc_hit) {
-  if (!watch_.active || cycle <= watch_.start) {
+void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_address, bool walk_valid,
+                                  uint64_t walk_vpn, bool reads, bool uopc_lookup, bool uopc_hit) {
+  if (!watch_.active || cycle < watch_.start) {
     return;
   }
-  if (!settings_.restart_beside_fills) {
-    watch_.miss |= own_miss || reads;
-  } else {
-    // A read of the restart line or the next one in the window, or shortly
-    // before it, may still be waiting for its line write, so it counts as a miss.
-    constexpr uint64_t kLineWriteMargin = 64;
-    const uint64_t since = watch_.start > kLineWriteMargin ? watch_.start - kLineWriteMargin : 1;
-    watch_.miss |= own_miss || !watch_.line_known || axi_.line_active(watch_.line) >= since ||
-                   axi_.line_active(watch_.line + 64) >= since;
+  if (cycle == watch_.start) {
+    check_residency(cycle);
+  }
+
+  // A line the LRU replaced, or a page the ITLB replaced, shows as a read or
+  // walk of it. None that the restart block's own hit leaves behind can be
+  // offered within the limit, so later ones are not looked at.
+  if (cycle <= watch_.start + kDecoderRedirectLimit) {
+    for (int need = 0; need < watch_.needs; ++need) {
+      const uint64_t line = watch_.lines[need];
+      const uint32_t mode = static_cast<uint32_t>(satp_ >> 60);
+      const uint64_t page = TlbModel::vpn_of(watch_.virtual_lines[need], mode);
+      if (watch_.translated[need] &&
+          (axi_.line_active(line) >= cycle || (ar_valid && (ar_address & ~uint64_t{63}) == line))) {
+        watch_.miss = true;
+      }
+      if (translation_on() && (tlb_.walking(watch_.virtual_lines[need]) || (walk_valid && TlbModel::vpn_of(walk_vpn << 12, mode) == page))) {
+        watch_.miss = true;
+      }
+    }
     watch_.reads |= reads;
   }
   if (uopc_lookup && !watch_.uopc_looked_up && cycle >= watch_.start + kRestartCycles) {

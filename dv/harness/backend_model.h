@@ -51,7 +51,6 @@ struct BackendSettings {
   uint64_t pass_window = 0;          // window whose entries on the retired stream count passes, 0 for none
   uint64_t uopc_window = 0;          // window whose micro-ops must retire from the micro-op cache, 0 for none
   uint64_t uopc_window_warmup = 0;   // passes through it before the check
-  bool restart_beside_fills = false;  // reads of other lines leave a decoder restart its limit
   uint64_t cold_window = 0;  // window whose every pass must begin from the decoders, 0 for none
   std::vector<std::pair<uint64_t, uint64_t>> fused_pairs;  // first and second instruction of --uopc-fused-entry
 };
@@ -195,8 +194,9 @@ class BackendModel {
   // shown gives the cycle since which each lane has been valid and unchanged
   void accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>& lanes, int valid_lanes,
               const std::array<uint64_t, kRenameLanes>& shown);
-  // own_miss: a demand or ITLB miss or an L2 TLB request; reads: any AXI read in flight
-  void observe_events(uint64_t cycle, bool own_miss, bool reads, bool uopc_lookup, bool uopc_hit);
+  // The AR and L2 TLB requests offered in this cycle, and whether any AXI read is in flight
+  void observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_address, bool walk_valid, uint64_t walk_vpn,
+                      bool reads, bool uopc_lookup, bool uopc_hit);
   void rename_seen(uint64_t cycle, int valid_lanes, uint64_t lane0_pc, uint64_t lane0_shown);
   void restart_seen(uint64_t cycle, uint64_t start_pc, const std::array<uint64_t, 10>& ghist, uint16_t path,
                     bool ras_seen, uint8_t tos, const std::array<uint64_t, 32>& ras);
@@ -262,8 +262,10 @@ class BackendModel {
     bool uopc_looked_up = false;  // the restart block's lookup has been seen
     bool uopc_hit = false;
     bool straddle = false;  // a 32-bit instruction in halfword 15 of a lower window
-    bool line_known = false;
-    uint64_t line = 0;  // physical line of the restart pc
+    int needs = 0;  // lines the restart block needs, the next one only when its last instruction runs into it
+    std::array<uint64_t, 2> virtual_lines{};
+    std::array<uint64_t, 2> lines{};  // physical, where the fetch translates
+    std::array<bool, 2> translated{};
     bool reads = false;  // AXI reads of other lines in flight
   };
 
@@ -288,6 +290,8 @@ class BackendModel {
   void hold_wrong_path(uint64_t cycle, const ClwUop& uop);
   void note_block_start(uint64_t cycle, const ClwUop& uop, bool live);
   bool straddles_window(uint64_t pc) const;
+  bool runs_into_next_line(uint64_t pc, int64_t commit) const;
+  void check_residency(uint64_t cycle);
   void compare_fields(uint64_t cycle, const ClwUop& expected, const ClwUop& actual, uint32_t commit);
   void check_bytes(uint64_t cycle, const ClwUop& uop);
   bool translation_on() const;

@@ -68,6 +68,8 @@ test_top: $(HARNESS_BIN) $(HARNESS_RESET_BIN) $(HARNESS_LIST)
 	  if [ ! -f $(HARNESS_RUNS_DIR)/$$name.rc ]; then echo "FAIL $$name: the run did not finish"; failed=1; continue; fi; \
 	  cat $(HARNESS_RUNS_DIR)/$$name.log; \
 	  [ "$$(cat $(HARNESS_RUNS_DIR)/$$name.rc)" = 0 ] || failed=1; \
+	  grep -qE "^(PASS|FAIL) $$name$$" $(HARNESS_RUNS_DIR)/$$name.log || \
+	    { echo "FAIL $$name: exit $$(cat $(HARNESS_RUNS_DIR)/$$name.rc) without a result line"; failed=1; }; \
 	  if [ -z "$$options" ] || [[ "$$options" =~ ^--min-uops-per-cycle\ [0-9.]+$$ ]]; then \
 	    suite="$$suite $(HARNESS_RUNS_DIR)/$$name.log"; \
 	  fi; \

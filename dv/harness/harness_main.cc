@@ -206,15 +206,13 @@ void usage() {
       "                           through the decoders with an I-cache hit), straddle_mispredict and\n"
       "                           straddle_interrupt (the same by a mispredict or an interrupt, to a\n"
       "                           32-bit instruction in halfword 15 of a lower window),\n"
-      "                           restart_beside_fill (see --restart-beside-fills), and\n"
+      "                           restart_beside_fill (a decoder restart with an I-cache hit and\n"
+      "                           reads of other lines in flight), and\n"
       "                           access_fault_restart (an access fault from an injected AXI\n"
       "                           read error that the back end retries), restart_checked (a restart\n"
       "                           block whose state was compared with the model), loop_slot_checked\n"
       "                           (an exact loop overlay slot compared after a restart) and ftq_full\n"
       "                           (a cycle with no free FTQ entry)\n"
-      "  --restart-beside-fills   hold a decoder restart to 12 cycles also while AXI reads of other\n"
-      "                           lines are in flight, when none is of the restart line or the next\n"
-      "                           and no demand or ITLB miss or L2 TLB request follows the redirect\n"
       "  --no-uopc-redirect-limit do not hold restarts that hit in the micro-op cache to 8 cycles\n"
       "  --useful-reset-period N  fail unless the harness was built for a useful reset every N\n"
       "                           allocations, or when an update waited for a useful reset sweep\n"
@@ -373,8 +371,6 @@ bool parse_options(int argc, char** argv, Options& options) {
       const uint64_t least = std::strtoull(colon + 1, &end, 0);
       if (*end != 0 || least == 0) return false;
       options.min_counts.emplace_back(event, least);
-    } else if (option == "--restart-beside-fills") {
-      options.backend.restart_beside_fills = true;
     } else if (option == "--check-uopc-redirect") {
       options.backend.check_uopc_redirect = true;
     } else if (option == "--no-uopc-redirect-limit") {
@@ -967,8 +963,12 @@ int main(int argc, char** argv) {
       if (beat.valid && top->axi_rready) {
         axi.beat_taken();
       }
+      if (top->ptw_req_valid) {
+        tlb.offered(cycle);
+      }
       if (top->ptw_req_valid && ptw_ready) {
-        tlb.accept(cycle, top->ptw_req_vpn, top->ptw_req_mode, backend.satp() & ((uint64_t{1} << 44) - 1));
+        tlb.accept(cycle, top->ptw_req_vpn, top->ptw_req_asid, top->ptw_req_mode,
+                   backend.satp() & ((uint64_t{1} << 44) - 1));
       }
       if (ptw_response) {
         tlb.response_sent(cycle);
@@ -980,6 +980,13 @@ int main(int argc, char** argv) {
       prefetch_hits += top->perf_prefetch_hit;
       if (top->flush_valid) {
         axi.flush_seen();
+        if (drive.flush.kind == kFlushFenceI) {
+          axi.fence_i();
+        } else if (drive.flush.kind == kFlushSfenceVma) {
+          tlb.sfence_vma(cycle, drive.flush.vaddr_valid, drive.flush.vaddr, drive.flush.asid_valid, drive.flush.asid);
+        } else if (drive.flush.kind == kFlushSatp) {
+          tlb.satp_write(cycle);
+        }
       }
       itlb_misses += top->perf_itlb_miss;
       // Both pulses in one cycle means the outputs are not driven
@@ -989,9 +996,7 @@ int main(int argc, char** argv) {
       uopc_misses += uopc_miss;
       uopc_conflicts += top->perf_uopc_hit && top->perf_uopc_miss;
       uopc_switches.lookup(uopc_hit, uopc_miss);
-      // A fill in flight may hold the restart line, and a walk in flight
-      // makes the restart wait for the ITLB, so both count as a miss
-      backend.observe_events(cycle, top->perf_icache_miss || top->perf_itlb_miss || top->ptw_req_valid || tlb.busy(),
+      backend.observe_events(cycle, top->axi_arvalid, top->axi_araddr, top->ptw_req_valid, top->ptw_req_vpn,
                              ar_fire || axi.busy(), uopc_hit || uopc_miss, uopc_hit);
 
       // A lane left untaken holds its micro-op until taken or killed, so it
@@ -1133,11 +1138,9 @@ int main(int argc, char** argv) {
   std::printf("restarts at straddles       %" PRIu64 " by mispredict, %" PRIu64
               " by interrupt, through the decoders with an I-cache hit\n",
               figures.straddle_mispredicts, figures.straddle_interrupts);
-  if (options.backend.restart_beside_fills) {
-    std::printf("restarts beside fills       %" PRIu64 " through the decoders with an I-cache hit and reads of other"
-                " lines in flight\n",
-                figures.restarts_beside_fills);
-  }
+  std::printf("restarts beside fills       %" PRIu64 " through the decoders with an I-cache hit and reads of other"
+              " lines in flight\n",
+              figures.restarts_beside_fills);
   std::printf("restarts the back end delayed %" PRIu64 " held at rename, %" PRIu64 " dropped at rename for a newer"
               " redirect, %" PRIu64 " overtaken before rename\n",
               figures.restarts_held, figures.restarts_dropped, figures.restarts_overtaken);

@@ -101,7 +101,20 @@ bool TlbModel::response(uint64_t cycle, WalkResult& result) const {
   return true;
 }
 
-void TlbModel::accept(uint64_t cycle, uint64_t vpn, uint32_t mode, uint64_t root_ppn) {
+void TlbModel::offered(uint64_t cycle) {
+  if (!offering_) {
+    offering_ = true;
+    offer_cycle_ = cycle;
+  }
+}
+
+void TlbModel::accept(uint64_t cycle, uint64_t vpn, uint32_t asid, uint32_t mode, uint64_t root_ppn) {
+  offered(cycle);
+  offering_ = false;
+  fill_window_start_ = offer_cycle_ > 0 ? offer_cycle_ - 1 : 0;
+  request_vpn_ = vpn_of(vpn << 12, mode);
+  request_asid_ = asid;
+  request_mode_ = mode;
   if (busy_) {
     failures_.report(cycle, "L2 TLB request accepted while one is outstanding");
     return;
@@ -129,4 +142,44 @@ void TlbModel::accept(uint64_t cycle, uint64_t vpn, uint32_t mode, uint64_t root
   ++walks_;
 }
 
-void TlbModel::response_sent(uint64_t) { busy_ = false; }
+void TlbModel::response_sent(uint64_t) {
+  busy_ = false;
+  if (result_.page_fault || result_.access_fault ||
+      (translation_flushed_ && translation_flush_cycle_ >= fill_window_start_)) {
+    return;
+  }
+  Entry entry;
+  entry.level = result_.level;
+  entry.vpn = request_vpn_ >> (9 * entry.level) << (9 * entry.level);
+  entry.asid = request_asid_;
+  entry.mode = request_mode_;
+  entry.global = (result_.permissions >> 4) & 1;
+  entries_.push_back(entry);
+}
+
+void TlbModel::sfence_vma(uint64_t cycle, bool vaddr_valid, uint64_t vaddr, bool asid_valid, uint32_t asid) {
+  satp_write(cycle);
+  std::vector<Entry> kept;
+  for (const Entry& entry : entries_) {
+    const bool address_match = !vaddr_valid || entry.covers(vaddr);
+    const bool asid_match = !asid_valid || (!entry.global && entry.asid == asid);
+    if (!(address_match && asid_match)) {
+      kept.push_back(entry);
+    }
+  }
+  entries_ = kept;
+}
+
+void TlbModel::satp_write(uint64_t cycle) {
+  translation_flushed_ = true;
+  translation_flush_cycle_ = cycle;
+}
+
+bool TlbModel::page_held(uint64_t vaddr, uint32_t asid, uint32_t mode) const {
+  for (const Entry& entry : entries_) {
+    if (entry.mode == mode && (entry.global || entry.asid == asid) && entry.covers(vaddr)) {
+      return true;
+    }
+  }
+  return false;
+}
