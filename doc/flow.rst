@@ -2014,9 +2014,10 @@ so a missing tool or fragment fails the target. Two steps run at a time,
 and ``TEST_JOBS=N`` changes that.
 
 A test that fails for a known reason is a row of kind ``failing test`` in
-the Known issues list (``doc/known_issues.rst``). It still runs, its failure
-is printed as ``KNOWN`` with the reason, and it does not count as failed. A
-missing list fails the target.
+the Known issues list (``doc/known_issues.rst``) that gives the error it
+expects. It still runs, and a failure with that error and no other is
+printed as ``KNOWN`` with the reason and does not count as failed
+(Verification, Known failures). A missing list fails the target.
 
 Mutants
 -------

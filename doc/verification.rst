@@ -165,12 +165,6 @@ run looks like this::
        since the last fence.i, sfence.vma or satp write, and when fewer
        than N such blocks came from the decoders after an entry at PC into
        the window copy. The option may be given more than once
-   * - ``--restart-beside-fills``
-     - holds a decoder restart to 12 cycles also while AXI reads of other
-       lines are in flight, as long as no read of the restart line or the
-       line after it was outstanding from 64 cycles before the redirect on,
-       and no demand miss, ITLB miss or L2 TLB request follows the
-       redirect. Such restarts are counted as ``restart_beside_fill``
    * - ``--min-uopc-switches N``
      - fails when fewer than N micro-op cache lookups differ in outcome from
        the lookup before them, or when the events cannot be measured
@@ -188,8 +182,9 @@ run looks like this::
        restarts held at rename (``restart_held``), decoder restarts with an
        I-cache hit at a 32-bit instruction in halfword 15 of a lower window
        by a mispredict (``straddle_mispredict``) and by an interrupt
-       (``straddle_interrupt``), restarts held to 12 cycles beside reads of
-       other lines (``restart_beside_fill``), access faults from injected
+       (``straddle_interrupt``), decoder restarts with an I-cache hit while
+       reads of other lines are in flight (``restart_beside_fill``), access
+       faults from injected
        AXI read errors that the back end retries (``access_fault_restart``),
        restart blocks whose state was compared with the model
        (``restart_checked``), exact loop overlay slots compared after them
@@ -220,7 +215,9 @@ run looks like this::
        reports each redirect with the start PC of its block
 
 The process exits with 0 on ``PASS`` and 1 on ``FAIL``. The first 20 errors
-are printed with their cycle, and the last line names the run.
+are printed as ``error: cycle N: TEXT`` in the order they were found. The
+count of errors and the first one follow on one line, and the last line
+names the run.
 
 Back-end model
 --------------
@@ -416,14 +413,13 @@ Invariants
        which the first correct-path micro-op is valid at rename, that is the
        first micro-op that matches the trace. The restart block is the first
        block looked up in the micro-op cache two or more cycles after the
-       request, and its outcome sorts the redirect. A restart that missed,
-       with no I-cache or ITLB miss, AXI read in flight or L2 TLB request in
-       its window, must show that micro-op within 12 cycles. A restart that
-       hit must show it within 8, unless the run names
-       ``--no-uopc-redirect-limit``. With ``--restart-beside-fills`` only
-       reads of the restart line and the line after it take a restart out
-       of the 12-cycle check. Restarts that the back end delays are
-       counted under their own heading, as given below
+       request, and its outcome sorts the redirect. A restart that hit must
+       show that micro-op within 8 cycles, unless the run names
+       ``--no-uopc-redirect-limit``. A restart that missed must show it
+       within 12 cycles unless a line it needs is missing from the I-cache
+       or the ITLB (see Decoder restarts and the I-cache). Restarts that
+       the back end delays are counted under their own heading, as given
+       below
    * - progress
      - a retirement at least every ``--watchdog`` cycles
    * - mispredict events
@@ -454,6 +450,70 @@ the line ``restarts the back end delayed``:
 - overtaken. A newer mispredict or flush was sent before the micro-op was
   valid at rename. The run fails if the restart's limit had already passed
   by then.
+
+Decoder restarts and the I-cache
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A restart through the decoders has its 12-cycle limit only with an I-cache
+and ITLB hit. The harness cannot see the arrays, so it keeps what the ports
+show. A restart block needs the line of the restart pc. It also needs the
+next line when its window is the upper half of the line and the traced
+path from the restart pc reaches a 32-bit instruction at halfword 15 of
+that window without a taken transfer. After a reset, when the trace has no
+record at the restart pc, the bytes in memory decide as if nothing were
+taken.
+
+The restart is exempt from the limit when, for any line it needs, one of
+these holds in the redirect cycle, after the fence.i or sfence.vma of that
+cycle has acted:
+
+- translation is on and no entry that the harness keeps covers the page.
+  An entry is added for every L2 TLB response without a fault, unless an
+  sfence.vma or satp write came between the cycle before the request was
+  first offered and the response (Fetch, ITLB). sfence.vma removes the
+  entries that match its operands, and a reset removes all.
+- the line's newest AXI read since the last fence.i or reset is still in
+  flight, took an error, was poisoned by a fence.i, or returned its last
+  beat less than 2 cycles before, so the line is still in its buffer.
+- the line's newest read was a prefetch and no micro-op from the decoders
+  with a pc in that line has been taken at rename since the read was
+  accepted, so no demand access is known to have taken the prefetch
+  buffer. A line taken this way counts as cached 2 cycles after that
+  micro-op, or after the last beat when that is later.
+
+Replacement is the one thing the harness cannot follow, because the
+pseudo-LRU state and the ITLB's round-robin pointer depend on hits that
+the ports do not show. A set that has taken more than 8 clean reads since
+the last fence.i or reset may have replaced a line, and an ITLB that has
+taken more than 48 fills since its entries were last removed may have
+replaced a page. In those cases only, a restart is also exempt when, from
+the redirect cycle to the 12th cycle after it, a read of a needed line is
+in flight or offered on AR, or a walk of its page is in progress or
+offered. That read or walk is the restart block's own miss. Nothing else
+exempts a restart, so reads and walks of other lines and pages, demand or
+prefetch, leave it its limit.
+
+Where the harness cannot be sure, the rule counts a line or page as
+present, so a real hit never escapes the limit:
+
+- A replaced line or page counts as present until its read or walk is
+  seen. A line that hits is touched in the pseudo-LRU, and no line write
+  is chosen in the six cycles after the redirect (Fetch, Arrays), so a
+  read that the hit itself leaves behind comes after the 12th cycle and
+  is not counted. The restart of a replaced line whose own read is held
+  past the 12th cycle (every fill buffer busy, or a slow ``axi_arready``)
+  is held to the limit and fails. For the ITLB this argument is weaker.
+  A walk already in flight at the redirect can fill the entry that the
+  restart block has just used, and a younger block on the same page then
+  walks it again within the 12 cycles. This can exempt a real hit, and
+  only in a run past 48 fills.
+- A complete fill is counted as written at the earliest cycle the line
+  write allows. A later write leaves the block reading the fill buffer,
+  which the Fetch notes give the latency of a hit.
+- A prefetch that a demand access took counts from a micro-op seen at
+  rename, which comes later than the take. This is the one lenient
+  case. It keeps a line out of the array for a few cycles at most, and
+  only a line that is still written from its buffer in that time.
 
 Port checker
 ------------
@@ -571,10 +631,26 @@ Test list
 
 ``make test_top`` runs every line of the run list described under Programs
 (``dv/tests/cases/top.list``), each as its own result, and keeps each run's
-output in ``build/harness/runs/``. The runs with default traffic, with or
-without ``--min-uops-per-cycle``, then form the suite for
-``top_target_mpki``, which passes when the suite's conditional MPKI is
-within 3% of the model's over the same runs.
+output in ``build/harness/runs/``. A run that exits without its own result
+line gets a ``FAIL`` line. The runs with default traffic, with or without
+``--min-uops-per-cycle``, then form the suite for ``top_target_mpki``,
+which passes when the suite's conditional MPKI is within 3% of the model's
+over the same runs.
+
+Known failures
+~~~~~~~~~~~~~~
+
+A failing run or bench result is known only when a row of kind
+``failing test`` in the Known issues names it and its reason gives the
+expected error as ``fails with`` followed by a literal in double back
+quotes. ``scripts/test_summary`` then collects the error lines printed
+for that result since the previous result or run heading (lines that
+start with ``error:`` or ``ERROR`` or hold Verilator's ``%Error``). The
+result prints ``KNOWN`` when every one of them, the first included,
+contains the literal, and when the harness's error count equals the
+number printed. A row without the literal, a result without an error
+line, or any error that lacks the literal fails the target as usual.
+The literal can hold the figure, so a moved figure fails as well.
 
 Programs
 --------
@@ -1172,9 +1248,9 @@ The four far lines share an I-cache set with eight lines that every pass
 calls first, so a far line is evicted again by the next pass. When the
 branch is predicted taken and falls through, the wrong path has started a
 read of the far line, and the restart goes to the 32-bit instruction with
-its own lines in the I-cache. ``--restart-beside-fills`` holds such
-restarts to 12 cycles, and the random AXI latency (2 to 40 and 20 to 60
-cycles) moves the end of the read across the cycles of the restart. Every
+its own lines in the I-cache. Such restarts are held to 12 cycles, and
+the random AXI latency (2 to 40 and 20 to 60 cycles) moves the end of the
+read across the cycles of the restart. Every
 pass starts with ``sfence.vma``, so the restarts miss the micro-op cache.
 The runs ask for 180 such restarts of about 560 and 660.
 

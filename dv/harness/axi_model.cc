@@ -3,6 +3,7 @@
 void AxiModel::reset() {
   bursts_.clear();
   line_reads_.clear();
+  set_reads_.fill(0);
   beat_ = AxiBeat{};
   have_current_ = false;
 }
@@ -121,6 +122,7 @@ void AxiModel::beat_taken() {
     if (read != line_reads_.end() && read->second.serial == burst.serial) {
       read->second.outstanding = false;
       read->second.done = beat_cycle_;
+      set_reads_[(burst.line >> 6) & 63] += read->second.clean && !read->second.poisoned;
     }
     const bool prefetch = beat_.id >= kFillIds;
     if (burst.flushes >= 1) {
@@ -135,6 +137,7 @@ void AxiModel::beat_taken() {
 }
 
 void AxiModel::fence_i() {
+  set_reads_.fill(0);
   for (auto read = line_reads_.begin(); read != line_reads_.end();) {
     if (read->second.outstanding) {
       read->second.poisoned = true;

@@ -34,6 +34,7 @@ class AxiModel {
   static constexpr uint32_t kDecerr = 3;
   static constexpr uint32_t kFillIds = 4;      // demand fill buffers, IDs 0 to 3
   static constexpr uint32_t kBufferIds = 6;    // prefetch buffers are IDs 4 and 5
+  static constexpr uint32_t kWays = 8;
 
   AxiModel(MemoryModel& memory, Random& random, Failures& failures, const AxiSettings& settings)
       : memory_(memory), random_(random), failures_(failures), settings_(settings) {}
@@ -72,6 +73,9 @@ class AxiModel {
   void fence_i();
   void demand_seen(uint64_t line_address, uint64_t cycle);
   bool line_cached(uint64_t line_address, uint64_t cycle) const;
+  // More clean reads than ways into the line's set since the last fence.i
+  // or reset, so the pseudo-LRU may have replaced a line there
+  bool set_replaced(uint64_t line_address) const { return set_reads_[(line_address >> 6) & 63] > kWays; }
 
   bool busy() const { return !bursts_.empty(); }
   // Last cycle in which a read of the line was outstanding, 0 for never
@@ -123,6 +127,7 @@ class AxiModel {
   std::map<uint32_t, Burst> bursts_;  // by ID
   std::map<uint64_t, uint64_t> line_active_;
   std::map<uint64_t, LineRead> line_reads_;
+  std::array<uint32_t, 64> set_reads_{};
   uint64_t serial_ = 0;
   uint64_t beat_cycle_ = 0;
   std::map<uint64_t, uint32_t> error_lines_;

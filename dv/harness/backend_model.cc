@@ -929,19 +929,22 @@ void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_add
     check_residency(cycle);
   }
 
-  // A line the LRU replaced, or a page the ITLB replaced, shows as a read or
-  // walk of it. None that the restart block's own hit leaves behind can be
-  // offered within the limit, so later ones are not looked at.
+  // Once replacement may have removed a needed line or page, a read or walk
+  // of it within the limit shows that it did. A hit touches its way, and no
+  // line write follows a redirect for six cycles, so a read that the restart
+  // block's own hit leaves behind comes later than that.
   if (cycle <= watch_.start + kDecoderRedirectLimit) {
+    const uint32_t mode = static_cast<uint32_t>(satp_ >> 60);
     for (int need = 0; need < watch_.needs; ++need) {
       const uint64_t line = watch_.lines[need];
-      const uint32_t mode = static_cast<uint32_t>(satp_ >> 60);
       const uint64_t page = TlbModel::vpn_of(watch_.virtual_lines[need], mode);
-      if (watch_.translated[need] &&
+      if (watch_.translated[need] && axi_.set_replaced(line) &&
           (axi_.line_active(line) >= cycle || (ar_valid && (ar_address & ~uint64_t{63}) == line))) {
         watch_.miss = true;
       }
-      if (translation_on() && (tlb_.walking(watch_.virtual_lines[need]) || (walk_valid && TlbModel::vpn_of(walk_vpn << 12, mode) == page))) {
+      if (translation_on() && tlb_.replaced() &&
+          (tlb_.walking(watch_.virtual_lines[need]) ||
+           (walk_valid && TlbModel::vpn_of(walk_vpn << 12, mode) == page))) {
         watch_.miss = true;
       }
     }

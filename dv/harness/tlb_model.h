@@ -65,6 +65,8 @@ class TlbModel {
   void sfence_vma(uint64_t cycle, bool vaddr_valid, uint64_t vaddr, bool asid_valid, uint32_t asid);
   void satp_write(uint64_t cycle);
   bool page_held(uint64_t vaddr, uint32_t asid, uint32_t mode) const;
+  // More fills than entries, so the round-robin pointer may have replaced one
+  bool replaced() const { return entries_.size() > kEntries; }
   bool walking(uint64_t vaddr) const { return busy_ && request_vpn_ == vpn_of(vaddr, request_mode_); }
   // Sv39 keeps 27 VPN bits and Sv48 36
   static uint64_t vpn_of(uint64_t vaddr, uint32_t mode) {
@@ -76,6 +78,8 @@ class TlbModel {
   bool page_failed(uint64_t virtual_address) const { return failed_pages_.count(virtual_address >> 12) != 0; }
 
  private:
+  static constexpr size_t kEntries = 48;
+
   struct Entry {
     uint64_t vpn = 0;
     uint32_t level = 0;
