@@ -3,8 +3,10 @@ Known issues
 
 This is the one list of failing tests, missed targets, features not built yet
 and weaknesses found so far. ``make test`` reads the rows of kind
-``failing test``: those tests still run and print ``KNOWN`` with the reason
-when they fail, and they do not fail the target. Every other failure does.
+``failing test``, each of which gives the error its test fails with. Such a
+test still runs, and when every error it prints holds that text it prints
+``KNOWN`` with the reason and does not fail the target. Every other
+failure does (Verification, Known failures).
 
 .. list-table::
    :header-rows: 1
@@ -533,14 +535,16 @@ when they fail, and they do not fail the target. Every other failure does.
      - a loop of 16 taken blocks of 5 micro-ops gives 4.986 micro-ops a
        cycle (0.997 blocks) with rename always ready, seed 1, against 7.2.
        One block a cycle gives at most 5, and two taken branches a cycle
-       is not built
+       is not built. The run fails with ``4.986 micro-ops per cycle, below
+       the target of 7.20``
    * - trip_nested
      - failing test
      - a loop of 9 iterations inside one of 10 gives a conditional MPKI of
        0.318 against the model's 0.286 (+11%, 158 mispredicts against
        142), seeds 1 and 2. A copy with 3,000 passes gave 403 against 387,
        so the extra 16 all come in the first passes while the loop
-       predictor trains. Not traced
+       predictor trains. Not traced. The run fails with ``conditional MPKI
+       0.318 against the model's 0.286, over 3.0% above it``
    * - full FTQ in loops with a sometimes-taken back edge
      - weakness
      - the tagged update engine spends three cycles on each block it
@@ -560,4 +564,5 @@ when they fail, and they do not fail the target. Every other failure does.
        full against the 50,000 that the run asks for. The run passed before
        only because the update engine held the FTQ full.
        ``trip10_ftq_full_slow`` keeps the FTQ near full with a slow execute
-       and passes
+       and passes. The run fails with ``ftq_full counted 9451 times, below
+       the 50000 the run needs``

@@ -494,7 +494,8 @@ exempts a restart, so reads and walks of other lines and pages, demand or
 prefetch, leave it its limit.
 
 Where the harness cannot be sure, the rule counts a line or page as
-present, so a real hit never escapes the limit:
+present, so that a real hit is held to the limit. Two cases lean the
+other way, and both are noted below.
 
 - A replaced line or page counts as present until its read or walk is
   seen. A line that hits is touched in the pseudo-LRU, and no line write
@@ -510,10 +511,10 @@ present, so a real hit never escapes the limit:
 - A complete fill is counted as written at the earliest cycle the line
   write allows. A later write leaves the block reading the fill buffer,
   which the Fetch notes give the latency of a hit.
-- A prefetch that a demand access took counts from a micro-op seen at
-  rename, which comes later than the take. This is the one lenient
-  case. It keeps a line out of the array for a few cycles at most, and
-  only a line that is still written from its buffer in that time.
+- A prefetch that a demand access took counts from a micro-op of its
+  line seen at rename, which comes a few cycles after the take. A take
+  whose micro-ops are all killed before rename leaves the line counted
+  as a miss until the next one. This case is lenient.
 
 Port checker
 ------------
