@@ -489,9 +489,11 @@ taken more than 48 fills since its entries were last removed may have
 replaced a page. In those cases only, a restart is also exempt when, from
 the redirect cycle to the 12th cycle after it, a read of a needed line is
 in flight or offered on AR, or a walk of its page is in progress or
-offered. That read or walk is the restart block's own miss. Nothing else
-exempts a restart, so reads and walks of other lines and pages, demand or
-prefetch, leave it its limit.
+offered. That read or walk is the restart block's own miss. Because one
+walk runs at a time, every cycle in which the L2 TLB port holds or offers
+a walk of another page moves the end of the walk window to 12 cycles after
+that cycle. Nothing else exempts a restart, so reads and walks of other
+lines and pages, demand or prefetch, leave it its limit.
 
 Where the harness cannot be sure, the rule counts a line or page as
 present, so that a real hit is held to the limit. Two cases lean the
@@ -506,7 +508,7 @@ other way, and both are noted below.
   is held to the limit and fails. For the ITLB this argument is weaker.
   A walk already in flight at the redirect can fill the entry that the
   restart block has just used, and a younger block on the same page then
-  walks it again within the 12 cycles. This can exempt a real hit, and
+  walks it again within the walk window. This can exempt a real hit, and
   only in a run past 48 fills.
 - A complete fill is counted as written at the earliest cycle the line
   write allows. A later write leaves the block reading the fill buffer,

@@ -933,18 +933,36 @@ void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_add
   // of it within the limit shows that it did. A hit touches its way, and no
   // line write follows a redirect for six cycles, so a read that the restart
   // block's own hit leaves behind comes later than that.
+  // The restart block's own walk waits for every walk of another page that
+  // holds the L2 TLB port, so each such walk moves the end of the walk
+  // window on by the limit.
+  const uint32_t mode = static_cast<uint32_t>(satp_ >> 60);
+  bool walk_needed = false;
+  bool walk_other = tlb_.busy() || walk_valid;
+  for (int need = 0; need < watch_.needs; ++need) {
+    const uint64_t page = TlbModel::vpn_of(watch_.virtual_lines[need], mode);
+    const bool walked = tlb_.walking(watch_.virtual_lines[need]) ||
+                        (walk_valid && TlbModel::vpn_of(walk_vpn << 12, mode) == page);
+    walk_needed |= walked;
+    walk_other &= !walked;
+  }
+  if (cycle == watch_.start) {
+    watch_.walk_until = cycle + kDecoderRedirectLimit;
+  }
+  if (cycle <= watch_.walk_until) {
+    if (translation_on() && tlb_.replaced() && walk_needed) {
+      watch_.miss = true;
+    }
+    if (walk_other) {
+      watch_.walk_until = std::max(watch_.walk_until, cycle + kDecoderRedirectLimit);
+    }
+  }
+
   if (cycle <= watch_.start + kDecoderRedirectLimit) {
-    const uint32_t mode = static_cast<uint32_t>(satp_ >> 60);
     for (int need = 0; need < watch_.needs; ++need) {
       const uint64_t line = watch_.lines[need];
-      const uint64_t page = TlbModel::vpn_of(watch_.virtual_lines[need], mode);
       if (watch_.translated[need] && axi_.set_replaced(line) &&
           (axi_.line_active(line) >= cycle || (ar_valid && (ar_address & ~uint64_t{63}) == line))) {
-        watch_.miss = true;
-      }
-      if (translation_on() && tlb_.replaced() &&
-          (tlb_.walking(watch_.virtual_lines[need]) ||
-           (walk_valid && TlbModel::vpn_of(walk_vpn << 12, mode) == page))) {
         watch_.miss = true;
       }
     }

@@ -267,6 +267,7 @@ class BackendModel {
     std::array<uint64_t, 2> lines{};  // physical, where the fetch translates
     std::array<bool, 2> translated{};
     bool reads = false;  // AXI reads of other lines in flight
+    uint64_t walk_until = 0;  // last cycle in which a walk of a needed page shows a replaced page
   };
 
   const ClwState& state_after(uint32_t commit);
