@@ -4096,6 +4096,27 @@ synthesis of ``clw_ras`` were not run.
        that reads both banks on every restore is still proved, as it
        should be, because the registered parity picks the bank afterwards
 
+Decoder restarts judged by line and page
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the rule of Decoder restarts and the I-cache we ran ``make test_top
+JOBS=1 HARNESS_JOBS=2`` twice. In the first run ``itlb_sweep_stress`` and
+``itlb_sweep_walk_fault`` failed, with decoder restarts of 27 to 41 cycles
+to pages that the ITLB had replaced. Each restart's own walk was offered
+after the 12th cycle, behind a walk of another page, so the walk window now
+moves on with such walks. In the second run every run passed its redirect
+checks, and only ``taken5``, ``trip_nested`` and ``trip10_ftq_full``
+failed, each with its one listed error. Over the 227 runs 34,344 decoder
+restarts were held to 12 cycles and 10,215 were exempt as misses. The worst
+held restart took 12 cycles, and 58 runs had one of exactly 12.
+
+For comparison we ran the 223 runs that take the main harness build with a
+harness built from the tree before this rule, outside the make targets. It
+held 27,614 restarts to the limit and exempted 16,753, where the new rule
+holds 34,161 and exempts 10,206 on the same runs. Its runs with a decoder
+restart of exactly 12 cycles were 47 against 56. ``make test`` as a whole,
+the unit benches and ``make fuzz`` were not run.
+
 Coverage
 ~~~~~~~~
 
