@@ -929,13 +929,10 @@ void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_add
     check_residency(cycle);
   }
 
-  // Once replacement may have removed a needed line or page, a read or walk
-  // of it within the limit shows that it did. A hit touches its way, and no
-  // line write follows a redirect for six cycles, so a read that the restart
-  // block's own hit leaves behind comes later than that.
-  // The restart block's own walk waits for every walk of another page that
-  // holds the L2 TLB port, so each such walk moves the end of the walk
-  // window on by the limit.
+  // Once replacement may have removed a needed page, a walk of it shows that
+  // it did. The restart block's own walk waits for every walk of another
+  // page that holds the L2 TLB port, so each such walk moves the end of the
+  // walk window on by the limit.
   const uint32_t mode = static_cast<uint32_t>(satp_ >> 60);
   bool walk_needed = false;
   bool walk_other = tlb_.busy() || walk_valid;
@@ -958,6 +955,9 @@ void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_add
     }
   }
 
+  // Likewise a read within the limit shows a replaced line. A hit touches
+  // its way, and no line write follows a redirect for six cycles, so a read
+  // that the restart block's own hit leaves behind comes later than that.
   if (cycle <= watch_.start + kDecoderRedirectLimit) {
     for (int need = 0; need < watch_.needs; ++need) {
       const uint64_t line = watch_.lines[need];
