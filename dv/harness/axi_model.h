@@ -34,6 +34,7 @@ class AxiModel {
   static constexpr uint32_t kDecerr = 3;
   static constexpr uint32_t kFillIds = 4;      // demand fill buffers, IDs 0 to 3
   static constexpr uint32_t kBufferIds = 6;    // prefetch buffers are IDs 4 and 5
+  static constexpr uint32_t kWays = 8;
 
   AxiModel(MemoryModel& memory, Random& random, Failures& failures, const AxiSettings& settings)
       : memory_(memory), random_(random), failures_(failures), settings_(settings) {}
@@ -66,6 +67,16 @@ class AxiModel {
   uint64_t fence_prefetch_flight() const { return fence_prefetch_flight_; }
   uint64_t fence_prefetch_taken() const { return fence_prefetch_taken_; }
 
+  // I-cache contents as the reads show them. fence.i empties the cache and
+  // poisons every read in flight, and a demand fetch seen at rename takes a
+  // prefetched line into the cache.
+  void fence_i();
+  void demand_seen(uint64_t line_address, uint64_t cycle);
+  bool line_cached(uint64_t line_address, uint64_t cycle) const;
+  // More clean reads than ways into the line's set since the last fence.i
+  // or reset, so the pseudo-LRU may have replaced a line there
+  bool set_replaced(uint64_t line_address) const { return set_reads_[(line_address >> 6) & 63] > kWays; }
+
   bool busy() const { return !bursts_.empty(); }
   // Last cycle in which a read of the line was outstanding, 0 for never
   uint64_t line_active(uint64_t line_address) const {
@@ -87,7 +98,21 @@ class AxiModel {
     int error_beat = -1;
     uint32_t flushes = 0;
     bool decode_error = false;
+    uint64_t serial = 0;
     std::array<uint8_t, 64> bytes{};
+  };
+
+  // Newest read of a line
+  struct LineRead {
+    uint64_t serial = 0;
+    bool prefetch = false;
+    bool outstanding = true;
+    bool clean = true;
+    bool poisoned = false;
+    uint64_t accepted = 0;
+    uint64_t done = 0;  // cycle of the last beat
+    bool taken = false;  // a demand fetch used the prefetched line
+    uint64_t taken_cycle = 0;
   };
 
   struct PrefetchLine {
@@ -101,6 +126,10 @@ class AxiModel {
   AxiSettings settings_;
   std::map<uint32_t, Burst> bursts_;  // by ID
   std::map<uint64_t, uint64_t> line_active_;
+  std::map<uint64_t, LineRead> line_reads_;
+  std::array<uint32_t, 64> set_reads_{};
+  uint64_t serial_ = 0;
+  uint64_t beat_cycle_ = 0;
   std::map<uint64_t, uint32_t> error_lines_;
   std::map<uint64_t, uint32_t> prefetch_error_lines_;
   std::map<uint64_t, uint32_t> failed_lines_;
