@@ -63,8 +63,18 @@ failure does (Verification, Known failures).
        decode holds the head until the tail is in its buffer, and one that
        restarts at an ``auipc`` + ``jalr`` pair of different ``rd`` took 12
        cycles in 118 of 136 cases in ``fusion_carry``, which was not traced
-       (Verification, Results). Any further cycle on these paths fails the
-       limit
+       (Verification, Results). In ``make test_top`` 58 of the 227 runs
+       have a decoder restart of exactly 12 cycles. Any further cycle on
+       these paths fails the limit
+   * - decoder restart rule of the harness
+     - weakness
+     - the harness judges I-cache and ITLB contents from the ports
+       (Verification, Decoder restarts and the I-cache). It can exempt a
+       real hit when a prefetched line was taken by a fetch whose
+       micro-ops were all killed before rename and, in runs past 48 ITLB
+       fills, when a walk in flight replaces the page that the restart
+       block has just used. A replaced line whose own read starts after
+       the 12th cycle is held to the limit and fails the run
    * - fusion decisions in assertions
      - weakness
      - no assertion checks that decode fuses exactly the pairs that a full
