@@ -12,6 +12,32 @@ In the formulas below ``a`` is the block's start PC, ``b`` is the address of
 the last halfword of a control transfer and ``t`` its target. ``x[i:j]`` is a
 bit range and ``^`` is exclusive or.
 
+Update
+------
+
+The RTL trains its tables from the FTQ one block at a time, in commit order.
+Take the cycle in which the last micro-op of a block is on a retire lane as
+cycle 0. The block commits in cycle 1, and its update is accepted in cycle 2
+when no older update or BTB slot correction is still in progress and the
+tagged engine is not held for a useful reset. Every block in s0 from cycle
+38 on is then predicted from the tables as this update left them, and every
+block in s0 from cycle 6 on when s0 leaves the banks free from cycle 3.
+
+Predictions read BTB copy A only. A prediction read wins every bank, and an
+update step that has waited 16 cycles holds s0 for one cycle (Predictor,
+Bank arbitration). The BTB and the corrector counters take two such steps,
+a read and a write, so their write lands in cycle 37 at the latest. The
+tagged engine can also take two, when it writes dirty rows back before it
+reads new ones, and s1 takes its cached rows for blocks in s0 from cycle 37.
+The base lanes and the indirect tables take at most one step and are seen
+from cycle 20. The loop predictor, the local histories and the thresholds
+are seen from cycle 3. The committed return stack takes the block in cycle 1
+with the addresses that the speculative view already holds, so it changes no
+prediction.
+
+At most one update is accepted a cycle, so when blocks retire faster than
+that, an update waits for the ones ahead of it and is accepted after cycle 2.
+
 Block formation
 ---------------
 
