@@ -902,10 +902,11 @@ Bank arbitration
 The init sweep owns every bank after reset. Then a prediction read wins over
 an update. An update read or write that has waited 16 cycles asserts a
 force, which holds s0 for one cycle and frees every bank. The BTB, the base
-lanes and the tagged engine all use this one mechanism.
+lanes, the tagged engine, the corrector and the indirect tables all use this
+one mechanism.
 ``bp_ftq_update_take`` is 1 when the first block of the update pair is
-offered and the BTB state machine, both lanes and the tagged engine can take
-it. The second block is never taken yet. A waiting BTB write accepts the next update in the cycle it
+offered and the BTB state machine, both lanes, the tagged engine, the
+corrector and the indirect tables can take it. The second block is never taken yet. A waiting BTB write accepts the next update in the cycle it
 finishes. A lane with a dirty row accepts updates of that row, and updates
 that need no bank, at any time. Note that the ready of a lane depends on
 the update it is offered.
