@@ -200,7 +200,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.91 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
 | conditional MPKI over the program suite against the model | within 3% | 3.743 against 3.667 (+2.1%) | `top_target_mpki` |
-| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 | every run with rename always ready |
+| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 (34,344 restarts) | every run of the top-level list |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.48% per lookup) | `uop3k_uopc_hit_rate` |
 | micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 99.29% (97.78% per lookup) | `sort_uopc_hit_rate` |
@@ -219,7 +219,14 @@ gives 86.48%, because its first pass runs with a cold BTB and its busiest
 sets hold more lines than a set has ways (miss causes in
 [microarchitecture](doc/microarchitecture.rst)). The redirect figures end
 at the first cycle in which the first correct-path micro-op is valid at
-rename. `make coverage` reached 99.7% of RTL lines and 98.6% of branches over
+rename. An I-cache hit means that every line the restart block needs, with
+the next line when its last instruction runs into it, is in the I-cache
+array and its pages are in the ITLB. A line still in a fill or prefetch
+buffer counts as a miss, and the harness holds every other decoder restart
+to 12 cycles (Verification, Decoder restarts and the I-cache). The 7.2
+micro-ops a cycle target covers loops of up to 32 taken blocks, which the
+micro-BTB holds, and a longer loop pays two cycles for each block that the
+micro-BTB misses. `make coverage` reached 99.7% of RTL lines and 98.6% of branches over
 the top-level list on this design, against a threshold of 90% for both, with
 the RAM wrappers' sizing functions excluded because they run only at
 elaboration. `make fuzz` ran seeds 841 to 5166 under all five option sets, and every
