@@ -294,10 +294,38 @@ module clw_uopc_queue
         clw_uopc_lowest(older_candidate) : clw_uopc_lowest(distant);
   end
 
+  // WINDOW ENTRIES
+  // Halfwords at which the head block's own micro-ops begin an instruction,
+  // up to the second micro-op of its first crack. Every one of them is an
+  // entry point of some line of the block's copy.
+  clw_uopc_starts_t head_starts;
+  logic window_copy;  // the head block is a whole window copy
+  logic [2:0] queue_first_q;  // first own micro-op, past a head in a shared line
+
+  always_comb begin
+    logic entering;
+    head_starts = '0;
+    entering = 1'b1;
+    for (int index = 0; index < UOPC_BLOCK_UOPS; index++) begin
+      if (5'(index) < head.count) begin
+        if (head.uops[index].inst_count == 2'd0) entering = 1'b0;
+        if (entering && (4'(index) >= {1'b0, queue_first_q})) begin
+          head_starts[head.uops[index].position] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign window_copy = (head.key[3:0] == '0) && !head.taken &&
+      (head.end_offset >= UOPC_LAST_OFFSET);
+
   // OLDER COPY
   // The last line of a hidden block removes every other line of its start
   // and the head that another line holds for it. A shared line removes the
-  // next block's copy, so the next block's own lines remove nothing.
+  // next block's copy, so the next block's own lines remove nothing. The
+  // last line of a window copy also removes the own lines of later starts
+  // in the window that it can be entered at, because those starts then
+  // take the window copy and their own lines would only fill the set.
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
       clear_own[way]  = 1'b0;
@@ -308,6 +336,12 @@ module clw_uopc_queue
               !write_row[way].hidden;
           clear_cont[way] = clw_uopc_continues_to(write_row[way], head.key) &&
               (write_row[way].priv == head.priv);
+        end
+        if (write_last && window_copy) begin
+          clear_own[way] = clear_own[way] || (
+              (write_row[way].key[UOPC_KEY_WIDTH-1:4] == head.key[UOPC_KEY_WIDTH-1:4]) &&
+              (write_row[way].key[3:0] != '0) && head_starts[write_row[way].key[3:0]] &&
+              (write_row[way].priv == head.priv) && !write_row[way].hidden);
         end
         if (merge_write) begin
           clear_own[way] = clear_own[way] ||
@@ -373,6 +407,16 @@ module clw_uopc_queue
   // A shared line holds 1 to 7 of them, so a block has a line written
   // exactly when its count of written micro-ops is not zero.
   assign queue_started = queue_used_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_first_q <= '0;
+    end else if (queue_drop) begin
+      queue_first_q <= '0;
+    end else if (write_done) begin
+      queue_first_q <= merge_write ? 3'(4'd8 - write_count) : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -315,6 +315,7 @@ module tb_uopc;
     logic [63:0] remove_key[2];
     clw_priv_e remove_priv[2];
     bit [WAYS-1:0] remove_keep[2];
+    bit [WAYS-1:0] drop;  // own lines of later starts that the window copy takes over
   } pending_t;
 
   pending_t pending;  // decided in the cycle before, written at this edge
@@ -713,6 +714,27 @@ module tb_uopc;
       pending.remove_keep[pending.removes] = fill.used | (WAYS'(1) << victim);
       pending.removes++;
     end
+    // The last line of a whole window copy removes the own lines of later
+    // starts in the window at which the copy can be entered
+    if (is_last && fill.key[4:1] == 0 && !fill.taken && fill.end_offset >= 15) begin
+      bit [15:0] entries;
+      bit entering;
+      entries  = '0;
+      entering = 1'b1;
+      for (int index = 0; index < fill.count; index++) begin
+        if (!fill.begins[index]) entering = 1'b0;
+        if (entering && index >= fill.first) entries[fill.positions[index]] = 1'b1;
+      end
+      for (int way = 0; way < WAYS; way++) begin
+        if (fill.used[way] || way == victim || !lines[fill.set][way].valid ||
+            lines[fill.set][way].hidden || lines[fill.set][way].priv != fill.priv ||
+            lines[fill.set][way].key[47:5] != fill.key[47:5] || lines[fill.set][way].key[4:1] == 0 ||
+            !entries[lines[fill.set][way].key[4:1]])
+          continue;
+        pending.drop[way] = 1'b1;
+        window_drops++;
+      end
+    end
     if (shared) begin
       pending.remove_key[pending.removes]  = line_queue[1].key;
       pending.remove_priv[pending.removes] = line_queue[1].priv;
@@ -798,6 +820,7 @@ module tb_uopc;
       for (int copy = 0; copy < pending.removes; copy++)
       remove_copy(pending.set, pending.remove_keep[copy], pending.remove_key[copy],
                   pending.remove_priv[copy]);
+      for (int way = 0; way < WAYS; way++) if (pending.drop[way]) lines[pending.set][way].valid = 1'b0;
       if (!pending.live) written_dead++;
       lines[pending.set][pending.victim] = pending.line;
       lines[pending.set][pending.victim].valid = pending.live;
@@ -811,6 +834,7 @@ module tb_uopc;
     pending.live = 1'b0;
     pending.reveal = '0;
     pending.removes = 0;
+    pending.drop = '0;
   endtask
 
   // BENCH STATE
@@ -1002,6 +1026,7 @@ module tb_uopc;
   int extra_links;  // blocks linked to the next line by their own access
   int covered_drops;  // queued blocks that the start's copy already serves
   int replaced_copies;  // older copies removed by a last line
+  int window_drops;  // lines of later starts removed by a window copy
   int tail_bypasses;  // bypasses after the first line of a visible copy
   int longer_hits;  // hits on a copy that holds micro-ops past the end
   int entered_hits;  // hits that enter the window copy at a later start
@@ -1624,6 +1649,7 @@ module tb_uopc;
     {bypasses, shared_writes, shared_hits} = '0;
     {kept_lines, kept_spills, dead_heads, pending_line_writes, buffer_writes} = '0;
     {successor_links, extra_links, covered_drops, replaced_copies, tail_bypasses} = '0;
+    window_drops = 0;
     {longer_hits, empty_lookups, plain_end_lookups} = '0;
     prefix_hits = '{0, 0};
     same_start_queued = '{0, 0};
@@ -2276,6 +2302,7 @@ module tb_uopc;
     count_event("blocks queued behind a longer block of their start", same_start_queued[1]);
     count_event("queued blocks dropped as covered", covered_drops);
     count_event("older copies removed by a last line", replaced_copies);
+    count_event("lines of later starts removed by a window copy", window_drops);
     count_event("bypasses after a first line", tail_bypasses);
     count_event("lookups with an empty range", empty_lookups);
     count_event("lookups ending on a plain instruction", plain_end_lookups);
