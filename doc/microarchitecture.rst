@@ -743,7 +743,8 @@ must be present, including those before the entry line. So are the end
 rules of the copy: a block that is not predicted taken needs the copy's last
 line at the window end. A hit sets ``rrpv`` to 0 on every line of the window
 copy up to the end. A block that has a line of its own never enters the
-window copy, even when its own copy misses. A block inside a copy that
+window copy, even when its own copy misses. The last line of a whole window
+copy removes such lines (see Fill). A block inside a copy that
 starts at another halfword (a skip copy at halfword 1, or the copy of a
 restart) needs a copy of its own, and so does a block whose window copy
 holds it only in the shared slots of another block's line.
@@ -810,9 +811,10 @@ the cycle in which its lanes leave the register:
 Blocks therefore reach the queue in FTQ order, and the held lanes never
 need more than one writer cycle's worth of micro-ops. The fill buffer
 cannot stall the writer, so a block that is still held at the next end is
-the one that gives way. A kill empties the registered lanes and the held
-lanes together with the fill buffer and the queue. An offered block is filled when all of these
-hold in the cycle it is offered:
+the one that gives way. A kill empties the registered lanes, the held
+lanes and the block being collected, and no block is queued in its cycle.
+Blocks already in the line queue stay there (see Line write). An offered
+block is filled when all of these hold in the cycle it is offered:
 
 - the I-cache lines its bytes were read from have not been evicted since
   (see Way links)
@@ -839,7 +841,8 @@ rule, with the head's ``priv`` for ``csr_priv``:
   head leaves the queue without writing a line, like a bypass that does
   not age the set. Entry into the window copy is not checked here, so a
   block that it would serve is written when its start has no copy, and its
-  own copy then takes its lookups
+  own copy then takes its lookups until a whole window copy is written
+  (below)
 - when a line of the start is in the set but does not serve the end (a
   shorter copy, or one that lost a line), the head replaces that copy. Its
   lines before the last are written with ``hidden`` set, and its last line
@@ -856,6 +859,20 @@ lines are then left behind and count as invalid for replacement. The check
 at the first line compares every way of the set, because a copy can be
 written, lose a line or be removed between the lookup that missed and the
 fill, so a mask taken at lookup time would be stale.
+
+A whole window copy is a block that starts at halfword 0 of its window and
+runs to the window end (``end`` 15 or 16) without a taken end. Its last
+line also clears, in the same write, every own line with the same
+``priv`` of a later start of the window at which the copy can be entered.
+The entry points counted are the halfwords at which the block's own
+micro-ops begin an instruction, up to the second micro-op of its first
+crack, so each of them is set in the ``starts`` of one of the copy's lines.
+Those starts were filled while the window had no copy of its own, often on
+a pass that took a branch into the window. After the write their blocks
+enter the window copy, which holds every end they can have, so their own
+lines would only take ways of the set. A line cleared this way that holds
+the head of the next block in its shared slots takes that head with it,
+and the next block misses once.
 
 A block is queued at the clock edge of the cycle in which it is offered, if
 the queue then holds fewer than two blocks or its head decides its last line
@@ -925,10 +942,19 @@ head before it decides a line (see Way links). The decision takes the line
 in flight as valid, because an eviction that could remove it names the set
 of the decision or the set after it, and the decision then waits.
 
-In a cycle with ``rec_ifu_kill`` or an invalidating flush no line is
-decided and the queue is emptied. A line decided in the cycle before is
-still written, because its macro enables are already in flops. It holds a
-correct decode of bytes that are still in the I-cache.
+In a cycle with an invalidating flush no line is decided and the queue is
+emptied. A line decided in the cycle before is still written, because its
+macro enables are already in flops. It holds a correct decode of bytes that
+are still in the I-cache.
+
+A kill (``rec_ifu_kill``) leaves the queue and its decisions alone. A queued
+block was decoded from bytes that its links still name, and an eviction of
+them marks it as before, so its lines are correct whether or not the block
+was on the correct path. A mispredicted branch therefore does not cost the
+fill of the blocks before it, which were taken from the FTQ with the branch
+and often reach the queue only a cycle or two before its resolution. The
+kill releases every queued block from the wait of Line sharing, so a last
+line that waits for a block that the kill removed is written alone.
 
 Replacement
 ~~~~~~~~~~~
@@ -983,8 +1009,9 @@ Invalidation and inclusion
      - ``valid`` cleared for every line, fill buffer and queue emptied, a
        line in its write stage written invalid
    * - any ``rec_ifu_kill``
-     - fill buffer and queue emptied, lookup pipeline and look-ahead
-       cleared. A line in its write stage is written
+     - fill buffer emptied, queued blocks kept and released from the wait
+       of Line sharing, lookup pipeline and look-ahead cleared. A line in
+       its write stage is written
    * - early redirect applied
      - lookup pipeline and look-ahead cleared, staged hit blocks younger
        than the redirecting block dropped
@@ -1065,8 +1092,8 @@ if the head is still busy with an earlier line:
   an entry is cleared when the entry is taken again. The line is written
   alone.
 - a block is offered without being queued, or held blocks are given up,
-  after the owner was queued or in the cycle it is queued. The line is
-  written alone.
+  after the owner was queued or in the cycle it is queued, or a kill
+  comes. The line is written alone.
 
 The last two events hold for the owner from then on, so its line is
 written alone even if a qualifying block is queued later.

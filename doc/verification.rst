@@ -692,6 +692,12 @@ Program list
      - a loop of 272 windows of 11 instructions (2,992 in all), every
        fourth window ending in a taken jump, 30 times
      - 89,877
+   * - ``uop3k_alternate``
+     - a loop of 2,994 instructions at ``0x8001_0000``, 70% compressed, in
+       runs of 6 to 30 that each end in a forward branch over 0 to 3
+       instructions, taken on odd passes and not taken on even ones, 25
+       times. ``sw/uop3k_alternate.py`` writes it from a fixed seed
+     - 72,002
    * - ``straight``
      - 64 windows of eight 32-bit instructions with only the loop branch
      - 102,428
@@ -1720,8 +1726,8 @@ Corner cases and targets
      - 12 through the decoders and 8 on a micro-op cache hit on every run,
        except the runs that name ``--no-uopc-redirect-limit``
    * - micro-op cache hit rate of 90% up to 3,000 micro-ops
-     - ``uop3k_uopc_hit_rate`` and the other ``PROGRAM_uopc_hit_rate``
-       runs
+     - ``uop3k_uopc_hit_rate``, ``uop3k_alternate_uopc_hit_rate`` and the
+       other ``PROGRAM_uopc_hit_rate`` runs
 
 Cover points
 ~~~~~~~~~~~~
@@ -2178,7 +2184,8 @@ and the seed fails when one of them never did.
        then long and long then short. The checker's single-copy assertion
        and the model's outcomes then show one copy
    * - queued blocks dropped as covered, older copies removed by a last
-       line, bypasses after a first line
+       line, lines of later starts removed by a window copy, bypasses
+       after a first line
      - the cases of Fill and Replacement
    * - lookups with an empty range, lookups ending on a plain instruction
      - a taken end before the first instruction of the key, or on an
@@ -2214,9 +2221,9 @@ and the seed fails when one of them never did.
        eviction in its cycle
    * - invalidating flushes with a line queued
      - any of the three flush kinds above finds a block in the line queue
-   * - kills in mid-fill, kills that cut a line write
-     - a kill finds a missed block on its way to the fill buffer, or a head
-       block that had started writing
+   * - kills in mid-fill, kills that leave blocks queued
+     - a kill finds a missed block on its way to the fill buffer, or blocks
+       in the line queue, which it keeps
    * - early redirects, resets
      - predecode redirects after a report, or ``rst_n`` is asserted in
        mid-traffic
