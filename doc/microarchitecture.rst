@@ -811,10 +811,9 @@ the cycle in which its lanes leave the register:
 Blocks therefore reach the queue in FTQ order, and the held lanes never
 need more than one writer cycle's worth of micro-ops. The fill buffer
 cannot stall the writer, so a block that is still held at the next end is
-the one that gives way. A kill empties the registered lanes, the held
-lanes and the block being collected, and no block is queued in its cycle.
-Blocks already in the line queue stay there (see Line write). An offered
-block is filled when all of these hold in the cycle it is offered:
+the one that gives way. A kill empties the registered lanes and the held
+lanes together with the fill buffer and the queue. An offered block is filled when all of these
+hold in the cycle it is offered:
 
 - the I-cache lines its bytes were read from have not been evicted since
   (see Way links)
@@ -942,19 +941,10 @@ head before it decides a line (see Way links). The decision takes the line
 in flight as valid, because an eviction that could remove it names the set
 of the decision or the set after it, and the decision then waits.
 
-In a cycle with an invalidating flush no line is decided and the queue is
-emptied. A line decided in the cycle before is still written, because its
-macro enables are already in flops. It holds a correct decode of bytes that
-are still in the I-cache.
-
-A kill (``rec_ifu_kill``) leaves the queue and its decisions alone. A queued
-block was decoded from bytes that its links still name, and an eviction of
-them marks it as before, so its lines are correct whether or not the block
-was on the correct path. A mispredicted branch therefore does not cost the
-fill of the blocks before it, which were taken from the FTQ with the branch
-and often reach the queue only a cycle or two before its resolution. The
-kill releases every queued block from the wait of Line sharing, so a last
-line that waits for a block that the kill removed is written alone.
+In a cycle with ``rec_ifu_kill`` or an invalidating flush no line is
+decided and the queue is emptied. A line decided in the cycle before is
+still written, because its macro enables are already in flops. It holds a
+correct decode of bytes that are still in the I-cache.
 
 Replacement
 ~~~~~~~~~~~
@@ -1009,9 +999,8 @@ Invalidation and inclusion
      - ``valid`` cleared for every line, fill buffer and queue emptied, a
        line in its write stage written invalid
    * - any ``rec_ifu_kill``
-     - fill buffer emptied, queued blocks kept and released from the wait
-       of Line sharing, lookup pipeline and look-ahead cleared. A line in
-       its write stage is written
+     - fill buffer and queue emptied, lookup pipeline and look-ahead
+       cleared. A line in its write stage is written
    * - early redirect applied
      - lookup pipeline and look-ahead cleared, staged hit blocks younger
        than the redirecting block dropped
@@ -1092,8 +1081,8 @@ if the head is still busy with an earlier line:
   an entry is cleared when the entry is taken again. The line is written
   alone.
 - a block is offered without being queued, or held blocks are given up,
-  after the owner was queued or in the cycle it is queued, or a kill
-  comes. The line is written alone.
+  after the owner was queued or in the cycle it is queued. The line is
+  written alone.
 
 The last two events hold for the owner from then on, so its line is
 written alone even if a qualifying block is queued later.

@@ -2221,9 +2221,9 @@ and the seed fails when one of them never did.
        eviction in its cycle
    * - invalidating flushes with a line queued
      - any of the three flush kinds above finds a block in the line queue
-   * - kills in mid-fill, kills that leave blocks queued
-     - a kill finds a missed block on its way to the fill buffer, or blocks
-       in the line queue, which it keeps
+   * - kills in mid-fill, kills that cut a line write
+     - a kill finds a missed block on its way to the fill buffer, or a head
+       block that had started writing
    * - early redirects, resets
      - predecode redirects after a report, or ``rst_n`` is asserted in
        mid-traffic

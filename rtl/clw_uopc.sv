@@ -422,13 +422,12 @@ module clw_uopc
   logic merge_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign queue_drop = invalidate_all;
+  assign queue_drop = rec_ifu_kill || invalidate_all;
 
   clw_uopc_queue u_queue (
       .clk            (clk),
       .rst_n          (rst_n),
       .csr_priv       (csr_priv),
-      .rec_ifu_kill   (rec_ifu_kill),
       .queue_drop     (queue_drop),
       .icache         (icache),
       .done_valid     (done_valid),

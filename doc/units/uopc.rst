@@ -142,8 +142,7 @@ Ports of clw_uopc
    * - ``rec_ifu_kill``
      - in
      - 1
-     - clears u0 state, u1 and the fill buffer. Queued blocks stay and are
-       written alone
+     - clears u0 state, u1, the fill buffer and the line queue
    * - ``rec_ifu_redirect``
      - in
      - ``clw_redirect_t``
@@ -525,11 +524,10 @@ In every cycle the testbench checks the following:
   in a cycle whose eviction names the head's set or the set after it. A
   lookup misses when an eviction in its cycle removes any line that matches
   its key, or of the window copy that it enters, and a hit waits when one
-  of its ways is written in its cycle. The model decides no line in a cycle
-  with an invalidating flush and still writes the line decided before. A
-  kill keeps the queued blocks and writes their last lines alone. The model
-  writes a line invalid when an eviction of its cycle takes its bytes, and
-  an eviction removes only the lines and queued blocks linked to its way
+  of its ways is written in its cycle. The model decides no line in a cycle with a kill
+  or an invalidating flush, still writes the line decided before, writes a
+  line invalid when an eviction of its cycle takes its bytes, and an
+  eviction removes only the lines and queued blocks linked to its way
 - a hit block in u1 equals the decoded block at lookup time in every field,
   ``wait_valid`` and ``wait_idx`` included, with zero entries past
   ``count``

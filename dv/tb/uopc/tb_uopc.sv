@@ -989,7 +989,7 @@ module tb_uopc;
   int held_fills;  // blocks queued after ending behind another in one cycle
   int held_drops;  // held blocks given up at the next end
   int late_record_hits;  // hits at the third or later record of a line
-  int kept_queues;  // kills that leave blocks in the line queue
+  int lost_writes;
   int evictions_mid_fill;
   int evictions_mid_delivery;
   int evictions_of_delivery;  // the set of the hit block in u1
@@ -1643,7 +1643,7 @@ module tb_uopc;
       flushes_mid_fill[kind] = 0;
       flushes_mid_delivery[kind] = 0;
     end
-    {replacements, wild_lookups, resets, lookups_after_reset, kept_queues, reported_hits} = '0;
+    {replacements, wild_lookups, resets, lookups_after_reset, lost_writes, reported_hits} = '0;
     {written_dead, write_waits, kill_writes, flush_writes} = '0;
     {decided_on_buffer_writes, evicted_reports, evicted_decisions} = '0;
     {bypasses, shared_writes, shared_hits} = '0;
@@ -2086,17 +2086,16 @@ module tb_uopc;
       end
 
       // LINE WRITE AND QUEUE AT THE EDGE
-      // An invalidating flush decides no line and empties the queue, but the
-      // line decided in the cycle before is still written. Any other kill
-      // keeps the queue, and its blocks are written alone from the next
-      // cycle on. The head is decided on the set as this edge leaves it, so
-      // the write of this cycle lands first. The hit of this cycle resets its
-      // rrpv after any ageing.
+      // A kill or an invalidating flush decides no line and empties the queue,
+      // but the line decided in the cycle before is still written. The head
+      // is decided on the set as this edge leaves it, so the write of this
+      // cycle lands first. The hit of this cycle resets its rrpv after any
+      // ageing.
       if (do_kill) begin
-        if (!invalidating && line_queue.size() != 0) kept_queues++;
+        if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) lost_writes++;
         if (invalidating && line_queue.size() != 0) flushes_with_queue++;
         if (invalidating && (mid_fill || line_queue.size() != 0)) flushes_mid_fill[flush_kind]++;
-        if (invalidating) line_queue.delete();
+        line_queue.delete();
       end
       evict_cycle = evict_now;
       evict_cycle_set = evict_set;
@@ -2122,7 +2121,6 @@ module tb_uopc;
         head_done = 1'b0;
         if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle)
           write_head_line(read_mask, head_done);
-        if (do_kill) foreach (line_queue[index]) line_queue[index].alone = 1'b1;
         row_loaded = next_row_loaded;
         row_set = next_row_set;
       end
@@ -2343,7 +2341,7 @@ module tb_uopc;
     end
     count_event("invalidating flushes with a line queued", flushes_with_queue);
     count_event("kills in mid-fill", kills_mid_fill);
-    count_event("kills that leave blocks queued", kept_queues);
+    count_event("kills that cut a line write", lost_writes);
     count_event("early redirects", early_redirects);
     count_event("resets", resets);
     count_event("blocks presented in the first cycle after a reset", lookups_after_reset);
