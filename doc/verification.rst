@@ -3199,6 +3199,54 @@ lanes in a kill cycle, so the fault cannot show at the ports of
 ``clw_uopc``, and the kill term at the register only guards the fill buffer
 on its own. ``make sta`` was not run on this change.
 
+With the lines of later starts removed at the last line of a whole window
+copy (Microarchitecture, Micro-op cache, Fill) we ran ``make test_uopc``
+(seeds 1 to 10) and ``make lint``, which passed, and on the harness alone
+``loops``, ``ubtb16``, ``rvc_loop``, ``uop3k_uopc_hit_rate``,
+``sort_uopc_hit_rate``, ``uop3k_alternate_uopc_hit_rate`` and every run
+whose name begins with ``uopc_``, 34 runs. All passed but
+``uop3k_alternate_uopc_hit_rate``. Before is the design without the
+removal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``uop3k_alternate_uopc_hit_rate``
+     - before
+     - after
+     - floor
+   * - retired micro-ops from the cache
+     - 70.43%
+     - 74.99%
+     - 90%
+   * - the same over the last five passes
+     - 82.50%
+     - 87.93%
+     -
+   * - misses that were cold, had no copy for their end, were not filled,
+       or found their set full and bypassed
+     - 466, 362, 1,764, 910
+     - 466, 338, 1,716, 669
+     -
+
+``uop3k_uopc_hit_rate`` stayed at 92.25% and ``sort_uopc_hit_rate`` at
+99.29%, and ``loops``, ``ubtb16`` and ``rvc_loop`` gave 7.977, 7.850 and
+7.907 micro-ops a cycle. In the steady state of the alternating kernel the
+odd passes, which take every branch, hit on about 93% of their micro-ops
+and the even passes on about 81%. Most of those misses are line writes
+bypassed at full sets. With only the window copies, 20 of the kernel's 64
+sets need all 8 ways even with every last line shared and 26 need 7, so a
+pass that fills a shorter copy or a copy of a start that cannot enter its
+window copy (one behind a skip at halfword 1) leaves a window copy
+bypassed. The early passes lose most to blocks that are never filled,
+because every mispredicted branch of a pass that the predictor has not yet
+learned empties the line queue with the blocks before it. A copy of the
+design that keeps the line queue through a kill gave 83.40% over the run
+and 89.95% over the last five passes, but ``test_uopc`` seeds 5 and 10
+then delivered a spilled micro-op from an evicted line, so it was not kept.
+``make sta`` was not run on this change.
+
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
 
