@@ -3205,8 +3205,9 @@ copy (Microarchitecture, Micro-op cache, Fill) we ran ``make test_uopc``
 ``loops``, ``ubtb16``, ``rvc_loop``, ``uop3k_uopc_hit_rate``,
 ``sort_uopc_hit_rate``, ``uop3k_alternate_uopc_hit_rate`` and every run
 whose name begins with ``uopc_``, 34 runs. All passed but
-``uop3k_alternate_uopc_hit_rate``. Before is the design without the
-removal.
+``uop3k_alternate_uopc_hit_rate``. The unit bench's model with the design
+before the removal fails seed 1 on lookups that the model enters into the
+window copy. Before is the design without the removal.
 
 .. list-table::
    :header-rows: 1
