@@ -748,7 +748,8 @@ must be present, including those before the entry line. So are the end
 rules of the copy: a block that is not predicted taken needs the copy's last
 line at the window end. A hit sets ``rrpv`` to 0 on every line of the window
 copy up to the end. A block that has a line of its own never enters the
-window copy, even when its own copy misses. A block inside a copy that
+window copy, even when its own copy misses. The last line of a whole window
+copy removes such lines (see Fill). A block inside a copy that
 starts at another halfword (a skip copy at halfword 1, or the copy of a
 restart) needs a copy of its own, and so does a block whose window copy
 holds it only in the shared slots of another block's line.
@@ -844,7 +845,8 @@ rule, with the head's ``priv`` for ``csr_priv``:
   head leaves the queue without writing a line, like a bypass that does
   not age the set. Entry into the window copy is not checked here, so a
   block that it would serve is written when its start has no copy, and its
-  own copy then takes its lookups
+  own copy then takes its lookups until a whole window copy is written
+  (below)
 - when a line of the start is in the set but does not serve the end (a
   shorter copy, or one that lost a line), the head replaces that copy. Its
   lines before the last are written with ``hidden`` set, and its last line
@@ -861,6 +863,20 @@ lines are then left behind and count as invalid for replacement. The check
 at the first line compares every way of the set, because a copy can be
 written, lose a line or be removed between the lookup that missed and the
 fill, so a mask taken at lookup time would be stale.
+
+A whole window copy is a block that starts at halfword 0 of its window and
+runs to the window end (``end`` 15 or 16) without a taken end. Its last
+line also clears, in the same write, every own line with the same
+``priv`` of a later start of the window at which the copy can be entered.
+The entry points counted are the halfwords at which the block's own
+micro-ops begin an instruction, up to the second micro-op of its first
+crack, so each of them is set in the ``starts`` of one of the copy's lines.
+Those starts were filled while the window had no copy of its own, often on
+a pass that took a branch into the window. After the write their blocks
+enter the window copy, which holds every end they can have, so their own
+lines would only take ways of the set. A line cleared this way that holds
+the head of the next block in its shared slots takes that head with it,
+and the next block misses once.
 
 A block is queued at the clock edge of the cycle in which it is offered, if
 the queue then holds fewer than two blocks or its head decides its last line

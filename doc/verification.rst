@@ -775,6 +775,12 @@ Program list
      - a loop of 272 windows of 11 instructions (2,992 in all), every
        fourth window ending in a taken jump, 30 times
      - 89,877
+   * - ``uop3k_alternate``
+     - a loop of 2,994 instructions at ``0x8001_0000``, 70% compressed, in
+       runs of 6 to 30 that each end in a forward branch over 0 to 3
+       instructions, taken on odd passes and not taken on even ones, 25
+       times. ``sw/uop3k_alternate.py`` writes it from a fixed seed
+     - 72,002
    * - ``straight``
      - 64 windows of eight 32-bit instructions with only the loop branch
      - 102,428
@@ -1837,8 +1843,8 @@ Corner cases and targets
      - 12 through the decoders and 8 on a micro-op cache hit on every run,
        except the runs that name ``--no-uopc-redirect-limit``
    * - micro-op cache hit rate of 90% up to 3,000 micro-ops
-     - ``uop3k_uopc_hit_rate`` and the other ``PROGRAM_uopc_hit_rate``
-       runs
+     - ``uop3k_uopc_hit_rate``, ``uop3k_alternate_uopc_hit_rate`` and the
+       other ``PROGRAM_uopc_hit_rate`` runs
 
 Cover points
 ~~~~~~~~~~~~
@@ -2299,7 +2305,8 @@ and the seed fails when one of them never did.
        then long and long then short. The checker's single-copy assertion
        and the model's outcomes then show one copy
    * - queued blocks dropped as covered, older copies removed by a last
-       line, bypasses after a first line
+       line, lines of later starts removed by a window copy, bypasses
+       after a first line
      - the cases of Fill and Replacement
    * - lookups with an empty range, lookups ending on a plain instruction
      - a taken end before the first instruction of the key, or on an
@@ -3316,6 +3323,55 @@ set, passed ``test_uopc`` on seeds 1 to 3. The writer already drops its
 lanes in a kill cycle, so the fault cannot show at the ports of
 ``clw_uopc``, and the kill term at the register only guards the fill buffer
 on its own. ``make sta`` was not run on this change.
+
+With the lines of later starts removed at the last line of a whole window
+copy (Microarchitecture, Micro-op cache, Fill) we ran ``make test_uopc``
+(seeds 1 to 10) and ``make lint``, which passed, and on the harness alone
+``loops``, ``ubtb16``, ``rvc_loop``, ``uop3k_uopc_hit_rate``,
+``sort_uopc_hit_rate``, ``uop3k_alternate_uopc_hit_rate`` and every run
+whose name begins with ``uopc_``, 34 runs. All passed but
+``uop3k_alternate_uopc_hit_rate``. The unit bench's model with the design
+before the removal fails seed 1 on lookups that the model enters into the
+window copy. Before is the design without the removal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``uop3k_alternate_uopc_hit_rate``
+     - before
+     - after
+     - floor
+   * - retired micro-ops from the cache
+     - 70.43%
+     - 74.99%
+     - 90%
+   * - the same over the last five passes
+     - 82.50%
+     - 87.93%
+     -
+   * - misses that were cold, had no copy for their end, were not filled,
+       or found their set full and bypassed
+     - 466, 362, 1,764, 910
+     - 466, 338, 1,716, 669
+     -
+
+``uop3k_uopc_hit_rate`` stayed at 92.25% and ``sort_uopc_hit_rate`` at
+99.29%, and ``loops``, ``ubtb16`` and ``rvc_loop`` gave 7.977, 7.850 and
+7.907 micro-ops a cycle. In the steady state of the alternating kernel the
+odd passes, which take every branch, hit on about 93% of their micro-ops
+and the even passes on about 81%. Most of those misses are line writes
+bypassed at full sets. With only the window copies, 20 of the kernel's 64
+sets need all 8 ways even with every last line shared and 26 need 7, so a
+pass that fills a shorter copy or a copy of a start that cannot enter its
+window copy (one behind a skip at halfword 1) leaves a window copy
+bypassed. The early passes lose most to blocks that are never filled,
+because every mispredicted branch of a pass that the predictor has not yet
+learned empties the line queue with the blocks before it. A copy of the
+design that keeps the line queue through a kill gave 83.40% over the run
+and 89.95% over the last five passes, but ``test_uopc`` seeds 5 and 10
+then delivered a spilled micro-op from an evicted line, so it was not kept.
+``make sta`` was not run on this change.
 
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~

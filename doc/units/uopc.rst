@@ -525,7 +525,8 @@ In every cycle the testbench checks the following:
   the cycle before is the head's, and writes it at the edge after. It
   applies the check against the start's copy, hidden lines, the victim
   rule with the ways the look-ahead holds, ageing, the removal of the older
-  copy at the last line and the hits of the same cycle, and the entry of a
+  copy and of the lines of later starts that a whole window copy takes
+  over at the last line, the hits of the same cycle, and the entry of a
   block without lines of its own into its window copy. Its lines record
   every transfer of their slots. Its fill offers the first block to end in
   a cycle at once, holds the others and offers one in each cycle without an
