@@ -205,7 +205,10 @@ failure does (Verification, Known failures).
        (Microarchitecture, Micro-op cache, Entry at a later start). A
        block with a copy of its own uses that copy, and a block that missed
        is filled with its own copy even when the window copy would serve
-       it, because the fill check does not apply entry.
+       it, because the fill check does not apply entry. The last line of a
+       whole window copy then removes the own lines of later starts that
+       it can be entered at, but a start behind a copy that begins at
+       halfword 1 keeps a copy of its own.
        In ``sort_uopc_hit_rate`` the misses fell from 1,678 to 837, and how
        many of the rest are later starts was not traced. The entry points
        add 16 bits to each of the 512 lines, and the entry choice adds
@@ -548,6 +551,26 @@ failure does (Verification, Known failures).
        One block a cycle gives at most 5, and two taken branches a cycle
        is not built. The run fails with ``4.986 micro-ops per cycle, below
        the target of 7.20``
+   * - uop3k_alternate_uopc_hit_rate
+     - failing test
+     - a loop of 2,994 micro-ops whose forward branches are taken on odd
+       passes and not taken on even ones gives 74.99% of retired micro-ops
+       from the micro-op cache over 25 passes, and 87.93% over the last
+       five, against 90% (70.43% before window copies removed the lines of
+       later starts). Set capacity limits it, as 20 of the 64 sets need
+       all 8 ways for the window copies alone, and so does the line queue,
+       which a kill empties of correct decodes. Two attempts were made and
+       the miss stands. The run fails with ``micro-op cache hit rate
+       74.99% of retired micro-ops, below the target of 90.0%``
+   * - line queue emptied at a kill
+     - weakness
+     - a kill drops the queued blocks of the micro-op cache's line queue,
+       also those that are correct decodes older than the mispredict.
+       Keeping them gave 83.40% on ``uop3k_alternate``, but ``test_uopc``
+       seeds 5 and 10 then delivered a stale micro-op that runs into the
+       next line from an evicted line, through the successor link, so the
+       queue is still emptied. Whether the design as it stands can reach
+       the same case on other seeds was not checked
    * - trip_nested
      - failing test
      - a loop of 9 iterations inside one of 10 gives a conditional MPKI of
