@@ -416,7 +416,6 @@ module clw_icache
   logic [RQ_IDX_WIDTH-1:0] f0_entry;
   logic f0_is_next;
   clw_pc_t f0_start_pc;
-  logic f0_need_next;
   clw_pc_t f0_vaddr;
   access_t f0_access;
   logic new_need_next;
@@ -434,10 +433,26 @@ module clw_icache
   // with the same read, so predecode completes a straddling instruction
   // without waiting for the next block. A taken block needs it when an
   // aliased slot ends at position 15, on the first half of a 32-bit one, so
-  // in the upper half such a block takes the extra access as well.
+  // in the upper half such a block takes the extra access as well. So does
+  // the first block after a kill or redirect, because an override of that
+  // block delays the next one by three cycles, and a restart at a 32-bit
+  // instruction at 15 would wait for it.
+  logic restart_first_q;  // no block taken since the last kill or redirect
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_first_q <= 1'b0;
+    end else if (redirect_any) begin
+      restart_first_q <= 1'b1;
+    end else if (new_go) begin
+      restart_first_q <= 1'b0;
+    end
+  end
+
   assign new_need_next = (ftq_fetch_block.end_offset == NEXT_WINDOW_OFFSET) ||
       !ftq_fetch_block.start_pc[5] ||
-      (ftq_fetch_block.taken && ftq_fetch_block.end_offset == LAST_WINDOW_OFFSET);
+      ((ftq_fetch_block.taken || restart_first_q) &&
+       ftq_fetch_block.end_offset == LAST_WINDOW_OFFSET);
   assign new_separate = new_need_next && ftq_fetch_block.start_pc[5];
 
   // The access fields select on the pending state alone, not on the go
@@ -457,11 +472,9 @@ module clw_icache
 
     if (!extra_pending_q && !replay_found) begin
       f0_start_pc = ftq_fetch_block.start_pc;
-      f0_need_next = new_need_next;
       f0_vaddr = ftq_fetch_block.start_pc;
     end else begin
       f0_start_pc = rq_block_q[f0_entry].start_pc;
-      f0_need_next = rq_need_next_q[f0_entry];
       f0_vaddr = f0_is_next ? rq_next_pc_q[f0_entry] : f0_start_pc;
     end
 
@@ -469,7 +482,8 @@ module clw_icache
     f0_access.is_next = f0_is_next;
     f0_access.set = f0_vaddr[11:6];
     f0_access.half = f0_vaddr[5];
-    f0_access.read_next = !f0_is_next && f0_need_next && !f0_vaddr[5];
+    // every block in the lower half needs the next halfword
+    f0_access.read_next = !f0_is_next && !f0_vaddr[5];
     f0_access.optional = f0_is_next && (rq_block_q[f0_entry].end_offset != NEXT_WINDOW_OFFSET);
   end
 
@@ -531,6 +545,7 @@ module clw_icache
   logic f1_fb_found;
   logic [BUF_IDX_WIDTH-1:0] f1_fb_idx;
   logic [LINE_BITS-1:0] f1_fb_line_data;
+  logic f1_buffer_ready;  // the line is complete and clean in a buffer
 
   assign f1_live = f1_valid_q && !redirect_any && rq_valid_q[f1_q.entry];
   assign f1_line = {itlb_icache_ppn_f1, f1_q.set};
@@ -564,6 +579,7 @@ module clw_icache
   end
 
   assign f1_fb_line_data = fb_data[f1_fb_idx];
+  assign f1_buffer_ready = f1_fb_found && fb_done[f1_fb_idx] && !fb_error[f1_fb_idx];
 
   // F1 RESULT
   part_t f1_part;
@@ -584,11 +600,14 @@ module clw_icache
     f1_from_buffer = 1'b0;
     fill_alloc_valid = 1'b0;
 
-    // A taken block that ends at 15 needs its next window only under a wrong
-    // slot. Its extra access neither waits for a walk nor fills the line, so
-    // a right transfer is never held back, and without the halfword predecode
-    // carries the instruction as before.
-    if (f1_q.optional && (itlb_icache_miss_f1 || (!itlb_icache_exc_valid_f1 && !f1_hit))) begin
+    // A block that ends at 15 needs its next window only for a 32-bit
+    // instruction at 15. Its extra access neither waits for a walk nor fills
+    // the line, so a block without one is never held back, and without the
+    // halfword predecode carries the instruction as before. A complete clean
+    // buffer serves it like a hit, because the line write waits after a
+    // restart and the next block would take the data from the buffer.
+    if (f1_q.optional && (itlb_icache_miss_f1 ||
+        (!itlb_icache_exc_valid_f1 && !f1_hit && !f1_buffer_ready))) begin
       f1_part.absent = 1'b1;
     end else if (itlb_icache_miss_f1) begin
       f1_part.state = PART_TLB;

@@ -103,7 +103,8 @@ Next halfword
 
 A block carries ``next_valid`` and the first halfword of the next window
 when its ``end_offset`` is 16, when it starts in the lower half of a line,
-or when it is predicted taken with ``end_offset`` 15.
+or when its ``end_offset`` is 15 and it is either predicted taken or the
+first block that fetch takes after a kill or redirect (the restart block).
 
 - In the lower half of a line, the next window is the upper half of the
   same line. f0 reads both data halves of every way in one access, so the
@@ -113,12 +114,13 @@ or when it is predicted taken with ``end_offset`` 15.
   ``end_offset`` is 16 then takes an extra access in the following f0
   cycle, with its own ITLB lookup of ``{start_pc[63:5] + 1, 5'b0}``. It can
   miss in the ITLB or the cache and wait like any other access.
-- A taken block in the upper half whose ``end_offset`` is 15 takes the same
-  extra access, but uses it only on an ITLB hit and a cache hit, or on a
-  fault that the ITLB reports at once. On an ITLB miss (whose walk still
-  starts) or a cache miss it waits for nothing, allocates no fill buffer,
-  sends no link report and leaves the halfword out (``next_valid``
-  clear).
+- A taken block or a restart block in the upper half whose ``end_offset``
+  is 15 takes the same extra access, but uses it only on an ITLB hit
+  together with a cache hit or a complete clean buffer, or on a fault that
+  the ITLB reports at once. On an ITLB miss (whose walk still starts) or on
+  a line that is missing or still being read it waits for nothing,
+  allocates no fill buffer, sends no link report and leaves the halfword
+  out (``next_valid`` clear).
 
 The halfword lets predecode finish a 32-bit instruction at position 15 with
 the block itself. A restart at such an instruction then reaches the decoders
@@ -133,10 +135,22 @@ halfword. Without it a wrong slot falls back to the carry and the early
 redirect for a missing halfword, so a restart of this kind meets its budget
 only when the next line hits as well.
 
-``next_valid`` is clear for a not-taken block in the upper half, so
+A restart block that falls through at 15 would otherwise wait for the next
+block to bring the halfword. That block reaches f0 in the cycle after the
+restart block, except when s2 overrides the restart block, which delays it
+by three cycles (Microarchitecture, Redirect timing). The restart block
+therefore takes the extra access whatever its prediction. A complete
+buffer counts as a hit here because no line is written in the first cycles
+after a kill or redirect (see Arrays), and the next block would take the
+line from the buffer. The flag that marks the restart block is set by
+``rec_ifu_kill`` and ``rec_ifu_redirect.valid`` and cleared by the next
+block taken from the FTQ, and reset clears it.
+
+``next_valid`` is clear for a later not-taken block in the upper half, so
 predecode carries a straddling instruction of such a block itself. We take
 no extra access for it, because the next block is the sequential one and
-brings the same halfword in the following f0 cycle.
+brings the same halfword, and an extra f0 cycle for every such block would
+slow straight-line code through the decoders.
 
 Faults on the next window
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -150,11 +164,12 @@ after a fault depends on the block's end.
   A fault on its next halfword halts fetch like a fault on its window. When
   no 32-bit instruction starts at 15, the slot is wrong and predecode
   raises an early redirect, which ends the halt.
-- A taken block with ``end_offset`` 15 halts fetch only for a fault on its
-  own window. A fault on the next halfword, which its extra access takes
-  only from the ITLB at once (an entry without execute permission, say),
-  is passed to predecode in ``next_exc_valid``, and fetch goes on at the
-  block target.
+- A taken block or a restart block with ``end_offset`` 15 halts fetch only
+  for a fault on its own window. A fault on the next halfword, which its
+  extra access takes only from the ITLB at once (an entry without execute
+  permission, say), is passed to predecode in ``next_exc_valid``, and
+  fetch goes on at the block target, or with the next window after a
+  restart block that is not taken.
 
 For the second kind of block, predecode decides by the instruction that
 holds position 15. These are the outcomes with the next window faulting.
@@ -166,10 +181,9 @@ holds position 15. These are the outcomes with the next window faulting.
    * - block
      - outcome
    * - 16-bit instruction at 15, or the end of a 32-bit one at 14
-     - the fault is not used. Fetch goes on at the target unless predecode
-       redirects for a wrong slot, target or kind (Decode, Early redirect),
-       and a redirect to the faulting page takes the fault with its own
-       fetch
+     - the fault is not used. Fetch goes on unless predecode redirects for
+       a wrong slot, target or kind (Decode, Early redirect), and the next
+       fetch from the faulting page takes the fault itself
    * - 32-bit instruction at 15
      - exception micro-op at the instruction, with the cause of the next
        window and ``exc_tval = pc + 2``. Decode then raises
@@ -640,6 +654,16 @@ may hold and check the number of walks after every block.
        of a page, an ITLB miss on the second page, faults on the second
        page, not-taken blocks in both halves of a line, and taken blocks
        that end at 15 or below in both halves
+   * - ``icache_restart_at_15``
+     - not-taken blocks that end at 15 in the upper half of a line, each
+       sent as the first block after a mispredict. With the next line a hit
+       the halfword comes at most 2 cycles after f0, and the same block sent
+       again behind it gets none. With the next line missing it is left
+       out without a read, and with the line complete in a fill buffer whose
+       write the mispredicts hold back it comes from the buffer. At the end
+       of a page the halfword comes from a page in the ITLB, and with the
+       next page missing from the ITLB it is left out, fetch goes on, and
+       the one walk serves the next block as well
    * - ``icache_taken_at_15``
      - taken blocks that end at 15 in the upper half of a line, with the
        next line a hit (halfword delivered at most 2 cycles after f0) and a

@@ -422,6 +422,8 @@ module tb_icache;
   // FTQ AND PREDECODE MODELS
   clw_ftq_fetch_t ftq_q[$];
   clw_ftq_fetch_t expect_q[$];
+  logic expect_restart_q[$];  // first block taken after a kill or redirect
+  logic restart_next = 1'b0;  // the next block taken is such a block
   logic [FTQ_IDX_WIDTH-1:0] next_ftq_idx = '0;
   int unsigned delivered = 0;
   int unsigned faults_delivered = 0;
@@ -440,6 +442,7 @@ module tb_icache;
   int unsigned last_latency = 0;  // cycles from f0 to delivery of the last block
   logic last_next_valid = 1'b0;
   int unsigned cover_next_absent = 0;  // next halfword left out by an extra access
+  int unsigned cover_extra_buffer = 0;  // extra access served by a complete buffer
 
   // The last instruction of a block that ends at 15 starts at 15 and is 32
   // bits long. Blocks are scanned from their start, as if nothing was carried.
@@ -458,6 +461,7 @@ module tb_icache;
     logic next_fault;
     logic want_next;
     logic optional_next;
+    logic restart;
     logic next_halts;
     clw_pc_t next_va;
 
@@ -467,6 +471,7 @@ module tb_icache;
       return;
     end
     want = expect_q.pop_front();
+    restart = expect_restart_q.pop_front();
     delivered++;
     if (trace)
       $display(
@@ -515,9 +520,10 @@ module tb_icache;
     end
 
     next_fault = 1'b0;
-    // The extra access of a taken block that ends at 15 leaves the halfword
-    // out rather than wait for a walk or a fill.
-    optional_next = want.taken && want.end_offset == 5'd15 && want.start_pc[5];
+    // The extra access of a block that ends at 15 leaves the halfword out
+    // rather than wait for a walk or a fill. Such a block in the upper half
+    // takes it when it is taken or the first block after a kill or redirect.
+    optional_next = (want.taken || restart) && want.end_offset == 5'd15 && want.start_pc[5];
     want_next = (want.end_offset == 5'd16) || !want.start_pc[5] || optional_next;
     last_next_valid = got.next_valid;
     if (optional_next && !got.next_valid) begin
@@ -619,6 +625,8 @@ module tb_icache;
       pd_ready_draw <= 1'b0;
       ftq_q.delete();
       expect_q.delete();
+      expect_restart_q.delete();
+      restart_next = 1'b0;
       prefetch_pos = 0;
       halted = 1'b0;
     end else begin
@@ -634,6 +642,8 @@ module tb_icache;
       if (ftq_fetch_valid && fetch_ftq_ready) begin
         if (drop) error("FTQ block taken in a kill or redirect cycle");
         expect_q.push_back(ftq_q.pop_front());
+        expect_restart_q.push_back(restart_next);
+        restart_next = 1'b0;
         accept_time = $time;
         if (prefetch_pos > 0) prefetch_pos--;
       end
@@ -657,6 +667,8 @@ module tb_icache;
       if (drop) begin
         ftq_q.delete();
         expect_q.delete();
+        expect_restart_q.delete();
+        restart_next = 1'b1;
         prefetch_pos = 0;
         halted = 1'b0;
       end
@@ -829,6 +841,9 @@ module tb_icache;
     end
     if (rst_n && u_icache.f1_live && itlb_icache_miss_f1) cover_tlb_replay++;
     if (rst_n && u_icache.extra_go) cover_extra++;
+    if (rst_n && u_icache.f1_live && u_icache.f1_q.optional && !itlb_icache_miss_f1 &&
+        !itlb_icache_exc_valid_f1 && !u_icache.f1_hit && u_icache.f1_buffer_ready)
+      cover_extra_buffer++;
     if (rst_n && u_icache.fence_i && |u_icache.fb_valid) cover_fence_fill++;
     if (rst_n && u_icache.fence_i && (u_icache.choose_found || u_icache.write_pending_q))
       cover_fence_write++;
@@ -1166,6 +1181,111 @@ module tb_icache;
     mappings.delete();
     pd_ready_percent = 85;
     end_case("icache_taken_at_15");
+  endtask
+
+  // RESTART AT 15
+  // A block that ends at 15 in the upper half of a line, not taken, sent as
+  // the first block after a mispredict.
+  task automatic mispredict();
+    cmd_t cmd;
+    cmd.kind = CMD_MISPREDICT;
+    cmd.flush = '0;
+    cmd.priv = csr_priv;
+    cmd.satp = csr_satp;
+    run_cmd(cmd);
+  endtask
+
+  task automatic case_restart_at_15();
+    clw_satp_t satp;
+    int unsigned ars;
+    int unsigned walks;
+    int unsigned count;
+    int unsigned absent;
+    int unsigned served;
+    start_case("icache_restart_at_15");
+    pd_ready_percent = 100;
+    clean_start(PRIV_M, satp_of(SATP_MODE_BARE, 0));
+
+    // Next line a hit: the halfword comes one cycle after the window. The
+    // same block later in a run of blocks takes no extra access.
+    fetch_one(64'h0000_0000_0003_0000);
+    fetch_one(64'h0000_0000_0003_0040);
+    ars = ar_count;
+    mispredict();
+    fetch_one(64'h0000_0000_0003_003e);
+    if (!last_next_valid) error("next line a hit: no next halfword");
+    if (last_latency > 2) begin
+      error($sformatf("next line a hit: delivered %0d cycles after f0", last_latency));
+    end
+    fetch_one(64'h0000_0000_0003_003e);
+    if (last_next_valid) error("second block after a restart: next halfword delivered");
+    if (ar_count != ars) error("a next line that hits was read");
+
+    // Next line a miss: no read and no wait, the halfword is left out.
+    fetch_one(64'h0000_0000_0003_0100);
+    ars = ar_count;
+    mispredict();
+    fetch_one(64'h0000_0000_0003_013e);
+    if (last_next_valid) error("next line a miss: next halfword delivered");
+    if (last_latency > 2) begin
+      error($sformatf("next line a miss: delivered %0d cycles after f0", last_latency));
+    end
+    if (ar_count != ars) error("a next line that misses was read for a restart block");
+
+    // Next line complete in a fill buffer, its write held by the mispredicts
+    // sent while the read was in flight.
+    fetch_one(64'h0000_0000_0003_0200);
+    axi_delay_min = 10;
+    axi_delay_max = 20;
+    ars = ar_count;
+    send_block(64'h0000_0000_0003_0240, 5'd15);
+    while (ar_count == ars) @(posedge clk);
+    while (!(|u_icache.fb_done[3:0])) mispredict();
+    mispredict();
+    axi_delay_min = 0;
+    axi_delay_max = 8;
+    served = cover_extra_buffer;
+    ars = ar_count;
+    fetch_one(64'h0000_0000_0003_023e);
+    if (cover_extra_buffer != served + 1) error("next line in a buffer: buffer not used");
+    if (!last_next_valid) error("next line in a buffer: no next halfword");
+    if (ar_count != ars) error("next line in a buffer: line read again");
+
+    // Next page in the ITLB, and next page missing from it. The walk that
+    // the extra access starts is the one the next block needs.
+    satp = satp_of(SATP_MODE_SV39, 16'd3);
+    tlb_model_enabled = 1'b1;
+    clean_start(PRIV_U, satp);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_6000_0000, 0, page_ending(1'b1), 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_6000_1000, 0, 44'h0_0000_7011, 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_6000_2000, 0, page_ending(1'b1), 0, 1, 1, 1);
+    add_mapping(SATP_MODE_SV39, 3, 64'h0000_0000_6000_3000, 0, 44'h0_0000_7013, 0, 1, 1, 1);
+    fetch_one(64'h0000_0000_6000_1000);
+    fetch_one(64'h0000_0000_6000_0fe0);
+    fetch_one(64'h0000_0000_6000_2fe0);
+    ars = ar_count;
+    mispredict();
+    fetch_one(64'h0000_0000_6000_0ffe);
+    if (!last_next_valid) error("next page a hit: no next halfword");
+    if (ar_count != ars) error("next page a hit: line read");
+
+    absent = cover_next_absent;
+    walks = walk_count;
+    count = delivered;
+    mispredict();
+    send_block(64'h0000_0000_6000_2ffe, 5'd15);
+    send_block(64'h0000_0000_6000_3000, 5'd15);
+    wait_idle();
+    if (cover_next_absent != absent + 1) error("next page an ITLB miss: next halfword delivered");
+    if (delivered != count + 2) error("next page an ITLB miss: fetch halted");
+    if (walk_count != walks + 1) begin
+      error($sformatf("next page an ITLB miss: %0d walks, want 1", walk_count - walks));
+    end
+
+    tlb_model_enabled = 1'b0;
+    mappings.delete();
+    pd_ready_percent = 85;
+    end_case("icache_restart_at_15");
   endtask
 
   task automatic case_ranges();
@@ -1908,6 +2028,7 @@ module tb_icache;
     if (only == "" || only == "fence") case_fence_fill();
     if (only == "" || only == "straddle") case_straddle();
     if (only == "" || only == "taken_at_15") case_taken_at_15();
+    if (only == "" || only == "restart_at_15") case_restart_at_15();
     if (only == "" || only == "ranges") case_ranges();
     if (only == "" || only == "sizes") case_page_sizes();
     if (only == "" || only == "asid") case_asid();
