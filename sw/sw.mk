@@ -17,7 +17,7 @@ SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rv
 	uopc_straddle uopc_loop_exit uopc_smc uopc_satp uopc_redirect uopc_evict uopc_ends prefetch_smc footprint \
 	uopc_set_churn uopc_evict_hot uopc_redirect_set uopc_smc_hot uopc_priv uopc_fall_churn \
 	uopc_two_transfers uopc_three_transfers restart_straddle uopc_fused_entry fusion_window_end restart_beside_fill uopc_inclusion \
-	restart_alias_lower restart_alias_upper \
+	restart_alias_lower restart_alias_upper restart_override \
 	taken3 taken4 taken5 taken6 taken_single taken5_fence_i trip9 trip10 trip_nested
 
 # Generated programs of the run list, see sw/fuzz.mk
@@ -102,6 +102,7 @@ sw/uopc_inclusion.elf: sw/uopc_inclusion.S
 sw/restart_alias_lower.elf sw/restart_alias_upper.elf: sw/restart_alias.S
 sw/restart_alias_lower.elf: SW_DEFINES := -DHALF=0
 sw/restart_alias_upper.elf: SW_DEFINES := -DHALF=1
+sw/restart_override.elf: sw/restart_override.S
 
 .PHONY: programs
 programs: $(foreach p,$(SW_PROGRAMS),sw/$(p).elf sw/$(p).commits)
