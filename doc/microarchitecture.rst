@@ -303,11 +303,24 @@ budget is 12 cycles through the decoders.
 A restart onto a 32-bit instruction at position 15 needs the first halfword
 of the next window as well. In the lower half of a line the I-cache delivers
 it with the window, so the restart keeps the timing above. In the upper half
-the halfword comes one f0 cycle later, from the next block or from the extra
-access of a taken block when the next line hits, so predecode works in c8
-and the first micro-op shows at rename in c12. A restart into the middle of
-a window whose BTB entry is missing keeps an unconditional micro-BTB block
-(Prediction, Block formation), so a right one costs no override.
+the restart block takes an extra access to the next line in c6, whether it
+is predicted taken or not, and uses it when that line hits (Fetch, I-cache
+and ITLB, Next halfword). Predecode works in c8 and the first micro-op
+shows at rename in c12. The I-cache does not know where instructions
+start, so every restart block in the upper half that ends at 15 is
+delivered with its extra access and takes c12, even when its last
+instruction is complete. The halfword does not wait for the next block,
+because an s2 override of the restart block in c4 moves that block's f0
+from c6 to c8. An override of the block after the restart block delays
+only the blocks behind it. A restart into the middle of a window whose BTB
+entry is missing keeps an unconditional micro-BTB block (Prediction, Block
+formation), so a right one costs no override.
+
+``restart_override`` enters 32-bit branches at 0x8000_503e and 0x8000_a27e
+by ``mret`` to M-mode and to U-mode, where the micro-BTB still holds the
+taken block of the pass before and the main predictor overrides it with a
+fall-through that ends at 15. Its results are given in Verification,
+Results.
 
 The restart block can also be predicted taken at 15 when its BTB entry
 aliases that of a 16-bit transfer at halfword 15 of another window. In
@@ -320,8 +333,9 @@ next window (Decode, Early redirect). The micro-op cache then passed the
 next block to the decoders as the first one after an early redirect (Micro-op
 cache, Skip and carry), and the restart's micro-op completed only with that
 block, in 20 cycles. The I-cache now brings the halfword with every block in
-the lower half of a line, and with a taken block that ends at 15 in the
-upper half from an extra access to the next line when that line hits
+the lower half of a line, and with a taken block or a restart block that
+ends at 15 in the upper half from an extra access to the next line when
+that line hits
 (Fetch, I-cache and ITLB, Next halfword). Predecode completes the
 instruction in c7, or in c8 in the upper half, cuts the block after it and
 corrects the slot, and the early redirect follows the restart's micro-op
@@ -1008,9 +1022,10 @@ The I-cache reports a link for every block it reads in f1
 (``icache_uopc_link_*``), with the FTQ entry, the set and either the hit
 way or, when the bytes come from a fill or prefetch buffer, the buffer
 with ``pending`` set. A block that reads the next window in an extra
-access (a block that ends at offset 16, or a taken block that ends at 15
-and hits on the next line, in the upper half of a line) gets a second
-report for that window. When the I-cache writes a buffer
+access (a block that ends at offset 16, or a taken block or a restart
+block that ends at 15 and finds the next line in the cache or in a complete
+buffer, in the upper half of a line) gets a second report for that
+window. When the I-cache writes a buffer
 into a way (``icache_uopc_write_*``), every pending link to that buffer
 moves to the way in the same cycle, in the lines, the line queue, the
 registered row and write stage of the line write, and the records of the
@@ -1028,9 +1043,9 @@ line queue and the line. A block may be filled only under these rules:
   permission. f1 can hit the old line of a way in the cycle in which the
   I-cache replaces it, because the victim is chosen a cycle before.
 - A block whose last instruction spills into the next line needs a link
-  for that line. It takes its own extra access, or, when it is not taken,
-  the link of the next FTQ entry, which read that line to complete the
-  instruction. The next entry must hold a permission and its set must be
+  for that line. It takes the link of its own extra access, or, when it
+  is not taken and has none, the link of the next FTQ entry, which read
+  that line to complete the instruction. The next entry must hold a permission and its set must be
   the set after the block. Otherwise the block is not filled.
 
 A queued block whose link an eviction names is marked, and it leaves the

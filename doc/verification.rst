@@ -860,6 +860,12 @@ Program list
        bit to a far line of that set, followed by a 32-bit instruction at
        halfword 15 of the upper window
      - 38,034
+   * - ``restart_override``
+     - 400 passes, each of which enters a 32-bit branch at halfword 15 of
+       an upper window by an ``mret`` to M-mode and another by an ``mret``
+       to U-mode, each after an ``sfence.vma``, with both branches taken on
+       odd passes
+     - 13,638
    * - ``uopc_fused_entry``
      - 300 passes, each after an ``sfence.vma``, over three windows with
        ``lui`` + ``addi``, ``auipc`` + ``jalr`` and ``c.lui`` + ``c.addi``
@@ -1103,6 +1109,21 @@ line after the restart window fail. While that line misses, the restart
 block comes without the next halfword, predecode carries the ``add``, and
 the add takes the access fault of its second half from the next block,
 which the back end retries. The run asks for 3 such retries.
+
+``restart_override`` and ``restart_override_wrong_path`` restart at a
+32-bit ``bnez`` at 0x8000_503e by an ``mret`` to M-mode and at one at
+0x8000_a27e by an ``mret`` to U-mode, both at halfword 15 of an upper
+window. The branches are taken on odd passes, and a branch on the pass
+parity before each ``mret`` puts the parity into global history. The main
+predictor then predicts each branch right, while the micro-BTB holds the
+taken block of the pass before. On even passes s2 overrides the restart
+block with a fall-through that ends at 15, and the first micro-op needs
+the next line's first halfword (Microarchitecture, Redirect timing). Every
+pass starts each restart with ``sfence.vma``, so the restarts miss the
+micro-op cache and find their lines in the I-cache. The first run asks for
+1,600 decoder restarts with an I-cache hit and 1,600 overrides of about
+2,400 each, and the second, which adds the options of the ``wrong_path``
+set, for 900 restarts of about 1,300.
 
 ``uopc_two_transfers`` and ``uopc_three_transfers`` measure the transfer
 records of a line (Microarchitecture, Micro-op cache, Line fields). Both
@@ -3369,6 +3390,57 @@ A harness option that names the first instruction of a plain window
 (``--uopc-fused-entry 0x80003100:1``) fails at the first entry at
 0x8000_3104, which the window copy serves, so the check does see a block
 served from a copy it may not use.
+
+Restart blocks that end at 15 in the upper half
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the restart block taking the extra access to the next line (Fetch,
+I-cache and ITLB, Next halfword), we ran ``make test_icache JOBS=1`` with
+seed 1 and the bench binary with seeds 2 to 4, ``make lint``, and the
+runs of the run list below one at a time with ``build/clw_harness`` of
+``make harness``, two side by side. The same runs and the new bench case
+were repeated on the design before the change. ``make test_top`` as a
+whole and ``make test`` were not run, and the change was not synthesized.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - run
+     - before
+     - after
+   * - ``restart_override``
+     - fails, 385 errors. The first: the ``mret`` at cycle 1,175 to
+       0x8000_503e reaches rename after 14 cycles. 0x8000_a27e also takes
+       14. Worst 14, mean 11.69 over 2,041 decoder restarts with an I-cache
+       hit
+     - passes, worst 12, mean 11.50 over 2,411
+   * - ``restart_override_wrong_path``
+     - fails, 232 errors, the first at 0x8000_503e after 14 cycles. Worst
+       14, mean 11.75 over 1,281
+     - passes, worst 12, mean 11.59 over 1,302
+   * - ``icache_restart_at_15`` (``test_icache``)
+     - fails, 4 errors: no halfword with the next line a hit, from a
+       complete buffer, or from the next page in the ITLB
+     - passes, and every other case passes with seeds 1 to 4
+
+The restart runs of the run list (``restart_alias_*``,
+``restart_straddle*``, ``restart_beside_fill*``, ``restart_held_rob_full``),
+the three ``fusion_carry`` runs, ``loops``, ``rvc_loop``,
+``uop3k_uopc_hit_rate``, ``sort_uopc_hit_rate``, ``page_fault``,
+``page_fault_random`` and the four ``sv39`` runs pass before and after.
+Their worst decoder restart with an I-cache hit is 12 cycles after the
+change, where 17 of these 26 runs had 11 before. A restart block in the
+upper half that ends at 15 is now delivered with its extra access, one
+cycle after its window, whatever instruction ends it. The throughput runs
+gave 7.977 (``loops``) and 7.901 (``rvc_loop``) micro-ops a cycle, against
+7.977 and 7.907 before. ``uop3k_uopc_hit_rate`` kept 92.25% of retired
+micro-ops from the micro-op cache. ``sort_uopc_hit_rate`` fell from 99.29%
+to 98.75%, with 45 misses for want of a copy for the block end (14 before)
+and 59 bypassed at a full set (4 before). A restart block that completes
+a 32-bit instruction at 15 now makes the next block skip its first
+halfword instead of taking a carry. Whether that causes the new misses
+was not traced.
 
 Two taken blocks a cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~
