@@ -1023,9 +1023,9 @@ The I-cache reports a link for every block it reads in f1
 way or, when the bytes come from a fill or prefetch buffer, the buffer
 with ``pending`` set. A block that reads the next window in an extra
 access (a block that ends at offset 16, or a taken block or a restart
-block that ends at 15 and finds the next line in the cache or in a complete
-buffer, in the upper half of a line) gets a second report for that
-window. When the I-cache writes a buffer
+block that ends at 15 and finds the next line in the cache, in the upper
+half of a line) gets a second report for that window. A restart block that
+is not taken also reports a next line that it finds in a complete buffer. When the I-cache writes a buffer
 into a way (``icache_uopc_write_*``), every pending link to that buffer
 moves to the way in the same cycle, in the lines, the line queue, the
 registered row and write stage of the line write, and the records of the

@@ -3396,11 +3396,11 @@ Restart blocks that end at 15 in the upper half
 
 With the restart block taking the extra access to the next line (Fetch,
 I-cache and ITLB, Next halfword), we ran ``make test_icache JOBS=1`` with
-seed 1 and the bench binary with seeds 2 to 4, ``make lint``, and the
-runs of the run list below one at a time with ``build/clw_harness`` of
-``make harness``, two side by side. The same runs and the new bench case
-were repeated on the design before the change. ``make test_top`` as a
-whole and ``make test`` were not run, and the change was not synthesized.
+seed 1 and the bench binary with seeds 2 to 4, ``make lint``, ``make
+elab``, and runs of the run list one at a time with ``build/clw_harness``
+of ``make harness``, two side by side. The same runs and the new bench case
+were repeated on the design before the change. ``make test`` was not run,
+and the change was not synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -3424,23 +3424,41 @@ whole and ``make test`` were not run, and the change was not synthesized.
        complete buffer, or from the next page in the ITLB
      - passes, and every other case passes with seeds 1 to 4
 
-The restart runs of the run list (``restart_alias_*``,
-``restart_straddle*``, ``restart_beside_fill*``, ``restart_held_rob_full``),
-the three ``fusion_carry`` runs, ``loops``, ``rvc_loop``,
-``uop3k_uopc_hit_rate``, ``sort_uopc_hit_rate``, ``page_fault``,
-``page_fault_random`` and the four ``sv39`` runs pass before and after.
-Their worst decoder restart with an I-cache hit is 12 cycles after the
-change, where 17 of these 26 runs had 11 before. A restart block in the
-upper half that ends at 15 is now delivered with its extra access, one
+The whole run list but the three runs of the reset build (226 runs) ran
+before and on a first version of the change, in which a taken block also
+took the next line from a complete buffer. Before, every run passed except
+``taken5``, ``trip_nested`` and ``trip10_ftq_full`` (known issues) and the
+two new runs. After, the same three failed and ``prefetch_fence_i_done``
+failed as well (below). The final version ran 38 runs: the restart runs
+(``restart_alias_*``, ``restart_straddle*``, ``restart_beside_fill*``,
+``restart_held_rob_full``, ``restart_override*``), the three
+``fusion_carry`` runs, ``loops``, ``rvc_loop``, ``straight``,
+``straight_uopc_hit_rate``, ``footprint``, ``footprint_slow_l2``, ``smc``,
+``smc_random``, ``fence_i_slow_fill``, ``prefetch_axi_errors``, the two
+``prefetch_fence_i`` runs, ``uop3k_uopc_hit_rate``,
+``sort_uopc_hit_rate``, ``page_fault``, ``page_fault_random`` and the four
+``sv39`` runs. All of them passed but
+``prefetch_fence_i_done``.
+
+The worst decoder restart with an I-cache hit was 11 cycles in 171 runs and
+12 in 47 before, and 11 in 6 runs and 12 in 215 after. A restart block in
+the upper half that ends at 15 is delivered with its extra access, one
 cycle after its window, whatever instruction ends it. The throughput runs
-gave 7.977 (``loops``) and 7.901 (``rvc_loop``) micro-ops a cycle, against
-7.977 and 7.907 before. ``uop3k_uopc_hit_rate`` kept 92.25% of retired
-micro-ops from the micro-op cache. ``sort_uopc_hit_rate`` fell from 99.29%
-to 98.75%, with 45 misses for want of a copy for the block end (14 before)
-and 59 bypassed at a full set (4 before). A restart block that completes
-a 32-bit instruction at 15 now makes the next block skip its first
-halfword instead of taking a carry. Whether that causes the new misses
-was not traced.
+gave 7.977 (``loops``), 7.901 (``rvc_loop``) and 7.852 (``straight``)
+micro-ops a cycle, against 7.977, 7.907 and 7.860 before.
+``uop3k_uopc_hit_rate`` kept 92.25% of retired micro-ops from the micro-op
+cache. ``sort_uopc_hit_rate`` fell from 99.29% to 98.75%, with 45 misses
+for want of a copy for the block end (14 before) and 59 bypassed at a full
+set (4 before). A restart block that completes a 32-bit instruction at 15
+now makes the next block skip its first halfword instead of taking a
+carry. Whether that causes the new misses was not traced.
+
+``prefetch_fence_i_done`` (seed 41) asks for a fence.i that finds a
+modified line complete in a prefetch buffer. Before the change 2 of its
+149 fence.i did, and after it none did, with 26 finding the read still
+due. Over seeds 41 to 46 such a fence.i came 7 times before and 3 times
+after (seeds 44 and 45), so the case is still reached but more rarely.
+The shift was not traced.
 
 Two taken blocks a cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -545,7 +545,7 @@ module clw_icache
   logic f1_fb_found;
   logic [BUF_IDX_WIDTH-1:0] f1_fb_idx;
   logic [LINE_BITS-1:0] f1_fb_line_data;
-  logic f1_buffer_ready;  // the line is complete and clean in a buffer
+  logic f1_buffer_ready;  // the next line is complete and clean in a buffer, on the path
 
   assign f1_live = f1_valid_q && !redirect_any && rq_valid_q[f1_q.entry];
   assign f1_line = {itlb_icache_ppn_f1, f1_q.set};
@@ -579,7 +579,8 @@ module clw_icache
   end
 
   assign f1_fb_line_data = fb_data[f1_fb_idx];
-  assign f1_buffer_ready = f1_fb_found && fb_done[f1_fb_idx] && !fb_error[f1_fb_idx];
+  assign f1_buffer_ready = f1_fb_found && fb_done[f1_fb_idx] && !fb_error[f1_fb_idx] &&
+      !rq_block_q[f1_q.entry].taken;
 
   // F1 RESULT
   part_t f1_part;
@@ -603,9 +604,11 @@ module clw_icache
     // A block that ends at 15 needs its next window only for a 32-bit
     // instruction at 15. Its extra access neither waits for a walk nor fills
     // the line, so a block without one is never held back, and without the
-    // halfword predecode carries the instruction as before. A complete clean
-    // buffer serves it like a hit, because the line write waits after a
-    // restart and the next block would take the data from the buffer.
+    // halfword predecode carries the instruction as before. For a restart
+    // block that is not taken a complete clean buffer serves it like a hit,
+    // because the line write waits after a restart and the next block would
+    // take the line from the buffer. A taken block leaves buffers alone, as
+    // its next line is off the predicted path.
     if (f1_q.optional && (itlb_icache_miss_f1 ||
         (!itlb_icache_exc_valid_f1 && !f1_hit && !f1_buffer_ready))) begin
       f1_part.absent = 1'b1;

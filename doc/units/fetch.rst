@@ -116,8 +116,8 @@ first block that fetch takes after a kill or redirect (the restart block).
   miss in the ITLB or the cache and wait like any other access.
 - A taken block or a restart block in the upper half whose ``end_offset``
   is 15 takes the same extra access, but uses it only on an ITLB hit
-  together with a cache hit or a complete clean buffer, or on a fault that
-  the ITLB reports at once. On an ITLB miss (whose walk still starts) or on
+  together with a cache hit, or on a fault that the ITLB reports at once.
+  A restart block that is not taken also uses a complete clean buffer. On an ITLB miss (whose walk still starts) or on
   a line that is missing or still being read it waits for nothing,
   allocates no fill buffer, sends no link report and leaves the halfword
   out (``next_valid`` clear).
@@ -139,10 +139,12 @@ A restart block that falls through at 15 would otherwise wait for the next
 block to bring the halfword. That block reaches f0 in the cycle after the
 restart block, except when s2 overrides the restart block, which delays it
 by three cycles (Microarchitecture, Redirect timing). The restart block
-therefore takes the extra access whatever its prediction. A complete
-buffer counts as a hit here because no line is written in the first cycles
-after a kill or redirect (see Arrays), and the next block would take the
-line from the buffer. The flag that marks the restart block is set by
+therefore takes the extra access whatever its prediction. When it is not
+taken, a complete buffer counts as a hit, because no line is written in
+the first cycles after a kill or redirect (see Arrays) and the next block
+would take the line from the buffer. A taken block leaves the buffers
+alone, because its next line is off the predicted path and taking a
+prefetch buffer would write that line into the cache. The flag that marks the restart block is set by
 ``rec_ifu_kill`` and ``rec_ifu_redirect.valid`` and cleared by the next
 block taken from the FTQ, and reset clears it.
 
