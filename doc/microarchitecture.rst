@@ -1025,8 +1025,9 @@ with ``pending`` set. A block that reads the next window in an extra
 access (a block that ends at offset 16, or a taken block or a restart
 block that ends at 15 and finds the next line in the cache, in the upper
 half of a line) gets a second report for that window. A restart block that
-is not taken also reports a next line that it finds in a complete buffer. When the I-cache writes a buffer
-into a way (``icache_uopc_write_*``), every pending link to that buffer
+is not taken also reports a next line that it finds in a complete buffer.
+When the I-cache writes a buffer into a way (``icache_uopc_write_*``),
+every pending link to that buffer
 moves to the way in the same cycle, in the lines, the line queue, the
 registered row and write stage of the line write, and the records of the
 FTQ entries. A line decided in that cycle hands the moved link to its write
@@ -1045,8 +1046,9 @@ line queue and the line. A block may be filled only under these rules:
 - A block whose last instruction spills into the next line needs a link
   for that line. It takes the link of its own extra access, or, when it
   is not taken and has none, the link of the next FTQ entry, which read
-  that line to complete the instruction. The next entry must hold a permission and its set must be
-  the set after the block. Otherwise the block is not filled.
+  that line to complete the instruction. The next entry must hold a
+  permission and its set must be the set after the block. Otherwise the
+  block is not filled.
 
 A queued block whose link an eviction names is marked, and it leaves the
 queue without writing when it reaches the head, like a bypass without

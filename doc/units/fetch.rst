@@ -117,10 +117,11 @@ first block that fetch takes after a kill or redirect (the restart block).
 - A taken block or a restart block in the upper half whose ``end_offset``
   is 15 takes the same extra access, but uses it only on an ITLB hit
   together with a cache hit, or on a fault that the ITLB reports at once.
-  A restart block that is not taken also uses a complete clean buffer. On an ITLB miss (whose walk still starts) or on
-  a line that is missing or still being read it waits for nothing,
-  allocates no fill buffer, sends no link report and leaves the halfword
-  out (``next_valid`` clear).
+  A restart block that is not taken also uses a complete clean buffer.
+  On an ITLB miss (whose walk still starts) or on a line that is missing
+  or still being read it waits for nothing, allocates no fill buffer,
+  sends no link report and leaves the halfword out (``next_valid``
+  clear).
 
 The halfword lets predecode finish a 32-bit instruction at position 15 with
 the block itself. A restart at such an instruction then reaches the decoders
