@@ -3458,7 +3458,10 @@ modified line complete in a prefetch buffer. Before the change 2 of its
 149 fence.i did, and after it none did, with 26 finding the read still
 due. Over seeds 41 to 46 such a fence.i came 7 times before and 3 times
 after (seeds 44 and 45), so the case is still reached but more rarely.
-The shift was not traced. A variant that knew the restart block by its FTQ
+A copy of the design whose extra access never takes the line from a
+buffer gives the same figures at seeds 41 to 43, so the shift comes with
+the restart block's extra access itself. It was not traced further. A
+variant that knew the restart block by its FTQ
 entry, so that a restart served by the micro-op cache marked no I-cache
 block, gave the same figures in the 38 runs, this one included, and was
 not kept.
