@@ -34,10 +34,12 @@ failure does (Verification, Known failures).
        nothing more on that path
    * - walks for the extra access at 15
      - weakness
-     - the extra access of a taken block that ends at 15 in the upper half
-       of a line starts an ITLB walk when it misses, although it waits for
-       nothing. At the end of a page before an unmapped page every fetch of
-       such a block starts a walk that other ITLB misses wait behind
+     - the extra access of a taken block or of a restart block that ends
+       at 15 in the upper half of a line starts an ITLB walk when it
+       misses, although it waits for nothing. For a restart block that is
+       not taken this is the walk the next block needs anyway. At the end
+       of a page before an unmapped page every fetch of a taken such block
+       starts a walk that other ITLB misses wait behind
    * - next-window fault under a taken slot at 15
      - weakness
      - a fault on the next window of a taken block that ends at 15 is
@@ -45,15 +47,21 @@ failure does (Verification, Known failures).
        block at the end of a page before a page without execute permission
    * - fill of a block with a next-line link it does not need
      - weakness
-     - found by reading and not measured: a taken block that ends at 15 in
-       the upper half of a line and does not spill now carries a link to
+     - found by reading and not measured: a taken block or a restart block
+       that ends at 15 in the upper half of a line and does not spill
+       carries a link to
        the next line. If that line is evicted before the fill, the fill is
        dropped, because the eviction check of the fill buffer does not ask
        whether the block spills. This costs a fill, never a wrong micro-op
    * - decoder restarts at their limit
      - weakness
      - a restart through the decoders with an I-cache hit takes exactly 12
-       cycles, the limit, in many runs. In ``make fuzz`` seeds 3557 to 4826
+       cycles, the limit, in many runs. A restart block that ends at 15 in
+       the upper half of a line waits for its extra access to the next
+       line, so its restart takes 12 cycles whatever instruction ends it.
+       It could go with its own window when halfword 15 cannot start a
+       32-bit instruction, which puts window data on the path to the
+       predecode valid and was not timed. In ``make fuzz`` seeds 3557 to 4826
        2,041 of the 6,350 runs had such a restart, and on the merged design
        324 of the 1,000 runs of seeds 4827 to 4926 and profile seeds 201 to
        300. On the staged line write 207 of the 600 runs of seeds 5047 to
@@ -571,6 +579,23 @@ failure does (Verification, Known failures).
        next line from an evicted line, through the successor link, so the
        queue is still emptied. Whether the design as it stands can reach
        the same case on other seeds was not checked
+   * - prefetch_fence_i_done
+     - failing test
+     - since the restart block takes its extra access to the next line,
+       seed 41 no longer meets a fence.i over a modified line that is
+       complete in a prefetch buffer (2 of 149 fence.i did before). Over
+       seeds 41 to 46 the case comes 3 times against 7, so the stimulus
+       reaches it less often. The shift in prefetch timing was not traced.
+       The run fails with ``no fence.i found a modified line complete in a
+       prefetch buffer``
+   * - sort hit rate after the restart block's extra access
+     - weakness
+     - ``sort_uopc_hit_rate`` fell from 99.29% to 98.75% of retired
+       micro-ops with the extra access of the restart block. Misses for
+       want of a copy for the block end went from 14 to 45 and bypasses at
+       a full set from 4 to 59. A restart block that completes a 32-bit
+       instruction at 15 makes the next block start a halfword later
+       instead of taking a carry. Not traced further
    * - trip_nested
      - failing test
      - a loop of 9 iterations inside one of 10 gives a conditional MPKI of
