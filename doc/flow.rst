@@ -80,12 +80,15 @@ first.
 520 ps of input and output delay on every port but the clock, so a path
 that crosses into a neighbouring unit must still fit with room to spare.
 
-The netlist is timed before placement, so only data pins are timed. The
-reset net reaches every flop unbuffered at this point, which would make its
-slew meaningless, so ``syn/timing.tcl`` sets a false path from ``rst_n`` and
-turns recovery and removal checks off. Both come back once the flow has
-built the reset tree in ``make pnr`` (Layout). Clocks are ideal and wires carry no
-load.
+The netlist is timed before placement, where the reset net reaches every
+flop unbuffered. ``syn/constraints.sdc`` therefore gives ``rst_n`` no
+driving cell, so its release is timed from the block's port as through an
+ideal reset tree, and ``syn/timing.tcl`` and ``syn/sta.tcl`` check recovery
+and removal at both corners. A unit's ``rst_n`` keeps the driving cell of
+``syn/unit.sdc``, which layout needs, and one cell would then drive every
+flop, so ``make synth UNIT=`` sets a false path from ``rst_n`` and leaves
+its release to ``make sta`` and to ``make pnr``, which builds the tree.
+Clocks are ideal and wires carry no load.
 
 The flattened design reaches ABC with about 430,000 gates, and the flow's
 speed script then runs for more than two hours on a loaded 8-core machine,
@@ -122,7 +125,8 @@ so a run is best started in the background.
      - -20
      - 20% of the cycle for a register at the L2 side or the counters
 
-Inputs other than the clock are driven by a ``BUFx2`` cell.
+Inputs other than the clock and ``rst_n`` are driven by a ``BUFx2`` cell.
+``syn/sta.tcl`` stops when a port or endpoint has no constraint.
 
 Whole-design timing
 ~~~~~~~~~~~~~~~~~~~
@@ -147,8 +151,9 @@ and hierarchical runs of ``make synth`` do not finish. It runs outside CI.
 - ``syn/sta.tcl`` reads the Liberty views of both corners, every netlist and
   ``syn/constraints.sdc`` into OpenSTA (``sta`` on ``PATH``, run through the
   flow's ``run`` step for its library lists). An instance that has neither a
-  netlist nor a Liberty cell stops the run. The settings for data pins only
-  are those of ``syn/timing.tcl``. It writes ``build/sta/timing.txt`` with
+  netlist nor a Liberty cell stops the run, and so does a port or endpoint
+  without a constraint. The release of ``rst_n`` is timed as in
+  ``syn/timing.tcl``. It writes ``build/sta/timing.txt`` with
   the 2,000 worst endpoints of setup and hold at each corner, each with its
   start and end point, logic levels and the units it crosses, and the
   worst setup slack of the endpoints inside each unit.
