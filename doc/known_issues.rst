@@ -81,8 +81,9 @@ failure does (Verification, Known failures).
        real hit when a prefetched line was taken by a fetch whose
        micro-ops were all killed before rename and, in runs past 48 ITLB
        fills, when a walk in flight replaces the page that the restart
-       block has just used. A replaced line whose own read starts after
-       the 12th cycle is held to the limit and fails the run
+       block has just used. A replaced line whose own read waits past
+       the 12th cycle for a fill buffer is held to the limit and fails
+       the run
    * - fusion decisions in assertions
      - weakness
      - no assertion checks that decode fuses exactly the pairs that a full
@@ -554,22 +555,23 @@ failure does (Verification, Known failures).
        run on it, so the FTQ figures in Build and test flow predate it
    * - taken5
      - failing test
-     - a loop of 16 taken blocks of 5 micro-ops gives 4.986 micro-ops a
+     - a loop of 16 taken blocks of 5 micro-ops gives 4.985 micro-ops a
        cycle (0.997 blocks) with rename always ready, seed 1, against 7.2.
        One block a cycle gives at most 5, and two taken branches a cycle
-       is not built. The run fails with ``4.986 micro-ops per cycle, below
-       the target of 7.20``
+       is not built. The run fails with ``micro-ops per cycle, below the
+       target of 7.20``
    * - uop3k_alternate_uopc_hit_rate
      - failing test
      - a loop of 2,994 micro-ops whose forward branches are taken on odd
-       passes and not taken on even ones gives 74.99% of retired micro-ops
-       from the micro-op cache over 25 passes, and 87.93% over the last
-       five, against 90% (70.43% before window copies removed the lines of
-       later starts). Set capacity limits it, as 20 of the 64 sets need
+       passes and not taken on even ones gives 76.76% of retired micro-ops
+       from the micro-op cache over 25 passes against 90%, seed 1. Without
+       the restart block's extra access it gave 74.99%, and 87.93% over the
+       last five passes, and before window copies removed the lines of
+       later starts 70.43%. Set capacity limits it, as 20 of the 64 sets need
        all 8 ways for the window copies alone, and so does the line queue,
        which a kill empties of correct decodes. Two attempts were made and
-       the miss stands. The run fails with ``micro-op cache hit rate
-       74.99% of retired micro-ops, below the target of 90.0%``
+       the miss stands. The run fails with ``of retired micro-ops, below
+       the target of 90.0%``
    * - line queue emptied at a kill
      - weakness
      - a kill drops the queued blocks of the micro-op cache's line queue,
@@ -602,8 +604,8 @@ failure does (Verification, Known failures).
        0.318 against the model's 0.286 (+11%, 158 mispredicts against
        142), seeds 1 and 2. A copy with 3,000 passes gave 403 against 387,
        so the extra 16 all come in the first passes while the loop
-       predictor trains. Not traced. The run fails with ``conditional MPKI
-       0.318 against the model's 0.286, over 3.0% above it``
+       predictor trains. Not traced. The run fails with ``over 3.0% above
+       it``, after the two MPKI figures
    * - full FTQ in loops with a sometimes-taken back edge
      - weakness
      - the tagged update engine spends three cycles on each block it
@@ -620,8 +622,9 @@ failure does (Verification, Known failures).
      - failing test
      - since the tagged update keeps pace, rename backpressure no longer
        fills the FTQ of ``trip10``. Seed 4 gives 9,451 cycles with the FTQ
-       full against the 50,000 that the run asks for. The run passed before
+       full against the 50,000 that the run asks for (9,452 since the
+       restart block's extra access). The run passed before
        only because the update engine held the FTQ full.
        ``trip10_ftq_full_slow`` keeps the FTQ near full with a slow execute
-       and passes. The run fails with ``ftq_full counted 9451 times, below
-       the 50000 the run needs``
+       and passes. The run fails with ``times, below the 50000 the run
+       needs``, after the count of ``ftq_full``

@@ -492,7 +492,9 @@ in flight or offered on AR, or a walk of its page is in progress or
 offered. That read or walk is the restart block's own miss. Because one
 walk runs at a time, every cycle in which the L2 TLB port holds or offers
 a walk of another page moves the end of the walk window to 12 cycles after
-that cycle. Nothing else exempts a restart, so reads and walks of other
+that cycle. Likewise the AR register holds one read until ``axi_arready``,
+so every cycle in which AR offers a read of another line moves the end of
+the read window to 12 cycles after that cycle. Nothing else exempts a restart, so reads and walks of other
 lines and pages, demand or prefetch, leave it its limit.
 
 Where the harness cannot be sure, the rule counts a line or page as
@@ -503,9 +505,8 @@ other way, and both are noted below.
   seen. A line that hits is touched in the pseudo-LRU, and no line write
   is chosen in the six cycles after the redirect (Fetch, Arrays), so a
   read that the hit itself leaves behind comes after the 12th cycle and
-  is not counted. The restart of a replaced line whose own read is held
-  past the 12th cycle (every fill buffer busy, or a slow ``axi_arready``)
-  is held to the limit and fails. For the ITLB this argument is weaker.
+  is not counted. The restart of a replaced line whose own read waits
+  past the 12th cycle for a fill buffer is held to the limit and fails. For the ITLB this argument is weaker.
   A walk already in flight at the redirect can fill the entry that the
   restart block has just used, and a younger block on the same page then
   walks it again within the walk window. This can exempt a real hit, and

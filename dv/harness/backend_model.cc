@@ -958,14 +958,27 @@ void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_add
   // Likewise a read within the limit shows a replaced line. A hit touches
   // its way, and no line write follows a redirect for six cycles, so a read
   // that the restart block's own hit leaves behind comes later than that.
-  if (cycle <= watch_.start + kDecoderRedirectLimit) {
+  // The restart block's own read waits in the AR register behind a read of
+  // another line until axi_arready, so each such read moves the end of the
+  // read window on by the limit, as walks do for the walk window.
+  if (cycle == watch_.start) {
+    watch_.read_until = cycle + kDecoderRedirectLimit;
+  }
+  if (cycle <= watch_.read_until) {
+    bool read_other = ar_valid;
     for (int need = 0; need < watch_.needs; ++need) {
       const uint64_t line = watch_.lines[need];
-      if (watch_.translated[need] && axi_.set_replaced(line) &&
-          (axi_.line_active(line) >= cycle || (ar_valid && (ar_address & ~uint64_t{63}) == line))) {
+      const bool read_needed = ar_valid && (ar_address & ~uint64_t{63}) == line;
+      read_other &= !read_needed;
+      if (watch_.translated[need] && axi_.set_replaced(line) && (axi_.line_active(line) >= cycle || read_needed)) {
         watch_.miss = true;
       }
     }
+    if (read_other) {
+      watch_.read_until = std::max(watch_.read_until, cycle + kDecoderRedirectLimit);
+    }
+  }
+  if (cycle <= watch_.start + kDecoderRedirectLimit) {
     watch_.reads |= reads;
   }
   if (uopc_lookup && !watch_.uopc_looked_up && cycle >= watch_.start + kRestartCycles) {

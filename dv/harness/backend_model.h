@@ -268,6 +268,7 @@ class BackendModel {
     std::array<bool, 2> translated{};
     bool reads = false;  // AXI reads of other lines in flight
     uint64_t walk_until = 0;  // last cycle in which a walk of a needed page shows a replaced page
+    uint64_t read_until = 0;  // last cycle in which a read of a needed line shows a replaced line
   };
 
   const ClwState& state_after(uint32_t commit);
