@@ -288,26 +288,27 @@ failure does (Verification, Known failures).
        holds at a reduced size only
    * - timing at 2.6 ns
      - missed target
-     - ``make sta`` ran three times on the staged line write, and the best
-       figure is -124.3 ps of setup slack at WC (third run, ``30a71b7``,
-       +651.5 ps at BC, Build and test flow, Whole-design timing). Two
-       endpoints fail. The overlay register of ``clw_loop`` fails at
-       -124.3 ps on a path through the older block's assumed step and the
-       younger block's step, which is false while the younger index is
-       idle but is timed because ``clw_loop`` keeps its hierarchy, and
-       becomes real with the pair (Design review, row 48, leaves it). The
-       output ``perf_uopc_hit`` fails at -44.5 ps from the ``resolve`` port
-       through the kill and the hit stage of ``clw_uopc``. The second run
-       gave -770.5 ps with the one block in the younger index, the first
-       -924.9 ps on the writer's fill chain. Every run fails hold at BC by
-       -2.0 ps at the FTQ payload macro, a direct flop-to-macro path left
-       to the hold repair of ``make pnr``. In ``clw_ftq`` alone that path
-       starts at a port, and every path from the unit's own flops to its
-       macros met hold after repair at its clock tree (+4.5 ps at BC to the
-       checkpoint macro's write address). The whole-design path from
-       ``clw_bp`` has no run after repair. The FTQ, the table copies of the
-       BTB and the indirect predictor, the return stack and the micro-BTB
-       have changed since the third run and were not timed again
+     - ``make sta`` on the design as it stands gives -240.3 ps of setup
+       slack at WC, with 1,290 of the 4,000 worst endpoints failing, and
+       +575.2 ps at BC (Build and test flow, Whole-design timing). Three
+       paths fail. The update take of the FTQ's update pair runs from
+       the end fields of ``clw_ftq`` through the update-ready terms of the
+       BTB and TAGE into the read address of the FTQ payload macro
+       (-240.3 ps), which the banked FTQ and the update pairs brought and
+       no run timed before. The overlay write of ``clw_loop`` fails at
+       -235.0 ps from the TAGE provider through the corrector (Design
+       review, row 48, leaves it). The kill from the ``resolve`` port
+       through the hit stage of ``clw_uopc`` and the cache run of
+       ``clw_uopc_writer`` ends at -216.7 ps at ``perf_uopc_hit`` and at
+       -121.6 ps at the look-ahead entry flops. That path gained 180 ps
+       with the writer's exception stop, and regrouping the stop into the
+       writer's turn term gave -246.4 ps and was not kept. A flop in front
+       of ``perf_uopc_hit`` would end the port path and has not been
+       added. Hold fails at WC by 2.8 ps on the removal of ``rst_n`` at 67
+       flops with an asynchronous set, against its minimum input delay of
+       40 ps through an ideal reset tree. Recovery has +1,827.0 ps and
+       BC hold +7.3 ps. Five runs on the staged line write gave -924.9,
+       -770.5, -124.3, -240.3 and -240.3 ps
    * - FTQ fetch read into the micro-op cache lookup
      - missed target
      - a path that is not on the line write ended in ``clw_uopc`` at
@@ -551,8 +552,9 @@ failure does (Verification, Known failures).
      - the parity banks of the FTQ RAMs take 18 and 30 macros of
        ``fakeregfile_32x46`` in place of 7 and 11 of 64 x 64, and the
        update pair adds a second read of the end fields and a rotated
-       update row. ``make synth UNIT=clw_ftq`` and ``make sta`` were not
-       run on it, so the FTQ figures in Build and test flow predate it
+       update row. ``make synth UNIT=clw_ftq`` was not run on it, so the
+       FTQ unit figures in Build and test flow predate it. ``make sta``
+       has timed it, and the update take fails there (see timing at 2.6 ns)
    * - taken5
      - failing test
      - a loop of 16 taken blocks of 5 micro-ops gives 4.985 micro-ops a
