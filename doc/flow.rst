@@ -490,6 +490,58 @@ would move the pulse a cycle later and end the path, and has not been
 added. This is the third run after the staged line
 write, and the miss is listed in Known issues with its figure.
 
+The fourth run, ``make -j2 sta`` on ``61e21bc`` (the third run's design
+with the FTQ banks and update pairs, the table copies, the two return stack
+ops and the second micro-BTB search), is the first with the release of
+``rst_n`` and ``perf_prefetch_hit`` timed. Every unit was mapped afresh in
+1 h 45 min on an otherwise idle machine, with four unit builds beside it
+for most of that time. It gives -240.3 ps at WC and +656.3 ps at BC,
+-2.8 ps of hold at WC and +7.3 ps at BC, with 2,173,316 cells, 665 macros
+and 401,570 µm². The fifth run maps again only the units that changed
+for the exception stop of the writer, the window copy removal of
+``clw_uopc_queue`` and the restart block's extra access in
+``clw_icache``, and gives the figures below.
+
+.. list-table:: fifth ``make sta`` run
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - endpoint or check
+     - slack (ps)
+     - path
+   * - FTQ payload macro read address (``u_ftq/u_payload_ram``)
+     - -240.3
+     - from the end fields of ``clw_ftq`` through the update-ready terms of
+       the BTB and TAGE and the update take back into the payload read
+       index, 49 levels. 45 endpoints
+   * - overlay register of ``clw_loop`` (``u_bp/u_loop/ckpt_write``)
+     - -235.0
+     - from the TAGE provider through the corrector into the overlay
+       write, 62 levels. 13 endpoints
+   * - ``perf_uopc_hit`` and the look-ahead entry flops of ``clw_uopc``
+     - -216.7 and -121.6
+     - from the ``resolve`` port through the kill, the hit stage of
+       ``clw_uopc`` and the cache run of ``clw_uopc_writer``, which ends
+       in a ladder of six ``BUFx2`` stages of fanout 10. About 1,230
+       endpoints
+   * - removal of ``rst_n`` at WC
+     - -2.8
+     - 67 flops with an asynchronous set, whose removal time at WC is
+       42.8 ps against the 40 ps minimum input delay
+   * - recovery of ``rst_n``, WC and BC
+     - +1,832.5 and +1,827.0
+     - the same flops
+   * - removal of ``rst_n`` at BC
+     - +14.2
+     - the same flops
+
+BC setup has +575.2 ps and BC hold +7.3 ps, on the flop-to-macro address
+paths of the micro-op cache's line write. The kill path had -35.8 ps at
+``perf_uopc_hit`` and +59.3 ps at the entry flops in the fourth run, so
+the writer's exception stop cost it about 180 ps. A sixth run with the
+stop grouped with ``early_hold`` in the writer's turn term gave -246.4 ps,
+-151.2 ps in ``clw_uopc``, and was not kept.
+
 The run before, on the design with the fusion-head rule of
 ``clw_predecode``, entry at a later start and the late-start rule, before the
 staged line write, gave -2,000.9 ps at WC and +108.2 ps at BC with 1,736,835
