@@ -56,7 +56,15 @@ control transfer it holds, every block that ends is offered to the fill
 queue, a restart at a 32-bit instruction in the last halfword of a window
 completes from the I-cache's next halfword, unit layout times the ports
 against the unit's own clock insertion delay, and the synthesized netlist
-is simulated in groups of units. For the later work, two taken branches a
+is simulated in groups of units. Nothing is delivered after an exception
+micro-op until a flush or an older mispredict, the last line of a whole
+window copy removes the lines of later starts that can enter it, and a
+restart block that ends at halfword 15 of an upper window takes the next
+line's first halfword with it. `make test` holds every decoder restart to
+12 cycles unless a line or page that it needs is missing, and counts a
+listed failing run as known only when it fails with the error its row
+names. `make sta` times the release of `rst_n` and every performance
+output. For the later work, two taken branches a
 cycle is specified and reviewed, and its first steps are built with the
 predictor still allocating one block a cycle: the FTQ takes allocation
 pairs, two s2 records and update pairs and commits up to two blocks a
@@ -65,19 +73,16 @@ blocks in every stage, the micro-BTB is searched twice a cycle, and the BTB
 and indirect tables are held twice. The figures below are what the make
 targets measured. Release 1.1 is not reached:
 
-- Timing at 2.6 ns is missed. `make sta` ran three times on the staged
-  line write. The first run gave -924.9 ps at the slow corner on the
-  writer's fill chain, which the fill buffer's registered lanes removed.
-  The second gave -770.5 ps through the idle older block's assumed step of
-  the loop predictor. With the one block in the older index, the third run
-  gives -124.3 ps at the slow corner and +651.5 ps at the fast corner, and
-  only two endpoints fail: a path inside `clw_loop` through the assumed
-  step and the younger block's step, false while the younger block is
-  idle, and the output `perf_uopc_hit` at -44.5 ps from `resolve`. Hold
-  before layout fails by 2.0 ps at the fast corner on flop-to-macro paths
-  left to layout. The FTQ banks, the table copies, the two return-stack ops
-  and the second micro-BTB search landed after the third run and have not
-  been timed in the whole design.
+- Timing at 2.6 ns is missed. The last `make sta` gives -240.3 ps at the
+  slow corner and +575.2 ps at the fast corner. Three paths fail: the FTQ
+  update take into the FTQ payload macro (-240.3 ps), which came with the
+  FTQ banks and update pairs, the overlay write of `clw_loop` (-235.0 ps),
+  and the kill from `resolve` through the micro-op cache's hit stage and
+  the writer's cache run to `perf_uopc_hit` (-216.7 ps), which the
+  writer's exception stop lengthened by about 180 ps. The release of
+  `rst_n` meets recovery by 1,827 ps and misses removal at the slow corner
+  by 2.8 ps at 67 flops with an asynchronous set. Other hold paths pass at
+  both corners before layout.
 - The block is laid out unit by unit (`make pnr UNIT=`). `clw_rvc_expand`,
   `clw_decoder`, `clw_recover`, `clw_ram_1p` and `clw_ram_1r1w` route and
   pass. With the port clock, `clw_ittage` routes with no DRC violation and
@@ -97,17 +102,26 @@ targets measured. Release 1.1 is not reached:
   and `clw_predecode` and of `clw_ftq`, `clw_decode` and
   `clw_uopc_writer` leave reset with every control output known
   (`make netlist_reset`), and the first passes `amo` of the run list
-  (`make netlist_test NETLIST_RUN=amo`). The group of `clw_icache`,
+  (`make netlist_test NETLIST_RUN=amo`). The first group leaves reset the
+  same way on the netlists of the last `make sta`. The others have not
+  run on them. The group of `clw_icache`,
   `clw_itlb`, `clw_recover` and `clw_uopq` left reset the same way on the
   netlists before the staged write. The `clw_uopc` group, which needs
   about 9 GB in Icarus, has not run.
 - Two taken branches a cycle is not built past its first steps. The
   predictor allocates one block a cycle, so `taken5` gives 4.98 micro-ops
   a cycle against the feature's 7.2.
+- The micro-op cache hit rate is missed on `uop3k_alternate`, a loop of
+  2,994 micro-ops whose branches alternate by pass (76.76% of retired
+  micro-ops against 90%), because the window copies alone fill 20 of the
+  64 sets and a kill empties the line queue. `prefetch_fence_i_done` no
+  longer meets its fence.i over a finished prefetch buffer since the
+  restart block's extra access moved prefetch timing, and fails.
 - Counted per lookup, `uop3k` stays at 86.48%. The decoders give 6
   micro-ops a cycle from the first to the last micro-op, but 5.91 and 5.96
   over whole decoder testbench runs. Restarts through the decoders meet 12
-  cycles, often exactly, so they have no margin.
+  cycles, often exactly, and a restart block that ends at halfword 15 of
+  an upper window always takes 12, so they have no margin.
 - Coverage meets its threshold but runs outside CI, because with it
   `.ci/run` would pass the half hour that CI aims at. It has not been run
   since release 1.0.
@@ -204,9 +218,10 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.48% per lookup) | `uop3k_uopc_hit_rate` |
 | micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 99.29% (97.78% per lookup) | `sort_uopc_hit_rate` |
-| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -124.3 ps, missed (third run) | `make sta` |
+| worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -240.3 ps, missed | `make sta` |
 | worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | +97.5 ps | `make synth UNIT=clw_uopc` |
-| worst hold slack, whole design, fast corner, before layout | 0 ps | -2.0 ps, missed | `make sta` |
+| worst hold slack, whole design, fast corner, before layout | 0 ps | +7.3 ps | `make sta` |
+| worst hold slack, whole design, slow corner, before layout | 0 ps | -2.8 ps, missed (removal of `rst_n`) | `make sta` |
 
 The suite of `top_target_mpki` is every run with default traffic, so it now
 includes the loop kernels of two taken branches a cycle, whose conditional
@@ -241,12 +256,11 @@ the work after release 1.0.
 `make sta` gives the whole-design figure. It maps each unit alone once,
 maps `clw_ifu` with the units as black boxes, and times all the netlists
 together under the top-level constraints at the ASAP7 slow and fast corners
-(see [flow](doc/flow.rst)). Its last run, with the one loop block in the
-older index, fails with -124.3 ps of setup slack at the slow corner on two
-endpoints, a false path through the idle younger block of the loop
-predictor and the output `perf_uopc_hit`.
-The design then held 2,070,938 cells and 533 macros in 358,728 µm² before
-layout. `make synth UNIT=clw_name` synthesizes one unit with 520 ps of
+(see [flow](doc/flow.rst)). Its last run fails with -240.3 ps of setup
+slack at the slow corner, on the FTQ update take, the overlay write of the
+loop predictor and the kill path into `perf_uopc_hit`, and by 2.8 ps of
+removal of `rst_n` at the slow corner. The design holds 2,171,894 cells
+and 665 macros in 401,725 µm² before layout. `make synth UNIT=clw_name` synthesizes one unit with 520 ps of
 delay on every port. `make synth UNIT=clw_uopc` meets 2.6 ns with +97.5 ps
 on the tree before the fill lanes were registered (894,652 cells), and no
 unit run has been repeated with the two-block stages of `clw_loop`. Both misses are listed in
