@@ -424,7 +424,10 @@ failure does (Verification, Known failures).
        ``clw_decode`` have not been run to global route. ``clw_uopq``,
        ``clw_uopc``, ``clw_bp``, ``clw_icache`` and the whole of ``clw_ifu``
        will not route on a machine with 23 GB (Build and test flow, Layout
-       figures)
+       figures). The exception stop of ``clw_uopc_writer``, the window
+       copy removal of ``clw_uopc_queue`` and the restart block's extra
+       access of ``clw_icache`` are therefore timed by ``make sta`` only,
+       and none of the three units has been laid out with them
    * - minimum input delay in layout
      - weakness
      - the unit constraints gave unit inputs 40 ps of minimum delay against
