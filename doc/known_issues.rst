@@ -71,8 +71,9 @@ failure does (Verification, Known failures).
        decode holds the head until the tail is in its buffer, and one that
        restarts at an ``auipc`` + ``jalr`` pair of different ``rd`` took 12
        cycles in 118 of 136 cases in ``fusion_carry``, which was not traced
-       (Verification, Results). In ``make test_top`` 58 of the 227 runs
-       have a decoder restart of exactly 12 cycles. Any further cycle on
+       (Verification, Results). In ``make test_top`` 233 of the 234 runs
+       with decoder restarts held to the limit have one of exactly 12
+       cycles. Any further cycle on
        these paths fails the limit
    * - decoder restart rule of the harness
      - weakness
@@ -500,7 +501,7 @@ failure does (Verification, Known failures).
        pairs of ``clw_btb`` and ``clw_ittage`` and the two micro-BTB
        searches and training records of ``clw_npc`` are built. The
        predictor still allocates one block a cycle, and the parts in the
-       rows below are not built. ``taken5`` gives 4.986 micro-ops and 0.997 blocks a cycle
+       rows below are not built. ``taken5`` gives 4.985 micro-ops and 0.997 blocks a cycle
        against the feature's floor of 7.2
    * - FTQ fetch pair and look port
      - not built
