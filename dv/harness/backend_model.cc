@@ -539,11 +539,11 @@ bool BackendModel::runs_into_next_line(uint64_t pc, int64_t commit) const {
     if (!fetch_address(address, physical) || !memory_.in_ram(physical, 2)) {
       return false;
     }
-    address += (memory_.read16(physical) & 3) == 3 ? 4 : 2;
+    address += instruction_bytes(memory_.read16(physical));
   }
   uint64_t physical = 0;
   return (address & 63) == 62 && fetch_address(address, physical) && memory_.in_ram(physical, 2) &&
-         (memory_.read16(physical) & 3) == 3;
+         instruction_bytes(memory_.read16(physical)) == 4;
 }
 
 // A needed line is a miss when its page is not in the ITLB or the line is
@@ -586,7 +586,7 @@ void BackendModel::accept(uint64_t cycle, const std::array<ClwUop, kRenameLanes>
       uint64_t physical = 0;
       if (fetch_address(uop.pc, physical)) {
         axi_.demand_seen(physical, cycle);
-        const bool wide = memory_.in_ram(physical, 2) && (memory_.read16(physical) & 3) == 3;
+        const bool wide = memory_.in_ram(physical, 2) && instruction_bytes(memory_.read16(physical)) == 4;
         if ((uop.pc & 63) == 62 && wide && fetch_address(uop.pc + 2, physical)) {
           axi_.demand_seen(physical, cycle);
         }
@@ -927,6 +927,8 @@ void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_add
   }
   if (cycle == watch_.start) {
     check_residency(cycle);
+    watch_.walk_until = cycle + kDecoderRedirectLimit;
+    watch_.read_until = cycle + kDecoderRedirectLimit;
   }
 
   // Once replacement may have removed a needed page, a walk of it shows that
@@ -943,9 +945,6 @@ void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_add
     walk_needed |= walked;
     walk_other &= !walked;
   }
-  if (cycle == watch_.start) {
-    watch_.walk_until = cycle + kDecoderRedirectLimit;
-  }
   if (cycle <= watch_.walk_until) {
     if (translation_on() && tlb_.replaced() && walk_needed) {
       watch_.miss = true;
@@ -961,9 +960,6 @@ void BackendModel::observe_events(uint64_t cycle, bool ar_valid, uint64_t ar_add
   // The restart block's own read waits in the AR register behind a read of
   // another line until axi_arready, so each such read moves the end of the
   // read window on by the limit, as walks do for the walk window.
-  if (cycle == watch_.start) {
-    watch_.read_until = cycle + kDecoderRedirectLimit;
-  }
   if (cycle <= watch_.read_until) {
     bool read_other = ar_valid;
     for (int need = 0; need < watch_.needs; ++need) {
