@@ -536,10 +536,8 @@ for the exception stop of the writer, the window copy removal of
      - the same flops
 
 BC setup has +575.2 ps and BC hold +7.3 ps, on the flop-to-macro address
-paths of the micro-op cache's line write. The kill path had -35.8 ps at
-``perf_uopc_hit`` and +59.3 ps at the entry flops in the fourth run, so
-the writer's exception stop cost it about 180 ps. A sixth run with the
-stop grouped with ``early_hold`` in the writer's turn term gave -246.4 ps,
+paths of the micro-op cache's line write. A sixth run with the writer's
+exception stop grouped with ``early_hold`` in its turn term gave -246.4 ps,
 -151.2 ps in ``clw_uopc``, and was not kept.
 
 The run before, on the design with the fusion-head rule of

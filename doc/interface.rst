@@ -420,8 +420,10 @@ A fault is delivered as one exception micro-op at the first instruction that
 touches the faulting page or line. For a 32-bit instruction that straddles a
 page or line boundary, a fault on the second part gives the instruction's
 ``pc`` in the micro-op and the address of the second part (``pc + 2``) in
-tval. After an exception micro-op the IFU fetches nothing more on that path
-and waits for a flush or a mispredict older than it.
+tval. After an exception micro-op the IFU delivers nothing more on that path
+and waits for a flush or a mispredict older than it. Until then demand fetch
+takes no new block, but fetch-directed prefetch may still read lines of that
+path into its two buffers.
 
 Meeting requests
 ----------------

@@ -23,15 +23,6 @@ failure does (Verification, Known failures).
        line misses in the ITLB or the I-cache, because the extra access of
        such a block uses the next line on a hit only (Fetch, Next
        halfword). No run measures this case
-   * - prefetch after an exception micro-op
-     - weakness
-     - found by reading and not measured: after an exception micro-op the
-       FTQ keeps allocating and fetch-directed prefetch keeps reading the
-       lines of the path behind it until the flush or an older mispredict,
-       because the prefetcher does not look at the decode stop. Nothing of
-       that path is delivered, which the port checker asserts, but the
-       reads go against Interface, Exceptions, where the IFU fetches
-       nothing more on that path
    * - walks for the extra access at 15
      - weakness
      - the extra access of a taken block or of a restart block that ends
@@ -301,9 +292,7 @@ failure does (Verification, Known failures).
        review, row 48, leaves it). The kill from the ``resolve`` port
        through the hit stage of ``clw_uopc`` and the cache run of
        ``clw_uopc_writer`` ends at -216.7 ps at ``perf_uopc_hit`` and at
-       -121.6 ps at the look-ahead entry flops. That path gained 180 ps
-       with the writer's exception stop, and regrouping the stop into the
-       writer's turn term gave -246.4 ps and was not kept. A flop in front
+       -121.6 ps at the look-ahead entry flops. A flop in front
        of ``perf_uopc_hit`` would end the port path and has not been
        added. Hold fails at WC by 2.8 ps on the removal of ``rst_n`` at 67
        flops with an asynchronous set, against its minimum input delay of

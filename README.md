@@ -78,8 +78,7 @@ targets measured. Release 1.1 is not reached:
   update take into the FTQ payload macro (-240.3 ps), which came with the
   FTQ banks and update pairs, the overlay write of `clw_loop` (-235.0 ps),
   and the kill from `resolve` through the micro-op cache's hit stage and
-  the writer's cache run to `perf_uopc_hit` (-216.7 ps), which the
-  writer's exception stop lengthened by about 180 ps. The release of
+  the writer's cache run to `perf_uopc_hit` (-216.7 ps). The release of
   `rst_n` meets recovery by 1,827 ps and misses removal at the slow corner
   by 2.8 ps at 67 flops with an asynchronous set. Other hold paths pass at
   both corners before layout.
