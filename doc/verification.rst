@@ -780,8 +780,11 @@ Program list
      - a loop of 2,994 instructions at ``0x8001_0000``, 70% compressed, in
        runs of 6 to 30 that each end in a forward branch over 0 to 3
        instructions, taken on odd passes and not taken on even ones, 25
-       times. ``sw/uop3k_alternate.py`` writes it from a fixed seed
+       times. ``sw/uop3k_alternate.py`` writes it from seed 3000
      - 72,002
+   * - ``uop3k_alternate_1`` to ``_3``
+     - kernels of the same shape from generator seeds 1 to 3, 30 times
+     - 86,260, 86,020 and 86,125
    * - ``straight``
      - 64 windows of eight 32-bit instructions with only the loop branch
      - 102,428

@@ -12,7 +12,7 @@ SW_LDFLAGS := -T sw/link.ld -Wl,--no-relax -Wl,--no-warn-rwx-segments
 SW_SPIKE_FLAGS := -l --log-commits --isa=$(SW_ISA) -m0x80000000:0x10000000
 
 SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rvc smc \
-	sv39 sv48 page_fault noncanonical illegal fusion fusion_carry uop3k uop3k_alternate straight loop_exit amo \
+	sv39 sv48 page_fault noncanonical illegal fusion fusion_carry uop3k uop3k_alternate uop3k_alternate_1 uop3k_alternate_2 uop3k_alternate_3 straight loop_exit amo \
 	sort search interp runs tree itlb_sweep isa correlate trips dispatch bias \
 	uopc_straddle uopc_loop_exit uopc_smc uopc_satp uopc_redirect uopc_evict uopc_ends prefetch_smc footprint \
 	uopc_set_churn uopc_evict_hot uopc_redirect_set uopc_smc_hot uopc_priv uopc_fall_churn \
@@ -64,6 +64,9 @@ sw/fusion.elf: sw/fusion.S
 sw/fusion_carry.elf: sw/fusion_carry.S
 sw/uop3k.elf: sw/uop3k.S
 sw/uop3k_alternate.elf: sw/uop3k_alternate.S
+sw/uop3k_alternate_1.elf: sw/uop3k_alternate_1.S
+sw/uop3k_alternate_2.elf: sw/uop3k_alternate_2.S
+sw/uop3k_alternate_3.elf: sw/uop3k_alternate_3.S
 sw/straight.elf: sw/straight.S
 sw/loop_exit.elf: sw/loop_exit.S
 sw/amo.elf: sw/amo.S
