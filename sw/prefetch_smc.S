@@ -4,7 +4,7 @@
   .option norelax
   .option norvc
 
-#define ITERATIONS 150
+#define ITERATIONS 300
 
   # Every iteration rewrites the immediate of patch_site and runs fence.i.
   # A random branch decides whether patch_site is called first, so the call
@@ -27,12 +27,12 @@ main:
   # buffer. The prefetch pointer then takes the fourth cold line and the
   # called line. When the branch mispredicts, the redirect comes as soon as
   # the loop arrives, before fetch reaches the called line.
+  #
+  # The patch block leads the line so that the restarts after fence.i and
+  # after the mispredict both fall in its lower half. A restart block in the
+  # upper half that reaches halfword 15 also reads the next line, and the
+  # prefetch pointer then takes the first cold lines instead.
   .balign 64
-loop:
-  xorshift s1, t1
-  andi t0, s1, 1
-  bnez t0, patch
-  j cold
 patch:
   add s4, s4, s5
   addi s2, s2, 1
@@ -40,8 +40,12 @@ patch:
   addi s0, s0, -1
   beqz s0, finish
   fence.i
-  j loop
-  place loop, 0x40
+loop:
+  xorshift s1, t1
+  andi t0, s1, 1
+  bnez t0, patch
+  j cold
+  place patch, 0x40
 
   # COLD LINES
   # The call ends the fourth line, so the called line is the block after it.
@@ -49,7 +53,7 @@ cold:
   .rept 62
     nop
   .endr
-  place loop, 0x138
+  place patch, 0x138
   call patch_site
   li s11, 1
   bne a0, s2, fail
