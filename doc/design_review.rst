@@ -209,7 +209,7 @@ instrumented harness.
        one that writes its line into the cache in that cycle.
      - ``prefetch_fence_i_done``, where fence.i finds a completed prefetch
        buffer that holds a line changed after its read and not taken by
-       demand (11 times with seed 41). The I-cache testbench cases
+       demand (8 times with seed 41). The I-cache testbench cases
        ``icache_prefetch_fence_done`` and the random phases (fence.i during
        a line write from a prefetch buffer) cover it at the unit. ``smc``
        covers completed fill buffers.

@@ -576,15 +576,6 @@ failure does (Verification, Known failures).
        next line from an evicted line, through the successor link, so the
        queue is still emptied. Whether the design as it stands can reach
        the same case on other seeds was not checked
-   * - prefetch_fence_i_done
-     - failing test
-     - since the restart block takes its extra access to the next line,
-       seed 41 no longer meets a fence.i over a modified line that is
-       complete in a prefetch buffer (2 of 149 fence.i did before). Over
-       seeds 41 to 46 the case comes 3 times against 7, so the stimulus
-       reaches it less often. The shift in prefetch timing was not traced.
-       The run fails with ``no fence.i found a modified line complete in a
-       prefetch buffer``
    * - sort hit rate after the restart block's extra access
      - weakness
      - ``sort_uopc_hit_rate`` fell from 99.29% to 98.75% of retired

@@ -3651,6 +3651,19 @@ entry, so that a restart served by the micro-op cache marked no I-cache
 block, gave the same figures in the 38 runs, this one included, and was
 not kept.
 
+The cause lay in the program. Its ``fence.i`` was followed by a jump in
+the last slot of the loop line, in the upper half, so every restart after
+a ``fence.i`` took the extra access to the next line, demand reached the
+first cold lines late and the two prefetch buffers took cold lines 1 and 2
+instead of the fourth cold line and ``patch_site``. ``prefetch_smc`` now
+puts the patch block first in the loop line, so the restarts after
+``fence.i`` and after the mispredict fall in the lower half, and it runs
+300 iterations. With the options of ``prefetch_fence_i_done`` the case
+now comes 8 times on seed 41 and 5 to 11 times on each of seeds 42 to 50,
+against 4 times in all over seeds 41 to 50 before, and every one of those
+seeds passes. ``prefetch_fence_i_flight`` (seed 42) meets a changed line
+with its read still due 50 times, and 48 to 60 times on seeds 41 to 50.
+
 Two taken blocks a cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -113,9 +113,7 @@ targets measured. Release 1.1 is not reached:
 - The micro-op cache hit rate is missed on `uop3k_alternate`, a loop of
   2,994 micro-ops whose branches alternate by pass (76.76% of retired
   micro-ops against 90%), because the window copies alone fill 20 of the
-  64 sets and a kill empties the line queue. `prefetch_fence_i_done` no
-  longer meets its fence.i over a finished prefetch buffer since the
-  restart block's extra access moved prefetch timing, and fails.
+  64 sets and a kill empties the line queue.
 - Counted per lookup, `uop3k` stays at 86.52%. The decoders give 6
   micro-ops a cycle from the first to the last micro-op, but 5.91 and 5.96
   over whole decoder testbench runs. Restarts through the decoders meet 12
