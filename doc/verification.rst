@@ -978,6 +978,23 @@ Program list
        a page whose execute permission an ``sfence.vma`` removed after 8
        exits
      - 44,660, 300 traps; 37,775; 46,454, 301 traps
+   * - ``uopc_kill_evict``
+     - 300 passes of six calls through a table to one of ten chunks chosen
+       at random, each in I-cache set 13 of its own page and spilling into
+       set 14, with a branch on the pass parity and two on random bits, a
+       32-bit ``add`` that straddles into the upper window and one that
+       spills into the next line
+     - 71,030
+   * - ``uopc_kill_smc``
+     - 300 passes that call five of ten lines in the two I-cache sets of a
+       routine, patch the immediate of its spilling ``addi`` and run fence.i behind
+       a branch on a random bit, then call the routine three times
+     - 46,835
+   * - ``uopc_skip_entry``
+     - 400 passes over eight upper windows that begin with the tail of a
+       straddling ``addi``, entered in turn at halfwords 1, 6, 0 and 2, with
+       a fence.i every fourth pass
+     - 64,531
    * - ``sort``
      - quicksort of 600 keys with insertion sort below 8 keys, checked for
        order and against the sum and exclusive or of the keys
@@ -1351,6 +1368,56 @@ before it. In ``uopc_exception_illegal_wrong_path`` the back end also
 resolves wrong-path branches, so a mispredict older than the exception
 micro-op can end the wait.
 ``uopc_exception_access`` asks for 20 access-fault restarts.
+
+``uopc_kill_evict``, ``uopc_kill_smc`` and ``uopc_skip_entry`` and their
+siblings drive the line queue and the entry rules of the micro-op cache
+with kills, evictions and code changes (Microarchitecture, Micro-op cache,
+Fill, Entry at a later start and Invalidation and inclusion).
+
+- ``sw/uopc_kill_evict.S`` keeps eleven lines of the loop in each of
+  I-cache sets 13 and 14, so a pass evicts lines while the blocks decoded
+  from them wait to be written. Most calls mispredict their target and
+  about half of the random branches mispredict, so kills come one or two blocks
+  after a spilling or straddling block. The upper window's branch restarts
+  fetch in the line at 0x380 of another page, in the set that the chunk
+  spills into. ``uopc_kill_evict`` resolves within 2 cycles, so a kill
+  meets the blocks in the line queue, and the second run adds the options
+  of the ``wrong_path`` and ``backpressure`` sets with interrupts.
+- ``sw/uopc_kill_smc.S`` patches the upper half of an ``addi`` at
+  0x8000_337e, which lies in the line that the routine spills into. Both
+  ways of the branch in front of the fence.i call the routine, so a
+  mispredict there decodes it on the wrong path, often from a line that
+  the sweep evicted and that can be read before the store retires. A line of
+  those bytes that outlives the fence.i fails the byte check and the
+  stream check. ``uopc_kill_smc_retire`` resolves every branch as it
+  retires, one instruction before the fence.i, so the kill and the flush
+  come a few cycles apart.
+- ``sw/uopc_skip_entry.S`` gives each upper window three halfwords that
+  decode two ways: ``addi t5, t1, 233`` of the lower window ends in
+  halfword 0 (0x0e93), ``addi t3, a0, 120`` of the sequential block covers
+  halfwords 1 and 2, and a jump to halfword 0 decodes ``addi t4, t1, 225``
+  and ``c.addi a5, 1`` (0x0785) at halfword 2 instead. The copies at
+  halfwords 0 and 1 therefore hold different micro-op counts before
+  halfword 3, and halfword 2 is an entry point of the first only. Odd
+  passes enter at halfword 6, passes 2 modulo 4 at halfword 0 and passes 4
+  modulo 8 at halfword 2, and a branch in the window goes to halfword 12 on
+  half the passes. The fence.i after passes 3 modulo 4 leaves the next
+  passes with the copy at halfword 1 alone until one enters at halfword
+  0. A block that enters a copy at a halfword that is no entry point of
+  that copy, or reads lines of both copies, delivers a wrong micro-op,
+  which the stream check finds, and the program counts the ``c.addi a5``
+  it runs.
+
+Every code change in these programs passes a fence.i, which clears the
+whole micro-op cache, so a line that survives the eviction of its I-cache
+line or of its spilled next line holds bytes that memory still holds and
+does not fail a byte check. Such a fault shows only in the miss causes and
+the hit rate. On this release the eight runs pass, with these shares of
+retired micro-ops from the micro-op cache: 37.28% and 39.84%
+(``uopc_kill_evict``), 30.28%, 38.42% and 30.35% (``uopc_kill_smc``) and
+37.40%, 46.71% and 32.03% (``uopc_skip_entry``). Each run asks with
+``--min-count`` for less than half of the mispredicts, I-cache misses,
+removed lines or hits that it counted.
 
 ``uopc_fused_entry`` and its two siblings enter a window copy at both
 instructions of a fused pair (Microarchitecture, Micro-op cache, Entry at a

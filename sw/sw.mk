@@ -18,7 +18,7 @@ SW_PROGRAMS := loops loops_short ubtb16 ubtb32 ubtb40 rvc_loop calls indirect rv
 	uopc_set_churn uopc_evict_hot uopc_redirect_set uopc_smc_hot uopc_priv uopc_fall_churn \
 	uopc_two_transfers uopc_three_transfers restart_straddle uopc_fused_entry fusion_window_end restart_beside_fill uopc_inclusion \
 	restart_alias_lower restart_alias_upper restart_override uopc_exception_illegal uopc_exception_access \
-	uopc_exception_page \
+	uopc_exception_page uopc_kill_evict uopc_kill_smc uopc_skip_entry \
 	taken3 taken4 taken5 taken6 taken_single taken5_fence_i trip9 trip10 trip_nested
 
 # Generated programs of the run list, see sw/fuzz.mk
@@ -111,6 +111,9 @@ sw/uopc_exception_illegal.elf sw/uopc_exception_access.elf sw/uopc_exception_pag
 sw/uopc_exception_illegal.elf: SW_DEFINES := -DILLEGAL
 sw/uopc_exception_page.elf: SW_DEFINES := -DPAGE
 sw/restart_override.elf: sw/restart_override.S
+sw/uopc_kill_evict.elf: sw/uopc_kill_evict.S
+sw/uopc_kill_smc.elf: sw/uopc_kill_smc.S
+sw/uopc_skip_entry.elf: sw/uopc_skip_entry.S
 
 .PHONY: programs
 programs: $(foreach p,$(SW_PROGRAMS),sw/$(p).elf sw/$(p).commits)
