@@ -812,12 +812,12 @@ register the kill from the resolve port ran through the writer, the
 collector, the line queue and the way links into the queue's head in one
 cycle, which does not close at 2.6 ns. A kill in the writer cycle clears the
 registered valid bits, and a kill in the next cycle drops the registered
-lanes with the block being collected. That second kill is applied at the
-flops of the fill buffer and at the queue's push and not to the lanes
-themselves, because the kill arrives from the resolve port late in the
-cycle and the collector's logic is long. A block may therefore be offered
-in a kill cycle, and the queue does not take it. A writer cycle below is
-the cycle in which its lanes leave the register:
+lanes with the block being collected. That second kill is applied only at
+the flops of the fill buffer and not to the lanes themselves, because the
+kill arrives from the resolve port late in the cycle and the collector's
+logic is long. A block may therefore be offered in a kill cycle, and it is
+queued like any other (see Line write). A writer cycle below is the cycle
+in which its lanes leave the register:
 
 - the first block to end in a writer cycle is offered in that cycle
 - blocks that start and end behind it in the same cycle (up to seven, of at
@@ -830,26 +830,31 @@ the cycle in which its lanes leave the register:
 Blocks therefore reach the queue in FTQ order, and the held lanes never
 need more than one writer cycle's worth of micro-ops. The fill buffer
 cannot stall the writer, so a block that is still held at the next end is
-the one that gives way. A kill empties the registered lanes and the held
-lanes together with the fill buffer and the queue. An offered block is filled when all of these
-hold in the cycle it is offered:
+the one that gives way. A kill empties the registered lanes, the held lanes
+and the block being collected, and leaves the line queue alone. An offered
+block is filled when all of these hold in the cycle it is offered:
 
 - the I-cache lines its bytes were read from have not been evicted since
   (see Way links)
 - none of its micro-ops is an exception micro-op
 - it has 1 to 16 micro-ops
 - its key bits 63 to 48 equal bit 47
+- no flush comes in that cycle, because ``csr_priv`` may change in the
+  cycle of a flush
 
 The key of a filled block is the ``pc`` of its first micro-op, its end is
-the ``offset`` of its last micro-op, and ``priv`` is ``csr_priv``.
-Complete blocks wait in a queue of two blocks, and their lines are written
+the ``offset`` of its last micro-op, and ``priv`` is ``csr_priv`` in the
+offer cycle. That is the privilege the block was fetched under, because
+``csr_priv`` changes only in the cycle of a flush, which empties the fill
+buffer and queues nothing. Complete blocks wait in a queue of two blocks, and their lines are written
 in order, one a cycle. A block that finds the queue full when it is offered
 is not filled, and it is not offered again. Every block, held or
 not, reads its way links, fill permission and eviction check in its offer
 cycle, which is at least a cycle after the writer wrote its last micro-op.
-Those can only have been withdrawn since then, by an eviction or by the FTQ
-taking its entry or the entry before it again, so the later check is never
-weaker.
+Those can only have been withdrawn since then, by an eviction, by the FTQ
+taking its entry or the entry before it again, or by a kill or redirect
+before the entry after it is taken again (see Way links), so the later
+check is never weaker.
 
 A start has one visible copy at most. Before the first line of a queued
 block (the head) is written, its end is looked up in its set under the hit
@@ -960,10 +965,31 @@ head before it decides a line (see Way links). The decision takes the line
 in flight as valid, because an eviction that could remove it names the set
 of the decision or the set after it, and the decision then waits.
 
-In a cycle with ``rec_ifu_kill`` or an invalidating flush no line is
-decided and the queue is emptied. A line decided in the cycle before is
-still written, because its macro enables are already in flops. It holds a
-correct decode of bytes that are still in the I-cache.
+In a cycle with an invalidating flush no line is decided and the queue is
+emptied. A line decided in the cycle before is still written, because its
+macro enables are already in flops. It holds a correct decode of bytes that
+are still in the I-cache.
+
+A kill (``rec_ifu_kill``) leaves the queue and its decisions alone, and the
+block offered in its cycle is queued unless a flush comes with it. The
+blocks of a mispredicted branch and of those before it reach the queue only
+a few cycles ahead of its resolution, so emptying the queue would drop them
+on every pass while the branch mispredicts. Keeping them is safe, whether
+they were on the correct path or not:
+
+- a queued block holds its own copy of its links, and an eviction of them
+  marks it, so it never writes bytes that the I-cache has given up
+- its ``priv`` was taken when it was queued, before any flush that changes
+  ``csr_priv``
+- its fill permission and successor link were read when it was offered, in
+  the kill cycle at the latest, before the FTQ can take any of its entries
+  again
+
+The kill releases every queued block from the wait of Line sharing,
+because the block that a waiting last line expects may never come. The
+held lanes are not kept. Their blocks would be offered after the kill and
+read their per-entry records then, when the FTQ may already have taken
+their entries again.
 
 Replacement
 ~~~~~~~~~~~
@@ -1018,8 +1044,9 @@ Invalidation and inclusion
      - ``valid`` cleared for every line, fill buffer and queue emptied, a
        line in its write stage written invalid
    * - any ``rec_ifu_kill``
-     - fill buffer and queue emptied, lookup pipeline and look-ahead
-       cleared. A line in its write stage is written
+     - fill buffer emptied, queued blocks kept and released from the wait
+       of Line sharing, lookup pipeline and look-ahead cleared. A line in
+       its write stage is written
    * - early redirect applied
      - lookup pipeline and look-ahead cleared, staged hit blocks younger
        than the redirecting block dropped
@@ -1068,8 +1095,14 @@ line queue and the line. A block may be filled only under these rules:
   for that line. It takes the link of its own extra access, or, when it
   is not taken and has none, the link of the next FTQ entry, which read
   that line to complete the instruction. The next entry must hold a
-  permission and its set must be the set after the block. Otherwise the
-  block is not filled.
+  permission, must have been taken straight after the block, with no kill
+  or redirect between the two takes, and its set must be the set after the
+  block. Otherwise the block is not filled. A redirect that keeps the block
+  (an early redirect of its own, or a mispredict of its last branch)
+  reallocates the next entry, and the new fetch of that entry can read
+  another line of the same set, whose link would leave the line in place
+  when the spilled bytes are evicted. A bit per FTQ entry, written when
+  the entry after it is taken, records the straight take.
 
 A queued block whose link an eviction names is marked, and it leaves the
 queue without writing when it reaches the head, like a bypass without
@@ -1103,8 +1136,8 @@ if the head is still busy with an earlier line:
   an entry is cleared when the entry is taken again. The line is written
   alone.
 - a block is offered without being queued, or held blocks are given up,
-  after the owner was queued or in the cycle it is queued. The line is
-  written alone.
+  after the owner was queued or in the cycle it is queued, or a kill
+  comes. The line is written alone.
 
 The last two events hold for the owner from then on, so its line is
 written alone even if a qualifying block is queued later.

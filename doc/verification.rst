@@ -2348,10 +2348,11 @@ and the seed fails when one of them never did.
    * - lines written from a buffer, buffer writes
      - a line is written while its link names a buffer, or the I-cache
        writes a buffer into a way
-   * - spills linked through the next entry, spills linked by their own
-       access
+   * - spills linked through the next entry, spills refused as the next
+       entry was taken again, spills linked by their own access
      - a spilling block that ends in the fill lanes takes the next-window
-       link of the next FTQ entry, or of its own extra access
+       link of the next FTQ entry, finds that entry taken again after a
+       kill or redirect, or takes the link of its own extra access
    * - evictions, fence.i, sfence.vma and satp writes in mid-fill
      - the fill buffer holds part of a block or the line queue holds a
        block in the cycle of the event
@@ -2364,9 +2365,10 @@ and the seed fails when one of them never did.
        eviction in its cycle
    * - invalidating flushes with a line queued
      - any of the three flush kinds above finds a block in the line queue
-   * - kills in mid-fill, kills that cut a line write
-     - a kill finds a missed block on its way to the fill buffer, or a head
-       block that had started writing
+   * - kills in mid-fill, kills that leave blocks queued, blocks queued in
+       a kill cycle
+     - a kill finds a missed block on its way to the fill buffer, or blocks
+       in the line queue, which it keeps, or a block offered in its cycle
    * - early redirects, resets
      - predecode redirects after a report, or ``rst_n`` is asserted in
        mid-traffic

@@ -372,6 +372,7 @@ module clw_uopc
       .take                    (take),
       .take_hit                (hit),
       .take_idx                (block.ftq_idx),
+      .prev_valid              (prev_valid_q),
       .prev_miss               (prev_valid_q && !prev_hit_q),
       .prev_idx                (prev_idx_q),
       .done_idx                (done_idx),
@@ -422,12 +423,14 @@ module clw_uopc
   logic merge_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign queue_drop = rec_ifu_kill || invalidate_all;
+  assign queue_drop = invalidate_all;
 
   clw_uopc_queue u_queue (
       .clk            (clk),
       .rst_n          (rst_n),
       .csr_priv       (csr_priv),
+      .rec_ifu_kill   (rec_ifu_kill),
+      .flush_valid    (flush.valid),
       .queue_drop     (queue_drop),
       .icache         (icache),
       .done_valid     (done_valid),

@@ -51,8 +51,8 @@ module clw_uopc_fill
   // The writer's lanes are registered to take the kill's path through the
   // writer out of the line queue's cycle. A kill in the writer cycle clears
   // the registered valid. A kill in the next cycle is applied only at the
-  // collector's flops and at the queue's push, so it stays off the lanes'
-  // logic.
+  // collector's and the held lanes' flops, so it stays off the lanes' logic,
+  // and the block offered in the kill cycle is still queued.
   logic [LANES-1:0] fill_valid_q;
   clw_uop_t [LANES-1:0] fill_uop_q;
 
@@ -225,7 +225,7 @@ module clw_uopc_fill
     end
   end
 
-  assign held_offer = held_valid_q[0] && !any_eob && !rec_ifu_kill;
+  assign held_offer = held_valid_q[0] && !any_eob;
 
   // Lanes after the first eob up to the last one are loaded from lane 0,
   // and an offered block moves the rest down by its size.

@@ -19,6 +19,7 @@ module clw_uopc_links
     input logic take,
     input logic take_hit,
     input clw_ftq_idx_t take_idx,
+    input logic prev_valid,  // a block was taken before this one since the last kill or redirect
     input logic prev_miss,  // the block taken before this one missed
     input clw_ftq_idx_t prev_idx,
 
@@ -38,6 +39,10 @@ module clw_uopc_links
 
   function automatic clw_ftq_idx_t next_idx(input clw_ftq_idx_t idx);
     return (idx == clw_ftq_idx_t'(FTQ_ENTRIES - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic clw_ftq_idx_t previous_idx(input clw_ftq_idx_t idx);
+    return (idx == '0) ? clw_ftq_idx_t'(FTQ_ENTRIES - 1) : idx - 1'b1;
   endfunction
 
   // SUCCESSOR HIT
@@ -116,17 +121,37 @@ module clw_uopc_links
     end
   end
 
+  // SUCCESSOR TAKE
+  // Set when the entry after an FTQ entry is taken straight after it, with
+  // no kill or redirect between the two takes. A redirect that keeps the
+  // entry reallocates the one after it, whose new fetch may read another
+  // line of the next set, so its link no longer names the bytes that
+  // completed the spilling instruction.
+  logic [FTQ_ENTRIES-1:0] follow_q;
+  clw_ftq_idx_t take_previous_idx;
+
+  assign take_previous_idx = previous_idx(take_idx);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_q <= '0;
+    end else if (take) begin
+      follow_q[take_idx] <= 1'b0;
+      follow_q[take_previous_idx] <= prev_valid && (prev_idx == take_previous_idx);
+    end
+  end
+
   // BLOCK END
   // A block whose last instruction spills takes the link of its next window
   // from its own extra access, or when it is not taken from the fetch of the
-  // entry after it, and is not filled without one.
+  // entry taken after it, and is not filled without one.
   clw_ftq_idx_t done_next_idx;
   logic successor_ok;
 
   assign done_next_idx = next_idx(done_idx);
   assign done_fill_ok = fill_ok_q[done_idx];
   assign done_evicted = clw_uopc_links_evicted(ftq_links_q[done_idx], done_set, icache);
-  assign successor_ok = fill_ok_q[done_next_idx] &&
+  assign successor_ok = follow_q[done_idx] && fill_ok_q[done_next_idx] &&
       (ftq_set_q[done_next_idx] == clw_uopc_set_t'(done_set + 1'b1)) &&
       !clw_uopc_links_evicted(
       ftq_links_q[done_next_idx], ftq_set_q[done_next_idx], icache

@@ -6,7 +6,9 @@ module clw_uopc_queue
     input logic clk,
     input logic rst_n,
     input clw_priv_e csr_priv,
-    input logic queue_drop,  // kill or invalidating flush
+    input logic rec_ifu_kill,
+    input logic flush_valid,  // any flush, whose cycle may change csr_priv
+    input logic queue_drop,  // invalidating flush
     input clw_uopc_icache_t icache,
 
     // BLOCK END
@@ -93,7 +95,7 @@ module clw_uopc_queue
 
   assign push_ok = done_valid && !done_bad && done_fill_ok && clw_uopc_in_range(
       done_pc
-  ) && !done_evicted && !(done_spills && !done_links.next_valid) && !queue_drop;
+  ) && !done_evicted && !(done_spills && !done_links.next_valid) && !flush_valid;
   assign push = push_ok && !(queue_valid_q[1] && !write_done);
 
   // Only the first block to end in a cycle can be queued.
@@ -368,7 +370,9 @@ module clw_uopc_queue
 
   // QUEUE STATE
   // A block that ends unqueued releases the block queued last, from the
-  // next cycle on.
+  // next cycle on. A kill keeps the queued blocks, which hold correct
+  // decodes of bytes that their links still name, but releases them all,
+  // because the block that a waiting last line expects may never come.
   always_comb begin
     queue_valid_d = queue_valid_q;
     queue_alone_d = queue_alone_q;
@@ -384,6 +388,7 @@ module clw_uopc_queue
       queue_dead_d[queue_valid_d[0]]  = 1'b0;
     end
     if (end_unqueued && queue_valid_d[0]) queue_alone_d[queue_valid_d[1]] = 1'b1;
+    if (rec_ifu_kill) queue_alone_d = queue_valid_d;
     if (queue_drop) begin
       queue_valid_d = '0;
       queue_alone_d = '0;

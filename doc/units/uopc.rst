@@ -51,7 +51,8 @@ page gives their ports, storage and checks.
        cycle, offered one a cycle
      - flops, 1,526 of them in the held lanes
    * - ``clw_uopc_links``
-     - way links, fill permission and successor-hit bit of each FTQ entry
+     - way links, fill permission, successor-hit bit and successor-take
+       bit of each FTQ entry
      - flops
    * - ``clw_uopc_queue``
      - line queue of two blocks, the set of the next row read, and the line
@@ -142,7 +143,8 @@ Ports of clw_uopc
    * - ``rec_ifu_kill``
      - in
      - 1
-     - clears u0 state, u1, the fill buffer and the line queue
+     - clears u0 state, u1 and the fill buffer. Queued blocks stay and are
+       written alone
    * - ``rec_ifu_redirect``
      - in
      - ``clw_redirect_t``
@@ -415,7 +417,9 @@ Assertions
 - a lookup never matches two lines at one position of a copy (the head,
   base 1 to 8, base 9 to 15), so it never sees two copies of one start
 - the fill queue never overflows, never holds a second block without a
-  head, and marks no empty entry as released. A queued block has 1 to 16
+  head, and marks no empty entry as released. It loses a block only by
+  writing it or at an invalidating flush, releases every queued block at a
+  kill, and queues no block in a flush cycle. A queued block has 1 to 16
   micro-ops, the head never writes past its last micro-op, and a line is
   decided only for a head block and never in a cycle that empties the queue
 - a line is decided only on the registered row of the head's set, and
@@ -534,10 +538,14 @@ In every cycle the testbench checks the following:
   in a cycle whose eviction names the head's set or the set after it. A
   lookup misses when an eviction in its cycle removes any line that matches
   its key, or of the window copy that it enters, and a hit waits when one
-  of its ways is written in its cycle. The model decides no line in a cycle with a kill
-  or an invalidating flush, still writes the line decided before, writes a
-  line invalid when an eviction of its cycle takes its bytes, and an
-  eviction removes only the lines and queued blocks linked to its way
+  of its ways is written in its cycle. The model decides no line in a cycle
+  with an invalidating flush and still writes the line decided before. A
+  kill keeps the queued blocks, queues the block offered in its cycle
+  unless a flush comes with it, and writes their last lines alone. A
+  spilling block takes the link of the next entry only when that entry was
+  taken straight after it. The model writes a line invalid when an
+  eviction of its cycle takes its bytes, and an eviction removes only the
+  lines and queued blocks linked to its way
 - a hit block in u1 equals the decoded block at lookup time in every field,
   ``wait_valid`` and ``wait_idx`` included, with zero entries past
   ``count``

@@ -46,6 +46,8 @@ module clw_uopc_checker
     input logic [UOPC_WAYS-1:0] valid_q[UOPC_SETS],
     input logic [UOPC_WAYS-1:0] ram_read,
     input logic [5:0] ram_read_set[UOPC_WAYS],
+    input logic rec_ifu_kill,
+    input logic flush_valid,
     input logic push,
     input logic [1:0] queue_valid_q,
     input logic [1:0] queue_alone_q,
@@ -93,6 +95,19 @@ module clw_uopc_checker
   // FILL QUEUE
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !(queue_valid_q[1] && !write_done))
   else $error("uopc fill queue overflows");
+
+  // A kill keeps the queued blocks and releases them, and csr_priv may
+  // change in a flush cycle, so no block is queued then.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_valid_q[0] && !write_done && !queue_drop |=> queue_valid_q[0])
+  else $error("uopc fill queue lost a block that it did not write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_ifu_kill && !queue_drop |=> queue_alone_q == queue_valid_q)
+  else $error("uopc queued block still waits to share a line after a kill");
+
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !flush_valid)
+  else $error("uopc queued a block in a flush cycle");
 
   // The look-ahead adds the lines that a last line shows without their
   // valid bits, so every one of them must be valid.
@@ -227,6 +242,8 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .valid_q           (valid_q),
     .ram_read          (ram_read),
     .ram_read_set      (ram_read_set),
+    .rec_ifu_kill      (rec_ifu_kill),
+    .flush_valid       (flush.valid),
     .push              (push),
     .queue_valid_q     (queue_valid_q),
     .queue_alone_q     (queue_alone_q),

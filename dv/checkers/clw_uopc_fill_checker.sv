@@ -51,7 +51,7 @@ module clw_uopc_fill_checker
   assert property (@(posedge clk) disable iff (!rst_n) (held_last & ~held_eob) == '0)
   else $error("uopc held lanes end inside a block");
 
-  assert property (@(posedge clk) disable iff (!rst_n) held_offer |-> (lane_eob == '0) && !rec_ifu_kill)
+  assert property (@(posedge clk) disable iff (!rst_n) held_offer |-> (lane_eob == '0))
   else $error("uopc offered a held block in a cycle that ends a block");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -59,7 +59,7 @@ module clw_uopc_fill_checker
   else $error("uopc fill buffer offered a block that did not end");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fill_valid == '0) && !rec_ifu_kill && (held_valid_q != '0) |-> held_offer)
+    (fill_valid == '0) && (held_valid_q != '0) |-> held_offer)
   else $error("uopc held block not offered in an idle writer cycle");
 
   /* verilator lint_on SYNCASYNCNET */

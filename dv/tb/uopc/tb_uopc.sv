@@ -874,6 +874,7 @@ module tb_uopc;
 
   // Link records by FTQ entry, as the notes keep them for the fill permission
   bit ftq_ok[FTQ_ENTRIES];
+  bit ftq_follow[FTQ_ENTRIES];  // the entry after it was taken straight after it
   int ftq_set[FTQ_ENTRIES];
   link_t ftq_main[FTQ_ENTRIES];
   bit ftq_next_valid[FTQ_ENTRIES];
@@ -989,7 +990,9 @@ module tb_uopc;
   int held_fills;  // blocks queued after ending behind another in one cycle
   int held_drops;  // held blocks given up at the next end
   int late_record_hits;  // hits at the third or later record of a line
-  int lost_writes;
+  int kept_queues;  // kills that leave blocks in the line queue
+  int kill_fills;  // blocks queued in a kill cycle
+  int unfollowed_spills;  // the next entry was taken again after a redirect
   int evictions_mid_fill;
   int evictions_mid_delivery;
   int evictions_of_delivery;  // the set of the hit block in u1
@@ -1238,6 +1241,7 @@ module tb_uopc;
     redirect_next = 1'b0;
     next_report = 1'b0;
     foreach (ftq_ok[entry]) ftq_ok[entry] = 1'b0;
+    foreach (ftq_follow[entry]) ftq_follow[entry] = 1'b0;
     foreach (buffer_busy[buffer]) buffer_busy[buffer] = 1'b0;
     ftq_hold = $urandom_range(2) == 0 ? 2 : 0;
     restart_walk();
@@ -1341,12 +1345,14 @@ module tb_uopc;
     fill.next = ftq_next[fill.ftq_idx];
     fill.dead = 1'b0;
     // A spilling block without a next-window access of its own is linked to
-    // the fetch of the entry after it when it is not taken, and is not
-    // filled without a link.
+    // the fetch of the entry after it when it is not taken and that entry
+    // was taken straight after it, and is not filled without a link.
     if (fill.end_offset == 16 && fill.key[5] && !fill.taken && !fill.next_valid) begin
       int successor;
       successor = (int'(fill.ftq_idx) + 1) % FTQ_ENTRIES;
-      fill.next_valid = ftq_ok[successor] && ftq_set[successor] == (fill.set + 1) % SETS;
+      fill.next_valid = ftq_follow[fill.ftq_idx] && ftq_ok[successor] &&
+          ftq_set[successor] == (fill.set + 1) % SETS;
+      if (!ftq_follow[fill.ftq_idx] && ftq_ok[successor] && first_in_cycle) unfollowed_spills++;
       fill.next = ftq_main[successor];
       if (fill.next_valid && first_in_cycle) successor_links++;
     end
@@ -1358,6 +1364,7 @@ module tb_uopc;
             !(fill.end_offset == 16 && fill.key[5] && !fill.next_valid)) begin
       if (line_queue.size() < FILL_QUEUE_BLOCKS || head_done) begin
         fills++;
+        if (rec_ifu_kill) kill_fills++;
         if (line_queue.size() != 0 && line_queue[$].key == fill.key &&
             line_queue[$].priv == fill.priv && line_queue[$].count != fill.count)
           same_start_queued[line_queue[$].count<fill.count?0 : 1]++;
@@ -1607,6 +1614,7 @@ module tb_uopc;
     bit take_now;
     clw_ftq_idx_t take_idx;
     bit take_link_now;
+    bit take_follows;  // the block taken before it is the entry before it
     link_t take_link;
     int take_set;
     bit hit_in_u1;
@@ -1643,7 +1651,8 @@ module tb_uopc;
       flushes_mid_fill[kind] = 0;
       flushes_mid_delivery[kind] = 0;
     end
-    {replacements, wild_lookups, resets, lookups_after_reset, lost_writes, reported_hits} = '0;
+    {replacements, wild_lookups, resets, lookups_after_reset, kept_queues, reported_hits} = '0;
+    {kill_fills, unfollowed_spills} = '0;
     {written_dead, write_waits, kill_writes, flush_writes} = '0;
     {decided_on_buffer_writes, evicted_reports, evicted_decisions} = '0;
     {bypasses, shared_writes, shared_hits} = '0;
@@ -1961,6 +1970,7 @@ module tb_uopc;
       if (taken && ftq_fetch_valid && !do_kill && !redirect_now) begin
         take_now = 1'b1;
         take_idx = head.ftq_idx;
+        take_follows = prev_valid && prev_idx == (head.ftq_idx == 0 ? FTQ_ENTRIES - 1 : head.ftq_idx - 1);
         lookups++;
         if (outcome.waits) begin
           error($sformatf(
@@ -2086,16 +2096,17 @@ module tb_uopc;
       end
 
       // LINE WRITE AND QUEUE AT THE EDGE
-      // A kill or an invalidating flush decides no line and empties the queue,
-      // but the line decided in the cycle before is still written. The head
-      // is decided on the set as this edge leaves it, so the write of this
-      // cycle lands first. The hit of this cycle resets its rrpv after any
-      // ageing.
+      // An invalidating flush decides no line and empties the queue, but the
+      // line decided in the cycle before is still written. Any other kill
+      // keeps the queue, and its blocks are written alone from the next
+      // cycle on. The head is decided on the set as this edge leaves it, so
+      // the write of this cycle lands first. The hit of this cycle resets its
+      // rrpv after any ageing.
       if (do_kill) begin
-        if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle) lost_writes++;
+        if (!invalidating && line_queue.size() != 0) kept_queues++;
         if (invalidating && line_queue.size() != 0) flushes_with_queue++;
         if (invalidating && (mid_fill || line_queue.size() != 0)) flushes_mid_fill[flush_kind]++;
-        line_queue.delete();
+        if (invalidating) line_queue.delete();
       end
       evict_cycle = evict_now;
       evict_cycle_set = evict_set;
@@ -2144,12 +2155,13 @@ module tb_uopc;
       end
 
       // The fill lanes are registered, so blocks reach the fill buffer a
-      // cycle after the writer hands them over, and a kill in that cycle
-      // drops them. The first block to end in a fill buffer cycle is offered
-      // at once and the others are held, one offered in each cycle without
-      // an end. The next end gives up the held blocks that are left, which
-      // ends the wait of the block queued last.
-      if (lane_jobs.size() != 0 && !do_kill) begin
+      // cycle after the writer hands them over. The first block to end in a
+      // fill buffer cycle is offered at once and the others are held, one
+      // offered in each cycle without an end. The next end gives up the held
+      // blocks that are left, which ends the wait of the block queued last.
+      // A block offered in a kill cycle is queued unless a flush comes with
+      // the kill, and the kill drops the rest.
+      if (lane_jobs.size() != 0 && !do_flush) begin
         bit given_up;
         given_up = held_jobs.size() != 0;
         foreach (held_jobs[index]) begin
@@ -2163,7 +2175,7 @@ module tb_uopc;
           else held_jobs.push_back(lane_jobs[index]);
         end
         if (given_up && line_queue.size() != 0) line_queue[$].alone = 1'b1;
-      end else if (held_jobs.size() != 0 && !do_kill) begin
+      end else if (held_jobs.size() != 0 && !do_flush) begin
         int queued;
         queued = line_queue.size();
         fill_block(held_jobs.pop_front(), head_done, 1'b1);
@@ -2175,6 +2187,7 @@ module tb_uopc;
         void'(jobs.pop_front());
         reported--;
       end
+      if (do_kill) foreach (line_queue[index]) line_queue[index].alone = 1'b1;
       if (head_done) begin
         void'(line_queue.pop_front());
         if (line_queue.size() != 0 && line_queue[0].first_cycle <= cycle)
@@ -2188,6 +2201,8 @@ module tb_uopc;
         ftq_ok[take_idx] = 1'b0;
         ftq_ok[(int'(take_idx)+1)%FTQ_ENTRIES] = 1'b0;
         ftq_next_valid[take_idx] = 1'b0;
+        ftq_follow[take_idx] = 1'b0;
+        ftq_follow[(int'(take_idx)+FTQ_ENTRIES-1)%FTQ_ENTRIES] = take_follows;
       end
       if (take_link_now) begin
         ftq_ok[take_idx]   = 1'b1;
@@ -2327,6 +2342,7 @@ module tb_uopc;
     count_event("lines written from a buffer", pending_line_writes);
     count_event("buffer writes", buffer_writes);
     count_event("spills linked through the next entry", successor_links);
+    count_event("spills refused as the next entry was taken again", unfollowed_spills);
     count_event("spills linked by their own access", extra_links);
     count_event("evictions in mid-fill", evictions_mid_fill);
     count_event("evictions with a line queued", evictions_with_queue);
@@ -2341,7 +2357,8 @@ module tb_uopc;
     end
     count_event("invalidating flushes with a line queued", flushes_with_queue);
     count_event("kills in mid-fill", kills_mid_fill);
-    count_event("kills that cut a line write", lost_writes);
+    count_event("kills that leave blocks queued", kept_queues);
+    count_event("blocks queued in a kill cycle", kill_fills);
     count_event("early redirects", early_redirects);
     count_event("resets", resets);
     count_event("blocks presented in the first cycle after a reset", lookups_after_reset);
