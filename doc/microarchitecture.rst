@@ -493,9 +493,10 @@ A start keeps one copy at most, and that copy serves every block that
 starts there and ends at a control transfer it holds or, when it runs to the
 window end, at the window end. A loop block filled at the loop exit
 therefore also serves the passes that take the back edge, from the same
-lines. The copy of a block that starts at halfword 0 of its window also
-serves blocks that start at a later instruction inside it and have no copy
-of their own (see Entry at a later start).
+lines. The window copy, the copy at halfword 0 of a window or, in a window
+that has none, the copy at halfword 1, also serves blocks that start at a
+later instruction inside it and have no copy of their own (see Entry at a
+later start).
 
 The key of a block is the address of its first decoded halfword:
 
@@ -605,9 +606,10 @@ reads (``base``, ``count``, ``last``, ``end``, ``kind``, ``branch``,
 block. Whether a block begins with a skip is known only once the block
 before it is decided, so the stage compares both keys, the start PC and the
 start PC with bit 1 set, and the decision picks one. It also compares the
-window key (the start PC with bits 4 to 1 clear) and registers, for each of
-the two keys, whether the block enters the window copy and its entry line
-(see Entry at a later start). All three keys share a set.
+two window keys (the start PC with bits 4 to 1 clear, and the same with
+bit 1 set), chooses the window copy from their matches, and registers, for
+each of the two keys, whether the block enters the window copy and its
+entry line (see Entry at a later start). All four keys share a set.
 
 The stage reads, in every cycle:
 
@@ -634,16 +636,19 @@ while they are held they are corrected in the same way at every edge. A
 way leaves them when a line write of the same set chooses it as victim or
 clears it (``clear_own``, and ``clear_cont`` for a shared line), and when
 an eviction removes it. A written line that is not hidden joins them when
-it matches one of the two keys, together with the lines that it shows,
-and its fields and way links replace those of the victim. The entry of
-each key is formed again from the corrected matches and fields at every
-edge. The registered matches therefore equal a read of the set in the next
-cycle.
+it matches one of the four keys, together with the lines that it shows,
+and its fields and way links replace those of the victim. The choice of
+the window copy and the entry of each key are formed again from the
+corrected matches and fields at every edge, so a held block moves to the
+copy at halfword 0 at the edge that writes its first visible line, and
+back to the copy at halfword 1 at the edge that removes its last one. The
+registered matches therefore equal a read of the set in the next cycle.
 
-The entry line is chosen twice, once from the row read in the cycle and
-once from the held matches, and the load select picks one of the two in
-front of the flops. That select depends on the take of the head block,
-which comes at the end of the hit rule. The entry slot and the entry index
+The window copy and the entry line are chosen twice, once from the row
+read in the cycle and once from the held matches, and the load select
+picks one of the two in front of the flops. That select depends on the
+take of the head block, which comes at the end of the hit rule, so nothing
+of the choice lies behind it. The entry slot and the entry index
 are not registered. They are counted in the decision cycle from the
 registered ``starts`` and ``base`` of the entry line and the registered
 start PC, beside the prefix sums of the hit rule, so neither the FTQ start
@@ -730,11 +735,25 @@ the copy past the end, or before the entry micro-op, are not delivered.
 Entry at a later start
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The window copy of a block is the copy of its window's first halfword, the
-key with bits 4 to 1 clear, in the same set. A block whose key lies at
-halfword h of its window (key bits 4 to 1, skip included, h not 0) and that
-has no matching line of its own, neither an own line nor a shared one, is
-looked up in the window copy instead.
+A window can hold two copies that later starts enter, both in the set of
+its keys: the copy at halfword 0 (the key with bits 4 to 1 clear) and the
+copy at halfword 1 (the same key with bit 1 set). The copy at halfword 1
+is mostly the skip copy of a window whose first halfword is the tail of a
+32-bit instruction from the window before. Such a window is entered at
+halfword 1 on the sequential path, so it has no copy at halfword 0.
+
+The window copy of a block is the copy at halfword 0 when any line of that
+copy matches, own or shared, and the copy at halfword 1 otherwise. A block
+whose key lies at halfword h of its window (key bits 4 to 1, skip
+included, h not 0) and that has no matching line of its own, neither an
+own line nor a shared one, is looked up in the window copy instead. For h
+equal to 1 that can only be the copy at halfword 0, because the copy at
+halfword 1 is the block's own. The lines of the two copies are never
+counted together, because they can begin their instructions at different
+halfwords, and a prefix check over both would add up micro-ops of two
+decodes. Either copy can serve an entry, because decoding from an
+instruction start onward gives the same micro-ops whichever copy holds
+them.
 
 The ``starts`` field gives the entry points of a line. Bit p is set when an
 own micro-op of the line sits at halfword p and begins its instruction
@@ -763,10 +782,11 @@ rules of the copy: a block that is not predicted taken needs the copy's last
 line at the window end. A hit sets ``rrpv`` to 0 on every line of the window
 copy up to the end. A block that has a line of its own never enters the
 window copy, even when its own copy misses. The last line of a whole window
-copy removes such lines (see Fill). A block inside a copy that
-starts at another halfword (a skip copy at halfword 1, or the copy of a
-restart) needs a copy of its own, and so does a block whose window copy
-holds it only in the shared slots of another block's line.
+copy removes such lines (see Fill). A block inside a copy that the window
+copy is not (the copy of a restart, or the copy at halfword 1 while the
+window has one at halfword 0) needs a copy of its own, and so does a block
+whose window copy holds it only in the shared slots of another block's
+line.
 
 Skip and carry
 ~~~~~~~~~~~~~~
@@ -878,14 +898,19 @@ at the first line compares every way of the set, because a copy can be
 written, lose a line or be removed between the lookup that missed and the
 fill, so a mask taken at lookup time would be stale.
 
-A whole window copy is a block that starts at halfword 0 of its window and
-runs to the window end (``end`` 15 or 16) without a taken end. Its last
-line also clears, in the same write, every own line with the same
-``priv`` of a later start of the window at which the copy can be entered.
+A whole window copy is a block that runs to the window end (``end`` 15 or
+16) without a taken end and starts at halfword 0 of its window, or at
+halfword 1 when no line of the window's copy at halfword 0 with the same
+``priv`` matches in the row of its last line's decision. That row does not
+yet hold the line's own write, so a line of the copy at halfword 0 that the
+write takes as its victim still counts. The last line of a whole window
+copy also clears, in the same write, every own line with the same
+``priv`` of a start of the window past its own at which the copy can be
+entered.
 The entry points counted are the halfwords at which the block's own
 micro-ops begin an instruction, up to the second micro-op of its first
 crack, so each of them is set in the ``starts`` of one of the copy's lines.
-Those starts were filled while the window had no copy of its own, often on
+Those starts were filled while the window had no window copy, often on
 a pass that took a branch into the window. After the write their blocks
 enter the window copy, which holds every end they can have, so their own
 lines would only take ways of the set. A line cleared this way that holds
@@ -1933,7 +1958,7 @@ held pair, the head and the entry after it, is decided in u0. The next pair
 holds the two entries after it, registered one cycle earlier, so that the
 data macro address of every way can be chosen from flops (see Data read).
 Each held block keeps what the present stage keeps for one: the matches of
-its three keys, the fields the hit rule reads, the way links, the set, the
+its four keys, the fields the hit rule reads, the way links, the set, the
 FTQ index and start PC, and its entries into the window copy. Both levels
 are corrected at every edge for line writes, evictions and shown lines, as
 Look-ahead describes.

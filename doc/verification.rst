@@ -2243,7 +2243,10 @@ instruction that is no transfer. One block in ten that starts past
 halfword 0 also gets an empty range, which ends at a transfer that the
 window from halfword 0 holds before the block's start, as do half the
 other empty ranges where the window has such a transfer. A window copy
-that holds the end must then refuse the entry. One random eviction in eight takes the
+that holds the end must then refuse the entry. Half the entry points drawn
+in a window that the window before runs into, which is decoded from
+halfword 1 on the sequential path, are instruction starts of that decode,
+so later starts enter window copies at halfword 1. One random eviction in eight takes the
 next window of a two-line copy that spills, and turns the copy's start hot,
 so that its first line is looked up after the tail is gone. One random
 eviction in four takes the way that the head of the line queue or the copy
@@ -2311,9 +2314,10 @@ and the seed fails when one of them never did.
        one of another kind, or ends at the window end with a jump or call
    * - hits on a longer copy
      - a hit whose copy holds the micro-op after the end
-   * - hits entering the window copy at a later start
-     - a hit of a block without a line of its own, served from the copy of
-       its window's first halfword
+   * - hits entering the window copy at a later start, hits entering a
+       window copy at halfword 1
+     - a hit of a block without a line of its own, served from its window
+       copy, and the same where that copy starts at halfword 1
    * - misses on a window copy ending before the entry
      - a miss of such a block whose window copy holds its taken end, before
        the entry micro-op
@@ -2327,8 +2331,8 @@ and the seed fails when one of them never did.
        then long and long then short. The checker's single-copy assertion
        and the model's outcomes then show one copy
    * - queued blocks dropped as covered, older copies removed by a last
-       line, lines of later starts removed by a window copy, bypasses
-       after a first line
+       line, lines of later starts removed by a window copy, lines removed
+       by a window copy at halfword 1, bypasses after a first line
      - the cases of Fill and Replacement
    * - lookups with an empty range, lookups ending on a plain instruction
      - a taken end before the first instruction of the key, or on an

@@ -51,6 +51,10 @@ module clw_uopc_ahead
   localparam int unsigned PLAIN = 0;
   localparam int unsigned SKIP = 1;
 
+  // Window copies, by their halfword
+  localparam int unsigned FIRST = 0;
+  localparam int unsigned SECOND = 1;
+
   // REGISTERED MATCHES
   logic valid_q;
   clw_ftq_idx_t idx_q;
@@ -58,8 +62,8 @@ module clw_uopc_ahead
   clw_uopc_set_t set_q;
   clw_uopc_ways_t [1:0] own_q;  // by key, without and with the skip
   clw_uopc_ways_t [1:0] cont_q;
-  clw_uopc_ways_t window_own_q;  // lines of the window copy
-  clw_uopc_ways_t window_cont_q;
+  clw_uopc_ways_t [1:0] window_own_q;  // lines of the copies at halfwords 0 and 1
+  clw_uopc_ways_t [1:0] window_cont_q;
   clw_uopc_end_row_t ends_q;
   clw_uopc_link_row_t links_q;  // next window kept only for a spilling line
 
@@ -75,9 +79,9 @@ module clw_uopc_ahead
   clw_uopc_key_t [1:0] look_key;
   clw_uopc_ways_t [1:0] look_own;
   clw_uopc_ways_t [1:0] look_cont;
-  clw_uopc_key_t look_window_key;
-  clw_uopc_ways_t look_window_own;
-  clw_uopc_ways_t look_window_cont;
+  clw_uopc_key_t [1:0] look_window_key;
+  clw_uopc_ways_t [1:0] look_window_own;
+  clw_uopc_ways_t [1:0] look_window_cont;
 
   assign look_next = valid_q && (idx_q == ftq_fetch_idx);
   assign look_pc = look_next ? ftq_fetch_next_pc : ftq_fetch_pc;
@@ -87,7 +91,8 @@ module clw_uopc_ahead
   assign look_set = look_pc[11:6];
   assign look_key[PLAIN] = clw_uopc_key_of(look_pc);
   assign look_key[SKIP] = clw_uopc_key_of(look_pc | XLEN'(2));
-  assign look_window_key = clw_uopc_window_key(look_key[PLAIN]);
+  assign look_window_key[FIRST] = clw_uopc_window_key(look_key[PLAIN]);
+  assign look_window_key[SECOND] = look_window_key[FIRST] | clw_uopc_key_t'(1);
 
   for (genvar variant = 0; variant < 2; variant++) begin : g_key
     clw_uopc_match u_match (
@@ -103,27 +108,30 @@ module clw_uopc_ahead
     );
   end
 
-  clw_uopc_match u_window_match (
-      .csr_priv  (csr_priv),
-      .icache    (icache),
-      .look_set  (look_set),
-      .look_key  (look_window_key),
-      .look_row  (look_row),
-      .look_valid(look_valid),
-      .look_links(look_links),
-      .match_own (look_window_own),
-      .match_cont(look_window_cont)
-  );
+  for (genvar copy = 0; copy < 2; copy++) begin : g_window
+    clw_uopc_match u_match (
+        .csr_priv  (csr_priv),
+        .icache    (icache),
+        .look_set  (look_set),
+        .look_key  (look_window_key[copy]),
+        .look_row  (look_row),
+        .look_valid(look_valid),
+        .look_links(look_links),
+        .match_own (look_window_own[copy]),
+        .match_cont(look_window_cont[copy])
+    );
+  end
 
   // HELD LINES
   clw_uopc_ways_t evicted;
   clw_uopc_ways_t look_evicted;
   clw_uopc_key_t [1:0] held_key;
-  clw_uopc_key_t held_window_key;
+  clw_uopc_key_t [1:0] held_window_key;
 
   assign held_key[PLAIN] = clw_uopc_key_of(pc_q);
-  assign held_key[SKIP]  = clw_uopc_key_of(pc_q | XLEN'(2));
-  assign held_window_key = clw_uopc_window_key(held_key[PLAIN]);
+  assign held_key[SKIP] = clw_uopc_key_of(pc_q | XLEN'(2));
+  assign held_window_key[FIRST] = clw_uopc_window_key(held_key[PLAIN]);
+  assign held_window_key[SECOND] = held_window_key[FIRST] | clw_uopc_key_t'(1);
 
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
@@ -201,12 +209,12 @@ module clw_uopc_ahead
   clw_uopc_end_row_t load_ends;
   clw_uopc_link_row_t load_links;
   clw_uopc_link_row_t look_links_now;
-  clw_uopc_ways_t load_window_own;
-  clw_uopc_ways_t load_window_cont;
+  clw_uopc_ways_t [1:0] load_window_own;
+  clw_uopc_ways_t [1:0] load_window_cont;
   clw_uopc_ways_t [1:0] hold_own;
   clw_uopc_ways_t [1:0] hold_cont;
-  clw_uopc_ways_t hold_window_own;
-  clw_uopc_ways_t hold_window_cont;
+  clw_uopc_ways_t [1:0] hold_window_own;
+  clw_uopc_ways_t [1:0] hold_window_cont;
   clw_uopc_end_row_t hold_ends;
   clw_uopc_link_row_t hold_links;
   clw_uopc_link_row_t held_links_now;
@@ -223,21 +231,28 @@ module clw_uopc_ahead
       hold_own[variant] = next_own(set_q, held_key[variant], evicted, own_q[variant]);
       hold_cont[variant] = next_cont(set_q, held_key[variant], evicted, cont_q[variant]);
     end
-    load_window_own = next_own(look_set, look_window_key, look_evicted, look_window_own);
-    load_window_cont = next_cont(look_set, look_window_key, look_evicted, look_window_cont);
-    hold_window_own = next_own(set_q, held_window_key, evicted, window_own_q);
-    hold_window_cont = next_cont(set_q, held_window_key, evicted, window_cont_q);
-    load_ends = next_ends(look_set, clw_uopc_ends_of(look_row));
+    for (int copy = 0; copy < 2; copy++) begin
+      load_window_own[copy] =
+          next_own(look_set, look_window_key[copy], look_evicted, look_window_own[copy]);
+      load_window_cont[copy] =
+          next_cont(look_set, look_window_key[copy], look_evicted, look_window_cont[copy]);
+      hold_window_own[copy] = next_own(set_q, held_window_key[copy], evicted, window_own_q[copy]);
+      hold_window_cont[copy] =
+          next_cont(set_q, held_window_key[copy], evicted, window_cont_q[copy]);
+    end
+    load_ends  = next_ends(look_set, clw_uopc_ends_of(look_row));
     load_links = next_links(look_set, look_links_now);
-    hold_ends = next_ends(set_q, ends_q);
+    hold_ends  = next_ends(set_q, ends_q);
     hold_links = next_links(set_q, held_links_now);
   end
 
   // ENTRY AT A LATER START
   // A key without a line of its own takes the window copy when an own line
-  // of that copy has an entry point at the key's halfword. The choice and
-  // the lines it selects are registered, so the decision reads one set of
-  // matches per key as before.
+  // of that copy has an entry point at the key's halfword. The window copy
+  // is the one at halfword 0 while any line of it matches, and the one at
+  // halfword 1 otherwise, so the lines of the two are never summed in one
+  // prefix check. The choice and the lines it selects are registered, so
+  // the decision reads one set of matches per key.
   typedef struct packed {
     logic [1:0] enter;
     clw_uopc_ways_t [1:0] entry_way;
@@ -247,20 +262,28 @@ module clw_uopc_ahead
 
   function automatic entry_choice_t entry_of(
       input logic [3:0] start_position, input clw_uopc_ways_t [1:0] own,
-      input clw_uopc_ways_t [1:0] cont, input clw_uopc_ways_t window_own,
-      input clw_uopc_ways_t window_cont, input clw_uopc_end_row_t ends);
+      input clw_uopc_ways_t [1:0] cont, input clw_uopc_ways_t [1:0] window_own,
+      input clw_uopc_ways_t [1:0] window_cont, input clw_uopc_end_row_t ends);
     entry_choice_t result;
     logic [3:0] position;
+    logic first_copy;
+    clw_uopc_ways_t [1:0] copy_entry;
     result = '0;
+    first_copy = |(window_own[FIRST] | window_cont[FIRST]);
     for (int variant = 0; variant < 2; variant++) begin
       position = (variant == SKIP) ? (start_position | 4'd1) : start_position;
-      for (int way = 0; way < UOPC_WAYS; way++) begin
-        result.entry_way[variant][way] = window_own[way] && ends[way].starts[position];
+      for (int copy = 0; copy < 2; copy++) begin
+        for (int way = 0; way < UOPC_WAYS; way++) begin
+          copy_entry[copy][way] = window_own[copy][way] && ends[way].starts[position];
+        end
       end
+      result.entry_way[variant] = first_copy ? copy_entry[FIRST] : copy_entry[SECOND];
       result.enter[variant] = (position != '0) && !(|(own[variant] | cont[variant])) &&
-          (|result.entry_way[variant]);
-      result.use_own[variant] = result.enter[variant] ? window_own : own[variant];
-      result.use_cont[variant] = result.enter[variant] ? window_cont : cont[variant];
+          (first_copy ? (|copy_entry[FIRST]) : (|copy_entry[SECOND]));
+      result.use_own[variant] = !result.enter[variant] ? own[variant] :
+          first_copy ? window_own[FIRST] : window_own[SECOND];
+      result.use_cont[variant] = !result.enter[variant] ? cont[variant] :
+          first_copy ? window_cont[FIRST] : window_cont[SECOND];
     end
     return result;
   endfunction
@@ -282,8 +305,8 @@ module clw_uopc_ahead
   logic load;
   clw_uopc_ways_t [1:0] next_own_ways;
   clw_uopc_ways_t [1:0] next_cont_ways;
-  clw_uopc_ways_t next_window_own;
-  clw_uopc_ways_t next_window_cont;
+  clw_uopc_ways_t [1:0] next_window_own;
+  clw_uopc_ways_t [1:0] next_window_cont;
   clw_uopc_end_row_t next_ends_row;
   entry_choice_t next_entry;
 

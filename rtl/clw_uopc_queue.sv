@@ -300,6 +300,9 @@ module clw_uopc_queue
   // entry point of some line of the block's copy.
   clw_uopc_starts_t head_starts;
   logic window_copy;  // the head block is a whole window copy
+  logic first_copy;  // a line of the copy at halfword 0 is in the set
+  clw_uopc_ways_t first_own;
+  clw_uopc_ways_t first_cont;
   logic [2:0] queue_first_q;  // first own micro-op, past a head in a shared line
 
   always_comb begin
@@ -316,16 +319,34 @@ module clw_uopc_queue
     end
   end
 
-  assign window_copy = (head.key[3:0] == '0) && !head.taken &&
-      (head.end_offset >= UOPC_LAST_OFFSET);
+  // A copy at halfword 1 is the window copy only while the set holds no
+  // line of the copy at halfword 0, which lookups take first. The row is
+  // read without this cycle's own write, so a line of that copy taken as
+  // the victim still counts, and its later starts keep their lines.
+  clw_uopc_match u_first_match (
+      .csr_priv  (head.priv),
+      .icache    ('0),
+      .look_set  (write_set),
+      .look_key  (clw_uopc_window_key(head.key)),
+      .look_row  (write_row),
+      .look_valid(write_row_valid),
+      .look_links(write_row_links),
+      .match_own (first_own),
+      .match_cont(first_cont)
+  );
+
+  assign first_copy = |(first_own | first_cont);
+  assign window_copy = ((head.key[3:0] == '0) || ((head.key[3:0] == 4'd1) && !first_copy)) &&
+      !head.taken && (head.end_offset >= UOPC_LAST_OFFSET);
 
   // OLDER COPY
   // The last line of a hidden block removes every other line of its start
   // and the head that another line holds for it. A shared line removes the
   // next block's copy, so the next block's own lines remove nothing. The
   // last line of a window copy also removes the own lines of later starts
-  // in the window that it can be entered at, because those starts then
-  // take the window copy and their own lines would only fill the set.
+  // in the window after its own start that it can be entered at, because
+  // those starts then take the window copy and their own lines would only
+  // fill the set.
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
       clear_own[way]  = 1'b0;
@@ -340,7 +361,7 @@ module clw_uopc_queue
         if (write_last && window_copy) begin
           clear_own[way] = clear_own[way] || (
               (write_row[way].key[UOPC_KEY_WIDTH-1:4] == head.key[UOPC_KEY_WIDTH-1:4]) &&
-              (write_row[way].key[3:0] != '0) && head_starts[write_row[way].key[3:0]] &&
+              (write_row[way].key[3:0] > head.key[3:0]) && head_starts[write_row[way].key[3:0]] &&
               (write_row[way].priv == head.priv) && !write_row[way].hidden);
         end
         if (merge_write) begin

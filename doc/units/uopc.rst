@@ -30,13 +30,15 @@ page gives their ports, storage and checks.
      - flops
    * - ``clw_uopc_ahead``
      - look-ahead stage: candidate select, tag row read, matches for the
-       keys with and without the skip and for the window key, their
-       correction for line writes and evictions, the entry of each key into
-       the window copy, and the ways the data macros read
+       keys with and without the skip and for the window keys at halfwords
+       0 and 1, their correction for line writes and evictions, the choice
+       of the window copy, the entry of each key into it, and the ways the
+       data macros read
      - flops
    * - ``clw_uopc_match``
-     - own and shared matches of one key on one tag row. Instanced three
-       times in the look-ahead and once for the check of a queued block
+     - own and shared matches of one key on one tag row. Instanced four
+       times in the look-ahead, and twice in the line queue for the check of
+       a queued block and for the copy at halfword 0 of its window
      - none
    * - ``clw_uopc_lookup``
      - prefix check and hit rule on the matching ways, and the lines a hit
@@ -56,7 +58,8 @@ page gives their ports, storage and checks.
    * - ``clw_uopc_queue``
      - line queue of two blocks, the set of the next row read, and the line
        decision: sharing, transfer records, entry points, hidden lines,
-       removal of the older copy, victim choice
+       removal of the older copy and of the lines that a whole window copy
+       takes over, victim choice
      - flops
    * - ``clw_uopc_row``
      - registered tag row of the set of the next line decision, its
@@ -428,7 +431,10 @@ Assertions
   look-ahead's set, and a hit is taken only on the look-ahead's matches of
   its own block
 - a hit that enters the window copy has exactly one entry line, among the
-  lines it reads, and delivers at least one micro-op
+  lines it reads, and delivers at least one micro-op. A key that the
+  look-ahead enters holds exactly the lines of one window copy, and those
+  of the copy at halfword 1 only while no line of the copy at halfword 0
+  matches
 - the fill lanes are packed from lane 0, and a block that the fill buffer
   collects past 16 micro-ops is marked so that it is not filled
 - ``clw_uopc_fill_checker``, bound into ``clw_uopc_fill``, counts the
@@ -473,6 +479,11 @@ Code comes from hashes, so no program is needed:
   last halfword runs across the window end, so whether a window straddles
   depends on the path into it. One instruction in ten without a control
   transfer cracks into two micro-ops, as an AMO does.
+- A window whose predecessor, decoded from halfword 0, ends across the
+  window end is decoded from halfword 1 on the sequential path. Half the
+  entry points drawn in such a window are instruction starts of that
+  decode, so later starts meet windows whose only window copy is the copy at
+  halfword 1, and the rest are starts of the decode from halfword 0.
 - The content of a micro-op (encoding, class, registers, immediate) is a
   hash of its address, of a global version that fence.i, sfence.vma and
   satp writes advance, and of a version for each I-cache line that holds

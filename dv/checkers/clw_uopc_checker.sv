@@ -17,6 +17,9 @@ module clw_uopc_checker
     input logic ahead_ready,
     input logic ahead_enter,
     input logic [UOPC_WAYS-1:0] ahead_entry_way,
+    input logic [1:0] ahead_key_enter,  // by key, without and with the skip
+    input logic [1:0][UOPC_WAYS-1:0] ahead_key_ways,
+    input logic [1:0][UOPC_WAYS-1:0] ahead_window_ways,  // copies at halfwords 0 and 1
     input logic [4:0] look_count,
     input logic [UOPC_WAYS-1:0] read_ways,
     input logic [UOPC_WAYS-1:0] hit_ways,
@@ -153,6 +156,15 @@ module clw_uopc_checker
   ) && ((ahead_entry_way & ~hit_ways) == '0) && (look_count != '0))
   else $error("uopc entered hit without one entry line among the lines it reads");
 
+  // An entered key takes the lines of exactly one window copy, the one at
+  // halfword 1 only while no line of the one at halfword 0 matches.
+  for (genvar variant = 0; variant < 2; variant++) begin : g_enter
+    assert property (@(posedge clk) disable iff (!rst_n) ahead_key_enter[variant] |->
+      (ahead_key_ways[variant] == ahead_window_ways[0]) ||
+      ((ahead_key_ways[variant] == ahead_window_ways[1]) && (ahead_window_ways[0] == '0)))
+    else $error("uopc look-ahead enters lines other than those of its window copy");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) (queue_valid_q == 2'b10) == 1'b0)
   else $error("uopc fill queue holds a second block without a head");
 
@@ -198,6 +210,9 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .ahead_ready       (ahead_ready),
     .ahead_enter       (ahead_enter),
     .ahead_entry_way   (ahead_entry_way),
+    .ahead_key_enter   (u_ahead.enter_q),
+    .ahead_key_ways    (u_ahead.use_own_q | u_ahead.use_cont_q),
+    .ahead_window_ways (u_ahead.window_own_q | u_ahead.window_cont_q),
     .look_count        (look_count),
     .read_ways         (read_ways),
     .hit_ways          (hit_ways),

@@ -408,7 +408,9 @@ module tb_uopc;
   endfunction
 
   // Lines that a key without lines of its own takes from its window copy,
-  // when an own line of that copy has an entry point at the key's halfword
+  // when an own line of that copy has an entry point at the key's halfword.
+  // The window copy starts at halfword 0 when a line of that copy is in the
+  // set, and at halfword 1 otherwise.
   function automatic bit [WAYS-1:0] ahead_block_ways(logic [63:0] key);
     bit [WAYS-1:0] ways;
     logic [63:0] window_key;
@@ -417,6 +419,7 @@ module tb_uopc;
     ways = ahead_key_ways(key);
     if (ways != '0 || key[4:1] == 4'd0 || !ahead_valid) return ways;
     window_key = {key[63:5], 5'b0};
+    if (ahead_key_ways(window_key) == '0) window_key = window_key + 64'd2;
     set = set_of(ahead_pc);
     entry = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
@@ -520,9 +523,23 @@ module tb_uopc;
     return 1;
   endfunction
 
+  // Key of the window copy of a key, at halfword 0 when a visible line of
+  // that copy is in the set, at halfword 1 otherwise
+  function automatic logic [63:0] window_copy_key(int set, logic [63:0] key, clw_priv_e priv);
+    logic [63:0] window_key;
+    window_key = {key[63:5], 5'b0};
+    for (int way = 0; way < WAYS; way++) begin
+      if (!usable(set, way, priv)) continue;
+      if (lines[set][way].key == window_key) return window_key;
+      if (lines[set][way].cont && lines[set][way].cont_key == window_key) return window_key;
+    end
+    return window_key + 64'd2;
+  endfunction
+
   // A key without lines of its own enters the window copy at the own line
   // with an entry point at the key's halfword, and delivers from there.
   bit hit_entered;
+  bit hit_entered_second;  // the window copy entered starts at halfword 1
   bit entry_end_early;  // the window copy holds the end, but before the entry
 
   function automatic bit model_hit(int set, logic [63:0] key, clw_ftq_fetch_t block);
@@ -530,12 +547,13 @@ module tb_uopc;
     int position;
     int entry_index;
     hit_entered = 1'b0;
+    hit_entered_second = 1'b0;
     entry_end_early = 1'b0;
     if (copy_hit(set, key, csr_priv, block.taken, int'(block.end_offset), block.taken_kind))
       return 1;
     position = int'(key[4:1]);
     if (copy_seen || position == 0) return 0;
-    window_key  = {key[63:5], 5'b0};
+    window_key  = window_copy_key(set, key, csr_priv);
     entry_index = -1;
     for (int way = 0; way < WAYS; way++) begin
       if (!usable(
@@ -556,6 +574,7 @@ module tb_uopc;
     end
     hit_count   = hit_count - entry_index;
     hit_entered = 1'b1;
+    hit_entered_second = window_key[4:1] == 4'd1;
     return 1;
   endfunction
 
@@ -715,8 +734,11 @@ module tb_uopc;
       pending.removes++;
     end
     // The last line of a whole window copy removes the own lines of later
-    // starts in the window at which the copy can be entered
-    if (is_last && fill.key[4:1] == 0 && !fill.taken && fill.end_offset >= 15) begin
+    // starts in the window at which the copy can be entered. A copy at
+    // halfword 1 is the window copy only when no line of the copy at
+    // halfword 0 is in the set.
+    if (is_last && !fill.taken && fill.end_offset >= 15 && (fill.key[4:1] == 0 ||
+        (fill.key[4:1] == 1 && window_copy_key(fill.set, fill.key, fill.priv) == fill.key))) begin
       bit [15:0] entries;
       bit entering;
       entries  = '0;
@@ -728,11 +750,12 @@ module tb_uopc;
       for (int way = 0; way < WAYS; way++) begin
         if (fill.used[way] || way == victim || !lines[fill.set][way].valid ||
             lines[fill.set][way].hidden || lines[fill.set][way].priv != fill.priv ||
-            lines[fill.set][way].key[47:5] != fill.key[47:5] || lines[fill.set][way].key[4:1] == 0 ||
-            !entries[lines[fill.set][way].key[4:1]])
+            lines[fill.set][way].key[47:5] != fill.key[47:5] ||
+            lines[fill.set][way].key[4:1] <= fill.key[4:1] || !entries[lines[fill.set][way].key[4:1]])
           continue;
         pending.drop[way] = 1'b1;
         window_drops++;
+        if (fill.key[4:1] == 1) second_window_drops++;
       end
     end
     if (shared) begin
@@ -1027,9 +1050,11 @@ module tb_uopc;
   int covered_drops;  // queued blocks that the start's copy already serves
   int replaced_copies;  // older copies removed by a last line
   int window_drops;  // lines of later starts removed by a window copy
+  int second_window_drops;  // the same by a window copy at halfword 1
   int tail_bypasses;  // bypasses after the first line of a visible copy
   int longer_hits;  // hits on a copy that holds micro-ops past the end
   int entered_hits;  // hits that enter the window copy at a later start
+  int second_entered_hits;  // the same into a window copy at halfword 1
   int early_entry_ends;  // misses whose window copy holds the end before the entry
   int prefix_hits[2];  // hits on a copy without its last line, by how it was lost
   int same_start_queued[2];  // a block queued behind one of its start, shorter then longer
@@ -1048,6 +1073,14 @@ module tb_uopc;
   endtask
 
   // PROGRAM WALK
+  // The last instruction of the window before, decoded from its first
+  // halfword, ends in this window
+  function automatic bit entered_behind(logic [63:0] window);
+    layout_t previous;
+    previous = layout_of(window - 64'd32, 0);
+    return previous.start[previous.count-1] + previous.halfwords[previous.count-1] == 17;
+  endfunction
+
   function automatic logic [63:0] random_start();
     logic [63:0] window;
     layout_t layout;
@@ -1064,7 +1097,12 @@ module tb_uopc;
       ) * 7) % SETS) << 6) + (64'($urandom_range(
           1
       )) << 5);
+    // A window that the window before runs into is decoded from halfword 1
+    // on the sequential path. Half the branches into it land on instruction
+    // starts of that decode, as real code would, and half on those of the
+    // decode from halfword 0.
     layout = layout_of(window, 0);
+    if (entered_behind(window) && $urandom_range(1) == 0) layout = layout_of(window, 1);
     return window + 64'(2 * layout.start[$urandom_range(layout.count-1)]);
   endfunction
 
@@ -1650,6 +1688,7 @@ module tb_uopc;
     {kept_lines, kept_spills, dead_heads, pending_line_writes, buffer_writes} = '0;
     {successor_links, extra_links, covered_drops, replaced_copies, tail_bypasses} = '0;
     window_drops = 0;
+    second_window_drops = 0;
     {longer_hits, empty_lookups, plain_end_lookups} = '0;
     prefix_hits = '{0, 0};
     same_start_queued = '{0, 0};
@@ -2023,6 +2062,7 @@ module tb_uopc;
             foreach (hit_ways[index]) hit_mask[hit_ways[index]] = 1'b1;
             if (hit_shared) shared_hits++;
             if (hit_entered) entered_hits++;
+            if (hit_entered_second) second_entered_hits++;
             if (hit_longer) longer_hits++;
             if (hit_late_record) late_record_hits++;
             if (hit_no_last && tail_lost.exists(outcome.key)) prefix_hits[tail_lost[outcome.key]]++;
@@ -2295,6 +2335,7 @@ module tb_uopc;
     count_event("hits through a shared line", shared_hits);
     count_event("hits on a longer copy", longer_hits);
     count_event("hits entering the window copy at a later start", entered_hits);
+    count_event("hits entering a window copy at halfword 1", second_entered_hits);
     count_event("misses on a window copy ending before the entry", early_entry_ends);
     count_event("prefix hits after a bypassed tail", prefix_hits[TAIL_BYPASSED]);
     count_event("prefix hits after a spill eviction of the tail", prefix_hits[TAIL_SPILL_EVICTED]);
@@ -2303,6 +2344,7 @@ module tb_uopc;
     count_event("queued blocks dropped as covered", covered_drops);
     count_event("older copies removed by a last line", replaced_copies);
     count_event("lines of later starts removed by a window copy", window_drops);
+    count_event("lines removed by a window copy at halfword 1", second_window_drops);
     count_event("bypasses after a first line", tail_bypasses);
     count_event("lookups with an empty range", empty_lookups);
     count_event("lookups ending on a plain instruction", plain_end_lookups);
