@@ -127,7 +127,10 @@ module clw_uopc_queue
   clw_uopc_ways_t candidate;
   clw_uopc_ways_t invalid_candidate;
   clw_uopc_ways_t older_candidate;  // lines of the copy the head block replaces
+  clw_uopc_ways_t later_line;  // own lines of later starts that a window copy takes over
+  clw_uopc_ways_t later_candidate;
   clw_uopc_ways_t distant;
+  clw_uopc_ways_t idle;  // not hit since written or aged, for a hidden head's last line
 
   assign head = queue_q[0];
   assign next = queue_q[1];
@@ -216,7 +219,7 @@ module clw_uopc_queue
   assign head_leave = write_try && (head_dead || (!queue_started && served));
   assign write_set = head.set;
   assign bypass = write_try && !head_leave && !(|invalid_candidate) && !(|older_candidate) &&
-      !(|distant);
+      !(|later_candidate) && !(|distant) && !(|idle);
   assign write_valid = write_try && !head_leave && !bypass;
   assign write_done = write_try && (write_last || bypass || head_leave);
   assign merge_write = merge && write_valid;
@@ -263,13 +266,18 @@ module clw_uopc_queue
   // VICTIM
   // Victims avoid the ways the look-ahead holds this cycle in any set, as
   // their lines are the likely next hits, and the lines already written for
-  // the head block. Only an invalid way or one at the largest re-reference
-  // value is taken, otherwise the line is not filled, so a loop larger than
-  // a set keeps the lines that hit. A line that an eviction removed before
-  // the decision, which the row correction clears, and a hidden line of a
-  // block that left the queue unfinished, count as invalid. Next come the lines of the copy that the head block
-  // replaces, last line first, so the older copy keeps its leading lines for
-  // as long as it can.
+  // the head block. The victim is an invalid way, else a line of the copy
+  // that the head block replaces, last line first, so the older copy keeps
+  // its leading lines for as long as it can, else a line of a later start
+  // that the head's last line removes anyway, else a way at the largest
+  // re-reference value. Otherwise the line is not filled, so a loop larger
+  // than a set keeps the lines that hit. A line that an eviction removed
+  // before the decision, which the row correction clears, and a hidden line
+  // of a block that left the queue unfinished, count as invalid.
+  //
+  // The last line of a hidden block also takes a way that has not hit
+  // since it was written or aged. Its first line has often taken the older
+  // copy's line already, and a bypass would leave the start with no copy.
   always_comb begin
     clw_uopc_ways_t older_line;
     logic [1:0] older_rank;  // 2 for base 9 to 15, 1 for base 1 to 8, 0 for base 0
@@ -282,7 +290,9 @@ module clw_uopc_queue
       if (older_line[way] && (write_row[way].base > 4'd8)) older_rank = 2'd2;
       else if (older_line[way] && (write_row[way].base != '0) && (older_rank == '0))
         older_rank = 2'd1;
+      later_candidate[way] = candidate[way] && later_line[way];
       distant[way] = candidate[way] && (write_row_rrpv[way] == 2'd3);
+      idle[way] = candidate[way] && head_hidden_q && (write_row_rrpv[way] != 2'd0);
     end
     for (int way = 0; way < UOPC_WAYS; way++) begin
       older_candidate[way] = older_line[way] &&
@@ -291,7 +301,8 @@ module clw_uopc_queue
            (write_row[way].base == '0));
     end
     victim = (|invalid_candidate) ? clw_uopc_lowest(invalid_candidate) : (|older_candidate) ?
-        clw_uopc_lowest(older_candidate) : clw_uopc_lowest(distant);
+        clw_uopc_lowest(older_candidate) : (|later_candidate) ? clw_uopc_lowest(later_candidate) :
+        (|distant) ? clw_uopc_lowest(distant) : clw_uopc_lowest(idle);
   end
 
   // WINDOW ENTRIES
@@ -328,6 +339,15 @@ module clw_uopc_queue
   // take the window copy and their own lines would only fill the set.
   always_comb begin
     for (int way = 0; way < UOPC_WAYS; way++) begin
+      later_line[way] = window_copy &&
+          (write_row[way].key[UOPC_KEY_WIDTH-1:4] == head.key[UOPC_KEY_WIDTH-1:4]) &&
+          (write_row[way].key[3:0] != '0) && head_starts[write_row[way].key[3:0]] &&
+          (write_row[way].priv == head.priv) && !write_row[way].hidden;
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < UOPC_WAYS; way++) begin
       clear_own[way]  = 1'b0;
       clear_cont[way] = 1'b0;
       if (write_valid && (clw_uopc_way_t'(way) != victim) && !head_ways_q[way]) begin
@@ -337,12 +357,7 @@ module clw_uopc_queue
           clear_cont[way] = clw_uopc_continues_to(write_row[way], head.key) &&
               (write_row[way].priv == head.priv);
         end
-        if (write_last && window_copy) begin
-          clear_own[way] = clear_own[way] || (
-              (write_row[way].key[UOPC_KEY_WIDTH-1:4] == head.key[UOPC_KEY_WIDTH-1:4]) &&
-              (write_row[way].key[3:0] != '0) && head_starts[write_row[way].key[3:0]] &&
-              (write_row[way].priv == head.priv) && !write_row[way].hidden);
-        end
+        if (write_last) clear_own[way] = clear_own[way] || later_line[way];
         if (merge_write) begin
           clear_own[way] = clear_own[way] ||
               (clw_uopc_same_start(write_row[way], next.key, next.priv) && !write_row[way].hidden);

@@ -615,11 +615,22 @@ module tb_uopc;
     end
   endtask
 
+  // A visible own line of a later start of the window, at one of the
+  // window copy's entry points
+  function automatic bit later_start(fill_t fill, bit [15:0] entries, int way);
+    line_t line;
+    line = lines[fill.set][way];
+    return line.valid && !line.hidden && line.priv == fill.priv && line.key[47:5] == fill.key[47:5] &&
+        line.key[4:1] != 0 && entries[line.key[4:1]];
+  endfunction
+
   // One line of the queue head in this cycle. leaves is set when the head
   // leaves the queue at the edge, after its last line or a bypass.
   task automatic write_head_line(bit [WAYS-1:0] read_mask, output bit leaves);
     fill_t fill;
     bit [WAYS-1:0] blocked;
+    bit window_copy;  // whole copy of the window from its first halfword
+    bit [15:0] entries;
     bit is_last;
     bit shared;
     int victim;
@@ -658,6 +669,19 @@ module tb_uopc;
 
     if (shared) line_queue[1].first = LINE_UOPS - fill.count % LINE_UOPS;
 
+    // Entry points of a whole window copy, whose last line removes the own
+    // lines of later starts at them
+    window_copy = fill.key[4:1] == 0 && !fill.taken && fill.end_offset >= 15;
+    entries = '0;
+    if (window_copy) begin
+      bit entering;
+      entering = 1'b1;
+      for (int index = 0; index < fill.count; index++) begin
+        if (!fill.begins[index]) entering = 1'b0;
+        if (entering && index >= fill.first) entries[fill.positions[index]] = 1'b1;
+      end
+    end
+
     // Victim
     // Every way is its own single-port macro, so a way number that the data
     // macros read in any set is passed over.
@@ -682,8 +706,23 @@ module tb_uopc;
         end
       end
     end
+    // Then a line of a later start that the window copy removes anyway
+    for (int way = 0; way < WAYS && victim < 0; way++)
+      if (!blocked[way] && later_start(fill, entries, way)) begin
+        victim = way;
+        later_victims++;
+      end
     for (int way = 0; way < WAYS && victim < 0; way++)
       if (!blocked[way] && lines[fill.set][way].rrpv == 3) victim = way;
+    // The last line of a hidden block rather takes a line that has not hit
+    // since its write or the last ageing than leave its lines hidden
+    if (victim < 0 && fill.hidden && fill.used != 0) begin
+      for (int way = 0; way < WAYS && victim < 0; way++)
+        if (!blocked[way] && lines[fill.set][way].rrpv != 0) begin
+          victim = way;
+          idle_victims++;
+        end
+    end
 
     if (victim < 0) begin
       trace(fill.set, $sformatf("bypass of line %0d of %h", line, fill.key));
@@ -716,21 +755,9 @@ module tb_uopc;
     end
     // The last line of a whole window copy removes the own lines of later
     // starts in the window at which the copy can be entered
-    if (is_last && fill.key[4:1] == 0 && !fill.taken && fill.end_offset >= 15) begin
-      bit [15:0] entries;
-      bit entering;
-      entries  = '0;
-      entering = 1'b1;
-      for (int index = 0; index < fill.count; index++) begin
-        if (!fill.begins[index]) entering = 1'b0;
-        if (entering && index >= fill.first) entries[fill.positions[index]] = 1'b1;
-      end
+    if (is_last && window_copy) begin
       for (int way = 0; way < WAYS; way++) begin
-        if (fill.used[way] || way == victim || !lines[fill.set][way].valid ||
-            lines[fill.set][way].hidden || lines[fill.set][way].priv != fill.priv ||
-            lines[fill.set][way].key[47:5] != fill.key[47:5] || lines[fill.set][way].key[4:1] == 0 ||
-            !entries[lines[fill.set][way].key[4:1]])
-          continue;
+        if (fill.used[way] || way == victim || !later_start(fill, entries, way)) continue;
         pending.drop[way] = 1'b1;
         window_drops++;
       end
@@ -1027,6 +1054,8 @@ module tb_uopc;
   int covered_drops;  // queued blocks that the start's copy already serves
   int replaced_copies;  // older copies removed by a last line
   int window_drops;  // lines of later starts removed by a window copy
+  int later_victims;  // lines of later starts taken by a window copy
+  int idle_victims;  // ways with rrpv 1 or 2 taken by the last line of a hidden block
   int tail_bypasses;  // bypasses after the first line of a visible copy
   int longer_hits;  // hits on a copy that holds micro-ops past the end
   int entered_hits;  // hits that enter the window copy at a later start
@@ -1649,7 +1678,7 @@ module tb_uopc;
     {bypasses, shared_writes, shared_hits} = '0;
     {kept_lines, kept_spills, dead_heads, pending_line_writes, buffer_writes} = '0;
     {successor_links, extra_links, covered_drops, replaced_copies, tail_bypasses} = '0;
-    window_drops = 0;
+    {window_drops, later_victims, idle_victims} = '0;
     {longer_hits, empty_lookups, plain_end_lookups} = '0;
     prefix_hits = '{0, 0};
     same_start_queued = '{0, 0};
@@ -2303,6 +2332,8 @@ module tb_uopc;
     count_event("queued blocks dropped as covered", covered_drops);
     count_event("older copies removed by a last line", replaced_copies);
     count_event("lines of later starts removed by a window copy", window_drops);
+    count_event("lines of later starts taken as victims by a window copy", later_victims);
+    count_event("last lines of a hidden block in a way not hit since its write", idle_victims);
     count_event("bypasses after a first line", tail_bypasses);
     count_event("lookups with an empty range", empty_lookups);
     count_event("lookups ending on a plain instruction", plain_end_lookups);
