@@ -634,11 +634,22 @@ module tb_uopc;
     end
   endtask
 
+  // A visible own line of a later start of the window, at one of the
+  // window copy's entry points
+  function automatic bit later_start(fill_t fill, bit [15:0] entries, int way);
+    line_t line;
+    line = lines[fill.set][way];
+    return line.valid && !line.hidden && line.priv == fill.priv && line.key[47:5] == fill.key[47:5] &&
+        line.key[4:1] > fill.key[4:1] && entries[line.key[4:1]];
+  endfunction
+
   // One line of the queue head in this cycle. leaves is set when the head
   // leaves the queue at the edge, after its last line or a bypass.
   task automatic write_head_line(bit [WAYS-1:0] read_mask, output bit leaves);
     fill_t fill;
     bit [WAYS-1:0] blocked;
+    bit window_copy;  // whole copy of the window from its first halfword
+    bit [15:0] entries;
     bit is_last;
     bit shared;
     int victim;
@@ -677,6 +688,21 @@ module tb_uopc;
 
     if (shared) line_queue[1].first = LINE_UOPS - fill.count % LINE_UOPS;
 
+    // Entry points of a whole window copy, whose last line removes the own
+    // lines of later starts at them. A copy at halfword 1 is the window copy
+    // only when no line of the copy at halfword 0 is in the set.
+    window_copy = !fill.taken && fill.end_offset >= 15 && (fill.key[4:1] == 0 ||
+        (fill.key[4:1] == 1 && window_copy_key(fill.set, fill.key, fill.priv) == fill.key));
+    entries = '0;
+    if (window_copy) begin
+      bit entering;
+      entering = 1'b1;
+      for (int index = 0; index < fill.count; index++) begin
+        if (!fill.begins[index]) entering = 1'b0;
+        if (entering && index >= fill.first) entries[fill.positions[index]] = 1'b1;
+      end
+    end
+
     // Victim
     // Every way is its own single-port macro, so a way number that the data
     // macros read in any set is passed over.
@@ -701,8 +727,23 @@ module tb_uopc;
         end
       end
     end
+    // Then a line of a later start that the window copy removes anyway
+    for (int way = 0; way < WAYS && victim < 0; way++)
+      if (!blocked[way] && later_start(fill, entries, way)) begin
+        victim = way;
+        later_victims++;
+      end
     for (int way = 0; way < WAYS && victim < 0; way++)
       if (!blocked[way] && lines[fill.set][way].rrpv == 3) victim = way;
+    // The last line of a hidden block rather takes a line that has not hit
+    // since its write or the last ageing than leave its lines hidden
+    if (victim < 0 && fill.hidden && fill.used != 0) begin
+      for (int way = 0; way < WAYS && victim < 0; way++)
+        if (!blocked[way] && lines[fill.set][way].rrpv != 0) begin
+          victim = way;
+          idle_victims++;
+        end
+    end
 
     if (victim < 0) begin
       trace(fill.set, $sformatf("bypass of line %0d of %h", line, fill.key));
@@ -734,25 +775,10 @@ module tb_uopc;
       pending.removes++;
     end
     // The last line of a whole window copy removes the own lines of later
-    // starts in the window at which the copy can be entered. A copy at
-    // halfword 1 is the window copy only when no line of the copy at
-    // halfword 0 is in the set.
-    if (is_last && !fill.taken && fill.end_offset >= 15 && (fill.key[4:1] == 0 ||
-        (fill.key[4:1] == 1 && window_copy_key(fill.set, fill.key, fill.priv) == fill.key))) begin
-      bit [15:0] entries;
-      bit entering;
-      entries  = '0;
-      entering = 1'b1;
-      for (int index = 0; index < fill.count; index++) begin
-        if (!fill.begins[index]) entering = 1'b0;
-        if (entering && index >= fill.first) entries[fill.positions[index]] = 1'b1;
-      end
+    // starts in the window at which the copy can be entered
+    if (is_last && window_copy) begin
       for (int way = 0; way < WAYS; way++) begin
-        if (fill.used[way] || way == victim || !lines[fill.set][way].valid ||
-            lines[fill.set][way].hidden || lines[fill.set][way].priv != fill.priv ||
-            lines[fill.set][way].key[47:5] != fill.key[47:5] ||
-            lines[fill.set][way].key[4:1] <= fill.key[4:1] || !entries[lines[fill.set][way].key[4:1]])
-          continue;
+        if (fill.used[way] || way == victim || !later_start(fill, entries, way)) continue;
         pending.drop[way] = 1'b1;
         window_drops++;
         if (fill.key[4:1] == 1) second_window_drops++;
@@ -1053,6 +1079,8 @@ module tb_uopc;
   int covered_drops;  // queued blocks that the start's copy already serves
   int replaced_copies;  // older copies removed by a last line
   int window_drops;  // lines of later starts removed by a window copy
+  int later_victims;  // lines of later starts taken by a window copy
+  int idle_victims;  // ways with rrpv 1 or 2 taken by the last line of a hidden block
   int second_window_drops;  // the same by a window copy at halfword 1
   int tail_bypasses;  // bypasses after the first line of a visible copy
   int longer_hits;  // hits on a copy that holds micro-ops past the end
@@ -1696,7 +1724,7 @@ module tb_uopc;
     {bypasses, shared_writes, shared_hits} = '0;
     {kept_lines, kept_spills, dead_heads, pending_line_writes, buffer_writes} = '0;
     {successor_links, extra_links, covered_drops, replaced_copies, tail_bypasses} = '0;
-    window_drops = 0;
+    {window_drops, later_victims, idle_victims} = '0;
     second_window_drops = 0;
     {longer_hits, empty_lookups, plain_end_lookups} = '0;
     prefix_hits = '{0, 0};
@@ -2360,6 +2388,8 @@ module tb_uopc;
     count_event("older copies removed by a last line", replaced_copies);
     count_event("lines of later starts removed by a window copy", window_drops);
     count_event("lines removed by a window copy at halfword 1", second_window_drops);
+    count_event("lines of later starts taken as victims by a window copy", later_victims);
+    count_event("last lines of a hidden block in a way not hit since its write", idle_victims);
     count_event("bypasses after a first line", tail_bypasses);
     count_event("lookups with an empty range", empty_lookups);
     count_event("lookups ending on a plain instruction", plain_end_lookups);
