@@ -876,8 +876,8 @@ rule, with the head's ``priv`` for ``csr_priv``:
 - otherwise its lines are written visible, one a cycle
 
 The older copy is removed at the new copy's last line and not before, so
-when the new copy loses a line to a bypass, a kill or an eviction before
-its last line, the older copy stays and keeps serving its ends. Its hidden
+when the new copy loses a line to a bypass or an eviction before its last
+line, the older copy stays and keeps serving its ends. Its hidden
 lines are then left behind and count as invalid for replacement. The check
 at the first line compares every way of the set, because a copy can be
 written, lose a line or be removed between the lookup that missed and the

@@ -3397,6 +3397,34 @@ and 89.95% over the last five passes, but ``test_uopc`` seeds 5 and 10
 then delivered a spilled micro-op from an evicted line, so it was not kept.
 ``make sta`` was not run on this change.
 
+That stale micro-op did not come from the kept queue. An early redirect at a
+spilling block that was not taken reallocated the entry after it, and the
+new entry was taken at another line of the next set before the block was
+offered, so the block took a link to the wrong line. The unit bench's model,
+with a probe added to its fill on a copy of the design before the change,
+gave a link to a line other than the one holding the spilled bytes on 15 of
+seeds 1 to 40 (19 blocks, at most 2 a seed), and all 40 seeds passed, so no
+stale micro-op was delivered. With the successor link limited to an entry
+taken straight after the block, the queue kept through a kill and the block
+offered in a kill cycle queued (Microarchitecture, Micro-op cache, Line
+write and Way links) we ran ``make test_uopc`` (seeds 1 to 10), seeds 11 to
+30 alone, ``make lint`` and, on the harness alone, the 79 runs of the run
+list whose names begin with ``uopc_``, ``fuzz_uopc_``, ``restart_`` or
+``fusion_`` or end in ``_uopc_hit_rate``. Seeds 1 to 26 and 28 to 30 passed.
+Seed 27 fails on a lookup that the design misses and the model hits. The
+last line of a copy that replaces an older one was evicted in its write
+cycle, and the look-ahead, which takes such a line as hidden, also left out
+the lines it shows, which the tags show. That logic is not changed here. All
+the harness runs passed but ``uop3k_alternate_uopc_hit_rate``, which went
+from 76.76% to 89.84% of retired micro-ops (80.33% per lookup, with not
+filled 764 and set full and bypassed 442 against 1,676 and 653). Of the
+misses left as not filled, 706 fall in the first 2,500 cycles, and every
+block offered to the line queue in the run was queued. The held lanes never
+held a block at a kill in this run, so keeping them would not change it.
+``sort_uopc_hit_rate`` went from 98.75% to 99.44% and
+``uop3k_uopc_hit_rate`` stayed at 92.25%. ``make sta`` was not run on this
+change.
+
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
 
