@@ -890,7 +890,8 @@ a pass that took a branch into the window. After the write their blocks
 enter the window copy, which holds every end they can have, so their own
 lines would only take ways of the set. A line cleared this way that holds
 the head of the next block in its shared slots takes that head with it,
-and the next block misses once.
+and the next block misses once. Any line of the copy may take such a line
+as its victim (see Replacement).
 
 A block is queued at the clock edge of the cycle in which it is offered, if
 the queue then holds fewer than two blocks or its head decides its last line
@@ -979,10 +980,23 @@ likely next hits. The victim is
 2. for a head that replaces an older copy, a line of that copy, the one
    with base 9 to 15 first, then 1 to 8, then 0, so the older copy keeps its
    leading lines as long as it can
-3. otherwise the lowest-numbered way with ``rrpv`` 3
+3. for a whole window copy, the lowest-numbered line that its last line
+   removes as the own line of a later start (see Fill)
+4. otherwise the lowest-numbered way with ``rrpv`` 3
+5. for the last line of a head whose earlier line was written hidden, the
+   lowest-numbered way with ``rrpv`` 1 or 2
 
 A written line gets ``rrpv`` 1, and a hit sets its ways to 0. A line
 written earlier for the head block is never chosen.
+
+Rule 3 breaks a circle in full sets. The lines of later starts hit on
+every pass while their window has no copy, so their ``rrpv`` never
+reaches 3. Without the rule the window copy is bypassed on every pass and
+the lines that it would remove stay. Rule 5 is reached mostly by a head
+that replaces a copy of one line. Its first line takes that line, and a
+bypass of its last line would leave the start with no visible copy and a
+hidden line that nothing shows. The way given up instead has not hit
+since it was written or last aged.
 
 When no way qualifies, the line and the rest of its block are not written
 (a bypass). The head leaves the queue at the clock edge of the decision,

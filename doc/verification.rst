@@ -2327,8 +2327,10 @@ and the seed fails when one of them never did.
        then long and long then short. The checker's single-copy assertion
        and the model's outcomes then show one copy
    * - queued blocks dropped as covered, older copies removed by a last
-       line, lines of later starts removed by a window copy, bypasses
-       after a first line
+       line, lines of later starts removed by a window copy, lines of
+       later starts taken as victims by a window copy, last lines of a
+       hidden block in a way not hit since its write, bypasses after a
+       first line
      - the cases of Fill and Replacement
    * - lookups with an empty range, lookups ending on a plain instruction
      - a taken end before the first instruction of the key, or on an
