@@ -639,16 +639,17 @@ an eviction removes it. A written line that is not hidden joins them when
 it matches one of the four keys, together with the lines that it shows,
 and its fields and way links replace those of the victim. The choice of
 the window copy and the entry of each key are formed again from the
-corrected matches and fields at every edge, so a held block moves to the
-copy at halfword 0 at the edge that writes its first visible line, and
-back to the copy at halfword 1 at the edge that removes its last one. The
-registered matches therefore equal a read of the set in the next cycle.
+corrected matches and fields at every edge. A held block therefore moves
+to the copy at halfword 0 at the edge that makes a first line of that copy
+visible, and back to the copy at halfword 1 at the edge that removes the
+last one. The registered matches equal a read of the set in the next
+cycle.
 
 The window copy and the entry line are chosen twice, once from the row
 read in the cycle and once from the held matches, and the load select
 picks one of the two in front of the flops. That select depends on the
-take of the head block, which comes at the end of the hit rule, so nothing
-of the choice lies behind it. The entry slot and the entry index
+take of the head block, which comes at the end of the hit rule, so the
+choice adds no logic behind it. The entry slot and the entry index
 are not registered. They are counted in the decision cycle from the
 registered ``starts`` and ``base`` of the entry line and the registered
 start PC, beside the prefix sums of the hit rule, so neither the FTQ start

@@ -3399,6 +3399,52 @@ and 89.95% over the last five passes, but ``test_uopc`` seeds 5 and 10
 then delivered a spilled micro-op from an evicted line, so it was not kept.
 ``make sta`` was not run on this change.
 
+With entry into a window copy at halfword 1 (Microarchitecture, Micro-op
+cache, Entry at a later start) we ran ``make test_uopc`` on seeds 1 to 20,
+``make lint`` and ``make elab``, which passed, and on the harness alone
+``uop3k_uopc_hit_rate``, ``sort_uopc_hit_rate``,
+``uop3k_alternate_uopc_hit_rate``, ``uopc_two_transfers``,
+``uopc_three_transfers`` and every run whose name begins with
+``uopc_fused_entry``, ``fusion_window_end``, ``uopc_straddle``,
+``restart_straddle`` or ``fuzz_uopc_``, 21 runs. All passed but
+``uop3k_alternate_uopc_hit_rate``. The unit bench with the design before
+the change fails seed 1 from cycle 141 on, with lookups that the model
+enters into a copy at halfword 1. Before is the design without the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``uop3k_alternate_uopc_hit_rate``
+     - before
+     - after
+     - floor
+   * - retired micro-ops from the cache
+     - 76.76%
+     - 77.93%
+     - 90%
+   * - hits per lookup
+     - 64.08%
+     - 65.47%
+     -
+   * - misses that were cold, had no copy for their end, were not filled,
+       or found their set full and bypassed
+     - 466, 328, 1,676, 653
+     - 466, 358, 1,692, 489
+     -
+   * - misses from cycle 17,600 to the end, of them bypassed
+     - 191, 135
+     - 153, 89
+     -
+
+``uop3k_uopc_hit_rate`` stayed at 92.25% and ``sort_uopc_hit_rate`` went
+from 98.75% to 98.80%. In the alternating kernel 59 windows got a copy at
+halfword 1 and none at halfword 0. The later starts in them missed 7 times
+after cycle 11,000 before the change, all bypassed, and not at all after
+it. The misses left are mostly blocks lost to kills in the early
+passes and window copies bypassed at full sets in the steady state.
+``make sta`` was not run on this change.
+
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
 
