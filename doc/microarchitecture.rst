@@ -637,7 +637,9 @@ way leaves them when a line write of the same set chooses it as victim or
 clears it (``clear_own``, and ``clear_cont`` for a shared line), and when
 an eviction removes it. A written line that is not hidden joins them when
 it matches one of the four keys, together with the lines that it shows,
-and its fields and way links replace those of the victim. The choice of
+and its fields and way links replace those of the victim. A line that an
+eviction or flush of its write cycle removes does not join, but the lines
+that it shows still do, as they do in the tags. The choice of
 the window copy and the entry of each key are formed again from the
 corrected matches and fields at every edge. A held block therefore moves
 to the copy at halfword 0 at the edge that makes a first line of that copy

@@ -161,18 +161,10 @@ module clw_uopc
   clw_uopc_ways_t clear_own;
   clw_uopc_ways_t clear_cont;
   clw_uopc_tag_t write_tag;
-  clw_uopc_tag_t ahead_write_tag;
   clw_uopc_links_t write_links;
   clw_uopc_links_t write_held_links;
   clw_uopc_ways_t reveal;
   logic wait_write;
-
-  // A line evicted in its write cycle is never valid, so the look-ahead
-  // takes it as a hidden line that joins no match.
-  always_comb begin
-    ahead_write_tag = write_tag;
-    ahead_write_tag.hidden = write_tag.hidden || !write_live;
-  end
 
   assign block = ftq_fetch_block;
   assign look_pc = skip ? (block.start_pc | XLEN'(2)) : block.start_pc;
@@ -201,7 +193,8 @@ module clw_uopc
       .write_valid         (write_valid),
       .write_set           (write_set),
       .write_victim        (victim),
-      .write_tag           (ahead_write_tag),
+      .write_live          (write_live),
+      .write_tag           (write_tag),
       .write_links         (write_links),
       .write_clear_own     (clear_own),
       .write_clear_cont    (clear_cont),

@@ -26,6 +26,7 @@ module clw_uopc_ahead
     input logic write_valid,
     input clw_uopc_set_t write_set,
     input clw_uopc_way_t write_victim,
+    input logic write_live,  // no eviction or flush removes the written line
     input clw_uopc_tag_t write_tag,
     input clw_uopc_links_t write_links,
     input clw_uopc_ways_t write_clear_own,
@@ -161,7 +162,7 @@ module clw_uopc_ahead
     if (written_to(set)) begin
       result = result & ~write_clear_own & ~victim_way;
       if (!write_tag.hidden && clw_uopc_same_start(write_tag, key, csr_priv)) begin
-        result = result | victim_way | (write_reveal & ~gone);
+        result = result | (write_live ? victim_way : '0) | (write_reveal & ~gone);
       end
     end
     return result;
@@ -176,7 +177,7 @@ module clw_uopc_ahead
     result = cont & ~gone;
     if (written_to(set)) begin
       result = result & ~write_clear_own & ~write_clear_cont & ~victim_way;
-      if (!write_tag.hidden && (write_tag.priv == csr_priv) && clw_uopc_continues_to(
+      if (write_live && !write_tag.hidden && (write_tag.priv == csr_priv) && clw_uopc_continues_to(
               write_tag, key
           )) begin
         result = result | victim_way;
