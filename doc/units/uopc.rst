@@ -484,10 +484,12 @@ Code comes from hashes, so no program is needed:
   depends on the path into it. One instruction in ten without a control
   transfer cracks into two micro-ops, as an AMO does.
 - A window whose predecessor, decoded from halfword 0, ends across the
-  window end is decoded from halfword 1 on the sequential path. Half the
-  entry points drawn in such a window are instruction starts of that
+  window end is decoded from halfword 1 on the sequential path. Of the
+  entry points drawn in such a window, half are instruction starts of that
   decode, so later starts meet windows whose only window copy is the copy at
-  halfword 1, and the rest are starts of the decode from halfword 0.
+  halfword 1, a quarter are halfword 0 itself, so that the copies at
+  halfwords 0 and 1 meet in one set, and a quarter are other starts of the
+  decode from halfword 0.
 - The content of a micro-op (encoding, class, registers, immediate) is a
   hash of its address, of a global version that fence.i, sfence.vma and
   satp writes advance, and of a version for each I-cache line that holds

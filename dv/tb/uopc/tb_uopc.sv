@@ -1133,7 +1133,12 @@ module tb_uopc;
     // starts of that decode, as real code would, and half on those of the
     // decode from halfword 0.
     layout = layout_of(window, 0);
-    if (entered_behind(window) && $urandom_range(1) == 0) layout = layout_of(window, 1);
+    if (entered_behind(window)) begin
+      int steer;
+      steer = $urandom_range(3);
+      if (steer == 0) return window;
+      if (steer >= 2) layout = layout_of(window, 1);
+    end
     return window + 64'(2 * layout.start[$urandom_range(layout.count-1)]);
   endfunction
 
