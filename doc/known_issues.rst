@@ -119,11 +119,12 @@ failure does (Verification, Known failures).
    * - hit rate per lookup
      - weakness
      - the figure of record counts retired micro-ops and meets 90% on every
-       hit-rate run (``uop3k_uopc_hit_rate`` 92.25%, ``sort_uopc_hit_rate``
-       97.09%). Counted per lookup, as before, ``uop3k`` gives 86.51% and
-       ``sort`` 95.30%. The first pass of ``uop3k`` and its nine over-full
-       sets keep it below 88.6% per lookup (Microarchitecture, Micro-op
-       cache, Miss causes)
+       hit-rate run (``uop3k_uopc_hit_rate`` 92.25%,
+       ``uop3k_alternate_uopc_hit_rate`` 95.11%). Counted per lookup,
+       ``uop3k`` gives 86.52% and the four alternating kernels 84.83% to
+       87.26%, because their cold passes miss block by block. The first
+       pass of ``uop3k`` and its nine over-full sets keep it below 88.6% per
+       lookup (Microarchitecture, Micro-op cache, Miss causes)
    * - micro-op cache tags in flops
      - weakness
      - every field the hit decision reads sits in flops, 102 bits for each
@@ -200,16 +201,16 @@ failure does (Verification, Known failures).
        (0x8000_4220, set 8) is now offered every pass and bypassed
    * - entry at a later start
      - weakness
-     - a block without a line of its own enters only the copy of its
-       window's first halfword, and only where no second micro-op of a
-       cracked instruction comes before the entry in its line
-       (Microarchitecture, Micro-op cache, Entry at a later start). A
-       block with a copy of its own uses that copy, and a block that missed
-       is filled with its own copy even when the window copy would serve
-       it, because the fill check does not apply entry. The last line of a
-       whole window copy then removes the own lines of later starts that
-       it can be entered at, but a start behind a copy that begins at
-       halfword 1 keeps a copy of its own.
+     - a block without a line of its own enters only its window copy (the
+       copy at halfword 0, or at halfword 1 in a window without one), and
+       only where no second micro-op of a cracked instruction comes before
+       the entry in its line (Microarchitecture, Micro-op cache, Entry at a
+       later start). A block with a copy of its own uses that copy, and a
+       block that missed is filled with its own copy even when the window
+       copy would serve it, because the fill check does not apply entry.
+       The last line of a whole window copy then removes the own lines of
+       later starts that it can be entered at, and a start behind the copy
+       of a restart keeps a copy of its own.
        In ``sort_uopc_hit_rate`` the misses fell from 1,678 to 837, and how
        many of the rest are later starts was not traced. The entry points
        add 16 bits to each of the 512 lines, and the entry choice adds
@@ -225,6 +226,40 @@ failure does (Verification, Known failures).
        three window copies at both instructions of a fused pair and check
        that no block entered at the second instruction comes from the
        micro-op cache
+   * - copy at halfword 0 ahead of the copy at halfword 1
+     - weakness
+     - the window copy is the copy at halfword 0 whenever any line of it
+       matches, so a stray or partial copy at halfword 0 without the entry
+       point or the end hides a copy at halfword 1 that would serve a later
+       start, and that start misses and keeps lines of its own. Choosing
+       per key the copy that holds an entry point at its halfword would
+       avoid it and is not built
+   * - window copy at halfword 1 beside one at halfword 0
+     - weakness
+     - a whole copy at halfword 1 removes the own lines of later starts
+       only while the set holds no line of the copy at halfword 0. Before
+       the unit bench drew a quarter of its entries behind a straddle at
+       halfword 0 it met that case about once in ten seeds, and a copy of
+       the design without the halfword-0 term passed seeds 1 to 3. No run
+       has been made with that copy since
+   * - victims taken for a window copy
+     - weakness
+     - a whole window copy may take the lines of later starts that its
+       last line removes, and the last line of a head whose earlier line
+       is hidden may take a way with ``rrpv`` 1 or 2 (Microarchitecture,
+       Micro-op cache, Replacement). When the window copy is then bypassed
+       or meets an eviction before its last line, the later start has lost
+       its line with no window copy in its place, and the second rule gives
+       up a recent line in an over-full set
+   * - MPKI of ``uopc_skip_entry``
+     - weakness
+     - found by the new runs and not traced: ``uopc_skip_entry``, whose
+       upper windows decode two ways (from halfword 1 on the sequential
+       path and from halfword 0 after a jump), gives a conditional MPKI of
+       47.6 against the model's 16.6, and its two siblings 41.3 and 46.1
+       against 17.0 and 16.7. The runs carry options and are outside the
+       MPKI suite, so no check fails. The predictor may see the two decodes
+       of one window as aliases in the BTB
    * - BTB slot corrections on aliased entries
      - weakness
      - an early redirect removes a wrong predicted-taken slot from the
@@ -555,35 +590,6 @@ failure does (Verification, Known failures).
        One block a cycle gives at most 5, and two taken branches a cycle
        is not built. The run fails with ``micro-ops per cycle, below the
        target of 7.20``
-   * - uop3k_alternate_uopc_hit_rate
-     - failing test
-     - a loop of 2,994 micro-ops whose forward branches are taken on odd
-       passes and not taken on even ones gives 76.76% of retired micro-ops
-       from the micro-op cache over 25 passes against 90%, seed 1. Without
-       the restart block's extra access it gave 74.99%, and 87.93% over the
-       last five passes, and before window copies removed the lines of
-       later starts 70.43%. Set capacity limits it, as 20 of the 64 sets need
-       all 8 ways for the window copies alone, and so does the line queue,
-       which a kill empties of correct decodes. Two attempts were made and
-       the miss stands. The run fails with ``of retired micro-ops, below
-       the target of 90.0%``
-   * - line queue emptied at a kill
-     - weakness
-     - a kill drops the queued blocks of the micro-op cache's line queue,
-       also those that are correct decodes older than the mispredict.
-       Keeping them gave 83.40% on ``uop3k_alternate``, but ``test_uopc``
-       seeds 5 and 10 then delivered a stale micro-op that runs into the
-       next line from an evicted line, through the successor link, so the
-       queue is still emptied. Whether the design as it stands can reach
-       the same case on other seeds was not checked
-   * - sort hit rate after the restart block's extra access
-     - weakness
-     - ``sort_uopc_hit_rate`` fell from 99.29% to 98.75% of retired
-       micro-ops with the extra access of the restart block. Misses for
-       want of a copy for the block end went from 14 to 45 and bypasses at
-       a full set from 4 to 59. A restart block that completes a 32-bit
-       instruction at 15 makes the next block start a halfword later
-       instead of taking a carry. Not traced further
    * - trip_nested
      - failing test
      - a loop of 9 iterations inside one of 10 gives a conditional MPKI of

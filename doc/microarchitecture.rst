@@ -1459,6 +1459,22 @@ lookups (set full and bypassed 263, waiting on predecode 7), so the staged
 write itself costs ``sort`` nothing and the hold costs it about 1.2 points.
 How the hold raises the bypassed fills was not traced.
 
+``uop3k_alternate`` alternates the ends of its blocks by pass. On the design
+that emptied the line queue at a kill, entered only copies at halfword 0 and
+gave later starts' lines no rank as victims, it gave 76.76% of retired
+micro-ops from the cache (3,248 misses: cold 466, no copy for this end 328,
+not filled 1,676, set full and bypassed 653, waiting on predecode 117). The
+block of a branch that mispredicted was dropped from the line queue at the
+kill on every pass while the predictor trained, about the first six passes,
+and about 60 windows that begin with the tail of a straddling instruction
+had only a copy at halfword 1, so the targets of branches into them kept
+copies of their own and overfilled 13 sets. With the queue kept through a
+kill, entry into the copy at halfword 1 and the victim ranks of
+Replacement it gives 95.11% (1,199 misses: cold 321, no copy for this end
+30, not filled 755, set full and bypassed 49, replaced 18, forced 4,
+waiting on predecode 22), 1,039 of them in the first 2,500 of its 20,842
+cycles, while the first two passes run cold through both sets of ends.
+
 Prefetch
 --------
 

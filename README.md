@@ -110,10 +110,6 @@ targets measured. Release 1.1 is not reached:
 - Two taken branches a cycle is not built past its first steps. The
   predictor allocates one block a cycle, so `taken5` gives 4.98 micro-ops
   a cycle against the feature's 7.2.
-- The micro-op cache hit rate is missed on `uop3k_alternate`, a loop of
-  2,994 micro-ops whose branches alternate by pass (76.76% of retired
-  micro-ops against 90%), because the window copies alone fill 20 of the
-  64 sets and a kill empties the line queue.
 - Counted per lookup, `uop3k` stays at 86.52%. The decoders give 6
   micro-ops a cycle from the first to the last micro-op, but 5.91 and 5.96
   over whole decoder testbench runs. Restarts through the decoders meet 12
@@ -210,12 +206,13 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | micro-ops per cycle, 16 taken blocks of 3, 4 and 6 micro-ops, one block, 5 micro-ops after fence.i | reported | 3.00, 3.99, 5.98, 4.99, 4.98 | `taken3`, `taken4`, `taken6`, `taken_single`, `taken5_fence_i` |
 | micro-ops per cycle, RVC loop of 9 to 12 micro-ops a block | 7.2 | 7.90 | `rvc_loop` |
 | micro-ops per cycle from the decoders, straight-line code | 6 | 5.91 (32-bit) and 5.96 (RVC), missed | decoder testbench |
-| conditional MPKI over the program suite against the model | within 3% | 3.739 against 3.667 (+2.0%) | `top_target_mpki` |
-| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 (39,604 restarts) | every run of the top-level list |
+| conditional MPKI over the program suite against the model | within 3% | 3.748 against 3.667 (+2.2%) | `top_target_mpki` |
+| redirect to first correct-path micro-op, decoders, I-cache hit, rename always ready | 12 cycles | worst 12 (44,538 restarts) | every run of the top-level list |
 | redirect to first correct-path micro-op, micro-op cache hit, rename always ready | 8 cycles | worst 7 | every run with rename always ready |
 | micro-op cache hit rate, 3,000 micro-op RVC kernel, retired micro-ops | 90% | 92.25% (86.52% per lookup) | `uop3k_uopc_hit_rate` |
-| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 98.75% (97.57% per lookup) | `sort_uopc_hit_rate` |
-| micro-op cache hit rate, 2,994 micro-op kernel with branches alternating by pass, retired micro-ops | 90% | 76.76%, missed | `uop3k_alternate_uopc_hit_rate` |
+| micro-op cache hit rate, `sort` kernel, retired micro-ops | 90% | 99.57% (98.39% per lookup) | `sort_uopc_hit_rate` |
+| micro-op cache hit rate, 2,994 micro-op kernel with branches alternating by pass, 25 passes, retired micro-ops | 90% | 95.11% (85.90% per lookup) | `uop3k_alternate_uopc_hit_rate` |
+| micro-op cache hit rate, three more such kernels, 30 passes, retired micro-ops | 90% | 95.28%, 93.44%, 96.19% | `uop3k_alternate_1_uopc_hit_rate` to `_3` |
 | worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -240.3 ps, missed | `make sta` |
 | worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | +97.5 ps | `make synth UNIT=clw_uopc` |
 | worst hold slack, whole design, fast corner, before layout | 0 ps | +7.3 ps | `make sta` |
@@ -224,7 +221,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 The suite of `top_target_mpki` is every run with default traffic, so it now
 includes the loop kernels of two taken branches a cycle, whose conditional
 branches the predictor and the model both predict almost always, and its
-MPKI fell from 8.453 (model 8.236) to 3.739. The hit rate of record is the share of retired micro-ops that came from the
+MPKI fell from 8.453 (model 8.236) to 3.748. The hit rate of record is the share of retired micro-ops that came from the
 micro-op cache (Verification, Figures). The renamer is fed by micro-ops, so
 blocks looked up and then dropped before decode no longer count against the
 cache, as they did when the rate was counted per lookup. Per lookup `uop3k`
