@@ -540,6 +540,52 @@ paths of the micro-op cache's line write. A sixth run with the writer's
 exception stop grouped with ``early_hold`` in its turn term gave -246.4 ps,
 -151.2 ps in ``clw_uopc``, and was not kept.
 
+A seventh run, ``make -j3 sta`` on ``69080e4`` (the fifth run's RTL), mapped
+every unit afresh in 55 minutes and gave the fifth run's figures. The eighth
+run, ``make -j2 sta`` on ``cab22e3``, maps again only ``clw_uopc`` and
+``clw_ifu`` (31 minutes) for the line queue kept through a kill, the
+successor link taken only straight after its block, entry into the copy at
+halfword 1, the victim ranks of Replacement and the look-ahead's join of
+lines shown by an evicted last line. It gives -240.9 ps at WC, +560.2 ps at
+BC, -2.8 ps of hold at WC and +7.3 ps at BC, with 2,172,109 cells, 665
+macros and 401,631 µm².
+
+.. list-table:: eighth ``make sta`` run
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - endpoint or check
+     - slack (ps)
+     - path
+   * - ``perf_uopc_hit`` (output port)
+     - -240.9
+     - from the ``resolve`` port through the kill, the hit stage of
+       ``clw_uopc`` and the cache run of ``clw_uopc_writer``, 29 levels
+   * - look-ahead registers of ``clw_uopc`` and the flops that a take
+       writes
+     - -153.8
+     - the same kill through the take into the look-ahead's registered
+       fields (``u_ahead/ahead_ends``, 712 endpoints), the tag banks' hit
+       update (349), the look-ahead's start PC and links, and the per-entry
+       records of ``clw_uopc_links`` that a take writes (``next_hit_q``,
+       ``follow_q``, ``fill_ok_q``), 1,446 endpoints in all
+   * - FTQ payload macro read address (``u_ftq/u_payload_ram``)
+     - -240.3
+     - as in the fifth run, 45 endpoints
+   * - overlay register of ``clw_loop`` (``u_bp/u_loop/ckpt_write``)
+     - -235.0
+     - as in the fifth run, 13 endpoints
+   * - removal of ``rst_n`` at WC
+     - -2.8
+     - as in the fifth run
+
+Against the fifth run the kill path lost 24.2 ps at ``perf_uopc_hit`` and
+32.2 ps at the look-ahead, where the entry flops gave -121.6 ps before.
+``clw_uopc_writer`` was not mapped again, so the loss lies in the new
+netlist of ``clw_uopc``. Which of the changes costs it was not measured.
+No unit that this run mapped
+again has a layout run (Layout figures).
+
 The run before, on the design with the fusion-head rule of
 ``clw_predecode``, entry at a later start and the late-start rule, before the
 staged line write, gave -2,000.9 ps at WC and +108.2 ps at BC with 1,736,835
