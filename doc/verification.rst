@@ -1412,10 +1412,12 @@ Every code change in these programs passes a fence.i, which clears the
 whole micro-op cache, so a line that survives the eviction of its I-cache
 line or of its spilled next line holds bytes that memory still holds and
 does not fail a byte check. Such a fault shows only in the miss causes and
-the hit rate. On this release the eight runs pass, with these shares of
-retired micro-ops from the micro-op cache: 37.28% and 39.84%
-(``uopc_kill_evict``), 30.28%, 38.42% and 30.35% (``uopc_kill_smc``) and
-37.40%, 46.71% and 32.03% (``uopc_skip_entry``). Each run asks with
+the hit rate. The eight runs pass, with these shares of retired micro-ops
+from the micro-op cache: 40.15% and 39.76% (``uopc_kill_evict``), 38.64%,
+44.94% and 39.38% (``uopc_kill_smc``) and 46.09%, 57.19% and 42.25%
+(``uopc_skip_entry``). On the design that emptied the line queue at a kill
+and entered only copies at halfword 0 they gave 37.28%, 39.84%, 30.28%,
+38.42%, 30.35%, 37.40%, 46.71% and 32.03%. Each run asks with
 ``--min-count`` for less than half of the mispredicts, I-cache misses,
 removed lines or hits that it counted.
 
