@@ -3549,6 +3549,20 @@ it. The misses left are mostly blocks lost to kills in the early
 passes and window copies bypassed at full sets in the steady state.
 ``make sta`` was not run on this change.
 
+The three changes together, with the look-ahead's join of the lines that an
+evicted last line shows (``cab22e3``), ran ``make test_top`` on the whole run
+list, ``test_uopc`` on seeds 1 to 40 one by one, and ``make mutants-ci``. Every
+run of the list passed but ``taken5``, ``trip_nested`` and
+``trip10_ftq_full`` (known issues), the 40 seeds passed, and the mutants gave
+86 killed with none surviving without a waiver. ``uop3k_alternate_uopc_hit_rate``
+gives 95.11% of retired micro-ops (85.90% per lookup) and the three 30-pass
+kernels 95.28%, 93.44% and 96.19%. Every other hit-rate run gives 92.25%
+(``uop3k``) or more, ``sort_uopc_hit_rate`` 99.57%. The worst restart through
+the decoders with an I-cache hit stays at 12 cycles (44,538 restarts) and on
+a micro-op cache hit at 7, and the suite MPKI is 3.748 against the model's
+3.667 (+2.2%). ``make sta`` on this RTL is the eighth run of Build and test
+flow, Whole-design timing.
+
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
 
