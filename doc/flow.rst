@@ -1144,6 +1144,16 @@ look-ahead, the lookup and the hit rule has more than 161.2 ps.
      - above 161.2
      - no path is among the 5,000 worst
 
+With the line queue kept through a kill, entry into the copy at halfword 1
+and the victim ranks of Replacement (``cab22e3``), ``make synth
+UNIT=clw_uopc`` took 23 minutes beside a ``.ci/run`` and gives 901,364 cells
+and 132,414.0 µm² with the same 336 macros. WNS is +154.3 ps and TNS 0, with
+hold at +7.3 ps. The worst paths run from ``write_set`` of the write stage to
+the line queue's links (+154.3 ps, 4,464 of the 5,000 worst endpoints) and
+to the address flops of the data macros (+159.4 ps, 530), and the first path
+of the look-ahead runs from the ``ftq_fetch_block`` port to its registered
+window choice (``u_ahead/use_cont_q``, +188.7 ps).
+
 A first run of the staged design, before the decision waited out an
 eviction of its set, gave -466.4 ps with all 5,000 worst endpoints failing
 (29 minutes). There the I-cache report, at the port with 520 ps of input

@@ -151,9 +151,9 @@ failure does (Verification, Known failures).
        all entry index flops of ``clw_uopc_ahead`` on a path from the
        ``ftq_fetch_block`` port through the tag row read of the read
        candidate. The third counts the entry slot and index in the
-       decision cycle from the registered row, and the unit meets 2.6 ns
-       at +97.5 ps, its worst path on the line write from the write
-       stage's set to the fill queue (Build and test flow, Unit figures).
+       decision cycle from the registered row, and the unit meets 2.6 ns,
+       now at +154.3 ps, its worst path on the line write from the write
+       stage's set to the line queue (Build and test flow, Unit figures).
        The first ``make sta`` on the staged write fails on a path from the
        ``resolve`` port into the fill queue (see timing at 2.6 ns)
    * - ways held by the look-ahead
@@ -168,8 +168,9 @@ failure does (Verification, Known failures).
    * - ``clw_uopc`` synthesis time
      - weakness
      - ``make synth UNIT=clw_uopc`` took 29, 32, 34 and 35 minutes for the
-       staged line write on a machine at a load of about 8 to 12, against a goal
-       of about 30 minutes
+       staged line write on a machine at a load of about 8 to 12, and 23
+       minutes for the last design beside a ``.ci/run``, against a goal of
+       about 30 minutes
    * - I-cache write hold after a redirect
      - weakness
      - no I-cache line write is chosen in the cycle of a kill or redirect

@@ -215,7 +215,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | micro-op cache hit rate, 2,994 micro-op kernel with branches alternating by pass, 25 passes, retired micro-ops | 90% | 95.11% (85.90% per lookup) | `uop3k_alternate_uopc_hit_rate` |
 | micro-op cache hit rate, three more such kernels, 30 passes, retired micro-ops | 90% | 95.28%, 93.44%, 96.19% | `uop3k_alternate_1_uopc_hit_rate` to `_3` |
 | worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -240.9 ps, missed | `make sta` |
-| worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | +97.5 ps | `make synth UNIT=clw_uopc` |
+| worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | +154.3 ps | `make synth UNIT=clw_uopc` |
 | worst hold slack, whole design, fast corner, before layout | 0 ps | +7.3 ps | `make sta` |
 | worst hold slack, whole design, slow corner, before layout | 0 ps | -2.8 ps, missed (removal of `rst_n`) | `make sta` |
 
@@ -257,7 +257,7 @@ slack at the slow corner, on the kill path into `perf_uopc_hit`, the FTQ
 update take and the overlay write of the loop predictor, and by 2.8 ps of
 removal of `rst_n` at the slow corner. The design holds 2,172,109 cells
 and 665 macros in 401,631 µm² before layout. `make synth UNIT=clw_name` synthesizes one unit with 520 ps of
-delay on every port. `make synth UNIT=clw_uopc` meets 2.6 ns with +97.5 ps
-on the tree before the fill lanes were registered (894,652 cells), and no
+delay on every port. `make synth UNIT=clw_uopc` meets 2.6 ns with +154.3 ps
+(901,364 cells), and no
 unit run has been repeated with the two-block stages of `clw_loop`. Both misses are listed in
 [Known issues](doc/known_issues.rst).
