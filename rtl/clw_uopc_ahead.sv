@@ -268,23 +268,21 @@ module clw_uopc_ahead
     entry_choice_t result;
     logic [3:0] position;
     logic first_copy;
-    clw_uopc_ways_t [1:0] copy_entry;
+    clw_uopc_ways_t copy_own;
+    clw_uopc_ways_t copy_cont;
     result = '0;
     first_copy = |(window_own[FIRST] | window_cont[FIRST]);
+    copy_own = first_copy ? window_own[FIRST] : window_own[SECOND];
+    copy_cont = first_copy ? window_cont[FIRST] : window_cont[SECOND];
     for (int variant = 0; variant < 2; variant++) begin
       position = (variant == SKIP) ? (start_position | 4'd1) : start_position;
-      for (int copy = 0; copy < 2; copy++) begin
-        for (int way = 0; way < UOPC_WAYS; way++) begin
-          copy_entry[copy][way] = window_own[copy][way] && ends[way].starts[position];
-        end
+      for (int way = 0; way < UOPC_WAYS; way++) begin
+        result.entry_way[variant][way] = copy_own[way] && ends[way].starts[position];
       end
-      result.entry_way[variant] = first_copy ? copy_entry[FIRST] : copy_entry[SECOND];
       result.enter[variant] = (position != '0) && !(|(own[variant] | cont[variant])) &&
-          (first_copy ? (|copy_entry[FIRST]) : (|copy_entry[SECOND]));
-      result.use_own[variant] = !result.enter[variant] ? own[variant] :
-          first_copy ? window_own[FIRST] : window_own[SECOND];
-      result.use_cont[variant] = !result.enter[variant] ? cont[variant] :
-          first_copy ? window_cont[FIRST] : window_cont[SECOND];
+          (|result.entry_way[variant]);
+      result.use_own[variant] = result.enter[variant] ? copy_own : own[variant];
+      result.use_cont[variant] = result.enter[variant] ? copy_cont : cont[variant];
     end
     return result;
   endfunction
