@@ -586,6 +586,17 @@ netlist of ``clw_uopc``. Which of the changes costs it was not measured.
 No unit that this run mapped
 again has a layout run (Layout figures).
 
+The ninth run, ``make -j2 sta`` on ``288c2e3``, maps ``clw_uopc`` and
+``clw_ifu`` again after the look-ahead's entry function was rewritten to
+choose the window copy's lines once. A Yosys equivalence check of
+``clw_uopc_ahead`` before and after (``equiv_make``, ``equiv_simple`` and
+``equiv_induct``) proved all 3,936 points. The run gives -240.3 ps at WC,
+again on the FTQ update take, with ``perf_uopc_hit`` at -239.9 ps and the
+look-ahead registers at -141.9 ps, +560.8 ps at BC, the same hold figures,
+2,171,663 cells, 665 macros and 401,592 µm². 1,642 of the 4,000 worst
+endpoints fail, 1,584 of them on the kill path. The two runs differ only by
+the mapping of equivalent RTL.
+
 The run before, on the design with the fusion-head rule of
 ``clw_predecode``, entry at a later start and the late-start rule, before the
 staged line write, gave -2,000.9 ps at WC and +108.2 ps at BC with 1,736,835
@@ -1145,7 +1156,8 @@ look-ahead, the lookup and the hit rule has more than 161.2 ps.
      - no path is among the 5,000 worst
 
 With the line queue kept through a kill, entry into the copy at halfword 1
-and the victim ranks of Replacement (``cab22e3``), ``make synth
+and the victim ranks of Replacement (``cab22e3``, whose look-ahead is
+equivalent to the one of ``288c2e3``), ``make synth
 UNIT=clw_uopc`` took 23 minutes beside a ``.ci/run`` and gives 901,364 cells
 and 132,414.0 µm² with the same 336 macros. WNS is +154.3 ps and TNS 0, with
 hold at +7.3 ps. The worst paths run from ``write_set`` of the write stage to

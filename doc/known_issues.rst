@@ -316,9 +316,9 @@ failure does (Verification, Known failures).
        holds at a reduced size only
    * - timing at 2.6 ns
      - missed target
-     - ``make sta`` on the design as it stands gives -240.9 ps of setup
-       slack at WC, with 1,504 of the 4,000 worst endpoints failing, and
-       +560.2 ps at BC (Build and test flow, Whole-design timing). Three
+     - ``make sta`` on the design as it stands gives -240.3 ps of setup
+       slack at WC, with 1,642 of the 4,000 worst endpoints failing, and
+       +560.8 ps at BC (Build and test flow, Whole-design timing). Three
        paths fail. The update take of the FTQ's update pair runs from
        the end fields of ``clw_ftq`` through the update-ready terms of the
        BTB and TAGE into the read address of the FTQ payload macro
@@ -327,16 +327,16 @@ failure does (Verification, Known failures).
        -235.0 ps from the TAGE provider through the corrector (Design
        review, row 48, leaves it). The kill from the ``resolve`` port
        through the hit stage of ``clw_uopc`` and the cache run of
-       ``clw_uopc_writer`` ends at -240.9 ps at ``perf_uopc_hit`` and at
-       -153.8 ps at the look-ahead's registers, the tag banks' hit update
+       ``clw_uopc_writer`` ends at -239.9 ps at ``perf_uopc_hit`` and at
+       -141.9 ps at the look-ahead's registers, the tag banks' hit update
        and the per-entry records that a take writes. A flop in front
        of ``perf_uopc_hit`` would end the port path and has not been
        added. Hold fails at WC by 2.8 ps on the removal of ``rst_n`` at 67
        flops with an asynchronous set, against its minimum input delay of
        40 ps through an ideal reset tree. Recovery has +1,827.0 ps and
-       BC hold +7.3 ps. Eight runs on the staged line write gave -924.9,
-       -770.5, -124.3, -240.3, -240.3, -246.4 (not kept), -240.3 and
-       -240.9 ps
+       BC hold +7.3 ps. Nine runs on the staged line write gave -924.9,
+       -770.5, -124.3, -240.3, -240.3, -246.4 (not kept), -240.3, -240.9
+       and -240.3 ps
    * - FTQ fetch read into the micro-op cache lookup
      - missed target
      - a path that is not on the line write ended in ``clw_uopc`` at

@@ -3561,7 +3561,9 @@ kernels 95.28%, 93.44% and 96.19%. Every other hit-rate run gives 92.25%
 the decoders with an I-cache hit stays at 12 cycles (44,538 restarts) and on
 a micro-op cache hit at 7, and the suite MPKI is 3.748 against the model's
 3.667 (+2.2%). ``make sta`` on this RTL is the eighth run of Build and test
-flow, Whole-design timing.
+flow, Whole-design timing. After the look-ahead's entry function was
+rewritten (``288c2e3``, proved equivalent), ``make test_top`` gave logs equal
+line for line to those of that run and ``test_uopc`` seeds 1 to 20 passed.
 
 Lookup hazard runs
 ~~~~~~~~~~~~~~~~~~
