@@ -165,6 +165,7 @@ module clw_uopc
   clw_uopc_links_t write_held_links;
   clw_uopc_ways_t reveal;
   logic wait_write;
+  logic kill_last;  // a kill came in the cycle before
 
   assign block = ftq_fetch_block;
   assign look_pc = skip ? (block.start_pc | XLEN'(2)) : block.start_pc;
@@ -174,6 +175,12 @@ module clw_uopc
   assign no_lookup = force_miss_q || (need_pd && (pd_skip || pd_carry)) || late_miss ||
       !look_in_range;
   assign ahead_drop = rec_ifu_kill || rec_ifu_redirect.valid || flush.valid;
+
+  // The cycle after a kill carries its flush or mispredict redirect from the
+  // recovery's registered request. The held lanes and the line queue's
+  // release take the kill from there, a cycle late, which keeps their loads
+  // off the kill net that starts the hit stage's path.
+  assign kill_last = rec_ifu_redirect.valid && (rec_ifu_redirect.src != REDIRECT_EARLY);
 
   clw_uopc_ahead u_ahead (
       .clk                 (clk),
@@ -329,6 +336,7 @@ module clw_uopc
       .clk               (clk),
       .rst_n             (rst_n),
       .rec_ifu_kill      (rec_ifu_kill),
+      .kill_last         (kill_last),
       .wr_uopc_fill_valid(wr_uopc_fill_valid),
       .wr_uopc_fill_uop  (wr_uopc_fill_uop),
       .done_valid        (done_valid),
@@ -404,7 +412,7 @@ module clw_uopc
   logic push;
   logic push_ok;
   logic [UOPC_QUEUE_BLOCKS-1:0] queue_valid_q;
-  logic [UOPC_QUEUE_BLOCKS-1:0] queue_alone_q;
+  logic [UOPC_QUEUE_BLOCKS-1:0] queue_alone;
   logic write_done;
   logic [4:0] queue_used_q;
   // The bound checker reads a few fields of these, and the shared write
@@ -422,7 +430,7 @@ module clw_uopc
       .clk            (clk),
       .rst_n          (rst_n),
       .csr_priv       (csr_priv),
-      .rec_ifu_kill   (rec_ifu_kill),
+      .kill_last      (kill_last),
       .flush_valid    (flush.valid),
       .queue_drop     (queue_drop),
       .icache         (icache),
@@ -461,7 +469,7 @@ module clw_uopc
       .push           (push),
       .push_ok        (push_ok),
       .queue_valid_q  (queue_valid_q),
-      .queue_alone_q  (queue_alone_q),
+      .queue_alone    (queue_alone),
       .write_done     (write_done),
       .queue_used_q   (queue_used_q),
       .head           (head),

@@ -6,6 +6,7 @@ module clw_uopc_fill
     input logic clk,
     input logic rst_n,
     input logic rec_ifu_kill,
+    input logic kill_last,  // a kill came in the cycle before
 
     // WRITER
     input logic [RENAME_LANES-1:0] wr_uopc_fill_valid,
@@ -51,8 +52,8 @@ module clw_uopc_fill
   // The writer's lanes are registered to take the kill's path through the
   // writer out of the line queue's cycle. A kill in the writer cycle clears
   // the registered valid. A kill in the next cycle is applied only at the
-  // collector's and the held lanes' flops, so it stays off the lanes' logic,
-  // and the block offered in the kill cycle is still queued.
+  // collector's flops, so it stays off the lanes' logic, and the block
+  // offered in the kill cycle is still queued.
   logic [LANES-1:0] fill_valid_q;
   clw_uop_t [LANES-1:0] fill_uop_q;
 
@@ -185,7 +186,9 @@ module clw_uopc_fill
   // lanes, the first of them at lane 0, and are offered one a cycle in cycles
   // without an eob. The next cycle with an eob gives up any that are left,
   // so blocks reach the line queue in FTQ order and one cycle's worth of
-  // lanes is enough.
+  // lanes is enough. A kill empties the held lanes from the next cycle on:
+  // they are cleared at their outputs in the cycle that follows it, so the
+  // kill itself reaches none of their flops.
   typedef struct packed {
     logic eob;
     logic exc;
@@ -196,6 +199,7 @@ module clw_uopc_fill
   } held_lane_t;
 
   logic [HELD_LANES-1:0] held_valid_q;
+  logic [HELD_LANES-1:0] held_valid;
   held_lane_t [HELD_LANES-1:0] held_q;
   logic held_offer;
   logic [2:0] held_first_eob;
@@ -203,10 +207,12 @@ module clw_uopc_fill
   logic held_bad;
   held_lane_t [LANES-1:0] lane_held;
 
+  assign held_valid = kill_last ? '0 : held_valid_q;
+
   always_comb begin
     held_first_eob = '0;
     for (int lane = HELD_LANES - 1; lane >= 0; lane--) begin
-      if (held_valid_q[lane] && held_q[lane].eob) held_first_eob = 3'(lane);
+      if (held_valid[lane] && held_q[lane].eob) held_first_eob = 3'(lane);
     end
     held_count = held_first_eob + 3'd1;
     held_bad   = 1'b0;
@@ -225,7 +231,7 @@ module clw_uopc_fill
     end
   end
 
-  assign held_offer = held_valid_q[0] && !any_eob;
+  assign held_offer = held_valid[0] && !any_eob;
 
   // Lanes after the first eob up to the last one are loaded from lane 0,
   // and an offered block moves the rest down by its size.
@@ -235,7 +241,7 @@ module clw_uopc_fill
   always_comb begin
     logic [3:0] source;
     source = '0;
-    held_valid_d = held_valid_q;
+    held_valid_d = held_valid;
     held_d = held_q;
     if (any_eob) begin
       for (int lane = 0; lane < HELD_LANES; lane++) begin
@@ -246,7 +252,7 @@ module clw_uopc_fill
     end else if (held_offer) begin
       for (int lane = 0; lane < HELD_LANES; lane++) begin
         source = 4'(lane) + {1'b0, held_count};
-        held_valid_d[lane] = (source < 4'(HELD_LANES)) && held_valid_q[source[2:0]];
+        held_valid_d[lane] = (source < 4'(HELD_LANES)) && held_valid[source[2:0]];
         held_d[lane] = held_q[source[2:0]];
       end
     end
@@ -254,8 +260,6 @@ module clw_uopc_fill
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid_q <= '0;
-    end else if (rec_ifu_kill) begin
       held_valid_q <= '0;
     end else begin
       held_valid_q <= held_valid_d;
@@ -268,7 +272,7 @@ module clw_uopc_fill
 
   // BLOCK OFFERED
   assign done_valid  = any_eob || held_offer;
-  assign done_shared = any_eob && held_valid_q[0];
+  assign done_shared = any_eob && held_valid[0];
 
   always_comb begin
     if (any_eob) begin

@@ -6,7 +6,7 @@ module clw_uopc_queue
     input logic clk,
     input logic rst_n,
     input clw_priv_e csr_priv,
-    input logic rec_ifu_kill,
+    input logic kill_last,  // a kill came in the cycle before
     input logic flush_valid,  // any flush, whose cycle may change csr_priv
     input logic queue_drop,  // invalidating flush
     input clw_uopc_icache_t icache,
@@ -51,7 +51,7 @@ module clw_uopc_queue
     output logic push,
     output logic push_ok,
     output logic [UOPC_QUEUE_BLOCKS-1:0] queue_valid_q,
-    output logic [UOPC_QUEUE_BLOCKS-1:0] queue_alone_q,
+    output logic [UOPC_QUEUE_BLOCKS-1:0] queue_alone,
     output logic write_done,
     output logic [4:0] queue_used_q,
     output clw_uopc_fill_block_t head,
@@ -66,6 +66,7 @@ module clw_uopc_queue
   clw_uopc_links_t [QUEUE_BLOCKS-1:0] queue_links_q;
   logic [QUEUE_BLOCKS-1:0] queue_dead_q;  // its I-cache bytes were replaced
   logic [QUEUE_BLOCKS-1:0] queue_valid_d;
+  logic [QUEUE_BLOCKS-1:0] queue_alone_q;
   logic [QUEUE_BLOCKS-1:0] queue_alone_d;
   logic [QUEUE_BLOCKS-1:0] queue_dead_d;
   logic [QUEUE_BLOCKS-1:0] queue_evicted;
@@ -140,7 +141,7 @@ module clw_uopc_queue
   assign write_rest = head.count - queue_used_q;
   assign write_last = write_rest <= 5'd8;
   assign write_count = write_last ? 4'(write_rest) : 4'd8;
-  assign head_alone = queue_alone_q[0] || head_next_hit;
+  assign head_alone = queue_alone[0] || head_next_hit;
   assign share_wait = head.share && write_last && !head_alone;
   // The key holds no set bits, so the same I-cache line also needs the same set.
   assign merge = share_wait && queue_valid_q[1] && (next.set == head.set) &&
@@ -408,14 +409,18 @@ module clw_uopc_queue
   // A block that ends unqueued releases the block queued last, from the
   // next cycle on. A kill keeps the queued blocks, which hold correct
   // decodes of bytes that their links still name, but releases them all,
-  // because the block that a waiting last line expects may never come.
+  // because the block that a waiting last line expects may never come. The
+  // release is made in the cycle after the kill, from its registered record,
+  // where every block still queued was queued before the kill or in its cycle.
+  assign queue_alone = kill_last ? queue_valid_q : queue_alone_q;
+
   always_comb begin
     queue_valid_d = queue_valid_q;
-    queue_alone_d = queue_alone_q;
+    queue_alone_d = queue_alone;
     queue_dead_d  = queue_dead_q | queue_evicted;
     if (write_done) begin
       queue_valid_d = {1'b0, queue_valid_q[1]};
-      queue_alone_d = {1'b0, queue_alone_q[1]};
+      queue_alone_d = {1'b0, queue_alone[1]};
       queue_dead_d  = {1'b0, queue_dead_d[1]};
     end
     if (push) begin
@@ -424,7 +429,6 @@ module clw_uopc_queue
       queue_dead_d[queue_valid_d[0]]  = 1'b0;
     end
     if (end_unqueued && queue_valid_d[0]) queue_alone_d[queue_valid_d[1]] = 1'b1;
-    if (rec_ifu_kill) queue_alone_d = queue_valid_d;
     if (queue_drop) begin
       queue_valid_d = '0;
       queue_alone_d = '0;

@@ -53,7 +53,8 @@ module clw_uopc_checker
     input logic flush_valid,
     input logic push,
     input logic [1:0] queue_valid_q,
-    input logic [1:0] queue_alone_q,
+    input logic [1:0] queue_alone,
+    input logic kill_last,
     input logic write_done,
     input logic queue_drop,
     input logic [4:0] queue_used_q,
@@ -106,8 +107,16 @@ module clw_uopc_checker
   else $error("uopc fill queue lost a block that it did not write");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_ifu_kill && !queue_drop |=> queue_alone_q == queue_valid_q)
+    rec_ifu_kill && !queue_drop |=> queue_alone == queue_valid_q)
   else $error("uopc queued block still waits to share a line after a kill");
+
+  // The held lanes and the queue's release take a kill in the next cycle
+  // from the flush or mispredict redirect that follows it.
+  assert property (@(posedge clk) disable iff (!rst_n) rec_ifu_kill |=> kill_last)
+  else $error("uopc saw no flush or mispredict redirect after a kill");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_ifu_kill |=> !kill_last)
+  else $error("uopc saw a flush or mispredict redirect without a kill before it");
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !flush_valid)
   else $error("uopc queued a block in a flush cycle");
@@ -183,7 +192,7 @@ module clw_uopc_checker
   assert property (@(posedge clk) disable iff (!rst_n) (queue_valid_q == 2'b10) == 1'b0)
   else $error("uopc fill queue holds a second block without a head");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_alone_q & ~queue_valid_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_alone & ~queue_valid_q) == '0)
   else $error("uopc fill queue marks an empty entry");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -261,7 +270,8 @@ bind clw_uopc clw_uopc_checker u_clw_uopc_checker (
     .flush_valid       (flush.valid),
     .push              (push),
     .queue_valid_q     (queue_valid_q),
-    .queue_alone_q     (queue_alone_q),
+    .queue_alone       (queue_alone),
+    .kill_last         (kill_last),
     .write_done        (write_done),
     .queue_drop        (queue_drop),
     .queue_used_q      (queue_used_q),

@@ -10,7 +10,7 @@ module clw_uopc_fill_checker
     input logic done_valid,
     input logic done_shared,
     input logic held_offer,
-    input logic [RENAME_LANES-2:0] held_valid_q,
+    input logic [RENAME_LANES-2:0] held_valid,
     input logic [RENAME_LANES-2:0] held_eob
 );
 
@@ -29,9 +29,9 @@ module clw_uopc_fill_checker
     held_ends = '0;
     for (int lane = 0; lane < RENAME_LANES; lane++) lane_ends = lane_ends + 4'(lane_eob[lane]);
     for (int lane = 0; lane < RENAME_LANES - 1; lane++) begin
-      held_ends = held_ends + 4'(held_valid_q[lane] && held_eob[lane]);
-      held_last[lane] = held_valid_q[lane] &&
-          ((lane == RENAME_LANES - 2) || !held_valid_q[(lane+1)%(RENAME_LANES-1)]);
+      held_ends = held_ends + 4'(held_valid[lane] && held_eob[lane]);
+      held_last[lane] = held_valid[lane] &&
+          ((lane == RENAME_LANES - 2) || !held_valid[(lane+1)%(RENAME_LANES-1)]);
     end
   end
 
@@ -45,7 +45,7 @@ module clw_uopc_fill_checker
   assert property (@(posedge clk) disable iff (!rst_n) held_ends == owed_q)
   else $error("uopc fill buffer lost or invented a block that ended behind another");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (held_valid_q & (held_valid_q + 1'b1)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (held_valid & (held_valid + 1'b1)) == '0)
   else $error("uopc held lanes are not packed from lane 0");
 
   assert property (@(posedge clk) disable iff (!rst_n) (held_last & ~held_eob) == '0)
@@ -59,7 +59,7 @@ module clw_uopc_fill_checker
   else $error("uopc fill buffer offered a block that did not end");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fill_valid == '0) && (held_valid_q != '0) |-> held_offer)
+    (fill_valid == '0) && (held_valid != '0) |-> held_offer)
   else $error("uopc held block not offered in an idle writer cycle");
 
   /* verilator lint_on SYNCASYNCNET */
@@ -75,7 +75,7 @@ bind clw_uopc_fill clw_uopc_fill_checker u_clw_uopc_fill_checker (
     .done_valid(done_valid),
     .done_shared(done_shared),
     .held_offer(held_offer),
-    .held_valid_q(held_valid_q),
+    .held_valid(held_valid),
     .held_eob({
       held_q[6].eob,
       held_q[5].eob,
