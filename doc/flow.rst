@@ -597,6 +597,62 @@ look-ahead registers at -141.9 ps, +560.8 ps at BC, the same hold figures,
 endpoints fail, 1,584 of them on the kill path. The two runs differ only by
 the mapping of equivalent RTL.
 
+The tenth run, ``make -j3 sta`` on ``ae34b02`` (the ninth run's RTL), mapped
+every unit afresh in 57 minutes and gave the ninth run's figures to the
+tenth of a picosecond. Its kill driver in ``clw_recover`` (``INVx1``)
+carries 29 loads and takes 119.8 ps, where the design before the hit-rate
+changes (``69080e4``) had 21 loads and 87.4 ps. The eight new loads are
+cells of ``clw_uopc``. Those of ``clw_uopc_fill`` that take the kill went
+from one to five, and those of ``clw_uopc_queue`` from none to four. The
+eleventh run, ``make -j2 sta`` on ``fb46139``, maps ``clw_uopc``
+(23 minutes) and ``clw_ifu`` again after the held lanes' clear and the
+queue's release were moved to the registered redirect of the cycle after
+the kill (Microarchitecture, Micro-op cache unit), and takes the other
+units' netlists from the tenth run. The kill driver is back to 21 loads
+and takes 91.9 ps, with one cell of ``clw_uopc_fill`` on the kill and none
+of ``clw_uopc_queue``. The
+run gives -240.3 ps at WC, +583.5 ps at BC, -2.8 ps of hold at WC and
++7.3 ps at BC, with 2,173,627 cells, 665 macros and 401,789 µm². 1,322 of
+the 4,000 worst endpoints fail, 1,264 of them on the kill path.
+
+.. list-table:: eleventh ``make sta`` run
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - endpoint or check
+     - slack (ps)
+     - path
+   * - FTQ payload macro read address (``u_ftq/u_payload_ram``)
+     - -240.3
+     - as in the fifth run, 45 endpoints
+   * - overlay register of ``clw_loop`` (``u_bp/u_loop/ckpt_write``)
+     - -235.0
+     - as in the fifth run, 13 endpoints
+   * - ``perf_uopc_hit`` (output port)
+     - -198.0
+     - from the ``resolve`` port through the kill (91.9 ps), the hit stage
+       of ``clw_uopc`` and the cache run of ``clw_uopc_writer``, 29 levels
+   * - look-ahead registers of ``clw_uopc`` (``u_ahead/ahead_ends``)
+     - -101.2
+     - the same kill through the take, 38 levels
+   * - removal of ``rst_n`` at WC
+     - -2.8
+     - as in the fifth run
+
+Other units behind the kill gain 34 to 41 ps at their worst endpoints
+(``clw_uopq`` +57.4 ps, ``clw_icache`` +56.6 ps and ``clw_uopc_writer``
++230.3 ps, from +23.0, +15.8 and +195.7 ps). The move changes no behaviour.
+Miters of the old and new ``clw_uopc_fill`` and of the old and new
+``clw_uopc_queue``, with the redirect driven by a register of the kill,
+were proved equal at every output by k-induction (SymbiYosys with
+bitwuzla, depth 2, not in the tree), with undefined values set to zero in
+both copies. A copy without the new clear fails each miter within three
+cycles. The
+unit bench of the micro-op cache gives the same output on seeds 1 to 100,
+and so do the ports of ``clw_uopc`` on every cycle of those seeds, and
+the 246 runs of the top-level list give logs equal byte for byte. No unit
+that this run mapped again has a layout run (Layout figures).
+
 The run before, on the design with the fusion-head rule of
 ``clw_predecode``, entry at a later start and the late-start rule, before the
 staged line write, gave -2,000.9 ps at WC and +108.2 ps at BC with 1,736,835
@@ -1165,6 +1221,14 @@ the line queue's links (+154.3 ps, 4,464 of the 5,000 worst endpoints) and
 to the address flops of the data macros (+159.4 ps, 530), and the first path
 of the look-ahead runs from the ``ftq_fetch_block`` port to its registered
 window choice (``u_ahead/use_cont_q``, +188.7 ps).
+
+With the held lanes' clear and the line queue's release taken from the
+registered redirect after a kill (``fb46139``), ``make synth UNIT=clw_uopc``
+took 17 minutes beside other runs and gives 902,882 cells and 132,572.2 µm²
+with the same 336 macros. WNS is +198.4 ps and TNS 0, with hold at +7.3 ps.
+The worst paths run from ``write_set`` of the write stage to the line
+queue's next block registers (+198.4 ps, 4,584 of the 5,000 worst
+endpoints) and to the address flops of the data macros (+207.1 ps, 415).
 
 A first run of the staged design, before the decision waited out an
 eviction of its set, gave -466.4 ps with all 5,000 worst endpoints failing
@@ -2214,7 +2278,9 @@ at full size and had not finished within 15 minutes.
 
 Rows ``m028``, ``m030`` and ``m081`` of ``clw_ras`` and ``m036`` and ``m038``
 of ``clw_ittage`` left the table when the two s2 ops of the return stack and
-the table copies of the indirect predictor rewrote their lines.
+the table copies of the indirect predictor rewrote their lines. Row
+``m065`` of ``clw_uopc_queue`` left it when the line queue's release at a
+kill moved to the cycle after the kill, which rewrote its line.
 
 The micro-op cache rows run against ``test_uopc``. When ``clw_uopc`` was
 split into modules, rows ``m057``, ``m059``, ``m061``, ``m064``, ``m065``

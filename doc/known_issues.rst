@@ -152,7 +152,7 @@ failure does (Verification, Known failures).
        ``ftq_fetch_block`` port through the tag row read of the read
        candidate. The third counts the entry slot and index in the
        decision cycle from the registered row, and the unit meets 2.6 ns,
-       now at +154.3 ps, its worst path on the line write from the write
+       now at +198.4 ps, its worst path on the line write from the write
        stage's set to the line queue (Build and test flow, Unit figures).
        The first ``make sta`` on the staged write fails on a path from the
        ``resolve`` port into the fill queue (see timing at 2.6 ns)
@@ -168,8 +168,8 @@ failure does (Verification, Known failures).
    * - ``clw_uopc`` synthesis time
      - weakness
      - ``make synth UNIT=clw_uopc`` took 29, 32, 34 and 35 minutes for the
-       staged line write on a machine at a load of about 8 to 12, and 23
-       minutes for the last design beside a ``.ci/run``, against a goal of
+       staged line write on a machine at a load of about 8 to 12, and 17
+       minutes for the last design beside other runs, against a goal of
        about 30 minutes
    * - I-cache write hold after a redirect
      - weakness
@@ -252,6 +252,15 @@ failure does (Verification, Known failures).
        or meets an eviction before its last line, the later start has lost
        its line with no window copy in its place, and the second rule gives
        up a recent line in an over-full set
+   * - read past the held lanes
+     - weakness
+     - found by an equivalence run and not changed: when a held block is
+       offered, the shift of ``clw_uopc_fill`` reads lane 7 of the seven
+       held lanes for the last lane's fields. Its valid bit is cleared in
+       that case, and the undefined fields reach the offered block's
+       fields only in cycles without an offer, but the value of the read
+       is left to the tools, and the equivalence proof of the fill buffer
+       holds only with it set to zero
    * - MPKI of ``uopc_skip_entry``
      - weakness
      - found by the new runs and not traced: ``uopc_skip_entry``, whose
@@ -317,8 +326,8 @@ failure does (Verification, Known failures).
    * - timing at 2.6 ns
      - missed target
      - ``make sta`` on the design as it stands gives -240.3 ps of setup
-       slack at WC, with 1,642 of the 4,000 worst endpoints failing, and
-       +560.8 ps at BC (Build and test flow, Whole-design timing). Three
+       slack at WC, with 1,322 of the 4,000 worst endpoints failing, and
+       +583.5 ps at BC (Build and test flow, Whole-design timing). Three
        paths fail. The update take of the FTQ's update pair runs from
        the end fields of ``clw_ftq`` through the update-ready terms of the
        BTB and TAGE into the read address of the FTQ payload macro
@@ -327,16 +336,21 @@ failure does (Verification, Known failures).
        -235.0 ps from the TAGE provider through the corrector (Design
        review, row 48, leaves it). The kill from the ``resolve`` port
        through the hit stage of ``clw_uopc`` and the cache run of
-       ``clw_uopc_writer`` ends at -239.9 ps at ``perf_uopc_hit`` and at
-       -141.9 ps at the look-ahead's registers, the tag banks' hit update
+       ``clw_uopc_writer`` ends at -198.0 ps at ``perf_uopc_hit`` and at
+       -101.2 ps at the look-ahead's registers, the tag banks' hit update
        and the per-entry records that a take writes. A flop in front
        of ``perf_uopc_hit`` would end the port path and has not been
-       added. Hold fails at WC by 2.8 ps on the removal of ``rst_n`` at 67
-       flops with an asynchronous set, against its minimum input delay of
-       40 ps through an ideal reset tree. Recovery has +1,827.0 ps and
-       BC hold +7.3 ps. Nine runs on the staged line write gave -924.9,
-       -770.5, -124.3, -240.3, -240.3, -246.4 (not kept), -240.3, -240.9
-       and -240.3 ps
+       added. Found by reading and not timed: the take and the
+       look-ahead's drop, both behind the kill, also load flops that the
+       hit-rate changes added (the look-ahead's window copy at halfword 1
+       and the follow bits of ``clw_uopc_links``), and whether their
+       enables can do without those terms has not been checked. Hold
+       fails at WC by 2.8 ps on the removal of ``rst_n`` at 67 flops with
+       an asynchronous set, against its minimum input delay of 40 ps
+       through an ideal reset tree. Recovery has +1,827.0 ps and
+       BC hold +7.3 ps. Eleven runs on the staged line write gave -924.9,
+       -770.5, -124.3, -240.3, -240.3, -246.4 (not kept), -240.3, -240.9,
+       -240.3, -240.3 and -240.3 ps
    * - FTQ fetch read into the micro-op cache lookup
      - missed target
      - a path that is not on the line write ended in ``clw_uopc`` at

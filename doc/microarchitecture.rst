@@ -207,7 +207,9 @@ Signal names follow ``source_destination_meaning`` with a stage suffix.
      - ``clw_redirect_t``
      - ``clw_recover``
      - ``ifu``
-     - the applied redirect, one cycle after the request
+     - the applied redirect, one cycle after the request. The cycle after
+       every kill carries one with a flush or mispredict source, and no
+       other cycle does
    * - ``<unit>_ifu_init_done``
      - 1
      - units with swept RAMs
@@ -854,8 +856,13 @@ Blocks therefore reach the queue in FTQ order, and the held lanes never
 need more than one writer cycle's worth of micro-ops. The fill buffer
 cannot stall the writer, so a block that is still held at the next end is
 the one that gives way. A kill empties the registered lanes, the held lanes
-and the block being collected, and leaves the line queue alone. An offered
-block is filled when all of these hold in the cycle it is offered:
+and the block being collected, and the line queue keeps its blocks (see
+Line write). The held lanes take the kill a cycle late, from the flush or
+mispredict redirect that the recovery registers for it
+(``rec_ifu_redirect`` with a source other than an early redirect), and read
+as empty in that cycle. Their flops then load only that registered redirect
+and not the kill, whose net starts the hit stage's path into the writer. An
+offered block is filled when all of these hold in the cycle it is offered:
 
 - the I-cache lines its bytes were read from have not been evicted since
   (see Way links)
@@ -1014,11 +1021,13 @@ they were on the correct path or not:
   the kill cycle at the latest, before the FTQ can take any of its entries
   again
 
-The kill releases every queued block from the wait of Line sharing,
-because the block that a waiting last line expects may never come. The
-held lanes are not kept. Their blocks would be offered after the kill and
-read their per-entry records then, when the FTQ may already have taken
-their entries again.
+The kill releases every queued block from the wait of Line sharing, because
+the block that a waiting last line expects may never come. The release
+takes effect in the cycle after the kill, from the same registered redirect
+as the held lanes' clear, and covers a block queued in the kill cycle as
+well. The held lanes are not kept. Their blocks would be offered after the
+kill and read their per-entry records then, when the FTQ may already have
+taken their entries again.
 
 Replacement
 ~~~~~~~~~~~
@@ -1088,7 +1097,8 @@ Invalidation and inclusion
    * - any ``rec_ifu_kill``
      - fill buffer emptied, queued blocks kept and released from the wait
        of Line sharing, lookup pipeline and look-ahead cleared. A line in
-       its write stage is written
+       its write stage is written. The held lanes and the release take
+       effect from the redirect of the next cycle, with the same outcome
    * - early redirect applied
      - lookup pipeline and look-ahead cleared, staged hit blocks younger
        than the redirecting block dropped

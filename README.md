@@ -74,11 +74,11 @@ and indirect tables are held twice. The figures below are what the make
 targets measured. Release 1.1 is not reached:
 
 - Timing at 2.6 ns is missed. The last `make sta` gives -240.3 ps at the
-  slow corner and +560.8 ps at the fast corner. Three paths fail: the FTQ
+  slow corner and +583.5 ps at the fast corner. Three paths fail: the FTQ
   update take into the FTQ payload macro (-240.3 ps), which came with the
   FTQ banks and update pairs, the overlay write of `clw_loop` (-235.0 ps),
   and the kill from `resolve` through the micro-op cache's hit stage and
-  the writer's cache run to `perf_uopc_hit` (-239.9 ps, and -141.9 ps at
+  the writer's cache run to `perf_uopc_hit` (-198.0 ps, and -101.2 ps at
   the look-ahead's registers). The release of
   `rst_n` meets recovery by 1,827 ps and misses removal at the slow corner
   by 2.8 ps at 67 flops with an asynchronous set. Other hold paths pass at
@@ -215,7 +215,7 @@ holds every run's figures under `make test`). Targets are those of the requireme
 | micro-op cache hit rate, 2,994 micro-op kernel with branches alternating by pass, 25 passes, retired micro-ops | 90% | 95.11% (85.90% per lookup) | `uop3k_alternate_uopc_hit_rate` |
 | micro-op cache hit rate, three more such kernels, 30 passes, retired micro-ops | 90% | 95.28%, 93.44%, 96.19% | `uop3k_alternate_1_uopc_hit_rate` to `_3` |
 | worst setup slack at 2.6 ns, whole design, slow corner | 0 ps | -240.3 ps, missed | `make sta` |
-| worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | +154.3 ps | `make synth UNIT=clw_uopc` |
+| worst setup slack at 2.6 ns, `clw_uopc` alone | 0 ps | +198.4 ps | `make synth UNIT=clw_uopc` |
 | worst hold slack, whole design, fast corner, before layout | 0 ps | +7.3 ps | `make sta` |
 | worst hold slack, whole design, slow corner, before layout | 0 ps | -2.8 ps, missed (removal of `rst_n`) | `make sta` |
 
@@ -255,9 +255,9 @@ together under the top-level constraints at the ASAP7 slow and fast corners
 (see [flow](doc/flow.rst)). Its last run fails with -240.3 ps of setup
 slack at the slow corner, on the FTQ update take, the kill path into
 `perf_uopc_hit` and the overlay write of the loop predictor, and by 2.8 ps
-of removal of `rst_n` at the slow corner. The design holds 2,171,663 cells
-and 665 macros in 401,592 µm² before layout. `make synth UNIT=clw_name` synthesizes one unit with 520 ps of
-delay on every port. `make synth UNIT=clw_uopc` meets 2.6 ns with +154.3 ps
-(901,364 cells), and no
+of removal of `rst_n` at the slow corner. The design holds 2,173,627 cells
+and 665 macros in 401,789 µm² before layout. `make synth UNIT=clw_name` synthesizes one unit with 520 ps of
+delay on every port. `make synth UNIT=clw_uopc` meets 2.6 ns with +198.4 ps
+(902,882 cells), and no
 unit run has been repeated with the two-block stages of `clw_loop`. Both misses are listed in
 [Known issues](doc/known_issues.rst).
